@@ -1,0 +1,14 @@
+# Tool commands for the make targets. Only this folder names the tools.
+
+SIM ?= poppy
+SYNTH ?= gatesyn
+
+# $(call SIM_RUN,filelist,top,seed,extra options)
+SIM_RUN = $(SIM) sim -f $(1) --top $(2) --seed $(3) $(4)
+
+# Random start state for the device under test
+# $(call SIM_RANDOM_STATE,seed,module)
+SIM_RANDOM_STATE = --two-state=random:$(1) --two-state-module $(2)
+
+# $(call ELAB_RUN,filelist,top)
+ELAB_RUN = $(SYNTH) lint --top $(2) --rules chip --no-latches -f $(1)
