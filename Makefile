@@ -1,0 +1,46 @@
+# Aneto-OFDMRX build and test targets
+BUILD ?= build
+PYTHON ?= python3
+TOP := ane_ofdmrx
+RTL_F := rtl/ane_ofdmrx.f
+SIM_F := rtl/ane_ofdmrx_sim.f
+
+include tools/tools.mk
+
+# $(call RECORD,test name,command): runs the command and records its verdict
+RECORD = mkdir -p $(BUILD)/results $(BUILD)/$(1); \
+	if ( $(2) ) > $(BUILD)/$(1)/log 2>&1; then \
+	  echo pass > $(BUILD)/results/$(1); echo "PASS $(1)"; \
+	else \
+	  echo fail > $(BUILD)/results/$(1); echo "FAIL $(1) (log in $(BUILD)/$(1)/log)"; \
+	  tail -n 15 $(BUILD)/$(1)/log; exit 1; \
+	fi
+
+UNIT_TESTS :=
+TOP_TESTS :=
+include $(sort $(wildcard dv/unit/*/test.mk))
+-include dv/top/test.mk
+
+ALL_TESTS := $(UNIT_TESTS) $(TOP_TESTS)
+
+.PHONY: all lint test elab clean $(addprefix test-,$(ALL_TESTS))
+
+all: lint test elab
+
+# Lint
+lint:
+	verilator --lint-only -Wall -Wno-MULTITOP -f $(RTL_F) --top-module $(TOP) rtl/lint/ane_waivers.vlt
+	slang --top $(TOP) -f $(RTL_F) -Weverything -Wno-unused-but-set-net --error-limit=20
+
+# Tests: each test writes its verdict to $(BUILD)/results
+test:
+	@rm -rf $(BUILD)/results && mkdir -p $(BUILD)/results
+	-@$(MAKE) -k --no-print-directory $(addprefix test-,$(ALL_TESTS))
+	@$(PYTHON) dv/summarize.py $(BUILD)/results dv/known_issues.txt $(ALL_TESTS)
+
+# Structural checks by the synthesis tool
+elab:
+	$(call ELAB_RUN,$(RTL_F),$(TOP))
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,510 @@
+Interface
+=========
+
+The block ``ane_ofdmrx`` has one clock, one reset, two AXI4-Stream data
+ports, a header request and response pair, a report stream, a debug tap and
+an APB4 register port with one interrupt. Everything is synchronous to
+``i_clk`` (360 MHz). Three instances of the block share nothing, and each
+reads its own instance number from a strap.
+
+Ports
+-----
+
+.. list-table:: Clock, reset and strap
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - i_clk
+     - in
+     - 1
+     - clock, 360 MHz
+   * - i_rst_n
+     - in
+     - 1
+     - synchronous reset, active low
+   * - i_instance_id
+     - in
+     - 4
+     - instance number, static, read back in ``INSTANCE``
+
+.. list-table:: Sample input (AXI4-Stream)
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - i_s_tvalid
+     - in
+     - 1
+     - one sample of all four antennas
+   * - i_s_tdata
+     - in
+     - 96
+     - antenna ``a`` in bits ``24a+23 .. 24a``, I in the upper 12 bits and Q
+       in the lower 12, two's complement
+   * - o_s_tready
+     - out
+     - 1
+     - high in every cycle outside reset, low during reset
+
+The front end delivers the sample rate of the carrier, which is 2, 4 or 8
+samples in every 9 clock cycles at 80, 160 or 320 MHz. The block never drops
+a sample that it has accepted. Antennas outside the active mask are ignored.
+
+.. list-table:: Soft-bit output (AXI4-Stream)
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - o_llr_tvalid
+     - out
+     - 1
+     - beat valid
+   * - o_llr_tdata
+     - out
+     - 384
+     - 48 soft bits of 8 bits, soft bit ``j`` of the beat in bits
+       ``8j+7 .. 8j``
+   * - o_llr_tkeep
+     - out
+     - 48
+     - one bit per soft bit
+   * - o_llr_tuser
+     - out
+     - 24
+     - beat fields, below
+   * - o_llr_tlast
+     - out
+     - 1
+     - end of a PPDU
+   * - i_llr_tready
+     - in
+     - 1
+     - backpressure from the decoder
+
+.. list-table:: LLR TUSER fields (``llr_user_t``)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 1:0
+     - stream
+     - spatial stream of the beat
+   * - 2
+     - first_beat
+     - first beat of this stream in this symbol
+   * - 3
+     - last_beat
+     - last beat of this stream in this symbol
+   * - 4
+     - first_sym
+     - the beat belongs to data symbol 0
+   * - 5
+     - last_sym
+     - the beat belongs to the PPDU's last data symbol
+   * - 6
+     - abort
+     - abort beat, below
+   * - 14:7
+     - ppdu
+     - PPDU number
+   * - 23:15
+     - dsym
+     - data symbol index
+
+A stream's soft bits for one data symbol are its data tones in ascending
+tone order, each tone's bits in transmitted order (air interface page). They
+fill beats of 48 from soft bit 0 upwards, so a stream needs
+``ceil(n_data * m / 48)`` beats a symbol (for example 10 beats for BPSK at
+80 MHz and 464 beats for 4096-QAM at 320 MHz). Within a symbol the beats go
+round robin over the active streams, exactly in the order stream 0 beat 0,
+stream 1 beat 0, up to stream ``n_ss - 1`` beat 0, then stream 0 beat 1,
+and so on. Symbols follow in order. ``o_llr_tkeep`` is all ones except on a
+stream's last beat in a symbol, where its low ``n mod 48`` bits are set (all
+ones if that is zero). ``o_llr_tlast`` marks the last beat of the PPDU's last
+symbol (the last stream's last beat).
+
+When a PPDU is aborted after at least one of its beats has left, the block
+sends one abort beat: ``abort`` set, ``tkeep`` zero, ``tdata`` zero, stream
+0, the PPDU number, and ``tlast`` set. Beats of the PPDU not yet sent are
+dropped. A PPDU aborted before its first beat puts out nothing. A reset
+closes nothing, and the decoder sees the next PPDU's ``first_sym`` beat
+instead. The port follows AXI4-Stream rules, so ``tdata``, ``tkeep``,
+``tuser`` and ``tlast`` are stable while ``tvalid`` is high and
+``tready`` low.
+
+.. list-table:: Header request (AXI4-Stream) and response
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - o_hdr_req_tvalid
+     - out
+     - 1
+     - beat valid
+   * - o_hdr_req_tdata
+     - out
+     - 384
+     - 48 soft bits of the HDR symbol, packed like the soft-bit output
+   * - o_hdr_req_tkeep
+     - out
+     - 48
+     - valid soft bits of the last beat
+   * - o_hdr_req_tlast
+     - out
+     - 1
+     - last beat of the request
+   * - o_hdr_req_tuser
+     - out
+     - 8
+     - PPDU number
+   * - i_hdr_req_tready
+     - in
+     - 1
+     - backpressure from the header decoder
+   * - i_hdr_rsp_valid
+     - in
+     - 1
+     - response valid
+   * - i_hdr_rsp_ppdu
+     - in
+     - 8
+     - PPDU number of the request answered
+   * - i_hdr_rsp_crc_ok
+     - in
+     - 1
+     - the CRC passed
+   * - i_hdr_rsp_info
+     - in
+     - 32
+     - header bits 31:0 as decoded
+   * - o_hdr_rsp_ready
+     - out
+     - 1
+     - high outside reset
+
+A header request carries the HDR symbol's data tones, one BPSK soft bit each
+in ascending tone order: 464, 928 or 1856 soft bits in 10, 20 or 39 beats.
+Only one request is outstanding at a time. The decoder must answer within
+``HDR_TIMEOUT`` cycles (reset value 1440, 4 us) of the request's last beat
+being accepted. A response with another PPDU number is dropped and counted as
+stale. A response in the cycle in which the timeout expires is accepted. A
+request that has started is always completed. If its PPDU is aborted
+meanwhile, the rest of the request carries zero soft bits, and its response
+is dropped by its PPDU number.
+
+.. list-table:: Report stream (AXI4-Stream)
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - o_rpt_tvalid
+     - out
+     - 1
+     - one report per PPDU
+   * - o_rpt_tdata
+     - out
+     - 256
+     - report record, below
+   * - i_rpt_tready
+     - in
+     - 1
+     - reader ready
+
+.. list-table:: Report record (``report_t``)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 7:0
+     - ppdu
+     - PPDU number
+   * - 11:8
+     - kind
+     - 0 for a PPDU report
+   * - 15:12
+     - reason
+     - 0 received, 1 CRC failed, 2 header field out of range, 3 header
+       timeout, 4 overflow, 5 signal lost
+   * - 23:16
+     - flags
+     - bit 0 header CRC passed, bit 1 header fields valid, bit 2 aborted,
+       bit 3 integer CFO offset applied
+   * - 55:24
+     - hdr_info
+     - header bits 31:0 as decoded (zero if none)
+   * - 71:56
+     - rssi_qdb
+     - RSSI in quarter dB, ``4 * 10 log10(P)`` with ``P`` the mean power per
+       sample summed over the active antennas in squared 12-bit LSBs, over
+       the last block of N samples that the ingress buffer completed before
+       the second LTF peak was confirmed (it lies in the preamble)
+   * - 103:72
+     - snr_qdb
+     - per-stream SINR of the MIMO weight pass, the linear mean over the
+       occupied tones, in quarter dB, stream ``i`` in bits
+       ``72+8i+7 .. 72+8i``, clipped to 0 .. 63.75 dB, zero for absent streams
+   * - 135:104
+     - cfo
+     - total CFO as ``round(f / fs * 2^32)``, positive for a received carrier
+       above nominal, integer offset included
+   * - 167:136
+     - ltf_cnt
+     - sample count of ``T0``
+   * - 183:168
+     - sat_count
+     - soft bits saturated in the PPDU (saturating count)
+   * - 255:184
+     - reserved
+     - zero
+
+Reports go through a four-entry FIFO. When it is full, a new report is
+dropped and counted in ``CNT_RPT_DROP``, so the reader never stalls the
+receiver. A false alarm gives no report.
+
+.. list-table:: Debug tap
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - o_dbg_valid
+     - out
+     - 1
+     - one corrected tone, when ``CTRL.DBG_EN`` is set
+   * - o_dbg_data
+     - out
+     - 160
+     - ``dbg_t``: PPDU number (7:0), kind (10:8), dsym (19:11), tone
+       (31:20, signed), then stream ``i`` as 16-bit I and Q at bits
+       ``32+32i+31 .. 32+32i`` (I upper)
+
+The tap shows each data tone of HDR and DATA symbols after pilot tracking,
+on the Q8 grid of the specification. It has no backpressure.
+
+.. list-table:: APB4 and interrupt
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - i_psel, i_penable, i_pwrite
+     - in
+     - 1
+     - APB4 control
+   * - i_paddr
+     - in
+     - 12
+     - byte address, word aligned
+   * - i_pwdata
+     - in
+     - 32
+     - write data
+   * - i_pstrb
+     - in
+     - 4
+     - byte strobes
+   * - i_pprot
+     - in
+     - 3
+     - ignored
+   * - o_prdata
+     - out
+     - 32
+     - read data
+   * - o_pready
+     - out
+     - 1
+     - high outside reset (no wait states), low during reset
+   * - o_pslverr
+     - out
+     - 1
+     - unmapped address
+   * - o_irq
+     - out
+     - 1
+     - level, ``IRQ_STATUS & IRQ_ENABLE`` non-zero, registered
+
+Registers
+---------
+
+Registers are 32 bits wide. Unmapped addresses answer with PSLVERR and read
+zero. Writes to read-only registers are ignored without error. Byte strobes
+apply to every writable register. Fields not listed read zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Fields (reset value)
+   * - 0x000
+     - ID
+     - RO
+     - 0x414E4558
+   * - 0x004
+     - VERSION
+     - RO
+     - 0x00010000
+   * - 0x008
+     - INSTANCE
+     - RO
+     - 3:0 the ``i_instance_id`` strap
+   * - 0x00C
+     - STATUS
+     - RO
+     - 0 BUSY (a PPDU in flight or waiting), 1 COMMIT_PENDING, 2 ARMED
+   * - 0x010
+     - CTRL
+     - RW
+     - 0 ENABLE (0), 1 SMOOTH_OFF (0), 2 DBG_EN (0)
+   * - 0x014
+     - COMMIT
+     - RW
+     - 0 writing 1 requests a commit; reads 1 while it is pending
+   * - 0x018
+     - CARRIER
+     - RW
+     - 1:0 BW, 0 = 80, 1 = 160, 2 = 320 MHz (0); 7:4 ANT_MASK (0xF); shadow
+   * - 0x01C
+     - CARRIER_LIVE
+     - RO
+     - live copy of CARRIER, same layout
+   * - 0x020
+     - DET_THRESH
+     - RW
+     - 15:0 packet-detector threshold (sync unit page)
+   * - 0x024
+     - DET_PLATEAU
+     - RW
+     - 7:0 plateau length (sync unit page)
+   * - 0x028
+     - FT_WINDOW
+     - RW
+     - 11:0 fine-timing search window (sync unit page)
+   * - 0x02C
+     - HDR_TIMEOUT
+     - RW
+     - 15:0 header response bound in cycles (1440)
+   * - 0x030
+     - LOSS_SHIFT
+     - RW
+     - 3:0 signal loss below ``RSSI >> LOSS_SHIFT`` (3)
+   * - 0x034
+     - SMOOTH_THRESH
+     - RW
+     - 15:0 smoothing bypass threshold (estimator unit page)
+   * - 0x038
+     - LLR_SHIFT
+     - RW
+     - 3:0 soft-bit scale (4)
+   * - 0x040
+     - IRQ_STATUS
+     - W1C
+     - 0 PPDU_DONE, 1 ABORT, 2 FALSE_ALARM, 3 RPT_DROP, 4 OVERFLOW (0)
+   * - 0x044
+     - IRQ_ENABLE
+     - RW
+     - same bits (0)
+   * - 0x080
+     - CNT_DETECT
+     - RC
+     - packet detections
+   * - 0x084
+     - CNT_PPDU_OK
+     - RC
+     - PPDUs received to the end
+   * - 0x088
+     - CNT_FALSE_ALARM
+     - RC
+     - false alarms
+   * - 0x08C
+     - CNT_HDR_CRC
+     - RC
+     - CRC failures
+   * - 0x090
+     - CNT_HDR_RANGE
+     - RC
+     - header fields out of range
+   * - 0x094
+     - CNT_HDR_TIMEOUT
+     - RC
+     - header timeouts
+   * - 0x098
+     - CNT_OVERFLOW
+     - RC
+     - overflows
+   * - 0x09C
+     - CNT_SIG_LOSS
+     - RC
+     - PPDUs cut short
+   * - 0x0A0
+     - CNT_RPT_DROP
+     - RC
+     - reports dropped
+   * - 0x0A4
+     - CNT_HDR_STALE
+     - RC
+     - stale header responses dropped
+
+Counters (RC) are 32 bits, wrap, and are cleared by any write. Reset values
+of the sync and estimator thresholds are given on their unit pages.
+
+Concurrent requests
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests that meet
+     - Outcome
+   * - A commit while a PPDU is in flight or waiting
+     - the commit stays pending (``COMMIT`` reads 1) and the detector stays
+       disarmed until the block is idle, then the live settings change in
+       one cycle
+   * - A second commit while one is pending
+     - merged; the shadow value at the moment of the copy is used
+   * - A write to ``CARRIER`` while a commit is pending
+     - the new value is the one copied
+   * - A header response in the cycle in which the timeout expires
+     - the response is accepted and the timeout does not fire
+   * - A header response for a PPDU other than the outstanding one
+     - dropped, counted in ``CNT_HDR_STALE``
+   * - A counter read in the cycle in which it increments
+     - the read returns the value before the increment
+   * - A counter write in the cycle in which it increments
+     - the counter is cleared and the event is counted, so it reads 1
+   * - A write of 1 to an ``IRQ_STATUS`` bit in the cycle in which its
+       event sets it
+     - the bit stays set
+   * - A report while the report FIFO is full
+     - the report is dropped and counted
+   * - Clearing ``ENABLE`` during a PPDU
+     - the PPDU finishes normally; no new detection is armed
+
+The order in which two PPDUs' reports appear follows the order in which the
+PPDUs end. Otherwise, no ordering between ports is promised beyond what is
+written above.
+
+Reset
+-----
+
+During reset ``o_s_tready``, ``o_hdr_rsp_ready`` and ``o_pready`` are low,
+every output valid is low and ``o_irq`` is low. Every register returns to its
+reset value and the counters to zero. The first cycle after reset accepts a
+sample and an APB transfer.

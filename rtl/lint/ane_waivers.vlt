@@ -1,0 +1,2 @@
+`verilator_config
+// Waivers for the lint target, each with its reason
