@@ -1,0 +1,3 @@
+-f rtl/common.f
+-f rtl/macro_models.f
+dv/unit/common_fifo/tb_ane_fifo.sv
