@@ -1,0 +1,412 @@
+Feeder and FFT
+==============
+
+The feeder cuts each symbol's window out of the ingress buffer, turns it back
+by the PPDU's CFO and pushes it into the FFT. The FFT is four radix-2^2
+single-delay-feedback cores, one per antenna, that share one control and one
+set of delay-line memories. It runs at 512, 1024 or 2048 points, takes one
+sample per cycle per antenna and puts the bins out in bit-reversed order.
+The RTL is in ``rtl/fft/`` and ``rtl/fft.f`` lists it after the common blocks.
+
+Feeder
+------
+
+The feeder holds one descriptor in a slot. While the descriptor waits there,
+we compute its start phase and watch ``i_wr_cnt`` until all N samples of its
+window are written. At every symbol boundary the feeder does one of three
+things:
+
+* It starts the window in the slot, if the window is complete and its context
+  is live.
+* It drops the descriptor, if its context is aborted, invalid or holds another
+  PPDU. Nothing is pushed for it.
+* It flushes the FFT with N dummy samples (``dummy`` set, samples zero), as
+  the flush rule below asks.
+
+A window is read with one request per cycle on the ingress read port. The
+data comes back ``INGRESS_RD_LAT`` cycles later into a 16-entry sample FIFO,
+and dummy samples take the same path without a read, so they stay in order.
+A window leaves the FIFO once 8 of its samples are waiting, and from then on
+at one sample per cycle. Short drops of ``i_rd_ready`` are absorbed by those
+8 samples. A longer stall shows up as gaps in ``o_fft.valid``, which the FFT
+tolerates. The next window's reads start as soon as the last read of the
+current one is issued.
+
+Flush rule
+~~~~~~~~~~
+
+An SDF core puts a symbol out while the next one goes in, so the symbol in
+the FFT leaves only when the next window or a dummy window pushes it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Size
+     - The FFT holds a real symbol and the slot holds no complete window
+   * - 512, 1024
+     - flush at once
+   * - 2048
+     - flush only if the symbol has ``tag.last`` set or its context is no
+       longer live, otherwise wait
+
+At 2048 points this covers every way a PPDU can end. A PPDU that finishes
+sends its last DATA symbol with ``tag.last``, and one that is aborted for any
+reason (header CRC, header timeout, overflow, signal loss) has its context
+marked aborted. In normal operation the feeder therefore never waits at 2048
+points for a descriptor that will not come. For example MLTF3 stays in the
+FFT while the sequencer withholds MLTF4 for the header verdict, and MLTF4
+pushes it out. If the header fails, the abort marks the context and MLTF3 is
+flushed.
+
+The decision is taken when the feeder reaches the boundary and the bank rule
+allows a push, so a window that completes during a bank wait is pushed
+directly and saves the flush. A descriptor that is still being loaded into
+the slot (its phase takes three cycles) is waited for before a flush is
+chosen.
+
+Bank rule
+~~~~~~~~~
+
+Real windows are given symbol-buffer banks 0, 1, 0, 1 and so on from reset,
+counted when they start, whether or not their PPDU is aborted later. Dummy
+windows get no bank. Before any push that moves a real symbol out of the
+FFT, the next window or a dummy window, the feeder waits until
+``i_bank_busy`` is clear for that symbol's bank. A push that follows a dummy
+window moves nothing out and needs no bank.
+
+Derotation
+~~~~~~~~~~
+
+The NCO phase of window sample ``i`` is
+``cfo * (tag.offset - N/64 + i) mod 2^32``, which is ``cfo * (n - T0)`` for
+absolute sample ``n``, because the window starts at ``T0 - N/64 + offset``.
+The start phase is one 32 x 23-bit product taken in two parts (32 x 12 and
+20 x 11 bits, low bits only), one multiply per pipeline stage. Inside the
+window the accumulator adds ``cfo`` per sample, so the phase is exact across
+windows and CP skips. The top 16 bits of the phase, rounded, drive one
+``ane_cordic_rot`` per antenna (16 iterations) with the negated angle. Each
+12-bit sample enters the CORDIC multiplied by 8, so even a full-scale corner
+sample (magnitude 23,171) never clips in 16 bits, whatever the angle.
+
+Feeder ports
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+     - Description
+   * - ``i_clk``, ``i_rst_n``
+     - in
+     - logic
+     - clock, synchronous active-low reset
+   * - ``i_carrier``
+     - in
+     - ``carrier_t``
+     - FFT size from ``bw``, changed only while ``o_idle`` is set
+   * - ``i_desc_valid``, ``i_desc``, ``o_desc_ready``
+     - in, in, out
+     - ``desc_t``
+     - symbol descriptors in order, with ``o_desc_ready`` registered and low
+       in reset
+   * - ``i_wr_cnt``
+     - in
+     - 32 bits
+     - count of the next sample the ingress buffer writes
+   * - ``o_rd_valid``, ``o_rd_cnt``, ``i_rd_ready``
+     - out, out, in
+     - 32 bits
+     - sample read request, held until taken
+   * - ``i_rd_data_valid``, ``i_rd_data``
+     - in
+     - ``ant12_t``
+     - read data, ``INGRESS_RD_LAT`` cycles after each taken request
+   * - ``o_keep_valid``, ``o_keep_cnt``
+     - out
+     - 32 bits
+     - oldest sample still needed, the next read of the window being read or
+       else the start of the window in the slot
+   * - ``i_bank_busy``
+     - in
+     - 2 bits
+     - symbol-buffer bank holds an unreleased symbol
+   * - ``i_ctx``
+     - in
+     - ``ctx_table_t``
+     - context table, for drops and the 2048-point flush
+   * - ``o_fft``
+     - out
+     - ``fft_in_t``
+     - registered feed with ``first``, ``last``, ``dummy`` and ``tag``
+   * - ``o_idle``
+     - out
+     - logic
+     - no descriptor, read, sample or real symbol in the feeder or the FFT
+
+``o_idle`` is set when the feeder is at a boundary with an empty slot, no
+real symbol is left in the FFT and 58 cycles have passed since the last
+sample left the FIFO, which covers the derotator and the FFT pipeline.
+
+Feeder timing
+~~~~~~~~~~~~~
+
+A sample reaches ``o_fft`` 22 cycles after it leaves the sample FIFO (phase,
+angle, 19 CORDIC cycles and the output register). Because the next window's
+reads overlap the end of the current one, two windows that are both ready
+reach the FFT one idle cycle apart (measured in the backlog cases). A window
+therefore costs N + 1 cycles, well inside the 2448-cycle symbol period at
+2048 points and CP 1/16, and a window and its flush at 1024 points take
+about 2N cycles.
+
+FFT
+---
+
+The pipeline has eleven butterflies with delays 1024 down to 1. A twiddle
+multiplier follows the butterflies of delay 1024, 256, 64, 16 and 4, and the
+butterflies of delay 256, 64, 16, 4 and 1 also multiply the last quarter of
+their block by -j, which is the trivial twiddle of a radix-2^2 pair. A
+smaller size enters further down the chain. 1024 points skips the first
+butterfly and its twiddle, and 512 points also skips the second butterfly.
+
+Every sample carries its position in the symbol, counted at the input. Each
+butterfly derives its half, its -j quarter and its output position from that
+count, and each twiddle site derives its exponent from it, so the pipeline
+advances only on valid and gaps cost nothing but time. The twiddle after the
+butterfly of delay D multiplies sample ``q`` by ``W(4D)^(m (k0 + 2 k1))``,
+where ``m`` is ``q mod D``, ``k1`` is bit ``log2 D`` of ``q`` and ``k0`` the
+bit above it, cut to the FFT size. The same formula gives the radix-2
+twiddles of 512 points at the delay-256 site and of 2048 points at the
+delay-1024 site, because ``k0`` is then always zero. The twiddles come from a
+generated table of one octant of the 2048-point circle (257 entries of
+cos and sin in Q1.14) in ``ane_fft_twiddle_pkg.sv``, which
+``python3 rtl/fft/ane_fft_twiddle_gen.py`` writes.
+
+Delay lines of 16 and more are circular buffers in ``ane_ram_1r1w``, read one
+entry ahead so the head is ready when the next sample arrives. Lines of 32
+and more exceed 4,096 bits and map to macros, the others are flops.
+
+Output
+~~~~~~
+
+Bins leave in bit-reversed order. ``o_out.bin`` is the natural bin index
+(``0`` to ``N - 1``) of each output, ``o_out.last`` marks the last output of a
+symbol and ``o_out.tag`` is the tag of the symbol. A symbol's tag waits in a
+four-entry FIFO from its first sample to its first bin. Dummy symbols go
+through the pipeline like any other, but their bins are not put out.
+
+The first bin of a symbol leaves a fixed number of cycles after the symbol's
+last sample goes in, and the remaining N - 1 bins follow as the next window's
+samples (real or dummy) go in, one for each input sample.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Size
+     - Last sample in to first bin out (cycles)
+   * - 512
+     - 27
+   * - 1024
+     - 28
+   * - 2048
+     - 33
+
+The size follows ``i_carrier.bw`` and may change only while the feeder is
+idle. A change clears the position count and the tag FIFO.
+
+Word lengths and scaling
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Inputs are 16 bits. Inside the pipeline every sample has 22 bits, two of them
+below the input LSB, and twiddles have 16 bits (Q1.14). The bins leave as
+``DFT(x) / 2^S``, rounded half up and saturated to 16 bits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Size
+     - S
+     - Butterflies that halve
+   * - 512
+     - 6
+     - delay 32 down to 1
+   * - 1024
+     - 6
+     - delay 32 down to 1
+   * - 2048
+     - 7
+     - delay 64 down to 1
+
+The first butterflies keep every bit, so a small signal does not lose
+precision early, and the last S butterflies halve with rounding half up.
+Every butterfly and every twiddle product saturates at 22 bits, so an input
+past the expected range clips instead of wrapping. The highest input level of
+the specification (-6 dBFS of 12 bits) reaches the FFT at -12 dBFS after the
+feeder's gain of 8. With S as in the table, the mean bin power is then
+-21 dBFS at 512 and 2048 points and -18 dBFS at 1024 points, which leaves
+room for tones that the channel lifts well above the mean. The lowest input
+level (-30 dBFS) puts the bins 24 dB lower, where the rounding of the 16-bit
+bins sets the SQNR (see the tests below).
+
+FFT ports
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+     - Description
+   * - ``i_clk``, ``i_rst_n``
+     - in
+     - logic
+     - clock, synchronous active-low reset
+   * - ``i_carrier``
+     - in
+     - ``carrier_t``
+     - FFT size from ``bw``
+   * - ``i_in``
+     - in
+     - ``fft_in_t``
+     - one sample per valid, ``first`` at sample 0 and ``last`` at N - 1
+   * - ``o_out``
+     - out
+     - ``fft_out_t``
+     - registered bins in bit-reversed order with natural ``bin``
+
+Tests
+-----
+
+``make test-fft`` runs ``dv/unit/fft/``. For each size it sends seven symbols
+back to back (three Gaussian at -12 dBFS, one of full-scale 12-bit uniform
+samples times 8 as the feeder makes them, one tone per antenna at 0.9 of
+full scale after scaling, one Gaussian at -30 dBFS and one at -36 dBFS) and
+then two Gaussian symbols with 30 % of the input cycles idle. Each run ends
+with a dummy window that pushes the last symbol out. The levels are relative
+to the 16-bit FFT input (complex RMS over 32,768), so -12 and -36 dBFS are
+the top and the bottom of the specification's input range after the feeder's
+gain of 8.
+
+The bench checks every bin against the NumPy FFT divided by ``2^S``, the
+bit-reversed order, the ``last`` flag, the tag, that every bin comes out once,
+a fixed latency, and that back-to-back symbols leave with no idle cycle, which
+is the one sample per cycle throughput at 2048 points. It runs the sizes in
+the order 512, 1024, 2048 without reset, and the FFT starts from a random
+register state.
+
+.. list-table:: Measured SQNR in dB, worst symbol
+   :header-rows: 1
+
+   * - Input
+     - 512
+     - 1024
+     - 2048
+   * - Gaussian, -12 dBFS
+     - 74.0
+     - 76.9
+     - 74.1
+   * - Full-scale 12-bit times 8
+     - 78.2
+     - 80.8
+     - 78.1
+   * - Tone, 0.9 of full scale at the output
+     - 78.1
+     - 74.0
+     - 72.0
+   * - Gaussian, -30 dBFS
+     - 56.4
+     - 59.5
+     - 56.3
+   * - Gaussian, -36 dBFS
+     - 50.5
+     - 53.3
+     - 50.4
+
+The bench requires 55 dB, the specification's bound, on the first three rows.
+The two low rows sit in the same rounding noise 18 and 24 dB further down,
+and the bench requires 50 and 45 dB there. At -36 dBFS the 12-bit input
+itself has an SNR of about 44 dB, so the FFT still adds little.
+
+``make test-feeder`` runs ``dv/unit/feeder/``. A behavioral ingress buffer
+holds a sample hash that the NumPy model computes too, writes 2, 4 or 8
+samples per 9 cycles (or has everything written at the start, to build a
+backlog), returns reads after ``INGRESS_RD_LAT`` cycles and drops its ready
+for 1 to 4 cycles at random. Descriptor streams follow the air interface for
+one or two PPDUs per case, with aborts at LTF2, MLTF2 and MLTF3. The MLTF4
+descriptor is held back until 200 samples after its window is complete, as
+the header verdict would hold it. A symbol-buffer model sets a
+bank busy when its symbol is pushed out and releases it after a random time
+of up to 9,000 cycles. The bench checks:
+
+* every sample of every fed window against the derotated NumPy window (3 LSB
+  per sample and 1 LSB rms per window), which checks the window cut and the
+  NCO phase across windows and CP skips,
+* the tags, the window order, and that dropped windows never appear,
+* that a dummy window only follows a real symbol, at 2048 points only a last
+  or aborted one, and at 512 and 1024 points only when the next window was
+  not complete,
+* that a real window follows a real symbol directly at 512 and 1024 points
+  only when it was complete, and at 2048 points never after a last symbol,
+* that every push out of the FFT finds its bank released,
+* that reads only touch written samples at or above the keep count,
+* that no real symbol is left in the FFT at the end, and that windows have no
+  gaps when the ready never drops.
+
+.. list-table:: Feeder cases, seed 1
+   :header-rows: 1
+
+   * - Size
+     - Windows
+     - Dummy windows
+     - Bank wait cycles
+     - Notes
+   * - 512
+     - 14
+     - 14
+     - 0
+     - abort at MLTF2
+   * - 512
+     - 10
+     - 9
+     - 9534
+     - long bank holds
+   * - 1024
+     - 11
+     - 9
+     - 9328
+     - abort at LTF2, ready drops
+   * - 2048
+     - 15
+     - 2
+     - 0
+     - abort at MLTF3, ready drops
+   * - 2048
+     - 9
+     - 1
+     - 3568
+     - long bank holds, CFO 1.25 MHz
+   * - 1024
+     - 10
+     - 1
+     - 3210
+     - backlog, ready drops
+   * - 2048
+     - 9
+     - 1
+     - 0
+     - backlog
+
+Both benches also run under Verilator 5.052. In a standalone synthesis with
+the slow-corner RVT cells, the feeder, a butterfly and a twiddle site each
+meet the 360 MHz clock by the layout estimate. The paths through the
+delay-line macros were not part of that run.
+
+Known limits
+------------
+
+When ``i_rd_ready`` stays low for longer than the prefill covers, the window
+reaches the FFT with gaps. The bins are still right, but the symbol leaves
+later. With the ingress buffer serving one read per cycle this does not
+happen. The FFT processes all four lanes whatever ``ant_mask`` says.

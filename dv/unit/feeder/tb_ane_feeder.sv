@@ -1,0 +1,492 @@
+// Feeder testbench with a behavioral ingress buffer and symbol buffer banks
+module tb_ane_feeder;
+  import ane_pkg::*;
+
+  localparam int unsigned MAX_DESC = 40;
+  localparam int unsigned MAX_FED = 40;
+  localparam int unsigned N_MAX = FFT_N_MAX;
+  localparam int unsigned EXP_FRAC = 16;
+  localparam int unsigned DECISION_LAG = 64;
+  localparam int unsigned WATCHDOG_CYCLES = 3_000_000;
+  localparam real SAMPLE_TOL = 3.0;
+  localparam real WINDOW_RMS_TOL = 1.0;
+
+  logic i_clk = 1'b0;
+  logic i_rst_n = 1'b0;
+  carrier_t carrier;
+  logic desc_valid;
+  desc_t desc;
+  logic desc_ready;
+  logic [SCNT_W-1:0] wr_cnt;
+  logic rd_valid;
+  logic [SCNT_W-1:0] rd_cnt;
+  logic rd_ready;
+  logic rd_data_valid;
+  ant12_t rd_data;
+  logic keep_valid;
+  logic [SCNT_W-1:0] keep_cnt;
+  logic [1:0] bank_busy;
+  ctx_table_t ctx;
+  fft_in_t fft_in;
+  logic idle;
+
+  always #1 i_clk = !i_clk;
+
+  ane_feeder u_dut (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_carrier      (carrier),
+      .i_desc_valid   (desc_valid),
+      .i_desc         (desc),
+      .o_desc_ready   (desc_ready),
+      .i_wr_cnt       (wr_cnt),
+      .o_rd_valid     (rd_valid),
+      .o_rd_cnt       (rd_cnt),
+      .i_rd_ready     (rd_ready),
+      .i_rd_data_valid(rd_data_valid),
+      .i_rd_data      (rd_data),
+      .o_keep_valid   (keep_valid),
+      .o_keep_cnt     (keep_cnt),
+      .i_bank_busy    (bank_busy),
+      .i_ctx          (ctx),
+      .o_fft          (fft_in),
+      .o_idle         (idle)
+  );
+
+  // Case data
+  int fd;
+  int case_count;
+  int case_index;
+  int log2n;
+  int size;
+  int rate;
+  int backlog;
+  int drops;
+  int bank_hold;
+  int desc_count;
+  int total;
+  int fed_count;
+  int d_start[MAX_DESC];
+  int d_cfo[MAX_DESC];
+  int d_ppdu[MAX_DESC];
+  int d_kind[MAX_DESC];
+  int d_dsym[MAX_DESC];
+  int d_last[MAX_DESC];
+  int d_offset[MAX_DESC];
+  int d_abort[MAX_DESC];
+  int d_withhold[MAX_DESC];
+  int d_fed[MAX_DESC];
+  int fed_desc[MAX_FED];
+  int exp_re[MAX_FED][N_MAX][N_ANT];
+  int exp_im[MAX_FED][N_MAX][N_ANT];
+
+  int checks = 0;
+  int errors = 0;
+  longint cycle = 0;
+  bit running = 1'b0;
+
+  always @(posedge i_clk) cycle <= cycle + 1;
+
+  function automatic int hash_sample(input int unsigned cnt, input int ant, input bit imag);
+    int unsigned h;
+    int unsigned field;
+    h = cnt * 32'd2654435761 + ant * 40503 + 12345;
+    h ^= h >> 13;
+    h = h * 32'h5BD1E995;
+    h ^= h >> 15;
+    field = imag ? (h >> 16) & 32'hFFF : (h >> 4) & 32'hFFF;
+    return (field >= 2048) ? int'(field) - 4096 : int'(field);
+  endfunction
+
+  task automatic read_case();
+    int code;
+    code = $fscanf(fd, "%d %d %d %d %d %d %d", log2n, rate, backlog, drops, bank_hold, desc_count,
+                   total);
+    size = 1 << log2n;
+    fed_count = 0;
+    for (int i = 0; i < desc_count; i++) begin
+      code = $fscanf(
+          fd,
+          "%d %d %d %d %d %d %d %d %d %d",
+          d_start[i],
+          d_cfo[i],
+          d_ppdu[i],
+          d_kind[i],
+          d_dsym[i],
+          d_last[i],
+          d_offset[i],
+          d_abort[i],
+          d_withhold[i],
+          d_fed[i]
+      );
+      if (d_fed[i] != 0) fed_desc[fed_count++] = i;
+    end
+    for (int w = 0; w < fed_count; w++) begin
+      for (int n = 0; n < size; n++) begin
+        for (int a = 0; a < N_ANT; a++)
+        code = $fscanf(fd, "%d %d", exp_re[w][n][a], exp_im[w][n][a]);
+      end
+    end
+  endtask
+
+  // Ingress buffer model
+  longint wr_acc;
+  logic [INGRESS_RD_LAT-1:0] ret_valid;
+  logic [SCNT_W-1:0] ret_cnt[INGRESS_RD_LAT];
+  int accepted_reads;
+
+  always @(posedge i_clk) begin
+    if (!running) begin
+      ret_valid <= '0;
+    end else begin
+      ret_valid  <= {ret_valid[INGRESS_RD_LAT-2:0], rd_valid && rd_ready};
+      ret_cnt[0] <= rd_cnt;
+      for (int i = 1; i < INGRESS_RD_LAT; i++) ret_cnt[i] <= ret_cnt[i-1];
+      if (rd_valid && rd_ready) begin
+        accepted_reads++;
+        if ($signed(rd_cnt - wr_cnt) >= 0) begin
+          $error("read of sample %0d before it was written (%0d written)", rd_cnt, wr_cnt);
+          errors++;
+        end
+        if (!keep_valid || $signed(rd_cnt - keep_cnt) < 0) begin
+          $error("read of sample %0d below the keep count %0d", rd_cnt, keep_cnt);
+          errors++;
+        end
+        checks++;
+      end
+    end
+  end
+
+  always_comb begin
+    rd_data_valid = ret_valid[INGRESS_RD_LAT-1];
+    for (int a = 0; a < N_ANT; a++) begin
+      rd_data[a].re = SAMPLE_W'(hash_sample(ret_cnt[INGRESS_RD_LAT-1], a, 1'b0));
+      rd_data[a].im = SAMPLE_W'(hash_sample(ret_cnt[INGRESS_RD_LAT-1], a, 1'b1));
+    end
+  end
+
+  int drop_left;
+
+  always @(negedge i_clk) begin
+    if (running) begin
+      if (backlog == 0) begin
+        wr_acc += rate;
+        if (wr_acc >= 9) begin
+          wr_acc -= 9;
+          wr_cnt <= wr_cnt + 1;
+        end
+      end
+      if (drop_left > 0) begin
+        drop_left--;
+        rd_ready <= 1'b0;
+      end else if (drops != 0 && $urandom_range(99) < 2) begin
+        drop_left = $urandom_range(3);
+        rd_ready <= 1'b0;
+      end else begin
+        rd_ready <= 1'b1;
+      end
+    end
+  end
+
+  // Descriptor source with the MLTF4 hold and the context table
+  int   next_desc;
+  logic desc_ready_q;
+
+  always @(posedge i_clk) desc_ready_q <= desc_ready;
+
+  always @(negedge i_clk) begin
+    if (running) begin
+      if (desc_valid && desc_ready_q) next_desc++;
+      desc_valid <= 1'b0;
+      if (next_desc < desc_count) begin
+        int i;
+        i = next_desc;
+        if (d_withhold[i] == 0 || $signed(wr_cnt - (d_start[i] + size + 200)) >= 0) begin
+          desc_valid <= 1'b1;
+          desc.start_cnt <= d_start[i];
+          desc.cfo <= d_cfo[i];
+          desc.tag.ppdu <= PPDU_W'(d_ppdu[i]);
+          desc.tag.kind <= kind_e'(d_kind[i]);
+          desc.tag.dsym <= DSYM_W'(d_dsym[i]);
+          desc.tag.last <= d_last[i] != 0;
+          desc.tag.offset <= OFFSET_W'(d_offset[i]);
+          if (!ctx[d_ppdu[i]%2].valid || ctx[d_ppdu[i]%2].ppdu != PPDU_W'(d_ppdu[i])) begin
+            ctx[d_ppdu[i]%2] <= '0;
+            ctx[d_ppdu[i]%2].valid <= 1'b1;
+            ctx[d_ppdu[i]%2].ppdu <= PPDU_W'(d_ppdu[i]);
+          end
+        end
+      end
+    end
+  end
+
+  // Symbol buffer banks
+  int bank_timer[2];
+
+  always @(negedge i_clk) begin
+    for (int b = 0; b < 2; b++) begin
+      if (bank_timer[b] > 0) begin
+        bank_timer[b]--;
+        if (bank_timer[b] == 0) bank_busy[b] <= 1'b0;
+      end
+    end
+  end
+
+  // Output checks
+  int out_window;
+  int out_sample;
+  bit in_window;
+  bit window_dummy;
+  bit held_real;
+  int held_desc;
+  int held_bank;
+  int real_windows;
+  int dummy_windows;
+  int gaps;
+  int bank_waits;
+  longint window_end_cycle;
+  longint min_window_gap = 1000000;
+  int max_gap_run;
+  longint decision_cycle;
+  longint wr_at_decision;
+  bit bank_wait;
+  bit waited;
+  longint wr_history[longint];
+  real window_err;
+  int next_fed_desc;
+
+  always @(posedge i_clk) if (running) wr_history[cycle] = wr_cnt;
+
+  function automatic int next_offered_after(input int desc_index);
+    for (int i = desc_index + 1; i < desc_count; i++) if (d_fed[i] != 0) return i;
+    return -1;
+  endfunction
+
+  always @(posedge i_clk) begin
+    if (running && in_window && !fft_in.valid && !window_dummy) gaps++;
+    if (running && !in_window && held_real && bank_busy[held_bank]) bank_waits++;
+    if (bank_wait && !bank_busy[held_bank]) begin
+      bank_wait = 1'b0;
+      decision_cycle = cycle;
+      wr_at_decision = wr_cnt;
+    end
+    if (running && fft_in.valid) begin
+      if (fft_in.first) begin
+        if (window_end_cycle > 0 && cycle - window_end_cycle - 1 < min_window_gap) begin
+          min_window_gap = cycle - window_end_cycle - 1;
+        end
+        if (in_window) begin
+          $error("first sample inside a window");
+          errors++;
+        end
+        in_window = 1'b1;
+        window_dummy = fft_in.dummy;
+        out_sample = 0;
+        window_err = 0.0;
+
+        // Bank rule: the symbol moved out must go to a released bank
+        if (held_real) begin
+          if (bank_busy[held_bank]) begin
+            $error("window pushed out a symbol into busy bank %0d", held_bank);
+            errors++;
+          end
+          bank_busy[held_bank] <= 1'b1;
+          bank_timer[held_bank] = (bank_hold == 0) ? 1 : $urandom_range(bank_hold, 1);
+          checks++;
+        end
+
+        if (fft_in.dummy) begin
+          dummy_windows++;
+          if (!held_real) begin
+            $error("dummy window with no real symbol in the FFT");
+            errors++;
+          end else if (log2n == 11 && d_last[held_desc] == 0 && !ctx_dead(d_ppdu[held_desc])) begin
+            $error("2048-point flush after a symbol that has a successor");
+            errors++;
+          end else if (log2n != 11) begin
+            int n;
+            longint seen;
+            n = next_offered_after(held_desc);
+            seen = decision_cycle - (waited ? 2 : DECISION_LAG);
+            if (n >= 0 && d_withhold[n] == 0 && wr_history.exists(
+                    seen
+                ) && $signed(
+                    32'(wr_history[seen]) - (d_start[n] + size)
+                ) >= 0) begin
+              $error("flush although window %0d was complete", n);
+              errors++;
+            end
+          end
+          checks++;
+          held_real = 1'b0;
+        end else begin
+          int i;
+          real_windows++;
+          if (out_window >= fed_count) begin
+            $error("unexpected window %0d", out_window);
+            errors++;
+          end else begin
+            i = fed_desc[out_window];
+            if (fft_in.tag.ppdu != PPDU_W'(d_ppdu[i]) || fft_in.tag.kind != kind_e'(d_kind[i])
+                || fft_in.tag.dsym != DSYM_W'(d_dsym[i]) || fft_in.tag.offset != OFFSET_W'(d_offset[i])
+                || fft_in.tag.last != (d_last[i] != 0)) begin
+              $error("window %0d carries the wrong tag", out_window);
+              errors++;
+            end
+            if (held_real && log2n != 11 && $signed(
+                    32'(wr_at_decision) + 2 - (d_start[i] + size)
+                ) < 0) begin
+              $error("window %0d pushed a symbol out without a flush while incomplete", out_window);
+              errors++;
+            end
+            if (held_real && log2n == 11 && d_last[held_desc] != 0) begin
+              $error("2048-point last symbol not flushed");
+              errors++;
+            end
+            checks++;
+            if (d_abort[i] != 0) ctx[d_ppdu[i]%2].aborted <= 1'b1;
+            held_real = 1'b1;
+            held_desc = i;
+            held_bank = (real_windows - 1) % 2;
+          end
+        end
+      end
+
+      if (!window_dummy && out_window < fed_count) begin
+        for (int a = 0; a < N_ANT; a++) begin
+          real er, ei, dr, di;
+          er = real'(exp_re[out_window][out_sample][a]) / EXP_FRAC;
+          ei = real'(exp_im[out_window][out_sample][a]) / EXP_FRAC;
+          dr = real'(fft_in.s[a].re) - er;
+          di = real'(fft_in.s[a].im) - ei;
+          window_err += dr * dr + di * di;
+          if (dr > SAMPLE_TOL || dr < -SAMPLE_TOL || di > SAMPLE_TOL || di < -SAMPLE_TOL) begin
+            $error("window %0d sample %0d antenna %0d: %0d %0d, expected %0.2f %0.2f", out_window,
+                   out_sample, a, fft_in.s[a].re, fft_in.s[a].im, er, ei);
+            errors++;
+          end
+        end
+        checks++;
+      end else if (window_dummy && fft_in.s != '0) begin
+        $error("dummy sample is not zero");
+        errors++;
+      end
+
+      if (fft_in.last != (out_sample == size - 1)) begin
+        $error("last flag at sample %0d", out_sample);
+        errors++;
+      end
+      if (fft_in.last) begin
+        in_window = 1'b0;
+        window_end_cycle = cycle;
+        decision_cycle = cycle;
+        wr_at_decision = wr_cnt;
+        bank_wait = !window_dummy && bank_busy[held_bank];
+        waited = bank_wait;
+        if (!window_dummy) begin
+          real rms;
+          rms = $sqrt(window_err / (2.0 * N_ANT * size));
+          if (rms > WINDOW_RMS_TOL) begin
+            $error("window %0d: rms error %0.2f", out_window, rms);
+            errors++;
+          end
+          checks++;
+          out_window++;
+        end
+      end
+      out_sample++;
+    end
+  end
+
+  function automatic bit ctx_dead(input int ppdu);
+    return !ctx[ppdu%2].valid || ctx[ppdu%2].ppdu != PPDU_W'(ppdu) || ctx[ppdu%2].aborted;
+  endfunction
+
+  // Watchdog
+  always @(posedge i_clk) begin
+    if (cycle > WATCHDOG_CYCLES) begin
+      $error("watchdog: no finish after %0d cycles", WATCHDOG_CYCLES);
+      $finish;
+    end
+  end
+
+  initial begin
+    string vec_dir;
+    if (!$value$plusargs("VEC_DIR=%s", vec_dir)) vec_dir = "build/feeder";
+    fd = $fopen({vec_dir, "/feeder_cases.txt"}, "r");
+    if (fd == 0) begin
+      $error("cannot open %s/feeder_cases.txt", vec_dir);
+      $finish;
+    end
+    void'($fscanf(fd, "%d", case_count));
+    carrier = '0;
+    carrier.ant_mask = '1;
+    desc_valid = 1'b0;
+    desc = '0;
+    ctx = '0;
+    bank_busy = '0;
+    rd_ready = 1'b1;
+    wr_cnt = '0;
+
+    for (case_index = 0; case_index < case_count; case_index++) begin
+      longint start_cycle;
+      read_case();
+      running = 1'b0;
+      i_rst_n = 1'b0;
+      case (log2n)
+        9: carrier.bw = BW_80;
+        10: carrier.bw = BW_160;
+        default: carrier.bw = BW_320;
+      endcase
+      wr_cnt = backlog != 0 ? SCNT_W'(total) : '0;
+      wr_acc = 0;
+      drop_left = 0;
+      ctx = '0;
+      bank_busy = '0;
+      bank_timer[0] = 0;
+      bank_timer[1] = 0;
+      next_desc = 0;
+      out_window = 0;
+      in_window = 1'b0;
+      held_real = 1'b0;
+      real_windows = 0;
+      dummy_windows = 0;
+      gaps = 0;
+      window_end_cycle = 0;
+      bank_waits = 0;
+      accepted_reads = 0;
+      wr_history.delete();
+      repeat (4) @(negedge i_clk);
+      i_rst_n = 1'b1;
+      running = 1'b1;
+      start_cycle = cycle;
+
+      wait (next_desc >= desc_count && out_window >= fed_count && idle);
+      repeat (500) @(negedge i_clk);
+
+      if (out_window != fed_count) begin
+        $error("case %0d: %0d of %0d windows fed", case_index, out_window, fed_count);
+        errors++;
+      end
+      if (held_real || !idle) begin
+        $error("case %0d: a real symbol was left in the FFT", case_index);
+        errors++;
+      end
+      if (drops == 0 && gaps != 0) begin
+        $error("case %0d: %0d gaps inside windows with no ready drops", case_index, gaps);
+        errors++;
+      end
+      checks++;
+      $display(
+          "case %0d size %0d: %0d windows, %0d dummies, %0d gap cycles, %0d bank waits, %0d cycles",
+          case_index, size, real_windows, dummy_windows, gaps, bank_waits, cycle - start_cycle);
+    end
+
+    $display("shortest gap between two windows: %0d cycles", min_window_gap);
+    if (checks == 0) $error("no checks ran");
+    if (errors == 0 && checks > 0) $display("PASS tb_ane_feeder: %0d checks", checks);
+    else $error("FAIL tb_ane_feeder: %0d errors in %0d checks", errors, checks);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,8 @@
+rtl/fft/ane_fft_pkg.sv
+rtl/fft/ane_fft_twiddle_pkg.sv
+rtl/fft/ane_fft_bfly.sv
+rtl/fft/ane_fft_twiddle.sv
+rtl/fft/ane_fft_sdf.sv
+rtl/fft/ane_fft.sv
+rtl/fft/ane_nco.sv
+rtl/fft/ane_feeder.sv

@@ -1,0 +1,483 @@
+// The feeder cuts each descriptor's window out of the ingress buffer,
+// derotates it and pushes it into the FFT. A descriptor waits in a one-entry
+// slot while we compute its start phase and watch its window fill. At each
+// symbol boundary we start that window, drop it, or flush the FFT with a dummy
+// window, and a push that moves a real symbol out first waits for its bank.
+// Reads run ahead into a small FIFO, so short drops of the ingress ready cost
+// no feed cycles.
+module ane_feeder
+  import ane_pkg::*;
+  import ane_fft_pkg::*;
+(
+    input  logic                    i_clk,
+    input  logic                    i_rst_n,
+    input  carrier_t                i_carrier,
+    input  logic                    i_desc_valid,
+    input  desc_t                   i_desc,
+    output logic                    o_desc_ready,
+    input  logic       [SCNT_W-1:0] i_wr_cnt,
+    output logic                    o_rd_valid,
+    output logic       [SCNT_W-1:0] o_rd_cnt,
+    input  logic                    i_rd_ready,
+    input  logic                    i_rd_data_valid,
+    input  ant12_t                  i_rd_data,
+    output logic                    o_keep_valid,
+    output logic       [SCNT_W-1:0] o_keep_cnt,
+    input  logic       [       1:0] i_bank_busy,
+    input  ctx_table_t              i_ctx,
+    output fft_in_t                 o_fft,
+    output logic                    o_idle
+);
+
+  localparam int unsigned SAMPLE_DEPTH = 16;
+  localparam int unsigned PREFILL = 8;
+  localparam int unsigned INFO_DEPTH = 4;
+  localparam int unsigned NCO_ITER = 16;
+  localparam int unsigned NCO_CYCLES = 2 + NCO_ITER + 3;
+  localparam int unsigned DRAIN_CYCLES = NCO_CYCLES + FFT_PIPE_CYCLES + 4;
+  localparam int unsigned QUIET_W = $clog2(DRAIN_CYCLES + 1);
+  localparam int unsigned IDX_W = FFT_LOG2_MAX + 1;
+  localparam int unsigned RESERVE_W = $clog2(SAMPLE_DEPTH + 1);
+  localparam int unsigned LEVEL_W = $clog2(SAMPLE_DEPTH + 1);
+  localparam int unsigned K_W = OFFSET_W + 2;
+  localparam int unsigned K_LO_W = 12;
+  localparam int unsigned HI_PROD_W = NCO_W - K_LO_W;
+  localparam int unsigned BACKOFF_SHIFT = 6;
+  localparam logic [3:0] LOG2N_2048 = 4'd11;
+
+  typedef enum logic [1:0] {
+    ST_BOUNDARY,
+    ST_READ,
+    ST_FLUSH
+  } state_e;
+
+  typedef struct packed {
+    logic [NCO_W-1:0] phase0;
+    logic [NCO_W-1:0] cfo;
+    tag_t             tag;
+  } info_t;
+
+  typedef struct packed {
+    logic   first;
+    logic   last;
+    logic   dummy;
+    ant12_t s;
+  } entry_t;
+
+  typedef struct packed {
+    logic first;
+    logic last;
+    logic dummy;
+  } mark_t;
+
+  // A context is live while its entry holds this PPDU and is not aborted
+  function automatic logic ctx_live(input ctx_table_t ctx, input logic [PPDU_W-1:0] ppdu);
+    return ctx[ppdu[0]].valid && (ctx[ppdu[0]].ppdu == ppdu) && !ctx[ppdu[0]].aborted;
+  endfunction
+
+  logic [$clog2(INFO_DEPTH+1)-1:0] info_level;
+
+  // Every antenna is fed whatever the mask
+  wire unused_mask;
+
+  assign unused_mask = ^{i_carrier.ant_mask, info_level};
+
+  // Size
+  logic [3:0] log2n_r;
+  logic [IDX_W-1:0] size_r;
+
+  // The size follows the carrier through reset, so it is right from the first cycle after it.
+  always_ff @(posedge i_clk) begin
+    log2n_r <= fft_log2(i_carrier.bw);
+    size_r  <= fft_size(i_carrier.bw);
+  end
+
+  // Descriptor slot
+  logic                        take;
+  logic                        desc_ready_r;
+  logic                        next_valid_r;
+  logic                        next_valid_nxt;
+  desc_t                       next_r;
+  logic                        next_complete_r;
+  logic                        next_live;
+  logic        [   SCNT_W-1:0] window_end_r;
+  logic        [   SCNT_W-1:0] fill_margin;
+  logic        [          2:0] phase_pipe_r;
+  logic                        phase_done_r;
+  logic signed [      K_W-1:0] k_r;
+  logic        [    NCO_W-1:0] prod_lo_r;
+  logic        [HI_PROD_W-1:0] prod_hi_r;
+  logic        [    NCO_W-1:0] phase0_r;
+  logic                        leave_slot;
+
+  assign o_desc_ready = desc_ready_r;
+  assign take = i_desc_valid && desc_ready_r;
+  assign next_live = ctx_live(i_ctx, next_r.tag.ppdu);
+  assign next_valid_nxt = take || (next_valid_r && !leave_slot);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      next_valid_r <= 1'b0;
+      desc_ready_r <= 1'b0;
+    end else begin
+      next_valid_r <= next_valid_nxt;
+      desc_ready_r <= !next_valid_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (take) begin
+      next_r <= i_desc;
+      window_end_r <= i_desc.start_cnt + SCNT_W'(size_r);
+      k_r <= signed'(K_W'(i_desc.tag.offset)) - signed'(K_W'(size_r >> BACKOFF_SHIFT));
+    end
+  end
+
+  // Window complete once every one of its N samples is written
+  assign fill_margin = i_wr_cnt - window_end_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      next_complete_r <= 1'b0;
+    end else begin
+      next_complete_r <= next_valid_r && !take && !fill_margin[SCNT_W-1];
+    end
+  end
+
+  // Start phase cfo * (offset - N/64), one multiply per stage
+  always_ff @(posedge i_clk) begin
+    prod_lo_r <= next_r.cfo * NCO_W'(unsigned'(k_r[K_LO_W-1:0]));
+    prod_hi_r <= next_r.cfo[HI_PROD_W-1:0] * unsigned'(HI_PROD_W'(signed'(k_r[K_W-1:K_LO_W])));
+    phase0_r  <= prod_lo_r + {prod_hi_r, K_LO_W'(0)};
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      phase_pipe_r <= '0;
+      phase_done_r <= 1'b0;
+    end else begin
+      phase_pipe_r <= {phase_pipe_r[1:0], take};
+      if (take) begin
+        phase_done_r <= 1'b0;
+      end else if (phase_pipe_r[2]) begin
+        phase_done_r <= 1'b1;
+      end
+    end
+  end
+
+  // Symbol boundary decision
+  state_e              state_r;
+  logic                at_boundary;
+  logic                hold_real_r;
+  logic                hold_bank_r;
+  logic                hold_last_r;
+  logic   [PPDU_W-1:0] hold_ppdu_r;
+  logic                hold_live;
+  logic                real_bank_r;
+  logic                bank_ok;
+  logic                next_settling;
+  logic                next_ready;
+  logic                drop;
+  logic                flush_want;
+  logic                start_window;
+  logic                start_flush;
+  logic                info_ready;
+
+  assign at_boundary = (state_r == ST_BOUNDARY);
+  assign hold_live = ctx_live(i_ctx, hold_ppdu_r);
+  assign bank_ok = !hold_real_r || !i_bank_busy[hold_bank_r];
+  assign next_settling = next_valid_r ? !phase_done_r : i_desc_valid;
+  assign next_ready = next_valid_r && phase_done_r && next_complete_r && next_live;
+  assign drop = at_boundary && next_valid_r && !next_live;
+
+  // At 2048 points a symbol is flushed only when nothing of its PPDU follows.
+  assign flush_want = hold_real_r && ((log2n_r != LOG2N_2048) || hold_last_r || !hold_live);
+
+  assign start_window = at_boundary && next_ready && bank_ok && info_ready;
+  assign start_flush = at_boundary && !next_settling && !drop && !next_ready && flush_want
+      && bank_ok;
+  assign leave_slot = drop || start_window;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hold_real_r <= 1'b0;
+      hold_bank_r <= 1'b0;
+      hold_last_r <= 1'b0;
+      hold_ppdu_r <= '0;
+      real_bank_r <= 1'b0;
+    end else if (start_window) begin
+      hold_real_r <= 1'b1;
+      hold_bank_r <= real_bank_r;
+      hold_last_r <= next_r.tag.last;
+      hold_ppdu_r <= next_r.tag.ppdu;
+      real_bank_r <= !real_bank_r;
+    end else if (start_flush) begin
+      hold_real_r <= 1'b0;
+    end
+  end
+
+  // Request issue
+  logic  [    IDX_W-1:0] idx_r;
+  logic  [   SCNT_W-1:0] rd_cnt_r;
+  logic  [RESERVE_W-1:0] reserved_r;
+  logic                  can_issue;
+  logic                  issue;
+  logic                  window_done;
+  mark_t                 issue_mark;
+  logic                  pop;
+
+  assign can_issue = (reserved_r < RESERVE_W'(SAMPLE_DEPTH));
+  assign o_rd_valid = (state_r == ST_READ) && can_issue;
+  assign o_rd_cnt = rd_cnt_r;
+  assign issue = can_issue && ((state_r == ST_FLUSH) || ((state_r == ST_READ) && i_rd_ready));
+  assign window_done = issue && (idx_r == size_r - 1'b1);
+  assign issue_mark = '{
+          first: (idx_r == '0),
+          last: (idx_r == size_r - 1'b1),
+          dummy: (state_r == ST_FLUSH)
+      };
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= ST_BOUNDARY;
+      idx_r <= '0;
+      rd_cnt_r <= '0;
+    end else if (start_window) begin
+      state_r <= ST_READ;
+      idx_r <= '0;
+      rd_cnt_r <= next_r.start_cnt;
+    end else if (start_flush) begin
+      state_r <= ST_FLUSH;
+      idx_r   <= '0;
+    end else if (issue) begin
+      idx_r <= idx_r + 1'b1;
+      rd_cnt_r <= rd_cnt_r + 1'b1;
+      if (window_done) begin
+        state_r <= ST_BOUNDARY;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      reserved_r <= '0;
+    end else if (issue != pop) begin
+      reserved_r <= issue ? reserved_r + 1'b1 : reserved_r - 1'b1;
+    end
+  end
+
+  // Read latency, with dummy requests riding along
+  logic   [INGRESS_RD_LAT-1:0] ret_valid_r;
+  mark_t                       ret_mark;
+  logic                        push;
+  entry_t                      push_entry;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ret_valid_r <= '0;
+    end else begin
+      ret_valid_r <= {ret_valid_r[INGRESS_RD_LAT-2:0], issue};
+    end
+  end
+
+  ane_delay #(
+      .WIDTH($bits(mark_t)),
+      .DELAY(INGRESS_RD_LAT)
+  ) u_mark_delay (
+      .i_clk(i_clk),
+      .i_d  (issue_mark),
+      .o_q  (ret_mark)
+  );
+
+  assign push = ret_valid_r[INGRESS_RD_LAT-1];
+  assign push_entry = '{
+          first: ret_mark.first,
+          last: ret_mark.last,
+          dummy: ret_mark.dummy,
+          s: ret_mark.dummy ? ant12_t'('0) : i_rd_data
+      };
+
+  // Sample and window FIFOs
+  logic                 sample_ready;
+  logic                 sample_valid;
+  entry_t               head;
+  logic   [LEVEL_W-1:0] sample_level;
+  logic   [        1:0] lasts_r;
+  logic                 run_r;
+  logic                 info_push;
+  logic                 info_valid;
+  logic                 info_pop;
+  info_t                info_head;
+  info_t                info_entry;
+
+  ane_fifo #(
+      .WIDTH($bits(entry_t)),
+      .DEPTH(SAMPLE_DEPTH)
+  ) u_sample_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(push),
+      .o_ready(sample_ready),
+      .i_data (push_entry),
+      .o_valid(sample_valid),
+      .i_ready(pop),
+      .o_data (head),
+      .o_level(sample_level)
+  );
+
+  assign info_push  = start_window;
+  assign info_entry = '{phase0: phase0_r, cfo: next_r.cfo, tag: next_r.tag};
+  assign info_pop   = pop && head.first && !head.dummy;
+
+  ane_fifo #(
+      .WIDTH($bits(info_t)),
+      .DEPTH(INFO_DEPTH)
+  ) u_info_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(info_push),
+      .o_ready(info_ready),
+      .i_data (info_entry),
+      .o_valid(info_valid),
+      .i_ready(info_pop),
+      .o_data (info_head),
+      .o_level(info_level)
+  );
+
+  // Each window starts once PREFILL samples wait, then runs one per cycle.
+  assign pop = sample_valid && (run_r || (sample_level >= LEVEL_W'(PREFILL)) || (lasts_r != '0));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      run_r   <= 1'b0;
+      lasts_r <= '0;
+    end else begin
+      if (pop) begin
+        run_r <= !head.last;
+      end
+      lasts_r <= lasts_r + 2'(push && push_entry.last) - 2'(pop && head.last);
+    end
+  end
+
+  // Derotation
+  tag_t       cur_tag_r;
+  feed_side_t nco_side_in;
+  logic       nco_valid;
+  ant16_t     nco_data;
+  feed_side_t nco_side;
+
+  always_ff @(posedge i_clk) begin
+    if (info_pop) begin
+      cur_tag_r <= info_head.tag;
+    end
+  end
+
+  assign nco_side_in = '{
+          first: head.first,
+          last: head.last,
+          dummy: head.dummy,
+          tag: info_pop ? info_head.tag : cur_tag_r
+      };
+
+  ane_nco #(
+      .ITER(NCO_ITER)
+  ) u_nco (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_valid (pop),
+      .i_load  (info_pop),
+      .i_phase0(info_head.phase0),
+      .i_step  (info_head.cfo),
+      .i_data  (head.s),
+      .i_side  (nco_side_in),
+      .o_valid (nco_valid),
+      .o_data  (nco_data),
+      .o_side  (nco_side)
+  );
+
+  // Outputs
+  fft_in_t               fft_r;
+  logic                  keep_valid_r;
+  logic    [ SCNT_W-1:0] keep_cnt_r;
+  logic    [QUIET_W-1:0] quiet_r;
+  logic                  idle_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fft_r.valid <= 1'b0;
+    end else begin
+      fft_r.valid <= nco_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (nco_valid) begin
+      fft_r.first <= nco_side.first;
+      fft_r.last  <= nco_side.last;
+      fft_r.dummy <= nco_side.dummy;
+      fft_r.s     <= nco_data;
+      fft_r.tag   <= nco_side.tag;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      keep_valid_r <= 1'b0;
+      keep_cnt_r <= '0;
+      quiet_r <= QUIET_W'(DRAIN_CYCLES);
+      idle_r <= 1'b1;
+    end else begin
+      keep_valid_r <= (state_r == ST_READ) || next_valid_r;
+      keep_cnt_r   <= (state_r == ST_READ) ? rd_cnt_r : next_r.start_cnt;
+      if (pop) begin
+        quiet_r <= '0;
+      end else if (quiet_r != QUIET_W'(DRAIN_CYCLES)) begin
+        quiet_r <= quiet_r + 1'b1;
+      end
+      idle_r <= at_boundary && !next_valid_r && !hold_real_r && (reserved_r == '0)
+          && (quiet_r == QUIET_W'(DRAIN_CYCLES));
+    end
+  end
+
+  assign o_fft = fft_r;
+  assign o_keep_valid = keep_valid_r;
+  assign o_keep_cnt = keep_cnt_r;
+  assign o_idle = idle_r;
+
+  // Assertions
+`ifndef SYNTHESIS
+  a_rd_request_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_rd_valid && !i_rd_ready) |=> (o_rd_valid && $stable(
+      o_rd_cnt
+  )))
+  else $error("ane_feeder: read request dropped before it was taken");
+
+  a_rd_data_on_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rd_data_valid == (push && !ret_mark.dummy))
+  else $error("ane_feeder: ingress data out of step with the requests");
+
+  a_sample_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> sample_ready)
+  else $error("ane_feeder: sample FIFO overrun");
+
+  a_window_info :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) info_pop |-> info_valid)
+  else $error("ane_feeder: window started with no window record");
+
+  a_bank_released :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ((start_window || start_flush) && hold_real_r) |-> !i_bank_busy[hold_bank_r])
+  else $error("ane_feeder: symbol pushed out into a busy bank");
+
+  a_window_written :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) start_window |-> !fill_margin[SCNT_W-1])
+  else $error("ane_feeder: window started before it was written");
+
+  a_size_steady :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_idle |=> $stable(log2n_r))
+  else $error("ane_feeder: FFT size changed while busy");
+`endif
+
+endmodule
