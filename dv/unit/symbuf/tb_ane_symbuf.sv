@@ -1,0 +1,305 @@
+// Symbol buffer testbench: behavioral FFT writer, CFO and weight-flag models,
+// random pauses and aborts, read order checked against the NumPy list
+module tb_ane_symbuf;
+  import ane_pkg::*;
+
+  localparam int unsigned WATCHDOG_CYCLES = 2000000;
+  localparam int unsigned MAX_TONES = 200000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  carrier_t carrier;
+  fft_out_t fft;
+  logic [1:0] bank_busy;
+  ctx_table_t ctx;
+  icfo_t icfo;
+  wflag_t wflag;
+  logic pause;
+  train_t train;
+  ytone_t ytone;
+
+  always #1 clk = ~clk;
+
+  ane_symbuf u_dut (
+      .i_clk      (clk),
+      .i_rst_n    (rst_n),
+      .i_carrier  (carrier),
+      .i_fft      (fft),
+      .o_bank_busy(bank_busy),
+      .i_ctx      (ctx),
+      .i_icfo     (icfo),
+      .i_wflag    (wflag),
+      .i_pause    (pause),
+      .o_train    (train),
+      .o_ytone    (ytone)
+  );
+
+  function automatic cs16_t bin_word(int ppdu, int kind, int dsym, int bin, int ant);
+    logic [31:0] h;
+    h = 32'(ppdu * 1000003 + kind * 7919 + dsym * 104729 + bin * 40503 + ant * 977 + 12345);
+    h = h * 32'd2654435761;
+    return {h[15:0], h[31:16]};
+  endfunction
+
+  function automatic int bit_reverse(int value, int bits);
+    int result = 0;
+    for (int i = 0; i < bits; i++) result |= ((value >> i) & 1) << (bits - 1 - i);
+    return result;
+  endfunction
+
+  // Expected read order
+  int exp_ppdu[MAX_TONES], exp_kind[MAX_TONES], exp_dsym[MAX_TONES], exp_tone[MAX_TONES];
+  int exp_bin[MAX_TONES], exp_pilot[MAX_TONES], exp_pidx[MAX_TONES];
+  int exp_first[MAX_TONES], exp_last[MAX_TONES], exp_aborted[MAX_TONES];
+  int n_expected = 0;
+  int ptr = 0;
+  int shift_of[256];
+  bit icfo_sent[256];
+
+  int checks = 0;
+  int errors = 0;
+  int tones_out = 0;
+  int skipped = 0;
+  bit writer_done = 1'b0;
+
+  task automatic fail(string msg);
+    $error("%s", msg);
+    errors++;
+  endtask
+
+  // Writer
+  initial begin
+    string dir;
+    int fd;
+    int ppdu, kind, dsym, last, bw, shift, abort_here;
+    int n, bits, gap;
+    logic wr_bank;
+    if (!$value$plusargs("VEC_DIR=%s", dir)) $fatal(1, "VEC_DIR not given");
+    fd = $fopen({dir, "/expected.txt"}, "r");
+    if (fd == 0) $fatal(1, "vectors missing in %s", dir);
+    while ($fscanf(
+        fd,
+        "%d %d %d %d %d %d %d %d %d %d",
+        exp_ppdu[n_expected],
+        exp_kind[n_expected],
+        exp_dsym[n_expected],
+        exp_tone[n_expected],
+        exp_bin[n_expected],
+        exp_pilot[n_expected],
+        exp_pidx[n_expected],
+        exp_first[n_expected],
+        exp_last[n_expected],
+        exp_aborted[n_expected]
+    ) == 10)
+    n_expected++;
+    $fclose(fd);
+    fd = $fopen({dir, "/symbols.txt"}, "r");
+    wr_bank = 1'b0;
+    fft = '0;
+    ctx = '0;
+    carrier = '0;
+    carrier.ant_mask = 4'hf;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    while ($fscanf(
+        fd, "%d %d %d %d %d %d %d", ppdu, kind, dsym, last, bw, shift, abort_here
+    ) == 7) begin
+      shift_of[ppdu] = shift;
+      if (bw_e'(bw) != carrier.bw) begin
+        while (bank_busy != 2'b00) @(posedge clk);
+        repeat (10) @(posedge clk);
+        carrier.bw <= bw_e'(bw);
+        @(posedge clk);
+      end
+      if (kind == KIND_LTF1) begin
+        ctx[ppdu%2].valid <= 1'b1;
+        ctx[ppdu%2].ppdu <= PPDU_W'(ppdu);
+        ctx[ppdu%2].aborted <= 1'b0;
+      end
+      while (bank_busy[wr_bank]) @(posedge clk);
+      n = int'(fft_size(bw_e'(bw)));
+      bits = int'(fft_log2(bw_e'(bw)));
+      for (int i = 0; i < n; i++) begin
+        fft_out_t word;
+        gap = ($urandom_range(0, 9) == 0) ? $urandom_range(1, 3) : 0;
+        repeat (gap) begin
+          fft.valid <= 1'b0;
+          @(posedge clk);
+        end
+        word = '0;
+        word.valid = 1'b1;
+        word.bin = BIN_IDX_W'(bit_reverse(i, bits));
+        word.last = i == n - 1;
+        word.tag.ppdu = PPDU_W'(ppdu);
+        word.tag.kind = kind_e'(kind);
+        word.tag.dsym = DSYM_W'(dsym);
+        word.tag.last = last[0];
+        for (int a = 0; a < N_ANT; a++) word.y[a] = bin_word(ppdu, kind, dsym, int'(word.bin), a);
+        fft <= word;
+        if (abort_here != 0 && i == n / 2) ctx[ppdu%2].aborted <= 1'b1;
+        @(posedge clk);
+      end
+      fft.valid <= 1'b0;
+      wr_bank = !wr_bank;
+    end
+    writer_done = 1'b1;
+  end
+
+  // Estimator and weight-former models: CFO verdict after LTF1, flags after LTF2 and MLTF4
+  int icfo_timer = -1, hdr_timer = -1, mimo_timer = -1;
+  int icfo_ppdu, hdr_ppdu, mimo_ppdu;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      icfo  <= '0;
+      wflag <= '0;
+    end else begin
+      icfo.valid <= 1'b0;
+      if (train.valid && train.last && train.tag.kind == KIND_LTF1) begin
+        icfo_timer = $urandom_range(0, 300);
+        icfo_ppdu  = int'(train.tag.ppdu);
+      end
+      if (train.valid && train.first && train.tag.kind == KIND_LTF2)
+        wflag.hdr_done[train.tag.ppdu[0]] <= 1'b0;
+      if (train.valid && train.last && train.tag.kind == KIND_LTF2) begin
+        hdr_timer = $urandom_range(0, 400);
+        hdr_ppdu  = int'(train.tag.ppdu);
+      end
+      if (train.valid && train.first && train.tag.kind == KIND_MLTF4)
+        wflag.mimo_done[train.tag.ppdu[0]] <= 1'b0;
+      if (train.valid && train.last && train.tag.kind == KIND_MLTF4) begin
+        mimo_timer = $urandom_range(0, 400);
+        mimo_ppdu  = int'(train.tag.ppdu);
+      end
+      if (icfo_timer == 0) begin
+        icfo.valid <= 1'b1;
+        icfo.ppdu  <= PPDU_W'(icfo_ppdu);
+        icfo.shift <= 2'(shift_of[icfo_ppdu]);
+        icfo_sent[icfo_ppdu] = 1'b1;
+      end
+      if (hdr_timer == 0) wflag.hdr_done[hdr_ppdu%2] <= 1'b1;
+      if (mimo_timer == 0) wflag.mimo_done[mimo_ppdu%2] <= 1'b1;
+      if (icfo_timer >= 0) icfo_timer--;
+      if (hdr_timer >= 0) hdr_timer--;
+      if (mimo_timer >= 0) mimo_timer--;
+    end
+  end
+
+  // Framer back-pressure model
+  always @(posedge clk) begin
+    if (!rst_n) pause <= 1'b0;
+    else if ($urandom_range(0, 99) < 8) pause <= !pause;
+  end
+
+  // Checker
+  always @(posedge clk) begin
+    if (rst_n && (train.valid || ytone.valid)) begin
+      tag_t tag;
+      int tone, first, last, pilot, pidx, bin;
+      bit matched;
+      tones_out++;
+      checks++;
+      if (train.valid && ytone.valid) fail("both outputs valid in one cycle");
+      tag   = train.valid ? train.tag : ytone.tag;
+      tone  = train.valid ? int'(train.tone) : int'(ytone.tone);
+      first = train.valid ? int'(train.first) : int'(ytone.first);
+      last  = train.valid ? int'(train.last) : int'(ytone.last);
+      pilot = train.valid ? 0 : int'(ytone.pilot);
+      pidx  = train.valid ? 0 : int'(ytone.pidx);
+      if (ytone.valid != (tag.kind == KIND_HDR || tag.kind == KIND_DATA))
+        fail($sformatf("kind %0d on the wrong output", tag.kind));
+      // An aborted PPDU may stop anywhere: skip the rest of its symbol
+      matched = 1'b0;
+      while (!matched && ptr < n_expected) begin
+        if (int'(tag.ppdu) == exp_ppdu[ptr] && int'(tag.kind) == exp_kind[ptr]
+            && int'(tag.dsym) == exp_dsym[ptr] && tone == exp_tone[ptr]) begin
+          matched = 1'b1;
+        end else if (exp_aborted[ptr] != 0) begin
+          do begin
+            ptr++;
+            skipped++;
+          end while (ptr < n_expected && exp_first[ptr] == 0);
+        end else begin
+          break;
+        end
+      end
+      if (!matched) begin
+        fail($sformatf(
+             "tone %0d of ppdu %0d kind %0d dsym %0d out of order (expected tone %0d of ppdu %0d kind %0d)",
+             tone,
+             tag.ppdu,
+             tag.kind,
+             tag.dsym,
+             exp_tone[ptr],
+             exp_ppdu[ptr],
+             exp_kind[ptr]
+             ));
+        $finish;
+      end
+      bin = exp_bin[ptr];
+      if (first != exp_first[ptr] || last != exp_last[ptr] || pilot != exp_pilot[ptr]
+          || pidx != exp_pidx[ptr])
+        fail($sformatf(
+             "flags of tone %0d ppdu %0d kind %0d: first %0d last %0d pilot %0d pidx %0d",
+             tone,
+             tag.ppdu,
+             tag.kind,
+             first,
+             last,
+             pilot,
+             pidx
+             ));
+      for (int a = 0; a < N_ANT; a++) begin
+        cs16_t got;
+        got = train.valid ? train.y[a] : ytone.y[a];
+        checks++;
+        if (got != bin_word(int'(tag.ppdu), int'(tag.kind), int'(tag.dsym), bin, a))
+          fail($sformatf(
+               "data of tone %0d antenna %0d ppdu %0d kind %0d: not bin %0d",
+               tone,
+               a,
+               tag.ppdu,
+               tag.kind,
+               bin
+               ));
+      end
+      checks++;
+      if (tag.kind != KIND_LTF1 && !icfo_sent[tag.ppdu])
+        fail($sformatf("ppdu %0d kind %0d read before its CFO verdict", tag.ppdu, tag.kind));
+      if (tag.kind == KIND_HDR && !wflag.hdr_done[tag.ppdu[0]])
+        fail($sformatf("HDR of ppdu %0d read before the header pass", tag.ppdu));
+      if (tag.kind == KIND_DATA && tag.dsym == 0 && first == 1 && !wflag.mimo_done[tag.ppdu[0]])
+        fail($sformatf("DATA 0 of ppdu %0d read before the MIMO pass", tag.ppdu));
+      ptr++;
+    end
+  end
+
+  // End and watchdog
+  initial begin
+    for (int cycle = 0; cycle < WATCHDOG_CYCLES; cycle++) begin
+      @(posedge clk);
+      if (writer_done && bank_busy == 2'b00) begin
+        repeat (20) @(posedge clk);
+        while (ptr < n_expected && exp_aborted[ptr] != 0) begin
+          ptr++;
+          skipped++;
+        end
+        if (ptr != n_expected) fail($sformatf("%0d expected tones never read", n_expected - ptr));
+        if (checks == 0) fail("no checks ran");
+        if (errors == 0) begin
+          $display(
+              "PASS tb_ane_symbuf: %0d tones read, %0d checks, %0d tones of aborted PPDUs skipped",
+              tones_out, checks, skipped);
+        end else begin
+          $error("FAIL tb_ane_symbuf: %0d errors in %0d checks", errors, checks);
+        end
+        $finish;
+      end
+    end
+    $error("watchdog: no end after %0d cycles (%0d of %0d tones read)", WATCHDOG_CYCLES, ptr,
+           n_expected);
+    $finish;
+  end
+
+endmodule

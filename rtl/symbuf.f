@@ -1,0 +1,1 @@
+rtl/symbuf/ane_symbuf.sv

@@ -1,0 +1,355 @@
+// Symbol buffer: two banks of one symbol, written by the FFT in bit-reversed
+// order and read in tone order once complete, so it also serves as the FFT's
+// reorder buffer. Training symbols go to the estimator and HDR and DATA
+// symbols, pilots first, to the detector, with the PPDU's integer CFO added
+// to the bin. The reader waits for the CFO verdict and weight flags, pauses
+// between tones on request and releases a bank when its read ends or drops.
+module ane_symbuf
+  import ane_pkg::*;
+(
+    input  logic             i_clk,
+    input  logic             i_rst_n,
+    // Only the bandwidth matters to the reader
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  carrier_t         i_carrier,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  fft_out_t         i_fft,
+    output logic       [1:0] o_bank_busy,
+    input  ctx_table_t       i_ctx,
+    input  icfo_t            i_icfo,
+    input  wflag_t           i_wflag,
+    input  logic             i_pause,
+    output train_t           o_train,
+    output ytone_t           o_ytone
+);
+
+  localparam int unsigned N_BANKS = 2;
+  localparam int unsigned WORD_W = $bits(ant16_t);
+  localparam int unsigned CFO_STEP = ICFO_TONES;
+  localparam int unsigned GUARD_TONES = ICFO_TONES;
+  localparam int signed DC_LOW = -2;
+  localparam int signed DC_HIGH = 2;
+  localparam int signed PILOT_GAP = PILOT_STEP;
+  localparam int signed PILOT_DC_GAP = 2 * PILOT_FIRST;
+
+  typedef enum logic [1:0] {
+    BANK_FREE,
+    BANK_FILL,
+    BANK_FULL
+  } bank_state_e;
+
+  typedef enum logic {
+    READ_WAIT,
+    READ_RUN
+  } read_state_e;
+
+  typedef enum logic [1:0] {
+    SEQ_EXTENDED,
+    SEQ_OCCUPIED,
+    SEQ_PILOTS,
+    SEQ_DATA
+  } seq_e;
+
+  typedef logic signed [TONE_W-1:0] tone_t;
+
+  // Carrier numerology
+  tone_t k_max;
+  tone_t pilot_low;
+  logic [PILOT_IDX_W-1:0] pilot_last;
+  logic [PILOT_IDX_W-1:0] pilot_mid;
+  logic [BIN_IDX_W-1:0] bin_mask;
+
+  always_comb begin
+    logic [6:0] pilots;
+    pilots = n_pilots(i_carrier.bw);
+    k_max = tone_t'(tone_max(i_carrier.bw));
+    pilot_low = -tone_t'(PILOT_FIRST + PILOT_STEP * (int'(pilots) / 2 - 1));
+    pilot_last = PILOT_IDX_W'(pilots - 7'd1);
+    pilot_mid = PILOT_IDX_W'((pilots >> 1) - 7'd1);
+    bin_mask = BIN_IDX_W'(fft_size(i_carrier.bw) - 12'd1);
+  end
+
+  // Bank states
+  bank_state_e bank_state_r[N_BANKS];
+  tag_t bank_tag_r[N_BANKS];
+  logic wr_bank_r;
+  logic rd_bank_r;
+  logic release_bank;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_bank_r <= 1'b0;
+    end else if (i_fft.valid && i_fft.last) begin
+      wr_bank_r <= !wr_bank_r;
+    end
+  end
+
+  for (genvar b = 0; b < N_BANKS; b++) begin : g_bank_state
+    logic write_here;
+    assign write_here = i_fft.valid && wr_bank_r == 1'(b);
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        bank_state_r[b] <= BANK_FREE;
+      end else if (write_here && i_fft.last) begin
+        bank_state_r[b] <= BANK_FULL;
+      end else if (write_here) begin
+        bank_state_r[b] <= BANK_FILL;
+      end else if (release_bank && rd_bank_r == 1'(b)) begin
+        bank_state_r[b] <= BANK_FREE;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (write_here) begin
+        bank_tag_r[b] <= i_fft.tag;
+      end
+    end
+
+    assign o_bank_busy[b] = bank_state_r[b] != BANK_FREE;
+  end
+
+  // Integer CFO verdict per context entry
+  logic [1:0] icfo_known_r;
+  logic [PPDU_W-1:0] icfo_ppdu_r[2];
+  logic signed [1:0] icfo_shift_r[2];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      icfo_known_r <= '0;
+    end else if (i_icfo.valid) begin
+      icfo_known_r[i_icfo.ppdu[0]] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_icfo.valid) begin
+      icfo_ppdu_r[i_icfo.ppdu[0]]  <= i_icfo.ppdu;
+      icfo_shift_r[i_icfo.ppdu[0]] <= i_icfo.shift;
+    end
+  end
+
+  // Start and drop conditions of the bank in turn
+  tag_t rd_tag;
+  // Only some fields of the record are used here
+  /* verilator lint_off UNUSEDSIGNAL */
+  ctx_t rd_ctx;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic rd_entry;
+  logic rd_full;
+  logic rd_drop;
+  logic verdict_known;
+  logic gate_open;
+
+  always_comb begin
+    rd_tag = bank_tag_r[rd_bank_r];
+    rd_entry = rd_tag.ppdu[0];
+    rd_ctx = i_ctx[rd_entry];
+    rd_full = bank_state_r[rd_bank_r] == BANK_FULL;
+    rd_drop = !rd_ctx.valid || rd_ctx.aborted || rd_ctx.ppdu != rd_tag.ppdu;
+    verdict_known = icfo_known_r[rd_entry] && icfo_ppdu_r[rd_entry] == rd_tag.ppdu;
+    case (rd_tag.kind)
+      KIND_LTF1: gate_open = 1'b1;
+      KIND_HDR:  gate_open = verdict_known && i_wflag.hdr_done[rd_entry];
+      KIND_DATA: gate_open = verdict_known && (rd_tag.dsym != '0 || i_wflag.mimo_done[rd_entry]);
+      default:   gate_open = verdict_known;
+    endcase
+  end
+
+  // Tone sequencer
+  read_state_e read_state_r;
+  seq_e seq_r;
+  tone_t tone_r;
+  tone_t next_pilot_r;
+  logic [PILOT_IDX_W-1:0] pidx_r;
+  logic first_r;
+  logic signed [1:0] shift_r;
+  logic issue;
+  logic issue_last;
+  logic start;
+
+  assign start = read_state_r == READ_WAIT && rd_full && !rd_drop && gate_open;
+  assign issue = read_state_r == READ_RUN && !rd_drop && !i_pause;
+
+  always_comb begin
+    case (seq_r)
+      SEQ_EXTENDED: issue_last = tone_r == k_max + tone_t'(GUARD_TONES);
+      SEQ_PILOTS: issue_last = 1'b0;
+      default: issue_last = tone_r == k_max;
+    endcase
+  end
+
+  assign release_bank = (read_state_r == READ_WAIT && rd_full && rd_drop)
+    || (read_state_r == READ_RUN && (rd_drop || (issue && issue_last)));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_state_r <= READ_WAIT;
+      rd_bank_r <= 1'b0;
+      seq_r <= SEQ_EXTENDED;
+      tone_r <= '0;
+      next_pilot_r <= '0;
+      pidx_r <= '0;
+      first_r <= 1'b0;
+      shift_r <= '0;
+    end else if (release_bank) begin
+      read_state_r <= READ_WAIT;
+      rd_bank_r <= !rd_bank_r;
+    end else if (start) begin
+      read_state_r <= READ_RUN;
+      first_r <= 1'b1;
+      pidx_r <= '0;
+      next_pilot_r <= pilot_low;
+      shift_r <= rd_tag.kind == KIND_LTF1 ? 2'sd0 : icfo_shift_r[rd_entry];
+      case (rd_tag.kind)
+        KIND_LTF1: begin
+          seq_r  <= SEQ_EXTENDED;
+          tone_r <= -(k_max + tone_t'(GUARD_TONES));
+        end
+        KIND_HDR, KIND_DATA: begin
+          seq_r  <= SEQ_PILOTS;
+          tone_r <= pilot_low;
+        end
+        default: begin
+          seq_r  <= SEQ_OCCUPIED;
+          tone_r <= -k_max;
+        end
+      endcase
+    end else if (issue) begin
+      first_r <= 1'b0;
+      case (seq_r)
+        SEQ_EXTENDED: begin
+          tone_r <= tone_r + tone_t'(1);
+        end
+        SEQ_OCCUPIED: begin
+          tone_r <= tone_r == tone_t'(DC_LOW) ? tone_t'(DC_HIGH) : tone_r + tone_t'(1);
+        end
+        SEQ_PILOTS: begin
+          pidx_r <= pidx_r + 1'b1;
+          if (pidx_r == pilot_last) begin
+            seq_r  <= SEQ_DATA;
+            tone_r <= -k_max;
+          end else begin
+            tone_r <= tone_r + tone_t'(pidx_r == pilot_mid ? PILOT_DC_GAP : PILOT_GAP);
+          end
+        end
+        default: begin
+          // Step over the pilot or the DC gap without a bubble
+          if (tone_r == tone_t'(DC_LOW)) begin
+            tone_r <= tone_t'(DC_HIGH);
+          end else if (tone_r + tone_t'(1) == next_pilot_r) begin
+            tone_r <= tone_r + tone_t'(2);
+            next_pilot_r <= next_pilot_r
+              + tone_t'(next_pilot_r == -tone_t'(PILOT_FIRST) ? PILOT_DC_GAP : PILOT_GAP);
+          end else begin
+            tone_r <= tone_r + tone_t'(1);
+          end
+        end
+      endcase
+    end
+  end
+
+  // Bank RAMs
+  logic [BIN_IDX_W-1:0] rd_bin;
+  logic [WORD_W-1:0] rdata[N_BANKS];
+
+  assign rd_bin = BIN_IDX_W'(tone_r + tone_t'(CFO_STEP) * tone_t'(shift_r)) & bin_mask;
+
+  for (genvar b = 0; b < N_BANKS; b++) begin : g_bank
+    logic write_here;
+    logic read_here;
+    assign write_here = i_fft.valid && wr_bank_r == 1'(b);
+    assign read_here  = issue && rd_bank_r == 1'(b);
+
+    ane_ram_sp #(
+        .DEPTH(FFT_N_MAX),
+        .WIDTH(WORD_W)
+    ) u_ram (
+        .i_clk  (i_clk),
+        .i_en   (write_here || read_here),
+        .i_we   (write_here),
+        .i_addr (write_here ? i_fft.bin : rd_bin),
+        .i_wdata(i_fft.y),
+        .o_rdata(rdata[b])
+    );
+  end
+
+  // Read pipeline: RAM cycle, then output register
+  logic iss_valid_r;
+  logic iss_train_r;
+  logic iss_bank_r;
+  logic iss_first_r;
+  logic iss_last_r;
+  logic iss_pilot_r;
+  logic [PILOT_IDX_W-1:0] iss_pidx_r;
+  tone_t iss_tone_r;
+  tag_t iss_tag_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      iss_valid_r <= 1'b0;
+    end else begin
+      iss_valid_r <= issue;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    iss_train_r <= seq_r == SEQ_EXTENDED || seq_r == SEQ_OCCUPIED;
+    iss_bank_r  <= rd_bank_r;
+    iss_first_r <= first_r;
+    iss_last_r  <= issue_last;
+    iss_pilot_r <= seq_r == SEQ_PILOTS;
+    iss_pidx_r  <= seq_r == SEQ_PILOTS ? pidx_r : '0;
+    iss_tone_r  <= tone_r;
+    iss_tag_r   <= rd_tag;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_train.valid <= 1'b0;
+      o_ytone.valid <= 1'b0;
+    end else begin
+      o_train.valid <= iss_valid_r && iss_train_r;
+      o_ytone.valid <= iss_valid_r && !iss_train_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_train.first <= iss_first_r;
+    o_train.last <= iss_last_r;
+    o_train.tone <= iss_tone_r;
+    o_train.y <= rdata[iss_bank_r];
+    o_train.tag <= iss_tag_r;
+    o_ytone.first <= iss_first_r;
+    o_ytone.last <= iss_last_r;
+    o_ytone.pilot <= iss_pilot_r;
+    o_ytone.pidx <= iss_pidx_r;
+    o_ytone.tone <= iss_tone_r;
+    o_ytone.y <= rdata[iss_bank_r];
+    o_ytone.tag <= iss_tag_r;
+  end
+
+  // Assertions
+`ifndef SYNTHESIS
+  a_no_overwrite :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_fft.valid |-> bank_state_r[wr_bank_r] != BANK_FULL);
+
+  a_read_full_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    issue |-> bank_state_r[rd_bank_r] == BANK_FULL);
+
+  a_no_same_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_fft.valid && issue |-> wr_bank_r != rd_bank_r);
+
+  a_bin_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_fft.valid |-> (i_fft.bin & ~bin_mask) == '0);
+
+  a_pause_holds :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    read_state_r == READ_RUN && i_pause |-> !issue);
+`endif
+
+endmodule
