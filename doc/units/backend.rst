@@ -1,0 +1,213 @@
+Detector, pilot tracker and demapper
+====================================
+
+These three units turn the symbol buffer's HDR and DATA tones into soft
+bits. Each takes one tone per cycle with a fixed latency and has no stall
+input. Each drops a tone whose context entry is not valid, holds another
+PPDU number or is aborted, and each passes on only HDR and DATA tones.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Module
+     - Latency (cycles, input to output)
+   * - Detector
+     - ``ane_detector``
+     - 10
+   * - Pilot tracker
+     - ``ane_pilot_track``
+     - 176 for a data tone
+   * - Demapper
+     - ``ane_demapper``
+     - 9
+
+Detector
+--------
+
+For each tone the detector sends a weight read (``o_wrd``, bank
+``tag.ppdu[0]``, the tone) and meets the answer ``WSTORE_RD_LAT`` cycles
+later with the bins, which wait in a delay line. Sixteen ``ane_cmul``
+instances form the products ``G[s][r] y[r]`` at full precision (33 bits),
+two adder stages sum each row, and the row exponent is applied with rounding
+half up and saturation to 16 bits:
+
+``x[s] = sat16(round(2^(exp[s] - 15) * sum_r G[s][r] y[r]))``
+
+So ``G`` is read as a 16-bit mantissa with 15 fraction bits, and the weight
+former must write ``exp`` to that convention. HDR uses stream 0 only, DATA
+the first ``n_ss`` streams, and the other streams are zero. The SINR, tone,
+flags and tag pass through unchanged.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+     - Meaning
+   * - ``i_ytone``
+     - in
+     - ``ytone_t``
+     - tones from the symbol buffer
+   * - ``i_ctx``
+     - in
+     - ``ctx_table_t``
+     - drop check and ``n_ss``
+   * - ``o_wrd``
+     - out
+     - ``wrd_t``
+     - weight read, registered, one per kept tone
+   * - ``i_wrec``
+     - in
+     - ``wrec_t``
+     - weight row, ``WSTORE_RD_LAT`` cycles after ``o_wrd``
+   * - ``o_eq``
+     - out
+     - ``eq_t``
+     - equalized tone on the Q8 grid
+
+Pilot tracker
+-------------
+
+The tracker measures the common phase and the sampling-offset slope of each
+symbol on its own pilots and removes them from the same symbol's data
+tones. We combine the streams, since both effects are common to all of
+them: each pilot is multiplied by its known sign ``L[k_p] (1 - 2 b7((u + s)
+mod 127))`` (``u = 0`` for HDR, ``dsym + 1`` for DATA) and the active
+streams are added. The sum is derotated by the estimator's prior for the
+symbol's offset ``t`` (``tag.offset``),
+``phase0 + omega t + (ramp + eps t) k``, computed once per symbol in a
+three-stage pipeline while the pilots wait.
+
+The residual slope is the angle of the summed products of neighbouring
+pilots (30 tones apart, the pair across DC left out) divided by 30, which
+cannot wrap within the specification's sampling-offset limit. The pilots
+are stored, and a second pass rotates them back by that slope and takes the
+common phase as the angle of their sum. The phase of tone ``k`` is then
+
+``theta(k) = prior(k) + phase + slope * k``
+
+Phases are kept in 40 bits (2^40 per turn), so the running sum does not
+drift over 1856 tones. Data tones pass through a delay line of 156 cycles
+(``ane_ram_1r1w``, 256 words), enough for the estimate at 64 pilots. At the
+first data tone the corrector loads ``theta(-k_max)`` and the slope, then
+adds ``slope``, ``2 slope`` or ``4 slope`` as the tone steps by 1, 2 (a
+pilot skipped) or 4 (across DC). Four ``ane_cordic_rot`` instances (14
+iterations) rotate the streams by ``-theta(k)``. Pilots are consumed, and
+the output carries ``first`` on the first and ``last`` on the last data
+tone of the symbol. ``a_estimate_ready`` checks that the estimate in use
+belongs to the symbol whose data tones are being corrected.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+     - Meaning
+   * - ``i_carrier``
+     - in
+     - ``carrier_t``
+     - bandwidth (pilot count and grid)
+   * - ``i_eq``
+     - in
+     - ``eq_t``
+     - pilots first, then data tones, per symbol
+   * - ``i_prior``
+     - in
+     - ``prior_t``
+     - one per PPDU, kept per context entry
+   * - ``i_ctx``
+     - in
+     - ``ctx_table_t``
+     - drop check and ``n_ss``
+   * - ``o_eq``
+     - out
+     - ``eq_t``
+     - corrected data tones
+
+A symbol whose PPDU has no prior is measured against a zero prior.
+
+Demapper
+--------
+
+The demapper computes the specification's soft bit exactly per axis. For
+each bit it takes the nearest level (the hard decision ``u``) and the
+nearest level across the closest boundary where that bit flips, found from
+the bit's region in ``u`` with shifts and masks, and forms the squared
+distance difference ``(s_h - s_o)(2x - s_h - s_o)`` in integers on the Q8
+grid. Each of the 48 bit metrics is then scaled by
+``SINR * c^2 * 2^LLR_SHIFT / 16`` with ``c^2 = 3 / (2 (M - 1))`` (1 for
+BPSK), rounded half up and saturated to +-127.
+
+The scale is the product of the SINR mantissa and a 16-bit mantissa of
+``c^2`` cut to 16 bits, with the exponents folded into one right shift. The
+cut and the constant are accurate to about 2^-14 relative, so a soft bit
+differs from the exact value only where that value lies within 0.02 of a
+rounding boundary. Bit 0 of a tone is the first axis bit of I, then the
+rest of I, then Q. HDR is one BPSK stream, DATA uses the modulation and
+``n_ss`` of its context entry, and unused bits and streams are zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+     - Meaning
+   * - ``i_eq``
+     - in
+     - ``eq_t``
+     - corrected data tones
+   * - ``i_ctx``
+     - in
+     - ``ctx_table_t``
+     - modulation and ``n_ss``, drop check
+   * - ``i_llr_shift``
+     - in
+     - 4 bits
+     - soft-bit scale, 4 gives the max-log value itself
+   * - ``o_llr``
+     - out
+     - ``llr_rec_t``
+     - ``n_bits`` per stream, ``llr[stream][bit]``
+   * - ``o_sat_valid``, ``o_sat_ppdu``, ``o_sat_count``
+     - out
+     - 1, 8, 6 bits
+     - saturated soft bits of the tone over all active streams
+
+Verification
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - What it checks
+     - Last result
+   * - ``make test-demapper``
+     - 4800 tones (HDR and all seven modulations, random and edge inputs,
+       random SINR and ``LLR_SHIFT``, one tone in four dropped) against a
+       brute-force NumPy max-log over all levels. Soft bits must match
+       exactly, or within 1 where the exact value is within 0.02 of a
+       rounding boundary. Saturation counts are checked.
+     - pass, 3198 tones, 153501 soft bits exact, 3 within 1
+   * - ``make test-detector``
+     - 3000 tones with random bins, weight rows and exponents, including
+       full-scale and saturating cases, against exact integer NumPy
+       products, with a weight-store model at the fixed latency that checks
+       each read's bank and tone.
+     - pass, 2378 tones, 14268 checks, exact
+   * - ``make test-tracker``
+     - Six PPDUs at 512, 1024 and 2048 points, 1 to 4 streams, BPSK to
+       4096-QAM, HDR and DATA symbols with a random prior, residual phase
+       (+-pi) and residual slope (up to two samples of timing), noise at
+       38 dB and random gaps. The NumPy model runs the same algorithm in
+       floating point, and every corrected tone must lie within
+       8 + 0.008 ``|x|`` of it.
+     - pass, 19024 tones, largest error 101 LSB
+
+The largest tracker error (0.0046 rad at tone 961, 2048 points) comes from
+the 16-bit CORDIC angle of the neighbour sum, which sets the slope step to
+2^-16 of a turn over 30 tones.

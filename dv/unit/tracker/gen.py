@@ -1,0 +1,142 @@
+#!/usr/bin/env python3
+"""Pilot tracker vectors: equalized symbols with a prior, a residual phase and
+slope, and a NumPy model of the tracker for the expected corrected tones."""
+import argparse
+from pathlib import Path
+
+import numpy as np
+
+K_MAX = {0: 241, 1: 481, 2: 961}
+N_PILOTS = {0: 16, 1: 32, 2: 64}
+FFT_SIZE = {0: 512, 1: 1024, 2: 2048}
+BITS = {0: 1, 1: 2, 2: 4, 3: 6, 4: 8, 5: 10, 6: 12}
+KIND_HDR, KIND_DATA = 2, 7
+
+
+def lfsr(length, taps, n_bits):
+    state = (1 << length) - 1
+    out = []
+    for _ in range(n_bits):
+        bit = ((state >> taps[0]) ^ (state >> taps[1])) & 1
+        out.append(bit)
+        state = ((state << 1) | bit) & ((1 << length) - 1)
+    return np.array(out)
+
+
+S9 = lfsr(9, (8, 4), 511)
+S7 = lfsr(7, (6, 3), 127)
+
+
+def tone_plan(bw):
+    k_max = K_MAX[bw]
+    occupied = [k for k in range(-k_max, k_max + 1) if abs(k) >= 2]
+    half = [17 + 30 * j for j in range(N_PILOTS[bw] // 2)]
+    pilots = sorted([-k for k in half] + half)
+    ltf = {k: 1 - 2 * S9[n % 511] for n, k in enumerate(occupied)}
+    data = [k for k in occupied if k not in pilots]
+    return pilots, data, ltf
+
+
+def unit_scale(mod):
+    return 1.0 if mod == 0 else np.sqrt(3.0 / (2.0 * (2 ** BITS[mod] - 1)))
+
+
+def prior_phase(prior, offset, tones):
+    """Predicted phase in turns, with the same modular arithmetic as the prior's units."""
+    phase0, omega, ramp, eps = prior
+    intercept = ((phase0 << 24) + (((omega * offset) % 2 ** 32) << 8)) % 2 ** 40
+    slope = ((ramp << 24) + eps * offset) % 2 ** 40
+    return ((intercept + slope * np.asarray(tones, dtype=object)) % 2 ** 40).astype(float) / 2 ** 40
+
+
+def track_model(pilot_x, pilots, ltf, u, n_active, prior, offset, data_tones, data_x):
+    """Tracker reference: combine, derotate by the prior, slope from neighbours, phase from the sum."""
+    signs = np.array([[ltf[k] * (1 - 2 * S7[(u + s) % 127]) for s in range(4)] for k in pilots])
+    z = (pilot_x[:, :n_active] * signs[:, :n_active]).sum(axis=1)
+    z = z * np.exp(-2j * np.pi * prior_phase(prior, offset, pilots))
+    mid = len(pilots) // 2
+    pairs = [p for p in range(1, len(pilots)) if p != mid]
+    slope = np.angle(sum(z[p] * np.conj(z[p - 1]) for p in pairs)) / 30.0
+    phase = np.angle(np.sum(z * np.exp(-1j * slope * np.array(pilots))))
+    total = 2 * np.pi * prior_phase(prior, offset, data_tones) + phase + slope * np.array(data_tones)
+    return data_x * np.exp(-1j * total)[:, None], phase, slope
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--seed", type=int, default=1)
+    args = parser.parse_args()
+    rng = np.random.default_rng(args.seed)
+    out = Path(args.out)
+    out.mkdir(parents=True, exist_ok=True)
+
+    stimulus, expected, priors = [], [], []
+    worst = 0.0
+    ppdu = 0
+    plan = [(0, 2, 1, 3), (0, 6, 4, 3), (1, 4, 2, 2), (2, 6, 4, 2), (2, 1, 3, 2), (0, 3, 1, 2)]
+    for bw, mod, n_ss, n_sym in plan:
+        pilots, data, ltf = tone_plan(bw)
+        n = FFT_SIZE[bw]
+        prior = (int(rng.integers(0, 2 ** 16)), int(rng.integers(-2 ** 22, 2 ** 22)),
+                 int(rng.integers(-2 ** 15, 2 ** 15)), int(rng.integers(-16000, 16000)))
+        priors.append(f"{ppdu} " + " ".join(str(v) for v in prior))
+        symbols = [(KIND_HDR, 0)] + [(KIND_DATA, d) for d in range(n_sym)]
+        for kind, dsym in symbols:
+            u = 0 if kind == KIND_HDR else dsym + 1
+            sym_mod = 0 if kind == KIND_HDR else mod
+            active = 1 if kind == KIND_HDR else n_ss
+            offset = int(rng.integers(0, 2 ** 21))
+            residual_phase = rng.uniform(-np.pi, np.pi)
+            residual_slope = rng.uniform(-1, 1) * 2 * np.pi * 2.0 / n
+            grid = 256.0 / unit_scale(sym_mod)
+            tones = pilots + data
+            x = np.zeros((len(tones), 4), dtype=complex)
+            for t, k in enumerate(tones):
+                for s in range(active):
+                    if t < len(pilots):
+                        value = grid * ltf[k] * (1 - 2 * S7[(u + s) % 127])
+                    elif sym_mod == 0:
+                        value = 256.0 * (2 * rng.integers(0, 2) - 1)
+                    else:
+                        top = 2 ** (BITS[sym_mod] // 2) - 1
+                        value = 256.0 * complex(2 * rng.integers(0, top + 1) - top,
+                                                2 * rng.integers(0, top + 1) - top)
+                    x[t, s] = value
+            theta = (2 * np.pi * prior_phase(prior, offset, tones) + residual_phase
+                     + residual_slope * np.array(tones))
+            noise = grid * 10 ** (-38 / 20) / np.sqrt(2)
+            rx = x * np.exp(1j * theta)[:, None]
+            rx[:, :active] += noise * (rng.standard_normal((len(tones), active))
+                                       + 1j * rng.standard_normal((len(tones), active)))
+            rx = np.clip(np.round(rx.real), -32768, 32767) + 1j * np.clip(np.round(rx.imag), -32768, 32767)
+            corrected, phase, slope = track_model(rx[:len(pilots)], pilots, ltf, u, active, prior,
+                                                  offset, data, rx[len(pilots):])
+            worst = max(worst, abs(np.angle(np.exp(1j * (phase - residual_phase)))),
+                        abs(slope - residual_slope) * K_MAX[bw])
+            for t, k in enumerate(tones):
+                is_pilot = t < len(pilots)
+                gap = int(rng.integers(1, 4)) if rng.random() < 0.1 else 0
+                fields = [gap, bw, kind, ppdu, dsym, k, int(is_pilot), t if is_pilot else 0,
+                          int(t == 0), int(t == len(tones) - 1), offset, n_ss - 1]
+                for s in range(4):
+                    fields += [int(rx[t, s].real), int(rx[t, s].imag)]
+                fields += [2048 + s for s in range(4)]
+                stimulus.append(" ".join(str(v) for v in fields))
+            for t, k in enumerate(data):
+                values = []
+                for s in range(4):
+                    values += [corrected[t, s].real, corrected[t, s].imag]
+                expected.append(f"{ppdu} {kind} {dsym} {k} {int(t == 0)} {int(t == len(data) - 1)} "
+                                + " ".join(f"{v:.3f}" for v in values))
+        ppdu += 1
+    (out / "stimulus.txt").write_text("\n".join(stimulus) + "\n")
+    (out / "expected.txt").write_text("\n".join(expected) + "\n")
+    (out / "priors.txt").write_text("\n".join(priors) + "\n")
+    print(f"{len(stimulus)} tones in, {len(expected)} out; model estimate error up to {worst:.4f} rad")
+    if worst > 0.1:
+        raise SystemExit("model estimate far from the applied residual")
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,213 @@
+// Pilot tracker testbench: synthetic equalized symbols with a prior and a
+// residual phase and slope, corrected tones checked against the NumPy model
+module tb_ane_pilot_track;
+  import ane_pkg::*;
+
+  localparam int unsigned WATCHDOG_CYCLES = 200000;
+  localparam int unsigned DRAIN_CYCLES = 400;
+  localparam real TOL_ABS = 8.0;
+  localparam real TOL_REL = 0.008;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  carrier_t carrier;
+  eq_t eq_in;
+  prior_t prior;
+  ctx_table_t ctx;
+  eq_t eq_out;
+
+  always #1 clk = ~clk;
+
+  ane_pilot_track u_dut (
+      .i_clk    (clk),
+      .i_rst_n  (rst_n),
+      .i_carrier(carrier),
+      .i_eq     (eq_in),
+      .i_prior  (prior),
+      .i_ctx    (ctx),
+      .o_eq     (eq_out)
+  );
+
+  int  checks = 0;
+  int  errors = 0;
+  int  received = 0;
+  real worst = 0.0;
+  bit  stimulus_done = 1'b0;
+  int  expected_fd;
+
+  task automatic fail(string msg);
+    $error("%s", msg);
+    errors++;
+  endtask
+
+  // Stimulus
+  initial begin
+    string dir;
+    int fd, prior_fd;
+    int gap, bw, kind, ppdu, dsym, tone, pilot, pidx, first, last, offset, n_ss_m1;
+    int re, im, man;
+    int prior_ppdu, phase0, omega, ramp, eps;
+    int current_ppdu;
+    if (!$value$plusargs("VEC_DIR=%s", dir)) $fatal(1, "VEC_DIR not given");
+    fd = $fopen({dir, "/stimulus.txt"}, "r");
+    prior_fd = $fopen({dir, "/priors.txt"}, "r");
+    expected_fd = $fopen({dir, "/expected.txt"}, "r");
+    current_ppdu = -1;
+    if (fd == 0 || prior_fd == 0 || expected_fd == 0) $fatal(1, "vectors missing in %s", dir);
+    eq_in = '0;
+    prior = '0;
+    ctx = '0;
+    carrier = '0;
+    carrier.ant_mask = 4'hf;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    while ($fscanf(
+        fd,
+        "%d %d %d %d %d %d %d %d %d %d %d %d",
+        gap,
+        bw,
+        kind,
+        ppdu,
+        dsym,
+        tone,
+        pilot,
+        pidx,
+        first,
+        last,
+        offset,
+        n_ss_m1
+    ) == 12) begin
+      eq_t next;
+      next = '0;
+      for (int s = 0; s < N_SS_MAX; s++) begin
+        void'($fscanf(fd, "%d %d", re, im));
+        next.x[s].re = SIG_W'(re);
+        next.x[s].im = SIG_W'(im);
+      end
+      for (int s = 0; s < N_SS_MAX; s++) begin
+        void'($fscanf(fd, "%d", man));
+        next.sinr[s].man = MAN_W'(man);
+        next.sinr[s].exp = EXP_W'(s);
+      end
+      if (ppdu != current_ppdu) begin
+        eq_in.valid <= 1'b0;
+        if (bw_e'(bw) != carrier.bw) begin
+          repeat (DRAIN_CYCLES) @(posedge clk);
+          carrier.bw <= bw_e'(bw);
+        end
+        void'($fscanf(prior_fd, "%d %d %d %d %d", prior_ppdu, phase0, omega, ramp, eps));
+        if (prior_ppdu != ppdu) $fatal(1, "prior file out of step");
+        ctx[ppdu%2].valid <= 1'b1;
+        ctx[ppdu%2].ppdu <= PPDU_W'(ppdu);
+        ctx[ppdu%2].aborted <= 1'b0;
+        ctx[ppdu%2].hdr.n_ss_m1 <= 2'(n_ss_m1);
+        @(posedge clk);
+        prior.valid <= 1'b1;
+        prior.ppdu <= PPDU_W'(ppdu);
+        prior.phase0 <= ANGLE_W'(phase0);
+        prior.omega <= 32'(omega);
+        prior.ramp <= ANGLE_W'(ramp);
+        prior.eps <= 24'(eps);
+        @(posedge clk);
+        prior.valid <= 1'b0;
+        current_ppdu = ppdu;
+      end
+      repeat (gap) begin
+        eq_in.valid <= 1'b0;
+        @(posedge clk);
+      end
+      next.valid = 1'b1;
+      next.first = first[0];
+      next.last = last[0];
+      next.pilot = pilot[0];
+      next.pidx = PILOT_IDX_W'(pidx);
+      next.tone = TONE_W'(tone);
+      next.tag.ppdu = PPDU_W'(ppdu);
+      next.tag.kind = kind_e'(kind);
+      next.tag.dsym = DSYM_W'(dsym);
+      next.tag.offset = OFFSET_W'(offset);
+      eq_in <= next;
+      @(posedge clk);
+    end
+    eq_in.valid <= 1'b0;
+    stimulus_done = 1'b1;
+  end
+
+  // Checker
+  always @(posedge clk) begin
+    if (rst_n && eq_out.valid) begin
+      int ppdu, kind, dsym, tone, first, last;
+      real x[2*N_SS_MAX];
+      received++;
+      if ($fscanf(expected_fd, "%d %d %d %d %d %d", ppdu, kind, dsym, tone, first, last) != 6) begin
+        fail("more output tones than expected");
+      end else begin
+        for (int i = 0; i < 2 * N_SS_MAX; i++) void'($fscanf(expected_fd, "%f", x[i]));
+        checks++;
+        if (int'(eq_out.tag.ppdu) != ppdu || int'(eq_out.tag.kind) != kind
+            || int'(eq_out.tag.dsym) != dsym || int'(eq_out.tone) != tone
+            || int'(eq_out.first) != first || int'(eq_out.last) != last || eq_out.pilot)
+          fail($sformatf(
+               "output %0d: ppdu %0d kind %0d dsym %0d tone %0d, expected %0d %0d %0d %0d",
+               received,
+               eq_out.tag.ppdu,
+               eq_out.tag.kind,
+               eq_out.tag.dsym,
+               eq_out.tone,
+               ppdu,
+               kind,
+               dsym,
+               tone
+               ));
+        for (int s = 0; s < N_SS_MAX; s++) begin
+          real got_re, got_im, err, magnitude;
+          got_re = real'(eq_out.x[s].re);
+          got_im = real'(eq_out.x[s].im);
+          err = (got_re - x[2*s]) ** 2 + (got_im - x[2*s+1]) ** 2;
+          err = $sqrt(err);
+          magnitude = $sqrt(x[2*s] ** 2 + x[2*s+1] ** 2);
+          checks++;
+          if (err > worst) worst = err;
+          if (err > TOL_ABS + TOL_REL * magnitude)
+            fail($sformatf(
+                 "ppdu %0d dsym %0d tone %0d stream %0d: (%0d, %0d), model (%0.1f, %0.1f)",
+                 ppdu,
+                 dsym,
+                 tone,
+                 s,
+                 eq_out.x[s].re,
+                 eq_out.x[s].im,
+                 x[2*s],
+                 x[2*s+1]
+                 ));
+          if (eq_out.sinr[s].man != MAN_W'(2048 + s)) fail("SINR not passed on");
+        end
+      end
+    end
+  end
+
+  // End and watchdog
+  initial begin
+    int dummy;
+    for (int cycle = 0; cycle < WATCHDOG_CYCLES; cycle++) begin
+      @(posedge clk);
+      if (stimulus_done) begin
+        repeat (DRAIN_CYCLES) @(posedge clk);
+        if ($fscanf(expected_fd, "%d", dummy) == 1)
+          fail($sformatf("fewer output tones than expected (%0d received)", received));
+        if (checks == 0) fail("no checks ran");
+        if (errors == 0) begin
+          $display("PASS tb_ane_pilot_track: %0d tones, %0d checks, largest error %0.2f LSB",
+                   received, checks, worst);
+        end else begin
+          $error("FAIL tb_ane_pilot_track: %0d errors in %0d checks", errors, checks);
+        end
+        $finish;
+      end
+    end
+    $error("watchdog: no end after %0d cycles", WATCHDOG_CYCLES);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,579 @@
+// Pilot tracker: common phase and sampling-offset slope of each symbol from
+// its own equalized pilots, applied to the same symbol's data tones. Pilots
+// are combined over the streams, derotated by the estimator's prior for the
+// symbol's offset and handed to the residual estimator. Data tones wait in a
+// delay line long enough for the estimate, then a running phase adder and
+// one rotation per stream remove phase(k) = phase + slope * k.
+module ane_pilot_track
+  import ane_pkg::*;
+(
+    input  logic       i_clk,
+    input  logic       i_rst_n,
+    // Only the bandwidth matters to the tracker
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  carrier_t   i_carrier,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  eq_t        i_eq,
+    input  prior_t     i_prior,
+    input  ctx_table_t i_ctx,
+    output eq_t        o_eq
+);
+
+  localparam int unsigned PHASE_W = 40;
+  localparam int unsigned Z_W = 19;
+  localparam int unsigned CORDIC_ITER = 14;
+  localparam int unsigned CORDIC_LATENCY = CORDIC_ITER + 3;
+  localparam int unsigned PILOT_MAX = 64;
+  localparam int unsigned SETUP_DELAY = 3;
+  localparam int unsigned ANGLE_TO_PHASE = PHASE_W - ANGLE_W;
+  localparam int unsigned DELAY_DEPTH = 256;
+  localparam int unsigned DELAY_AW = $clog2(DELAY_DEPTH);
+  // Longest estimate after the last pilot, with margin; checked by a_estimate_ready
+  localparam int unsigned DATA_DELAY = 4 * CORDIC_LATENCY + PILOT_MAX + 24;
+  localparam int unsigned S7_LEN = 127;
+  localparam int unsigned S9_LEN = 511;
+
+  typedef logic [PHASE_W-1:0] phase_t;
+
+  // Sequence tables
+  function automatic logic [S7_LEN-1:0] s7_sequence();
+    logic [6:0] state;
+    logic [S7_LEN-1:0] bits;
+    state = '1;
+    for (int n = 0; n < S7_LEN; n++) begin
+      bits[n] = state[6] ^ state[3];
+      state   = {state[5:0], bits[n]};
+    end
+    return bits;
+  endfunction
+
+  function automatic logic [S9_LEN-1:0] s9_sequence();
+    logic [8:0] state;
+    logic [S9_LEN-1:0] bits;
+    state = '1;
+    for (int n = 0; n < S9_LEN; n++) begin
+      bits[n] = state[8] ^ state[4];
+      state   = {state[7:0], bits[n]};
+    end
+    return bits;
+  endfunction
+
+  // LTF bit of every pilot, by pilot index
+  function automatic logic [PILOT_MAX-1:0] pilot_ltf_bits(input bw_e bw);
+    logic [S9_LEN-1:0] s9;
+    logic [PILOT_MAX-1:0] bits;
+    int k_max;
+    int pilots;
+    int tone;
+    int n;
+    s9 = s9_sequence();
+    k_max = int'(tone_max(bw));
+    pilots = int'(n_pilots(bw));
+    bits = '0;
+    for (int p = 0; p < pilots; p++) begin
+      if (p < pilots / 2) begin
+        tone = -(int'(PILOT_FIRST) + int'(PILOT_STEP) * (pilots / 2 - 1 - p));
+        n = tone + k_max;
+      end else begin
+        tone = int'(PILOT_FIRST) + int'(PILOT_STEP) * (p - pilots / 2);
+        n = tone + k_max - 3;
+      end
+      bits[p] = s9[n%S9_LEN];
+    end
+    return bits;
+  endfunction
+
+  // One spare bit, so that a 7-bit index never reads past the table
+  localparam logic [S7_LEN:0] S7_BITS = {1'b0, s7_sequence()};
+  localparam logic [PILOT_MAX-1:0] LTF_BITS_80 = pilot_ltf_bits(BW_80);
+  localparam logic [PILOT_MAX-1:0] LTF_BITS_160 = pilot_ltf_bits(BW_160);
+  localparam logic [PILOT_MAX-1:0] LTF_BITS_320 = pilot_ltf_bits(BW_320);
+
+  // Carrier numerology
+  logic [6:0] pilot_count;
+  logic [PILOT_IDX_W-1:0] pilot_mid;
+  logic signed [TONE_W-1:0] pilot_low;
+  logic signed [TONE_W-1:0] data_low;
+  logic [PILOT_MAX-1:0] ltf_bits;
+
+  always_comb begin
+    pilot_count = n_pilots(i_carrier.bw);
+    pilot_mid = PILOT_IDX_W'(pilot_count >> 1);
+    pilot_low = -TONE_W'(PILOT_FIRST + PILOT_STEP * (int'(pilot_count) / 2 - 1));
+    data_low = -TONE_W'(tone_max(i_carrier.bw));
+    case (i_carrier.bw)
+      BW_80:   ltf_bits = LTF_BITS_80;
+      BW_160:  ltf_bits = LTF_BITS_160;
+      default: ltf_bits = LTF_BITS_320;
+    endcase
+  end
+
+  // Prior per context entry
+  prior_t prior_r[2];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      prior_r[0].valid <= 1'b0;
+      prior_r[1].valid <= 1'b0;
+    end else if (i_prior.valid) begin
+      prior_r[i_prior.ppdu[0]] <= i_prior;
+    end
+  end
+
+  // Input register, pilot signs and stream selection
+  // Only some fields of the record are used here
+  /* verilator lint_off UNUSEDSIGNAL */
+  ctx_t ctx;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic keep;
+  logic [N_SS_MAX-1:0] active_nxt;
+  logic [N_SS_MAX-1:0] negate_nxt;
+  // Only some fields of the record are used here
+  /* verilator lint_off UNUSEDSIGNAL */
+  eq_t eq_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic keep_r;
+  logic pilot_seen_r;
+  logic data_first_r;
+  logic [N_SS_MAX-1:0] active_r;
+  logic [N_SS_MAX-1:0] negate_r;
+
+  always_comb begin
+    logic [DSYM_W:0] symbol;
+    logic [7:0] index;
+    ctx = i_ctx[i_eq.tag.ppdu[0]];
+    keep = i_eq.valid && ctx.valid && !ctx.aborted && ctx.ppdu == i_eq.tag.ppdu
+      && (i_eq.tag.kind == KIND_HDR || i_eq.tag.kind == KIND_DATA);
+    symbol = i_eq.tag.kind == KIND_HDR ? '0 : (DSYM_W + 1)'(i_eq.tag.dsym) + 1'b1;
+    for (int s = 0; s < N_SS_MAX; s++) begin
+      // (u + s) mod 127 by folding, since 128 is 1 modulo 127
+      index = 8'(symbol[6:0]) + 8'(symbol[DSYM_W:7]) + 8'(s);
+      index = index >= 8'(S7_LEN) ? index - 8'(S7_LEN) : index;
+      negate_nxt[s] = ltf_bits[i_eq.pidx] ^ S7_BITS[index[6:0]];
+      if (i_eq.tag.kind == KIND_HDR) begin
+        active_nxt[s] = s == 0;
+      end else begin
+        active_nxt[s] = s <= int'(ctx.hdr.n_ss_m1);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      keep_r <= 1'b0;
+      pilot_seen_r <= 1'b0;
+      data_first_r <= 1'b0;
+    end else begin
+      keep_r <= keep;
+      data_first_r <= keep && !i_eq.pilot && pilot_seen_r;
+      if (keep) begin
+        pilot_seen_r <= i_eq.pilot;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    eq_r <= i_eq;
+    active_r <= active_nxt;
+    negate_r <= negate_nxt;
+  end
+
+  // Per-symbol prior: phase0 + omega t and ramp + eps t
+  prior_t prior_sel;
+  logic setup_go;
+  logic setup_valid_r;
+  // Bits above one turn drop out
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [36:0] omega_low_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [15:0] omega_high_r;
+  logic [32:0] eps_low_r;
+  logic signed [32:0] eps_high_r;
+  logic [ANGLE_W-1:0] phase0_r;
+  logic [ANGLE_W-1:0] ramp_r;
+  phase_t prior_phase_r;
+  phase_t prior_slope_r;
+  phase_t step_short_r;
+  phase_t step_long_r;
+  phase_t pilot_start;
+
+  always_comb begin
+    prior_sel = prior_r[eq_r.tag.ppdu[0]];
+    if (!prior_sel.valid || prior_sel.ppdu != eq_r.tag.ppdu) begin
+      prior_sel = '0;
+    end
+    setup_go = keep_r && eq_r.pilot && eq_r.first;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      setup_valid_r <= 1'b0;
+    end else begin
+      setup_valid_r <= setup_go;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    omega_low_r <= prior_sel.omega[15:0] * eq_r.tag.offset;
+    omega_high_r <= 16'(prior_sel.omega[31:16] * eq_r.tag.offset);
+    eps_low_r <= prior_sel.eps[11:0] * eq_r.tag.offset;
+    eps_high_r <= $signed(prior_sel.eps[23:12]) * $signed({1'b0, eq_r.tag.offset});
+    phase0_r <= prior_sel.phase0;
+    ramp_r <= prior_sel.ramp;
+  end
+
+  always_ff @(posedge i_clk) begin
+    logic [31:0] omega_t;
+    logic [PHASE_W-1:0] eps_t;
+    omega_t = 32'(omega_low_r) + {omega_high_r, 16'd0};
+    eps_t   = PHASE_W'(eps_low_r) + (PHASE_W'(eps_high_r) << 12);
+    if (setup_valid_r) begin
+      prior_phase_r <= {phase0_r, ANGLE_TO_PHASE'(0)} + {omega_t, 8'd0};
+      prior_slope_r <= {ramp_r, ANGLE_TO_PHASE'(0)} + eps_t;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    step_short_r <= (prior_slope_r << 5) - (prior_slope_r << 1);
+    step_long_r  <= (prior_slope_r << 5) + (prior_slope_r << 1);
+  end
+
+  ane_track_angle_mul #(
+      .ANGLE_W(PHASE_W),
+      .TONE_W (TONE_W)
+  ) u_pilot_start (
+      .i_clk  (i_clk),
+      .i_base (prior_phase_r),
+      .i_slope(prior_slope_r),
+      .i_tone (pilot_low),
+      .o_angle(pilot_start)
+  );
+
+  // Pilot combining over the streams
+  logic signed [Z_W-1:0] combined_re_r;
+  logic signed [Z_W-1:0] combined_im_r;
+  logic combined_valid_r;
+  logic combined_first_r;
+  logic [PILOT_IDX_W-1:0] combined_pidx_r;
+
+  always_ff @(posedge i_clk) begin
+    logic signed [Z_W-1:0] sum_re;
+    logic signed [Z_W-1:0] sum_im;
+    sum_re = '0;
+    sum_im = '0;
+    for (int s = 0; s < N_SS_MAX; s++) begin
+      if (active_r[s]) begin
+        sum_re = negate_r[s] ? sum_re - Z_W'(eq_r.x[s].re) : sum_re + Z_W'(eq_r.x[s].re);
+        sum_im = negate_r[s] ? sum_im - Z_W'(eq_r.x[s].im) : sum_im + Z_W'(eq_r.x[s].im);
+      end
+    end
+    combined_re_r <= sum_re;
+    combined_im_r <= sum_im;
+    combined_first_r <= eq_r.first;
+    combined_pidx_r <= eq_r.pidx;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      combined_valid_r <= 1'b0;
+    end else begin
+      combined_valid_r <= keep_r && eq_r.pilot;
+    end
+  end
+
+  // Pilots wait for the prior, then a running phase adder gives each its angle
+  logic signed [Z_W-1:0] waiting_re;
+  logic signed [Z_W-1:0] waiting_im;
+  logic waiting_first;
+  logic [PILOT_IDX_W-1:0] waiting_pidx;
+  logic [SETUP_DELAY-1:0] waiting_valid_r;
+  phase_t pilot_phase_r;
+  logic signed [Z_W-1:0] pilot_re_r;
+  logic signed [Z_W-1:0] pilot_im_r;
+  logic [PILOT_IDX_W-1:0] pilot_pidx_r;
+  logic pilot_valid_r;
+
+  ane_delay #(
+      .WIDTH(2 * Z_W + 1 + PILOT_IDX_W),
+      .DELAY(SETUP_DELAY)
+  ) u_pilot_delay (
+      .i_clk(i_clk),
+      .i_d  ({combined_re_r, combined_im_r, combined_first_r, combined_pidx_r}),
+      .o_q  ({waiting_re, waiting_im, waiting_first, waiting_pidx})
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      waiting_valid_r <= '0;
+      pilot_valid_r   <= 1'b0;
+    end else begin
+      waiting_valid_r <= {waiting_valid_r[SETUP_DELAY-2:0], combined_valid_r};
+      pilot_valid_r   <= waiting_valid_r[SETUP_DELAY-1];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (waiting_valid_r[SETUP_DELAY-1]) begin
+      if (waiting_first) begin
+        pilot_phase_r <= pilot_start;
+      end else begin
+        pilot_phase_r <= pilot_phase_r + (waiting_pidx == pilot_mid ? step_long_r : step_short_r);
+      end
+    end
+    pilot_re_r   <= waiting_re;
+    pilot_im_r   <= waiting_im;
+    pilot_pidx_r <= waiting_pidx;
+  end
+
+  // Pilots against the prior
+  logic signed [ANGLE_W-1:0] pilot_angle;
+  logic derotated_valid;
+  logic signed [Z_W-1:0] derotated_re;
+  logic signed [Z_W-1:0] derotated_im;
+  logic [PILOT_IDX_W-1:0] derotated_pidx;
+
+  assign pilot_angle = -(pilot_phase_r[PHASE_W-1-:ANGLE_W]
+    + ANGLE_W'(pilot_phase_r[ANGLE_TO_PHASE-1]));
+
+  ane_cordic_rot #(
+      .W   (Z_W),
+      .ITER(CORDIC_ITER)
+  ) u_pilot_rotate (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(pilot_valid_r),
+      .i_x    (pilot_re_r),
+      .i_y    (pilot_im_r),
+      .i_angle(pilot_angle),
+      .o_valid(derotated_valid),
+      .o_x    (derotated_re),
+      .o_y    (derotated_im)
+  );
+
+  ane_delay #(
+      .WIDTH(PILOT_IDX_W),
+      .DELAY(CORDIC_LATENCY)
+  ) u_pidx_delay (
+      .i_clk(i_clk),
+      .i_d  (pilot_pidx_r),
+      .o_q  (derotated_pidx)
+  );
+
+  // Residual estimate
+  logic   estimate_valid;
+  phase_t estimate_phase;
+  phase_t estimate_slope;
+  phase_t param_phase_r;
+  phase_t param_slope_r;
+  tag_t   setup_tag_r;
+  // Only some fields of the record are used here
+  /* verilator lint_off UNUSEDSIGNAL */
+  tag_t   param_tag_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  ane_track_est #(
+      .Z_W        (Z_W),
+      .PHASE_W    (PHASE_W),
+      .CORDIC_ITER(CORDIC_ITER)
+  ) u_estimate (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_n_pilots   (pilot_count),
+      .i_pilot_low  (pilot_low),
+      .i_data_low   (data_low),
+      .i_valid      (derotated_valid),
+      .i_pidx       (derotated_pidx),
+      .i_z_re       (derotated_re),
+      .i_z_im       (derotated_im),
+      .i_prior_phase(prior_phase_r),
+      .i_prior_slope(prior_slope_r),
+      .o_valid      (estimate_valid),
+      .o_phase      (estimate_phase),
+      .o_slope      (estimate_slope)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (setup_go) begin
+      setup_tag_r <= eq_r.tag;
+    end
+    if (estimate_valid) begin
+      param_phase_r <= estimate_phase;
+      param_slope_r <= estimate_slope;
+      param_tag_r   <= setup_tag_r;
+    end
+  end
+
+  // Data delay line
+  typedef struct packed {
+    logic valid;
+    logic first;
+    logic last;
+    logic signed [TONE_W-1:0] tone;
+    cs16_t [N_SS_MAX-1:0] x;
+    sinr_vec_t sinr;
+    tag_t tag;
+  } data_t;
+
+  data_t data_in;
+  data_t data_out;
+  logic [DELAY_AW-1:0] write_addr_r;
+  logic [DELAY_AW-1:0] read_addr;
+  logic primed_r;
+  logic primed_d_r;
+
+  always_comb begin
+    data_in.valid = keep_r && !eq_r.pilot;
+    data_in.first = data_first_r;
+    data_in.last = eq_r.last;
+    data_in.tone = eq_r.tone;
+    data_in.x = eq_r.x;
+    data_in.sinr = eq_r.sinr;
+    data_in.tag = eq_r.tag;
+  end
+
+  assign read_addr = write_addr_r - DELAY_AW'(DATA_DELAY - 1);
+
+  // The RAM holds no valid data until it has been written once around the delay
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      write_addr_r <= '0;
+      primed_r <= 1'b0;
+      primed_d_r <= 1'b0;
+    end else begin
+      write_addr_r <= write_addr_r + 1'b1;
+      if (write_addr_r == DELAY_AW'(DATA_DELAY - 1)) begin
+        primed_r <= 1'b1;
+      end
+      primed_d_r <= primed_r || write_addr_r == DELAY_AW'(DATA_DELAY - 1);
+    end
+  end
+
+  ane_ram_1r1w #(
+      .DEPTH(DELAY_DEPTH),
+      .WIDTH($bits(data_t))
+  ) u_data_delay (
+      .i_clk    (i_clk),
+      .i_wr_en  (i_rst_n),
+      .i_wr_addr(write_addr_r),
+      .i_wr_data(data_in),
+      .i_rd_en  (i_rst_n),
+      .i_rd_addr(read_addr),
+      .o_rd_data(data_out)
+  );
+
+  // Running phase adder over the data tones
+  logic data_valid;
+  phase_t data_slope_r;
+  phase_t data_phase_r;
+  logic signed [TONE_W-1:0] prev_tone_r;
+  data_t data_r;
+  logic data_valid_r;
+
+  assign data_valid = data_out.valid && primed_d_r;
+
+  always_ff @(posedge i_clk) begin
+    logic signed [TONE_W-1:0] gap;
+    phase_t step;
+    gap = data_out.tone - prev_tone_r;
+    case (gap)
+      TONE_W'(1): step = data_slope_r;
+      TONE_W'(2): step = data_slope_r << 1;
+      default: step = data_slope_r << 2;
+    endcase
+    if (data_valid) begin
+      prev_tone_r <= data_out.tone;
+      if (data_out.first) begin
+        data_phase_r <= param_phase_r;
+        data_slope_r <= param_slope_r;
+      end else begin
+        data_phase_r <= data_phase_r + step;
+      end
+    end
+    data_r <= data_out;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      data_valid_r <= 1'b0;
+    end else begin
+      data_valid_r <= data_valid;
+    end
+  end
+
+  // Correction
+  logic signed [ANGLE_W-1:0] data_angle;
+  // The four rotators run in step, so stream 0 gives the valid
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [N_SS_MAX-1:0] corrected_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+  cs16_t [N_SS_MAX-1:0] corrected;
+  // Only some fields of the record are used here
+  /* verilator lint_off UNUSEDSIGNAL */
+  data_t data_d;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign data_angle = -(data_phase_r[PHASE_W-1-:ANGLE_W]
+    + ANGLE_W'(data_phase_r[ANGLE_TO_PHASE-1]));
+
+  for (genvar s = 0; s < N_SS_MAX; s++) begin : g_rotate
+    ane_cordic_rot #(
+        .W   (SIG_W),
+        .ITER(CORDIC_ITER)
+    ) u_rotate (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_valid(data_valid_r),
+        .i_x    (data_r.x[s].re),
+        .i_y    (data_r.x[s].im),
+        .i_angle(data_angle),
+        .o_valid(corrected_valid[s]),
+        .o_x    (corrected[s].re),
+        .o_y    (corrected[s].im)
+    );
+  end
+
+  ane_delay #(
+      .WIDTH($bits(data_t)),
+      .DELAY(CORDIC_LATENCY)
+  ) u_info_delay (
+      .i_clk(i_clk),
+      .i_d  (data_r),
+      .o_q  (data_d)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_eq.valid <= 1'b0;
+    end else begin
+      o_eq.valid <= corrected_valid[0];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_eq.first <= data_d.first;
+    o_eq.last <= data_d.last;
+    o_eq.pilot <= 1'b0;
+    o_eq.pidx <= '0;
+    o_eq.tone <= data_d.tone;
+    o_eq.x <= corrected;
+    o_eq.sinr <= data_d.sinr;
+    o_eq.tag <= data_d.tag;
+  end
+
+  // Assertions
+`ifndef SYNTHESIS
+  a_estimate_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    data_valid && data_out.first |-> param_tag_r.ppdu == data_out.tag.ppdu
+      && param_tag_r.kind == data_out.tag.kind && param_tag_r.dsym == data_out.tag.dsym);
+
+  a_tone_steps :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    data_valid && !data_out.first |-> data_out.tone - prev_tone_r inside {1, 2, 4});
+
+  a_first_data_tone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    data_valid && data_out.first |-> data_out.tone == data_low);
+`endif
+
+endmodule

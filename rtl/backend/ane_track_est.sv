@@ -1,0 +1,436 @@
+// Residual phase and slope of one symbol from its pilots, which arrive here
+// already combined over the streams and derotated by the prior. The slope
+// comes from the angle of the summed products of neighbouring pilots, 30 tones
+// apart, so it cannot wrap. A second pass over the stored pilots removes that
+// slope and takes the common phase from their sum. The result is the phase at
+// the first data tone and the slope per tone, both including the prior.
+module ane_track_est
+  import ane_pkg::*;
+#(
+    parameter int unsigned Z_W = 19,
+    parameter int unsigned PHASE_W = 40,
+    parameter int unsigned CORDIC_ITER = 14
+) (
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
+    input  logic        [            6:0] i_n_pilots,
+    input  logic signed [     TONE_W-1:0] i_pilot_low,
+    input  logic signed [     TONE_W-1:0] i_data_low,
+    input  logic                          i_valid,
+    input  logic        [PILOT_IDX_W-1:0] i_pidx,
+    input  logic signed [        Z_W-1:0] i_z_re,
+    input  logic signed [        Z_W-1:0] i_z_im,
+    input  logic        [    PHASE_W-1:0] i_prior_phase,
+    input  logic        [    PHASE_W-1:0] i_prior_slope,
+    output logic                          o_valid,
+    output logic        [    PHASE_W-1:0] o_phase,
+    output logic        [    PHASE_W-1:0] o_slope
+);
+
+  localparam int unsigned CORDIC_LATENCY = CORDIC_ITER + 3;
+  localparam int unsigned PRODUCT_W = 2 * Z_W;
+  localparam int unsigned ACC_W = PRODUCT_W + PILOT_IDX_W + 1;
+  localparam int unsigned NORM_W = 24;
+  localparam int unsigned NORM_SHIFT_W = 6;
+  localparam int unsigned SUM_W = Z_W + PILOT_IDX_W + 1;
+  localparam int unsigned PILOT_RAM_DEPTH = 1 << PILOT_IDX_W;
+  localparam int unsigned ANGLE_TO_PHASE = PHASE_W - ANGLE_W;
+  // round(2^40 / 30) per 2^16 of angle, scaled by 2^8 to keep precision
+  localparam logic signed [28:0] INV_SPACING = 29'sd143165577;
+  localparam int unsigned INV_SPACING_SHIFT = 8;
+
+  typedef logic [PHASE_W-1:0] phase_t;
+
+  // Neighbour products, skipping the pair across DC
+  logic signed [Z_W-1:0] prev_re_r;
+  logic signed [Z_W-1:0] prev_im_r;
+  logic signed [PRODUCT_W-1:0] product_re;
+  logic signed [PRODUCT_W-1:0] product_im;
+  logic [1:0] use_pair_r;
+  logic [1:0] load_pair_r;
+  logic [1:0] last_pilot_r;
+  logic [PILOT_IDX_W-1:0] pilot_mid;
+  logic [PILOT_IDX_W-1:0] pilot_last;
+
+  assign pilot_mid  = PILOT_IDX_W'(i_n_pilots >> 1);
+  assign pilot_last = PILOT_IDX_W'(i_n_pilots - 7'd1);
+
+  always_ff @(posedge i_clk) begin
+    if (i_valid) begin
+      prev_re_r <= i_z_re;
+      prev_im_r <= i_z_im;
+    end
+  end
+
+  ane_cmul #(
+      .A_W   (Z_W),
+      .B_W   (Z_W),
+      .OUT_W (PRODUCT_W),
+      .SHIFT (0),
+      .CONJ_B(1'b1)
+  ) u_neighbour (
+      .i_clk (i_clk),
+      .i_a_re(i_z_re),
+      .i_a_im(i_z_im),
+      .i_b_re(prev_re_r),
+      .i_b_im(prev_im_r),
+      .o_p_re(product_re),
+      .o_p_im(product_im)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      use_pair_r   <= '0;
+      load_pair_r  <= '0;
+      last_pilot_r <= '0;
+    end else begin
+      use_pair_r   <= {use_pair_r[0], i_valid && i_pidx != '0 && i_pidx != pilot_mid};
+      load_pair_r  <= {load_pair_r[0], i_valid && i_pidx == PILOT_IDX_W'(1)};
+      last_pilot_r <= {last_pilot_r[0], i_valid && i_pidx == pilot_last};
+    end
+  end
+
+  // Product sum
+  logic signed [ACC_W-1:0] pair_acc_r;
+  logic pair_done_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pair_done_r <= 1'b0;
+    end else begin
+      pair_done_r <= last_pilot_r[1];
+    end
+  end
+
+  logic signed [ACC_W-1:0] pair_acc_im_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pair_acc_r <= '0;
+      pair_acc_im_r <= '0;
+    end else if (load_pair_r[1]) begin
+      pair_acc_r <= ACC_W'(product_re);
+      pair_acc_im_r <= ACC_W'(product_im);
+    end else if (use_pair_r[1]) begin
+      pair_acc_r <= pair_acc_r + ACC_W'(product_re);
+      pair_acc_im_r <= pair_acc_im_r + ACC_W'(product_im);
+    end
+  end
+
+  // Normalize the sum for the angle
+  logic [NORM_SHIFT_W-1:0] norm_shift_r;
+  logic signed [ACC_W-1:0] norm_re_r;
+  logic signed [ACC_W-1:0] norm_im_r;
+  logic norm_valid_r;
+  logic signed [NORM_W-1:0] angle_in_re_r;
+  logic signed [NORM_W-1:0] angle_in_im_r;
+  logic angle_in_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    logic [ACC_W-1:0] magnitude;
+    logic [NORM_SHIFT_W-1:0] top;
+    magnitude = (pair_acc_r ^ (pair_acc_r >>> 1)) | (pair_acc_im_r ^ (pair_acc_im_r >>> 1));
+    top = '0;
+    for (int i = 0; i < ACC_W; i++) begin
+      if (magnitude[i]) begin
+        top = NORM_SHIFT_W'(i);
+      end
+    end
+    norm_shift_r <= top > NORM_SHIFT_W'(NORM_W - 2) ? top - NORM_SHIFT_W'(NORM_W - 2) : '0;
+    norm_re_r <= pair_acc_r;
+    norm_im_r <= pair_acc_im_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    angle_in_re_r <= NORM_W'(norm_re_r >>> norm_shift_r);
+    angle_in_im_r <= NORM_W'(norm_im_r >>> norm_shift_r);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      norm_valid_r <= 1'b0;
+      angle_in_valid_r <= 1'b0;
+    end else begin
+      norm_valid_r <= pair_done_r;
+      angle_in_valid_r <= norm_valid_r;
+    end
+  end
+
+  // Slope angle over 30 tones
+  logic slope_angle_valid;
+  logic signed [ANGLE_W-1:0] slope_angle;
+  // Only the angle is needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NORM_W:0] slope_magnitude;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  ane_cordic_vec #(
+      .IN_W(NORM_W),
+      .ITER(CORDIC_ITER)
+  ) u_slope_angle (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(angle_in_valid_r),
+      .i_x    (angle_in_re_r),
+      .i_y    (angle_in_im_r),
+      .o_valid(slope_angle_valid),
+      .o_mag  (slope_magnitude),
+      .o_angle(slope_angle)
+  );
+
+  // Residual slope per tone, and its negative for the second pass
+  logic signed [ANGLE_W+29-1:0] slope_scaled;
+  phase_t residual_slope_r;
+  logic residual_valid_r;
+
+  assign slope_scaled = slope_angle * INV_SPACING;
+
+  always_ff @(posedge i_clk) begin
+    residual_slope_r <= PHASE_W'(slope_scaled >>> INV_SPACING_SHIFT);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      residual_valid_r <= 1'b0;
+    end else begin
+      residual_valid_r <= slope_angle_valid;
+    end
+  end
+
+  // Second pass start: -slope times the lowest pilot tone
+  phase_t pass_start;
+  phase_t back_slope;
+  logic [1:0] pass_start_valid_r;
+
+  assign back_slope = -residual_slope_r;
+
+  ane_track_angle_mul #(
+      .ANGLE_W(PHASE_W),
+      .TONE_W (TONE_W)
+  ) u_pass_start (
+      .i_clk  (i_clk),
+      .i_base ('0),
+      .i_slope(back_slope),
+      .i_tone (i_pilot_low),
+      .o_angle(pass_start)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pass_start_valid_r <= '0;
+    end else begin
+      pass_start_valid_r <= {pass_start_valid_r[0], residual_valid_r};
+    end
+  end
+
+  // Pilot store
+  logic [PILOT_IDX_W-1:0] read_idx_r;
+  logic pass_run_r;
+  logic pass_read;
+  logic [2*Z_W-1:0] stored;
+
+  ane_ram_1r1w #(
+      .DEPTH(PILOT_RAM_DEPTH),
+      .WIDTH(2 * Z_W)
+  ) u_pilots (
+      .i_clk    (i_clk),
+      .i_wr_en  (i_valid),
+      .i_wr_addr(i_pidx),
+      .i_wr_data({i_z_re, i_z_im}),
+      .i_rd_en  (pass_read),
+      .i_rd_addr(read_idx_r),
+      .o_rd_data(stored)
+  );
+
+  // Second pass: slope removal by a running phase adder
+  phase_t back_slope_hold_r;
+  phase_t pass_phase_r;
+  logic pass_valid_r;
+  logic pass_first_r;
+  logic pass_last_r;
+  logic signed [ANGLE_W-1:0] pass_angle_r;
+
+  assign pass_read = pass_run_r;
+
+  always_ff @(posedge i_clk) begin
+    if (residual_valid_r) begin
+      back_slope_hold_r <= back_slope;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pass_run_r   <= 1'b0;
+      read_idx_r   <= '0;
+      pass_valid_r <= 1'b0;
+      pass_first_r <= 1'b0;
+      pass_last_r  <= 1'b0;
+    end else begin
+      pass_valid_r <= pass_read;
+      pass_first_r <= pass_read && read_idx_r == '0;
+      pass_last_r  <= pass_read && read_idx_r == pilot_last;
+      if (pass_start_valid_r[1]) begin
+        pass_run_r <= 1'b1;
+        read_idx_r <= '0;
+      end else if (pass_run_r) begin
+        read_idx_r <= read_idx_r + 1'b1;
+        if (read_idx_r == pilot_last) begin
+          pass_run_r <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    logic [PHASE_W-1:0] step;
+    step = read_idx_r + 1'b1 == pilot_mid
+      ? (back_slope_hold_r << 5) + (back_slope_hold_r << 1)
+      : (back_slope_hold_r << 5) - (back_slope_hold_r << 1);
+    if (pass_start_valid_r[1]) begin
+      pass_phase_r <= pass_start;
+    end else if (pass_run_r) begin
+      pass_phase_r <= pass_phase_r + step;
+    end
+  end
+
+  logic derotated_valid;
+  logic signed [Z_W-1:0] derotated_re;
+  logic signed [Z_W-1:0] derotated_im;
+  logic [CORDIC_LATENCY-1:0] pass_first_pipe_r;
+  logic [CORDIC_LATENCY-1:0] pass_last_pipe_r;
+
+  // The angle is registered to meet the RAM data, one cycle after the read
+  always_ff @(posedge i_clk) begin
+    pass_angle_r <= ANGLE_W'((pass_phase_r + (PHASE_W'(1) << (ANGLE_TO_PHASE - 1)))
+      >> ANGLE_TO_PHASE);
+  end
+
+  ane_cordic_rot #(
+      .W   (Z_W),
+      .ITER(CORDIC_ITER)
+  ) u_pass_rotate (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(pass_valid_r),
+      .i_x    (stored[2*Z_W-1:Z_W]),
+      .i_y    (stored[Z_W-1:0]),
+      .i_angle(pass_angle_r),
+      .o_valid(derotated_valid),
+      .o_x    (derotated_re),
+      .o_y    (derotated_im)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pass_first_pipe_r <= '0;
+      pass_last_pipe_r  <= '0;
+    end else begin
+      pass_first_pipe_r <= {pass_first_pipe_r[CORDIC_LATENCY-2:0], pass_first_r};
+      pass_last_pipe_r  <= {pass_last_pipe_r[CORDIC_LATENCY-2:0], pass_last_r};
+    end
+  end
+
+  // Pilot sum for the common phase
+  logic signed [SUM_W-1:0] sum_re_r;
+  logic signed [SUM_W-1:0] sum_im_r;
+  logic sum_done_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sum_re_r   <= '0;
+      sum_im_r   <= '0;
+      sum_done_r <= 1'b0;
+    end else begin
+      sum_done_r <= derotated_valid && pass_last_pipe_r[CORDIC_LATENCY-1];
+      if (derotated_valid && pass_first_pipe_r[CORDIC_LATENCY-1]) begin
+        sum_re_r <= SUM_W'(derotated_re);
+        sum_im_r <= SUM_W'(derotated_im);
+      end else if (derotated_valid) begin
+        sum_re_r <= sum_re_r + SUM_W'(derotated_re);
+        sum_im_r <= sum_im_r + SUM_W'(derotated_im);
+      end
+    end
+  end
+
+  logic phase_angle_valid;
+  logic signed [ANGLE_W-1:0] phase_angle;
+  // Only the angle is needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [SUM_W:0] phase_magnitude;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  ane_cordic_vec #(
+      .IN_W(SUM_W),
+      .ITER(CORDIC_ITER)
+  ) u_phase_angle (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(sum_done_r),
+      .i_x    (sum_re_r),
+      .i_y    (sum_im_r),
+      .o_valid(phase_angle_valid),
+      .o_mag  (phase_magnitude),
+      .o_angle(phase_angle)
+  );
+
+  // Totals with the prior, then the phase at the first data tone
+  phase_t total_phase_r;
+  phase_t total_slope_r;
+  logic total_valid_r;
+  logic [1:0] data_start_valid_r;
+  phase_t residual_slope_hold_r;
+
+  always_ff @(posedge i_clk) begin
+    if (residual_valid_r) begin
+      residual_slope_hold_r <= residual_slope_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    total_phase_r <= i_prior_phase + {phase_angle, ANGLE_TO_PHASE'(0)};
+    total_slope_r <= i_prior_slope + residual_slope_hold_r;
+  end
+
+  ane_track_angle_mul #(
+      .ANGLE_W(PHASE_W),
+      .TONE_W (TONE_W)
+  ) u_data_start (
+      .i_clk  (i_clk),
+      .i_base (total_phase_r),
+      .i_slope(total_slope_r),
+      .i_tone (i_data_low),
+      .o_angle(o_phase)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      total_valid_r <= 1'b0;
+      data_start_valid_r <= '0;
+    end else begin
+      total_valid_r <= phase_angle_valid;
+      data_start_valid_r <= {data_start_valid_r[0], total_valid_r};
+    end
+  end
+
+  assign o_valid = data_start_valid_r[1];
+
+  ane_delay #(
+      .WIDTH(PHASE_W),
+      .DELAY(2)
+  ) u_slope_delay (
+      .i_clk(i_clk),
+      .i_d  (total_slope_r),
+      .o_q  (o_slope)
+  );
+
+  // Assertions
+`ifndef SYNTHESIS
+  a_pass_not_restarted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pass_run_r |-> !pass_start_valid_r[1]);
+
+  a_pilots_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_valid && i_pidx != '0 |-> i_pidx <= pilot_last);
+`endif
+
+endmodule
