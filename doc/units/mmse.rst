@@ -1,0 +1,289 @@
+MMSE weights
+============
+
+The weight pipeline turns the estimator's channel records into equalizer
+weights and SINR per tone, one tone per cycle with a fixed latency and no
+stall input. It has four parts: the Gram unit (``ane_gram``) forms
+``P = H^H H + sigma^2 I``, the Hermitian inverter (``ane_herm_inv``) inverts
+it by 2x2 blocks, the weight former (``ane_wform``) builds the unbiased
+weights on the Q8 grid, and the weight store (``ane_wstore``) keeps them in
+two banks for the detector. Each tone carries its own block exponent from
+the Gram unit to the store, so a channel at any level from a few LSB to full
+scale is handled alike.
+
+Operation
+---------
+
+A pass is a run of ``hrec_t`` records from the estimator, first to last. The
+header pass has one stream and no regularization, and the MIMO pass has
+``n_ss`` streams and ``sigma^2`` on every record. The bank is ``ppdu[0]``.
+
+**Gram and scale-in.** We mask the streams above ``n_ss`` and sum the ten
+unique entries at full precision with 8 fraction bits. Noise is added to the
+active diagonal only. The sixteen real values are then shifted together so
+that the largest fills 24 bits, and the shift goes into the exponent.
+
+**Inverter.** With ``P = [A B; B^H D]`` in 2x2 blocks we compute
+
+* ``C = adj(A) B`` and ``det(A)``,
+* ``E = D - B^H C / det(A)``, the Schur complement,
+* ``K = C adj(E)`` and ``L = K C^H``,
+* ``X11 = adj(E) / det(E)``, ``X01 = -K / (det(A) det(E))`` and
+  ``X00 = adj(A) / det(A) + L / (det(A)^2 det(E))``.
+
+Only the upper triangle of each Hermitian block is formed. The two
+reciprocals go through ``ane_recip`` (24-bit mantissa). Every intermediate
+matrix is renormalized to its own exponent, so no stage loses headroom on an
+ill-conditioned tone. At the end the three output blocks are aligned to the
+largest exponent (scale-out). Streams above ``n_ss`` are padded with the
+identity at ``2^22``, which is the scale that the normalized matrix already
+has, so padding never changes the conditioning of the active part.
+
+**Weight former.** ``H`` is delayed to meet ``P^-1`` in a 128-deep 1R1W
+RAM that is written every cycle. For stream ``i`` we form
+``b = s [P^-1]_ii`` with ``s = sigma^2`` on the MIMO pass and ``s = 1`` on
+the header pass, and ``c = 1 - b`` on a 30-bit grid (``c = 1`` on the header
+pass). The weight row is ``G_i = q c^-1 [P^-1 H^H]_i`` and the SINR is
+``c / b``, both from reciprocals, with ``q = 256 sqrt(2 (M - 1) / 3)`` for the
+PPDU's modulation (256 on the header pass). On the MIMO pass this gives the
+unbiased MMSE weight and ``1 / (sigma^2 [P^-1]_ii) - 1``. On the header pass
+it gives ``256 h^H / |h|^2`` and ``|h|^2``. The header pass's noise variance
+arrives only on its last record, so we send ``1 / sigma^2`` with that record
+and the store multiplies the SINR by it at every read of the bank.
+
+**Store.** Each bank is a one-port RAM of 1920 words of ``wrec_t``. Tone
+``k`` is at address ``k + 961`` for negative tones and ``k + 958`` for
+positive ones. A write has priority over a read of the same bank, which
+never happens in normal operation (see below).
+
+Records
+-------
+
+The records between the four modules are in ``ane_mmse_pkg``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Record
+     - Fields
+     - Meaning
+   * - ``mside_t``
+     - valid, pass, first, last, ppdu, n_ss_m1, tone, sigma2
+     - the tone's side information, carried along
+   * - ``herm_t``
+     - side, exp (12-bit signed), diag[4], off[6] (24-bit I and Q)
+     - upper triangle of a Hermitian matrix, value ``entry * 2^exp``, off
+       order 01, 02, 03, 12, 13, 23. Gram to inverter it is ``P`` in units of
+       LSB^2 of ``H``, inverter to weight former ``P^-1``
+   * - ``wwr_t``
+     - valid, pass, first, last, bank, tone, w (``wrec_t``), sinr_scale
+     - weight write, sinr_scale is ``1 / sigma^2`` on the header pass's last
+       record and one otherwise
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Port
+     - Type
+     - Notes
+   * - ``ane_gram``
+     - ``i_hrec``, ``o_p``
+     - ``hrec_t``, ``herm_t``
+     - also ``i_clk``, ``i_rst_n``
+   * - ``ane_herm_inv``
+     - ``i_p``, ``o_pinv``
+     - ``herm_t``, ``herm_t``
+     -
+   * - ``ane_wform``
+     - ``i_hrec``, ``i_pinv``, ``i_ctx``, ``o_wwr``, ``o_sinr_rpt``
+     - ``hrec_t``, ``herm_t``, ``ctx_table_t``, ``wwr_t``, ``sinr_rpt_t``
+     - ``i_hrec`` is the same record that feeds the Gram unit
+   * - ``ane_wstore``
+     - ``i_wwr``, ``i_wrd``, ``o_wrec``, ``o_wflag``
+     - ``wwr_t``, ``wrd_t``, ``wrec_t``, ``wflag_t``
+     -
+
+Conventions at the outputs
+--------------------------
+
+* ``hrec.h`` is taken at the scale of the FFT bins, so that ``y = H s + n``
+  with ``s`` of unit mean power, and ``sigma2`` is the noise per receive
+  antenna in LSB^2 of the same scale.
+* Weights: ``G[i][r] = g[i][r] * 2^(exp[i] - 15)`` with ``exp[i]`` read as a
+  signed 6-bit value, so ``x_i = sum_r G[i][r] y_r`` is on the Q8 grid. Note
+  that an element of the packed ``exp`` array is unsigned in SystemVerilog,
+  so the reader must apply ``$signed``. Rows of unused streams are zero with
+  exponent zero. An exponent beyond 31 is clamped, and a row below -32 is
+  written as zero.
+* SINR is linear, in the specification's mini-float. Values past the format
+  saturate to the largest value, and values below it read as zero.
+* ``o_sinr_rpt`` pulses once per MIMO pass, about ten cycles after the last tone is
+  written, with the plain mean of the per-tone SINR over the pass for each
+  active stream.
+* Flags: a first record of a pass on bank ``b`` clears ``mimo_done[b]``, and
+  a header pass also clears ``hdr_done[b]``. The last record sets the pass's
+  flag. A flag is set in the same cycle that the last tone is written, so a
+  read started on the next cycle sees every tone of the pass.
+* Records whose context entry is not valid, holds another PPDU or is aborted
+  are dropped before the store, so an aborted pass leaves its flag clear.
+
+Timing
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Cycles
+   * - Gram, ``i_hrec`` to ``o_p``
+     - 5 (``GRAM_LAT``)
+   * - Inverter, ``i_p`` to ``o_pinv``
+     - 41 (``INV_LAT``)
+   * - Weight former, ``i_pinv`` to ``o_wwr``
+     - 17 (``WFORM_LAT``)
+   * - Write into the store
+     - 1
+   * - Read, ``i_wrd`` to ``o_wrec``
+     - 3 (``WSTORE_RD_LAT``)
+
+A tone's weight can be read 64 cycles after its ``hrec`` record, and the
+pass flag rises 64 cycles after the pass's last record. The latencies follow
+from ``RECIP_LAT`` (8 cycles, the common reciprocal at a 24-bit mantissa) and
+``NORM_LAT`` (2), and the modules check them against the package at
+elaboration. Every multiplier has its own register stage, and no stage adds
+more than four operands.
+
+Assertions
+----------
+
+The store asserts that a bank is never read while a pass is writing it,
+which is the form of "never written for one PPDU while read for another"
+that its ports can see, and that writes and reads stay within the occupied
+tones. The weight former asserts that the delayed ``H`` carries the tone of
+the ``P^-1`` that meets it, and the inverter and weight former check the
+latency of every reciprocal.
+
+Verification
+------------
+
+``make test-inverter`` drives 1800 matrices straight into the inverter, 150
+per class, and checks the residual ``max |P P^-1 - I|`` over the active
+streams and the error against the double-precision inverse (relative to its
+largest entry), each against a bound per class. The inputs are scaled to
+24 bits as the Gram unit does. Results of the run:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Bound
+     - Worst residual
+     - Worst error
+   * - condition up to 10
+     - 2^-14
+     - 2^-19.6
+     - 2^-21.6
+   * - condition 10 to 10^2
+     - 2^-12
+     - 2^-16.6
+     - 2^-18.3
+   * - condition 10^2 to 10^3
+     - 2^-9
+     - 2^-13.7
+     - 2^-14.7
+   * - condition 10^3 to 10^4
+     - 2^-6
+     - 2^-10.1
+     - 2^-11.6
+   * - condition 10^4 to 10^5
+     - 2^-3
+     - 2^-7.0
+     - 2^-7.4
+   * - 1 stream
+     - 2^-16
+     - 2^-21.6
+     - 2^-21.6
+   * - 2 streams
+     - 2^-12
+     - 2^-20.0
+     - 2^-21.6
+   * - 3 streams
+     - 2^-12
+     - 2^-15.8
+     - 2^-18.3
+   * - dead antenna, 40 dB
+     - 2^-3
+     - 2^-8.7
+     - 2^-9.5
+   * - two equal columns, 40 dB
+     - 2^-3
+     - 2^-8.0
+     - 2^-8.7
+   * - H of a few LSB
+     - 2^-9
+     - 2^-15.6
+     - 2^-18.2
+   * - H near full scale
+     - 2^-9
+     - 2^-11.3
+     - 2^-13.8
+
+The residual grows with the condition number by roughly ``kappa * 2^-23``, as
+expected from a 24-bit normalized input. The regularization keeps ``kappa``
+near ``|H|^2 / sigma^2`` on a dead antenna or a rank-deficient channel.
+
+``make test-mmse`` runs the four modules together on four PPDUs (480 tones
+each): 4 streams of 4096-QAM at 40 dB with an amplitude of 2000 LSB, 2
+streams of 16-QAM near full scale at 30 dB, 3 streams of QPSK with ``H`` of a
+few LSB at 25 dB, and 1 stream of BPSK at 20 dB. Every seventh tone of the
+4-stream PPDU has a dead antenna and every eleventh tone of the multi-stream
+PPDUs has two equal columns. Each PPDU runs a header pass and a MIMO pass,
+and after each pass the testbench waits for the flag and reads every tone
+back. After the third PPDU has written bank 0, bank 1 is read again and must
+still hold the second PPDU's weights. The model is a double-precision MMSE
+written from the specification.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tones
+     - Bound on weights (of the row's largest)
+     - Worst weight error
+     - Bound on SINR
+     - Worst SINR error
+   * - header pass
+     - 2^-8
+     - 4.1e-5
+     - 2^-7
+     - 7.8e-4
+   * - MIMO pass, i.i.d.
+     - 2^-8
+     - 1.5e-3
+     - 2^-7
+     - 1.6e-3
+   * - MIMO pass, dead antenna or equal columns
+     - 2^-5
+     - 1.0e-2
+     - 2^-4
+     - 1.0e-2
+
+The equalized-symbol EVM on the i.i.d. tones (design weights against the
+model's weights, same received vectors) was at most 0.002 dB worse than the
+model in every pass, against the 0.5 dB budget. The test also checks the
+pass flags, the report pulse and its mean SINR (within 2^-6), and that rows
+of unused streams are zero. Both tests pass on the simulator in about two
+seconds each.
+
+Known limits
+------------
+
+* The tests use the 80 MHz tone range. The 1920-tone address map is checked
+  by the range assertions only.
+* A read of a bank in the same cycle as a write to it returns stale data,
+  and the assertion flags it.
+* The slang run with every warning enabled still reports sign-comparison
+  and sign-conversion notes on loop indices in these files.

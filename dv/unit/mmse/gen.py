@@ -1,0 +1,134 @@
+"""Channel records and a double-precision MMSE model for the weight pipeline testbench."""
+import argparse
+from pathlib import Path
+
+import numpy as np
+
+MAN_W = 12
+TONES = [k for k in range(-241, 242) if abs(k) >= 2]
+GRID = {0: 1.0, 1: 2.0, 2: 10.0, 3: 42.0, 4: 170.0, 5: 682.0, 6: 2730.0}
+BITS = {0: 1, 1: 2, 2: 4, 3: 6, 4: 8, 5: 10, 6: 12}
+
+# PPDU number, streams, modulation code, channel amplitude in LSB, SNR in dB
+PPDUS = [
+    (0, 4, 6, 2000.0, 40.0),
+    (1, 2, 2, 16000.0, 30.0),
+    (2, 3, 1, 6.0, 25.0),
+    (3, 1, 0, 500.0, 20.0),
+]
+
+
+def crandn(rng, *shape):
+    return (rng.standard_normal(shape) + 1j * rng.standard_normal(shape)) / np.sqrt(2)
+
+
+def to_mfloat(value):
+    """Round a positive value to the 12-bit mini-float, returning (exp, man, value)."""
+    e = int(np.floor(np.log2(value)))
+    man = int(round(value / 2.0 ** (e - MAN_W + 1)))
+    if man >= 1 << MAN_W:
+        man >>= 1
+        e += 1
+    return e, man, man * 2.0 ** (e - MAN_W + 1)
+
+
+def constellation(rng, modulation, n):
+    if modulation == 0:
+        return rng.choice([-1.0, 1.0], n) + 0j
+    a = BITS[modulation] // 2
+    levels = 2 * np.arange(2**a) - (2**a - 1)
+    return (rng.choice(levels, n) + 1j * rng.choice(levels, n)) / np.sqrt(GRID[modulation])
+
+
+def channel(rng, n_ss, amp, tone_index):
+    h = crandn(rng, 4, n_ss) * amp
+    if n_ss == 4 and tone_index % 7 == 3:
+        h[tone_index % 4, :] = 0
+    if n_ss >= 2 and tone_index % 11 == 5:
+        h[:, 1] = h[:, 0]
+    h = np.clip(np.round(h.real), -32768, 32767) + 1j * np.clip(np.round(h.imag), -32768, 32767)
+    return h
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--seed", type=int, default=11)
+    args = parser.parse_args()
+    out = Path(args.out)
+    out.mkdir(parents=True, exist_ok=True)
+    rng = np.random.default_rng(args.seed)
+
+    recs = []
+    golds = []
+    rpts = []
+    for ppdu, n_ss, modulation, amp, snr_db in PPDUS:
+        sigma2 = n_ss * amp**2 / 10 ** (snr_db / 10)
+        s_exp, s_man, sigma2_q = to_mfloat(sigma2)
+        hmats = [channel(rng, n_ss, amp, i) for i in range(len(TONES))]
+        for pass_id in (0, 1):
+            streams = 1 if pass_id == 0 else n_ss
+            grid = 256.0 * np.sqrt(GRID[0 if pass_id == 0 else modulation])
+            sinr_sum = np.zeros(4)
+            for i, tone in enumerate(TONES):
+                h = np.zeros((4, 4), dtype=complex)
+                h[:, :streams] = hmats[i][:, :streams] if pass_id else crandn(rng, 4, 1) * amp
+                h = np.clip(np.round(h.real), -32768, 32767) + 1j * np.clip(np.round(h.imag), -32768, 32767)
+                hs = h[:, :streams]
+                g = np.zeros((4, 4), dtype=complex)
+                sinr = np.zeros(4)
+                if pass_id == 0:
+                    energy = np.real(np.vdot(hs[:, 0], hs[:, 0]))
+                    g[0, :] = hs[:, 0].conj() / energy * grid
+                    sinr[0] = energy / sigma2_q
+                else:
+                    p = hs.conj().T @ hs + sigma2_q * np.eye(streams)
+                    pinv = np.linalg.inv(p)
+                    b = sigma2_q * np.real(np.diag(pinv))
+                    g[:streams, :] = (pinv @ hs.conj().T) / (1 - b)[:, None] * grid
+                    sinr[:streams] = 1 / b - 1
+                    sinr_sum += sinr
+                sym = np.zeros(4, dtype=complex)
+                sym[:streams] = constellation(rng, 0 if pass_id == 0 else modulation, streams)
+                noise = crandn(rng, 4) * np.sqrt(sigma2_q)
+                y = hs @ sym[:streams] + noise
+                x = g @ y
+                first = int(i == 0)
+                last = int(i == len(TONES) - 1)
+                sig = (s_exp, s_man) if (pass_id == 1 or last) else (0, 0)
+                hint = []
+                for r in range(4):
+                    for s in range(4):
+                        hint += [int(h[r, s].real), int(h[r, s].imag)]
+                recs.append([pass_id, ppdu, streams - 1, modulation, first, last, tone, sig[0], sig[1]]
+                            + hint)
+                special = int(pass_id == 1 and ((n_ss == 4 and i % 7 == 3) or (n_ss >= 2 and i % 11 == 5)))
+                row = [ppdu, pass_id, tone, streams, special]
+                for s in range(4):
+                    for r in range(4):
+                        row += [g[s, r].real, g[s, r].imag]
+                row += list(sinr)
+                for r in range(4):
+                    row += [y[r].real, y[r].imag]
+                for s in range(4):
+                    row += [x[s].real, x[s].imag]
+                for s in range(4):
+                    row += [sym[s].real * grid, sym[s].imag * grid]
+                golds.append(row)
+            if pass_id == 1:
+                rpts.append([ppdu] + list(sinr_sum / len(TONES)))
+
+    with open(out / "mmse_recs.txt", "w") as f:
+        for r in recs:
+            f.write(" ".join(str(v) for v in r) + "\n")
+    with open(out / "mmse_gold.txt", "w") as f:
+        for r in golds:
+            f.write(" ".join(str(v) for v in r[:5]) + " " + " ".join(f"{v:.12e}" for v in r[5:]) + "\n")
+    with open(out / "mmse_rpt.txt", "w") as f:
+        for r in rpts:
+            f.write(f"{r[0]} " + " ".join(f"{v:.12e}" for v in r[1:]) + "\n")
+    print(f"{len(recs)} records, {len(rpts)} MIMO passes in {out}")
+
+
+if __name__ == "__main__":
+    main()
