@@ -1,0 +1,190 @@
+Verification
+============
+
+Reference model
+---------------
+
+The reference model in ``dv/model/`` is a NumPy and SciPy implementation of
+the air interface page and the receiver algorithm of the specification. It was
+written from the documents alone, without the RTL. It has four parts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``air.py``
+     - numerology, S9 and S7 sequences, LTF, STF and pilot values, Gray
+       mapping, header CRC and coding
+   * - ``tx.py``
+     - PPDU transmitter for 1 to 4 streams, every modulation, CP and
+       bandwidth, with the ground truth (bits, header, constellation points)
+   * - ``channel.py``
+     - 4x4 Rayleigh multipath, sampling offset, CFO, AWGN, dead antenna,
+       truncation, gaps, 12-bit quantization and the valid pattern
+   * - ``rx.py``
+     - double-precision receiver with optional quantization points, and a
+       genie mode that takes the true ``T0`` and CFO
+   * - ``stimulus.py``
+     - writes the stimulus and expected files of one case
+   * - ``accuracy.py``
+     - the runs behind the accuracy page
+
+The receiver follows the specification step by step: detection by the
+lag N/16 autocorrelation, fine timing on the earliest path, fine CFO from the
+two LTF copies, windows N/64 samples early, the integer CFO check on LTF1,
+residual CFO and slope removal between the LTF copies, the noise variance
+from their difference, derotated MLTF despreading, MMSE weights with
+unbiasing and the SINR of the specification, pilot tracking of common phase
+and slope per symbol, and the max-log soft bit formula.
+
+Stimulus is generated per case into the build folder and never committed:
+
+.. code-block:: none
+
+   python3 -m dv.model.stimulus --case one_stream.bpsk_80 --out build/top/bpsk_80
+   python3 -m dv.model.stimulus --list
+
+A case name is ``<set>.<case>``, where the set is a file in
+``dv/tests/cases/`` holding a dictionary ``CASES`` of case descriptions. The
+keys of a case are listed in ``dv/model/stimulus.py`` (``DEFAULTS``).
+
+Stimulus file formats
+---------------------
+
+Every file is plain text with one record a line and fields separated by one
+space. Numbers are decimal unless the format says hex. Hex fields carry no
+``0x`` prefix and can be read by ``$fscanf`` with ``%h``. PPDUs are numbered
+from 0 in the order they are sent, which is the block's PPDU number when
+nothing is lost and no earlier PPDU was seen since reset.
+
+``samples.hex`` holds one line per clock cycle, a single 25-digit hex word.
+Its top digit is the ``i_s_tvalid`` value and the other 24 digits are
+``i_s_tdata`` in the interface page's packing. Cycles without a sample read
+``0`` followed by 24 zeros. The testbench drives line ``c`` in the ``c``-th
+cycle after reset, and it can load the file with ``$readmemh`` into a
+100-bit array or stream it with ``$fscanf``. The valid pattern repeats every
+9 cycles, and cycle ``c`` carries a sample when
+``floor((c + 1) R / 9) > floor(c R / 9)``, with ``R`` = 2, 4 or 8 at 80, 160
+or 320 MHz. Gaps between PPDUs carry noise samples, never idle cycles, and
+the file starts with at least 8 us of noise. Sample counts in the other
+files count the valid lines from 0.
+
+``ppdu.txt`` holds one line per PPDU sent:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - index
+     - PPDU number from 0
+   * - hdr
+     - the 48 header bits as 12 hex digits, ``h[j]`` in bit ``j``
+   * - n_ss, modulation, cp, n_sym, ldpc
+     - header fields as sent (codes of the air interface page)
+   * - reason
+     - expected report reason of the interface page (0 received)
+   * - t0
+     - true ``T0`` in samples (first path, sampling offset included)
+   * - last
+     - sample count of the PPDU's last sample
+
+``report.txt`` holds the model's report fields, one line per PPDU:
+``index rssi_qdb snr_qdb0 snr_qdb1 snr_qdb2 snr_qdb3 cfo ltf_cnt``. These are
+the report record's fields as the interface page defines them (``cfo`` as a
+signed decimal NCO step), computed by the non-genie model. The testbench
+compares them within the tolerances in ``summary.txt``.
+
+``llr.txt`` holds one line per symbol and stream whose soft bits leave the
+block: ``index kind dsym stream n_bits tx sign sure``. The kind is 2 for the
+HDR symbol (stream 0, soft bits on the header request port) and 7 for DATA.
+``tx``, ``sign`` and ``sure`` are hex numbers of ``n_bits`` bits, with soft
+bit ``n`` of the symbol in bit ``n``, which is bit ``n mod 48`` of beat
+``n / 48``. ``tx`` holds the bits sent (for HDR the whitened bits
+``c[t]``), ``sign`` is 1 where the model's soft bit is negative, and ``sure``
+is 1 where the model's equalized tone lies further from that bit's decision
+boundary than ``sure_margin`` times the tone's noise per axis,
+``1 / sqrt(2 SINR)``, on the unit-power scale. The testbench must find the
+sign of every sure soft bit equal to the model's, allowing
+``sure_mismatch_max`` disagreements.
+
+``eq.txt`` holds one line per data tone of every HDR and DATA symbol, in the
+debug tap's order: ``index kind dsym tone`` then the model's equalized tone
+of streams 0 to 3 as I and Q pairs, then the ideal points of streams 0 to 3
+as I and Q pairs, all on the Q8 grid and rounded to integers. Absent streams
+read 0. The testbench computes the design's EVM over the DATA lines of
+received PPDUs as ``10 log10(sum |x - ideal|^2 / sum |ideal|^2)`` over every
+present stream, and checks it against ``evm_limit_db``.
+
+``summary.txt`` holds ``key value`` lines, every value a number:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Key
+     - Meaning
+   * - bw, ant_mask, llr_shift, smooth_off
+     - register settings the testbench must program before enabling
+   * - n_ppdu, cycles
+     - PPDUs and lines in ``samples.hex``
+   * - repeat
+     - times the testbench plays ``samples.hex`` back to back, PPDU indices
+       continuing modulo ``n_ppdu``
+   * - evm_model_db
+     - the model's EVM over the same tones
+   * - evm_limit_db
+     - ``evm_model_db`` plus 0.5 dB
+   * - sure_margin, sure_mismatch_max
+     - as in ``llr.txt``
+   * - t0_tol, cfo_tol, rssi_tol_qdb, snr_tol_qdb
+     - allowed absolute differences from ``report.txt``
+   * - seed
+     - the case seed
+
+Test cases
+----------
+
+The cases live in ``dv/tests/cases/``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Set
+     - Cases
+   * - ``one_stream``
+     - one stream at 80, 160 and 320 MHz, BPSK to 64-QAM, CP 1/4 and 1/16,
+       short PPDUs back to back with 16 us gaps, 30 to 40 dB SNR, a few taps
+   * - ``mimo``
+     - 4x4 4096-QAM at 40 dB SNR on 16-tap Rayleigh channels (the accuracy
+       target) at 80 and 320 MHz, with and without +-20 ppm, 2 and 3
+       streams, and the throughput run (one 200-symbol PPDU played 50 times)
+   * - ``corner``
+     - CFO at +1.25 and -1.26 MHz, a dead antenna, a rank-deficient channel,
+       a PPDU cut short, a bad header CRC, the delay-spread limit at 80 MHz
+       and CP 1/16 with -20 ppm, back-to-back PPDUs with no gap
+
+Model choices
+-------------
+
+Where the specification leaves a detail open, the model makes these choices.
+The fine-timing reference is the first N/2 samples of the LTF symbol, because
+with N/32 samples the correlation sidelobes before the peak reach 0.4 to 0.8
+of it and the earliest-path rule (a quarter of the peak) lands at the far end
+of its search. A reference that long no longer survives a coarse CFO that is
+16 tones off, so when the coarse CFO is within one tone of the wrap we try it
+and its two 16-tone neighbours and keep the strongest peak. The packet
+detector uses a window of 4 STF periods, a threshold of half the energy and a
+plateau of 2 periods. RSSI is measured over the STF. Smoothing averages each
+tone with its neighbours at a distance of one tone, after removing the LTF
+ramp, and is bypassed when the ramp coherence is below 0.8. The SNR report is
+the linear mean of the per-tone MMSE SINR over data tones. The report's CFO is
+the offset itself (positive for a carrier above nominal), not its negation.
+
+Model self-test
+---------------
+
+``make test-model`` runs ``dv/unit/model/selftest.py``. It checks the
+sequences against the examples of the air interface page, the header round
+trip through CRC and coding, zero bit errors in a noiseless loopback at every
+modulation and bandwidth, and an EVM near -40 dB at 40 dB SNR in genie mode.

@@ -1,0 +1,179 @@
+"""Multipath channel and front end: offsets, noise, quantization, valid pattern."""
+import numpy as np
+
+from . import air
+
+FULL_SCALE = 2048
+SAMPLE_MAX = 2047
+RESAMPLE_HALF = 64
+
+
+def rayleigh_taps(rng, n_taps=16, profile="exponential", decay_db=1.0, n_rx=4, n_tx=4,
+                  rank=None):
+    """I.i.d. Rayleigh taps (rx, tx, tap), unit total power per antenna pair.
+
+    rank limits the channel's rank by repeating tx columns (rank-deficient cases).
+    """
+    # Repeated columns are turned by a quarter turn, because an exact copy would
+    # cancel the Hadamard-coded MLTF symbols and look like a lost signal.
+    if profile == "uniform":
+        power = np.ones(n_taps)
+    else:
+        power = 10.0 ** (-decay_db * np.arange(n_taps) / 10.0)
+    power /= power.sum()
+    taps = (rng.standard_normal((n_rx, n_tx, n_taps)) +
+            1j * rng.standard_normal((n_rx, n_tx, n_taps))) * np.sqrt(power / 2.0)
+    if rank is not None and rank < n_tx:
+        for tx in range(rank, n_tx):
+            taps[:, tx, :] = 1j * taps[:, tx % rank, :]
+    return taps
+
+
+def apply_taps(waveform, taps, spacing=1):
+    """Convolve the tx chains with the taps; the output keeps the channel tail."""
+    n_rx, n_tx, n_taps = taps.shape
+    length = waveform.shape[1] + (n_taps - 1) * spacing
+    out = np.zeros((n_rx, length), complex)
+    for tap in range(n_taps):
+        delay = tap * spacing
+        out[:, delay:delay + waveform.shape[1]] += taps[:, :, tap] @ waveform
+    return out
+
+
+def resample(signal, offset_ppm, start=0.0):
+    """Sample the signal at t_n = start + n (1 + offset_ppm 1e-6) with a Kaiser-windowed sinc.
+
+    A positive offset means the receiver samples slower than the transmitter, so
+    the PPDU appears shorter at the receiver.
+    """
+    if offset_ppm == 0.0 and start == 0.0:
+        return signal.copy()
+    ratio = 1.0 + offset_ppm * 1e-6
+    n_out = int(np.floor((signal.shape[1] - 1 - start) / ratio)) + 1
+    out = np.zeros((signal.shape[0], n_out), complex)
+    half = RESAMPLE_HALF
+    padded = np.concatenate([np.zeros((signal.shape[0], half), complex), signal,
+                             np.zeros((signal.shape[0], half + 1), complex)], axis=1)
+    taps = np.arange(-half + 1, half + 1)
+    beta = 8.0
+    chunk = 4096
+    for first in range(0, n_out, chunk):
+        n = np.arange(first, min(first + chunk, n_out))
+        t = start + n * ratio
+        base = np.floor(t).astype(np.int64)
+        frac = t - base
+        x = taps[None, :] - frac[:, None]
+        kernel = np.sinc(x) * _kaiser(x / half, beta)
+        index = base[:, None] + taps[None, :] + half
+        out[:, n] = np.einsum("anj,nj->an", padded[:, index], kernel)
+    return out
+
+
+def _kaiser(x, beta):
+    inside = np.abs(x) <= 1.0
+    arg = np.sqrt(np.clip(1.0 - x * x, 0.0, None))
+    return np.where(inside, np.i0(beta * arg) / np.i0(beta), 0.0)
+
+
+def rotate(signal, cfo_hz, sample_rate, first_index=0):
+    n = np.arange(signal.shape[1]) + first_index
+    return signal * np.exp(2j * np.pi * cfo_hz / sample_rate * n)[None, :]
+
+
+def awgn(rng, shape, variance):
+    return (rng.standard_normal(shape) + 1j * rng.standard_normal(shape)) * np.sqrt(variance / 2.0)
+
+
+def quantize(signal, gain):
+    """Scale and round to 12-bit I and Q; returns the integers and the clip count."""
+    scaled = signal * gain
+    re = np.rint(scaled.real)
+    im = np.rint(scaled.imag)
+    clipped = int(np.sum(np.abs(re) > SAMPLE_MAX) + np.sum(np.abs(im) > SAMPLE_MAX) +
+                  np.sum(re < -FULL_SCALE) + np.sum(im < -FULL_SCALE))
+    re = np.clip(re, -FULL_SCALE, SAMPLE_MAX)
+    im = np.clip(im, -FULL_SCALE, SAMPLE_MAX)
+    return (re + 1j * im), clipped
+
+
+def level_gain(power, level_dbfs):
+    """Gain that puts a mean complex power at level_dbfs, 0 dBFS being 2048^2."""
+    return np.sqrt(FULL_SCALE ** 2 * 10.0 ** (level_dbfs / 10.0) / power)
+
+
+def valid_pattern(n_cycles, per_9):
+    c = np.arange(n_cycles)
+    return ((c + 1) * per_9 // 9) > (c * per_9 // 9)
+
+
+def cycles_for(n_samples, per_9):
+    """Cycles needed so that the valid pattern carries n_samples."""
+    cycles = (n_samples * 9 + per_9 - 1) // per_9
+    while valid_pattern(cycles, per_9).sum() < n_samples:
+        cycles += 1
+    return cycles
+
+
+def noise_variance(signal_power, snr_db, num):
+    """Noise per sample for a per-tone SNR over the occupied tones."""
+    return signal_power * num.n_fft / (num.n_occ * 10.0 ** (snr_db / 10.0))
+
+
+def front_end(ppdus, rng, channels, gaps_us, lead_us=8.0, tail_us=8.0, cfo_hz=0.0,
+              offset_ppm=0.0, snr_db=40.0, level_dbfs=-15.0, dead=(), truncate=None,
+              tap_spacing=1):
+    """Run PPDUs through channels and the front end into one 12-bit sample stream.
+
+    channels holds one tap array per PPDU, gaps_us the gap after each PPDU,
+    cfo_hz one value or one per PPDU, truncate a per-PPDU count of samples kept
+    (None keeps all). Returns the samples (4, n) as complex integers and the truth.
+    """
+    num = air.NUMEROLOGY[ppdus[0].bw_mhz]
+    fs = num.sample_rate
+    cfos = np.broadcast_to(np.asarray(cfo_hz, dtype=float), (len(ppdus),))
+    truncate = truncate or [None] * len(ppdus)
+
+    # Place PPDUs on the transmitter's time axis
+    starts = []
+    position = int(round(lead_us * 1e-6 * fs))
+    for index, ppdu in enumerate(ppdus):
+        starts.append(position)
+        position += ppdu.length + int(round(gaps_us[index] * 1e-6 * fs))
+    total = position + int(round(tail_us * 1e-6 * fs))
+
+    clean = np.zeros((4, total), complex)
+    powers = []
+    truths = []
+    for index, ppdu in enumerate(ppdus):
+        received = apply_taps(ppdu.waveform, channels[index], tap_spacing)
+        received = rotate(received, cfos[index], fs, starts[index])
+        if truncate[index] is not None:
+            received[:, truncate[index]:] = 0.0
+        end = min(total, starts[index] + received.shape[1])
+        clean[:, starts[index]:end] += received[:, :end - starts[index]]
+        live = [a for a in range(4) if a not in dead]
+        powers.append(np.mean(np.abs(received[live, :ppdu.length]) ** 2))
+        truths.append({"start": starts[index], "cfo_hz": cfos[index]})
+    for antenna in dead:
+        clean[antenna, :] = 0.0
+
+    # Receiver clock
+    ratio = 1.0 + offset_ppm * 1e-6
+    clean = resample(clean, offset_ppm)
+    signal_power = float(np.mean(powers))
+    variance = noise_variance(signal_power, snr_db, num)
+    noisy = clean + awgn(rng, clean.shape, variance)
+    gain = level_gain(signal_power + variance, level_dbfs)
+    samples, clipped = quantize(noisy, gain)
+
+    for index, ppdu in enumerate(ppdus):
+        truth = truths[index]
+        t0_tx = starts[index] + ppdu.t0
+        truth["t0"] = int(round(t0_tx / ratio))
+        truth["t0_exact"] = t0_tx / ratio
+        truth["last"] = int(np.floor((t0_tx + ppdu.num.ppdu_end(ppdu.n_sym, ppdu.cp) - 1) / ratio))
+        truth["cfo"] = cfos[index] * ratio / fs
+    info = {"gain": gain, "noise_variance": variance * gain ** 2,
+            "signal_power": signal_power * gain ** 2, "clipped": clipped,
+            "offset_ppm": offset_ppm}
+    return samples, truths, info

@@ -1,0 +1,465 @@
+"""Double-precision receiver after the specification, with optional quantization points."""
+from dataclasses import dataclass, field
+
+import numpy as np
+from scipy.signal import fftconvolve
+
+from . import air
+
+REASON_OK = 0
+REASON_CRC = 1
+REASON_RANGE = 2
+REASON_SIG_LOSS = 5
+
+DEFAULT_OPTIONS = {
+    "ant_mask": 0xF,
+    "llr_shift": 4,
+    "smooth": "auto",           # True, False or "auto" (bypass on low ramp coherence)
+    "smooth_coherence": 0.8,
+    "det_threshold": 0.5,
+    "det_window": 4,            # correlation window in STF periods
+    "det_plateau": 2,           # plateau in STF periods
+    "ft_ref_fraction": 2,       # fine-timing reference is the first N/2 LTF samples
+    "loss_shift": 3,
+    "fft_sqnr_db": None,        # white noise added to the bins
+    "fft_scale": None,          # bins rounded to 16 bits after this gain
+    "weight_bits": None,        # G mantissa bits per tone and stream
+    "q8": False,                # round equalized tones to the Q8 grid
+}
+
+
+@dataclass
+class RxPpdu:
+    t0: int
+    cfo: float                  # cycles per sample, integer offset included
+    icfo: int
+    rssi_qdb: int
+    reason: int
+    hdr_bits: np.ndarray
+    fields: dict
+    sigma2: float = 0.0
+    hdr_x: np.ndarray = None    # (n_data,) equalized HDR data tones
+    hdr_soft: np.ndarray = None
+    hdr_sinr: np.ndarray = None
+    x: np.ndarray = None        # (n_sym, n_ss, n_data) unit-power equalized data tones
+    sinr: np.ndarray = None     # (n_ss, n_data)
+    soft: np.ndarray = None     # (n_sym, n_ss, n_data * m) soft bits before saturation
+    margin: np.ndarray = None   # distance of each bit's tone from its decision boundary
+    llr: np.ndarray = None      # saturated 8-bit soft bits
+    snr_qdb: list = field(default_factory=lambda: [0, 0, 0, 0])
+    info: dict = field(default_factory=dict)
+
+
+# Soft demapping
+def axis_soft(values, a, scale):
+    """Max-log distance difference per axis bit: min over b=1 minus min over b=0."""
+    levels = (2.0 * np.arange(2 ** a) - (2 ** a - 1)) * scale
+    bits = air.level_bits(a)
+    distance = (values[..., None] - levels) ** 2
+    out = np.empty(values.shape + (a,))
+    for t in range(a):
+        ones = bits[:, t] == 1
+        out[..., t] = distance[..., ones].min(axis=-1) - distance[..., ~ones].min(axis=-1)
+    return out
+
+
+def demap(x, m):
+    """Distance differences (..., n_tones * m) in transmitted bit order."""
+    scale = air.constellation_scale(m)
+    if m == 1:
+        return axis_soft(x.real, 1, scale)[..., 0], scale
+    a = m // 2
+    real = axis_soft(x.real, a, scale)
+    imag = axis_soft(x.imag, a, scale)
+    both = np.concatenate([real, imag], axis=-1)
+    return both.reshape(x.shape[:-1] + (x.shape[-1] * m,)), scale
+
+
+def soft_bits(x, sinr, m, llr_shift):
+    """Soft bits of the specification's formula, unsaturated, plus boundary margins."""
+    diff, scale = demap(x, m)
+    per_tone = np.repeat(sinr, m, axis=-1)
+    soft = 2.0 ** llr_shift / 16.0 * per_tone * diff
+    margin = np.abs(diff) / (4.0 * scale)
+    return soft, margin
+
+
+def saturate(soft):
+    return np.clip(np.rint(soft), -127, 127).astype(np.int64)
+
+
+# Acquisition
+def detect(samples, num, options, start):
+    """First STF plateau at or after start; returns (index, coarse CFO) or None."""
+    lag = num.n_fft // 16
+    window = options["det_window"] * lag
+    plateau = options["det_plateau"] * lag
+    region = samples[:, start:]
+    if region.shape[1] < lag + window + plateau:
+        return None
+    products = np.sum(region[:, lag:] * np.conj(region[:, :-lag]), axis=0)
+    energy = np.sum(np.abs(region[:, lag:]) ** 2, axis=0)
+    kernel = np.ones(window)
+    corr = np.convolve(products, kernel, "valid")
+    power = np.convolve(energy, kernel, "valid")
+    above = np.abs(corr) > options["det_threshold"] * np.maximum(power, 1e-30)
+    run = np.convolve(above.astype(int), np.ones(plateau, int), "valid")
+    hits = np.flatnonzero(run == plateau)
+    if len(hits) == 0:
+        return None
+    first = hits[0]
+    detected = first + plateau
+    cfo = np.angle(corr[min(detected, len(corr) - 1)]) / (2.0 * np.pi * lag)
+    return start + detected, cfo
+
+
+def derotate(samples, cfo, origin):
+    n = np.arange(samples.shape[1]) - origin
+    return samples * np.exp(-2j * np.pi * cfo * n)[None, :]
+
+
+def ltf_reference(num):
+    ltf = np.zeros(num.n_fft, complex)
+    ltf[num.bins(num.occupied)] = air.ltf_values(num.bw_mhz)
+    return np.fft.ifft(ltf) * num.n_fft
+
+
+def fine_timing(samples, num, options, detected, coarse_cfo):
+    """Earliest-path T0 and fine CFO after a detection; None for a false alarm."""
+    n_fft = num.n_fft
+    first = max(0, detected - n_fft // 4)
+    last = min(samples.shape[1], detected + 4 * n_fft)
+    reference = ltf_reference(num)[:n_fft // options["ft_ref_fraction"]]
+    kernel = np.conj(reference[::-1])
+    if last - first - len(reference) + 1 <= n_fft + 1:
+        return None
+
+    # Near the wrap the coarse CFO can be 16 tones off, which decorrelates a long
+    # reference, so we also try the two neighbours there and keep the best peak.
+    candidates = [coarse_cfo]
+    if abs(coarse_cfo) * n_fft > 7.0:
+        candidates += [coarse_cfo - 16.0 / n_fft, coarse_cfo + 16.0 / n_fft]
+    best = None
+    for cfo in candidates:
+        region = derotate(samples[:, first:last], cfo, 0)
+        metric = np.zeros(region.shape[1] - len(reference) + 1)
+        for antenna in active(options):
+            metric += np.abs(fftconvolve(region[antenna], kernel, "valid"))
+        paired = metric[:-n_fft] + metric[n_fft:]
+        search = min(len(paired), 2 * n_fft + n_fft // 4)
+        peak = int(np.argmax(paired[:search]))
+        if best is None or paired[peak] > best[0]:
+            best = (paired[peak], cfo, metric, paired, peak)
+    _, coarse_cfo, metric, paired, peak = best
+    if metric[peak + n_fft] < 0.25 * metric[peak] or metric[peak] < 0.25 * metric[peak + n_fft]:
+        return None
+    back = num.cp_len(2) - num.backoff - drift(num, 2)
+    low = max(0, peak - back)
+    candidates = np.flatnonzero(paired[low:peak + 1] > 0.25 * paired[peak])
+    t0 = first + low + int(candidates[0])
+
+    # Fine CFO over the two LTF copies
+    begin = t0 - num.backoff
+    copies = derotate(samples[:, begin:begin + 2 * n_fft], coarse_cfo, begin - first)
+    lagged = np.sum(copies[active(options), n_fft:] * np.conj(copies[active(options), :n_fft]))
+    fine = np.angle(lagged) / (2.0 * np.pi * n_fft)
+    return t0, coarse_cfo + fine
+
+
+def drift(num, cp):
+    return {80: {0: 6, 1: 6, 2: 7}, 160: {0: 12, 1: 12, 2: 14},
+            320: {0: 23, 1: 24, 2: 27}}[num.bw_mhz][cp]
+
+
+def active(options):
+    return [a for a in range(4) if (options["ant_mask"] >> a) & 1]
+
+
+# Frequency domain
+class Windows:
+    """FFT windows of one PPDU, derotated by its CFO from T0."""
+
+    def __init__(self, samples, num, t0, cfo, options):
+        self.samples = samples
+        self.num = num
+        self.t0 = t0
+        self.cfo = cfo
+        self.options = options
+        self.shift = 0
+        self.rng = np.random.default_rng(12345)
+
+    def bins(self, useful_start):
+        n_fft = self.num.n_fft
+        begin = self.t0 + useful_start - self.num.backoff
+        chunk = self.samples[:, begin:begin + n_fft]
+        if chunk.shape[1] < n_fft:
+            chunk = np.concatenate([chunk, np.zeros((4, n_fft - chunk.shape[1]))], axis=1)
+        phase = np.exp(-2j * np.pi * self.cfo * (np.arange(n_fft) + begin - self.t0))
+        spectrum = np.fft.fft(chunk * phase[None, :], axis=1)
+        spectrum[[a for a in range(4) if a not in active(self.options)], :] = 0.0
+        return self.quantize(spectrum)
+
+    def quantize(self, spectrum):
+        if self.options["fft_sqnr_db"] is not None:
+            power = np.mean(np.abs(spectrum) ** 2, axis=1, keepdims=True)
+            variance = power * 10.0 ** (-self.options["fft_sqnr_db"] / 10.0)
+            spectrum = spectrum + (self.rng.standard_normal(spectrum.shape) +
+                                   1j * self.rng.standard_normal(spectrum.shape)) * np.sqrt(variance / 2)
+        if self.options["fft_scale"] is not None:
+            scaled = spectrum * self.options["fft_scale"]
+            scaled = np.clip(np.rint(scaled.real), -32768, 32767) + 1j * np.clip(np.rint(scaled.imag), -32768, 32767)
+            spectrum = scaled / self.options["fft_scale"]
+        return spectrum
+
+    def tones(self, useful_start, tones):
+        spectrum = self.bins(useful_start)
+        return spectrum[:, self.num.bins(np.asarray(tones) + self.shift)]
+
+
+def integer_cfo(y1, num):
+    """Tone shift of LTF1 among -16, 0, +16 by differential correlation."""
+    tones = np.arange(-num.k_max - 16, num.k_max + 17)
+    occ = num.occupied
+    pairs = occ[:-1][np.diff(occ) == 1]
+    reference = air.ltf_at(num.bw_mhz, pairs) * air.ltf_at(num.bw_mhz, pairs + 1)
+    best, best_metric = 0, -1.0
+    for shift in (-16, 0, 16):
+        first = pairs + shift - tones[0]
+        value = np.sum(y1[:, first + 1] * np.conj(y1[:, first]) * reference[None, :])
+        if abs(value) > best_metric:
+            best, best_metric = shift, abs(value)
+    return best
+
+
+def adjacent_angle(values, tones):
+    """Mean phase step per tone from adjacent tone pairs, summed over the leading axes."""
+    step = np.flatnonzero(np.diff(tones) == 1)
+    value = np.sum(values[..., step + 1] * np.conj(values[..., step]))
+    total = np.sum(np.abs(values) ** 2)
+    return np.angle(value), abs(value) / max(total, 1e-30)
+
+
+def smooth(h, tones, ramp, options):
+    """Three-tone smoothing with the ramp removed; tones at a gap average what they have."""
+    if options["smooth"] is False:
+        return h
+    rotation = np.exp(-1j * ramp * tones)
+    flat = h * rotation
+    position = {int(k): i for i, k in enumerate(tones)}
+    total = flat.copy()
+    count = np.ones(len(tones))
+    for neighbor in (-1, 1):
+        index = np.array([position.get(int(k) + neighbor, -1) for k in tones])
+        has = index >= 0
+        total[..., has] += flat[..., index[has]]
+        count[has] += 1
+    return total / count / rotation
+
+
+def phase_plane(a, b, tones, elapsed, n_fft):
+    return (a + b * np.asarray(tones)) * elapsed / n_fft
+
+
+def track(z, pilots, expected, tones, weights=None):
+    """Common phase and slope from pilots; returns the correction angles for tones."""
+    r = np.sum(z * np.conj(expected), axis=0)
+    if weights is not None:
+        r = r * weights
+    common = np.angle(np.sum(r))
+    residual = np.angle(r * np.exp(-1j * common))
+    magnitude = np.abs(r)
+    slope = np.sum(magnitude * pilots * residual) / max(np.sum(magnitude * pilots ** 2), 1e-30)
+    common += np.sum(magnitude * (residual - slope * pilots)) / max(np.sum(magnitude), 1e-30)
+    return common + slope * np.asarray(tones)
+
+
+def quantize_weights(g, bits):
+    """Round each row of G to a mantissa of bits with one exponent per row."""
+    if bits is None:
+        return g
+    peak = np.max(np.maximum(np.abs(g.real), np.abs(g.imag)), axis=-1, keepdims=True)
+    exponent = np.ceil(np.log2(np.maximum(peak, 1e-300)))
+    step = 2.0 ** (exponent - (bits - 1))
+    return (np.rint(g.real / step) + 1j * np.rint(g.imag / step)) * step
+
+
+def mmse(h, sigma2, weight_bits=None):
+    """Weights (tones, n_ss, rx), unbiasing gains and SINR per tone for H (tones, rx, n_ss)."""
+    n_ss = h.shape[2]
+    hh = np.conj(np.swapaxes(h, 1, 2))
+    p = hh @ h + sigma2 * np.eye(n_ss)[None]
+    p_inv = np.linalg.inv(p)
+    g = quantize_weights(p_inv @ hh, weight_bits)
+    diag = np.real(np.diagonal(p_inv, axis1=1, axis2=2))
+    bias = 1.0 - sigma2 * diag
+    sinr = 1.0 / (sigma2 * diag) - 1.0
+    return g, bias, sinr
+
+
+def qdb(value):
+    return int(np.clip(np.rint(40.0 * np.log10(max(value, 1e-30))), 0, 255))
+
+
+def q8(x, m, enabled):
+    if not enabled:
+        return x
+    unit = 256.0 / air.constellation_scale(m)
+    return (np.rint(x.real * unit) + 1j * np.rint(x.imag * unit)) / unit
+
+
+# One PPDU
+def receive_ppdu(samples, num, t0, cfo, options, known=None):
+    """Process one acquired PPDU from T0; known holds header truth for genie runs."""
+    n_fft = num.n_fft
+    ants = active(options)
+    windows = Windows(samples, num, t0, cfo, options)
+    begin = t0 - n_fft - n_fft // 4
+    rssi_power = np.mean(np.sum(np.abs(samples[ants, max(begin, 0):begin + n_fft]) ** 2, axis=0))
+    rssi = int(np.rint(40.0 * np.log10(max(rssi_power, 1e-30))))
+
+    # Integer CFO on LTF1
+    wide = np.arange(-num.k_max - 16, num.k_max + 17)
+    y1_wide = windows.tones(0, wide)
+    shift = integer_cfo(y1_wide, num)
+    if shift:
+        windows.cfo = cfo + shift / n_fft
+    occ = num.occupied
+    ltf = air.ltf_at(num.bw_mhz, occ)
+
+    # LTF: residual CFO and slope, average, noise variance
+    y1 = windows.tones(0, occ)
+    y2 = windows.tones(n_fft, occ)
+    cross = np.sum(y2 * np.conj(y1), axis=0)
+    slope, _ = adjacent_angle(cross, occ)
+    common = np.angle(np.sum(cross * np.exp(-1j * slope * occ)))
+    turn = np.exp(-1j * phase_plane(common, slope, occ, n_fft, n_fft))
+    h_ltf = 0.5 * (y1 + y2 * turn[None, :]) * ltf[None, :]
+    sigma2 = np.sum(np.abs(y2 * turn[None, :] - y1) ** 2) / (2.0 * len(ants) * len(occ))
+    ramp, coherence = adjacent_angle(h_ltf, occ)
+    if options["smooth"] == "auto":
+        options = dict(options, smooth=coherence >= options["smooth_coherence"])
+    h_ltf = smooth(h_ltf, occ, ramp, options)
+
+    # Header pass
+    data_tones = num.data
+    pilot_tones = num.pilots
+    data_index = np.searchsorted(occ, data_tones)
+    pilot_index = np.searchsorted(occ, pilot_tones)
+    y_hdr = windows.tones(num.hdr_start(), occ)
+    h0 = h_ltf
+    gain = np.sum(np.abs(h0) ** 2, axis=0)
+    x_hdr = np.sum(np.conj(h0) * y_hdr, axis=0) / gain
+    x_hdr *= np.exp(-1j * phase_plane(common, slope, occ, num.hdr_start(), n_fft))
+    correction = track(x_hdr[None, pilot_index], pilot_tones,
+                       air.pilot_values(num.bw_mhz, 0, 0)[None, :], occ)
+    x_hdr = x_hdr * np.exp(-1j * correction)
+    hdr_sinr = gain / sigma2
+    x_hdr = q8(x_hdr, 1, options["q8"])
+    hdr_soft, _ = soft_bits(x_hdr[None, data_index], hdr_sinr[None, data_index], 1, options["llr_shift"])
+    hdr_soft = hdr_soft[0]
+    hdr_bits = air.header_decode(saturate(hdr_soft), len(data_tones))
+    fields = air.header_fields(hdr_bits)
+    if known is not None:
+        fields = dict(known, crc_ok=fields["crc_ok"])
+
+    result = RxPpdu(t0=t0, cfo=windows.cfo, icfo=shift, rssi_qdb=rssi, reason=REASON_OK,
+                    hdr_bits=hdr_bits, fields=fields, sigma2=sigma2,
+                    hdr_x=x_hdr[data_index], hdr_soft=hdr_soft,
+                    hdr_sinr=hdr_sinr[data_index])
+    result.info.update(common=common, slope=slope, ramp=ramp, coherence=coherence,
+                       smooth=options["smooth"])
+    if known is None:
+        if not fields["crc_ok"]:
+            result.reason = REASON_CRC
+            return result
+        if (fields["n_ss"] > len(ants) or fields["modulation"] == 7 or fields["cp"] == 3 or
+                not 1 <= fields["n_sym"] <= 512):
+            result.reason = REASON_RANGE
+            return result
+    n_ss, m, cp, n_sym = fields["n_ss"], air.MOD_BITS[fields["modulation"]], fields["cp"], fields["n_sym"]
+
+    # MLTF despreading with the predicted phase and slope
+    h = np.zeros((4, n_ss, len(occ)), complex)
+    for symbol in range(4):
+        start = num.mltf_start(symbol)
+        y = windows.tones(start, occ)
+        y *= np.exp(-1j * phase_plane(common, slope, occ, start, n_fft))[None, :]
+        for stream in range(n_ss):
+            h[:, stream, :] += 0.25 * air.HADAMARD[stream, symbol] * y * ltf[None, :]
+    h = smooth(h, occ, ramp, options)
+
+    # MMSE weights per tone
+    g, bias, sinr = mmse(np.transpose(h, (2, 0, 1)), sigma2, options["weight_bits"])
+    result.sinr = sinr[data_index].T
+    result.snr_qdb = [qdb(np.mean(result.sinr[i])) if i < n_ss else 0 for i in range(4)]
+
+    # Signal loss over one-symbol blocks
+    end = t0 + num.ppdu_end(n_sym, cp)
+    floor = 10.0 ** (rssi / 40.0) / 2.0 ** options["loss_shift"]
+    for first in range(t0, end - n_fft + 1, n_fft):
+        block = np.mean(np.sum(np.abs(samples[ants, first:first + n_fft]) ** 2, axis=0))
+        if block < floor:
+            result.reason = REASON_SIG_LOSS
+            result.info["loss_at"] = first
+            return result
+
+    # Data symbols with pilot tracking
+    x_all = np.zeros((n_sym, n_ss, len(data_tones)), complex)
+    for symbol in range(n_sym):
+        start = num.data_start(symbol, cp)
+        y = windows.tones(start, occ)
+        x = np.einsum("tsr,rt->st", g, y) / bias.T
+        x *= np.exp(-1j * phase_plane(common, slope, occ, start, n_fft))[None, :]
+        expected = np.array([air.pilot_values(num.bw_mhz, symbol + 1, stream) for stream in range(n_ss)])
+        correction = track(x[:, pilot_index], pilot_tones, expected, occ)
+        x = x * np.exp(-1j * correction)[None, :]
+        x_all[symbol] = q8(x[:, data_index], m, options["q8"])
+    soft, margin = soft_bits(x_all, np.broadcast_to(result.sinr, x_all.shape), m, options["llr_shift"])
+    result.x = x_all
+    result.soft = soft
+    result.margin = margin
+    result.llr = saturate(soft)
+    result.info["last"] = end - 1
+    return result
+
+
+def receive(samples, bw_mhz, options=None, genie=None):
+    """Receive every PPDU in a sample stream (4, n).
+
+    genie is a list of truths (t0, cfo and header fields) that replaces the search.
+    """
+    options = dict(DEFAULT_OPTIONS, **(options or {}))
+    num = air.NUMEROLOGY[bw_mhz]
+    samples = np.asarray(samples, complex)
+    results = []
+    if genie is not None:
+        for truth in genie:
+            results.append(receive_ppdu(samples, num, truth["t0"], truth["cfo"], options,
+                                        known=truth.get("fields")))
+        return results
+
+    position = 0
+    false_alarms = 0
+    while True:
+        found = detect(samples, num, options, position)
+        if found is None:
+            break
+        detected, coarse = found
+        timing = fine_timing(samples, num, options, detected, coarse)
+        if timing is None:
+            false_alarms += 1
+            position = detected + num.n_fft // 16
+            continue
+        t0, cfo = timing
+        if t0 + num.ppdu_end(1, 0) > samples.shape[1]:
+            break
+        result = receive_ppdu(samples, num, t0, cfo, options)
+        result.info["false_alarms_before"] = false_alarms
+        results.append(result)
+        if result.reason in (REASON_OK,):
+            position = result.info["last"] + 1
+        elif "loss_at" in result.info:
+            position = result.info["loss_at"] + num.n_fft
+        else:
+            position = t0 + num.hdr_start() + num.n_fft
+    return results

@@ -1,0 +1,247 @@
+"""Stimulus and expected files of one test case for the top-level testbench."""
+import argparse
+import importlib
+import math
+import pkgutil
+import sys
+from pathlib import Path
+
+import numpy as np
+
+from . import air, channel, rx, tx
+
+DEFAULTS = {
+    "bw": 80,
+    "ppdus": [{}],          # per PPDU: n_ss, modulation, cp, n_sym, ldpc, bad_crc, keep_symbols
+    "gap_us": 16.0,
+    "lead_us": 8.0,
+    "snr_db": 40.0,
+    "taps": 4,
+    "profile": "exponential",
+    "decay_db": 1.0,
+    "rank": None,
+    "cfo_hz": 0.0,
+    "offset_ppm": 0.0,
+    "level_dbfs": -15.0,
+    "dead": (),
+    "ant_mask": 0xF,
+    "llr_shift": 4,
+    "smooth_off": 0,
+    "repeat": 1,
+    "seed": 1,
+}
+PPDU_DEFAULTS = {"n_ss": 1, "modulation": "bpsk", "cp": 2, "n_sym": 4, "ldpc": 0,
+                 "bad_crc": False, "keep_symbols": None}
+CP_CODES = {"1/16": 0, "1/8": 1, "1/4": 2}
+
+SURE_MARGIN = 1.5
+SURE_MISMATCH_FRACTION = 1e-3
+RSSI_TOL_QDB = 4
+SNR_TOL_QDB = 8
+CFO_TOL_HZ = 2000.0
+EVM_MARGIN_DB = 0.5
+HEX = np.frombuffer(b"0123456789abcdef", dtype=np.uint8)
+
+
+def load_case(name):
+    set_name, _, case_name = name.partition(".")
+    module = importlib.import_module(f"dv.tests.cases.{set_name}")
+    case = dict(DEFAULTS, **module.CASES[case_name])
+    case["ppdus"] = [dict(PPDU_DEFAULTS, **ppdu) for ppdu in case["ppdus"]]
+    return case
+
+
+def list_cases():
+    import dv.tests.cases as cases
+    names = []
+    for info in pkgutil.iter_modules(cases.__path__):
+        module = importlib.import_module(f"dv.tests.cases.{info.name}")
+        names += [f"{info.name}.{case}" for case in module.CASES]
+    return names
+
+
+def code(value, table):
+    return table[value] if isinstance(value, str) else int(value)
+
+
+def generate(case):
+    """Build the PPDUs, run the channel and the model; returns everything the writer needs."""
+    rng = np.random.default_rng(case["seed"])
+    bw = case["bw"]
+    ppdus, channels, truncate = [], [], []
+    for index, spec in enumerate(case["ppdus"]):
+        modulation = code(spec["modulation"], air.MOD_NAMES)
+        cp = code(spec["cp"], CP_CODES)
+        hdr = air.header_bits(spec["n_ss"], modulation, cp, spec["n_sym"], spec["ldpc"])
+        if spec["bad_crc"]:
+            hdr[40] ^= 1
+        ppdu = tx.build(bw, spec["n_ss"], modulation, cp, spec["n_sym"], spec["ldpc"],
+                        seed=case["seed"] * 1000 + index, hdr_bits=hdr)
+        ppdus.append(ppdu)
+        channels.append(channel.rayleigh_taps(rng, case["taps"], case["profile"],
+                                              case["decay_db"], rank=case["rank"]))
+        if spec["keep_symbols"] is None:
+            truncate.append(None)
+        else:
+            truncate.append(ppdu.t0 + ppdu.num.data_start(spec["keep_symbols"], cp))
+    gaps = [case["gap_us"]] * len(ppdus)
+    samples, truths, info = channel.front_end(
+        ppdus, rng, channels, gaps, lead_us=case["lead_us"], cfo_hz=case["cfo_hz"],
+        offset_ppm=case["offset_ppm"], snr_db=case["snr_db"], level_dbfs=case["level_dbfs"],
+        dead=case["dead"], truncate=truncate)
+    options = {"ant_mask": case["ant_mask"], "llr_shift": case["llr_shift"],
+               "smooth": False if case["smooth_off"] else "auto"}
+    results = rx.receive(samples, bw, options)
+    return ppdus, truths, samples, results, info
+
+
+def expected_reason(spec):
+    if spec["bad_crc"]:
+        return rx.REASON_CRC
+    if spec["keep_symbols"] is not None:
+        return rx.REASON_SIG_LOSS
+    return rx.REASON_OK
+
+
+def match(results, truths, num):
+    """Pair each sent PPDU with the model's result whose T0 lies within N/8."""
+    paired = []
+    for truth in truths:
+        found = [r for r in results if abs(r.t0 - truth["t0"]) <= num.n_fft // 8]
+        paired.append(found[0] if found else None)
+    return paired
+
+
+def write_samples(path, samples, per_9):
+    n_samples = samples.shape[1]
+    cycles = channel.cycles_for(n_samples, per_9)
+    valid = channel.valid_pattern(cycles, per_9)
+    re = samples.real.astype(np.int64) & 0xFFF
+    im = samples.imag.astype(np.int64) & 0xFFF
+    words = (re << 12) | im
+    lines = np.full((cycles, 26), ord("0"), dtype=np.uint8)
+    lines[:, 25] = ord("\n")
+    rows = np.flatnonzero(valid)[:n_samples]
+    lines[rows, 0] = ord("1")
+    for antenna in range(4):
+        column = 1 + 6 * (3 - antenna)
+        for digit in range(6):
+            nibble = (words[antenna] >> (4 * (5 - digit))) & 0xF
+            lines[rows, column + digit] = HEX[nibble]
+    path.write_bytes(lines.tobytes())
+    return cycles
+
+
+def nco_step(cycles_per_sample):
+    step = int(round(cycles_per_sample * 2 ** 32))
+    return (step + 2 ** 31) % 2 ** 32 - 2 ** 31
+
+
+def unit(m):
+    return 256.0 / air.constellation_scale(m)
+
+
+def write(case, out):
+    out = Path(out)
+    out.mkdir(parents=True, exist_ok=True)
+    ppdus, truths, samples, results, info = generate(case)
+    num = air.NUMEROLOGY[case["bw"]]
+    paired = match(results, truths, num)
+    cycles = write_samples(out / "samples.hex", samples, num.valid_per_9)
+
+    ppdu_lines, report_lines, llr_lines, eq_lines = [], [], [], []
+    error_power = ideal_power = 0.0
+    sure_bits = 0
+    warnings = []
+    for index, (ppdu, truth, result, spec) in enumerate(zip(ppdus, truths, paired, case["ppdus"])):
+        reason = expected_reason(spec)
+        fields = air.header_fields(ppdu.hdr_bits)
+        ppdu_lines.append(f"{index} {air.bits_to_hex(ppdu.hdr_bits)} {fields['n_ss']} "
+                          f"{fields['modulation']} {fields['cp']} {fields['n_sym']} "
+                          f"{fields['ldpc']} {reason} {truth['t0']} {truth['last']}")
+        if result is None:
+            warnings.append(f"PPDU {index}: the model did not acquire it")
+            continue
+        if result.reason != reason:
+            warnings.append(f"PPDU {index}: model reason {result.reason}, expected {reason}")
+        snr = " ".join(str(v) for v in result.snr_qdb)
+        report_lines.append(f"{index} {result.rssi_qdb} {snr} {nco_step(result.cfo)} {result.t0}")
+
+        # HDR soft bits and equalized tones
+        data_tones = num.data
+        hdr_sign = result.hdr_soft < 0
+        hdr_noise = np.sqrt(1.0 / (2.0 * np.maximum(result.hdr_sinr, 1e-30)))
+        hdr_sure = np.abs(result.hdr_x.real) >= SURE_MARGIN * hdr_noise
+        sure_bits += int(hdr_sure.sum())
+        llr_lines.append(f"{index} 2 0 0 {len(data_tones)} {air.bits_to_hex(ppdu.hdr_coded)} "
+                         f"{air.bits_to_hex(hdr_sign)} {air.bits_to_hex(hdr_sure)}")
+        for tone, value, ideal in zip(data_tones, result.hdr_x, air.map_bits(ppdu.hdr_coded, 1)):
+            eq_lines.append(f"{index} 2 0 {tone} {int(round(value.real * 256))} "
+                            f"{int(round(value.imag * 256))} 0 0 0 0 0 0 "
+                            f"{int(round(ideal.real * 256))} 0 0 0 0 0 0 0")
+        if result.reason != rx.REASON_OK or reason != rx.REASON_OK:
+            continue
+
+        # DATA soft bits and equalized tones
+        m = ppdu.bits_per_tone
+        scale = unit(m)
+        noise = np.sqrt(1.0 / (2.0 * np.maximum(result.sinr, 1e-30)))
+        for symbol in range(ppdu.n_sym):
+            for stream in range(ppdu.n_ss):
+                sure = result.margin[symbol, stream] >= SURE_MARGIN * np.repeat(noise[stream], m)
+                sure_bits += int(sure.sum())
+                llr_lines.append(f"{index} 7 {symbol} {stream} {len(sure)} "
+                                 f"{air.bits_to_hex(ppdu.bits[symbol, stream])} "
+                                 f"{air.bits_to_hex(result.soft[symbol, stream] < 0)} "
+                                 f"{air.bits_to_hex(sure)}")
+            x = np.zeros((4, len(data_tones)), complex)
+            ideal = np.zeros((4, len(data_tones)), complex)
+            x[:ppdu.n_ss] = np.round(result.x[symbol] * scale)
+            ideal[:ppdu.n_ss] = np.round(ppdu.points[symbol] * scale)
+            error_power += np.sum(np.abs(x - ideal) ** 2)
+            ideal_power += np.sum(np.abs(ideal) ** 2)
+            for t, tone in enumerate(data_tones):
+                values = " ".join(f"{int(v.real)} {int(v.imag)}" for v in x[:, t])
+                ideals = " ".join(f"{int(v.real)} {int(v.imag)}" for v in ideal[:, t])
+                eq_lines.append(f"{index} 7 {symbol} {tone} {values} {ideals}")
+
+    evm = 10.0 * math.log10(error_power / ideal_power) if ideal_power else 0.0
+    summary = {
+        "bw": num.bw_code, "ant_mask": case["ant_mask"], "llr_shift": case["llr_shift"],
+        "smooth_off": case["smooth_off"], "n_ppdu": len(ppdus), "cycles": cycles,
+        "repeat": case["repeat"], "evm_model_db": round(evm, 2),
+        "evm_limit_db": round(evm + EVM_MARGIN_DB, 2), "sure_margin": SURE_MARGIN,
+        "sure_mismatch_max": int(math.floor(SURE_MISMATCH_FRACTION * sure_bits)),
+        "t0_tol": max(2, num.n_fft // 256),
+        "cfo_tol": int(round(CFO_TOL_HZ / num.sample_rate * 2 ** 32)),
+        "rssi_tol_qdb": RSSI_TOL_QDB, "snr_tol_qdb": SNR_TOL_QDB, "seed": case["seed"],
+    }
+    (out / "ppdu.txt").write_text("\n".join(ppdu_lines) + "\n")
+    (out / "report.txt").write_text("\n".join(report_lines) + "\n" if report_lines else "")
+    (out / "llr.txt").write_text("\n".join(llr_lines) + "\n" if llr_lines else "")
+    (out / "eq.txt").write_text("\n".join(eq_lines) + "\n" if eq_lines else "")
+    (out / "summary.txt").write_text("".join(f"{k} {v}\n" for k, v in summary.items()))
+    return summary, warnings
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--case", help="case name, <set>.<case>")
+    parser.add_argument("--out", help="output folder")
+    parser.add_argument("--list", action="store_true", help="list the cases")
+    args = parser.parse_args(argv)
+    if args.list:
+        print("\n".join(list_cases()))
+        return 0
+    if not args.case or not args.out:
+        parser.error("--case and --out are required")
+    summary, warnings = write(load_case(args.case), args.out)
+    for warning in warnings:
+        print(f"warning: {warning}", file=sys.stderr)
+    print(f"{args.case}: {summary['n_ppdu']} PPDUs, {summary['cycles']} cycles, "
+          f"model EVM {summary['evm_model_db']} dB")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
