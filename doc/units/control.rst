@@ -1,0 +1,357 @@
+Control: sequencer and register block
+=====================================
+
+The sequencer ``ane_sequencer`` runs the PPDUs. It numbers each PPDU that
+fine timing finds, keeps the two-entry context table, sends the symbol
+descriptors to the feeder, handles the header request and its timeout,
+aborts PPDUs, arms the packet detector and writes one report per PPDU. The
+register block ``ane_csr`` is the APB4 slave of the interface page and hands
+the settings to the sequencer and the other units. Software sees the map in
+``sw/ane_ofdmrx_regs.h``.
+
+Sequencer
+---------
+
+Acquisition and contexts
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+PPDU numbers count up from 0 after reset, one for each ``i_sync`` with
+``found`` set. The found PPDU first lands in the acquisition register (LTF
+index, CFO, RSSI) and moves into its context entry (``ppdu[0]``) in the
+next cycle in which that entry is free and no event is being served. The
+entry is cleared and gets the number, LTF index and CFO. It stays valid
+until the framer's done pulse for the PPDU has been served, so the entry is
+freed two or more cycles after ``i_ppdu_done``.
+
+``o_wait_valid`` and ``o_wait_cnt`` give the oldest PPDU whose LTF1
+descriptor the feeder has not yet taken, which is the PPDU waiting for the
+issuer, the one waiting for a free entry, or the one in the acquisition
+register, in that order. ``o_wait_cnt`` is its LTF index less N/64, the
+first sample of its LTF1 window. From LTF1 on, the feeder's own keep count
+covers the PPDU. An ``i_overflow_wait`` aborts the PPDU that ``o_wait_cnt``
+named, and an ``i_overflow`` aborts the PPDU of the last descriptor the
+feeder took.
+
+Descriptors
+~~~~~~~~~~~
+
+The issuer ``ane_seq_issue`` sends the descriptors of one PPDU at a time in
+the order LTF1, LTF2, HDR, MLTF1 to MLTF4, DATA 0 to ``n_sym - 1``. A PPDU
+allocated while the issuer is busy waits for it. Each descriptor's window
+starts N/64 samples before the useful part of its field, and ``tag.offset``
+is the start less ``T0 - N/64``. The offset grows by a fixed step per field:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Descriptor
+     - ``tag.offset``
+     - Step to the next
+   * - LTF1
+     - 0
+     - N
+   * - LTF2
+     - N
+     - 5N/4
+   * - HDR
+     - 2N + N/4
+     - 5N/4
+   * - MLTF m (1 to 4)
+     - 2N + 5mN/4 + N/4
+     - 5N/4, after MLTF4 N + C
+   * - DATA d
+     - 2N + 25N/4 + d (N + C) + C
+     - N + C
+
+For example at 80 MHz with CP 1/8 (N = 512, C = 64) DATA 0 has the offset
+4288 and starts at ``T0 + 4280``. MLTF4 is held until the context entry has
+``hdr_ok``, and DATA uses the header's CP. ``tag.last`` is set on DATA
+``n_sym - 1`` and ``tag.dsym`` is zero outside DATA. A descriptor already
+offered stays until the feeder takes it, even if its PPDU is aborted
+meanwhile (the feeder drops it by its tag), and no further descriptor of an
+aborted PPDU is sent. There is one idle cycle between two descriptors.
+
+Header request
+~~~~~~~~~~~~~~
+
+``i_hdr_done`` for a live PPDU starts the response timer. A response is
+accepted if its number matches the outstanding request, up to and including
+the cycle ``i_cfg.hdr_timeout`` cycles after the ``i_hdr_done`` cycle. The
+timeout fires in that cycle only if no response arrives in it. Any other
+response is dropped and counted as stale, which includes a response after a
+timeout and one for a PPDU aborted meanwhile. ``o_hdr_rsp_ready`` is the
+reset input itself, so it is high in the first cycle after reset.
+
+An accepted response is decoded one cycle later. With the CRC passed and
+every field in range the entry gets ``hdr_ok`` and the fields. Otherwise the
+PPDU is aborted for a CRC failure (reason 1) or a field out of range
+(reason 2). A field is out of range when ``n_ss`` exceeds the number of
+bits set in the live antenna mask, the modulation or CP code is reserved,
+or ``n_sym`` is outside 1 to 512.
+
+Aborts and events
+~~~~~~~~~~~~~~~~~
+
+Six sources queue an event with a PPDU number, each in its own register:
+the framer's done pulse, a failed verdict, the header timeout,
+``i_overflow``, ``i_overflow_wait`` and ``i_sig_loss`` (for the newest
+PPDU). One event is served per cycle, in that order of priority. An abort
+event for a PPDU that is still live marks its entry aborted (or empties the
+acquisition register) and sends ``o_abort`` in the same cycle. An abort for
+a PPDU that has already ended or been aborted is ignored, so the first
+reason wins. The done event frees the entry. An event can wait a few cycles
+behind others, and an assertion checks that no event is overwritten before
+it is served.
+
+Arming
+~~~~~~
+
+The sequencer tracks the newest acquired PPDU. Its last sample is unknown
+from the sync verdict until the header has been decoded, and then it is
+``T0 + 2N + 25N/4 + n_sym (N + C) - 1``, computed with shifts. The detector
+is armed while ``ENABLE`` is set, no commit is pending, the acquisition
+register is empty, no detection is being confirmed, and the newest PPDU has
+either ended by abort or its last sample lies behind ``i_wr_cnt``. A false
+alarm or an abort of the newest PPDU arms it within two cycles.
+``o_det_arm`` is registered and drops in the cycle after a detection.
+
+``o_loss_arm`` is high from the sync verdict of the newest PPDU until
+``i_wr_cnt`` comes within N samples of its last sample, so that the last
+power block of the signal-loss check never reaches past the PPDU.
+
+Commit
+~~~~~~
+
+``i_commit_req`` sets ``o_commit_pending``. The live settings take the
+shadow value ``i_cfg.carrier`` in the first cycle in which no PPDU is in
+the acquisition register or the context table, no detection is being
+confirmed and ``i_feeder_idle`` is high. ``o_det_restart`` pulses in the
+next cycle. A request in the same cycle as the copy is merged into it.
+
+Reports
+~~~~~~~
+
+Every served abort and every done of a PPDU that was not aborted writes a
+``report_t`` into a four-entry FIFO, in the order in which the events are
+served. A report that finds the FIFO full is dropped and pulses
+``o_stat.rpt_drop``. A false alarm gives no report. The report of a PPDU
+aborted in the acquisition register has only the number, reason, aborted
+flag, RSSI, CFO and LTF index.
+
+.. list-table:: Report sources
+   :header-rows: 1
+
+   * - Field
+     - Source
+   * - ``flags``
+     - bit 0 the header CRC passed, bit 1 the fields were in range too,
+       bit 2 aborted, bit 3 ``i_icfo.shift`` was not zero
+   * - ``hdr_info``
+     - the accepted response's info, CRC failed or not
+   * - ``rssi_qdb``
+     - ``i_rssi`` of the first ``i_rssi_valid`` after the sync verdict
+   * - ``snr_qdb``
+     - ``i_sinr_rpt`` of the PPDU, zero for streams above ``n_ss``
+   * - ``cfo``
+     - the context CFO plus ``shift`` times 2^(36 - log2 N), the NCO step
+       of 16 tones
+   * - ``sat_count``
+     - sum of ``i_sat_count`` over the PPDU, saturating at 65535
+
+The report fields and the report FIFO sit in ``ane_seq_report``. The
+quarter-dB values come from ``ane_seq_qdb``, which computes
+``40 log10(x)`` as ``12.0412 log2(x)``. A leading-one detector gives the
+octave, and a 32-entry table gives ``log2`` of the next five bits at the
+middle of each step. The table error is at most 0.27 quarter dB and
+rounding adds 0.5, so the result is within 0.25 dB. RSSI is clipped at 0 and
+SNR to 0 .. 255. The converter has a latency of three cycles.
+
+Event pulses
+~~~~~~~~~~~~
+
+``o_stat`` carries one-cycle pulses: ``detect`` for each ``i_det``,
+``false_alarm`` for each verdict without ``found``, ``ppdu_ok`` for each
+served done of a live PPDU, one pulse per served abort on the field of its
+reason (``overflow`` covers both overflow sources), ``rpt_drop`` and
+``hdr_stale``.
+
+Sequencer ports
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Description
+   * - ``i_cfg``
+     - in
+     - settings from the register block, ``carrier`` is the shadow value
+   * - ``i_commit_req``, ``o_commit_pending``
+     - in, out
+     - commit request pulse, pending level
+   * - ``o_carrier``
+     - out
+     - live carrier settings, reset value 80 MHz with all four antennas
+   * - ``o_det_arm``, ``o_det_restart``, ``i_det``
+     - out, out, in
+     - packet detector arm level, restart pulse, detection
+   * - ``i_sync``
+     - in
+     - fine-timing verdict
+   * - ``i_wr_cnt``
+     - in
+     - live sample count of the ingress buffer
+   * - ``i_rssi_valid``, ``i_rssi``
+     - in
+     - RSSI of the PPDU just found
+   * - ``o_desc_valid``, ``o_desc``, ``i_desc_ready``
+     - out, out, in
+     - descriptors to the feeder
+   * - ``i_feeder_idle``
+     - in
+     - nothing in the feeder or the FFT
+   * - ``o_wait_valid``, ``o_wait_cnt``
+     - out
+     - oldest sample of the oldest PPDU not yet fed
+   * - ``i_overflow``, ``i_overflow_wait``
+     - in
+     - overflow of the fed or the waiting PPDU
+   * - ``i_sig_loss``, ``o_loss_arm``
+     - in, out
+     - signal loss of the newest PPDU, watch enable
+   * - ``i_hdr_done``, ``i_hdr_done_ppdu``
+     - in
+     - header request sent
+   * - ``i_hdr_rsp_*``, ``o_hdr_rsp_ready``
+     - in, out
+     - header response
+   * - ``i_icfo``, ``i_sinr_rpt``
+     - in
+     - integer CFO verdict and mean SINR per PPDU, for the report
+   * - ``i_sat_valid``, ``i_sat_ppdu``, ``i_sat_count``
+     - in
+     - saturated soft bits per tone
+   * - ``i_ppdu_done``, ``i_ppdu_done_ppdu``
+     - in
+     - framer done pulse
+   * - ``o_ctx``
+     - out
+     - context table, registered
+   * - ``o_abort``
+     - out
+     - abort broadcast, one cycle
+   * - ``o_rpt_tvalid``, ``o_rpt_tdata``, ``i_rpt_tready``
+     - out, out, in
+     - report stream
+   * - ``o_stat``
+     - out
+     - event pulses
+   * - ``o_busy``, ``o_armed``
+     - out
+     - a PPDU in flight or waiting, detector armed
+
+Register block
+--------------
+
+``ane_csr`` decodes ``i_paddr[11:2]`` and answers every transfer in its
+access phase. ``o_pready`` is the reset input itself, so it is low during
+reset and high in the first cycle after it. Read data is the register value
+in the access cycle, and writes take effect at the end of it. Unmapped
+addresses answer PSLVERR and read zero. Byte strobes select the bytes that
+a write changes in every RW register and in ``IRQ_STATUS``. A write to a
+counter clears the whole counter whatever the strobes, and a write of 1 to
+``COMMIT`` bit 0 needs strobe 0. ``o_commit_req`` pulses in the cycle after
+the write.
+
+.. list-table:: Interrupt status bits
+   :header-rows: 1
+
+   * - Bit
+     - Set by
+   * - 0 PPDU_DONE
+     - ``ppdu_ok``
+   * - 1 ABORT
+     - ``hdr_crc``, ``hdr_range``, ``hdr_timeout``, ``overflow`` or
+       ``sig_loss``
+   * - 2 FALSE_ALARM
+     - ``false_alarm``
+   * - 3 RPT_DROP
+     - ``rpt_drop``
+   * - 4 OVERFLOW
+     - ``overflow``
+
+An event sets its bit even in a cycle in which software writes 1 to it.
+``o_irq`` is a register that follows ``IRQ_STATUS & IRQ_ENABLE`` one cycle
+later. A counter read in its increment cycle returns the old value, and a
+counter write in its increment cycle leaves it at 1.
+
+The reset values of ``DET_THRESH`` (0x4000), ``DET_PLATEAU`` (32),
+``FT_WINDOW`` (1024) and ``SMOOTH_THRESH`` (0x2000) are placeholders at the
+top of ``ane_csr.sv`` until the sync and estimator unit pages fix them.
+
+.. list-table:: Register block ports
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Description
+   * - ``i_instance_id``
+     - in
+     - strap, read in ``INSTANCE``
+   * - ``i_psel`` .. ``o_pslverr``
+     - in, out
+     - APB4, ``i_pprot`` ignored
+   * - ``o_cfg``
+     - out
+     - register settings as ``cfg_t``
+   * - ``o_commit_req``, ``i_commit_pending``
+     - out, in
+     - commit handshake with the sequencer
+   * - ``i_carrier_live``, ``i_busy``, ``i_armed``
+     - in
+     - read back in ``CARRIER_LIVE`` and ``STATUS``
+   * - ``i_stat``
+     - in
+     - event pulses for the counters and interrupt bits
+   * - ``o_irq``
+     - out
+     - interrupt level
+
+Verification
+------------
+
+The sequencer testbench plays fine timing, the feeder (random
+``i_desc_ready``), the header decoder and the framer. ``gen.py`` computes
+the expected descriptor start counts and offsets from the field table of the
+air interface page, and the exact quarter-dB values of RSSI and SNR in
+floating point. Eight scenarios run one PPDU each: a good PPDU,
+a header timeout with a response one cycle late, a response in the expiry
+cycle, a CRC failure, an out-of-range ``n_sym``, an overflow after MLTF2,
+a signal loss, and a second good PPDU. Directed cases follow for a PPDU
+waiting in the acquisition register (its ``o_wait_cnt``, an overflow while
+waiting, and a move into its entry when that frees), the overflow of the
+fed PPDU, five reports into a blocked report FIFO, and a commit while busy.
+Descriptors, reports (reason, flags, header info, LTF index, total CFO, RSSI
+and SNR within 0.25 dB, saturation count), abort broadcasts, stale counts
+and arming are checked.
+
+The register testbench drives an APB host task. It checks the reset values,
+RW and RO behavior with all ones, all zeros and single byte strobes,
+PSLVERR on unmapped addresses, the commit pulse and readback, the counters
+with every concurrent case of the interface page, W1C with the set-wins
+case, the interrupt level and a reset in the middle of traffic followed by
+a transfer in the first cycle.
+
+.. list-table:: Results
+   :header-rows: 1
+
+   * - Target
+     - Result
+   * - ``make test-sequencer``
+     - PASS, 758 checks, 20 PPDUs
+   * - ``make test-csr``
+     - PASS, 343 checks
+
+Both testbenches also pass when built with Verilator 5.052 (``--binary
+--timing --assert``), which is the build that measures coverage.

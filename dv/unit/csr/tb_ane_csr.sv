@@ -1,0 +1,277 @@
+// Testbench of the register block, driven by an APB host task
+module tb_ane_csr;
+  import ane_pkg::*;
+
+  localparam int unsigned WATCHDOG_CYCLES = 20_000;
+
+  logic clk;
+  logic rst_n;
+  logic psel;
+  logic penable;
+  logic pwrite;
+  logic [APB_AW-1:0] paddr;
+  logic [APB_DW-1:0] pwdata;
+  logic [3:0] pstrb;
+  logic [APB_DW-1:0] prdata;
+  logic pready;
+  logic pslverr;
+  cfg_t cfg;
+  logic commit_req;
+  logic commit_pending;
+  carrier_t carrier_live;
+  logic busy;
+  logic armed;
+  stat_ev_t stat;
+  logic irq;
+
+  ane_csr u_dut (
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_instance_id   (4'hA),
+      .i_psel          (psel),
+      .i_penable       (penable),
+      .i_pwrite        (pwrite),
+      .i_paddr         (paddr),
+      .i_pwdata        (pwdata),
+      .i_pstrb         (pstrb),
+      .i_pprot         (3'b000),
+      .o_prdata        (prdata),
+      .o_pready        (pready),
+      .o_pslverr       (pslverr),
+      .o_cfg           (cfg),
+      .o_commit_req    (commit_req),
+      .i_commit_pending(commit_pending),
+      .i_carrier_live  (carrier_live),
+      .i_busy          (busy),
+      .i_armed         (armed),
+      .i_stat          (stat),
+      .o_irq           (irq)
+  );
+
+  initial clk = 1'b0;
+  always #1 clk = !clk;
+
+  int checks;
+  int errors;
+  int cycles;
+
+  task automatic check(input bit ok, input string what);
+    checks++;
+    if (!ok) begin
+      errors++;
+      $error("tb_ane_csr: %s", what);
+    end
+  endtask
+
+  // APB host: drives on the falling edge, so the slave samples stable
+  // signals. The optional event is raised in the access cycle.
+  task automatic apb(input bit write, input logic [11:0] addr, input logic [31:0] data,
+                     input logic [3:0] strobe, output logic [31:0] rdata, output logic err,
+                     input stat_ev_t ev = '0);
+    @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = write;
+    paddr = addr;
+    pwdata = data;
+    pstrb = write ? strobe : 4'h0;
+    @(negedge clk);
+    penable = 1'b1;
+    stat = ev;
+    #0.1;
+    check(pready, "PREADY low in an access phase");
+    rdata = prdata;
+    err   = pslverr;
+    @(negedge clk);
+    stat = '0;
+    psel = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  task automatic rd(input logic [11:0] addr, input logic [31:0] expected, input string name);
+    logic [31:0] value;
+    logic err;
+    apb(1'b0, addr, '0, 4'h0, value, err);
+    check(!err, {name, " read answered PSLVERR"});
+    check(value == expected, $sformatf("%s read %h, expected %h", name, value, expected));
+  endtask
+
+  task automatic wr(input logic [11:0] addr, input logic [31:0] data,
+                    input logic [3:0] strobe = 4'hF);
+    logic [31:0] value;
+    logic err;
+    apb(1'b1, addr, data, strobe, value, err);
+    check(!err, $sformatf("write to %h answered PSLVERR", addr));
+  endtask
+
+  task automatic pulse(input stat_ev_t ev);
+    @(negedge clk);
+    stat = ev;
+    @(negedge clk);
+    stat = '0;
+  endtask
+
+  // Commit model: pending from the request until the test releases it
+  always @(posedge clk) begin
+    if (!rst_n) commit_pending <= 1'b0;
+    else if (commit_req) commit_pending <= 1'b1;
+  end
+
+  always @(posedge clk) begin
+    cycles++;
+    if (cycles > WATCHDOG_CYCLES) begin
+      $error("tb_ane_csr: watchdog expired");
+      $finish;
+    end
+  end
+
+  typedef struct {
+    logic [11:0] addr;
+    logic [31:0] value;
+    logic [31:0] rw_mask;
+    string name;
+  } reg_t;
+
+  initial begin
+    reg_t regs[$];
+    static logic [11:0] unmapped[5] = '{12'h03C, 12'h048, 12'h07C, 12'h0A8, 12'hFFC};
+    logic [31:0] value;
+    logic err;
+    stat_ev_t ev;
+
+    checks = 0;
+    errors = 0;
+    cycles = 0;
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = '0;
+    pwdata = '0;
+    pstrb = '0;
+    stat = '0;
+    busy = 1'b1;
+    armed = 1'b0;
+    carrier_live = '0;
+    carrier_live.bw = BW_160;
+    carrier_live.ant_mask = 4'h5;
+    rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    #0.5;
+    check(!pready && !irq, "PREADY or IRQ high in reset");
+    @(posedge clk);
+    rst_n <= 1'b1;
+
+    // Reset values, one transfer in the first cycle after reset
+    regs = '{
+        '{12'h000, 32'h414E4558, 32'h0, "ID"},
+        '{12'h004, 32'h00010000, 32'h0, "VERSION"},
+        '{12'h008, 32'h0000000A, 32'h0, "INSTANCE"},
+        '{12'h010, 32'h00000000, 32'h7, "CTRL"},
+        '{12'h018, 32'h000000F0, 32'hF3, "CARRIER"},
+        '{12'h01C, 32'h00000051, 32'h0, "CARRIER_LIVE"},
+        '{12'h020, 32'h00004000, 32'hFFFF, "DET_THRESH"},
+        '{12'h024, 32'h00000020, 32'hFF, "DET_PLATEAU"},
+        '{12'h028, 32'h00000400, 32'hFFF, "FT_WINDOW"},
+        '{12'h02C, 32'd1440, 32'hFFFF, "HDR_TIMEOUT"},
+        '{12'h030, 32'd3, 32'hF, "LOSS_SHIFT"},
+        '{12'h034, 32'h00002000, 32'hFFFF, "SMOOTH_THRESH"},
+        '{12'h038, 32'd4, 32'hF, "LLR_SHIFT"},
+        '{12'h044, 32'h0, 32'h1F, "IRQ_ENABLE"}
+    };
+    foreach (regs[i]) rd(regs[i].addr, regs[i].value, regs[i].name);
+    rd(12'h00C, 32'h1, "STATUS");
+    for (int c = 0; c < 10; c++) rd(12'h080 + 12'(4 * c), 32'h0, "counter");
+
+    // RW and RO: all ones, then a byte at a time
+    foreach (regs[i]) begin
+      wr(regs[i].addr, 32'hFFFF_FFFF);
+      rd(regs[i].addr, (regs[i].value & ~regs[i].rw_mask) | regs[i].rw_mask, regs[i].name);
+      wr(regs[i].addr, 32'h0000_0000);
+      rd(regs[i].addr, regs[i].value & ~regs[i].rw_mask, regs[i].name);
+    end
+    wr(12'h020, 32'h1234_5678, 4'b0001);
+    rd(12'h020, 32'h0000_0078, "DET_THRESH byte 0");
+    wr(12'h020, 32'hAAAA_BBCC, 4'b0010);
+    rd(12'h020, 32'h0000_BB78, "DET_THRESH byte 1");
+    wr(12'h02C, 32'h0000_FFFF, 4'b0000);
+    rd(12'h02C, 32'h0000_0000, "HDR_TIMEOUT with no strobe");
+    wr(12'h018, 32'h0000_0062);
+    #0.5;
+    check(cfg.carrier.bw == BW_320 && cfg.carrier.ant_mask == 4'h6, "CARRIER to cfg");
+    wr(12'h010, 32'h5);
+    #0.5;
+    check(cfg.enable && !cfg.smooth_off && cfg.dbg_en, "CTRL to cfg");
+
+    // Unmapped addresses
+    foreach (unmapped[i]) begin
+      logic [11:0] addr;
+      addr = unmapped[i];
+      apb(1'b0, addr, '0, 4'h0, value, err);
+      check(err && value == '0, $sformatf("read of unmapped %h", addr));
+      apb(1'b1, addr, 32'hFFFF_FFFF, 4'hF, value, err);
+      check(err, $sformatf("write of unmapped %h", addr));
+    end
+
+    // Commit: pulse, pending read back
+    wr(12'h014, 32'h1);
+    rd(12'h014, 32'h1, "COMMIT pending");
+    rd(12'h00C, 32'h3, "STATUS with commit pending");
+    @(posedge clk);
+    commit_pending <= 1'b0;
+    @(posedge clk);
+    rd(12'h014, 32'h0, "COMMIT after the copy");
+
+    // Counters: events, wrap-free count, read in the increment cycle, write clear
+    ev = '0;
+    ev.detect = 1'b1;
+    repeat (5) pulse(ev);
+    rd(12'h080, 32'd5, "CNT_DETECT");
+    apb(1'b0, 12'h080, '0, 4'h0, value, err, ev);
+    check(value == 32'd5, "counter read in its increment cycle returns the old value");
+    rd(12'h080, 32'd6, "CNT_DETECT after the read");
+    apb(1'b1, 12'h080, 32'h0, 4'h0, value, err, ev);
+    rd(12'h080, 32'd1, "CNT_DETECT cleared with an event in the same cycle");
+    wr(12'h080, 32'hFFFF_FFFF);
+    rd(12'h080, 32'd0, "CNT_DETECT cleared");
+    begin
+      stat_ev_t all;
+      all = '1;
+      pulse(all);
+      pulse(all);
+      for (int c = 0; c < 10; c++) rd(12'h080 + 12'(4 * c), 32'd2, $sformatf("counter %0d", c));
+    end
+
+    // IRQ: W1C, enable, registered output, set wins
+    rd(12'h040, 32'h1F, "IRQ_STATUS after every event");
+    check(!irq, "IRQ without enable");
+    wr(12'h044, 32'h02);
+    @(posedge clk);
+    #0.5;
+    check(irq, "IRQ with ABORT enabled");
+    wr(12'h040, 32'h02);
+    rd(12'h040, 32'h1D, "IRQ_STATUS after W1C");
+    @(posedge clk);
+    #0.5;
+    check(!irq, "IRQ after clearing");
+    ev = '0;
+    ev.false_alarm = 1'b1;
+    apb(1'b1, 12'h040, 32'h04, 4'hF, value, err, ev);
+    rd(12'h040, 32'h1D, "IRQ_STATUS bit stays set when W1C meets its event");
+    wr(12'h040, 32'h1F);
+    rd(12'h040, 32'h0, "IRQ_STATUS cleared");
+
+    // Reset in the middle of traffic, then a transfer in the first cycle
+    rst_n <= 1'b0;
+    @(posedge clk);
+    @(posedge clk);
+    rst_n <= 1'b1;
+    rd(12'h02C, 32'd1440, "HDR_TIMEOUT after reset");
+    rd(12'h084, 32'd0, "CNT_PPDU_OK after reset");
+
+    if (checks == 0) $error("tb_ane_csr: no checks ran");
+    if (errors == 0) $display("PASS tb_ane_csr: %0d checks", checks);
+    else $display("FAIL tb_ane_csr: %0d errors in %0d checks", errors, checks);
+    $finish;
+  end
+
+endmodule

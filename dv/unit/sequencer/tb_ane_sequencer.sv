@@ -1,0 +1,676 @@
+// Testbench of the sequencer: the testbench plays fine timing, feeder,
+// header decoder and framer, and checks descriptors, aborts and reports.
+module tb_ane_sequencer;
+  import ane_pkg::*;
+
+  localparam int unsigned WATCHDOG_CYCLES = 200_000;
+  localparam int unsigned HDR_TIMEOUT = 100;
+  localparam int unsigned MAX_PPDUS = 32;
+  localparam int unsigned SAT_PULSES = 3;
+  localparam int unsigned SAT_EACH = 40;
+
+  // Header outcomes, as in gen.py
+  localparam int MODE_OK = 0;
+  localparam int MODE_CRC = 1;
+  localparam int MODE_RANGE = 2;
+  localparam int MODE_TIMEOUT = 3;
+  localparam int MODE_EXPIRY = 4;
+  localparam int MODE_OVERFLOW = 5;
+  localparam int MODE_SIG_LOSS = 6;
+
+  logic clk;
+  logic rst_n;
+  cfg_t cfg;
+  logic commit_req;
+  logic commit_pending;
+  carrier_t carrier;
+  logic det_arm;
+  logic det_restart;
+  det_t det;
+  sync_t sync;
+  logic [SCNT_W-1:0] wr_cnt;
+  logic rssi_valid;
+  logic [31:0] rssi;
+  logic desc_valid;
+  desc_t desc;
+  logic desc_ready;
+  logic feeder_idle;
+  logic wait_valid;
+  logic [SCNT_W-1:0] wait_cnt;
+  logic overflow;
+  logic overflow_wait;
+  logic sig_loss;
+  logic loss_arm;
+  logic hdr_done;
+  logic [PPDU_W-1:0] hdr_done_ppdu;
+  logic hdr_rsp_valid;
+  logic [PPDU_W-1:0] hdr_rsp_ppdu;
+  logic hdr_rsp_crc_ok;
+  logic [HDR_INFO_W-1:0] hdr_rsp_info;
+  logic hdr_rsp_ready;
+  icfo_t icfo;
+  sinr_rpt_t sinr_rpt;
+  logic sat_valid;
+  logic [PPDU_W-1:0] sat_ppdu;
+  logic [5:0] sat_count;
+  logic ppdu_done;
+  logic [PPDU_W-1:0] ppdu_done_ppdu;
+  ctx_table_t ctx;
+  abort_t abort_out;
+  logic rpt_tvalid;
+  logic [RPT_W-1:0] rpt_tdata;
+  logic rpt_tready;
+  stat_ev_t stat;
+  logic busy;
+  logic armed;
+
+  ane_sequencer u_dut (
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_cfg           (cfg),
+      .i_commit_req    (commit_req),
+      .o_commit_pending(commit_pending),
+      .o_carrier       (carrier),
+      .o_det_arm       (det_arm),
+      .o_det_restart   (det_restart),
+      .i_det           (det),
+      .i_sync          (sync),
+      .i_wr_cnt        (wr_cnt),
+      .i_rssi_valid    (rssi_valid),
+      .i_rssi          (rssi),
+      .o_desc_valid    (desc_valid),
+      .o_desc          (desc),
+      .i_desc_ready    (desc_ready),
+      .i_feeder_idle   (feeder_idle),
+      .o_wait_valid    (wait_valid),
+      .o_wait_cnt      (wait_cnt),
+      .i_overflow      (overflow),
+      .i_overflow_wait (overflow_wait),
+      .i_sig_loss      (sig_loss),
+      .o_loss_arm      (loss_arm),
+      .i_hdr_done      (hdr_done),
+      .i_hdr_done_ppdu (hdr_done_ppdu),
+      .i_hdr_rsp_valid (hdr_rsp_valid),
+      .i_hdr_rsp_ppdu  (hdr_rsp_ppdu),
+      .i_hdr_rsp_crc_ok(hdr_rsp_crc_ok),
+      .i_hdr_rsp_info  (hdr_rsp_info),
+      .o_hdr_rsp_ready (hdr_rsp_ready),
+      .i_icfo          (icfo),
+      .i_sinr_rpt      (sinr_rpt),
+      .i_sat_valid     (sat_valid),
+      .i_sat_ppdu      (sat_ppdu),
+      .i_sat_count     (sat_count),
+      .i_ppdu_done     (ppdu_done),
+      .i_ppdu_done_ppdu(ppdu_done_ppdu),
+      .o_ctx           (ctx),
+      .o_abort         (abort_out),
+      .o_rpt_tvalid    (rpt_tvalid),
+      .o_rpt_tdata     (rpt_tdata),
+      .i_rpt_tready    (rpt_tready),
+      .o_stat          (stat),
+      .o_busy          (busy),
+      .o_armed         (armed)
+  );
+
+  initial clk = 1'b0;
+  always #1 clk = !clk;
+
+  // Scenarios and expected values
+  typedef struct {
+    int mode;
+    longint t0;
+    longint cfo;
+    longint rssi;
+    longint info;
+    int icfo;
+    int n_ss_m1;
+    longint last;
+    longint cfo_total;
+    int rssi_qdb;
+    int snr_qdb[4];
+    int sinr_man[4];
+    int sinr_exp[4];
+    int n_desc;
+    int desc_first;
+  } scenario_t;
+
+  typedef struct {
+    int kind;
+    int dsym;
+    int last;
+    longint start;
+    longint offset;
+  } desc_exp_t;
+
+  scenario_t scen[16];
+  int n_scen;
+  desc_exp_t desc_exp[$];
+  desc_exp_t desc_got[MAX_PPDUS][$];
+  int scen_of[MAX_PPDUS];
+  longint t0_of[MAX_PPDUS];
+  bit aborted[MAX_PPDUS];
+  abort_e abort_reason[MAX_PPDUS];
+  report_t reports[$];
+  int checks;
+  int errors;
+  int cycles;
+  int stale_count;
+  int drop_count;
+  int restart_count;
+  int next_ppdu;
+  string vec_dir;
+
+  task automatic check(input bit ok, input string what);
+    checks++;
+    if (!ok) begin
+      errors++;
+      $error("tb_ane_sequencer: %s", what);
+    end
+  endtask
+
+  task automatic load_vectors();
+    int fd;
+    int count;
+    int index;
+    desc_exp_t d;
+    fd = $fopen({vec_dir, "/scenarios.txt"}, "r");
+    if (fd == 0) $fatal(1, "cannot open scenarios");
+    void'($fscanf(fd, "%d", n_scen));
+    for (int i = 0; i < n_scen; i++) begin
+      void'($fscanf(
+          fd,
+          "%d %d %d %d %d %d %d %d %d %d %d",
+          index,
+          scen[i].mode,
+          scen[i].t0,
+          scen[i].cfo,
+          scen[i].rssi,
+          scen[i].info,
+          scen[i].icfo,
+          scen[i].n_ss_m1,
+          scen[i].last,
+          scen[i].cfo_total,
+          scen[i].rssi_qdb
+      ));
+      for (int s = 0; s < 4; s++) void'($fscanf(fd, "%d", scen[i].snr_qdb[s]));
+      for (int s = 0; s < 4; s++)
+      void'($fscanf(fd, "%d %d", scen[i].sinr_man[s], scen[i].sinr_exp[s]));
+      void'($fscanf(fd, "%d", scen[i].n_desc));
+    end
+    $fclose(fd);
+    fd = $fopen({vec_dir, "/descriptors.txt"}, "r");
+    if (fd == 0) $fatal(1, "cannot open descriptors");
+    void'($fscanf(fd, "%d", count));
+    for (int i = 0; i < count; i++) begin
+      void'($fscanf(fd, "%d %d %d %d %d %d", index, d.kind, d.dsym, d.last, d.start, d.offset));
+      desc_exp.push_back(d);
+    end
+    $fclose(fd);
+    begin
+      int first;
+      first = 0;
+      for (int i = 0; i < n_scen; i++) begin
+        scen[i].desc_first = first;
+        first += scen[i].n_desc;
+      end
+    end
+  endtask
+
+  // Feeder: takes descriptors with random backpressure and logs them
+  always @(posedge clk) begin
+    desc_ready <= ($urandom_range(99) < 60);
+    if (rst_n && desc_valid && desc_ready) begin
+      desc_exp_t d;
+      d.kind   = int'(desc.tag.kind);
+      d.dsym   = int'(desc.tag.dsym);
+      d.last   = int'(desc.tag.last);
+      d.start  = longint'(desc.start_cnt);
+      d.offset = longint'(desc.tag.offset);
+      desc_got[desc.tag.ppdu].push_back(d);
+      check(desc.cfo == NCO_W'(scen[scen_of[desc.tag.ppdu]].cfo), "descriptor CFO");
+    end
+  end
+
+  // Observers
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (abort_out.valid) begin
+        check(!aborted[abort_out.ppdu], "PPDU aborted twice");
+        aborted[abort_out.ppdu] = 1'b1;
+        abort_reason[abort_out.ppdu] = abort_out.reason;
+        check(
+            ctx[abort_out.ppdu[0]].ppdu != abort_out.ppdu || ctx[abort_out.ppdu[0]].aborted
+              || !ctx[abort_out.ppdu[0]].valid,
+            "abort broadcast without the entry marked");
+      end
+      if (rpt_tvalid && rpt_tready) reports.push_back(report_t'(rpt_tdata));
+      if (stat.hdr_stale) stale_count++;
+      if (stat.rpt_drop) drop_count++;
+      if (det_restart) restart_count++;
+    end
+  end
+
+  always @(posedge clk) begin
+    cycles++;
+    if (cycles > WATCHDOG_CYCLES) begin
+      $error("tb_ane_sequencer: watchdog expired");
+      $finish;
+    end
+  end
+
+  // Stimulus helpers
+  task automatic wait_cycles(input int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic detect_and_find(input int i, output int ppdu);
+    wait (armed);
+    @(posedge clk);
+    det.valid <= 1'b1;
+    @(posedge clk);
+    det.valid <= 1'b0;
+    wait_cycles(8);
+    check(!armed, "armed while fine timing runs");
+    ppdu = next_ppdu++;
+    scen_of[ppdu] = i;
+    t0_of[ppdu] = longint'(wr_cnt) + 5000;
+    sync.valid <= 1'b1;
+    sync.found <= 1'b1;
+    sync.ltf_cnt <= SCNT_W'(t0_of[ppdu]);
+    sync.cfo <= NCO_W'(scen[i].cfo);
+    @(posedge clk);
+    sync.valid <= 1'b0;
+    @(posedge clk);
+    rssi_valid <= 1'b1;
+    rssi <= 32'(scen[i].rssi);
+    @(posedge clk);
+    rssi_valid <= 1'b0;
+  endtask
+
+  task automatic wait_desc(input int ppdu, input int kind);
+    bit seen;
+    seen = 0;
+    while (!seen) begin
+      @(posedge clk);
+      for (int j = 0; j < desc_got[ppdu].size(); j++) if (desc_got[ppdu][j].kind == kind) seen = 1;
+      if (aborted[ppdu]) seen = 1;
+    end
+  endtask
+
+  task automatic pulse_done(input int ppdu);
+    @(posedge clk);
+    ppdu_done <= 1'b1;
+    ppdu_done_ppdu <= PPDU_W'(ppdu);
+    @(posedge clk);
+    ppdu_done <= 1'b0;
+  endtask
+
+  task automatic respond(input int ppdu, input bit crc_ok, input longint info);
+    hdr_rsp_valid  <= 1'b1;
+    hdr_rsp_ppdu   <= PPDU_W'(ppdu);
+    hdr_rsp_crc_ok <= crc_ok;
+    hdr_rsp_info   <= HDR_INFO_W'(info);
+    @(posedge clk);
+    hdr_rsp_valid <= 1'b0;
+  endtask
+
+  // One PPDU through the sequencer in the way its scenario says
+  task automatic run_ppdu(input int i, input bit hold_done, output int ppdu);
+    int mode;
+    mode = scen[i].mode;
+    detect_and_find(i, ppdu);
+
+    if (mode == MODE_SIG_LOSS) begin
+      wait_cycles(4);
+      check(loss_arm, "signal-loss watch not armed during the PPDU");
+      sig_loss <= 1'b1;
+      @(posedge clk);
+      sig_loss <= 1'b0;
+    end
+
+    wait_desc(ppdu, KIND_LTF1);
+    icfo.valid <= 1'b1;
+    icfo.ppdu  <= PPDU_W'(ppdu);
+    icfo.shift <= 2'(scen[i].icfo);
+    @(posedge clk);
+    icfo.valid <= 1'b0;
+
+    wait_desc(ppdu, KIND_HDR);
+    if (mode == MODE_OVERFLOW) begin
+      wait_desc(ppdu, KIND_MLTF2);
+      overflow <= 1'b1;
+      @(posedge clk);
+      overflow <= 1'b0;
+    end
+
+    if (!aborted[ppdu]) begin
+      wait_desc(ppdu, KIND_MLTF3);
+      wait_cycles(30);
+      check(!desc_valid || desc.tag.kind != KIND_MLTF4, "MLTF4 offered before the verdict");
+      hdr_done <= 1'b1;
+      hdr_done_ppdu <= PPDU_W'(ppdu);
+      @(posedge clk);
+      hdr_done <= 1'b0;
+      case (mode)
+        MODE_OK: begin
+          wait_cycles(40);
+          respond(ppdu, 1'b1, scen[i].info);
+        end
+        MODE_CRC: begin
+          wait_cycles(10);
+          respond(ppdu, 1'b0, scen[i].info);
+        end
+        MODE_RANGE: begin
+          wait_cycles(10);
+          respond(ppdu, 1'b1, scen[i].info);
+        end
+        MODE_TIMEOUT: begin
+          // One cycle late: dropped as stale, after the timeout abort
+          wait_cycles(HDR_TIMEOUT);
+          respond(ppdu, 1'b1, scen[i].info);
+        end
+        MODE_EXPIRY: begin
+          // In the expiry cycle: accepted
+          wait_cycles(HDR_TIMEOUT - 1);
+          respond(ppdu, 1'b1, scen[i].info);
+        end
+        default: ;
+      endcase
+    end
+
+    if (mode == MODE_OK || mode == MODE_EXPIRY) begin
+      sinr_rpt.valid <= 1'b1;
+      sinr_rpt.ppdu  <= PPDU_W'(ppdu);
+      for (int s = 0; s < 4; s++) begin
+        sinr_rpt.mean_sinr[s].man <= MAN_W'(scen[i].sinr_man[s]);
+        sinr_rpt.mean_sinr[s].exp <= EXP_W'(scen[i].sinr_exp[s]);
+      end
+      @(posedge clk);
+      sinr_rpt.valid <= 1'b0;
+      sat_valid <= 1'b1;
+      sat_ppdu <= PPDU_W'(ppdu);
+      sat_count <= 6'(SAT_EACH);
+      wait_cycles(SAT_PULSES);
+      sat_valid <= 1'b0;
+      wait_cycles(5);
+      check(ctx[ppdu%2].hdr_ok && ctx[ppdu%2].hdr.n_ss_m1 == 2'(scen[i].n_ss_m1),
+            "header fields in the context entry");
+      while (desc_got[ppdu].size() < scen[i].n_desc) @(posedge clk);
+      wait_cycles(3);
+      check(!desc_valid, "descriptor after the PPDU's last");
+    end else begin
+      while (!aborted[ppdu]) @(posedge clk);
+      wait_cycles(3);
+    end
+
+    if (!hold_done) begin
+      pulse_done(ppdu);
+    end
+    if (mode == MODE_OK || mode == MODE_EXPIRY) begin
+      check(!armed, "armed before the PPDU's last sample");
+      wr_cnt <= SCNT_W'(scen[i].last - scen[i].t0 + t0_of[ppdu]);
+      wait_cycles(3);
+      check(!armed, "armed on the PPDU's last sample");
+      wr_cnt <= SCNT_W'(scen[i].last - scen[i].t0 + t0_of[ppdu] + 1);
+    end else begin
+      wr_cnt <= SCNT_W'(t0_of[ppdu] + 2000);
+    end
+  endtask
+
+  // Within one quarter dB of the exact value, given in hundredths
+  function automatic bit close_qdb(input int got, input int exact);
+    int diff;
+    diff = 100 * got - exact;
+    return (diff <= 100) && (diff >= -100);
+  endfunction
+
+  // Report of one PPDU against its scenario
+  task automatic check_report(input int ppdu, input abort_e reason);
+    report_t r;
+    scenario_t s;
+    bit done_ok;
+    bit has_hdr;
+    int wait_count;
+    s = scen[scen_of[ppdu]];
+    wait_count = 0;
+    while (reports.size() == 0 && wait_count < 200) begin
+      @(posedge clk);
+      wait_count++;
+    end
+    check(reports.size() != 0, $sformatf("no report for PPDU %0d", ppdu));
+    if (reports.size() == 0) return;
+    r = reports.pop_front();
+    done_ok = (reason == ABORT_NONE);
+    has_hdr = done_ok || reason == ABORT_HDR_CRC || reason == ABORT_HDR_RANGE;
+    check(r.ppdu == PPDU_W'(ppdu), $sformatf("report PPDU %0d, expected %0d", r.ppdu, ppdu));
+    check(r.kind == '0 && r.reserved == '0, "report kind and reserved bits");
+    check(r.reason == reason, $sformatf(
+          "PPDU %0d report reason %0d, expected %0d", ppdu, r.reason, reason));
+    check(r.flags[0] == (done_ok || reason == ABORT_HDR_RANGE), "report flag CRC passed");
+    check(r.flags[1] == done_ok, "report flag fields valid");
+    check(r.flags[2] == !done_ok, "report flag aborted");
+    check(r.hdr_info == (has_hdr ? HDR_INFO_W'(s.info) : '0), "report header info");
+    check(r.ltf_cnt == SCNT_W'(t0_of[ppdu]), "report LTF count");
+    check(close_qdb(int'(r.rssi_qdb), s.rssi_qdb), $sformatf(
+          "PPDU %0d RSSI %0d qdB, expected %0d/100", ppdu, r.rssi_qdb, s.rssi_qdb));
+    if (done_ok) begin
+      check(r.flags[3] == (s.icfo != 0), "report flag integer CFO");
+      check(r.cfo == NCO_W'(s.cfo_total), "report total CFO");
+      check(r.sat_count == 16'(SAT_PULSES * SAT_EACH), "report saturation count");
+      for (int k = 0; k < 4; k++) begin
+        check(close_qdb(int'(r.snr_qdb[k]), s.snr_qdb[k]), $sformatf(
+              "PPDU %0d SNR %0d is %0d qdB, expected %0d/100", ppdu, k, r.snr_qdb[k], s.snr_qdb[k]
+              ));
+      end
+    end
+  endtask
+
+  // Descriptors of one PPDU: all of them, or a prefix if it was aborted
+  task automatic check_descriptors(input int ppdu);
+    scenario_t s;
+    s = scen[scen_of[ppdu]];
+    if (!aborted[ppdu]) begin
+      check(desc_got[ppdu].size() == s.n_desc, $sformatf(
+            "PPDU %0d has %0d descriptors, expected %0d", ppdu, desc_got[ppdu].size(), s.n_desc));
+    end else begin
+      check(desc_got[ppdu].size() <= s.n_desc, "too many descriptors for an aborted PPDU");
+    end
+    for (int j = 0; j < desc_got[ppdu].size(); j++) begin
+      desc_exp_t e;
+      desc_exp_t g;
+      if (j >= s.n_desc) break;
+      e = desc_exp[s.desc_first+j];
+      g = desc_got[ppdu][j];
+      check(g.kind == e.kind && g.dsym == e.dsym && g.last == e.last, $sformatf(
+            "PPDU %0d descriptor %0d tag %0d/%0d/%0d, expected %0d/%0d/%0d",
+            ppdu,
+            j,
+            g.kind,
+            g.dsym,
+            g.last,
+            e.kind,
+            e.dsym,
+            e.last
+            ));
+      check(SCNT_W'(g.start - t0_of[ppdu]) == SCNT_W'(e.start - s.t0) && g.offset == e.offset,
+            $sformatf(
+            "PPDU %0d descriptor %0d start %0d offset %0d, expected %0d %0d",
+            ppdu,
+            j,
+            g.start - t0_of[ppdu],
+            g.offset,
+            e.start - s.t0,
+            e.offset
+            ));
+    end
+  endtask
+
+  function automatic abort_e reason_of(input int mode);
+    case (mode)
+      MODE_CRC: return ABORT_HDR_CRC;
+      MODE_RANGE: return ABORT_HDR_RANGE;
+      MODE_TIMEOUT: return ABORT_HDR_TIMEOUT;
+      MODE_OVERFLOW: return ABORT_OVERFLOW;
+      MODE_SIG_LOSS: return ABORT_SIG_LOSS;
+      default: return ABORT_NONE;
+    endcase
+  endfunction
+
+  initial begin
+    int ppdu;
+    int first;
+    int second;
+    int third;
+    int stale_before;
+
+    if (!$value$plusargs("VEC_DIR=%s", vec_dir)) vec_dir = "build/sequencer";
+    checks = 0;
+    errors = 0;
+    cycles = 0;
+    stale_count = 0;
+    drop_count = 0;
+    restart_count = 0;
+    next_ppdu = 0;
+    load_vectors();
+
+    rst_n = 1'b0;
+    cfg = '0;
+    cfg.enable = 1'b1;
+    cfg.carrier.bw = BW_80;
+    cfg.carrier.ant_mask = 4'hF;
+    cfg.hdr_timeout = 16'(HDR_TIMEOUT);
+    commit_req = 1'b0;
+    det = '0;
+    sync = '0;
+    wr_cnt = '0;
+    rssi_valid = 1'b0;
+    rssi = '0;
+    feeder_idle = 1'b1;
+    overflow = 1'b0;
+    overflow_wait = 1'b0;
+    sig_loss = 1'b0;
+    hdr_done = 1'b0;
+    hdr_done_ppdu = '0;
+    hdr_rsp_valid = 1'b0;
+    hdr_rsp_ppdu = '0;
+    hdr_rsp_crc_ok = 1'b0;
+    hdr_rsp_info = '0;
+    icfo = '0;
+    sinr_rpt = '0;
+    sat_valid = 1'b0;
+    sat_ppdu = '0;
+    sat_count = '0;
+    ppdu_done = 1'b0;
+    ppdu_done_ppdu = '0;
+    rpt_tready = 1'b1;
+    repeat (4) @(posedge clk);
+    #0.5;
+    check(!hdr_rsp_ready && !desc_valid && !rpt_tvalid && !armed, "outputs in reset");
+    rst_n <= 1'b1;
+    @(posedge clk);
+
+    // Every scenario once, one PPDU at a time
+    for (int i = 0; i < n_scen; i++) begin
+      stale_before = stale_count;
+      run_ppdu(i, 1'b0, ppdu);
+      check_report(ppdu, reason_of(scen[i].mode));
+      if (scen[i].mode == MODE_TIMEOUT) begin
+        check(stale_count == stale_before + 1, "late response not counted as stale");
+      end else begin
+        check(stale_count == stale_before, "response counted as stale");
+      end
+      if (aborted[ppdu]) begin
+        check(abort_reason[ppdu] == reason_of(scen[i].mode), "abort broadcast reason");
+      end
+      wait_cycles(10);
+      check(!busy, "busy after the PPDU ended");
+    end
+
+    // Acquisition register: two PPDUs held by the framer, a third waits
+    run_ppdu(0, 1'b1, first);
+    void'(reports.size());
+    run_ppdu(7, 1'b1, second);
+    check(busy && ctx[0].valid && ctx[1].valid, "both entries in use");
+    detect_and_find(0, third);
+    wait_cycles(4);
+    check(wait_valid && wait_cnt == SCNT_W'(t0_of[third] - 8), "waiting PPDU's oldest sample");
+    check(!armed, "armed with the acquisition register full");
+    check(desc_got[third].size() == 0, "descriptor for a waiting PPDU");
+    overflow_wait <= 1'b1;
+    @(posedge clk);
+    overflow_wait <= 1'b0;
+    wait_cycles(4);
+    check(aborted[third] && abort_reason[third] == ABORT_OVERFLOW, "waiting PPDU overflow abort");
+    check_report(third, ABORT_OVERFLOW);
+    pulse_done(first);
+    check_report(first, ABORT_NONE);
+    pulse_done(second);
+    check_report(second, ABORT_NONE);
+    wait_cycles(4);
+    check(!busy, "busy after the held PPDUs ended");
+
+    // The waiting PPDU moves into its entry once that entry frees
+    run_ppdu(0, 1'b1, first);
+    run_ppdu(7, 1'b1, second);
+    detect_and_find(7, third);
+    wait_cycles(4);
+    check(wait_valid && wait_cnt == SCNT_W'(t0_of[third] - 8), "second waiting PPDU");
+    pulse_done(first);
+    check_report(first, ABORT_NONE);
+    wait_desc(third, KIND_LTF1);
+    wait_cycles(3);
+    check(!wait_valid, "wait still valid after LTF1 was taken");
+    pulse_done(second);
+    check_report(second, ABORT_NONE);
+    overflow <= 1'b1;
+    @(posedge clk);
+    overflow <= 1'b0;
+    wait_cycles(4);
+    check(aborted[third] && abort_reason[third] == ABORT_OVERFLOW, "fed PPDU overflow abort");
+    check_report(third, ABORT_OVERFLOW);
+    pulse_done(third);
+    wait_cycles(4);
+
+    // Report FIFO: four held, the fifth dropped and counted
+    rpt_tready <= 1'b0;
+    for (int k = 0; k < 5; k++) begin
+      run_ppdu(6, 1'b0, ppdu);
+      wait_cycles(4);
+    end
+    check(drop_count == 1, $sformatf("%0d reports dropped, expected 1", drop_count));
+    rpt_tready <= 1'b1;
+    for (int k = 0; k < 4; k++) check_report(next_ppdu - 5 + k, ABORT_SIG_LOSS);
+    wait_cycles(4);
+    check(reports.size() == 0, "more reports than PPDUs");
+
+    // Commit while busy stays pending and keeps the detector disarmed
+    run_ppdu(0, 1'b1, first);
+    cfg.carrier.bw <= BW_160;
+    commit_req <= 1'b1;
+    @(posedge clk);
+    commit_req <= 1'b0;
+    cfg.carrier.ant_mask <= 4'h3;
+    wr_cnt <= wr_cnt + 1000;
+    wait_cycles(10);
+    check(commit_pending && !armed && carrier.bw == BW_80, "commit held while busy");
+    pulse_done(first);
+    check_report(first, ABORT_NONE);
+    wait_cycles(5);
+    check(!commit_pending && carrier.bw == BW_160 && carrier.ant_mask == 4'h3,
+          "commit copied the latest shadow value once idle");
+    check(restart_count == 1, "one detector restart per commit");
+    wait_cycles(3);
+    check(armed, "armed again after the commit");
+    cfg.enable <= 1'b0;
+    wait_cycles(3);
+    check(!armed, "armed with the block disabled");
+
+    for (int p = 0; p < next_ppdu; p++) check_descriptors(p);
+
+    if (checks == 0) $error("tb_ane_sequencer: no checks ran");
+    if (errors == 0) $display("PASS tb_ane_sequencer: %0d checks, %0d PPDUs", checks, next_ppdu);
+    else $display("FAIL tb_ane_sequencer: %0d errors in %0d checks", errors, checks);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,189 @@
+// Symbol descriptors of one PPDU at a time, in air order. The window offset
+// after T0 - N/64 grows by a fixed step per field, so each descriptor is one
+// add away from the last. MLTF4 waits until the header fields are in the
+// context entry, and an aborted PPDU gets no further descriptors.
+module ane_seq_issue
+  import ane_pkg::*;
+(
+    input  logic                    i_clk,
+    input  logic                    i_rst_n,
+    input  carrier_t                i_carrier,
+    input  ctx_table_t              i_ctx,
+    input  logic                    i_start,
+    input  logic                    i_start_slot,
+    output logic                    o_idle,
+    output logic                    o_fresh,
+    output logic       [PPDU_W-1:0] o_ppdu,
+    output logic                    o_desc_valid,
+    output desc_t                   o_desc,
+    input  logic                    i_desc_ready
+);
+
+  typedef enum logic [1:0] {
+    ISSUE_IDLE,
+    ISSUE_PREP,
+    ISSUE_SEND
+  } issue_e;
+
+  issue_e state_r;
+  issue_e state_nxt;
+  logic slot_r;
+  logic [PPDU_W-1:0] ppdu_r;
+  kind_e kind_r;
+  kind_e kind_nxt;
+  logic [DSYM_W-1:0] dsym_r;
+  logic [DSYM_W-1:0] dsym_nxt;
+  logic [OFFSET_W-1:0] offset_r;
+  logic [OFFSET_W-1:0] offset_nxt;
+  logic [SCNT_W-1:0] base_r;
+  logic fresh_r;
+  desc_t desc_r;
+
+  ctx_t entry;
+  logic live;
+  logic [OFFSET_W-1:0] n_samples;
+  logic [OFFSET_W-1:0] step_n;
+  logic [OFFSET_W-1:0] step_cp4;
+  logic [OFFSET_W-1:0] step_data;
+  logic last_data;
+  logic accept;
+  logic gate_open;
+
+  assign entry = i_ctx[slot_r];
+
+  wire unused_bits;
+
+  assign unused_bits = ^{i_carrier.ant_mask, entry.ltf_cnt};
+  assign live = entry.valid && (entry.ppdu == ppdu_r) && !entry.aborted;
+  assign accept = o_desc_valid && i_desc_ready;
+  assign gate_open = (kind_r != KIND_MLTF4) || entry.hdr_ok;
+  assign last_data = (kind_r == KIND_DATA) && (NSYM_W'(dsym_r) + 1'b1 == entry.hdr.n_sym);
+
+  // Field steps: N, N + N/4, N + C
+  assign n_samples = OFFSET_W'(fft_size(i_carrier.bw));
+  assign step_n = n_samples;
+  assign step_cp4 = n_samples + (n_samples >> 2);
+  assign step_data = n_samples + OFFSET_W'(cp_len(entry.hdr.cp, i_carrier.bw));
+
+  always_comb begin
+    state_nxt  = state_r;
+    kind_nxt   = kind_r;
+    dsym_nxt   = dsym_r;
+    offset_nxt = offset_r;
+    case (state_r)
+      ISSUE_IDLE: begin
+        if (i_start) begin
+          state_nxt  = ISSUE_PREP;
+          kind_nxt   = KIND_LTF1;
+          dsym_nxt   = '0;
+          offset_nxt = '0;
+        end
+      end
+      ISSUE_PREP: begin
+        if (!live) begin
+          state_nxt = ISSUE_IDLE;
+        end else if (gate_open) begin
+          state_nxt = ISSUE_SEND;
+        end
+      end
+      ISSUE_SEND: begin
+        if (accept) begin
+          state_nxt = ISSUE_PREP;
+          case (kind_r)
+            KIND_LTF1: begin
+              kind_nxt   = KIND_LTF2;
+              offset_nxt = offset_r + step_n;
+            end
+            KIND_MLTF4: begin
+              kind_nxt   = KIND_DATA;
+              offset_nxt = offset_r + step_data;
+            end
+            KIND_DATA: begin
+              dsym_nxt   = dsym_r + 1'b1;
+              offset_nxt = offset_r + step_data;
+              if (last_data) begin
+                state_nxt = ISSUE_IDLE;
+              end
+            end
+            KIND_LTF2, KIND_HDR, KIND_MLTF1, KIND_MLTF2, KIND_MLTF3: begin
+              kind_nxt   = kind_e'(3'(kind_r) + 3'd1);
+              offset_nxt = offset_r + step_cp4;
+            end
+            default: ;
+          endcase
+        end
+      end
+      default: state_nxt = ISSUE_IDLE;
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r  <= ISSUE_IDLE;
+      kind_r   <= KIND_LTF1;
+      dsym_r   <= '0;
+      offset_r <= '0;
+      slot_r   <= 1'b0;
+      ppdu_r   <= '0;
+      base_r   <= '0;
+      fresh_r  <= 1'b0;
+    end else begin
+      state_r  <= state_nxt;
+      kind_r   <= kind_nxt;
+      dsym_r   <= dsym_nxt;
+      offset_r <= offset_nxt;
+      if (state_r == ISSUE_IDLE && i_start) begin
+        slot_r  <= i_start_slot;
+        ppdu_r  <= i_ctx[i_start_slot].ppdu;
+        base_r  <= i_ctx[i_start_slot].ltf_cnt - SCNT_W'(n_samples >> 6);
+        fresh_r <= 1'b1;
+      end else if (accept || state_nxt == ISSUE_IDLE) begin
+        fresh_r <= 1'b0;
+      end
+    end
+  end
+
+  // Descriptor register
+  always_ff @(posedge i_clk) begin
+    if (state_r == ISSUE_PREP) begin
+      desc_r.start_cnt <= base_r + SCNT_W'(offset_r);
+      desc_r.cfo <= entry.cfo;
+      desc_r.tag.ppdu <= ppdu_r;
+      desc_r.tag.kind <= kind_r;
+      desc_r.tag.dsym <= (kind_r == KIND_DATA) ? dsym_r : '0;
+      desc_r.tag.last <= last_data;
+      desc_r.tag.offset <= offset_r;
+    end
+  end
+
+  assign o_desc_valid = (state_r == ISSUE_SEND);
+  assign o_desc = desc_r;
+  assign o_idle = (state_r == ISSUE_IDLE);
+  assign o_fresh = fresh_r;
+  assign o_ppdu = ppdu_r;
+
+  // Assertions
+`ifndef SYNTHESIS
+  logic desc_stalled;
+
+  assign desc_stalled = o_desc_valid && !i_desc_ready;
+
+  a_desc_stable_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) desc_stalled |=> o_desc_valid)
+  else $error("ane_seq_issue: descriptor changed before it was taken");
+
+  a_desc_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) desc_stalled |=> $stable(o_desc))
+  else $error("ane_seq_issue: descriptor changed before it was taken");
+
+  a_start_when_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> o_idle)
+  else $error("ane_seq_issue: start while busy");
+
+  a_mltf4_gated :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_desc_valid && o_desc.tag.kind == KIND_MLTF4) |-> i_ctx[slot_r].hdr_ok)
+  else $error("ane_seq_issue: MLTF4 before the header verdict");
+`endif
+
+endmodule

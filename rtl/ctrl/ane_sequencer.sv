@@ -1,0 +1,654 @@
+// PPDU control. A PPDU found by fine timing lands in the acquisition register
+// and moves into its context entry as soon as that entry is free, and the
+// issuer then sends its descriptors in order. Aborts, header verdicts and the
+// framer's done pulses are queued per source and served one a cycle, and each
+// served event that ends a PPDU puts a report in the report FIFO. The detector
+// is armed only while nothing newer than the live count is still owed.
+module ane_sequencer
+  import ane_pkg::*;
+(
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  cfg_t                        i_cfg,
+    input  logic                        i_commit_req,
+    output logic                        o_commit_pending,
+    output carrier_t                    o_carrier,
+    output logic                        o_det_arm,
+    output logic                        o_det_restart,
+    input  det_t                        i_det,
+    input  sync_t                       i_sync,
+    input  logic       [    SCNT_W-1:0] i_wr_cnt,
+    input  logic                        i_rssi_valid,
+    input  logic       [          31:0] i_rssi,
+    output logic                        o_desc_valid,
+    output desc_t                       o_desc,
+    input  logic                        i_desc_ready,
+    input  logic                        i_feeder_idle,
+    output logic                        o_wait_valid,
+    output logic       [    SCNT_W-1:0] o_wait_cnt,
+    input  logic                        i_overflow,
+    input  logic                        i_overflow_wait,
+    input  logic                        i_sig_loss,
+    output logic                        o_loss_arm,
+    input  logic                        i_hdr_done,
+    input  logic       [    PPDU_W-1:0] i_hdr_done_ppdu,
+    input  logic                        i_hdr_rsp_valid,
+    input  logic       [    PPDU_W-1:0] i_hdr_rsp_ppdu,
+    input  logic                        i_hdr_rsp_crc_ok,
+    input  logic       [HDR_INFO_W-1:0] i_hdr_rsp_info,
+    output logic                        o_hdr_rsp_ready,
+    input  icfo_t                       i_icfo,
+    input  sinr_rpt_t                   i_sinr_rpt,
+    input  logic                        i_sat_valid,
+    input  logic       [    PPDU_W-1:0] i_sat_ppdu,
+    input  logic       [           5:0] i_sat_count,
+    input  logic                        i_ppdu_done,
+    input  logic       [    PPDU_W-1:0] i_ppdu_done_ppdu,
+    output ctx_table_t                  o_ctx,
+    output abort_t                      o_abort,
+    output logic                        o_rpt_tvalid,
+    output logic       [     RPT_W-1:0] o_rpt_tdata,
+    input  logic                        i_rpt_tready,
+    output stat_ev_t                    o_stat,
+    output logic                        o_busy,
+    output logic                        o_armed
+);
+
+  localparam int unsigned TIMER_W = 17;
+  localparam logic [NSYM_W-1:0] NSYM_MAX = NSYM_W'(512);
+
+  // Event sources, lowest index served first
+  localparam int unsigned EV_DONE = 0;
+  localparam int unsigned EV_VERDICT = 1;
+  localparam int unsigned EV_TIMEOUT = 2;
+  localparam int unsigned EV_OVERFLOW = 3;
+  localparam int unsigned EV_OVERFLOW_WAIT = 4;
+  localparam int unsigned EV_SIG_LOSS = 5;
+  localparam int unsigned N_EV = 6;
+
+  typedef enum logic [1:0] {
+    NEWEST_NONE,
+    NEWEST_OPEN,
+    NEWEST_KNOWN
+  } newest_e;
+
+  //--------------------------------------------------------------------------
+  // State
+  //--------------------------------------------------------------------------
+  carrier_t carrier_r;
+  logic commit_pending_r;
+  logic restart_r;
+  logic [PPDU_W-1:0] ppdu_next_r;
+  logic search_r;
+  logic armed_r;
+
+  logic acq_valid_r;
+  logic [PPDU_W-1:0] acq_ppdu_r;
+  logic [SCNT_W-1:0] acq_ltf_r;
+  logic [NCO_W-1:0] acq_cfo_r;
+
+  ctx_table_t ctx_r;
+  logic [1:0] pending_r;
+
+  newest_e newest_r;
+  logic [PPDU_W-1:0] newest_ppdu_r;
+  logic [SCNT_W-1:0] newest_last_r;
+  logic [SCNT_W-1:0] newest_loss_end_r;
+  logic loss_arm_r;
+
+  logic hdr_wait_r;
+  logic [PPDU_W-1:0] hdr_ppdu_r;
+  logic [TIMER_W-1:0] hdr_timer_r;
+
+  logic verdict_r;
+  logic [PPDU_W-1:0] verdict_ppdu_r;
+  logic verdict_crc_r;
+  logic [HDR_INFO_W-1:0] verdict_info_r;
+  logic span_valid_r;
+  logic [PPDU_W-1:0] span_ppdu_r;
+  logic [SCNT_W-1:0] span_r;
+
+  logic [N_EV-1:0] ev_r;
+  logic [PPDU_W-1:0] ev_ppdu_r[N_EV];
+  abort_e verdict_reason_r;
+
+  logic [PPDU_W-1:0] fed_ppdu_r;
+  logic wait_valid_r;
+  logic [SCNT_W-1:0] wait_cnt_r;
+  logic [PPDU_W-1:0] wait_ppdu_r;
+
+  abort_t abort_r;
+  stat_ev_t stat_r;
+
+  //--------------------------------------------------------------------------
+  // Helpers
+  //--------------------------------------------------------------------------
+  logic [3:0] log2_n;
+  logic [SCNT_W-1:0] n_samples;
+  logic [SCNT_W-1:0] backoff;
+  logic [2:0] active_ants;
+
+  assign log2_n = fft_log2(carrier_r.bw);
+  assign n_samples = SCNT_W'(fft_size(carrier_r.bw));
+  assign backoff = n_samples >> 6;
+  assign active_ants = 3'(unsigned'($countones(carrier_r.ant_mask)));
+
+  function automatic logic ctx_hit(input ctx_table_t ctx, input logic [PPDU_W-1:0] ppdu);
+    return ctx[ppdu[0]].valid && (ctx[ppdu[0]].ppdu == ppdu);
+  endfunction
+
+  function automatic logic ctx_live(input ctx_table_t ctx, input logic [PPDU_W-1:0] ppdu);
+    return ctx[ppdu[0]].valid && (ctx[ppdu[0]].ppdu == ppdu) && !ctx[ppdu[0]].aborted;
+  endfunction
+
+  //--------------------------------------------------------------------------
+  // Event queue: one pending flag per source
+  //--------------------------------------------------------------------------
+  logic [N_EV-1:0] ev_set;
+  logic [PPDU_W-1:0] ev_set_ppdu[N_EV];
+  logic [N_EV-1:0] ev_pick;
+  logic ev_any;
+  logic [PPDU_W-1:0] ev_ppdu;
+  logic ev_acq;
+  logic ev_ctx;
+  logic ev_slot;
+  logic take_done;
+  logic take_abort;
+  abort_e take_reason;
+
+  always_comb begin
+    ev_pick = '0;
+    for (int unsigned e = 0; e < N_EV; e++) begin
+      if (ev_r[e] && (ev_pick == '0)) begin
+        ev_pick[e] = 1'b1;
+      end
+    end
+  end
+
+  assign ev_any = |ev_r;
+
+  always_comb begin
+    ev_ppdu = '0;
+    take_reason = ABORT_NONE;
+    for (int unsigned e = 0; e < N_EV; e++) begin
+      if (ev_pick[e]) begin
+        ev_ppdu = ev_ppdu_r[e];
+      end
+    end
+    case (1'b1)
+      ev_pick[EV_VERDICT]: take_reason = verdict_reason_r;
+      ev_pick[EV_TIMEOUT]: take_reason = ABORT_HDR_TIMEOUT;
+      ev_pick[EV_OVERFLOW], ev_pick[EV_OVERFLOW_WAIT]: take_reason = ABORT_OVERFLOW;
+      ev_pick[EV_SIG_LOSS]: take_reason = ABORT_SIG_LOSS;
+      default: take_reason = ABORT_NONE;
+    endcase
+  end
+
+  assign ev_slot = ev_ppdu[0];
+  assign ev_acq = acq_valid_r && (acq_ppdu_r == ev_ppdu);
+  assign ev_ctx = ctx_hit(ctx_r, ev_ppdu);
+  assign take_done = ev_pick[EV_DONE] && ev_ctx;
+  assign take_abort = ev_any && !ev_pick[EV_DONE] && (ev_acq || (ev_ctx && !ctx_r[ev_slot].aborted));
+
+  //--------------------------------------------------------------------------
+  // Acquisition and context table
+  //--------------------------------------------------------------------------
+  logic found;
+  logic alloc;
+  logic alloc_slot;
+  logic issue_idle;
+  logic issue_fresh;
+  logic [PPDU_W-1:0] issue_ppdu;
+  logic issue_start;
+  logic issue_slot;
+  logic desc_accept;
+
+  assign found = i_sync.valid && i_sync.found;
+  assign alloc_slot = acq_ppdu_r[0];
+  assign alloc = acq_valid_r && !ctx_r[alloc_slot].valid && !ev_any;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      acq_valid_r <= 1'b0;
+      acq_ppdu_r  <= '0;
+      acq_ltf_r   <= '0;
+      acq_cfo_r   <= '0;
+      ppdu_next_r <= '0;
+    end else begin
+      if (found) begin
+        acq_valid_r <= 1'b1;
+        acq_ppdu_r  <= ppdu_next_r;
+        acq_ltf_r   <= i_sync.ltf_cnt;
+        acq_cfo_r   <= i_sync.cfo;
+        ppdu_next_r <= ppdu_next_r + 1'b1;
+      end else if (alloc || (take_abort && ev_acq)) begin
+        acq_valid_r <= 1'b0;
+      end
+    end
+  end
+
+  // Header verdict decode
+  hdr_fields_t verdict_fields;
+  logic verdict_range_ok;
+  logic verdict_live;
+
+  assign verdict_fields.n_ss_m1 = verdict_info_r[1:0];
+  assign verdict_fields.modulation = mod_e'(verdict_info_r[4:2]);
+  assign verdict_fields.cp = cp_e'(verdict_info_r[6:5]);
+  assign verdict_fields.n_sym = verdict_info_r[16:7];
+  assign verdict_fields.ldpc = verdict_info_r[31:17];
+  assign verdict_range_ok = (3'(verdict_fields.n_ss_m1) < active_ants)
+      && (verdict_fields.modulation != MOD_RSVD) && (verdict_fields.cp != CP_RSVD)
+      && (verdict_fields.n_sym != '0) && (verdict_fields.n_sym <= NSYM_MAX);
+  assign verdict_live = verdict_r && ctx_live(ctx_r, verdict_ppdu_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ctx_r <= '0;
+      pending_r <= '0;
+    end else begin
+      if (alloc) begin
+        ctx_r[alloc_slot] <= '0;
+        ctx_r[alloc_slot].valid <= 1'b1;
+        ctx_r[alloc_slot].ppdu <= acq_ppdu_r;
+        ctx_r[alloc_slot].ltf_cnt <= acq_ltf_r;
+        ctx_r[alloc_slot].cfo <= acq_cfo_r;
+        pending_r[alloc_slot] <= 1'b1;
+      end
+      if (issue_start) begin
+        pending_r[issue_slot] <= 1'b0;
+      end
+      if (verdict_live && verdict_crc_r && verdict_range_ok) begin
+        ctx_r[verdict_ppdu_r[0]].hdr_ok <= 1'b1;
+        ctx_r[verdict_ppdu_r[0]].hdr <= verdict_fields;
+      end
+      if (take_done) begin
+        ctx_r[ev_slot].valid <= 1'b0;
+        pending_r[ev_slot]   <= 1'b0;
+      end else if (take_abort && !ev_acq) begin
+        ctx_r[ev_slot].aborted <= 1'b1;
+        pending_r[ev_slot] <= 1'b0;
+      end
+    end
+  end
+
+  assign o_ctx = ctx_r;
+
+  //--------------------------------------------------------------------------
+  // Descriptor issue
+  //--------------------------------------------------------------------------
+  logic [PPDU_W-1:0] pending_age;
+
+  // Both entries can wait only if the older one was allocated while the
+  // issuer was busy, so the older PPDU number goes first.
+  assign pending_age = ctx_r[1].ppdu - ctx_r[0].ppdu;
+  assign issue_slot  = (pending_r == 2'b11) ? pending_age[PPDU_W-1] : pending_r[1];
+  assign issue_start = issue_idle && (pending_r != '0) && !take_abort && !take_done;
+
+  ane_seq_issue u_issue (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_carrier   (carrier_r),
+      .i_ctx       (ctx_r),
+      .i_start     (issue_start),
+      .i_start_slot(issue_slot),
+      .o_idle      (issue_idle),
+      .o_fresh     (issue_fresh),
+      .o_ppdu      (issue_ppdu),
+      .o_desc_valid(o_desc_valid),
+      .o_desc      (o_desc),
+      .i_desc_ready(i_desc_ready)
+  );
+
+  assign desc_accept = o_desc_valid && i_desc_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fed_ppdu_r <= '0;
+    end else if (desc_accept) begin
+      fed_ppdu_r <= o_desc.tag.ppdu;
+    end
+  end
+
+  // Oldest sample of the oldest PPDU whose first window the feeder has not
+  // taken yet; once LTF1 is taken the feeder's own keep count covers it.
+  logic wait_valid;
+  logic [SCNT_W-1:0] wait_ltf;
+  logic [PPDU_W-1:0] wait_ppdu;
+
+  always_comb begin
+    wait_valid = 1'b1;
+    wait_ltf   = acq_ltf_r;
+    wait_ppdu  = acq_ppdu_r;
+    if (issue_fresh && ctx_live(ctx_r, issue_ppdu)) begin
+      wait_ltf  = ctx_r[issue_ppdu[0]].ltf_cnt;
+      wait_ppdu = issue_ppdu;
+    end else if (pending_r != '0) begin
+      wait_ltf  = ctx_r[issue_slot].ltf_cnt;
+      wait_ppdu = ctx_r[issue_slot].ppdu;
+    end else if (!acq_valid_r) begin
+      wait_valid = 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wait_valid_r <= 1'b0;
+      wait_cnt_r   <= '0;
+      wait_ppdu_r  <= '0;
+    end else begin
+      wait_valid_r <= wait_valid;
+      wait_cnt_r   <= wait_ltf - backoff;
+      wait_ppdu_r  <= wait_ppdu;
+    end
+  end
+
+  assign o_wait_valid = wait_valid_r;
+  assign o_wait_cnt   = wait_cnt_r;
+
+  //--------------------------------------------------------------------------
+  // Header request and response
+  //--------------------------------------------------------------------------
+  logic rsp_accept;
+  logic rsp_match;
+  logic done_live;
+  logic timeout;
+
+  assign o_hdr_rsp_ready = i_rst_n;
+  assign rsp_accept = i_hdr_rsp_valid && i_rst_n;
+  assign done_live = i_hdr_done && ctx_live(ctx_r, i_hdr_done_ppdu);
+  assign rsp_match = rsp_accept && ((hdr_wait_r && (i_hdr_rsp_ppdu == hdr_ppdu_r))
+      || (done_live && (i_hdr_rsp_ppdu == i_hdr_done_ppdu)));
+
+  // A response in the expiry cycle wins over the timeout.
+  assign timeout = hdr_wait_r && (hdr_timer_r >= TIMER_W'(i_cfg.hdr_timeout)) && !rsp_match;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hdr_wait_r  <= 1'b0;
+      hdr_ppdu_r  <= '0;
+      hdr_timer_r <= '0;
+    end else begin
+      if (rsp_match || timeout || (take_abort && !ev_acq && (ev_ppdu == hdr_ppdu_r))) begin
+        hdr_wait_r <= 1'b0;
+      end else if (done_live) begin
+        hdr_wait_r  <= 1'b1;
+        hdr_ppdu_r  <= i_hdr_done_ppdu;
+        hdr_timer_r <= TIMER_W'(1);
+      end else if (hdr_wait_r && !(&hdr_timer_r)) begin
+        hdr_timer_r <= hdr_timer_r + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      verdict_r <= 1'b0;
+      verdict_ppdu_r <= '0;
+      verdict_crc_r <= 1'b0;
+      verdict_info_r <= '0;
+    end else begin
+      verdict_r <= rsp_match;
+      if (rsp_match) begin
+        verdict_ppdu_r <= i_hdr_rsp_ppdu;
+        verdict_crc_r  <= i_hdr_rsp_crc_ok;
+        verdict_info_r <= i_hdr_rsp_info;
+      end
+    end
+  end
+
+  //--------------------------------------------------------------------------
+  // Event capture
+  //--------------------------------------------------------------------------
+  assign ev_set[EV_DONE] = i_ppdu_done;
+  assign ev_set_ppdu[EV_DONE] = i_ppdu_done_ppdu;
+  assign ev_set[EV_VERDICT] = verdict_live && !(verdict_crc_r && verdict_range_ok);
+  assign ev_set_ppdu[EV_VERDICT] = verdict_ppdu_r;
+  assign ev_set[EV_TIMEOUT] = timeout;
+  assign ev_set_ppdu[EV_TIMEOUT] = hdr_ppdu_r;
+  assign ev_set[EV_OVERFLOW] = i_overflow;
+  assign ev_set_ppdu[EV_OVERFLOW] = fed_ppdu_r;
+  assign ev_set[EV_OVERFLOW_WAIT] = i_overflow_wait;
+  assign ev_set_ppdu[EV_OVERFLOW_WAIT] = wait_ppdu_r;
+  assign ev_set[EV_SIG_LOSS] = i_sig_loss && (newest_r != NEWEST_NONE);
+  assign ev_set_ppdu[EV_SIG_LOSS] = newest_ppdu_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ev_r <= '0;
+      verdict_reason_r <= ABORT_NONE;
+      for (int unsigned e = 0; e < N_EV; e++) begin
+        ev_ppdu_r[e] <= '0;
+      end
+    end else begin
+      for (int unsigned e = 0; e < N_EV; e++) begin
+        if (ev_set[e]) begin
+          ev_r[e] <= 1'b1;
+          ev_ppdu_r[e] <= ev_set_ppdu[e];
+        end else if (ev_pick[e]) begin
+          ev_r[e] <= 1'b0;
+        end
+      end
+      if (ev_set[EV_VERDICT]) begin
+        verdict_reason_r <= verdict_crc_r ? ABORT_HDR_RANGE : ABORT_HDR_CRC;
+      end
+    end
+  end
+
+  //--------------------------------------------------------------------------
+  // Newest PPDU: its last sample gates arming and signal-loss watch
+  //--------------------------------------------------------------------------
+  logic [SCNT_W-1:0] span;
+  logic [SCNT_W-1:0] wr_past_last;
+  logic [SCNT_W-1:0] wr_past_loss_end;
+
+  // n_sym (N + C) + 2N + 25N/4 - 1 with C = N/16, N/8 or N/4
+  always_comb begin
+    logic [SCNT_W-1:0] n_sym;
+    n_sym = SCNT_W'(verdict_fields.n_sym);
+    span = (n_sym << log2_n) + ((n_sym << log2_n) >> (4'd4 - 4'(verdict_fields.cp)))
+        + (n_samples << 3) + (n_samples >> 2) - 1'b1;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      span_valid_r <= 1'b0;
+      span_ppdu_r <= '0;
+      span_r <= '0;
+    end else begin
+      span_valid_r <= verdict_live && verdict_crc_r && verdict_range_ok;
+      span_ppdu_r <= verdict_ppdu_r;
+      span_r <= span;
+    end
+  end
+
+  assign wr_past_last = i_wr_cnt - newest_last_r;
+  assign wr_past_loss_end = i_wr_cnt - newest_loss_end_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      newest_r <= NEWEST_NONE;
+      newest_ppdu_r <= '0;
+      newest_last_r <= '0;
+      newest_loss_end_r <= '0;
+      loss_arm_r <= 1'b0;
+    end else begin
+      if (found) begin
+        newest_r <= NEWEST_OPEN;
+        newest_ppdu_r <= ppdu_next_r;
+      end else if (take_abort && (ev_ppdu == newest_ppdu_r)) begin
+        newest_r <= NEWEST_NONE;
+      end else if (span_valid_r && (span_ppdu_r == newest_ppdu_r) && (newest_r == NEWEST_OPEN)) begin
+        newest_r <= NEWEST_KNOWN;
+        newest_last_r <= ctx_r[span_ppdu_r[0]].ltf_cnt + span_r;
+        newest_loss_end_r <= ctx_r[span_ppdu_r[0]].ltf_cnt + span_r - n_samples;
+      end else if ((newest_r == NEWEST_KNOWN) && !wr_past_last[SCNT_W-1] && (wr_past_last != '0)) begin
+        newest_r <= NEWEST_NONE;
+      end
+      loss_arm_r <= (newest_r == NEWEST_OPEN)
+          || ((newest_r == NEWEST_KNOWN) && (wr_past_loss_end[SCNT_W-1] || (wr_past_loss_end == '0)));
+    end
+  end
+
+  assign o_loss_arm = loss_arm_r;
+
+  //--------------------------------------------------------------------------
+  // Arming and commit
+  //--------------------------------------------------------------------------
+  logic idle_all;
+  logic commit_now;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      search_r <= 1'b0;
+    end else if (i_det.valid) begin
+      search_r <= 1'b1;
+    end else if (i_sync.valid) begin
+      search_r <= 1'b0;
+    end
+  end
+
+  assign idle_all = !acq_valid_r && !ctx_r[0].valid && !ctx_r[1].valid && !search_r
+      && !i_det.valid && !i_sync.valid && i_feeder_idle;
+  assign commit_now = (commit_pending_r || i_commit_req) && idle_all;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      carrier_r.bw <= BW_80;
+      carrier_r.ant_mask <= '1;
+      commit_pending_r <= 1'b0;
+      restart_r <= 1'b0;
+      armed_r <= 1'b0;
+    end else begin
+      restart_r <= commit_now;
+      if (commit_now) begin
+        carrier_r <= i_cfg.carrier;
+        commit_pending_r <= 1'b0;
+      end else if (i_commit_req) begin
+        commit_pending_r <= 1'b1;
+      end
+      armed_r <= i_cfg.enable && !commit_pending_r && !i_commit_req && !acq_valid_r && !found
+          && (newest_r == NEWEST_NONE) && !search_r && !i_det.valid;
+    end
+  end
+
+  assign o_carrier = carrier_r;
+  assign o_commit_pending = commit_pending_r;
+  assign o_det_restart = restart_r;
+  assign o_det_arm = armed_r;
+  assign o_armed = armed_r;
+  assign o_busy = acq_valid_r || ctx_r[0].valid || ctx_r[1].valid;
+
+  //--------------------------------------------------------------------------
+  // Reports, abort broadcast and event pulses
+  //--------------------------------------------------------------------------
+  logic report;
+  logic report_drop;
+
+  assign report = (take_done && !ctx_r[ev_slot].aborted) || take_abort;
+
+  ane_seq_report u_report (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_carrier          (carrier_r),
+      .i_ctx              (ctx_r),
+      .i_found            (found),
+      .i_acq_valid        (acq_valid_r),
+      .i_acq_ppdu         (acq_ppdu_r),
+      .i_acq_ltf          (acq_ltf_r),
+      .i_acq_cfo          (acq_cfo_r),
+      .i_alloc            (alloc),
+      .i_newest_ppdu      (newest_ppdu_r),
+      .i_rssi_valid       (i_rssi_valid),
+      .i_rssi             (i_rssi),
+      .i_verdict          (verdict_live),
+      .i_verdict_slot     (verdict_ppdu_r[0]),
+      .i_verdict_crc      (verdict_crc_r),
+      .i_verdict_fields_ok(verdict_crc_r && verdict_range_ok),
+      .i_verdict_info     (verdict_info_r),
+      .i_icfo             (i_icfo),
+      .i_sinr_rpt         (i_sinr_rpt),
+      .i_sat_valid        (i_sat_valid),
+      .i_sat_ppdu         (i_sat_ppdu),
+      .i_sat_count        (i_sat_count),
+      .i_report           (report),
+      .i_report_ppdu      (ev_ppdu),
+      .i_report_acq       (take_abort && ev_acq),
+      .i_report_reason    (take_done ? ABORT_NONE : take_reason),
+      .o_rpt_tvalid       (o_rpt_tvalid),
+      .o_rpt_tdata        (o_rpt_tdata),
+      .i_rpt_tready       (i_rpt_tready),
+      .o_drop             (report_drop)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      abort_r <= '0;
+      stat_r  <= '0;
+    end else begin
+      abort_r.valid <= take_abort;
+      abort_r.ppdu <= ev_ppdu;
+      abort_r.reason <= take_reason;
+      stat_r <= '0;
+      stat_r.detect <= i_det.valid;
+      stat_r.false_alarm <= i_sync.valid && !i_sync.found;
+      stat_r.ppdu_ok <= take_done && !ctx_r[ev_slot].aborted;
+      stat_r.hdr_crc <= take_abort && (take_reason == ABORT_HDR_CRC);
+      stat_r.hdr_range <= take_abort && (take_reason == ABORT_HDR_RANGE);
+      stat_r.hdr_timeout <= take_abort && (take_reason == ABORT_HDR_TIMEOUT);
+      stat_r.overflow <= take_abort && (take_reason == ABORT_OVERFLOW);
+      stat_r.sig_loss <= take_abort && (take_reason == ABORT_SIG_LOSS);
+      stat_r.rpt_drop <= report_drop;
+      stat_r.hdr_stale <= rsp_accept && !rsp_match;
+    end
+  end
+
+  assign o_abort = abort_r;
+  assign o_stat  = stat_r;
+
+  wire unused_inputs;
+
+  assign unused_inputs = ^{i_det.cnt, i_det.coarse_cfo,
+                           i_cfg.det_thresh, i_cfg.det_plateau, i_cfg.ft_window, i_cfg.loss_shift,
+                           i_cfg.smooth_thresh, i_cfg.smooth_off, i_cfg.llr_shift, i_cfg.dbg_en};
+
+  // Assertions
+`ifndef SYNTHESIS
+  for (genvar e = 0; e < N_EV; e++) begin : g_ev_check
+    a_event_not_lost :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) (ev_set[e] && ev_r[e]) |-> ev_pick[e])
+    else $error("ane_sequencer: event %0d overwritten before it was served", e);
+  end
+
+  a_found_with_register_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) found |-> !acq_valid_r)
+  else $error("ane_sequencer: PPDU found while the acquisition register is full");
+
+  a_abort_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_abort.valid |-> (o_abort.reason != ABORT_NONE))
+  else $error("ane_sequencer: abort without a reason");
+
+  logic desc_stalled;
+
+  assign desc_stalled = o_desc_valid && !i_desc_ready;
+
+  a_desc_stable_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) desc_stalled |=> o_desc_valid)
+  else $error("ane_sequencer: descriptor changed before it was taken");
+
+  a_desc_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) desc_stalled |=> $stable(o_desc))
+  else $error("ane_sequencer: descriptor changed before it was taken");
+
+  a_entries_distinct :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (ctx_r[0].valid && ctx_r[1].valid) |-> (ctx_r[0].ppdu[0] == 1'b0 && ctx_r[1].ppdu[0] == 1'b1))
+  else $error("ane_sequencer: context entry holds a PPDU of the other slot");
+
+  a_commit_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_det_restart |-> !o_busy)
+  else $error("ane_sequencer: carrier changed with a PPDU in flight");
+`endif
+
+endmodule
