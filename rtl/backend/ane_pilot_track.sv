@@ -99,7 +99,7 @@ module ane_pilot_track
   always_comb begin
     pilot_count = n_pilots(i_carrier.bw);
     pilot_mid = PILOT_IDX_W'(pilot_count >> 1);
-    pilot_low = -TONE_W'(PILOT_FIRST + PILOT_STEP * (int'(pilot_count) / 2 - 1));
+    pilot_low = -TONE_W'(PILOT_FIRST + PILOT_STEP * ((int'(pilot_count) >> 1) - 1));
     data_low = -TONE_W'(tone_max(i_carrier.bw));
     case (i_carrier.bw)
       BW_80:   ltf_bits = LTF_BITS_80;

@@ -63,7 +63,7 @@ module ane_symbuf
     logic [6:0] pilots;
     pilots = n_pilots(i_carrier.bw);
     k_max = tone_t'(tone_max(i_carrier.bw));
-    pilot_low = -tone_t'(PILOT_FIRST + PILOT_STEP * (int'(pilots) / 2 - 1));
+    pilot_low = -tone_t'(PILOT_FIRST + PILOT_STEP * ((int'(pilots) >> 1) - 1));
     pilot_last = PILOT_IDX_W'(pilots - 7'd1);
     pilot_mid = PILOT_IDX_W'((pilots >> 1) - 7'd1);
     bin_mask = BIN_IDX_W'(fft_size(i_carrier.bw) - 12'd1);
