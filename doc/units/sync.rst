@@ -1,0 +1,358 @@
+Packet detector and fine timing
+===============================
+
+The sync units find a PPDU in the live sample stream and measure where it
+starts and how far its carrier is off. The packet detector watches the STF
+and reports a detection with a coarse CFO. Fine timing then searches the LTF
+for its correlation peak, confirms it by the second LTF copy and reports
+``T0`` (the first sample of the first LTF copy on the earliest path) and the
+total CFO, or a false alarm. Both units see every live sample (``live_t``
+from the ingress buffer) and keep no sample memory beyond their own delay
+lines, so neither ever stalls the input. ``rtl/sync/sync.f`` lists the four
+files after the shared package and the common blocks.
+
+Packet detector
+---------------
+
+Each live sample ``x[n]`` of the active antennas is multiplied by the
+conjugate of the sample ``L = N/16`` earlier (one STF period), and the
+products are summed over the antennas. Running sums over the last ``L``
+samples give
+
+``C[n] = sum over the last L samples and the active antennas of x[k] conj(x[k - L])``
+
+``P[n] = sum over the same samples and antennas of |x[k]|^2``
+
+Two delay lines of ``L`` words (at most 128) hold the samples for the lag and
+the terms that leave the running sums. They sit behind the 1R1W RAM wrapper,
+which reads the old word of an address written in the same cycle, so one
+pointer serves both ports. The sums are exact integers and never drift.
+
+A vectoring CORDIC takes ``C >> 8`` and gives ``|C|`` and its angle. A sample
+qualifies when ``|C| * 2^16 >= THRESH * P``, so ``THRESH`` is the metric
+``|C| / P`` in Q16 (``0x8000`` is 0.5). On the STF the metric sits near
+``SNR / (1 + SNR)``, and on noise it scatters around ``1 / sqrt(L * antennas)``.
+No sample qualifies until ``2L`` samples have passed since the last restart,
+because the sums are incomplete before that.
+
+A run of qualifying samples is counted, and the detector reports the first
+sample at which the run already holds ``PLATEAU * N/128`` samples, provided
+``i_arm`` is high. Only one detection is reported per run. The run, and with
+it the right to report again, ends at the first sample that does not qualify.
+With the recommended 24 the run must last three STF periods, so a detection
+typically comes about 4.5 STF periods into the STF.
+
+The coarse CFO comes from the angle of ``C`` on the detecting sample. The
+angle is the phase advance over ``L`` samples, so the NCO step is
+``angle * 2^16 / L``, a left shift by 11, 10 or 9 at 80, 160 and 320 MHz.
+It is unambiguous within 8 tones (1.25 MHz) and wraps by 16 tones beyond that, as
+the specification expects.
+
+``i_restart`` clears the sums, the delay line pointers and the run. A change
+of ``i_carrier.bw`` does the same by itself in the cycle it is seen, so a
+restart pulse that comes a cycle later does no harm.
+
+.. list-table:: ``ane_pkt_det`` ports
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``i_clk``, ``i_rst_n``
+     - in
+     - logic
+     - clock, synchronous active-low reset
+   * - ``i_carrier``
+     - in
+     - ``carrier_t``
+     - live bandwidth and antenna mask
+   * - ``i_live``
+     - in
+     - ``live_t``
+     - live samples with their absolute count
+   * - ``i_arm``
+     - in
+     - logic
+     - level, a detection may be reported
+   * - ``i_restart``
+     - in
+     - logic
+     - pulse, restart the averages
+   * - ``i_thresh``
+     - in
+     - [15:0]
+     - metric threshold, Q16 of ``|C| / P``
+   * - ``i_plateau``
+     - in
+     - [7:0]
+     - plateau length in units of N/128 samples
+   * - ``o_det``
+     - out
+     - ``det_t``
+     - one-cycle valid, count of the detecting sample, coarse CFO
+
+The detection leaves 29 cycles after the detecting sample is presented on
+``i_live``.
+
+Fine timing
+-----------
+
+Each antenna runs a sliding correlation against the first ``M = N/32``
+samples of the LTF symbol (16, 32 or 64 taps), with the reference quantized
+to the signs of its I and Q parts. A tap then only adds or subtracts the I
+and Q parts of its sample, and a four-stage adder tree sums the 64 taps.
+Taps beyond ``M`` are switched off. The reference signs come from
+``ane_ltf_ref_rom.sv``, which ``rtl/sync/gen_ltf_ref.py`` writes from the
+air interface page. A vectoring CORDIC per antenna gives the magnitude, and
+the magnitudes of the active antennas add up to the timing metric ``m[s]``,
+labelled with the first sample ``s`` of its correlation window. The metric
+peaks at ``s = T0`` on a single path.
+
+After a detection we search the window of ``WINDOW * N/64`` labels that
+starts at the detection count. The largest metric in the window is the peak
+``p``. When the label ``p + N`` arrives, the peak is confirmed if
+``m[p + N]`` lies between 3/4 and 4/3 of ``m[p]``. Otherwise the verdict is a
+false alarm, and so is a window that ends without any metric above zero. On
+the test channels a true LTF gives a ratio between 0.84 and 1.13 unless the
+peak sits on a sidelobe, while an STF followed by random samples mostly gives
+0.5 to 0.8.
+
+The earliest path is found on the way to the second peak. Since the LTF is
+periodic, the metric over ``p + N - D .. p + N`` repeats the one before the
+first peak, with ``D`` the delay-spread limit of CP 1/4 (113, 226 or 453
+samples). The first label in that range whose metric reaches the back-search
+threshold gives ``T0 = label - N``. A new peak in the window restarts this
+search, which cannot have begun for it yet because ``N > D``.
+
+The specification asks for a quarter of the peak as the back-search
+threshold. With an ``N/32``-tap sign-quantized reference that does not work.
+On a clean single path the correlation already reaches 0.81, 0.61 and 0.55 of
+the peak within ``D`` samples before it at 80, 160 and 320 MHz, so a quarter
+would place ``T0`` on a sidelobe up to ``D`` samples early, which eats the CP.
+We therefore use the larger of a quarter of the peak and a ceiling of 1.35
+times that clean sidelobe, which the generator computes per bandwidth and
+stores with the taps. The ceilings are 255/256, 210/256 and 190/256, so at
+80 MHz the back search is practically off. An earlier path is followed only
+when its metric comes close to the peak. The specification's rule needs a
+longer or unquantized reference to work as written.
+
+The fine CFO is the angle of ``Z = sum over antennas of Y[p + N] conj(Y[p])``,
+where ``Y`` are the complex correlations kept with the peak. One complex
+multiplier takes the antennas in turn, the sum is normalized to 20 bits and
+a CORDIC gives the angle ``phi``. The fine step ``phi * 2^16 / N`` is only
+known modulo one tone (``2^32 / N``), so we take the difference to the
+coarse CFO modulo one tone, wrap it into half a tone either way and add it
+to the coarse CFO. The total is right as long as the coarse estimate is
+within half a tone (78 kHz), and it inherits the 16-tone ambiguity at the
+wrap that the channel estimator resolves.
+
+``o_rssi_latch`` pulses when the second peak confirms, 22 cycles after the
+live sample ``p + N + M - 1``, so the ingress buffer's last N samples then
+lie on the LTF. ``o_sync`` follows 30 cycles after the pulse. ``o_busy`` is
+high from the detection to the verdict, and a detection that arrives while
+busy is ignored, so the arming logic should keep the detector disarmed
+meanwhile.
+
+.. list-table:: ``ane_fine_timing`` ports
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``i_clk``, ``i_rst_n``
+     - in
+     - logic
+     - clock, synchronous active-low reset
+   * - ``i_carrier``
+     - in
+     - ``carrier_t``
+     - live bandwidth and antenna mask
+   * - ``i_live``
+     - in
+     - ``live_t``
+     - live samples with their absolute count
+   * - ``i_det``
+     - in
+     - ``det_t``
+     - detection from the packet detector
+   * - ``i_window``
+     - in
+     - [11:0]
+     - search window in units of N/64 samples
+   * - ``o_sync``
+     - out
+     - ``sync_t``
+     - one-cycle valid, ``found`` with ``ltf_cnt`` (``T0``) and ``cfo``, or
+       ``found = 0`` with zero fields
+   * - ``o_rssi_latch``
+     - out
+     - logic
+     - pulse at the confirmation
+   * - ``o_busy``
+     - out
+     - logic
+     - from the detection to the verdict
+
+The window has to contain the first LTF peak and must end before the
+second one, or the search jumps to the second copy and the confirmation
+fails. With the detection ``d`` samples before ``T0`` and the strongest path
+up to ``D`` after it, ``d + D < WINDOW * N/64 < d + N``. The detection falls
+between about ``0.97 N`` (early in the STF) and ``0.25 N`` (at its end)
+before ``T0``, so the window is between ``1.19 N`` and ``1.25 N``. The
+recommended 77 is ``1.203 N``.
+
+Word lengths
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Format
+   * - Lag products and power terms
+     - 25 and 24 bits per antenna, exact
+   * - ``C`` and ``P`` running sums
+     - 34 bits signed and 33 bits unsigned, exact
+   * - Detector CORDIC input
+     - ``C >> 8``, 26 bits, 16 iterations
+   * - Correlation per antenna
+     - 20 bits signed per part, exact
+   * - Magnitude CORDIC
+     - 20-bit input, 12 iterations, 21-bit magnitude
+   * - Timing metric
+     - 23 bits unsigned
+   * - Peak product ``Z``
+     - 41 bits per antenna, 43-bit sum, normalized to 20 bits
+   * - Angle CORDIC
+     - 20-bit input, 16 iterations
+   * - Coarse, fine and total CFO
+     - 32-bit NCO step, 2^32 is one turn per sample
+
+Registers
+---------
+
+The register block holds the three settings. These reset values are the ones
+the testbench runs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting
+     - Port
+     - Unit
+     - Reset value
+   * - ``DET_THRESH``
+     - ``i_thresh``
+     - Q16 of ``|C| / P``
+     - ``0x8000`` (0.5)
+   * - ``DET_PLATEAU``
+     - ``i_plateau``
+     - N/128 samples
+     - 24 (three STF periods)
+   * - ``FT_WINDOW``
+     - ``i_window``
+     - N/64 samples
+     - 77 (``1.203 N``)
+
+Verification
+------------
+
+``dv/unit/sync/gen.py`` builds the preamble from the air interface page (STF,
+LTF with its guard, and a random BPSK symbol with CP 1/4 from chain 0),
+passes it through fixed multipath taps with random phases per antenna,
+applies the CFO and noise, and quantizes it to 12 bits at the stated level.
+``model.py`` is the golden model, a NumPy implementation of both units with
+exact magnitudes and angles. The testbench streams each case at the
+carrier's mean sample rate with random gaps, restarts the detector between
+cases, and checks:
+
+* no detection on noise only, and none while disarmed,
+* one detection inside the STF, within 4 samples of the golden one, with the
+  coarse CFO within 4 angle steps of the golden one,
+* one verdict that agrees with the golden one on ``found``, and one RSSI
+  latch for each confirmed verdict,
+* ``T0`` within 2 samples of the golden ``T0`` and, on flat channels, within
+  ``N/64`` of the true first LTF sample,
+* the CFO within 4 fine angle steps of the golden CFO, and within 5 kHz of
+  the true CFO modulo 16 tones.
+
+.. list-table:: Cases (seed 1 shown, ``T0`` error against the earliest path)
+   :header-rows: 1
+
+   * - Case
+     - Carrier, antennas
+     - Channel, SNR, CFO
+     - Result
+   * - flat80
+     - 80 MHz, 4
+     - one path, 20 dB, +300 kHz
+     - ``T0`` exact, CFO error 385 Hz
+   * - multi80
+     - 80 MHz, 4
+     - four paths with a 0.5 early path, 10 dB, -1.2 MHz
+     - ``T0`` 100 late (peak on a sidelobe)
+   * - wrap80
+     - 80 MHz, 1
+     - two paths, 15 dB, +1.245 MHz, -6 dBFS, count wraps
+     - ``T0`` exact, CFO error 1552 Hz
+   * - mask160
+     - 160 MHz, 2
+     - three paths with a 0.7 early path, 12 dB, +500 kHz
+     - ``T0`` 6 late
+   * - flat320
+     - 320 MHz, 4
+     - one path, 15 dB, -700 kHz
+     - ``T0`` exact, CFO error 382 Hz
+   * - early320
+     - 320 MHz, 4
+     - 0.95 path 60 samples before the main one, 20 dB, +1 MHz
+     - ``T0`` 60 late (early path below the ceiling)
+   * - multi320
+     - 320 MHz, 4
+     - four paths, 10 dB, -1.249 MHz
+     - ``T0`` 12 late
+   * - edge320
+     - 320 MHz, 2
+     - two paths, 15 dB, -1.25 MHz, -30 dBFS
+     - ``T0`` exact
+   * - disarmed80
+     - 80 MHz, 4
+     - one path, ``i_arm`` low
+     - no detection
+   * - stf80, stf320
+     - 80 and 320 MHz, 4
+     - STF followed by random samples
+     - false alarm
+   * - noise80, noise320
+     - 80 and 320 MHz, 4
+     - noise only, -15 dBFS
+     - no detection
+
+.. list-table:: Results
+   :header-rows: 1
+
+   * - Target
+     - What it runs
+     - Result
+   * - ``make test-sync``
+     - all checks above on seeds 1, 2 and 3 (13 cases, 125 checks each),
+       then seed 3 again with each unit started from a random state
+     - PASS
+   * - ``make test-sync_earliest``
+     - seed 1 with ``T0`` against the earliest path on every PPDU case
+     - FAIL, multi80 and early320 as in the table
+
+The same testbench also runs under Verilator. Its line coverage of the two
+units leaves only the no-peak false alarm, the reserved bandwidth and the
+default branch of the search state machine unvisited. Over 12 seeds of the eight PPDU cases the golden model puts 80 of
+96 ``T0`` values within ``N/64`` of the earliest path. Of the others, ten
+are early (on a sidelobe before the peak), five are late and one PPDU is
+lost as a false alarm. Seeds 4 to 24 of ``test-sync`` all pass, and in them
+3 of 168 PPDUs (all multi80) end as false alarms while 4 of 42 STF-only
+cases are wrongly confirmed. Both units meet the
+360 MHz clock at the slow corner in synthesis, with estimated slack of 14 ps
+(packet detector, 18,400 cells, four register-file macros) and 4 ps (fine
+timing, 90,600 cells). In both the critical path is the gain multiply of a
+CORDIC.

@@ -1,0 +1,135 @@
+#!/usr/bin/env python3
+"""Stimulus and expected values for the sync testbench."""
+import argparse
+from pathlib import Path
+
+import numpy as np
+
+import model
+
+THRESH = 0x8000
+PLATEAU = 24
+WINDOW = 77
+DET_SLACK = 4
+FULL_SCALE = 2047
+
+# name, bandwidth, antenna mask, SNR dB, CFO Hz, taps (delay, amplitude), level dBFS, first count,
+# content (ppdu, stf only, noise) and whether the detector is armed
+CASES = [
+    ("flat80", 0, 0xF, 20.0, 300e3, [(0, 1.0)], -12.0, 0, "ppdu", 1),
+    ("multi80", 0, 0xF, 10.0, -1.2e6, [(0, 0.5), (4, 1.0), (9, 0.6), (17, 0.3)], -20.0, 5000, "ppdu", 1),
+    ("wrap80", 0, 0x1, 15.0, 1.245e6, [(0, 1.0), (3, 0.4)], -6.0, 0xFFFFF800, "ppdu", 1),
+    ("mask160", 1, 0x5, 12.0, 0.5e6, [(0, 0.7), (6, 1.0), (20, 0.4)], -15.0, 123456, "ppdu", 1),
+    ("flat320", 2, 0xF, 15.0, -0.7e6, [(0, 1.0)], -12.0, 77, "ppdu", 1),
+    ("early320", 2, 0xF, 20.0, 1.0e6, [(0, 0.95), (60, 1.0), (75, 0.5)], -18.0, 0x7FFFF000, "ppdu", 1),
+    ("multi320", 2, 0xF, 10.0, -1.249e6, [(0, 0.6), (12, 1.0), (40, 0.5), (90, 0.25)], -25.0, 99, "ppdu", 1),
+    ("edge320", 2, 0x3, 15.0, -1.25e6, [(0, 1.0), (5, 0.5)], -30.0, 4242, "ppdu", 1),
+    ("disarmed80", 0, 0xF, 20.0, 0.0, [(0, 1.0)], -12.0, 0, "ppdu", 0),
+    ("stf80", 0, 0xF, 15.0, 200e3, [(0, 1.0)], -12.0, 0, "stf", 1),
+    ("stf320", 2, 0xF, 15.0, -400e3, [(0, 1.0)], -12.0, 0, "stf", 1),
+    ("noise80", 0, 0xF, None, 0.0, [], -15.0, 0, "noise", 1),
+    ("noise320", 2, 0xF, None, 0.0, [], -15.0, 0, "noise", 1),
+]
+
+
+def quantize(signal):
+    scaled = np.round(signal)
+    return (np.clip(scaled.real, -2048, 2047) + 1j * np.clip(scaled.imag, -2048, 2047))
+
+
+def build(case, rng):
+    name, bw, mask, snr_db, cfo_hz, taps, level_db, first_cnt, content, armed = case
+    n_fft = model.MODES[bw][0]
+    lead = n_fft // 2 + int(rng.integers(0, n_fft // 4))
+    rms = FULL_SCALE * 10 ** (level_db / 20)
+    if content == "noise":
+        total = 4 * n_fft
+        noise = (rng.standard_normal((total, 4)) + 1j * rng.standard_normal((total, 4))) / np.sqrt(2)
+        return quantize(noise * rms), None, None, lead
+
+    tx = model.preamble(bw, rng)
+    if content == "stf":
+        # The STF followed by random symbols instead of the LTF: a false alarm for fine timing
+        tx[n_fft:] = model.unit_power(rng.standard_normal(len(tx) - n_fft)
+                                      + 1j * rng.standard_normal(len(tx) - n_fft))
+    tx = np.concatenate([np.zeros(lead), tx, np.zeros(n_fft // 2)])
+    total = len(tx)
+    rx = np.zeros((total, 4), dtype=complex)
+    gain = sum(amp ** 2 for _, amp in taps)
+    for a in range(4):
+        for delay, amp in taps:
+            phase = np.exp(2j * np.pi * rng.random())
+            rx[delay:, a] += amp * phase * tx[: total - delay] / np.sqrt(gain)
+    n = np.arange(total)
+    rx *= np.exp(2j * np.pi * cfo_hz / model.FS[bw] * n)[:, None]
+    noise = (rng.standard_normal((total, 4)) + 1j * rng.standard_normal((total, 4))) / np.sqrt(2)
+    signal_rms = rms / np.sqrt(1 + 10 ** (-snr_db / 10))
+    rx = rx * signal_rms + noise * signal_rms * 10 ** (-snr_db / 20)
+    t0_true = lead + n_fft + n_fft // 4
+    cfo_true = model.wrap32(round(cfo_hz / model.FS[bw] * 2 ** 32))
+    return quantize(rx), t0_true, cfo_true, lead
+
+
+def write_samples(path, samples):
+    lines = []
+    for row in samples.astype(complex):
+        word = 0
+        for a in range(4):
+            re = int(row[a].real) & 0xFFF
+            im = int(row[a].imag) & 0xFFF
+            word |= ((re << 12) | im) << (24 * a)
+        lines.append(f"{word:024x}")
+    path.write_text("\n".join(lines) + "\n")
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--seed", type=int, default=1)
+    args = parser.parse_args()
+    out = Path(args.out)
+    out.mkdir(parents=True, exist_ok=True)
+    rng = np.random.default_rng(args.seed)
+
+    rows = []
+    for index, case in enumerate(CASES):
+        name, bw, mask = case[0], case[1], case[2]
+        samples, t0_true, cfo_true, lead = build(case, rng)
+        write_samples(out / f"samples_{index}.hex", samples)
+        first_cnt = case[7]
+        n_fft = model.MODES[bw][0]
+
+        armed = case[9]
+        det = model.detector(samples, mask, bw, THRESH, PLATEAU) if armed else None
+        det_ok = det is not None
+        det_index, coarse = det if det_ok else (0, 0)
+        found, t0, cfo = (False, None, None)
+        if det_ok:
+            found, t0, cfo = model.fine_timing(samples, mask, bw, det_index, WINDOW, coarse)
+        # The detection must fall inside the STF, between its first 2 periods and its end
+        stf_lo = lead + 2 * n_fft // 16
+        stf_hi = lead + n_fft + n_fft // 16
+        expect_det = armed and case[8] != "noise"
+        truth = case[8] == "ppdu"
+        row = [
+            index, bw, mask, THRESH, PLATEAU, WINDOW, len(samples), first_cnt,
+            int(expect_det), int(det_ok), det_index, coarse, int(found),
+            t0 if found else 0, cfo if found else 0,
+            t0_true if truth else 0, cfo_true if truth else 0,
+            stf_lo, stf_hi, int(len(case[5]) == 1), armed, int(truth),
+        ]
+        # Coarse CFO of the samples around the golden detection, for a detection a little off
+        corr_sum, _ = model.lag_sums(samples, mask, bw)
+        row += [model.coarse_cfo(corr_sum, bw, det_index + k) for k in range(-DET_SLACK, DET_SLACK + 1)]
+        rows.append(" ".join(str(v) for v in row))
+        summary = f"{name}: det={det_index if det_ok else None} found={found}"
+        if found and truth:
+            t0_err = t0 - t0_true
+            cfo_err = model.signed32(cfo - cfo_true) * model.FS[bw] / 2 ** 32
+            summary += f" t0_err={t0_err} cfo_err={cfo_err:.0f} Hz"
+        print(summary)
+    (out / "cases.txt").write_text(f"{len(rows)}\n" + "\n".join(rows) + "\n")
+
+
+if __name__ == "__main__":
+    main()

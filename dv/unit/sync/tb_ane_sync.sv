@@ -1,0 +1,298 @@
+// Packet detector and fine timing against the golden model and the true preamble
+module tb_ane_sync;
+  import ane_pkg::*;
+
+  localparam int unsigned MAX_SAMPLES = 16384;
+  localparam int unsigned WATCHDOG_CYCLES = 400000;
+  localparam int unsigned DRAIN_CYCLES = 200;
+  localparam longint unsigned CFO_TRUTH_HZ = 5000;
+  localparam int unsigned DET_SLACK = 4;
+  localparam int unsigned T0_SLACK = 2;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  carrier_t carrier;
+  live_t live;
+  logic arm;
+  logic restart;
+  logic [15:0] thresh;
+  logic [7:0] plateau;
+  logic [11:0] window;
+  det_t det;
+  sync_t sync;
+  logic rssi_latch;
+  logic busy;
+
+  always #1 clk = ~clk;
+
+  ane_pkt_det u_det (
+      .i_clk    (clk),
+      .i_rst_n  (rst_n),
+      .i_carrier(carrier),
+      .i_live   (live),
+      .i_arm    (arm),
+      .i_restart(restart),
+      .i_thresh (thresh),
+      .i_plateau(plateau),
+      .o_det    (det)
+  );
+
+  ane_fine_timing u_fine (
+      .i_clk       (clk),
+      .i_rst_n     (rst_n),
+      .i_carrier   (carrier),
+      .i_live      (live),
+      .i_det       (det),
+      .i_window    (window),
+      .o_sync      (sync),
+      .o_rssi_latch(rssi_latch),
+      .o_busy      (busy)
+  );
+
+  // Events of the current case
+  int det_count;
+  int sync_count;
+  int latch_count;
+  det_t det_seen;
+  sync_t sync_seen;
+  logic case_armed;
+  logic clear_events;
+
+  assign arm = case_armed && !busy && det_count == 0;
+
+  always @(posedge clk) begin
+    if (clear_events) begin
+      det_count   <= 0;
+      sync_count  <= 0;
+      latch_count <= 0;
+    end
+    if (det.valid) begin
+      det_count <= det_count + 1;
+      det_seen  <= det;
+    end
+    if (sync.valid) begin
+      sync_count <= sync_count + 1;
+      sync_seen  <= sync;
+    end
+    if (rssi_latch) begin
+      latch_count <= latch_count + 1;
+    end
+  end
+
+  // Watchdog
+  int unsigned cycle = 0;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $error("watchdog: no end after %0d cycles", WATCHDOG_CYCLES);
+      $finish;
+    end
+  end
+
+  // Checks
+  int checks;
+  int failures;
+  bit check_t0_truth;
+
+  task automatic check(input bit ok, input string what);
+    checks++;
+    if (!ok) begin
+      failures++;
+      $error("%s", what);
+    end
+  endtask
+
+  function automatic longint signed_diff(input logic [31:0] a, input logic [31:0] b);
+    return longint'($signed(a - b));
+  endfunction
+
+  // Error modulo 16 tones, in NCO units
+  function automatic longint cfo_error(input logic [31:0] got, input logic [31:0] want,
+                                       input int log2_n);
+    logic [31:0] diff;
+    int width;
+    longint value;
+    diff  = got - want;
+    width = 32 - log2_n + 4;
+    value = longint'(diff & ((32'd1 << width) - 1));
+    if (value >= (longint'(1) << (width - 1))) begin
+      value -= longint'(1) << width;
+    end
+    return value;
+  endfunction
+
+  logic [95:0] samples[MAX_SAMPLES];
+  string vec_dir;
+
+  task automatic run_case(input int fd);
+    int index, bw, mask, th, pl, win, count, expect_det, gold_det, gold_found;
+    longint first_cnt, gold_det_index, gold_coarse, gold_t0, gold_cfo, true_t0, true_cfo;
+    int stf_lo, stf_hi, flat, armed, truth, log2_n, n_fft, rate;
+    int fields;
+    longint coarse_near[2*DET_SLACK+1];
+    longint det_index, t0_index, tone_nco, err;
+    string name;
+
+    fields = $fscanf(
+        fd,
+        "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
+        index,
+        bw,
+        mask,
+        th,
+        pl,
+        win,
+        count,
+        first_cnt,
+        expect_det,
+        gold_det,
+        gold_det_index,
+        gold_coarse,
+        gold_found,
+        gold_t0,
+        gold_cfo,
+        true_t0,
+        true_cfo,
+        stf_lo,
+        stf_hi,
+        flat,
+        armed,
+        truth
+    );
+    for (int k = 0; k < 2 * DET_SLACK + 1; k++) begin
+      fields += $fscanf(fd, "%d", coarse_near[k]);
+    end
+    if (fields != 22 + 2 * DET_SLACK + 1) begin
+      $error("case file: %0d fields read", fields);
+      $finish;
+    end
+    name = $sformatf("case %0d", index);
+    $readmemh($sformatf("%s/samples_%0d.hex", vec_dir, index), samples, 0, count - 1);
+    n_fft = 512 << bw;
+    log2_n = 9 + bw;
+    rate = 2 << bw;
+    tone_nco = longint'(1) << (32 - log2_n);
+
+    // New carrier settings, then a restart of the averages
+    @(posedge clk);
+    carrier.bw <= bw_e'(bw);
+    carrier.ant_mask <= 4'(mask);
+    thresh <= 16'(th);
+    plateau <= 8'(pl);
+    window <= 12'(win);
+    restart <= 1'b1;
+    clear_events <= 1'b1;
+    @(posedge clk);
+    restart <= 1'b0;
+    clear_events <= 1'b0;
+    case_armed <= 1'(armed);
+
+    // Stream at the carrier's mean rate with random gaps, count from the case's first value
+    for (int n = 0; n < count;) begin
+      @(posedge clk);
+      if ($urandom_range(8, 0) < rate) begin
+        live.valid <= 1'b1;
+        live.cnt <= 32'(first_cnt + n);
+        live.s <= ant12_t'(samples[n]);
+        n++;
+      end else begin
+        live.valid <= 1'b0;
+      end
+    end
+    @(posedge clk);
+    live.valid <= 1'b0;
+    repeat (DRAIN_CYCLES) @(posedge clk);
+    case_armed <= 1'b0;
+
+    check(!busy, $sformatf("%s: fine timing still busy at the end", name));
+    if (!expect_det) begin
+      check(det_count == 0, $sformatf("%s: %0d detections on noise", name, det_count));
+      check(sync_count == 0, $sformatf("%s: verdict on noise", name));
+      return;
+    end
+
+    // Detection
+    check(det_count == 1, $sformatf("%s: %0d detections", name, det_count));
+    check(gold_det == 1, $sformatf("%s: golden model missed the preamble", name));
+    if (det_count != 1) begin
+      return;
+    end
+    det_index = signed_diff(det_seen.cnt, 32'(first_cnt));
+    check(det_index >= stf_lo && det_index <= stf_hi, $sformatf(
+          "%s: detection at %0d outside the STF [%0d, %0d]", name, det_index, stf_lo, stf_hi));
+    check(det_index >= gold_det_index - DET_SLACK && det_index <= gold_det_index + DET_SLACK,
+          $sformatf("%s: detection at %0d, golden %0d", name, det_index, gold_det_index));
+    if (det_index >= gold_det_index - DET_SLACK && det_index <= gold_det_index + DET_SLACK) begin
+      gold_coarse = coarse_near[det_index-gold_det_index+DET_SLACK];
+      err = signed_diff(det_seen.coarse_cfo, 32'(gold_coarse));
+      check(err >= -(longint'(4) << (20 - log2_n)) && err <= (longint'(4) << (20 - log2_n)),
+            $sformatf("%s: coarse CFO %0d, golden %0d", name, det_seen.coarse_cfo, gold_coarse));
+    end
+
+    // Verdict
+    check(sync_count == 1, $sformatf("%s: %0d verdicts", name, sync_count));
+    check(sync_seen.found == 1'(gold_found), $sformatf(
+          "%s: found %0b, golden %0d", name, sync_seen.found, gold_found));
+    check(latch_count == int'(sync_seen.found), $sformatf("%s: %0d RSSI latches", name, latch_count
+          ));
+    if (!(sync_seen.found && gold_found && truth)) begin
+      return;
+    end
+    t0_index = signed_diff(sync_seen.ltf_cnt, 32'(first_cnt));
+    check(t0_index >= gold_t0 - T0_SLACK && t0_index <= gold_t0 + T0_SLACK, $sformatf(
+          "%s: T0 %0d, golden %0d", name, t0_index, gold_t0));
+    if (check_t0_truth || flat) begin
+      check(t0_index >= true_t0 - n_fft / 64 && t0_index <= true_t0 + n_fft / 64, $sformatf(
+            "%s: T0 %0d, earliest path at %0d", name, t0_index, true_t0));
+    end
+    err = cfo_error(sync_seen.cfo, 32'(gold_cfo), log2_n);
+    check(err >= -(longint'(4) << (16 - log2_n)) && err <= (longint'(4) << (16 - log2_n)),
+          $sformatf("%s: CFO %0d, golden %0d", name, sync_seen.cfo, gold_cfo));
+    err = cfo_error(sync_seen.cfo, 32'(true_cfo), log2_n);
+    check(
+        err * 156250 / tone_nco >= -longint'(CFO_TRUTH_HZ) && err * 156250 / tone_nco <= longint'(CFO_TRUTH_HZ),
+        $sformatf("%s: CFO error %0d Hz", name, err * 156250 / tone_nco));
+    $display("%s: det %0d T0 %0d (true %0d) CFO error %0d Hz", name, det_index, t0_index, true_t0,
+             err * 156250 / tone_nco);
+  endtask
+
+  initial begin
+    int fd;
+    int cases;
+    int unused;
+    if (!$value$plusargs("VEC_DIR=%s", vec_dir)) begin
+      vec_dir = ".";
+    end
+    check_t0_truth = $test$plusargs("T0_TRUTH");
+    live = '0;
+    carrier = '0;
+    restart = 1'b0;
+    case_armed = 1'b0;
+    thresh = '0;
+    plateau = '0;
+    window = '0;
+    clear_events = 1'b0;
+    fd = $fopen($sformatf("%s/cases.txt", vec_dir), "r");
+    if (fd == 0) begin
+      $error("no cases.txt in %s", vec_dir);
+      $finish;
+    end
+    unused = $fscanf(fd, "%d\n", cases);
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    for (int i = 0; i < cases; i++) begin
+      run_case(fd);
+    end
+    $fclose(fd);
+    if (checks == 0) begin
+      $error("no checks ran");
+    end else if (failures == 0) begin
+      $display("PASS tb_ane_sync: %0d checks in %0d cases", checks, cases);
+    end else begin
+      $error("FAIL tb_ane_sync: %0d of %0d checks failed", failures, checks);
+    end
+    $finish;
+  end
+
+endmodule

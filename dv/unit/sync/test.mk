@@ -1,0 +1,19 @@
+UNIT_TESTS += sync sync_earliest
+
+SYNC_SEEDS := 1 2 3
+
+# The seed 3 vectors run twice more, with each unit started from a random state
+test-sync:
+	@$(call RECORD,sync,for seed in $(SYNC_SEEDS); do \
+	  $(PYTHON) dv/unit/sync/gen.py --seed $$seed --out $(BUILD)/sync/seed$$seed && \
+	  $(call SIM_RUN,dv/unit/sync/files.f,tb_ane_sync,$$seed,+VEC_DIR=$(BUILD)/sync/seed$$seed) || exit 1; \
+	done && \
+	$(call SIM_RUN,dv/unit/sync/files.f,tb_ane_sync,4,+VEC_DIR=$(BUILD)/sync/seed3 \
+	  $(call SIM_RANDOM_STATE,4,ane_pkt_det)) && \
+	$(call SIM_RUN,dv/unit/sync/files.f,tb_ane_sync,5,+VEC_DIR=$(BUILD)/sync/seed3 \
+	  $(call SIM_RANDOM_STATE,5,ane_fine_timing)))
+
+# T0 against the earliest path on every channel, multipath included
+test-sync_earliest:
+	@$(call RECORD,sync_earliest,$(PYTHON) dv/unit/sync/gen.py --seed 1 --out $(BUILD)/sync_earliest && \
+	  $(call SIM_RUN,dv/unit/sync/files.f,tb_ane_sync,1,+VEC_DIR=$(BUILD)/sync_earliest +T0_TRUTH))

@@ -1,0 +1,559 @@
+// Fine timing and CFO. Each antenna is correlated against the first N/32
+// samples of the LTF symbol, and the CORDIC magnitudes of the active antennas
+// are summed into a timing metric. After a detection we keep the largest
+// metric in the search window and confirm it by a metric of about the same
+// size N samples later. On the way to that second peak the earliest sample of
+// the back-search range that reaches the back-search threshold gives T0. The
+// fine CFO is the angle between the two peak correlations, resolved around
+// the coarse CFO.
+module ane_fine_timing
+  import ane_pkg::*;
+(
+    input  logic            i_clk,
+    input  logic            i_rst_n,
+    input  carrier_t        i_carrier,
+    input  live_t           i_live,
+    input  det_t            i_det,
+    input  logic     [11:0] i_window,
+    output sync_t           o_sync,
+    output logic            o_rssi_latch,
+    output logic            o_busy
+);
+
+  // Sizes
+  localparam int unsigned TAPS = FFT_N_MAX / 32;
+  localparam int unsigned CORR_W = 20;
+  localparam int unsigned CORR_LAT = 4;
+  localparam int unsigned MAG_ITER = 12;
+  localparam int unsigned MAG_LAT = MAG_ITER + 3;
+  localparam int unsigned MAG_W = CORR_W + 1;
+  localparam int unsigned METRIC_W = MAG_W + 2;
+  localparam int unsigned CEIL_W = 8;
+  localparam int unsigned PROD_W = 2 * CORR_W + 1;
+  localparam int unsigned ZSUM_W = PROD_W + 2;
+  localparam int unsigned NORM_W = 20;
+  localparam int unsigned POS_W = $clog2(ZSUM_W);
+  localparam int unsigned ANGLE_ITER = 16;
+  localparam int unsigned ANGLE_LAT = ANGLE_ITER + 3;
+  localparam int unsigned ANT_IDX_W = $clog2(N_ANT);
+  localparam int unsigned PROD_FIRST = 3;
+  localparam int unsigned ANGLE_START = PROD_FIRST + N_ANT + 2;
+  localparam int unsigned SOLVE_LAT = ANGLE_START + ANGLE_LAT + 2;
+  localparam int unsigned WIN_W = 18;
+  localparam int unsigned VEC_W = N_ANT * 2 * CORR_W;
+
+  typedef enum logic [1:0] {
+    IDLE,
+    SEARCH,
+    SOLVE
+  } state_e;
+
+  typedef struct packed {
+    logic signed [CORR_W-1:0] re;
+    logic signed [CORR_W-1:0] im;
+  } corr_t;
+
+  typedef corr_t [N_ANT-1:0] corr_vec_t;
+
+  // Numerology of the live carrier
+  logic [3:0] log2_n;
+  logic [11:0] n_fft;
+  logic [SCNT_W-1:0] ref_len;
+  logic [SCNT_W-1:0] spread;
+
+  assign log2_n  = fft_log2(i_carrier.bw);
+  assign n_fft   = fft_size(i_carrier.bw);
+  assign ref_len = SCNT_W'(n_fft >> 5);
+
+  // Delay-spread limit of CP 1/4 in samples
+  always_comb begin
+    case (i_carrier.bw)
+      BW_80:   spread = 32'd113;
+      BW_160:  spread = 32'd226;
+      BW_320:  spread = 32'd453;
+      default: spread = 32'd453;
+    endcase
+  end
+
+  // Reference taps and back-search ceiling
+  logic [  TAPS-1:0] rom_neg_re;
+  logic [  TAPS-1:0] rom_neg_im;
+  logic [CEIL_W-1:0] rom_ceil;
+  logic [  TAPS-1:0] neg_re_r;
+  logic [  TAPS-1:0] neg_im_r;
+  logic [  TAPS-1:0] tap_en_r;
+  logic [CEIL_W-1:0] ceil_r;
+  logic [SCNT_W-1:0] lag_n_r;
+  logic [SCNT_W-1:0] lag_back_r;
+  logic [SCNT_W-1:0] label_offset_r;
+
+  ane_ltf_ref_rom #(
+      .TAPS(TAPS)
+  ) u_rom (
+      .i_bw       (i_carrier.bw),
+      .o_neg_re   (rom_neg_re),
+      .o_neg_im   (rom_neg_im),
+      .o_back_ceil(rom_ceil)
+  );
+
+  always_ff @(posedge i_clk) begin
+    neg_re_r <= rom_neg_re;
+    neg_im_r <= rom_neg_im;
+    tap_en_r <= (TAPS'(1'b1) << ref_len) - TAPS'(1'b1);
+    ceil_r <= rom_ceil;
+    lag_n_r <= SCNT_W'(n_fft);
+    lag_back_r <= SCNT_W'(n_fft) - spread;
+    label_offset_r <= ref_len - 1'b1;
+  end
+
+  // Input register with antenna mask
+  logic live_valid_r;
+  logic [SCNT_W-1:0] label_r;
+  ant12_t live_s_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      live_valid_r <= 1'b0;
+    end else begin
+      live_valid_r <= i_live.valid;
+    end
+  end
+
+  // A metric is labelled with the first sample of its correlation window
+  always_ff @(posedge i_clk) begin
+    label_r <= i_live.cnt - label_offset_r;
+    for (int unsigned a = 0; a < N_ANT; a++) begin
+      live_s_r[a] <= i_carrier.ant_mask[a] ? i_live.s[a] : '0;
+    end
+  end
+
+  // Correlation and magnitude per antenna
+  logic [N_ANT-1:0] corr_valid;
+  logic [N_ANT-1:0] mag_valid;
+  corr_vec_t corr;
+  logic [MAG_W-1:0] mag[N_ANT];
+  wire signed [ANGLE_W-1:0] unused_angle[N_ANT];
+
+  for (genvar a = 0; a < N_ANT; a++) begin : g_ant
+    ane_ltf_corr #(
+        .TAPS (TAPS),
+        .OUT_W(CORR_W)
+    ) u_corr (
+        .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
+        .i_valid  (live_valid_r),
+        .i_sample (live_s_r[a]),
+        .i_neg_re (neg_re_r),
+        .i_neg_im (neg_im_r),
+        .i_tap_en (tap_en_r),
+        .o_valid  (corr_valid[a]),
+        .o_corr_re(corr[a].re),
+        .o_corr_im(corr[a].im)
+    );
+
+    ane_cordic_vec #(
+        .IN_W(CORR_W),
+        .ITER(MAG_ITER)
+    ) u_mag (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_valid(corr_valid[a]),
+        .i_x    (corr[a].re),
+        .i_y    (corr[a].im),
+        .o_valid(mag_valid[a]),
+        .o_mag  (mag[a]),
+        .o_angle(unused_angle[a])
+    );
+  end
+
+  // Vectors and labels alongside the magnitudes
+  corr_vec_t corr_dly;
+  logic [VEC_W-1:0] corr_dly_bits;
+  logic [SCNT_W-1:0] label_dly;
+
+  ane_delay #(
+      .WIDTH(VEC_W),
+      .DELAY(MAG_LAT)
+  ) u_vec_delay (
+      .i_clk(i_clk),
+      .i_d  (VEC_W'(corr)),
+      .o_q  (corr_dly_bits)
+  );
+
+  assign corr_dly = corr_vec_t'(corr_dly_bits);
+
+  ane_delay #(
+      .WIDTH(SCNT_W),
+      .DELAY(CORR_LAT + MAG_LAT)
+  ) u_label_delay (
+      .i_clk(i_clk),
+      .i_d  (label_r),
+      .o_q  (label_dly)
+  );
+
+  // Timing metric
+  logic metric_valid_r;
+  logic [METRIC_W-1:0] metric_r;
+  logic [SCNT_W-1:0] metric_label_r;
+  corr_vec_t metric_vec_r;
+  logic [METRIC_W-1:0] metric_sum;
+
+  always_comb begin
+    metric_sum = '0;
+    for (int unsigned a = 0; a < N_ANT; a++) begin
+      metric_sum = metric_sum + METRIC_W'(mag[a]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      metric_valid_r <= 1'b0;
+    end else begin
+      metric_valid_r <= mag_valid[0];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    metric_r <= metric_sum;
+    metric_label_r <= label_dly;
+    metric_vec_r <= corr_dly;
+  end
+
+  // Search state
+  state_e state_r;
+  logic [SCNT_W-1:0] win_start_r;
+  logic [SCNT_W-1:0] win_end_r;
+  logic [NCO_W-1:0] coarse_cfo_r;
+  logic peak_found_r;
+  logic [METRIC_W-1:0] peak_val_r;
+  logic [SCNT_W-1:0] peak_pos_r;
+  corr_vec_t peak_vec_r;
+  logic [SCNT_W-1:0] back_start_r;
+  logic [SCNT_W-1:0] second_pos_r;
+  logic [METRIC_W-1:0] back_thr_r;
+  logic early_found_r;
+  logic [SCNT_W-1:0] early_pos_r;
+  corr_vec_t second_vec_r;
+  logic [SCNT_W-1:0] t0_r;
+  logic confirm_r;
+
+  // Window and back-search tests on the current metric
+  logic in_window;
+  logic past_window;
+  logic in_back;
+  logic at_second;
+  logic new_peak;
+  logic early_hit;
+  logic confirm;
+  logic [METRIC_W+1:0] second_x4;
+  logic [METRIC_W+1:0] second_x3;
+  logic [METRIC_W+1:0] peak_x4;
+  logic [METRIC_W+1:0] peak_x3;
+  logic no_peak;
+  logic [SCNT_W-1:0] label_minus_n;
+  logic [SCNT_W-1:0] from_start;
+  logic [SCNT_W-1:0] from_end;
+  logic [SCNT_W-1:0] from_back;
+  logic [WIN_W-1:0] win_len;
+
+  assign win_len = WIN_W'(i_window) << (log2_n - 4'd6);
+  assign label_minus_n = metric_label_r - lag_n_r;
+  assign from_start = metric_label_r - win_start_r;
+  assign from_end = metric_label_r - win_end_r;
+  assign from_back = metric_label_r - back_start_r;
+  assign in_window = !from_start[SCNT_W-1] && from_end[SCNT_W-1];
+  assign past_window = !from_end[SCNT_W-1];
+  assign in_back = peak_found_r && !from_back[SCNT_W-1];
+  assign at_second = peak_found_r && metric_label_r == second_pos_r;
+  assign new_peak = in_window && metric_r > peak_val_r;
+  assign early_hit = in_back && !early_found_r && metric_r >= back_thr_r;
+  assign second_x4 = (METRIC_W + 2)'(metric_r) << 2;
+  assign second_x3 = ((METRIC_W + 2)'(metric_r) << 1) + (METRIC_W + 2)'(metric_r);
+  assign peak_x4 = (METRIC_W + 2)'(peak_val_r) << 2;
+  assign peak_x3 = ((METRIC_W + 2)'(peak_val_r) << 1) + (METRIC_W + 2)'(peak_val_r);
+  assign confirm = peak_val_r != '0 && second_x4 >= peak_x3 && second_x3 <= peak_x4;
+  assign no_peak = !peak_found_r && past_window;
+
+  logic search_step;
+  logic solve_start;
+  logic solve_done;
+  logic false_alarm;
+
+  assign search_step = state_r == SEARCH && metric_valid_r;
+  assign solve_start = search_step && !new_peak && at_second;
+  assign false_alarm = search_step && no_peak;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= IDLE;
+      peak_found_r <= 1'b0;
+      early_found_r <= 1'b0;
+    end else begin
+      case (state_r)
+        IDLE: begin
+          if (i_det.valid) begin
+            state_r <= SEARCH;
+            peak_found_r <= 1'b0;
+            early_found_r <= 1'b0;
+          end
+        end
+        SEARCH: begin
+          if (search_step) begin
+            if (new_peak) begin
+              peak_found_r  <= 1'b1;
+              early_found_r <= 1'b0;
+            end else if (early_hit) begin
+              early_found_r <= 1'b1;
+            end
+            if (solve_start) begin
+              state_r <= SOLVE;
+            end else if (false_alarm) begin
+              state_r <= IDLE;
+            end
+          end
+        end
+        SOLVE: begin
+          if (solve_done) begin
+            state_r <= IDLE;
+          end
+        end
+        default: state_r <= IDLE;
+      endcase
+    end
+  end
+
+  // Window and peak registers
+  always_ff @(posedge i_clk) begin
+    if (state_r == IDLE && i_det.valid) begin
+      win_start_r <= i_det.cnt;
+      win_end_r <= i_det.cnt + SCNT_W'(win_len);
+      coarse_cfo_r <= i_det.coarse_cfo;
+      peak_val_r <= '0;
+    end else if (search_step) begin
+      if (new_peak) begin
+        peak_val_r   <= metric_r;
+        peak_pos_r   <= metric_label_r;
+        peak_vec_r   <= metric_vec_r;
+        back_start_r <= metric_label_r + lag_back_r;
+        second_pos_r <= metric_label_r + lag_n_r;
+      end else if (early_hit) begin
+        early_pos_r <= label_minus_n;
+      end
+      if (solve_start) begin
+        second_vec_r <= metric_vec_r;
+        confirm_r <= confirm;
+        if (early_found_r) begin
+          t0_r <= early_pos_r;
+        end else if (early_hit) begin
+          t0_r <= label_minus_n;
+        end else begin
+          t0_r <= peak_pos_r;
+        end
+      end
+    end
+  end
+
+  // Back-search threshold, the larger of a quarter of the peak and the ceiling
+  logic [METRIC_W+CEIL_W-1:0] ceil_prod;
+  logic [METRIC_W-1:0] ceil_thr;
+
+  assign ceil_prod = (METRIC_W + CEIL_W)'(peak_val_r) * (METRIC_W + CEIL_W)'(ceil_r);
+  assign ceil_thr  = METRIC_W'(ceil_prod >> CEIL_W);
+
+  always_ff @(posedge i_clk) begin
+    back_thr_r <= (ceil_thr > (peak_val_r >> 2)) ? ceil_thr : (peak_val_r >> 2);
+  end
+
+  // Solve pipe: one antenna a cycle through the multiplier, sum, normalize, CORDIC, resolve
+  logic [SOLVE_LAT-1:0] solve_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      solve_r <= '0;
+    end else begin
+      solve_r <= {solve_r[SOLVE_LAT-2:0], solve_start};
+    end
+  end
+
+  assign solve_done = solve_r[SOLVE_LAT-1];
+
+  // Antenna feed, second peak times the conjugate of the first
+  logic [ANT_IDX_W-1:0] feed_sel;
+  corr_t feed_a_r;
+  corr_t feed_b_r;
+  logic signed [PROD_W-1:0] z_re;
+  logic signed [PROD_W-1:0] z_im;
+
+  always_comb begin
+    feed_sel = '0;
+    for (int unsigned a = 1; a < N_ANT; a++) begin
+      if (solve_r[a]) begin
+        feed_sel = ANT_IDX_W'(a);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    feed_a_r <= second_vec_r[feed_sel];
+    feed_b_r <= peak_vec_r[feed_sel];
+  end
+
+  ane_cmul #(
+      .A_W   (CORR_W),
+      .B_W   (CORR_W),
+      .OUT_W (PROD_W),
+      .SHIFT (0),
+      .CONJ_B(1'b1)
+  ) u_cmul (
+      .i_clk (i_clk),
+      .i_a_re(feed_a_r.re),
+      .i_a_im(feed_a_r.im),
+      .i_b_re(feed_b_r.re),
+      .i_b_im(feed_b_r.im),
+      .o_p_re(z_re),
+      .o_p_im(z_im)
+  );
+
+  // Antenna sum
+  logic signed [ZSUM_W-1:0] zsum_re_r;
+  logic signed [ZSUM_W-1:0] zsum_im_r;
+
+  always_ff @(posedge i_clk) begin
+    if (solve_r[PROD_FIRST]) begin
+      zsum_re_r <= ZSUM_W'(z_re);
+      zsum_im_r <= ZSUM_W'(z_im);
+    end else begin
+      zsum_re_r <= zsum_re_r + ZSUM_W'(z_re);
+      zsum_im_r <= zsum_im_r + ZSUM_W'(z_im);
+    end
+  end
+
+  // Leading bit of the larger part
+  logic [ZSUM_W-1:0] zsum_bits;
+  logic [POS_W-1:0] lead_pos;
+  logic [POS_W-1:0] lead_pos_r;
+  logic signed [ZSUM_W-1:0] norm_re_r;
+  logic signed [ZSUM_W-1:0] norm_im_r;
+
+  assign zsum_bits = unsigned'(zsum_re_r[ZSUM_W-1] ? ~zsum_re_r : zsum_re_r)
+      | unsigned'(zsum_im_r[ZSUM_W-1] ? ~zsum_im_r : zsum_im_r);
+
+  always_comb begin
+    lead_pos = POS_W'(NORM_W - 2);
+    for (int unsigned b = 0; b < ZSUM_W; b++) begin
+      if (zsum_bits[b]) begin
+        lead_pos = POS_W'(b);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    lead_pos_r <= lead_pos;
+    norm_re_r  <= zsum_re_r;
+    norm_im_r  <= zsum_im_r;
+  end
+
+  // Scale so the leading bit sits just below the sign of the CORDIC input
+  logic signed [NORM_W-1:0] angle_x_r;
+  logic signed [NORM_W-1:0] angle_y_r;
+
+  always_ff @(posedge i_clk) begin
+    if (lead_pos_r >= POS_W'(NORM_W - 2)) begin
+      angle_x_r <= NORM_W'(norm_re_r >>> (lead_pos_r - POS_W'(NORM_W - 2)));
+      angle_y_r <= NORM_W'(norm_im_r >>> (lead_pos_r - POS_W'(NORM_W - 2)));
+    end else begin
+      angle_x_r <= NORM_W'(norm_re_r <<< (POS_W'(NORM_W - 2) - lead_pos_r));
+      angle_y_r <= NORM_W'(norm_im_r <<< (POS_W'(NORM_W - 2) - lead_pos_r));
+    end
+  end
+
+  logic angle_valid;
+  wire [NORM_W:0] unused_angle_mag;
+  logic signed [ANGLE_W-1:0] fine_angle;
+
+  ane_cordic_vec #(
+      .IN_W(NORM_W),
+      .ITER(ANGLE_ITER)
+  ) u_angle (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(solve_r[ANGLE_START]),
+      .i_x    (angle_x_r),
+      .i_y    (angle_y_r),
+      .o_valid(angle_valid),
+      .o_mag  (unused_angle_mag),
+      .o_angle(fine_angle)
+  );
+
+  // Resolve the fine CFO around the coarse one, within half a tone
+  logic [NCO_W-1:0] fine_cfo;
+  logic [NCO_W-1:0] cfo_diff_r;
+  logic [NCO_W-1:0] cfo_wrapped;
+
+  assign fine_cfo = unsigned'(NCO_W'(fine_angle)) << (5'd16 - 5'(log2_n));
+
+  always_ff @(posedge i_clk) begin
+    cfo_diff_r <= fine_cfo - coarse_cfo_r;
+  end
+
+  assign cfo_wrapped = unsigned'(signed'(cfo_diff_r << log2_n) >>> log2_n);
+
+  // Verdict
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_sync.valid <= 1'b0;
+      o_sync.found <= 1'b0;
+      o_rssi_latch <= 1'b0;
+    end else begin
+      o_sync.valid <= solve_done || false_alarm;
+      o_sync.found <= solve_done && confirm_r;
+      o_rssi_latch <= solve_start && confirm;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (solve_done && confirm_r) begin
+      o_sync.ltf_cnt <= t0_r;
+      o_sync.cfo <= coarse_cfo_r + cfo_wrapped;
+    end else begin
+      o_sync.ltf_cnt <= '0;
+      o_sync.cfo <= '0;
+    end
+  end
+
+  assign o_busy = state_r != IDLE;
+
+  // Assertions
+`ifndef SYNTHESIS
+  logic [SCNT_W-1:0] early_lead;
+
+  assign early_lead = peak_pos_r - early_pos_r;
+
+  a_antennas_in_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) mag_valid == {N_ANT{mag_valid[0]}})
+  else $error("ane_fine_timing: antenna pipes out of step");
+
+  a_one_cycle_sync :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_sync.valid |=> !o_sync.valid)
+  else $error("ane_fine_timing: verdict held for two cycles");
+
+  a_found_has_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_sync.found |-> o_sync.valid)
+  else $error("ane_fine_timing: found without a verdict");
+
+  a_angle_in_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) angle_valid |-> solve_r[SOLVE_LAT-2])
+  else $error("ane_fine_timing: angle out of step with the solve pipe");
+
+  a_busy_until_verdict :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_busy && !(solve_done || false_alarm) |=> o_busy)
+  else $error("ane_fine_timing: busy dropped without a verdict");
+
+  a_early_not_after_peak :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      solve_start && early_found_r |-> !early_lead[SCNT_W-1])
+  else $error("ane_fine_timing: earliest path after the peak");
+`endif
+
+endmodule

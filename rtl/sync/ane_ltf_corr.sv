@@ -1,0 +1,160 @@
+// Sliding correlation of one antenna against the sign-quantized LTF reference.
+// Every tap adds or subtracts the I and Q parts of its sample, so there are no
+// multipliers, and a four-stage adder tree sums the taps. Taps beyond the
+// current reference length are disabled and add nothing.
+module ane_ltf_corr
+  import ane_pkg::*;
+#(
+    parameter int unsigned TAPS  = 64,
+    parameter int unsigned OUT_W = 20
+) (
+    input  logic                    i_clk,
+    input  logic                    i_rst_n,
+    input  logic                    i_valid,
+    input  cs12_t                   i_sample,
+    input  logic        [ TAPS-1:0] i_neg_re,
+    input  logic        [ TAPS-1:0] i_neg_im,
+    input  logic        [ TAPS-1:0] i_tap_en,
+    output logic                    o_valid,
+    output logic signed [OUT_W-1:0] o_corr_re,
+    output logic signed [OUT_W-1:0] o_corr_im
+);
+
+  localparam int unsigned LATENCY = 4;
+  localparam int unsigned PAIRS = TAPS / 2;
+  localparam int unsigned QUADS = PAIRS / 4;
+  localparam int unsigned HALVES = QUADS / 4;
+  localparam int unsigned TERM_W = SAMPLE_W + 2;
+  localparam int unsigned PAIR_W = TERM_W + 1;
+  localparam int unsigned QUAD_W = PAIR_W + 2;
+  localparam int unsigned HALF_W = QUAD_W + 2;
+
+  typedef logic signed [TERM_W-1:0] term_t;
+
+  // Tap line, newest sample in tap 0
+  cs12_t taps_r[TAPS];
+
+  always_ff @(posedge i_clk) begin
+    if (i_valid) begin
+      taps_r[0] <= i_sample;
+      for (int unsigned k = 1; k < TAPS; k++) begin
+        taps_r[k] <= taps_r[k-1];
+      end
+    end
+  end
+
+  // Window seen by the tree, including the incoming sample
+  cs12_t window[TAPS];
+
+  always_comb begin
+    window[0] = i_sample;
+    for (int unsigned k = 1; k < TAPS; k++) begin
+      window[k] = taps_r[k-1];
+    end
+  end
+
+  // Sample times the conjugate of the reference sign
+  function automatic term_t signed_part(input logic signed [SAMPLE_W-1:0] value,
+                                        input logic negate);
+    return negate ? -term_t'(value) : term_t'(value);
+  endfunction
+
+  function automatic term_t term_re(input cs12_t sample, input logic neg_re, input logic neg_im,
+                                    input logic enable);
+    term_t value;
+    value = signed_part(sample.re, neg_re) + signed_part(sample.im, neg_im);
+    return enable ? value : term_t'(0);
+  endfunction
+
+  function automatic term_t term_im(input cs12_t sample, input logic neg_re, input logic neg_im,
+                                    input logic enable);
+    term_t value;
+    value = signed_part(sample.im, neg_re) - signed_part(sample.re, neg_im);
+    return enable ? value : term_t'(0);
+  endfunction
+
+  // Tree stage 1: tap pairs
+  logic signed [PAIR_W-1:0] pair_re_r[PAIRS];
+  logic signed [PAIR_W-1:0] pair_im_r[PAIRS];
+
+  always_ff @(posedge i_clk) begin
+    for (int unsigned j = 0; j < PAIRS; j++) begin
+      pair_re_r[j] <= PAIR_W'(term_re(
+          window[2*j], i_neg_re[2*j], i_neg_im[2*j], i_tap_en[2*j]
+      )) + PAIR_W'(term_re(
+          window[2*j+1], i_neg_re[2*j+1], i_neg_im[2*j+1], i_tap_en[2*j+1]
+      ));
+      pair_im_r[j] <= PAIR_W'(term_im(
+          window[2*j], i_neg_re[2*j], i_neg_im[2*j], i_tap_en[2*j]
+      )) + PAIR_W'(term_im(
+          window[2*j+1], i_neg_re[2*j+1], i_neg_im[2*j+1], i_tap_en[2*j+1]
+      ));
+    end
+  end
+
+  // Tree stage 2: four pairs each
+  logic signed [QUAD_W-1:0] quad_re_r[QUADS];
+  logic signed [QUAD_W-1:0] quad_im_r[QUADS];
+
+  always_ff @(posedge i_clk) begin
+    for (int unsigned j = 0; j < QUADS; j++) begin
+      quad_re_r[j] <= QUAD_W'(pair_re_r[4*j]) + QUAD_W'(pair_re_r[4*j+1])
+          + QUAD_W'(pair_re_r[4*j+2]) + QUAD_W'(pair_re_r[4*j+3]);
+      quad_im_r[j] <= QUAD_W'(pair_im_r[4*j]) + QUAD_W'(pair_im_r[4*j+1])
+          + QUAD_W'(pair_im_r[4*j+2]) + QUAD_W'(pair_im_r[4*j+3]);
+    end
+  end
+
+  // Tree stage 3: four quads each
+  logic signed [HALF_W-1:0] half_re_r[HALVES];
+  logic signed [HALF_W-1:0] half_im_r[HALVES];
+
+  always_ff @(posedge i_clk) begin
+    for (int unsigned j = 0; j < HALVES; j++) begin
+      half_re_r[j] <= HALF_W'(quad_re_r[4*j]) + HALF_W'(quad_re_r[4*j+1])
+          + HALF_W'(quad_re_r[4*j+2]) + HALF_W'(quad_re_r[4*j+3]);
+      half_im_r[j] <= HALF_W'(quad_im_r[4*j]) + HALF_W'(quad_im_r[4*j+1])
+          + HALF_W'(quad_im_r[4*j+2]) + HALF_W'(quad_im_r[4*j+3]);
+    end
+  end
+
+  // Tree stage 4: the last pair
+  always_ff @(posedge i_clk) begin
+    o_corr_re <= OUT_W'(half_re_r[0]) + OUT_W'(half_re_r[1]);
+    o_corr_im <= OUT_W'(half_im_r[0]) + OUT_W'(half_im_r[1]);
+  end
+
+  // Valid pipe, quiet until the tap line has filled once after reset
+  logic [LATENCY-1:0] valid_r;
+  logic [$clog2(TAPS):0] fill_r;
+  logic full;
+
+  assign full = fill_r[$clog2(TAPS)];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r <= '0;
+      fill_r  <= '0;
+    end else begin
+      valid_r <= {valid_r[LATENCY-2:0], i_valid && full};
+      if (i_valid && !full) begin
+        fill_r <= fill_r + 1'b1;
+      end
+    end
+  end
+
+  assign o_valid = valid_r[LATENCY-1];
+
+  // Assertions
+`ifndef SYNTHESIS
+  initial begin
+    assert (TAPS == 64 && HALVES == 2 && OUT_W >= HALF_W + 1)
+    else $error("ane_ltf_corr: the tree is laid out for 64 taps");
+  end
+
+  a_valid_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && full |-> ##LATENCY o_valid)
+  else $error("ane_ltf_corr: valid lost in the tree");
+`endif
+
+endmodule

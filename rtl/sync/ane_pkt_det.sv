@@ -1,0 +1,469 @@
+// Packet detector. We correlate each live sample with the one N/16 samples
+// earlier, sum over the active antennas and keep running sums of that
+// correlation C and of the power P over the last N/16 samples. A sample
+// qualifies when |C| >= thr * P, and a run of qualifying samples longer than
+// the plateau setting reports a detection with the coarse CFO taken from the
+// angle of C on the detecting sample.
+module ane_pkt_det
+  import ane_pkg::*;
+(
+    input  logic            i_clk,
+    input  logic            i_rst_n,
+    input  carrier_t        i_carrier,
+    input  live_t           i_live,
+    input  logic            i_arm,
+    input  logic            i_restart,
+    input  logic     [15:0] i_thresh,
+    input  logic     [ 7:0] i_plateau,
+    output det_t            o_det
+);
+
+  // Sizes
+  localparam int unsigned LAG_MAX = FFT_N_MAX / 16;
+  localparam int unsigned LAG_AW = $clog2(LAG_MAX);
+  localparam int unsigned FILL_W = LAG_AW + 1;
+  localparam int unsigned ANT_W = N_ANT * 2 * SAMPLE_W;
+  localparam int unsigned PROD_W = 2 * SAMPLE_W + 1;
+  localparam int unsigned TERM_C_W = PROD_W + 2;
+  localparam int unsigned TERM_P_W = 2 * SAMPLE_W + 2;
+  localparam int unsigned TERM_W = 2 * TERM_C_W + TERM_P_W;
+  localparam int unsigned ACC_C_W = TERM_C_W + LAG_AW;
+  localparam int unsigned ACC_P_W = TERM_P_W + LAG_AW;
+  localparam int unsigned MAG_DROP = 8;
+  localparam int unsigned CORDIC_W = ACC_C_W - MAG_DROP;
+  localparam int unsigned CORDIC_ITER = 16;
+  localparam int unsigned CORDIC_LAT = CORDIC_ITER + 3;
+  localparam int unsigned THRESH_W = 16;
+  localparam int unsigned LHS_W = CORDIC_W + 1 + MAG_DROP + THRESH_W;
+  localparam int unsigned RHS_W = ACC_P_W + THRESH_W;
+  localparam int unsigned RUN_W = 12;
+
+  localparam int unsigned LATENCY = CORDIC_LAT + 10;
+  localparam int unsigned SIDE_W = SCNT_W + ACC_P_W;
+
+  typedef struct packed {
+    logic signed [TERM_C_W-1:0] c_re;
+    logic signed [TERM_C_W-1:0] c_im;
+    logic [TERM_P_W-1:0] p;
+  } term_t;
+
+  // Carrier numerology
+  logic [LAG_AW:0] lag;
+  logic [3:0] log2_n;
+  bw_e bw_r;
+  logic restart;
+
+  assign log2_n = fft_log2(i_carrier.bw);
+  assign lag = (LAG_AW + 1)'(fft_size(i_carrier.bw) >> 4);
+
+  // A bandwidth change restarts the averages even before the restart pulse arrives
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bw_r <= BW_80;
+    end else begin
+      bw_r <= i_carrier.bw;
+    end
+  end
+
+  assign restart = i_restart || bw_r != i_carrier.bw;
+
+  // Input register with antenna mask
+  logic live_valid_r;
+  logic [SCNT_W-1:0] live_cnt_r;
+  ant12_t live_s_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      live_valid_r <= 1'b0;
+    end else begin
+      live_valid_r <= i_live.valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    live_cnt_r <= i_live.cnt;
+    for (int unsigned a = 0; a < N_ANT; a++) begin
+      live_s_r[a] <= i_carrier.ant_mask[a] ? i_live.s[a] : '0;
+    end
+  end
+
+  // Lag delay line
+  logic [LAG_AW-1:0] ptr_a_r;
+  logic [FILL_W-1:0] fill_a_r;
+  logic [ANT_W-1:0] lag_rd_data;
+  logic a_valid_r;
+  logic a_full_r;
+  logic [SCNT_W-1:0] a_cnt_r;
+  ant12_t a_s_r;
+  ant12_t a_old;
+
+  ane_ram_1r1w #(
+      .DEPTH(LAG_MAX),
+      .WIDTH(ANT_W)
+  ) u_lag_ram (
+      .i_clk    (i_clk),
+      .i_wr_en  (live_valid_r),
+      .i_wr_addr(ptr_a_r),
+      .i_wr_data(ANT_W'(live_s_r)),
+      .i_rd_en  (live_valid_r),
+      .i_rd_addr(ptr_a_r),
+      .o_rd_data(lag_rd_data)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || restart) begin
+      ptr_a_r   <= '0;
+      fill_a_r  <= '0;
+      a_valid_r <= 1'b0;
+      a_full_r  <= 1'b0;
+    end else begin
+      a_valid_r <= live_valid_r;
+      if (live_valid_r) begin
+        ptr_a_r  <= ((LAG_AW + 1)'(ptr_a_r) == lag - 1'b1) ? '0 : ptr_a_r + 1'b1;
+        a_full_r <= fill_a_r >= lag;
+        if (fill_a_r < lag) begin
+          fill_a_r <= fill_a_r + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    a_cnt_r <= live_cnt_r;
+    a_s_r   <= live_s_r;
+  end
+
+  // Until the line has wrapped once its words are stale, so they read as zero
+  assign a_old = a_full_r ? ant12_t'(lag_rd_data) : ant12_t'('0);
+
+  // Correlation and power per antenna
+  logic signed [PROD_W-1:0] corr_re[N_ANT];
+  logic signed [PROD_W-1:0] corr_im[N_ANT];
+  logic [2*SAMPLE_W-1:0] square_re_r[N_ANT];
+  logic [2*SAMPLE_W-1:0] square_im_r[N_ANT];
+  logic [2*SAMPLE_W:0] power_r[N_ANT];
+
+  for (genvar a = 0; a < N_ANT; a++) begin : g_ant
+    ane_cmul #(
+        .A_W   (SAMPLE_W),
+        .B_W   (SAMPLE_W),
+        .OUT_W (PROD_W),
+        .SHIFT (0),
+        .CONJ_B(1'b1)
+    ) u_corr (
+        .i_clk (i_clk),
+        .i_a_re(a_s_r[a].re),
+        .i_a_im(a_s_r[a].im),
+        .i_b_re(a_old[a].re),
+        .i_b_im(a_old[a].im),
+        .o_p_re(corr_re[a]),
+        .o_p_im(corr_im[a])
+    );
+
+    always_ff @(posedge i_clk) begin
+      square_re_r[a] <= unsigned'((2 * SAMPLE_W)'(a_s_r[a].re * a_s_r[a].re));
+      square_im_r[a] <= unsigned'((2 * SAMPLE_W)'(a_s_r[a].im * a_s_r[a].im));
+      power_r[a] <= (2 * SAMPLE_W + 1)'(square_re_r[a]) + (2 * SAMPLE_W + 1)'(square_im_r[a]);
+    end
+  end
+
+  // Valid and count alongside the products
+  logic [1:0] prod_valid_r;
+  logic [SCNT_W-1:0] prod_cnt_r[2];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || restart) begin
+      prod_valid_r <= '0;
+    end else begin
+      prod_valid_r <= {prod_valid_r[0], a_valid_r};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    prod_cnt_r[0] <= a_cnt_r;
+    prod_cnt_r[1] <= prod_cnt_r[0];
+  end
+
+  // Sum over antennas
+  term_t term_sum;
+  term_t term_r;
+  logic term_valid_r;
+  logic [SCNT_W-1:0] term_cnt_r;
+
+  always_comb begin
+    term_sum = '0;
+    for (int unsigned a = 0; a < N_ANT; a++) begin
+      term_sum.c_re = term_sum.c_re + TERM_C_W'(corr_re[a]);
+      term_sum.c_im = term_sum.c_im + TERM_C_W'(corr_im[a]);
+      term_sum.p = term_sum.p + TERM_P_W'(power_r[a]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || restart) begin
+      term_valid_r <= 1'b0;
+    end else begin
+      term_valid_r <= prod_valid_r[1];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    term_r <= term_sum;
+    term_cnt_r <= prod_cnt_r[1];
+  end
+
+  // Window delay line for the terms that leave the running sums
+  logic [LAG_AW-1:0] ptr_b_r;
+  logic [FILL_W:0] fill_b_r;
+  logic [TERM_W-1:0] window_rd_data;
+  logic b_valid_r;
+  logic b_full_r;
+  logic b_ready_r;
+  logic [SCNT_W-1:0] b_cnt_r;
+  term_t b_term_r;
+  term_t b_old;
+
+  ane_ram_1r1w #(
+      .DEPTH(LAG_MAX),
+      .WIDTH(TERM_W)
+  ) u_window_ram (
+      .i_clk    (i_clk),
+      .i_wr_en  (term_valid_r),
+      .i_wr_addr(ptr_b_r),
+      .i_wr_data(TERM_W'(term_r)),
+      .i_rd_en  (term_valid_r),
+      .i_rd_addr(ptr_b_r),
+      .o_rd_data(window_rd_data)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || restart) begin
+      ptr_b_r   <= '0;
+      fill_b_r  <= '0;
+      b_valid_r <= 1'b0;
+      b_full_r  <= 1'b0;
+      b_ready_r <= 1'b0;
+    end else begin
+      b_valid_r <= term_valid_r;
+      if (term_valid_r) begin
+        ptr_b_r   <= ((LAG_AW + 1)'(ptr_b_r) == lag - 1'b1) ? '0 : ptr_b_r + 1'b1;
+        b_full_r  <= fill_b_r >= (FILL_W + 1)'(lag);
+        b_ready_r <= fill_b_r >= (FILL_W + 1)'(2 * lag - 1'b1);
+        if (fill_b_r < (FILL_W + 1)'(2 * lag)) begin
+          fill_b_r <= fill_b_r + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    b_cnt_r  <= term_cnt_r;
+    b_term_r <= term_r;
+  end
+
+  assign b_old = b_full_r ? term_t'(window_rd_data) : term_t'('0);
+
+  // Running sums
+  logic signed [ACC_C_W-1:0] acc_re_r;
+  logic signed [ACC_C_W-1:0] acc_im_r;
+  logic [ACC_P_W-1:0] acc_p_r;
+  logic acc_valid_r;
+  logic acc_ready_r;
+  logic [SCNT_W-1:0] acc_cnt_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || restart) begin
+      acc_re_r <= '0;
+      acc_im_r <= '0;
+      acc_p_r <= '0;
+      acc_valid_r <= 1'b0;
+      acc_ready_r <= 1'b0;
+    end else begin
+      acc_valid_r <= b_valid_r;
+      acc_ready_r <= b_ready_r;
+      if (b_valid_r) begin
+        acc_re_r <= acc_re_r + ACC_C_W'(b_term_r.c_re) - ACC_C_W'(b_old.c_re);
+        acc_im_r <= acc_im_r + ACC_C_W'(b_term_r.c_im) - ACC_C_W'(b_old.c_im);
+        acc_p_r  <= acc_p_r + ACC_P_W'(b_term_r.p) - ACC_P_W'(b_old.p);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    acc_cnt_r <= b_cnt_r;
+  end
+
+  // Magnitude and angle of C
+  logic mag_valid;
+  logic [CORDIC_W:0] mag;
+  logic signed [ANGLE_W-1:0] angle;
+  logic [SIDE_W-1:0] side_in;
+  logic [SIDE_W-1:0] side_out;
+  logic [CORDIC_LAT-1:0] ready_pipe_r;
+  logic side_ready;
+  logic [ACC_P_W-1:0] side_p;
+  logic [SCNT_W-1:0] side_cnt;
+
+  ane_cordic_vec #(
+      .IN_W(CORDIC_W),
+      .ITER(CORDIC_ITER)
+  ) u_cordic (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(acc_valid_r),
+      .i_x    (CORDIC_W'(acc_re_r >>> MAG_DROP)),
+      .i_y    (CORDIC_W'(acc_im_r >>> MAG_DROP)),
+      .o_valid(mag_valid),
+      .o_mag  (mag),
+      .o_angle(angle)
+  );
+
+  assign side_in = {acc_p_r, acc_cnt_r};
+
+  ane_delay #(
+      .WIDTH(SIDE_W),
+      .DELAY(CORDIC_LAT)
+  ) u_side_delay (
+      .i_clk(i_clk),
+      .i_d  (side_in),
+      .o_q  (side_out)
+  );
+
+  assign {side_p, side_cnt} = side_out;
+
+  // The ready flag has its own pipe with reset, so a restart also clears the words in flight
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || restart) begin
+      ready_pipe_r <= '0;
+    end else begin
+      ready_pipe_r <= {ready_pipe_r[CORDIC_LAT-2:0], acc_valid_r && acc_ready_r};
+    end
+  end
+
+  assign side_ready = ready_pipe_r[CORDIC_LAT-1];
+
+  // Threshold products
+  logic cmp_valid_r;
+  logic cmp_ready_r;
+  logic [LHS_W-1:0] cmp_lhs_r;
+  logic [RHS_W-1:0] cmp_rhs_r;
+  logic [SCNT_W-1:0] cmp_cnt_r;
+  logic signed [ANGLE_W-1:0] cmp_angle_r;
+  logic [THRESH_W-1:0] thresh_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || restart) begin
+      cmp_valid_r <= 1'b0;
+      cmp_ready_r <= 1'b0;
+    end else begin
+      cmp_valid_r <= mag_valid;
+      cmp_ready_r <= mag_valid && side_ready;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    thresh_r <= i_thresh;
+    cmp_lhs_r <= LHS_W'(mag) << (MAG_DROP + THRESH_W);
+    cmp_rhs_r <= RHS_W'(side_p) * RHS_W'(thresh_r);
+    cmp_cnt_r <= side_cnt;
+    cmp_angle_r <= angle;
+  end
+
+  // Compare
+  logic above_valid_r;
+  logic above_r;
+  logic [SCNT_W-1:0] above_cnt_r;
+  logic signed [ANGLE_W-1:0] above_angle_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || restart) begin
+      above_valid_r <= 1'b0;
+      above_r <= 1'b0;
+    end else begin
+      above_valid_r <= cmp_valid_r;
+      above_r <= cmp_valid_r && cmp_ready_r && cmp_lhs_r >= LHS_W'(cmp_rhs_r);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    above_cnt_r   <= cmp_cnt_r;
+    above_angle_r <= cmp_angle_r;
+  end
+
+  // Plateau qualification
+  logic [RUN_W-1:0] run_r;
+  logic [RUN_W-1:0] plateau_samples_r;
+  logic fired_r;
+  logic detect;
+
+  always_ff @(posedge i_clk) begin
+    plateau_samples_r <= RUN_W'(i_plateau) << (log2_n - 4'd7);
+  end
+
+  assign detect = above_valid_r && above_r && run_r >= plateau_samples_r && !fired_r && i_arm;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || restart) begin
+      run_r   <= '0;
+      fired_r <= 1'b0;
+    end else if (above_valid_r) begin
+      if (!above_r) begin
+        run_r   <= '0;
+        fired_r <= 1'b0;
+      end else begin
+        if (run_r != '1) begin
+          run_r <= run_r + 1'b1;
+        end
+        if (detect) begin
+          fired_r <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Detection record, CFO per sample is the angle over N/16 samples
+  logic [NCO_W-1:0] coarse_cfo;
+
+  assign coarse_cfo = unsigned'(NCO_W'(above_angle_r)) << (5'd20 - 5'(log2_n));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_det.valid <= 1'b0;
+    end else begin
+      o_det.valid <= detect;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_det.cnt <= above_cnt_r;
+    o_det.coarse_cfo <= coarse_cfo;
+  end
+
+  // Assertions
+`ifndef SYNTHESIS
+  initial begin
+    assert (LATENCY == 29)
+    else $error("ane_pkt_det: latency %0d differs from the documented 29", LATENCY);
+  end
+
+  a_one_cycle_det :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_det.valid |=> !o_det.valid)
+  else $error("ane_pkt_det: detection held for two cycles");
+
+  a_det_on_plateau :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_det.valid |-> $past(
+      above_r && run_r >= plateau_samples_r && i_arm
+  ))
+  else $error("ane_pkt_det: detection without a qualified plateau");
+
+  a_pointers_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !restart |-> (LAG_AW + 1)'(ptr_a_r) < lag && (LAG_AW + 1)'(ptr_b_r) < lag)
+  else $error("ane_pkt_det: delay line pointer beyond the lag");
+
+  a_lag_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) lag <= (LAG_AW + 1)'(LAG_MAX))
+  else $error("ane_pkt_det: lag beyond the delay line");
+`endif
+
+endmodule

@@ -1,0 +1,4 @@
+rtl/sync/ane_ltf_ref_rom.sv
+rtl/sync/ane_ltf_corr.sv
+rtl/sync/ane_pkt_det.sv
+rtl/sync/ane_fine_timing.sv
