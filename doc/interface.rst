@@ -388,15 +388,15 @@ apply to every writable register. Fields not listed read zero.
    * - 0x020
      - DET_THRESH
      - RW
-     - 15:0 packet-detector threshold (sync unit page)
+     - 15:0 packet-detector threshold, ``abs(C) / P`` in Q16 (0x8000)
    * - 0x024
      - DET_PLATEAU
      - RW
-     - 7:0 plateau length (sync unit page)
+     - 7:0 plateau length in units of N/128 samples (24)
    * - 0x028
      - FT_WINDOW
      - RW
-     - 11:0 fine-timing search window (sync unit page)
+     - 11:0 fine-timing search window in units of N/64 samples (77)
    * - 0x02C
      - HDR_TIMEOUT
      - RW

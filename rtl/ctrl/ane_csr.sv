@@ -30,9 +30,9 @@ module ane_csr
 );
 
   // Reset values owned by the sync and estimator unit pages
-  localparam logic [15:0] DET_THRESH_RESET = 16'h4000;
-  localparam logic [7:0] DET_PLATEAU_RESET = 8'd32;
-  localparam logic [11:0] FT_WINDOW_RESET = 12'd1024;
+  localparam logic [15:0] DET_THRESH_RESET = 16'h8000;
+  localparam logic [7:0] DET_PLATEAU_RESET = 8'd24;
+  localparam logic [11:0] FT_WINDOW_RESET = 12'd77;
   localparam logic [15:0] SMOOTH_THRESH_RESET = 16'h2000;
 
   localparam logic [15:0] HDR_TIMEOUT_RESET = 16'd1440;
