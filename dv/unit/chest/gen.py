@@ -1,0 +1,473 @@
+#!/usr/bin/env python3
+"""Channel estimator vectors: training symbols as the FFT sees them, and a model of the estimator."""
+import argparse
+import os
+from dataclasses import dataclass
+
+import numpy as np
+
+N_ANT = 4
+NUMEROLOGY = {80: (512, 241), 160: (1024, 481), 320: (2048, 961)}
+BW_CODE = {80: 0, 160: 1, 320: 2}
+KIND_LTF1, KIND_LTF2, KIND_MLTF1 = 0, 1, 3
+HADAMARD = np.array([[1, 1, 1, 1], [1, -1, 1, -1], [1, 1, -1, -1], [1, -1, -1, 1]])
+AMPLITUDE = 1500.0
+ICFO_SPAN = 16
+EPS_SCALE = {80: 8837381, 160: 2223068, 320: 557498}
+Z_SHIFT = 10
+Z_W = 20
+EPS_W = 24
+TURN = 65536
+TOL_BASE = 4
+
+# Noise scales as (man, exp), man * 2^(-15 - exp): 1 / (12 n_act (n_occ - 4))
+# for the header pass and 1 / (2 n_act n_occ) for the MIMO pass
+NOISE_SCALE = {
+    (0, 1): (46995, 13), (0, 2): (46995, 14), (0, 3): (62660, 15), (0, 4): (46995, 15),
+    (1, 1): (46798, 14), (1, 2): (46798, 15), (1, 3): (62398, 16), (1, 4): (46798, 16),
+    (2, 1): (46701, 15), (2, 2): (46701, 16), (2, 3): (62268, 17), (2, 4): (46701, 17),
+}
+LTF_NOISE_SCALE = {1: (34953, 10), 2: (34953, 11), 3: (46603, 12), 4: (34953, 12)}
+
+
+@dataclass
+class Case:
+    bw: int
+    n_ss: int
+    shift: int
+    ppm: float
+    cfo_hz: float
+    snr_db: float
+    seed: int
+    thresh: int = 4000
+    smooth_off: int = 0
+    ant_mask: int = 0xF
+    taps: str = "exponential"
+    gaps: bool = False
+    abort: bool = False
+    level: float = 1.0
+
+
+CASES = [
+    Case(80, 4, 0, 20.0, 2000.0, 40.0, 1),
+    Case(80, 2, 1, -20.0, -3000.0, 30.0, 2),
+    Case(160, 1, -1, 10.0, 500.0, 35.0, 3, smooth_off=1),
+    Case(320, 3, 0, -20.0, 1000.0, 40.0, 4),
+    Case(80, 4, 0, 0.0, 0.0, 40.0, 5, thresh=400, taps="two_path"),
+    Case(80, 4, 1, 15.0, -1500.0, 40.0, 6, ant_mask=0x7, gaps=True),
+    Case(160, 4, -1, -20.0, 2500.0, 40.0, 7),
+    Case(80, 2, 0, 10.0, 500.0, 40.0, 9, abort=True),
+    Case(80, 4, -1, 20.0, 1000.0, 40.0, 8, thresh=400, taps="two_path"),
+    Case(160, 4, 1, 20.0, 1000.0, 40.0, 10, level=10.0),
+    Case(320, 4, 0, -20.0, 1000.0, 40.0, 11, level=0.2),
+]
+
+
+def s9_bits(count):
+    state = 0x1FF
+    out = np.empty(count, dtype=np.int64)
+    for n in range(count):
+        bit = ((state >> 8) ^ (state >> 4)) & 1
+        out[n] = bit
+        state = ((state << 1) | bit) & 0x1FF
+    return out
+
+
+def occupied(k_max):
+    return np.concatenate([np.arange(-k_max, -1), np.arange(2, k_max + 1)])
+
+
+def wrap(value, bits):
+    value = int(value) & ((1 << bits) - 1)
+    return value - (1 << bits) if value >> (bits - 1) else value
+
+
+def angle16(z):
+    return wrap(int(np.round(np.angle(z) / (2 * np.pi) * TURN)), 16)
+
+
+def round_half_up(value, shift):
+    return (value + (1 << (shift - 1))) >> shift
+
+
+def mfloat(total, man_scale, exp_scale):
+    if total == 0:
+        return 0, 0
+    lead = total.bit_length() - 1
+    norm = total >> (lead - 15) if lead >= 15 else total << (15 - lead)
+    product = norm * man_scale
+    if product >> 31:
+        exponent, man = lead - exp_scale + 1, product >> 20
+    else:
+        exponent, man = lead - exp_scale, product >> 19
+    if exponent < -32:
+        return 0, 0
+    if exponent > 31:
+        return 31, 4095
+    return exponent, man
+
+
+def mfloat_value(exponent, man):
+    return man * 2.0 ** (exponent - 11)
+
+
+def rotate_round(values, turns, limit):
+    """CORDIC stand-in: rotate by turns and round to the integer grid."""
+    rotated = values * np.exp(2j * np.pi * turns)
+    re = np.clip(np.round(rotated.real), -limit, limit - 1)
+    im = np.clip(np.round(rotated.imag), -limit, limit - 1)
+    return re + 1j * im
+
+
+def smooth(values, tones, k_max, enable, shift):
+    """[1 2 1] / 4 inside each half band, then round half up by shift."""
+    out = np.empty(values.shape, complex)
+    edges = {-k_max, -2, 2, k_max}
+    for i, k in enumerate(tones):
+        if enable and k not in edges:
+            total = values[..., i - 1] + 2 * values[..., i] + values[..., i + 1]
+        else:
+            total = 4 * values[..., i]
+        re = np.floor((total.real + 2 ** (shift + 1)) / 2 ** (shift + 2))
+        im = np.floor((total.imag + 2 ** (shift + 1)) / 2 ** (shift + 2))
+        out[..., i] = np.clip(re, -32768, 32767) + 1j * np.clip(im, -32768, 32767)
+    return out
+
+
+def channel(case, rng, n_fft, k_max):
+    """True H[rx][tx][k] on every tone -k_max - 32 .. k_max + 32, window backoff included."""
+    if case.taps == "two_path":
+        taps = np.zeros((N_ANT, N_ANT, 64), complex)
+        gains = (rng.standard_normal((N_ANT, N_ANT, 2)) +
+                 1j * rng.standard_normal((N_ANT, N_ANT, 2))) / 2.0
+        taps[:, :, 0] = gains[:, :, 0]
+        taps[:, :, 60] = gains[:, :, 1]
+    else:
+        power = 10.0 ** (-np.arange(16) / 10.0)
+        power /= power.sum()
+        taps = (rng.standard_normal((N_ANT, N_ANT, 16)) +
+                1j * rng.standard_normal((N_ANT, N_ANT, 16))) * np.sqrt(power / 2.0)
+    tones = np.arange(-k_max - 2 * ICFO_SPAN, k_max + 2 * ICFO_SPAN + 1)
+    delay = np.arange(taps.shape[2]) + n_fft // 64
+    steer = np.exp(-2j * np.pi * np.outer(delay, tones) / n_fft)
+    return tones, taps @ steer
+
+
+def quantize(values):
+    re = np.clip(np.round(values.real), -32768, 32767).astype(np.int64)
+    im = np.clip(np.round(values.imag), -32768, 32767).astype(np.int64)
+    return re + 1j * im
+
+
+class Ppdu:
+    """Training symbols of one PPDU and the model's view of them."""
+
+    def __init__(self, case, ppdu):
+        self.case = case
+        self.ppdu = ppdu
+        self.n_fft, self.k_max = NUMEROLOGY[case.bw]
+        self.log2_n = int(np.log2(self.n_fft))
+        self.tones = occupied(self.k_max)
+        n_occ = len(self.tones)
+        self.ltf = 1 - 2 * s9_bits(n_occ)
+        rng = np.random.default_rng(case.seed)
+        all_tones, h_true = channel(case, rng, self.n_fft, self.k_max)
+        self.mask = np.array([(case.ant_mask >> a) & 1 for a in range(N_ANT)])
+        self.n_act = int(self.mask.sum())
+        self.omega = case.cfo_hz / (case.bw * 1e6)
+        self.delta = case.ppm * 1e-6
+        self.amplitude = AMPLITUDE * case.level
+        self.noise_var = self.amplitude ** 2 * 10 ** (-case.snr_db / 10)
+        sigma = np.sqrt(self.noise_var / 2)
+
+        def phase(offset, tones):
+            return np.exp(2j * np.pi * (self.omega * offset + self.delta * tones * offset / self.n_fft))
+
+        def noise(count):
+            return sigma * (rng.standard_normal((N_ANT, count)) + 1j * rng.standard_normal((N_ANT, count)))
+
+        index = {k: i for i, k in enumerate(all_tones)}
+        occ_index = np.array([index[k] for k in self.tones])
+        h_occ = h_true[:, :, occ_index]
+
+        # LTF1 over -k_max - 16 .. k_max + 16, signal moved by 16 shift tones
+        self.ltf1_tones = np.arange(-self.k_max - ICFO_SPAN, self.k_max + ICFO_SPAN + 1)
+        ltf1 = np.zeros((N_ANT, len(self.ltf1_tones)), complex)
+        bins = self.tones + ICFO_SPAN * case.shift
+        place = bins - self.ltf1_tones[0]
+        ltf1[:, place] = self.amplitude * h_occ[:, 0, :] * self.ltf * phase(0, bins)
+        self.y_ltf1 = quantize((ltf1 + noise(len(self.ltf1_tones))) * self.mask[:, None])
+
+        # LTF2 and MLTF, read with the bin offset
+        self.offsets = [self.n_fft] + [2 * self.n_fft + (m + 1) * 5 * self.n_fft // 4 + self.n_fft // 4
+                                       for m in range(4)]
+        self.y_ltf2 = quantize((self.amplitude * h_occ[:, 0, :] * self.ltf * phase(self.n_fft, self.tones)
+                                + noise(n_occ)) * self.mask[:, None])
+        self.y_mltf = []
+        for m in range(4):
+            tx = np.zeros((N_ANT, n_occ), complex)
+            for i in range(case.n_ss):
+                tx[i] = HADAMARD[i][m] * self.ltf
+            rx = self.amplitude * np.einsum("rtk,tk->rk", h_occ, tx) * phase(self.offsets[m + 1], self.tones)
+            self.y_mltf.append(quantize((rx + noise(n_occ)) * self.mask[:, None]))
+
+        # Channel at the reference time, the LTF midpoint
+        self.h_ref = self.amplitude * h_occ * phase(self.n_fft // 2, self.tones)[None, None, :]
+        self.h_ref *= self.mask[:, None, None]
+        self.model()
+
+    # Model of the estimator
+    def icfo(self):
+        y = self.y_ltf1
+        tones = self.ltf1_tones
+        k_max = self.k_max
+        sign = {k: int(v) for k, v in zip(self.tones, self.ltf)}
+
+        def weight(x):
+            if x in sign and x + 1 in sign:
+                return sign[x] * sign[x + 1]
+            return 0
+
+        pair = np.sum(y[:, :-1] * np.conj(y[:, 1:]), axis=0)
+        power = np.sum(y.real.astype(np.int64) ** 2 + y.imag.astype(np.int64) ** 2, axis=0)
+        corr, energy = [], []
+        for shift in (-1, 0, 1):
+            c_re, c_im = 0, 0
+            for p in range(len(tones) - 1):
+                w = weight(int(tones[p]) - ICFO_SPAN * shift)
+                c_re += w * int(pair[p].real)
+                c_im += w * int(pair[p].imag)
+            occ = np.array([2 <= abs(int(k) - ICFO_SPAN * shift) <= k_max for k in tones])
+            corr.append(complex(c_re, c_im))
+            energy.append(int(np.sum(power[occ])))
+        metric = [abs(int(c.real)) + abs(int(c.imag)) for c in corr]
+        best = 1
+        if metric[0] > metric[1] and metric[0] >= metric[2]:
+            best = 0
+        elif metric[2] > metric[1] and metric[2] > metric[0]:
+            best = 2
+        self.shift = best - 1
+        c_best = corr[best]
+        self.ramp = wrap(-angle16(c_best), 16)
+        self.coherence = abs(c_best) / energy[best]
+        self.smooth = (not self.case.smooth_off) and abs(c_best) * TURN >= (TURN - self.case.thresh) * energy[best]
+
+    def ltf_stats(self, ramp):
+        tones = self.tones
+        y1 = self.y_ltf1[:, tones + ICFO_SPAN * self.shift - self.ltf1_tones[0]]
+        y2 = self.y_ltf2
+        z = np.sum(y2 * np.conj(y1), axis=0)
+        half = 2 ** (Z_SHIFT - 1)
+        z_re = np.clip(np.floor((z.real + half) / 2 ** Z_SHIFT), -2 ** (Z_W - 1), 2 ** (Z_W - 1) - 1)
+        z_im = np.clip(np.floor((z.imag + half) / 2 ** Z_SHIFT), -2 ** (Z_W - 1), 2 ** (Z_W - 1) - 1)
+        zs = z_re + 1j * z_im
+        b = 0j
+        mirror = 0j
+        lower = {int(k): zs[i] for i, k in enumerate(tones) if k < 0}
+        for i, k in enumerate(tones):
+            if k > 0:
+                mirror += zs[i] * lower[-int(k)]
+                b += zs[i] * np.conj(lower[int(k) - self.k_max - 2])
+        self.phase_angle = angle16(mirror) >> 1
+        self.slope_angle = angle16(b)
+
+        # Noise from the second difference of (Y1 - Y2) L inside each half band
+        d = (y1 - y2) * self.ltf
+        total = 0
+        edges = {-self.k_max, -2, 2, self.k_max}
+        for i, k in enumerate(tones):
+            if k in edges:
+                continue
+            second = 2 * d[:, i] - d[:, i - 1] - d[:, i + 1]
+            total += sum(int(v.real) ** 2 + int(v.imag) ** 2 for v in second)
+        man_scale, exp_scale = NOISE_SCALE[(BW_CODE[self.case.bw], max(self.n_act, 1))]
+        self.sigma2 = mfloat(total, man_scale, exp_scale)
+
+        # Header pass, 2 H before the last rounding
+        hsum = (y1 + y2) * self.ltf
+        turns = np.array([wrap(-ramp * int(k), 16) for k in tones]) / TURN
+        hrot = rotate_round(hsum, turns, 2 ** 17)
+        return smooth(hrot, tones, self.k_max, self.smooth, 1)
+
+    def prior(self, ramp, phase_angle, slope_angle):
+        omega = wrap(phase_angle << (16 - self.log2_n), 32)
+        eps_wide = (slope_angle * EPS_SCALE[self.case.bw]) >> 16
+        eps = int(np.clip(eps_wide, -(2 ** (EPS_W - 1) - 1), 2 ** (EPS_W - 1) - 1))
+        phase0 = wrap(-(phase_angle >> 1), 16)
+        ramp_prior = wrap(ramp - (eps_wide >> (25 - self.log2_n)), 16)
+        return phase0, omega, ramp_prior, eps
+
+    def noise(self, omega, eps):
+        """Noise pass: |Y1 - Y2| after turning Y2 back by omega N and eps N per tone."""
+        tones = self.tones
+        y1 = self.y_ltf1[:, tones + ICFO_SPAN * self.shift - self.ltf1_tones[0]]
+        base = omega << self.log2_n
+        slope = eps << (self.log2_n - 8)
+        total = 0
+        angle = np.array([wrap(-((p >> 16) + ((p >> 15) & 1)), 16)
+                          for p in (wrap(base + slope * int(k), 32) for k in tones)])
+        rot = rotate_round(self.y_ltf2.astype(complex), angle / TURN, 2 ** 16)
+        diff = y1 - rot
+        total = int(np.sum(diff.real ** 2 + diff.imag ** 2))
+        man_scale, exp_scale = LTF_NOISE_SCALE[max(self.n_act, 1)]
+        return mfloat(total, man_scale, exp_scale + BW_CODE[self.case.bw])
+
+    def mimo(self, ramp, omega, eps):
+        tones = self.tones
+        coded = []
+        for m in range(4):
+            dt = self.offsets[m + 1] - self.n_fft // 2
+            base = omega * dt
+            slope = ((eps * dt) >> 8) + (ramp << 16)
+            phase32 = np.array([wrap(base + slope * int(k), 32) for k in tones])
+            angle = np.array([wrap(-((p >> 16) + ((p >> 15) & 1)), 16) for p in phase32])
+            rot = rotate_round(self.y_mltf[m].astype(complex), angle / TURN, 2 ** 16)
+            coded.append(np.clip((rot * self.ltf).real, -32768, 32767) +
+                         1j * np.clip((rot * self.ltf).imag, -32768, 32767))
+        cols = np.einsum("im,mrk->rik", HADAMARD, np.array(coded))
+        cols[:, self.case.n_ss:, :] = 0
+        return smooth(cols, tones, self.k_max, self.smooth, 2)
+
+    def model(self):
+        self.icfo()
+        self.h_hdr = self.ltf_stats(self.ramp)[:, None, :]
+        self.prior_fields = self.prior(self.ramp, self.phase_angle, self.slope_angle)
+        _, omega, _, eps = self.prior_fields
+        self.h_mimo = self.mimo(self.ramp, omega, eps)
+        self.sigma2_mimo = self.noise(omega, eps)
+
+        # Tolerance: the CORDIC angles may be one step off the exact ones
+        hdr_dev = np.zeros(len(self.tones))
+        mimo_dev = np.zeros(len(self.tones))
+        for step in (-1, 1):
+            alt = self.ltf_stats(self.ramp + step)[:, None, :]
+            hdr_dev = np.maximum(hdr_dev, np.max(np.abs(alt - self.h_hdr), axis=(0, 1)))
+            mimo_dev += np.max(np.abs(self.mimo(self.ramp + step, omega, eps) - self.h_mimo), axis=(0, 1))
+            alt_prior = self.prior(self.ramp, self.phase_angle + step, self.slope_angle)
+            mimo_dev += np.max(np.abs(self.mimo(self.ramp, alt_prior[1], eps) - self.h_mimo), axis=(0, 1))
+            alt_prior = self.prior(self.ramp, self.phase_angle, self.slope_angle + step)
+            mimo_dev += np.max(np.abs(self.mimo(self.ramp, omega, alt_prior[3]) - self.h_mimo), axis=(0, 1))
+        self.ltf_stats(self.ramp)
+        self.hdr_tol = np.ceil(hdr_dev).astype(int) + TOL_BASE
+        self.mimo_tol = np.ceil(mimo_dev / 2).astype(int) + TOL_BASE
+
+    def truth(self):
+        """True channel at the reference time with the removed ramp taken off."""
+        return self.h_ref * np.exp(-2j * np.pi * self.ramp * self.tones / TURN)[None, None, :]
+
+
+def nmse_db(estimate, truth):
+    return 10 * np.log10(np.sum(np.abs(estimate - truth) ** 2) / np.sum(np.abs(truth) ** 2))
+
+
+def write_vectors(out):
+    os.makedirs(out, exist_ok=True)
+    rng = np.random.default_rng(99)
+    stim = open(os.path.join(out, "stimulus.txt"), "w")
+    icfo_file = open(os.path.join(out, "expect_icfo.txt"), "w")
+    hrec_file = open(os.path.join(out, "expect_hrec.txt"), "w")
+    prior_file = open(os.path.join(out, "expect_prior.txt"), "w")
+    summary = []
+    for ppdu, case in enumerate(CASES):
+        p = Ppdu(case, ppdu)
+        truth = p.truth()
+        hdr_nmse = nmse_db(p.h_hdr[:, 0, :], truth[:, 0, :])
+        mimo_nmse = nmse_db(p.h_mimo[:, :case.n_ss, :], truth[:, :case.n_ss, :])
+        sigma2_ratio = mfloat_value(*p.sigma2) / p.noise_var
+        mimo_ratio = mfloat_value(*p.sigma2_mimo) / p.noise_var
+        phase0, omega, ramp_prior, eps = p.prior_fields
+        omega_true = p.omega * 2 ** 32
+        eps_true = p.delta / p.n_fft * 2 ** 40
+        summary.append((ppdu, case.bw, case.n_ss, p.shift, round(p.coherence, 4), int(p.smooth),
+                        round(hdr_nmse, 1), round(mimo_nmse, 1), round(sigma2_ratio, 3),
+                        round(mimo_ratio, 3),
+                        omega, round(omega_true), eps, round(eps_true)))
+
+        # Model against the truth, with the bounds the test promises
+        assert p.shift == case.shift, f"case {ppdu}: model shift {p.shift}"
+        bound = -min(case.snr_db, 40.0) + 2.0
+        if case.taps == "two_path":
+            bound += 3.0
+        if case.level > 1.0:
+            # Clipped on purpose: only the agreement with the model counts
+            bound = 0.0
+        assert hdr_nmse < bound, f"case {ppdu}: header NMSE {hdr_nmse:.1f} dB"
+        assert mimo_nmse < bound, f"case {ppdu}: MIMO NMSE {mimo_nmse:.1f} dB"
+        if case.level <= 1.0:
+            assert 0.9 < mimo_ratio < 1.1, f"case {ppdu}: MIMO sigma2 ratio {mimo_ratio:.3f}"
+        if case.taps != "two_path" and case.level <= 1.0:
+            assert 0.8 < sigma2_ratio < 1.25, f"case {ppdu}: sigma2 ratio {sigma2_ratio:.3f}"
+            assert abs(eps - eps_true) < 0.05 * abs(eps_true) + (EPS_SCALE[case.bw] >> 16) * 4, \
+                f"case {ppdu}: eps {eps} against {eps_true:.0f}"
+            assert abs(omega - omega_true) < 2 ** (16 - p.log2_n) * 40, f"case {ppdu}: omega"
+
+        # Stimulus
+        stim.write(f"C {BW_CODE[case.bw]} {case.ant_mask} {case.n_ss - 1} {case.thresh} "
+                   f"{case.smooth_off} {ppdu}\n")
+        symbols = [(KIND_LTF1, 0, p.ltf1_tones, p.y_ltf1), (KIND_LTF2, p.offsets[0], p.tones, p.y_ltf2)]
+        symbols += [(KIND_MLTF1 + m, p.offsets[m + 1], p.tones, p.y_mltf[m]) for m in range(4)]
+        for kind, offset, tones, y in symbols:
+            if kind == KIND_LTF2:
+                stim.write("W\n")
+            for i, k in enumerate(tones):
+                if case.abort and kind == KIND_MLTF1 + 1 and i == 100:
+                    stim.write("A\n")
+                if i == 0:
+                    # The HDR symbol is read between LTF2 and MLTF1
+                    gap = 400 if kind == KIND_MLTF1 else 20
+                elif case.gaps:
+                    gap = int(rng.integers(0, 3)) if rng.random() < 0.2 else 0
+                else:
+                    gap = 0
+                values = " ".join(f"{int(y[a, i].real)} {int(y[a, i].imag)}" for a in range(N_ANT))
+                stim.write(f"T {gap} {kind} {offset} {int(i == 0)} {int(i == len(tones) - 1)} "
+                           f"{int(k)} {values}\n")
+        stim.write("E 200\n")
+        if ppdu == 2:
+            stim.write(f"S {KIND_LTF1} {-p.k_max - ICFO_SPAN} {len(p.ltf1_tones)}\nE 100\n")
+            stim.write(f"S {KIND_MLTF1 + 3} {-p.k_max} {2 * p.k_max + 1}\nE 100\n")
+
+        # Expected records
+        icfo_file.write(f"{ppdu} {p.shift}\n")
+        prior_file.write(f"{ppdu} {phase0} {omega} {ramp_prior} {eps} 2 {3 * 2 ** (16 - p.log2_n)} "
+                         f"3 {3 * (EPS_SCALE[case.bw] >> 16) + 1}\n")
+        passes = [(0, p.h_hdr, p.hdr_tol, 1, bound)]
+        if not case.abort:
+            passes.append((1, p.h_mimo, p.mimo_tol, case.n_ss, bound))
+        for pass_id, h, tol, n_ss, nmse_bound in passes:
+            sig_exp, sig_man = p.sigma2_mimo if pass_id == 1 else p.sigma2
+            for i, k in enumerate(p.tones):
+                last = i == len(p.tones) - 1
+                with_sigma = pass_id == 1 or last
+                model_vals = []
+                truth_vals = []
+                for a in range(N_ANT):
+                    for s in range(4):
+                        model = h[a, s, i] if s < h.shape[1] else 0
+                        true = truth[a, s, i] if s < n_ss else 0
+                        model_vals.append(f"{int(np.real(model))} {int(np.imag(model))}")
+                        truth_vals.append(f"{true.real:.2f} {true.imag:.2f}")
+                hrec_file.write(f"{pass_id} {ppdu} {int(i == 0)} {int(last)} {int(k)} {n_ss - 1} "
+                                f"{sig_exp if with_sigma else 0} {sig_man if with_sigma else 0} "
+                                f"{tol[i]} {nmse_bound:.1f} {p.noise_var:.3f} {p.ramp} "
+                                + " ".join(model_vals) + " " + " ".join(truth_vals) + "\n")
+    for handle in (stim, icfo_file, hrec_file, prior_file):
+        handle.close()
+    with open(os.path.join(out, "model_summary.txt"), "w") as handle:
+        handle.write("ppdu bw n_ss shift coherence smooth hdr_nmse_db mimo_nmse_db hdr_sigma2_ratio "
+                     "mimo_sigma2_ratio omega omega_true eps eps_true\n")
+        for row in summary:
+            handle.write(" ".join(str(v) for v in row) + "\n")
+    return summary
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--out", required=True)
+    args = parser.parse_args()
+    for row in write_vectors(args.out):
+        print(" ".join(str(v) for v in row))
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,569 @@
+// Channel estimator. LTF1 is stored and checked for an integer CFO of -16, 0
+// or +16 tones, which also yields the delay ramp and the smoothing decision.
+// While LTF2 streams in and is stored, the header pass averages the two
+// copies on the fly and the residual CFO and sampling-offset slope are
+// summed. A second pass over both stored copies then gives the noise
+// variance. MLTF1 to MLTF4 are derotated by the predicted phase and slope,
+// and the MIMO pass despreads them while MLTF4 streams in.
+module ane_chest
+  import ane_pkg::*;
+  import ane_chest_pkg::*;
+(
+    input  logic              i_clk,
+    input  logic              i_rst_n,
+    input  carrier_t          i_carrier,
+    input  train_t            i_train,
+    input  ctx_table_t        i_ctx,
+    input  logic       [15:0] i_smooth_thresh,
+    input  logic              i_smooth_off,
+    output icfo_t             o_icfo,
+    output hrec_t             o_hrec,
+    output prior_t            o_prior
+);
+  localparam int unsigned HDR_W = BIN_W + 2;
+  localparam int unsigned N_STORE = 3;
+
+  // Input stage
+  logic                       ctx_valid;
+  logic        [  PPDU_W-1:0] ctx_ppdu;
+  logic                       ctx_aborted;
+  logic                       in_ok;
+  logic                       valid_r;
+  logic                       first_r;
+  logic                       last_r;
+  logic signed [  TONE_W-1:0] tone_r;
+  kind_e                      kind_r;
+  logic        [  PPDU_W-1:0] ppdu_r;
+  logic        [OFFSET_W-1:0] offset_r;
+  ant16_t                     y_r;
+  logic        [         2:0] n_act;
+  logic        [        10:0] k_max;
+  logic                       ltf1_valid;
+  logic                       ltf2_valid;
+  logic                       mltf_valid;
+
+  // LTF1
+  logic        [STORE_AW-1:0] ltf1_addr_r;
+  logic        [STORE_AW-1:0] ltf1_addr;
+  logic                       icfo_done;
+  logic signed [         1:0] icfo_shift;
+  logic signed [        15:0] icfo_ramp;
+  logic                       icfo_smooth;
+  logic        [  PPDU_W-1:0] ltf1_ppdu_r;
+  logic signed [         1:0] shift_r;
+  logic signed [        15:0] ramp_r;
+  logic                       smooth_r;
+  icfo_t                      icfo_r;
+
+  // LTF2
+  logic        [STORE_AW-1:0] ltf2_addr;
+  logic        [STORE_AW-1:0] ltf2_index_r;
+  logic        [STORE_AW-1:0] ltf2_index;
+  logic                       noise_ltf1_rd_en;
+  logic        [STORE_AW-1:0] noise_ltf1_rd_addr;
+  logic                       noise_ltf2_rd_en;
+  logic        [STORE_AW-1:0] noise_ltf2_rd_addr;
+  logic                       noise_busy;
+  logic                       noise_valid;
+  mfloat_t                    noise_sigma2;
+  mfloat_t                    mimo_sigma2_r;
+  logic                       mimo_sigma2_ready_r;
+  logic                       ltf2_s1_r;
+  logic                       first_s1_r;
+  logic                       last_s1_r;
+  logic signed [  TONE_W-1:0] tone_s1_r;
+  ant16_t                     y2_s1_r;
+  ant16_t                     y1_s1;
+  logic                       lseq_occ_unused;
+  logic                       lseq_neg;
+  logic                       lseq_occ_next_unused;
+  logic                       lseq_neg_next_unused;
+  logic                       hsum_valid_r;
+  logic                       hsum_first_r;
+  logic                       hsum_last_r;
+  logic signed [  TONE_W-1:0] hsum_tone_r;
+  logic signed [   HDR_W-1:0] hsum_re_r            [  N_ANT];
+  logic signed [   HDR_W-1:0] hsum_im_r            [  N_ANT];
+  logic                       hrot_valid;
+  logic                       hrot_first;
+  logic                       hrot_last;
+  logic signed [  TONE_W-1:0] hrot_tone;
+  logic signed [   HDR_W-1:0] hrot_re              [  N_ANT];
+  logic signed [   HDR_W-1:0] hrot_im              [  N_ANT];
+  logic                       hdr_valid;
+  logic                       hdr_first;
+  logic                       hdr_last;
+  logic signed [  TONE_W-1:0] hdr_tone;
+  logic signed [   BIN_W-1:0] hdr_re               [  N_ANT];
+  logic signed [   BIN_W-1:0] hdr_im               [  N_ANT];
+  logic        [  PPDU_W-1:0] ltf2_ppdu_r;
+  logic                       hdr_sigma2_valid;
+  mfloat_t                    hdr_sigma2;
+  logic                       hdr_sigma2_ready_r;
+  logic                       prior_ready_r;
+  logic                       prior_done;
+  logic signed [        15:0] prior_phase0;
+  logic signed [        31:0] prior_omega;
+  logic signed [        15:0] prior_ramp;
+  logic signed [        23:0] prior_eps;
+  prior_t                     prior_r;
+
+  // MLTF
+  logic        [ N_STORE-1:0] store_wr_en;
+  logic        [STORE_AW-1:0] store_wr_addr;
+  logic        [ STORE_W-1:0] store_wr_data;
+  logic                       store_rd_en;
+  logic        [STORE_AW-1:0] store_rd_addr;
+  logic        [ STORE_W-1:0] store_rd_data        [N_STORE];
+  logic        [         1:0] n_ss_m1_r;
+  logic        [  PPDU_W-1:0] mltf_ppdu_r;
+  logic                       mimo_valid;
+  logic                       mimo_first;
+  logic                       mimo_last;
+  logic signed [  TONE_W-1:0] mimo_tone;
+  hrow_t       [   N_ANT-1:0] mimo_h;
+  hrec_t                      hrec_r;
+
+  // RAM 0 holds LTF1, then MLTF1 once LTF2 has been read
+  logic                       ram0_wr_en;
+  logic        [STORE_AW-1:0] ram0_wr_addr;
+  logic        [ STORE_W-1:0] ram0_wr_data;
+  logic                       ram0_rd_en;
+  logic        [STORE_AW-1:0] ram0_rd_addr;
+
+  assign k_max = tone_max(i_carrier.bw);
+  assign n_act = unsigned'(3'($countones(i_carrier.ant_mask)));
+
+  // Context gate
+  assign ctx_valid = i_ctx[i_train.tag.ppdu[0]].valid;
+  assign ctx_ppdu = i_ctx[i_train.tag.ppdu[0]].ppdu;
+  assign ctx_aborted = i_ctx[i_train.tag.ppdu[0]].aborted;
+  assign in_ok = i_train.valid && ctx_valid && (ctx_ppdu == i_train.tag.ppdu) && !ctx_aborted;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r <= 1'b0;
+    end else begin
+      valid_r <= in_ok;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    first_r  <= i_train.first;
+    last_r   <= i_train.last;
+    tone_r   <= i_train.tone;
+    kind_r   <= i_train.tag.kind;
+    ppdu_r   <= i_train.tag.ppdu;
+    offset_r <= i_train.tag.offset;
+    for (int unsigned a = 0; a < N_ANT; a++) begin
+      y_r[a] <= i_carrier.ant_mask[a] ? i_train.y[a] : '0;
+    end
+  end
+
+  assign ltf1_valid = valid_r && (kind_r == KIND_LTF1);
+  assign ltf2_valid = valid_r && (kind_r == KIND_LTF2);
+  assign mltf_valid = valid_r && (kind_r inside {KIND_MLTF1, KIND_MLTF2, KIND_MLTF3, KIND_MLTF4});
+
+  // LTF1: integer CFO, ramp and smoothing decision
+  ane_chest_icfo u_icfo (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_valid        (ltf1_valid),
+      .i_first        (first_r),
+      .i_last         (last_r),
+      .i_tone         (tone_r),
+      .i_y            (y_r),
+      .i_k_max        (k_max),
+      .i_smooth_thresh(i_smooth_thresh),
+      .i_smooth_off   (i_smooth_off),
+      .o_done         (icfo_done),
+      .o_shift        (icfo_shift),
+      .o_ramp         (icfo_ramp),
+      .o_smooth       (icfo_smooth)
+  );
+
+  assign ltf1_addr = first_r ? '0 : ltf1_addr_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ltf1_addr_r <= '0;
+      ltf1_ppdu_r <= '0;
+      shift_r <= '0;
+      ramp_r <= '0;
+      smooth_r <= 1'b0;
+      icfo_r <= '0;
+    end else begin
+      icfo_r.valid <= icfo_done;
+      if (ltf1_valid) begin
+        ltf1_addr_r <= ltf1_addr + 1'b1;
+        if (first_r) begin
+          ltf1_ppdu_r <= ppdu_r;
+        end
+      end
+      if (icfo_done) begin
+        shift_r <= icfo_shift;
+        ramp_r <= icfo_ramp;
+        smooth_r <= icfo_smooth;
+        icfo_r.ppdu <= ltf1_ppdu_r;
+        icfo_r.shift <= icfo_shift;
+      end
+    end
+  end
+
+  // LTF2: LTF1 is read back at the same tone plus the integer shift
+  assign ltf2_addr = STORE_AW'(tone_r + (TONE_W'(shift_r) <<< 4) + TONE_W'(k_max) +
+                               TONE_W'(ICFO_TONES));
+
+  assign ltf2_index = first_r ? '0 : ltf2_index_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ltf2_s1_r <= 1'b0;
+      ltf2_ppdu_r <= '0;
+      ltf2_index_r <= '0;
+    end else begin
+      ltf2_s1_r <= ltf2_valid;
+      if (ltf2_valid) begin
+        ltf2_index_r <= ltf2_index + 1'b1;
+      end
+      if (ltf2_valid && first_r) begin
+        ltf2_ppdu_r <= ppdu_r;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    first_s1_r <= first_r;
+    last_s1_r <= last_r;
+    tone_s1_r <= tone_r;
+    y2_s1_r <= y_r;
+  end
+
+  assign y1_s1 = store_rd_data[0];
+
+  ane_chest_lseq u_lseq (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_valid   (ltf2_s1_r),
+      .i_first   (first_s1_r),
+      .i_tone    (tone_s1_r),
+      .i_k_max   (k_max),
+      .o_occ     (lseq_occ_unused),
+      .o_neg     (lseq_neg),
+      .o_occ_next(lseq_occ_next_unused),
+      .o_neg_next(lseq_neg_next_unused)
+  );
+
+  ane_chest_ltf u_ltf (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_valid       (ltf2_s1_r),
+      .i_first       (first_s1_r),
+      .i_last        (last_s1_r),
+      .i_tone        (tone_s1_r),
+      .i_y1          (y1_s1),
+      .i_y2          (y2_s1_r),
+      .i_neg         (lseq_neg),
+      .i_bw          (i_carrier.bw),
+      .i_n_act       (n_act),
+      .i_ramp        (ramp_r),
+      .o_sigma2_valid(hdr_sigma2_valid),
+      .o_sigma2      (hdr_sigma2),
+      .o_done        (prior_done),
+      .o_phase0      (prior_phase0),
+      .o_omega       (prior_omega),
+      .o_ramp        (prior_ramp),
+      .o_eps         (prior_eps)
+  );
+
+  // Noise pass over both stored copies
+  ane_chest_noise u_noise (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_start       (prior_done),
+      .i_bw          (i_carrier.bw),
+      .i_n_act       (n_act),
+      .i_shift       (shift_r),
+      .i_omega       (prior_omega),
+      .i_eps         (prior_eps),
+      .o_ltf1_rd_en  (noise_ltf1_rd_en),
+      .o_ltf1_rd_addr(noise_ltf1_rd_addr),
+      .o_ltf2_rd_en  (noise_ltf2_rd_en),
+      .o_ltf2_rd_addr(noise_ltf2_rd_addr),
+      .i_ltf1        (store_rd_data[0]),
+      .i_ltf2        (store_rd_data[1]),
+      .o_busy        (noise_busy),
+      .o_valid       (noise_valid),
+      .o_sigma2      (noise_sigma2)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mimo_sigma2_ready_r <= 1'b0;
+      mimo_sigma2_r <= '0;
+    end else if (ltf2_valid && first_r) begin
+      mimo_sigma2_ready_r <= 1'b0;
+    end else if (noise_valid) begin
+      mimo_sigma2_ready_r <= 1'b1;
+      mimo_sigma2_r <= noise_sigma2;
+    end
+  end
+
+  // Header pass, 2 H = (Y1 + Y2) L with the ramp taken off
+  always_ff @(posedge i_clk) begin
+    hsum_first_r <= first_s1_r;
+    hsum_last_r  <= last_s1_r;
+    hsum_tone_r  <= tone_s1_r;
+    for (int unsigned a = 0; a < N_ANT; a++) begin
+      logic signed [HDR_W-1:0] sum_re;
+      logic signed [HDR_W-1:0] sum_im;
+      sum_re = HDR_W'(y1_s1[a].re) + HDR_W'(y2_s1_r[a].re);
+      sum_im = HDR_W'(y1_s1[a].im) + HDR_W'(y2_s1_r[a].im);
+      hsum_re_r[a] <= lseq_neg ? -sum_re : sum_re;
+      hsum_im_r[a] <= lseq_neg ? -sum_im : sum_im;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hsum_valid_r <= 1'b0;
+    end else begin
+      hsum_valid_r <= ltf2_s1_r;
+    end
+  end
+
+  ane_chest_derot #(
+      .W(HDR_W)
+  ) u_hdr_derot (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(hsum_valid_r),
+      .i_first(hsum_first_r),
+      .i_last (hsum_last_r),
+      .i_tone (hsum_tone_r),
+      .i_re   (hsum_re_r),
+      .i_im   (hsum_im_r),
+      .i_base ('0),
+      .i_slope(32'(ramp_r) <<< 16),
+      .o_valid(hrot_valid),
+      .o_first(hrot_first),
+      .o_last (hrot_last),
+      .o_tone (hrot_tone),
+      .o_re   (hrot_re),
+      .o_im   (hrot_im)
+  );
+
+  ane_chest_smooth #(
+      .N_CH (N_ANT),
+      .IN_W (HDR_W),
+      .FRAC (1),
+      .OUT_W(BIN_W)
+  ) u_hdr_smooth (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_valid (hrot_valid),
+      .i_first (hrot_first),
+      .i_last  (hrot_last),
+      .i_tone  (hrot_tone),
+      .i_re    (hrot_re),
+      .i_im    (hrot_im),
+      .i_enable(smooth_r),
+      .i_k_max (k_max),
+      .o_valid (hdr_valid),
+      .o_first (hdr_first),
+      .o_last  (hdr_last),
+      .o_tone  (hdr_tone),
+      .o_re    (hdr_re),
+      .o_im    (hdr_im)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hdr_sigma2_ready_r <= 1'b0;
+      prior_ready_r <= 1'b0;
+    end else if (ltf2_valid && first_r) begin
+      hdr_sigma2_ready_r <= 1'b0;
+      prior_ready_r <= 1'b0;
+    end else begin
+      hdr_sigma2_ready_r <= hdr_sigma2_ready_r || hdr_sigma2_valid;
+      prior_ready_r <= prior_ready_r || prior_done;
+    end
+  end
+
+  // MLTF
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      n_ss_m1_r   <= '0;
+      mltf_ppdu_r <= '0;
+    end else if (valid_r && first_r && kind_r == KIND_MLTF4) begin
+      n_ss_m1_r   <= i_ctx[ppdu_r[0]].hdr.n_ss_m1;
+      mltf_ppdu_r <= ppdu_r;
+    end
+  end
+
+  ane_chest_mimo u_mimo (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_valid  (mltf_valid),
+      .i_first  (first_r),
+      .i_last   (last_r),
+      .i_tone   (tone_r),
+      .i_symbol (2'(kind_r - KIND_MLTF1)),
+      .i_offset (offset_r),
+      .i_y      (y_r),
+      .i_bw     (i_carrier.bw),
+      .i_omega  (prior_omega),
+      .i_eps    (prior_eps),
+      .i_ramp   (ramp_r),
+      .i_smooth (smooth_r),
+      .i_n_ss_m1(n_ss_m1_r),
+      .o_wr_en  (store_wr_en),
+      .o_wr_addr(store_wr_addr),
+      .o_wr_data(store_wr_data),
+      .o_rd_en  (store_rd_en),
+      .o_rd_addr(store_rd_addr),
+      .i_rd_data(store_rd_data),
+      .o_valid  (mimo_valid),
+      .o_first  (mimo_first),
+      .o_last   (mimo_last),
+      .o_tone   (mimo_tone),
+      .o_h      (mimo_h)
+  );
+
+  // Training stores
+  assign ram0_wr_en = ltf1_valid || store_wr_en[0];
+  assign ram0_wr_addr = ltf1_valid ? ltf1_addr : store_wr_addr;
+  assign ram0_wr_data = ltf1_valid ? y_r : store_wr_data;
+  assign ram0_rd_en = ltf2_valid || noise_ltf1_rd_en || store_rd_en;
+  assign ram0_rd_addr = ltf2_valid ? ltf2_addr : noise_ltf1_rd_en ? noise_ltf1_rd_addr :
+      store_rd_addr;
+
+  ane_ram_1r1w #(
+      .DEPTH(STORE_DEPTH),
+      .WIDTH(STORE_W)
+  ) u_store0 (
+      .i_clk    (i_clk),
+      .i_wr_en  (ram0_wr_en),
+      .i_wr_addr(ram0_wr_addr),
+      .i_wr_data(ram0_wr_data),
+      .i_rd_en  (ram0_rd_en),
+      .i_rd_addr(ram0_rd_addr),
+      .o_rd_data(store_rd_data[0])
+  );
+
+  // RAM 1 holds LTF2 for the noise pass, then MLTF2
+  ane_ram_1r1w #(
+      .DEPTH(STORE_DEPTH),
+      .WIDTH(STORE_W)
+  ) u_store1 (
+      .i_clk    (i_clk),
+      .i_wr_en  (ltf2_valid || store_wr_en[1]),
+      .i_wr_addr(ltf2_valid ? ltf2_index : store_wr_addr),
+      .i_wr_data(ltf2_valid ? y_r : store_wr_data),
+      .i_rd_en  (noise_ltf2_rd_en || store_rd_en),
+      .i_rd_addr(noise_ltf2_rd_en ? noise_ltf2_rd_addr : store_rd_addr),
+      .o_rd_data(store_rd_data[1])
+  );
+
+  ane_ram_1r1w #(
+      .DEPTH(STORE_DEPTH),
+      .WIDTH(STORE_W)
+  ) u_store2 (
+      .i_clk    (i_clk),
+      .i_wr_en  (store_wr_en[2]),
+      .i_wr_addr(store_wr_addr),
+      .i_wr_data(store_wr_data),
+      .i_rd_en  (store_rd_en),
+      .i_rd_addr(store_rd_addr),
+      .o_rd_data(store_rd_data[2])
+  );
+
+  // Output records
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hrec_r.valid <= 1'b0;
+    end else begin
+      hrec_r.valid <= hdr_valid || mimo_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (mimo_valid) begin
+      hrec_r.pass <= PASS_MIMO;
+      hrec_r.first <= mimo_first;
+      hrec_r.last <= mimo_last;
+      hrec_r.ppdu <= mltf_ppdu_r;
+      hrec_r.n_ss_m1 <= n_ss_m1_r;
+      hrec_r.tone <= mimo_tone;
+      hrec_r.h <= mimo_h;
+      hrec_r.sigma2 <= mimo_sigma2_r;
+    end else begin
+      hrec_r.pass <= PASS_HDR;
+      hrec_r.first <= hdr_first;
+      hrec_r.last <= hdr_last;
+      hrec_r.ppdu <= ltf2_ppdu_r;
+      hrec_r.n_ss_m1 <= '0;
+      hrec_r.tone <= hdr_tone;
+      for (int unsigned a = 0; a < N_ANT; a++) begin
+        hrec_r.h[a] <= '0;
+        hrec_r.h[a][0].re <= hdr_re[a];
+        hrec_r.h[a][0].im <= hdr_im[a];
+      end
+      hrec_r.sigma2 <= hdr_last ? hdr_sigma2 : '0;
+    end
+  end
+
+  // Prior
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      prior_r.valid <= 1'b0;
+    end else begin
+      prior_r.valid <= prior_done;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    prior_r.ppdu <= ltf2_ppdu_r;
+    prior_r.phase0 <= prior_phase0;
+    prior_r.omega <= prior_omega;
+    prior_r.ramp <= prior_ramp;
+    prior_r.eps <= prior_eps;
+  end
+
+  assign o_icfo  = icfo_r;
+  assign o_hrec  = hrec_r;
+  assign o_prior = prior_r;
+
+  // Assertions
+  a_store0_one_writer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(ltf1_valid && store_wr_en[0]));
+
+  a_store0_one_reader :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(ltf2_valid && store_rd_en));
+
+  a_passes_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(hdr_valid && mimo_valid));
+
+  a_sigma2_before_last :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) hdr_valid && hdr_last |-> hdr_sigma2_ready_r);
+
+  // MLTF derotation needs the LTF estimates, which the HDR read leaves ample time for
+  a_mltf_after_prior :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) mltf_valid |-> prior_ready_r);
+
+  a_mimo_after_noise :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) mimo_valid |-> mimo_sigma2_ready_r);
+
+  // The noise pass reads LTF1 and LTF2 while nothing else may use the stores
+  a_noise_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (noise_ltf1_rd_en || noise_ltf2_rd_en) |-> !ltf2_valid && !store_rd_en && !store_wr_en[1]);
+
+  // A new LTF would overwrite a store that the noise pass still reads
+  a_noise_before_next_ltf :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) noise_busy |-> !ltf1_valid && !ltf2_valid);
+
+  a_icfo_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_icfo.valid |=> !o_icfo.valid);
+
+endmodule

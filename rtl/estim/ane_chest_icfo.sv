@@ -1,0 +1,330 @@
+// Integer CFO check and delay-ramp measurement on the first LTF copy. Each
+// tone's product with the next one, summed over antennas, is correlated with
+// the known L[k] L[k+1] at shifts of -16, 0 and +16 tones, and the shift
+// with the largest |re| + |im| wins. Its correlation also gives the delay
+// ramp (its negated angle) and the coherence that decides on smoothing.
+module ane_chest_icfo
+  import ane_pkg::*;
+  import ane_chest_pkg::*;
+(
+    input  logic                     i_clk,
+    input  logic                     i_rst_n,
+    input  logic                     i_valid,
+    input  logic                     i_first,
+    input  logic                     i_last,
+    input  logic signed [TONE_W-1:0] i_tone,
+    input  ant16_t                   i_y,
+    input  logic        [      10:0] i_k_max,
+    input  logic        [      15:0] i_smooth_thresh,
+    input  logic                     i_smooth_off,
+    output logic                     o_done,
+    output logic signed [       1:0] o_shift,
+    output logic signed [      15:0] o_ramp,
+    output logic                     o_smooth
+);
+  localparam int unsigned N_SHIFT = 3;
+  localparam int unsigned HIST = 2 * ICFO_TONES;
+  localparam int unsigned TERM_W = PROD_W + 2;
+  localparam int unsigned MAG_W = ACC_W + 1;
+  // Weight of a tone pair: zero, plus one or minus one
+  typedef struct packed {
+    logic used;
+    logic neg;
+  } weight_t;
+
+  // Stage 1: input, previous tone and weights
+  logic                      valid_r;
+  logic                      first_r;
+  logic                      last_r;
+  ant16_t                    y_r;
+  ant16_t                    y_prev_r;
+  weight_t                   weight_new_r;
+  weight_t                   weight_hist_r     [   HIST];
+  logic        [N_SHIFT-1:0] occ_r;
+  logic                      lseq_occ;
+  logic                      lseq_neg;
+  logic                      lseq_occ_next;
+  logic                      lseq_neg_next;
+  weight_t                   weight_s1         [N_SHIFT];
+
+  // Products
+  logic signed [ PROD_W-1:0] pair_re           [  N_ANT];
+  logic signed [ PROD_W-1:0] pair_im           [  N_ANT];
+  logic        [ PROD_W-1:0] square_re_r       [  N_ANT];
+  logic        [ PROD_W-1:0] square_im_r       [  N_ANT];
+  logic        [   PROD_W:0] power_r           [  N_ANT];
+  logic                      valid_s2_r;
+  logic                      valid_s3_r;
+  logic                      valid_s4_r;
+  logic                      first_s2_r;
+  logic                      first_s3_r;
+  logic                      first_s4_r;
+  logic                      last_s2_r;
+  logic                      last_s3_r;
+  logic                      last_s4_r;
+  weight_t                   weight_s2_r       [N_SHIFT];
+  weight_t                   weight_s3_r       [N_SHIFT];
+  logic        [N_SHIFT-1:0] occ_s2_r;
+  logic        [N_SHIFT-1:0] occ_s3_r;
+  logic        [N_SHIFT-1:0] occ_s4_r;
+  weight_t                   weight_s4_r       [N_SHIFT];
+  logic signed [ TERM_W-1:0] pair_sum_re_r;
+  logic signed [ TERM_W-1:0] pair_sum_im_r;
+  logic        [ TERM_W-1:0] power_sum_r;
+
+  // Accumulators
+  logic                      valid_s5_r;
+  logic                      first_s5_r;
+  logic                      last_s5_r;
+  logic signed [ TERM_W-1:0] term_re_r         [N_SHIFT];
+  logic signed [ TERM_W-1:0] term_im_r         [N_SHIFT];
+  logic        [ TERM_W-1:0] term_power_r      [N_SHIFT];
+  logic signed [  ACC_W-1:0] corr_re_r         [N_SHIFT];
+  logic signed [  ACC_W-1:0] corr_im_r         [N_SHIFT];
+  logic        [  ACC_W-1:0] energy_r          [N_SHIFT];
+  logic                      acc_done_r;
+
+  // Decision
+  logic        [  MAG_W-1:0] metric_r          [N_SHIFT];
+  logic                      metric_valid_r;
+  logic                      magnitude_valid_r;
+  logic        [  ACC_W-1:0] magnitude_re_r    [N_SHIFT];
+  logic        [  ACC_W-1:0] magnitude_im_r    [N_SHIFT];
+  logic signed [        1:0] best_shift;
+  logic signed [  ACC_W-1:0] best_re;
+  logic signed [  ACC_W-1:0] best_im;
+  logic        [  ACC_W-1:0] best_energy;
+  logic                      decide_valid_r;
+  logic signed [        1:0] shift_r;
+  logic signed [  ACC_W-1:0] best_re_r;
+  logic signed [  ACC_W-1:0] best_im_r;
+  logic        [  ACC_W-1:0] best_energy_r;
+
+  // Ramp and coherence
+  logic                      angle_valid;
+  logic signed [       15:0] angle;
+  logic        [   NORM_W:0] coherent_mag;
+  logic        [ NORM_W-1:0] energy_norm;
+  logic                      done_r;
+  logic signed [       15:0] ramp_r;
+  logic                      smooth_r;
+
+  // Sign generator runs 15 tones ahead, so that it gives L[k] L[k+1] for
+  // k = tone + 15. Delaying that by 16 and 32 tones gives the other shifts.
+  ane_chest_lseq u_lseq (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_valid   (i_valid),
+      .i_first   (i_first),
+      .i_tone    (i_tone + signed'(TONE_W'(ICFO_TONES - 1))),
+      .i_k_max   (i_k_max),
+      .o_occ     (lseq_occ),
+      .o_neg     (lseq_neg),
+      .o_occ_next(lseq_occ_next),
+      .o_neg_next(lseq_neg_next)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (i_valid) begin
+      y_r <= i_y;
+      y_prev_r <= y_r;
+      weight_new_r <= '{used: lseq_occ && lseq_occ_next, neg: lseq_neg ^ lseq_neg_next};
+      weight_hist_r[0] <= i_first ? '0 : weight_new_r;
+      for (int unsigned i = 1; i < HIST; i++) begin
+        weight_hist_r[i] <= i_first ? '0 : weight_hist_r[i-1];
+      end
+      occ_r[0] <= is_occupied(i_tone + signed'(TONE_W'(ICFO_TONES)), i_k_max);
+      occ_r[1] <= is_occupied(i_tone, i_k_max);
+      occ_r[2] <= is_occupied(i_tone - signed'(TONE_W'(ICFO_TONES)), i_k_max);
+    end
+  end
+
+  // The pair at stage 1 is (tone - 1, tone). Index 0 is shift -16.
+  assign weight_s1[0] = weight_new_r;
+  assign weight_s1[1] = weight_hist_r[ICFO_TONES-1];
+  assign weight_s1[2] = weight_hist_r[HIST-1];
+
+  // Pair products and powers
+  for (genvar a = 0; a < N_ANT; a++) begin : g_ant
+    ane_cmul #(
+        .A_W   (BIN_W),
+        .B_W   (BIN_W),
+        .OUT_W (PROD_W),
+        .SHIFT (0),
+        .CONJ_B(1'b1)
+    ) u_pair (
+        .i_clk (i_clk),
+        .i_a_re(y_prev_r[a].re),
+        .i_a_im(y_prev_r[a].im),
+        .i_b_re(y_r[a].re),
+        .i_b_im(y_r[a].im),
+        .o_p_re(pair_re[a]),
+        .o_p_im(pair_im[a])
+    );
+
+    always_ff @(posedge i_clk) begin
+      square_re_r[a] <= unsigned'(PROD_W'(y_r[a].re * y_r[a].re));
+      square_im_r[a] <= unsigned'(PROD_W'(y_r[a].im * y_r[a].im));
+      power_r[a] <= (PROD_W + 1)'(square_re_r[a]) + (PROD_W + 1)'(square_im_r[a]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    first_s2_r <= first_r;
+    first_s3_r <= first_s2_r;
+    first_s4_r <= first_s3_r;
+    last_s2_r <= last_r;
+    last_s3_r <= last_s2_r;
+    last_s4_r <= last_s3_r;
+    occ_s2_r <= occ_r;
+    occ_s3_r <= occ_s2_r;
+    occ_s4_r <= occ_s3_r;
+    weight_s2_r <= weight_s1;
+    weight_s3_r <= weight_s2_r;
+    weight_s4_r <= weight_s3_r;
+    pair_sum_re_r <= TERM_W'(pair_re[0]) + TERM_W'(pair_re[1]) + TERM_W'(pair_re[2]) +
+        TERM_W'(pair_re[3]);
+    pair_sum_im_r <= TERM_W'(pair_im[0]) + TERM_W'(pair_im[1]) + TERM_W'(pair_im[2]) +
+        TERM_W'(pair_im[3]);
+    power_sum_r <= TERM_W'(power_r[0]) + TERM_W'(power_r[1]) + TERM_W'(power_r[2]) +
+        TERM_W'(power_r[3]);
+  end
+
+  // Signed terms, then accumulate
+  always_ff @(posedge i_clk) begin
+    for (int unsigned s = 0; s < N_SHIFT; s++) begin
+      term_re_r[s] <= '0;
+      term_im_r[s] <= '0;
+      if (weight_s4_r[s].used) begin
+        term_re_r[s] <= weight_s4_r[s].neg ? -TERM_W'(pair_sum_re_r) : pair_sum_re_r;
+        term_im_r[s] <= weight_s4_r[s].neg ? -TERM_W'(pair_sum_im_r) : pair_sum_im_r;
+      end
+      term_power_r[s] <= occ_s4_r[s] ? power_sum_r : '0;
+    end
+    first_s5_r <= first_s4_r;
+    last_s5_r  <= last_s4_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (valid_s5_r) begin
+      for (int unsigned s = 0; s < N_SHIFT; s++) begin
+        if (first_s5_r) begin
+          corr_re_r[s] <= ACC_W'(term_re_r[s]);
+          corr_im_r[s] <= ACC_W'(term_im_r[s]);
+          energy_r[s]  <= ACC_W'(term_power_r[s]);
+        end else begin
+          corr_re_r[s] <= corr_re_r[s] + ACC_W'(term_re_r[s]);
+          corr_im_r[s] <= corr_im_r[s] + ACC_W'(term_im_r[s]);
+          energy_r[s]  <= energy_r[s] + ACC_W'(term_power_r[s]);
+        end
+      end
+    end
+  end
+
+  // Pick the shift, 0 on a tie
+  always_ff @(posedge i_clk) begin
+    for (int unsigned s = 0; s < N_SHIFT; s++) begin
+      magnitude_re_r[s] <= corr_re_r[s][ACC_W-1] ? ACC_W'(-corr_re_r[s]) : ACC_W'(corr_re_r[s]);
+      magnitude_im_r[s] <= corr_im_r[s][ACC_W-1] ? ACC_W'(-corr_im_r[s]) : ACC_W'(corr_im_r[s]);
+      metric_r[s] <= MAG_W'(magnitude_re_r[s]) + MAG_W'(magnitude_im_r[s]);
+    end
+  end
+
+  always_comb begin
+    best_shift = 2'sd0;
+    best_re = corr_re_r[1];
+    best_im = corr_im_r[1];
+    best_energy = energy_r[1];
+    if (metric_r[0] > metric_r[1] && metric_r[0] >= metric_r[2]) begin
+      best_shift = -2'sd1;
+      best_re = corr_re_r[0];
+      best_im = corr_im_r[0];
+      best_energy = energy_r[0];
+    end else if (metric_r[2] > metric_r[1] && metric_r[2] > metric_r[0]) begin
+      best_shift = 2'sd1;
+      best_re = corr_re_r[2];
+      best_im = corr_im_r[2];
+      best_energy = energy_r[2];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (metric_valid_r) begin
+      shift_r <= best_shift;
+      best_re_r <= best_re;
+      best_im_r <= best_im;
+      best_energy_r <= best_energy;
+    end
+  end
+
+  // Control
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r <= 1'b0;
+      first_r <= 1'b0;
+      last_r <= 1'b0;
+      valid_s2_r <= 1'b0;
+      valid_s3_r <= 1'b0;
+      valid_s4_r <= 1'b0;
+      valid_s5_r <= 1'b0;
+      acc_done_r <= 1'b0;
+      magnitude_valid_r <= 1'b0;
+      metric_valid_r <= 1'b0;
+      decide_valid_r <= 1'b0;
+    end else begin
+      valid_r <= i_valid;
+      first_r <= i_valid && i_first;
+      last_r <= i_valid && i_last;
+      valid_s2_r <= valid_r;
+      valid_s3_r <= valid_s2_r;
+      valid_s4_r <= valid_s3_r;
+      valid_s5_r <= valid_s4_r;
+      acc_done_r <= valid_s5_r && last_s5_r;
+      magnitude_valid_r <= acc_done_r;
+      metric_valid_r <= magnitude_valid_r;
+      decide_valid_r <= metric_valid_r;
+    end
+  end
+
+  // Ramp is the negated angle of sum H[k] H*[k+1]
+  ane_chest_angle #(
+      .IN_W(ACC_W)
+  ) u_angle (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(decide_valid_r),
+      .i_re   (best_re_r),
+      .i_im   (best_im_r),
+      .i_bound({1'b0, best_energy_r}),
+      .o_valid(angle_valid),
+      .o_angle(angle),
+      .o_mag  (coherent_mag),
+      .o_bound(energy_norm)
+  );
+
+  // Smoothing stays on while 2^16 |C| >= (2^16 - thresh) E
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      done_r   <= 1'b0;
+      ramp_r   <= '0;
+      smooth_r <= 1'b0;
+      o_shift  <= '0;
+    end else begin
+      done_r <= angle_valid;
+      if (angle_valid) begin
+        ramp_r <= -angle;
+        smooth_r <= !i_smooth_off && ((38'(coherent_mag) << 16) >=
+            38'(17'h10000 - 17'(i_smooth_thresh)) * 38'(energy_norm));
+        o_shift <= shift_r;
+      end
+    end
+  end
+
+  assign o_done   = done_r;
+  assign o_ramp   = ramp_r;
+  assign o_smooth = smooth_r;
+
+  a_done_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) done_r |=> !done_r);
+
+endmodule

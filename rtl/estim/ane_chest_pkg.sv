@@ -1,0 +1,106 @@
+// Word lengths and constants of the channel estimator
+package ane_chest_pkg;
+  import ane_pkg::*;
+
+  // Datapath widths
+  localparam int unsigned ROT_ITER = 16;
+  localparam int unsigned ANGLE_ITER = 16;
+  localparam int unsigned NORM_W = 20;
+  localparam int unsigned PROD_W = 32;
+  localparam int unsigned ACC_W = 48;
+  localparam int unsigned PAIR_ACC_W = 56;
+  localparam int unsigned NOISE_ACC_W = 56;
+  localparam int unsigned Z_SHIFT = 10;
+  localparam int unsigned Z_W = 20;
+  localparam int unsigned EPS_SCALE_W = 24;
+  localparam int unsigned STORE_DEPTH = 2048;
+  localparam int unsigned STORE_AW = 11;
+  localparam int unsigned STORE_W = N_ANT * 2 * BIN_W;
+  localparam int unsigned SCALE_W = 16;
+
+  typedef struct packed {
+    logic [SCALE_W-1:0] man;
+    logic signed [7:0]  exp;
+  } noise_scale_t;
+
+  // Noise scale 1 / (12 n_act (n_occ - 4)) as man * 2^(-15 - exp). The sum
+  // it scales is of |2E|^2, E being the second difference of the LTF
+  // difference, whose noise variance is 3 sigma^2 per antenna.
+  function automatic noise_scale_t noise_scale(input bw_e bw, input logic [2:0] n_act);
+    noise_scale_t scale;
+    scale = '{man: 16'd46995, exp: 8'sd15};
+    case (bw)
+      BW_80: begin
+        case (n_act)
+          3'd1: scale = '{man: 16'd46995, exp: 8'sd13};
+          3'd2: scale = '{man: 16'd46995, exp: 8'sd14};
+          3'd3: scale = '{man: 16'd62660, exp: 8'sd15};
+          default: scale = '{man: 16'd46995, exp: 8'sd15};
+        endcase
+      end
+      BW_160: begin
+        case (n_act)
+          3'd1: scale = '{man: 16'd46798, exp: 8'sd14};
+          3'd2: scale = '{man: 16'd46798, exp: 8'sd15};
+          3'd3: scale = '{man: 16'd62398, exp: 8'sd16};
+          default: scale = '{man: 16'd46798, exp: 8'sd16};
+        endcase
+      end
+      default: begin
+        case (n_act)
+          3'd1: scale = '{man: 16'd46701, exp: 8'sd15};
+          3'd2: scale = '{man: 16'd46701, exp: 8'sd16};
+          3'd3: scale = '{man: 16'd62268, exp: 8'sd17};
+          default: scale = '{man: 16'd46701, exp: 8'sd17};
+        endcase
+      end
+    endcase
+    return scale;
+  endfunction
+
+  // Noise scale 1 / (2 n_act n_occ) for the LTF difference, in the same form
+  function automatic noise_scale_t ltf_noise_scale(input bw_e bw, input logic [2:0] n_act);
+    noise_scale_t scale;
+    logic signed [7:0] bw_exp;
+    case (bw)
+      BW_80:   bw_exp = 8'sd0;
+      BW_160:  bw_exp = 8'sd1;
+      default: bw_exp = 8'sd2;
+    endcase
+    case (n_act)
+      3'd1:    scale = '{man: 16'd34953, exp: 8'sd10 + bw_exp};
+      3'd2:    scale = '{man: 16'd34953, exp: 8'sd11 + bw_exp};
+      3'd3:    scale = '{man: 16'd46603, exp: 8'sd12 + bw_exp};
+      default: scale = '{man: 16'd34953, exp: 8'sd12 + bw_exp};
+    endcase
+    return scale;
+  endfunction
+
+  // 2^40 / (N (k_max + 2)), which turns the slope angle into eps with 16
+  // fraction bits
+  function automatic logic [EPS_SCALE_W-1:0] eps_scale(input bw_e bw);
+    case (bw)
+      BW_80:   return 24'd8837381;
+      BW_160:  return 24'd2223068;
+      default: return 24'd557498;
+    endcase
+  endfunction
+
+  // Segment ends of the occupied band, where smoothing and the noise
+  // second difference have no neighbour on one side
+  function automatic logic is_band_edge(input logic signed [TONE_W-1:0] tone,
+                                        input logic [10:0] k_max);
+    logic signed [TONE_W-1:0] edge_pos;
+    edge_pos = signed'(TONE_W'(k_max));
+    return (tone == -edge_pos) || (tone == -TONE_W'(2)) || (tone == TONE_W'(2)) ||
+        (tone == edge_pos);
+  endfunction
+
+  function automatic logic is_occupied(input logic signed [TONE_W-1:0] tone,
+                                       input logic [10:0] k_max);
+    int magnitude;
+    magnitude = (tone < 0) ? -int'(tone) : int'(tone);
+    return (magnitude >= 2) && (magnitude <= int'(k_max));
+  endfunction
+
+endpackage
