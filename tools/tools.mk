@@ -10,5 +10,5 @@ SIM_RUN = $(SIM) sim -f $(1) --top $(2) --seed $(3) $(4)
 # $(call SIM_RANDOM_STATE,seed,module)
 SIM_RANDOM_STATE = --two-state=random:$(1) --two-state-module $(2)
 
-# $(call ELAB_RUN,filelist,top)
-ELAB_RUN = $(SYNTH) lint --top $(2) --rules chip --no-latches -f $(1)
+# $(call ELAB_RUN,filelist,top,macro model filelist): macro models are trusted, not judged
+ELAB_RUN = $(SYNTH) lint --top $(2) --rules chip --no-latches $(addprefix --ours ,$(shell cat $(3))) -f $(1)
