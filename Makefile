@@ -1,9 +1,10 @@
 # Aneto-OFDMRX build and test targets
 BUILD ?= build
+JOBS ?= 2
 PYTHON ?= python3
 TOP := ane_ofdmrx
 RTL_F := rtl/ane_ofdmrx.f
-SIM_F := rtl/ane_ofdmrx_sim.f
+MODELS_F := rtl/macro_models.f
 
 include tools/tools.mk
 
@@ -20,6 +21,7 @@ UNIT_TESTS :=
 TOP_TESTS :=
 include $(sort $(wildcard dv/unit/*/test.mk))
 -include dv/top/test.mk
+-include dv/mutants/mutants.mk
 
 ALL_TESTS := $(UNIT_TESTS) $(TOP_TESTS)
 
@@ -29,18 +31,18 @@ all: lint test elab
 
 # Lint
 lint:
-	verilator --lint-only -Wall -Wno-MULTITOP -f $(RTL_F) --top-module $(TOP) rtl/lint/ane_waivers.vlt
-	slang --top $(TOP) -f $(RTL_F) -Weverything -Wno-unused-but-set-net --error-limit=20
+	verilator --lint-only -Wall -f $(RTL_F) -f $(MODELS_F) --top-module $(TOP) rtl/lint/ane_waivers.vlt
+	slang --top $(TOP) -f $(RTL_F) -f $(MODELS_F) --error-limit=20
 
 # Tests: each test writes its verdict to $(BUILD)/results
 test:
 	@rm -rf $(BUILD)/results && mkdir -p $(BUILD)/results
-	-@$(MAKE) -k --no-print-directory $(addprefix test-,$(ALL_TESTS))
+	-@$(MAKE) -k -j$(JOBS) --no-print-directory $(addprefix test-,$(ALL_TESTS))
 	@$(PYTHON) dv/summarize.py $(BUILD)/results dv/known_issues.txt $(ALL_TESTS)
 
 # Structural checks by the synthesis tool
 elab:
-	$(call ELAB_RUN,$(RTL_F),$(TOP))
+	$(call ELAB_RUN,$(RTL_F),$(TOP),$(MODELS_F))
 
 clean:
 	rm -rf $(BUILD)

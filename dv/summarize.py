@@ -29,5 +29,6 @@ for name in failed:
 if not tests:
     print("no tests were run")
     sys.exit(1)
-print(f"{len(passed)} passed, {len(failed)} failed, {len(known_failed)} known issues")
+print(f"{len(known_failed)} known issues")
+print(f"{len(passed)} passed, {len(failed)} failed")
 sys.exit(1 if failed else 0)
