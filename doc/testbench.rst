@@ -1,0 +1,262 @@
+Top-level testbench
+===================
+
+The top-level testbench ``tb_ane_ofdmrx`` plays one case of the reference
+model through the whole receiver and checks every port against the model's
+expected files. It is written from the interface page, the air interface page
+and the file formats of the verification page, and it sees the design only
+through the ports of ``ane_ofdmrx``. It compiles under the simulator and
+under Verilator 5.052 (``--binary --timing``) and uses no UVM and no
+``randomize()``. Random choices come from ``$urandom`` under the run's seed.
+
+Structure
+---------
+
+The testbench instantiates the block with every port connected by name and
+surrounds it with one model per port. They share the expected values and
+the running counts through ``ane_tb_pkg``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``ane_tb_pkg.sv``
+     - loading of the case files, the PPDU table, the header CRC and
+       whitening sequence, the sign comparison, check and error counts
+   * - ``ane_tb_frontend.sv``
+     - front end, plays ``samples.hex``
+   * - ``ane_tb_hdr_decoder.sv``
+     - header decoder, answers header requests
+   * - ``ane_tb_llr_sink.sv``
+     - LDPC decoder, takes the soft-bit stream
+   * - ``ane_tb_rpt_sink.sv``
+     - report reader
+   * - ``ane_tb_dbg_tap.sv``
+     - debug tap reader
+   * - ``tb_ane_ofdmrx.sv``
+     - clock, reset, APB host, the two test flows, assertions, watchdog
+   * - ``tb.f``, ``files.f``
+     - the testbench files, and the design's lists followed by ``tb.f``
+
+The clock period is two time units. The design and the models carry no
+time scale, so cycles are the only unit that the logs use.
+
+Models
+------
+
+**Front end.** It streams ``samples.hex`` with ``$fscanf``, one line a cycle,
+``repeat`` times back to back. During reset it already presents the first
+line that holds a sample, so that the first cycle after every reset carries
+a sample. The leading idle lines that this skips do not change the sample
+count. Every sample presented outside reset must find ``o_s_tready`` high,
+and a dropped sample is an error.
+
+**Header decoder.** It collects each request, checks the beat count (10, 20
+or 39), the TKEEP of every beat and a constant TUSER, undoes the whitening
+with S7, adds the repeats of each of the 48 header bits, takes the sign and
+checks the CRC. The decoded header must equal the one sent, and the request's
+soft bits are compared with the model's HDR line like a DATA symbol. The
+answer carries the request's PPDU number and goes out ``HDR_LATENCY`` cycles
+after the last beat. A second request while an answer is still due is an
+error unless the latency exceeds the header timeout.
+
+The header request also tells the testbench which PPDU of the case a PPDU
+number stands for: it is the latest PPDU sent whose ``T0`` the front end has
+passed. A PPDU that the block misses therefore shows as one error, and the
+later PPDUs are still checked against the right expected values. Numbers
+that never made a request are taken in order.
+
+**LDPC sink.** ``i_llr_tready`` is high in ``LLR_READY_PCT`` percent of the
+cycles, and with ``LLR_STALL_PER_MILLE`` a stall of ``LLR_STALL_CYCLES``
+cycles starts in that many cycles per thousand. Every accepted beat is
+checked against the position the interface page gives for it: PPDU number,
+data symbol, stream in round-robin order, ``first_beat``, ``last_beat``,
+``first_sym``, ``last_sym``, TKEEP and TLAST. An abort beat must have TKEEP
+and TDATA zero, stream 0, TLAST set, and belong to an open PPDU whose
+expected reason is not 0. A reset closes the open PPDU without a check.
+
+**Report reader.** ``i_rpt_tready`` is high in ``RPT_READY_PCT`` percent of
+the cycles. Each report is checked as below.
+
+**Debug tap.** ``CTRL.DBG_EN`` is set in every traffic test. Within a symbol
+the tap must show data tones only, in ascending order, and every data tone
+once. The EVM against the ideal points is summed over the DATA tones of the
+received PPDUs and the present streams, as the verification page defines it.
+The distance to the model's own equalized tones and the EVM of the HDR
+symbols are printed, but not bounded.
+
+**APB host.** ``apb_write`` and ``apb_read`` run a setup and an access phase,
+drive a random PPROT, require PREADY in the access phase and compare PSLVERR
+with the expected value.
+
+Checks and bounds
+-----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Bound
+   * - Sure soft bits of the wrong sign, summed over the run
+     - ``sure_mismatch_max`` of the summary, times ``repeat``
+   * - Hard-decision errors against the bits sent
+     - twice the model's errors plus the bound above
+   * - EVM of the DATA tones on the tap
+     - ``evm_limit_db`` (the model's EVM plus 0.5 dB)
+   * - Report ``ltf_cnt``
+     - ``t0_tol`` samples from the model's ``T0``, plus the samples of the
+       earlier passes
+   * - Report ``cfo`` (modulo 2^32)
+     - ``cfo_tol``
+   * - Report ``rssi_qdb``
+     - ``rssi_tol_qdb``
+   * - Report ``snr_qdb`` of each present stream, received PPDUs only
+     - ``snr_tol_qdb``, the model's value clipped to 0 .. 255; absent
+       streams read 0
+   * - Report ``ppdu``, ``kind``, ``reason``, ``reserved``
+     - exact; the reports number the PPDUs from 0 after reset, with no gap
+   * - Report flags and ``hdr_info``
+     - aborted bit set exactly when the reason is not 0, both header bits
+       set when received, CRC bit and info equal to the decoder's answer
+   * - Reports and PPDUs closed by TLAST at the end
+     - every PPDU sent has a report, and every received PPDU its TLAST
+   * - Counters at the end
+     - ``CNT_PPDU_OK``, ``CNT_HDR_CRC``, ``CNT_SIG_LOSS``,
+       ``CNT_HDR_TIMEOUT``, ``CNT_OVERFLOW`` and ``CNT_HDR_STALE`` equal the
+       case's PPDUs of each reason, ``CNT_RPT_DROP`` zero, ``CNT_DETECT`` at
+       least the PPDUs sent; a counter keeps its value when read and reads 0
+       after a write
+   * - Status and interrupt at the end
+     - ``STATUS`` reads ARMED only, ``PPDU_DONE`` is set, ``o_irq`` is high,
+       and both clear after a write of 1 to ``PPDU_DONE``
+
+The traffic flow ends when the front end has played the file, every report
+has arrived and the soft-bit stream has been idle for 64 cycles, or 150,000
+cycles after the last sample, whichever comes first.
+
+These concurrent assertions run in every test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Property
+   * - ``a_llr_stable``, ``a_hdr_req_stable``, ``a_rpt_stable``
+     - payload stable and valid held while valid is high and ready low
+   * - ``a_ready_outside_reset``
+     - ``o_s_tready``, ``o_hdr_rsp_ready`` and ``o_pready`` high in every
+       cycle outside reset, the first one included
+   * - ``a_quiet_in_reset``
+     - from the second reset cycle on, the three readies, every output
+       valid and ``o_irq`` low
+   * - ``a_known_controls``, ``a_known_payload``
+     - no X on a valid, ready or ``o_irq`` outside reset, nor on a payload
+       while its valid is high
+
+A cycle watchdog (``MAX_CYCLES``, by default the case's cycles times
+``repeat`` plus 300,000) ends a run with an error. A run passes when at least
+one check ran and none failed, and it prints ``PASS tb_ane_ofdmrx`` with the
+check count. The last lines of every run give the simulation speed in cycles
+per second of wall time.
+
+Tests
+-----
+
+Each test first runs the stimulus generator into ``build/<test>`` and then
+the simulator.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Make target
+     - Case, seed
+     - What it adds
+   * - ``test-top_bpsk_80``
+     - ``one_stream.bpsk_80``, 1
+     - two BPSK PPDUs at 80 MHz, CP 1/4, 16 us apart
+   * - ``test-top_mixed_80``
+     - ``one_stream.mixed_80``, 1
+     - BPSK, QPSK, 16-QAM and 64-QAM back to back, CP 1/4 and 1/16
+   * - ``test-top_mixed_160``
+     - ``one_stream.mixed_160``, 1
+     - the same at 160 MHz
+   * - ``test-top_mixed_320``
+     - ``one_stream.mixed_320``, 1
+     - the same at 320 MHz, 2 or 3 data symbols each
+   * - ``test-top_backpressure``
+     - ``one_stream.qam64_cp16_80``, 2
+     - LLR ready 60 % with 3000-cycle stalls, header port ready 40 % and
+       answers after 1000 cycles, report reader ready 20 %
+   * - ``test-top_reset``
+     - ``one_stream.bpsk_80``, 3
+     - reset for 16 cycles at sample 6000 (DATA of the first PPDU), then a
+       sample and an APB read in the first cycle after reset and the whole
+       case again
+   * - ``test-top_bad_crc``
+     - ``corner.bad_crc``, 4
+     - a PPDU with a bad header CRC, then a good one
+   * - ``test-top_registers``
+     - none, 5
+     - reset values, read-write fields, byte strobes, writes to read-only
+       registers, commit while idle, ARMED, W1C, counter clear, PSLVERR and
+       read zero on unmapped addresses, reset after writes with a read in the
+       first cycle after it
+
+After reset, and again after the reset of ``test-top_reset``, the traffic
+flow reads ``ID`` in the first cycle, writes ``CARRIER`` from the summary,
+commits and waits for ``COMMIT`` to clear, then writes ``LLR_SHIFT``,
+``IRQ_ENABLE`` (``PPDU_DONE``) and ``CTRL`` (``ENABLE``, ``DBG_EN`` and
+``SMOOTH_OFF`` from the summary). The thresholds keep their reset values.
+
+Running a case
+--------------
+
+Any case of ``python3 -m dv.model.stimulus --list`` runs by hand like this:
+
+.. code-block:: none
+
+   python3 -m dv.model.stimulus --case corner.truncated --out build/trunc
+   <simulator> -f dv/top/files.f --top tb_ane_ofdmrx --seed 7 \
+       +CASE_DIR=build/trunc +RUN_DIR=build/trunc +LLR_READY_PCT=80
+
+where the simulator is called as ``SIM_RUN`` in the tools folder does. The
+plusargs are ``CASE_DIR``, ``RUN_DIR`` (for the wall-clock file), ``TEST``
+(``traffic`` or ``registers``), ``RESET_AT`` (sample count),
+``MAX_CYCLES``, ``HDR_LATENCY`` (300), ``HDR_READY_PCT``, ``HDR_TIMEOUT``
+(written to the register when given), ``LLR_READY_PCT``,
+``LLR_STALL_PER_MILLE``, ``LLR_STALL_CYCLES`` (2000) and ``RPT_READY_PCT``,
+with 100 % ready by default. Under Verilator, ``$error`` stops the run unless
+``+verilator+error+limit+1000`` is given.
+
+Results
+-------
+
+.. list-table:: Simulation speed, seven tests in parallel on an 8-core machine
+   :header-rows: 1
+
+   * - Run
+     - Cycles
+     - Cycles per second
+   * - ``test-top_bpsk_80``
+     - 84,131
+     - 3,128
+   * - ``test-top_reset``
+     - 111,144
+     - 3,163
+   * - ``test-top_bad_crc`` (no PPDU acquired)
+     - 228,372
+     - 12,663
+
+A lone run of ``one_stream.bpsk_80`` reached 4,484 cycles per second. The
+seven traffic tests took 51 s of wall time together, and 3 minutes 43 s of
+processor time.
+
+The testbench alone, with the block's ports tied off, compiled and ran under
+both simulators. Every top-level test fails on the current design, and
+``dv/known_issues.txt`` gives the reason of each. The reset test passes every
+check of the reset itself, and the soft-bit order, TKEEP, TLAST, header
+decoding and hard decisions pass wherever a PPDU is acquired with the right
+``T0``. Not run yet: the MIMO and the remaining corner cases
+of the model, the header timeout, the report FIFO overflow, a commit during a
+PPDU, and the Verilator build on the whole design.

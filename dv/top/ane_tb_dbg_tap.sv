@@ -1,0 +1,94 @@
+// Debug tap reader: tone order and EVM of the equalized tones on the Q8 grid
+module ane_tb_dbg_tap
+  import ane_pkg::*;
+  import ane_tb_pkg::*;
+(
+  input  logic i_clk,
+  input  logic i_rst_n,
+  input  logic i_valid,
+  input  logic [DBG_W-1:0] i_data
+);
+
+  // Symbol being shown
+  bit in_symbol;
+  bit [PPDU_W-1:0] ppdu;
+  kind_e kind;
+  bit [DSYM_W-1:0] dsym;
+  int last_tone;
+  int tones;
+
+  function automatic void close_symbol();
+    int expected;
+    expected = int'(n_data_tones(case_bw()));
+    check(tones == expected, $sformatf("tap PPDU %0d kind %0d symbol %0d: %0d tones, expected %0d",
+                                       ppdu, kind, dsym, tones, expected));
+    in_symbol = 1'b0;
+  endfunction
+
+  function automatic void add_tone(dbg_t record);
+    int index;
+    int present;
+    bit [31:0] key;
+    eq_exp_t expected;
+    real error_i, error_q, model_i, model_q, ideal_i, ideal_q;
+
+    index = case_index(int'(record.ppdu));
+    if (ppdu_table[index].reason != 0 && record.kind == KIND_DATA) return;
+    key = eq_key(index, int'(record.kind), int'(record.dsym), int'(record.tone));
+    if (!eq_table.exists(key)) begin
+      check(0, $sformatf("tap PPDU %0d kind %0d symbol %0d tone %0d not in the model", record.ppdu,
+                         record.kind, record.dsym, record.tone));
+      return;
+    end
+    expected = eq_table[key];
+    present = (record.kind == KIND_DATA) ? ppdu_table[index].n_ss : 1;
+    for (int i = 0; i < present; i++) begin
+      ideal_i = real'($signed(expected.ideal[2*i]));
+      ideal_q = real'($signed(expected.ideal[2*i+1]));
+      model_i = real'($signed(expected.x[2*i]));
+      model_q = real'($signed(expected.x[2*i+1]));
+      error_i = real'($signed(record.x[i].re)) - ideal_i;
+      error_q = real'($signed(record.x[i].im)) - ideal_q;
+      if (record.kind == KIND_DATA) begin
+        tap_error_power += error_i * error_i + error_q * error_q;
+        tap_ideal_power += ideal_i * ideal_i + ideal_q * ideal_q;
+        tap_model_power += (real'($signed(record.x[i].re)) - model_i) ** 2
+                         + (real'($signed(record.x[i].im)) - model_q) ** 2;
+        tap_data_tones++;
+      end else begin
+        tap_hdr_error_power += error_i * error_i + error_q * error_q;
+        tap_hdr_ideal_power += ideal_i * ideal_i + ideal_q * ideal_q;
+      end
+    end
+  endfunction
+
+  always @(posedge i_clk) begin
+    dbg_t record;
+    if (!i_rst_n) begin
+      in_symbol = 1'b0;
+    end else if (i_valid) begin
+      record = dbg_t'(i_data);
+      tap_records++;
+      if (in_symbol && (record.ppdu != ppdu || record.kind != kind || record.dsym != dsym))
+        close_symbol();
+      if (!in_symbol) begin
+        in_symbol = 1'b1;
+        ppdu = record.ppdu;
+        kind = record.kind;
+        dsym = record.dsym;
+        tones = 0;
+        last_tone = -100000;
+        check(record.kind == KIND_HDR || record.kind == KIND_DATA,
+              $sformatf("tap PPDU %0d shows kind %0d", record.ppdu, record.kind));
+      end
+      check(int'(record.tone) > last_tone && is_data_tone(case_bw(), int'(record.tone)),
+            $sformatf("tap PPDU %0d kind %0d symbol %0d: tone %0d after %0d", record.ppdu,
+                      record.kind, record.dsym, record.tone, last_tone));
+      last_tone = int'(record.tone);
+      tones++;
+      if (tones == int'(n_data_tones(case_bw()))) close_symbol();
+      if (ppdu_table.size() != 0) add_tone(record);
+    end
+  end
+
+endmodule

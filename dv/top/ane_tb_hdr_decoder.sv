@@ -1,0 +1,154 @@
+// Header decoder model: despreads the HDR soft bits, checks the CRC and answers late
+module ane_tb_hdr_decoder
+  import ane_pkg::*;
+  import ane_tb_pkg::*;
+(
+  input  logic i_clk,
+  input  logic i_rst_n,
+  input  logic i_req_tvalid,
+  input  logic [BEAT_W-1:0] i_req_tdata,
+  input  logic [BEAT_LLRS-1:0] i_req_tkeep,
+  input  logic i_req_tlast,
+  input  logic [PPDU_W-1:0] i_req_tuser,
+  output logic o_req_tready,
+  output logic o_rsp_valid,
+  output logic [PPDU_W-1:0] o_rsp_ppdu,
+  output logic o_rsp_crc_ok,
+  output logic [HDR_INFO_W-1:0] o_rsp_info,
+  input  logic i_rsp_ready
+);
+
+  typedef struct packed {
+    longint due;
+    bit [PPDU_W-1:0] ppdu;
+    bit crc_ok;
+    bit [HDR_INFO_W-1:0] info;
+  } response_t;
+
+  int latency;
+  int ready_percent;
+  int timeout;
+  longint cycle;
+  response_t pending[$];
+
+  // Request being collected
+  bit active;
+  bit [PPDU_W-1:0] request_ppdu;
+  int beats;
+  int soft_count;
+  int soft_bits[SOFT_MAX];
+  int requests;
+
+  initial begin
+    if (!$value$plusargs("HDR_LATENCY=%d", latency)) latency = 300;
+    if (!$value$plusargs("HDR_READY_PCT=%d", ready_percent)) ready_percent = 100;
+    if (!$value$plusargs("HDR_TIMEOUT=%d", timeout)) timeout = 1440;
+    o_req_tready = 1'b0;
+    o_rsp_valid = 1'b0;
+    o_rsp_ppdu = '0;
+    o_rsp_crc_ok = 1'b0;
+    o_rsp_info = '0;
+    cycle = 0;
+  end
+
+  // Undo the whitening, add each header bit's repeats and check the CRC
+  function automatic void decode_request();
+    int index;
+    int total_bits;
+    int sum[HDR_BITS];
+    bit [HDR_BITS-1:0] hdr;
+    soft_vec_t sign;
+    bit crc_ok;
+    response_t response;
+
+    total_bits = int'(n_data_tones(case_bw()));
+    index = case_index(int'(request_ppdu));
+    check(beats == beats_per_symbol(total_bits),
+          $sformatf("header request of PPDU %0d: %0d beats, expected %0d", request_ppdu, beats,
+                    beats_per_symbol(total_bits)));
+    check(soft_count == total_bits,
+          $sformatf("header request of PPDU %0d: %0d soft bits, expected %0d", request_ppdu,
+                    soft_count, total_bits));
+
+    for (int j = 0; j < HDR_BITS; j++) sum[j] = 0;
+    sign = '0;
+    for (int t = 0; t < soft_count; t++) begin
+      sign[t] = soft_bits[t] < 0;
+      sum[t % HDR_BITS] += s7_bit(t) ? -soft_bits[t] : soft_bits[t];
+    end
+    for (int j = 0; j < HDR_BITS; j++) hdr[j] = sum[j] < 0;
+    crc_ok = header_crc_ok(hdr);
+
+    if (index < ppdu_table.size()) begin
+      check(hdr == ppdu_table[index].hdr,
+            $sformatf("header of PPDU %0d decoded as %h, sent %h", request_ppdu, hdr,
+                      ppdu_table[index].hdr));
+      compare_soft(index, int'(KIND_HDR), 0, 0, sign, soft_count);
+    end
+
+    response.due = cycle + longint'(latency);
+    response.ppdu = request_ppdu;
+    response.crc_ok = crc_ok;
+    response.info = hdr[HDR_INFO_W-1:0];
+    pending.push_back(response);
+    requests++;
+  endfunction
+
+  // Request beats
+  always @(posedge i_clk) begin
+    cycle <= cycle + 1;
+    o_req_tready <= i_rst_n && ($urandom_range(99) < ready_percent);
+    if (!i_rst_n) begin
+      active = 1'b0;
+      pending.delete();
+    end else if (i_req_tvalid && o_req_tready) begin
+      if (!active) begin
+        check(pending.size() == 0 || latency > timeout,
+              $sformatf("header request of PPDU %0d while PPDU %0d is outstanding", i_req_tuser,
+                        pending.size() ? pending[0].ppdu : 0));
+        active = 1'b1;
+        request_ppdu = i_req_tuser;
+        if (ppdu_table.size() != 0) place_ppdu(int'(i_req_tuser));
+        beats = 0;
+        soft_count = 0;
+      end
+      check(i_req_tuser == request_ppdu,
+            $sformatf("header request TUSER changed from %0d to %0d", request_ppdu, i_req_tuser));
+      for (int j = 0; j < BEAT_LLRS; j++) begin
+        if (i_req_tkeep[j]) begin
+          if (soft_count < SOFT_MAX) soft_bits[soft_count] = int'($signed(i_req_tdata[8*j+:8]));
+          soft_count++;
+        end
+      end
+      if (!i_req_tlast)
+        check(&i_req_tkeep, $sformatf("header request of PPDU %0d: partial TKEEP %h before TLAST",
+                                      request_ppdu, i_req_tkeep));
+      beats++;
+      if (i_req_tlast) begin
+        active = 1'b0;
+        decode_request();
+      end
+    end
+  end
+
+  // Responses
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_rsp_valid <= 1'b0;
+    end else begin
+      if (o_rsp_valid && i_rsp_ready) begin
+        hdr_answers[int'(o_rsp_ppdu)] = '{crc_ok: o_rsp_crc_ok, info: o_rsp_info};
+        void'(pending.pop_front());
+      end
+      if (pending.size() != 0 && pending[0].due <= cycle) begin
+        o_rsp_valid <= 1'b1;
+        o_rsp_ppdu <= pending[0].ppdu;
+        o_rsp_crc_ok <= pending[0].crc_ok;
+        o_rsp_info <= pending[0].info;
+      end else begin
+        o_rsp_valid <= 1'b0;
+      end
+    end
+  end
+
+endmodule

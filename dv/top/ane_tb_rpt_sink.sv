@@ -1,0 +1,115 @@
+// Report reader: checks each report against the case within the summary's tolerances
+module ane_tb_rpt_sink
+  import ane_pkg::*;
+  import ane_tb_pkg::*;
+(
+  input  logic i_clk,
+  input  logic i_rst_n,
+  input  logic i_tvalid,
+  input  logic [RPT_W-1:0] i_tdata,
+  output logic o_tready
+);
+
+  int ready_percent;
+
+  initial begin
+    if (!$value$plusargs("RPT_READY_PCT=%d", ready_percent)) ready_percent = 100;
+    o_tready = 1'b0;
+  end
+
+  always @(posedge i_clk) o_tready <= i_rst_n && ($urandom_range(99) < ready_percent);
+
+  function automatic void check_report(report_t report);
+    int ppdu;
+    int index;
+    int expected_reason;
+    ppdu_exp_t sent;
+    report_exp_t model;
+    hdr_answer_t answer;
+    longint t0;
+    int tolerance;
+
+    ppdu = int'(report.ppdu);
+    if (!ppdu_index.exists(ppdu)) place_by_t0(ppdu, longint'(report.ltf_cnt));
+    index = case_index(ppdu);
+    sent = ppdu_table[index];
+    expected_reason = sent.reason;
+    $display("report PPDU %0d: reason %0d flags %h info %h rssi %0d snr %0d %0d %0d %0d cfo %0d ltf %0d sat %0d",
+             ppdu, report.reason, report.flags, report.hdr_info, report.rssi_qdb,
+             report.snr_qdb[0], report.snr_qdb[1], report.snr_qdb[2], report.snr_qdb[3],
+             $signed(report.cfo), report.ltf_cnt, report.sat_count);
+
+    // Identity and verdict
+    check(ppdu == reports_seen % 256,
+          $sformatf("report for PPDU %0d, expected PPDU %0d", ppdu, reports_seen % 256));
+    check(report.kind == 4'd0 && report.reserved == '0,
+          $sformatf("report of PPDU %0d: kind %0d, reserved bits set", ppdu, report.kind));
+    check(int'(report.reason) == expected_reason,
+          $sformatf("report of PPDU %0d: reason %0d, expected %0d", ppdu, report.reason,
+                    expected_reason));
+    check(report.flags[2] == (expected_reason != 0) && report.flags[7:4] == '0,
+          $sformatf("report of PPDU %0d: flags %h, aborted bit wrong", ppdu, report.flags));
+    if (expected_reason == 0)
+      check(report.flags[1:0] == 2'b11,
+            $sformatf("report of PPDU %0d: flags %h, header bits clear", ppdu, report.flags));
+    if (expected_reason == 1)
+      check(report.flags[1:0] == 2'b00,
+            $sformatf("report of PPDU %0d: flags %h after a CRC failure", ppdu, report.flags));
+
+    // Header as answered
+    if (hdr_answers.exists(ppdu)) begin
+      answer = hdr_answers[ppdu];
+      check(report.flags[0] == answer.crc_ok && report.hdr_info == answer.info,
+            $sformatf("report of PPDU %0d: CRC flag %0d info %h, answered %0d %h", ppdu,
+                      report.flags[0], report.hdr_info, answer.crc_ok, answer.info));
+    end else begin
+      check(report.flags[0] == 1'b0, $sformatf("report of PPDU %0d: CRC flag set, no answer",
+                                              ppdu));
+    end
+
+    // Measurements
+    if (!report_table.exists(index)) return;
+    model = report_table[index];
+    t0 = model.ltf_cnt + longint'(case_pass(ppdu)) * samples_per_pass;
+    tolerance = summary_int("t0_tol", 2);
+    check(abs64(wrap_diff32(longint'(report.ltf_cnt), t0)) <= tolerance,
+          $sformatf("report of PPDU %0d: ltf_cnt %0d, model %0d, tolerance %0d", ppdu,
+                    report.ltf_cnt, t0, tolerance));
+    tolerance = summary_int("cfo_tol", 0);
+    check(abs64(wrap_diff32(longint'(report.cfo), model.cfo)) <= tolerance,
+          $sformatf("report of PPDU %0d: cfo %0d, model %0d, tolerance %0d", ppdu,
+                    $signed(report.cfo), model.cfo, tolerance));
+    tolerance = summary_int("rssi_tol_qdb", 4);
+    check(abs64(longint'($signed(report.rssi_qdb)) - model.rssi_qdb) <= tolerance,
+          $sformatf("report of PPDU %0d: rssi %0d qdB, model %0d, tolerance %0d", ppdu,
+                    $signed(report.rssi_qdb), model.rssi_qdb, tolerance));
+    if (expected_reason != 0) return;
+    tolerance = summary_int("snr_tol_qdb", 8);
+    for (int i = 0; i < N_SS_MAX; i++) begin
+      if (i < sent.n_ss)
+        check(abs64(longint'(report.snr_qdb[i]) - longint'(clip_qdb(int'(model.snr_qdb[i]))))
+              <= tolerance,
+              $sformatf("report of PPDU %0d: stream %0d SNR %0d qdB, model %0d, tolerance %0d",
+                        ppdu, i, report.snr_qdb[i], $signed(model.snr_qdb[i]), tolerance));
+      else
+        check(report.snr_qdb[i] == 8'd0,
+              $sformatf("report of PPDU %0d: SNR %0d for absent stream %0d", ppdu,
+                        report.snr_qdb[i], i));
+    end
+  endfunction
+
+  function automatic int clip_qdb(int value);
+    if (value < 0) return 0;
+    if (value > 255) return 255;
+    return value;
+  endfunction
+
+  always @(posedge i_clk) begin
+    if (i_rst_n && i_tvalid && o_tready) begin
+      if (ppdu_table.size() == 0) check(0, "report with no PPDU sent");
+      else check_report(report_t'(i_tdata));
+      reports_seen++;
+    end
+  end
+
+endmodule

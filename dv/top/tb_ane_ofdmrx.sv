@@ -1,0 +1,642 @@
+// Top-level testbench: plays one case through the receiver and checks every port
+module tb_ane_ofdmrx;
+  import ane_pkg::*;
+  import ane_tb_pkg::*;
+
+  localparam logic [3:0] INSTANCE_ID = 4'h9;
+  localparam int unsigned DRAIN_CYCLES = 150000;
+
+  // Register map
+  localparam logic [11:0] ADDR_ID = 12'h000;
+  localparam logic [11:0] ADDR_VERSION = 12'h004;
+  localparam logic [11:0] ADDR_INSTANCE = 12'h008;
+  localparam logic [11:0] ADDR_STATUS = 12'h00C;
+  localparam logic [11:0] ADDR_CTRL = 12'h010;
+  localparam logic [11:0] ADDR_COMMIT = 12'h014;
+  localparam logic [11:0] ADDR_CARRIER = 12'h018;
+  localparam logic [11:0] ADDR_CARRIER_LIVE = 12'h01C;
+  localparam logic [11:0] ADDR_DET_THRESH = 12'h020;
+  localparam logic [11:0] ADDR_DET_PLATEAU = 12'h024;
+  localparam logic [11:0] ADDR_FT_WINDOW = 12'h028;
+  localparam logic [11:0] ADDR_HDR_TIMEOUT = 12'h02C;
+  localparam logic [11:0] ADDR_LOSS_SHIFT = 12'h030;
+  localparam logic [11:0] ADDR_SMOOTH_THRESH = 12'h034;
+  localparam logic [11:0] ADDR_LLR_SHIFT = 12'h038;
+  localparam logic [11:0] ADDR_IRQ_STATUS = 12'h040;
+  localparam logic [11:0] ADDR_IRQ_ENABLE = 12'h044;
+  localparam logic [11:0] ADDR_CNT_DETECT = 12'h080;
+  localparam logic [11:0] ADDR_CNT_PPDU_OK = 12'h084;
+  localparam logic [11:0] ADDR_CNT_FALSE_ALARM = 12'h088;
+  localparam logic [11:0] ADDR_CNT_HDR_CRC = 12'h08C;
+  localparam logic [11:0] ADDR_CNT_HDR_RANGE = 12'h090;
+  localparam logic [11:0] ADDR_CNT_HDR_TIMEOUT = 12'h094;
+  localparam logic [11:0] ADDR_CNT_OVERFLOW = 12'h098;
+  localparam logic [11:0] ADDR_CNT_SIG_LOSS = 12'h09C;
+  localparam logic [11:0] ADDR_CNT_RPT_DROP = 12'h0A0;
+  localparam logic [11:0] ADDR_CNT_HDR_STALE = 12'h0A4;
+
+  // Reset values of the sync thresholds (sync unit page)
+  localparam logic [31:0] DET_THRESH_RESET = 32'h0000_8000;
+  localparam logic [31:0] DET_PLATEAU_RESET = 32'd24;
+  localparam logic [31:0] FT_WINDOW_RESET = 32'd77;
+
+  // Interrupt bits
+  localparam int unsigned IRQ_PPDU_DONE = 0;
+
+  logic clk;
+  logic rst_n;
+
+  // Device ports
+  logic s_tvalid;
+  logic [N_ANT*2*SAMPLE_W-1:0] s_tdata;
+  logic s_tready;
+  logic llr_tvalid;
+  logic [BEAT_W-1:0] llr_tdata;
+  logic [BEAT_LLRS-1:0] llr_tkeep;
+  logic [LLR_USER_W-1:0] llr_tuser;
+  logic llr_tlast;
+  logic llr_tready;
+  logic hdr_req_tvalid;
+  logic [BEAT_W-1:0] hdr_req_tdata;
+  logic [BEAT_LLRS-1:0] hdr_req_tkeep;
+  logic hdr_req_tlast;
+  logic [PPDU_W-1:0] hdr_req_tuser;
+  logic hdr_req_tready;
+  logic hdr_rsp_valid;
+  logic [PPDU_W-1:0] hdr_rsp_ppdu;
+  logic hdr_rsp_crc_ok;
+  logic [HDR_INFO_W-1:0] hdr_rsp_info;
+  logic hdr_rsp_ready;
+  logic rpt_tvalid;
+  logic [RPT_W-1:0] rpt_tdata;
+  logic rpt_tready;
+  logic dbg_valid;
+  logic [DBG_W-1:0] dbg_data;
+  logic psel;
+  logic penable;
+  logic pwrite;
+  logic [APB_AW-1:0] paddr;
+  logic [APB_DW-1:0] pwdata;
+  logic [3:0] pstrb;
+  logic [2:0] pprot;
+  logic [APB_DW-1:0] prdata;
+  logic pready;
+  logic pslverr;
+  logic irq;
+
+  // Run settings
+  string test;
+  string run_dir;
+  longint reset_at;
+  longint max_cycles;
+  longint cycle;
+  longint wall_start_ns;
+  longint sample_count;
+  bit play_done;
+  bit llr_idle;
+
+  ane_ofdmrx u_dut (
+    .i_clk            (clk),
+    .i_rst_n          (rst_n),
+    .i_instance_id    (INSTANCE_ID),
+    .i_s_tvalid       (s_tvalid),
+    .i_s_tdata        (s_tdata),
+    .o_s_tready       (s_tready),
+    .o_llr_tvalid     (llr_tvalid),
+    .o_llr_tdata      (llr_tdata),
+    .o_llr_tkeep      (llr_tkeep),
+    .o_llr_tuser      (llr_tuser),
+    .o_llr_tlast      (llr_tlast),
+    .i_llr_tready     (llr_tready),
+    .o_hdr_req_tvalid (hdr_req_tvalid),
+    .o_hdr_req_tdata  (hdr_req_tdata),
+    .o_hdr_req_tkeep  (hdr_req_tkeep),
+    .o_hdr_req_tlast  (hdr_req_tlast),
+    .o_hdr_req_tuser  (hdr_req_tuser),
+    .i_hdr_req_tready (hdr_req_tready),
+    .i_hdr_rsp_valid  (hdr_rsp_valid),
+    .i_hdr_rsp_ppdu   (hdr_rsp_ppdu),
+    .i_hdr_rsp_crc_ok (hdr_rsp_crc_ok),
+    .i_hdr_rsp_info   (hdr_rsp_info),
+    .o_hdr_rsp_ready  (hdr_rsp_ready),
+    .o_rpt_tvalid     (rpt_tvalid),
+    .o_rpt_tdata      (rpt_tdata),
+    .i_rpt_tready     (rpt_tready),
+    .o_dbg_valid      (dbg_valid),
+    .o_dbg_data       (dbg_data),
+    .i_psel           (psel),
+    .i_penable        (penable),
+    .i_pwrite         (pwrite),
+    .i_paddr          (paddr),
+    .i_pwdata         (pwdata),
+    .i_pstrb          (pstrb),
+    .i_pprot          (pprot),
+    .o_prdata         (prdata),
+    .o_pready         (pready),
+    .o_pslverr        (pslverr),
+    .o_irq            (irq)
+  );
+
+  // Models
+  ane_tb_frontend u_frontend (
+    .i_clk          (clk),
+    .i_rst_n        (rst_n),
+    .o_tvalid       (s_tvalid),
+    .o_tdata        (s_tdata),
+    .i_tready       (s_tready),
+    .o_sample_count (sample_count),
+    .o_done         (play_done)
+  );
+
+  ane_tb_hdr_decoder u_hdr_decoder (
+    .i_clk         (clk),
+    .i_rst_n       (rst_n),
+    .i_req_tvalid  (hdr_req_tvalid),
+    .i_req_tdata   (hdr_req_tdata),
+    .i_req_tkeep   (hdr_req_tkeep),
+    .i_req_tlast   (hdr_req_tlast),
+    .i_req_tuser   (hdr_req_tuser),
+    .o_req_tready  (hdr_req_tready),
+    .o_rsp_valid   (hdr_rsp_valid),
+    .o_rsp_ppdu    (hdr_rsp_ppdu),
+    .o_rsp_crc_ok  (hdr_rsp_crc_ok),
+    .o_rsp_info    (hdr_rsp_info),
+    .i_rsp_ready   (hdr_rsp_ready)
+  );
+
+  ane_tb_llr_sink u_llr_sink (
+    .i_clk    (clk),
+    .i_rst_n  (rst_n),
+    .i_tvalid (llr_tvalid),
+    .i_tdata  (llr_tdata),
+    .i_tkeep  (llr_tkeep),
+    .i_tuser  (llr_tuser),
+    .i_tlast  (llr_tlast),
+    .o_tready (llr_tready),
+    .o_idle   (llr_idle)
+  );
+
+  ane_tb_rpt_sink u_rpt_sink (
+    .i_clk    (clk),
+    .i_rst_n  (rst_n),
+    .i_tvalid (rpt_tvalid),
+    .i_tdata  (rpt_tdata),
+    .o_tready (rpt_tready)
+  );
+
+  ane_tb_dbg_tap u_dbg_tap (
+    .i_clk   (clk),
+    .i_rst_n (rst_n),
+    .i_valid (dbg_valid),
+    .i_data  (dbg_data)
+  );
+
+  // Clock and watchdog. The clock period is two time units, since the design
+  // and the models carry no time scale.
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle == max_cycles) begin
+      $error("watchdog: no end after %0d cycles", max_cycles);
+      errors++;
+      finish_run();
+    end
+  end
+
+  // Wall clock through the shell, for the speed line only
+  function automatic longint wall_ns();
+    int fd;
+    longint value;
+    string path;
+    path = {run_dir, "/wall_clock.txt"};
+    void'($system({"date +%s%N > ", path}));
+    fd = $fopen(path, "r");
+    if (fd == 0) return 0;
+    if ($fscanf(fd, "%d", value) != 1) value = 0;
+    $fclose(fd);
+    return value;
+  endfunction
+
+  // APB host
+  task automatic apb_access(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
+                            input logic [3:0] strb, output logic [31:0] rdata,
+                            output logic error);
+    psel <= 1'b1;
+    penable <= 1'b0;
+    pwrite <= write;
+    paddr <= addr;
+    pwdata <= wdata;
+    pstrb <= write ? strb : 4'h0;
+    pprot <= 3'($urandom);
+    @(posedge clk);
+    penable <= 1'b1;
+    @(posedge clk);
+    check(pready === 1'b1, $sformatf("APB %s of %h: wait state", write ? "write" : "read", addr));
+    rdata = prdata;
+    error = pslverr;
+    psel <= 1'b0;
+    penable <= 1'b0;
+  endtask
+
+  task automatic apb_write(input logic [11:0] addr, input logic [31:0] data,
+                           input logic [3:0] strb = 4'hF, input bit expect_error = 1'b0);
+    logic [31:0] unused;
+    logic error;
+    apb_access(1'b1, addr, data, strb, unused, error);
+    check(error === expect_error,
+          $sformatf("APB write of %h: PSLVERR %b, expected %b", addr, error, expect_error));
+  endtask
+
+  task automatic apb_read(input logic [11:0] addr, output logic [31:0] data,
+                          input bit expect_error = 1'b0);
+    logic error;
+    apb_access(1'b0, addr, '0, 4'h0, data, error);
+    check(error === expect_error,
+          $sformatf("APB read of %h: PSLVERR %b, expected %b", addr, error, expect_error));
+  endtask
+
+  task automatic apb_expect(input logic [11:0] addr, input logic [31:0] expected,
+                            input logic [31:0] mask = '1);
+    logic [31:0] data;
+    apb_read(addr, data);
+    check((data & mask) === (expected & mask),
+          $sformatf("register %h reads %h, expected %h (mask %h)", addr, data, expected, mask));
+  endtask
+
+  task automatic reset_dut(int cycles);
+    rst_n <= 1'b0;
+    psel <= 1'b0;
+    penable <= 1'b0;
+    repeat (cycles) @(posedge clk);
+    rst_n <= 1'b1;
+    restart_run();
+  endtask
+
+  // Settings of the case, starting in the first cycle after reset
+  task automatic configure();
+    logic [31:0] data;
+    int polls;
+    int timeout;
+    apb_expect(ADDR_ID, ANE_ID);
+    apb_write(ADDR_CARRIER, {24'h0, 4'(summary_int("ant_mask", 15)), 2'b00,
+                             2'(summary_int("bw", 0))});
+    apb_write(ADDR_COMMIT, 32'h1);
+    polls = 0;
+    do begin
+      apb_read(ADDR_COMMIT, data);
+      polls++;
+    end while (data[0] && polls < 100);
+    check(!data[0], "commit still pending while idle");
+    apb_expect(ADDR_CARRIER_LIVE, {24'h0, 4'(summary_int("ant_mask", 15)), 2'b00,
+                                   2'(summary_int("bw", 0))});
+    if ($value$plusargs("HDR_TIMEOUT=%d", timeout)) apb_write(ADDR_HDR_TIMEOUT, timeout);
+    apb_write(ADDR_LLR_SHIFT, summary_int("llr_shift", 4));
+    apb_write(ADDR_IRQ_ENABLE, 32'h1 << IRQ_PPDU_DONE);
+    apb_write(ADDR_CTRL, {29'h0, 1'b1, 1'(summary_int("smooth_off", 0)), 1'b1});
+  endtask
+
+  // Traffic test
+  function automatic int expected_with_reason(int reason);
+    int count;
+    count = 0;
+    foreach (ppdu_table[i]) if (ppdu_table[i].reason == reason) count++;
+    return count * play_repeat;
+  endfunction
+
+  task automatic run_traffic();
+    longint done_cycle;
+    int expected_reports;
+    int expected_ok;
+    logic [31:0] data;
+    real evm_db;
+    real limit_db;
+    int mismatch_max;
+
+    reset_dut(8);
+    configure();
+    if (reset_at > 0) begin
+      wait (sample_count >= reset_at);
+      @(posedge clk);
+      $display("reset at sample %0d, cycle %0d", sample_count, cycle);
+      reset_dut(16);
+      configure();
+    end
+
+    wait (play_done);
+    done_cycle = cycle;
+    expected_reports = ppdu_table.size() * play_repeat;
+    expected_ok = expected_with_reason(0);
+    while ((reports_seen < expected_reports || !llr_idle || ppdus_closed < expected_ok)
+           && cycle < done_cycle + DRAIN_CYCLES)
+      @(posedge clk);
+    $display("samples played %0d, drained %0d cycles after the last one", sample_count,
+             cycle - done_cycle);
+    for (int pass = 0; pass < play_repeat; pass++) begin
+      foreach (ppdu_table[i]) begin
+        bit found;
+        found = 1'b0;
+        foreach (ppdu_index[ppdu]) if (ppdu_index[ppdu] == i && ppdu_pass[ppdu] == pass) found = 1'b1;
+        check(found, $sformatf("PPDU %0d of pass %0d made no header request", i, pass));
+      end
+    end
+    check(reports_seen == expected_reports,
+          $sformatf("%0d reports, expected %0d", reports_seen, expected_reports));
+    check(ppdus_closed == expected_ok,
+          $sformatf("%0d PPDUs closed by TLAST, expected %0d", ppdus_closed, expected_ok));
+
+    // Hard decisions
+    mismatch_max = summary_int("sure_mismatch_max", 0) * play_repeat;
+    $display("soft bits compared %0d in %0d symbols, sure %0d, sure of the wrong sign %0d (bound %0d)",
+             soft_bits_checked, symbols_compared, sure_bits_checked, sure_mismatches,
+             mismatch_max);
+    $display("hard-decision errors against the bits sent: design %0d, model %0d",
+             design_bit_errors, model_bit_errors);
+    check(sure_mismatches <= mismatch_max, "too many sure soft bits of the wrong sign");
+    check(design_bit_errors <= 2 * model_bit_errors + mismatch_max,
+          "hard-decision errors exceed twice the model's");
+    if (expected_ok > 0)
+      check(symbols_compared > 0, "no DATA symbol was compared with the model");
+
+    // Equalized tones
+    if (tap_data_tones > 0) begin
+      evm_db = db10(tap_error_power, tap_ideal_power);
+      limit_db = summary["evm_limit_db"];
+      $display("tap EVM %0.2f dB over %0d stream tones (model %0.2f dB, limit %0.2f dB), distance to the model %0.2f dB",
+               evm_db, tap_data_tones, summary["evm_model_db"], limit_db,
+               db10(tap_model_power, tap_ideal_power));
+      check(evm_db <= limit_db, $sformatf("tap EVM %0.2f dB above %0.2f dB", evm_db, limit_db));
+    end else if (expected_ok > 0) begin
+      check(0, "no DATA tone on the debug tap");
+    end
+    if (tap_hdr_ideal_power > 0.0)
+      $display("tap HDR EVM %0.2f dB", db10(tap_hdr_error_power, tap_hdr_ideal_power));
+
+    // Counters, status and interrupt
+    apb_expect(ADDR_CNT_PPDU_OK, expected_ok);
+    apb_expect(ADDR_CNT_PPDU_OK, expected_ok);
+    apb_write(ADDR_CNT_PPDU_OK, 32'h0);
+    apb_expect(ADDR_CNT_PPDU_OK, 0);
+    apb_expect(ADDR_CNT_HDR_CRC, expected_with_reason(1));
+    apb_expect(ADDR_CNT_SIG_LOSS, expected_with_reason(5));
+    apb_expect(ADDR_CNT_HDR_TIMEOUT, expected_with_reason(3));
+    apb_expect(ADDR_CNT_OVERFLOW, expected_with_reason(4));
+    apb_expect(ADDR_CNT_RPT_DROP, 0);
+    apb_expect(ADDR_CNT_HDR_STALE, expected_with_reason(3));
+    apb_read(ADDR_CNT_DETECT, data);
+    check(data >= expected_reports, $sformatf("CNT_DETECT %0d below %0d", data, expected_reports));
+    apb_read(ADDR_CNT_FALSE_ALARM, data);
+    $display("false alarms %0d", data);
+    apb_expect(ADDR_STATUS, 32'h4, 32'h7);
+    if (expected_ok > 0) begin
+      apb_expect(ADDR_IRQ_STATUS, 32'h1 << IRQ_PPDU_DONE, 32'h1 << IRQ_PPDU_DONE);
+      check(irq === 1'b1, "o_irq low with PPDU_DONE set and enabled");
+      apb_write(ADDR_IRQ_STATUS, 32'h1 << IRQ_PPDU_DONE);
+      apb_expect(ADDR_IRQ_STATUS, 32'h0, 32'h1 << IRQ_PPDU_DONE);
+      check(irq === 1'b0, "o_irq high after PPDU_DONE was cleared");
+    end
+  endtask
+
+  // Register test
+  task automatic check_reset_values();
+    apb_expect(ADDR_ID, ANE_ID);
+    apb_expect(ADDR_VERSION, ANE_VERSION);
+    apb_expect(ADDR_INSTANCE, {28'h0, INSTANCE_ID});
+    apb_expect(ADDR_STATUS, 32'h0);
+    apb_expect(ADDR_CTRL, 32'h0);
+    apb_expect(ADDR_COMMIT, 32'h0);
+    apb_expect(ADDR_CARRIER, 32'hF0);
+    apb_expect(ADDR_CARRIER_LIVE, 32'hF0);
+    apb_expect(ADDR_DET_THRESH, DET_THRESH_RESET);
+    apb_expect(ADDR_DET_PLATEAU, DET_PLATEAU_RESET);
+    apb_expect(ADDR_FT_WINDOW, FT_WINDOW_RESET);
+    apb_expect(ADDR_HDR_TIMEOUT, 32'd1440);
+    apb_expect(ADDR_LOSS_SHIFT, 32'd3);
+    check(0, "SMOOTH_THRESH has no reset value on the estimator unit page");
+    apb_expect(ADDR_LLR_SHIFT, 32'd4);
+    apb_expect(ADDR_IRQ_STATUS, 32'h0);
+    apb_expect(ADDR_IRQ_ENABLE, 32'h0);
+    for (logic [11:0] addr = ADDR_CNT_DETECT; addr <= ADDR_CNT_HDR_STALE; addr += 4)
+      apb_expect(addr, 32'h0);
+  endtask
+
+  task automatic check_read_write(logic [11:0] addr, logic [31:0] mask, logic [31:0] reset_value);
+    apb_write(addr, 32'hFFFF_FFFF);
+    apb_expect(addr, mask);
+    apb_write(addr, 32'h0);
+    apb_expect(addr, 32'h0);
+    apb_write(addr, 32'h5A5A_5A5A);
+    apb_expect(addr, 32'h5A5A_5A5A & mask);
+    apb_write(addr, 32'hA5A5_A5A5);
+    apb_expect(addr, 32'hA5A5_A5A5 & mask);
+    apb_write(addr, reset_value);
+    apb_expect(addr, reset_value);
+  endtask
+
+  task automatic check_read_only(logic [11:0] addr);
+    logic [31:0] old_value;
+    apb_read(addr, old_value);
+    apb_write(addr, ~old_value);
+    apb_expect(addr, old_value);
+  endtask
+
+  task automatic run_registers();
+    logic [31:0] data;
+    logic [31:0] smooth_thresh_reset;
+    logic [11:0] unmapped[] = '{12'h03C, 12'h048, 12'h04C, 12'h07C, 12'h0A8, 12'h0FC, 12'h100,
+                                12'h400, 12'hFFC};
+
+    reset_dut(8);
+
+    // An access in the first cycle after reset
+    apb_expect(ADDR_CTRL, 32'h0);
+    check_reset_values();
+    apb_read(ADDR_SMOOTH_THRESH, smooth_thresh_reset);
+
+    // Read-write fields
+    check_read_write(ADDR_CTRL, 32'h7, 32'h0);
+    check_read_write(ADDR_DET_THRESH, 32'hFFFF, DET_THRESH_RESET);
+    check_read_write(ADDR_DET_PLATEAU, 32'hFF, DET_PLATEAU_RESET);
+    check_read_write(ADDR_FT_WINDOW, 32'hFFF, FT_WINDOW_RESET);
+    check_read_write(ADDR_HDR_TIMEOUT, 32'hFFFF, 32'd1440);
+    check_read_write(ADDR_LOSS_SHIFT, 32'hF, 32'd3);
+    check_read_write(ADDR_SMOOTH_THRESH, 32'hFFFF, smooth_thresh_reset);
+    check_read_write(ADDR_LLR_SHIFT, 32'hF, 32'd4);
+    check_read_write(ADDR_IRQ_ENABLE, 32'h1F, 32'h0);
+
+    // The bandwidth field is written with defined codes only
+    apb_write(ADDR_CARRIER, 32'hFFFF_FFF2);
+    apb_expect(ADDR_CARRIER, 32'hF2);
+    apb_write(ADDR_CARRIER, 32'h0000_0001);
+    apb_expect(ADDR_CARRIER, 32'h01);
+    apb_expect(ADDR_CARRIER_LIVE, 32'hF0);
+
+    // Byte strobes
+    apb_write(ADDR_DET_THRESH, 32'h0);
+    apb_write(ADDR_DET_THRESH, 32'hFFFF_FFFF, 4'b0001);
+    apb_expect(ADDR_DET_THRESH, 32'h00FF);
+    apb_write(ADDR_DET_THRESH, 32'h1234_5678, 4'b1110);
+    apb_expect(ADDR_DET_THRESH, 32'h56FF);
+    apb_write(ADDR_LLR_SHIFT, 32'hFFFF_FFF0, 4'b1110);
+    apb_expect(ADDR_LLR_SHIFT, 32'd4);
+    apb_write(ADDR_DET_THRESH, DET_THRESH_RESET);
+
+    // Read-only registers ignore writes without an error
+    check_read_only(ADDR_ID);
+    check_read_only(ADDR_VERSION);
+    check_read_only(ADDR_INSTANCE);
+    check_read_only(ADDR_STATUS);
+    check_read_only(ADDR_CARRIER_LIVE);
+
+    // Commit while idle
+    apb_write(ADDR_CARRIER, 32'h52);
+    apb_expect(ADDR_CARRIER_LIVE, 32'hF0);
+    apb_write(ADDR_COMMIT, 32'h1);
+    repeat (20) @(posedge clk);
+    apb_expect(ADDR_COMMIT, 32'h0);
+    apb_expect(ADDR_CARRIER_LIVE, 32'h52);
+    apb_write(ADDR_CARRIER, 32'hF0);
+    apb_write(ADDR_COMMIT, 32'h1);
+    repeat (20) @(posedge clk);
+    apb_expect(ADDR_CARRIER_LIVE, 32'hF0);
+
+    // Enable arms the detector
+    apb_write(ADDR_CTRL, 32'h1);
+    repeat (20) @(posedge clk);
+    apb_expect(ADDR_STATUS, 32'h4);
+    apb_write(ADDR_CTRL, 32'h0);
+    repeat (20) @(posedge clk);
+    apb_expect(ADDR_STATUS, 32'h0);
+
+    // W1C cannot set a bit, and no bit means no interrupt
+    apb_write(ADDR_IRQ_ENABLE, 32'h1F);
+    apb_write(ADDR_IRQ_STATUS, 32'h1F);
+    apb_expect(ADDR_IRQ_STATUS, 32'h0);
+    repeat (2) @(posedge clk);
+    check(irq === 1'b0, "o_irq high with IRQ_STATUS zero");
+
+    // Counters are cleared by any write and read zero
+    for (logic [11:0] addr = ADDR_CNT_DETECT; addr <= ADDR_CNT_HDR_STALE; addr += 4) begin
+      apb_write(addr, 32'hFFFF_FFFF);
+      apb_expect(addr, 32'h0);
+    end
+
+    // Unmapped addresses
+    foreach (unmapped[i]) begin
+      apb_read(unmapped[i], data, 1'b1);
+      check(data === 32'h0, $sformatf("unmapped %h reads %h", unmapped[i], data));
+      apb_write(unmapped[i], 32'hFFFF_FFFF, 4'hF, 1'b1);
+    end
+    apb_expect(ADDR_CTRL, 32'h0);
+    apb_expect(ADDR_IRQ_ENABLE, 32'h1F);
+
+    // Reset in the middle of a setting, then an access in the first cycle after it
+    apb_write(ADDR_CTRL, 32'h7);
+    apb_write(ADDR_HDR_TIMEOUT, 32'h1234);
+    apb_write(ADDR_CARRIER, 32'h31);
+    reset_dut(3);
+    apb_expect(ADDR_CTRL, 32'h0);
+    check_reset_values();
+  endtask
+
+  // End of the run
+  function automatic void finish_run();
+    longint elapsed_ns;
+    real rate;
+    elapsed_ns = wall_ns() - wall_start_ns;
+    rate = (elapsed_ns > 0) ? real'(cycle) / (real'(elapsed_ns) * 1.0e-9) : 0.0;
+    $display("speed: %0d cycles in %0.1f s of wall time, %0.0f cycles per second", cycle,
+             real'(elapsed_ns) * 1.0e-9, rate);
+    if (checks == 0) begin
+      $error("no check ran");
+      errors++;
+    end
+    if (errors == 0) begin
+      $display("PASS tb_ane_ofdmrx %s %s: %0d checks", test, case_dir, checks);
+    end else begin
+      $error("FAIL tb_ane_ofdmrx %s %s: %0d of %0d checks failed", test, case_dir, errors,
+             checks);
+    end
+    $finish;
+  endfunction
+
+  initial begin
+    rst_n = 1'b0;
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = '0;
+    pwdata = '0;
+    pstrb = '0;
+    pprot = '0;
+    cycle = 0;
+    if (!$value$plusargs("TEST=%s", test)) test = "traffic";
+    if (!$value$plusargs("RUN_DIR=%s", run_dir)) run_dir = ".";
+    if (!$value$plusargs("RESET_AT=%d", reset_at)) reset_at = 0;
+    if ($value$plusargs("CASE_DIR=%s", case_dir)) begin
+      load_case(case_dir);
+      play_repeat = summary_int("repeat", 1);
+    end
+    if (!$value$plusargs("MAX_CYCLES=%d", max_cycles))
+      max_cycles = longint'(summary_int("cycles", 0)) * play_repeat + 2 * DRAIN_CYCLES;
+    wall_start_ns = wall_ns();
+
+    if (test == "registers") begin
+      run_registers();
+    end else begin
+      if (!case_loaded) $fatal(1, "+CASE_DIR is required for %s", test);
+      run_traffic();
+    end
+    finish_run();
+  end
+
+  // Assertions
+  function automatic void assertion_failed(string name);
+    errors++;
+    $error("assertion %s failed", name);
+  endfunction
+
+  a_llr_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    llr_tvalid && !llr_tready |=> llr_tvalid && $stable({llr_tdata, llr_tkeep, llr_tuser, llr_tlast}))
+  else assertion_failed("a_llr_stable");
+
+  a_hdr_req_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    hdr_req_tvalid && !hdr_req_tready |=>
+      hdr_req_tvalid && $stable({hdr_req_tdata, hdr_req_tkeep, hdr_req_tlast, hdr_req_tuser}))
+  else assertion_failed("a_hdr_req_stable");
+
+  a_rpt_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rpt_tvalid && !rpt_tready |=> rpt_tvalid && $stable(rpt_tdata))
+  else assertion_failed("a_rpt_stable");
+
+  a_ready_outside_reset :
+  assert property (@(posedge clk) rst_n |-> s_tready && hdr_rsp_ready && pready)
+  else assertion_failed("a_ready_outside_reset");
+
+  a_quiet_in_reset :
+  assert property (@(posedge clk) !rst_n && $past(!rst_n) |->
+    !s_tready && !hdr_rsp_ready && !pready && !llr_tvalid && !hdr_req_tvalid && !rpt_tvalid
+    && !dbg_valid && !irq)
+  else assertion_failed("a_quiet_in_reset");
+
+  a_known_controls :
+  assert property (@(posedge clk) rst_n |->
+    !$isunknown({s_tready, llr_tvalid, hdr_req_tvalid, hdr_rsp_ready, rpt_tvalid, dbg_valid,
+                 pready, irq}))
+  else assertion_failed("a_known_controls");
+
+  a_known_payload :
+  assert property (@(posedge clk) rst_n |->
+    !(llr_tvalid && $isunknown({llr_tdata, llr_tkeep, llr_tuser, llr_tlast}))
+    && !(hdr_req_tvalid && $isunknown({hdr_req_tdata, hdr_req_tkeep, hdr_req_tlast, hdr_req_tuser}))
+    && !(rpt_tvalid && $isunknown(rpt_tdata)) && !(dbg_valid && $isunknown(dbg_data))
+    && !(psel && penable && $isunknown({prdata, pslverr})))
+  else assertion_failed("a_known_payload");
+
+endmodule
