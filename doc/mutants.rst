@@ -1,0 +1,379 @@
+Planted faults
+==============
+
+We check that the unit tests find real bugs by planting one-line faults
+(mutants) in a copy of the RTL and running the owning unit test against each
+copy. A mutant is killed when its testbench reports an error, which includes a
+failed check, a failed assertion and the cycle watchdog. A mutant that does not
+build or that runs into the wall-clock limit counts as neither killed nor
+survived. The product never carries a switch for these faults.
+
+The scripts are in ``dv/mutants/``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``draw.py``
+     - lists the candidate lines, tags them, draws lines and writes new rows
+   * - ``mutants.tsv``
+     - the table of drawn mutants
+   * - ``run.py``
+     - applies each mutant to a copy of the repository and runs its test
+   * - ``in_ci.txt``
+     - the units whose own tests pass, one per line
+   * - ``waivers.txt``
+     - survivors that no test can kill, with the reason
+   * - ``mutants.mk``
+     - the ``make mutants`` target
+
+Drawing
+-------
+
+The draw script reads every ``.sv`` file in ``rtl/common``, ``rtl/ingress``,
+``rtl/sync``, ``rtl/fft``, ``rtl/symbuf``, ``rtl/estim``, ``rtl/mmse``,
+``rtl/backend`` and ``rtl/ctrl``. Packages (``*_pkg.sv``) and the macro models
+are left out. Within a file it skips comments, blank lines, module headers and
+their ports, declarations without an assignment, parameters, parameter
+overrides, loop headers, ``if`` lines that test parameters only, case headers,
+lone ``begin``, ``end`` and ``else`` lines, and everything between
+```ifndef SYNTHESIS`` and ```endif`` (the assertions).
+
+A line is a control line when it names a valid, ready, state, count, flag,
+first, last, busy, abort, bank, pause, start, done, full, empty, level,
+pointer, enable or reset signal, or when it sits inside a case on a state.
+Every other line is a data line. Note that the rule goes by name only, so a
+data function such as ``level_q8`` counts as control.
+
+Each candidate line gets the first operator of this list that applies to it
+outside square brackets and after any case label:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Order
+     - Operator
+     - Example
+   * - 1 to 6
+     - ``==`` to ``!=``, ``!=`` to ``==``, ``<`` to ``<=``, comparison ``<=``
+       to ``<``, ``>`` to ``>=``, ``>=`` to ``>``
+     - ``if (b < a)`` becomes ``if (b <= a)``
+   * - 7 to 12
+     - ``+`` to ``-``, ``-`` to ``+``, ``&&`` to ``||``, ``||`` to ``&&``,
+       ``&`` to ``|``, ``|`` to ``&``
+     - ``a + b`` becomes ``a - b``
+   * - 13 to 16
+     - ``1'b1`` to ``1'b0`` and back, ``'1`` to ``'0`` and back
+     - ``done_nxt = 1'b1`` becomes ``done_nxt = 1'b0``
+   * - 17 and 18
+     - ``!x`` to ``x``, ``~x`` to ``x``
+     - ``if (!i_rst_n)`` becomes ``if (i_rst_n)``
+   * - 19
+     - first decimal constant plus one
+     - ``5'd9`` becomes ``5'd10``
+   * - 20
+     - a nonblocking assignment keeps the held value
+     - ``next_r <= i_desc`` becomes ``next_r <= next_r``
+
+Lines where nothing applies are no candidates. Each line belongs to the unit
+test whose testbench instantiates the line's module nearest its top, found by
+following the instances from the testbench through the test's file list. For
+example ``ane_fifo.sv`` belongs to ``common_fifo`` and ``ane_herm_inv.sv`` to
+``inverter``, although both are also used by larger tests.
+
+The candidates are sorted by file and line and shuffled with GNU ``shuf``
+seeded by ``yes 1``. Walking the shuffled list, we take the first 15 control
+and the first 15 data lines, at most ``ceil(15 / units)`` of each kind from any
+one unit, so the draw is spread over all units. With the 17 units present at
+the first draw, every unit gave at most one line of each kind.
+
+The table is drawn once and committed before any run. Later draws only append
+rows (``draw.py --units NEW --control K --data K``) and never touch the lines
+already in the table. A row leaves the table only when it does not build or
+when its line is gone, and then a replacement of the same kind from the same
+unit is drawn (``draw.py --drop ID --units UNIT --control 1 --data 0``).
+
+Table
+-----
+
+``mutants.tsv`` has one row per mutant, with tab-separated columns.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Column
+     - Meaning
+   * - ``id``
+     - row number, never reused
+   * - ``unit``
+     - unit test that owns the file (``dv/unit/<unit>``)
+   * - ``file``, ``line``
+     - place of the fault when it was drawn
+   * - ``kind``
+     - ``control`` or ``data``
+   * - ``operator``
+     - the operator that was applied
+   * - ``old``, ``new``
+     - the whole line without indentation, before and after
+   * - ``test``
+     - make target that must kill the mutant
+
+Running
+-------
+
+``make mutants`` runs every row whose unit is listed in ``in_ci.txt``. For each
+row the runner copies ``rtl``, ``dv``, ``tools`` and the ``Makefile`` to
+``build/mutants/<id>/``, checks that the line still holds the old text,
+replaces it and runs the row's test in the copy. When an edit above the line
+has moved it, the runner uses the one line that holds the old text and notes
+the move. If no line or more than one line holds it, the row reports
+``line gone``. The logs are kept as ``build/mutants/<id>.log`` and
+``<id>.unit.log``, and the results as ``build/mutants/results.tsv``.
+
+The runner prints a table and the counts, and it fails when a mutant of a unit
+in CI survives without a waiver. At most two waivers are allowed. The make
+variables ``MUTANT_JOBS`` (default half the cores) and ``MUTANT_TIMEOUT``
+(default 300 seconds per mutant) set the parallel runs and the wall-clock
+limit. A single run of all 30 mutants took about 35 seconds with four jobs.
+
+Results
+-------
+
+The first 30 rows were drawn over all 17 unit tests, whose own tests passed at
+the time. The first run left four survivors, one of them waived, and the
+sync, framer and sequencer tests then gained the checks described under
+Survivors. The table below is from ``make mutants MUTANT_JOBS=4`` after those
+checks, which gave 29 killed and the one waived survivor. No mutant failed to
+build or ran into the limit. Rows 16 and 24 had moved by one and three lines
+after later edits of their files. The symbol buffer drew no line in this
+draw.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Id
+     - Unit
+     - Kind
+     - Place
+     - Change
+     - Result
+   * - 1
+     - chest
+     - control
+     - ``ane_chest.sv:307``
+     - ``1'b1`` to ``1'b0``
+     - killed
+   * - 2
+     - framer
+     - control
+     - ``ane_llr_framer.sv:442``
+     - ``1'b1`` to ``1'b0``
+     - killed
+   * - 3
+     - sync
+     - control
+     - ``ane_pkt_det.sv:117``
+     - ``1'b0`` to ``1'b1``
+     - killed
+   * - 4
+     - demapper
+     - control
+     - ``ane_demap_axis.sv:88``
+     - ``-`` to ``+``
+     - killed
+   * - 5
+     - tracker
+     - control
+     - ``ane_pilot_track.sv:145``
+     - ``==`` to ``!=``
+     - killed
+   * - 6
+     - detector
+     - control
+     - ``ane_detector.sv:203``
+     - register holds
+     - killed
+   * - 7
+     - common_math
+     - control
+     - ``ane_cordic_vec.sv:55``
+     - ``1'b0`` to ``1'b1``
+     - killed
+   * - 8
+     - common_fifo
+     - control
+     - ``ane_fifo.sv:110``
+     - ``'0`` to ``'1``
+     - killed
+   * - 9
+     - common_ram
+     - control
+     - ``ane_ram_1r1w.sv:89``
+     - ``==`` to ``!=``
+     - killed
+   * - 10
+     - csr
+     - control
+     - ``ane_csr.sv:284``
+     - ``'0`` to ``'1``
+     - killed
+   * - 11
+     - sequencer
+     - control
+     - ``ane_seq_issue.sv:122``
+     - register holds
+     - killed
+   * - 12
+     - feeder
+     - control
+     - ``ane_feeder.sv:114``
+     - ``&&`` to ``||``
+     - killed
+   * - 13
+     - fft
+     - control
+     - ``ane_fft.sv:102``
+     - register holds
+     - killed
+   * - 14
+     - ingress
+     - control
+     - ``ane_ingress.sv:206``
+     - ``!x`` to ``x``
+     - killed
+   * - 15
+     - inverter
+     - control
+     - ``ane_herm_inv.sv:137``
+     - ``'0`` to ``'1``
+     - killed
+   * - 16
+     - sync
+     - data
+     - ``ane_fine_timing.sv:99``
+     - register holds
+     - killed
+   * - 17
+     - demapper
+     - data
+     - ``ane_demapper.sv:226``
+     - ``<`` to ``<=``
+     - killed
+   * - 18
+     - chest
+     - data
+     - ``ane_chest.sv:316``
+     - register holds
+     - killed
+   * - 19
+     - detector
+     - data
+     - ``ane_detector.sv:140``
+     - ``+`` to ``-``
+     - killed
+   * - 20
+     - framer
+     - data
+     - ``ane_llr_packer.sv:102``
+     - ``'0`` to ``'1``
+     - killed
+   * - 21
+     - tracker
+     - data
+     - ``ane_pilot_track.sv:156``
+     - ``<=`` to ``<``
+     - killed
+   * - 22
+     - common_math
+     - data
+     - ``ane_cmul.sv:53``
+     - ``+`` to ``-``
+     - killed
+   * - 23
+     - csr
+     - data
+     - ``ane_csr.sv:164``
+     - ``'0`` to ``'1``
+     - killed
+   * - 24
+     - sequencer
+     - data
+     - ``ane_seq_qdb.sv:109``
+     - register holds
+     - killed
+   * - 25
+     - feeder
+     - data
+     - ``ane_feeder.sv:130``
+     - register holds
+     - killed
+   * - 26
+     - common_ram
+     - data
+     - ``ane_ram_1r1w.sv:111``
+     - ``==`` to ``!=``
+     - killed
+   * - 27
+     - fft
+     - data
+     - ``ane_fft.sv:61``
+     - ``>`` to ``>=``
+     - waived
+   * - 28
+     - ingress
+     - data
+     - ``ane_ingress_power.sv:169``
+     - ``'0`` to ``'1``
+     - killed
+   * - 29
+     - mmse
+     - data
+     - ``ane_gram.sv:52``
+     - ``+`` to ``-``
+     - killed
+   * - 30
+     - common_fifo
+     - data
+     - ``ane_fifo.sv:123``
+     - register holds
+     - killed
+
+Survivors
+---------
+
+Mutant 27 is equivalent and is waived. When the rounded bin equals
+``BIN_MAX`` the saturating branch returns ``BIN_MAX``, which is exactly what
+the pass-through would return.
+
+The other three were killed by new checks in their unit tests.
+
+Mutant 3 resets ``a_valid_r`` in the packet detector to one, so in the first
+cycle after a reset or a restart one extra term, built from whatever sample
+sits in the input register, enters the running sums. The sync cases used to
+restart between cases with no sample in flight, and the detection was only
+checked to within 4 samples of the golden one. Two cases (``restart80`` and
+``restart160``) now restart the detector within the STF, together with a
+live sample and behind two more in the pipeline, and the detection must fall
+on exactly the golden sample, which the model finds over the samples from
+the restart on. The extra term makes the detector qualify one sample early.
+``ane_pkt_det`` also asserts that a term enters the pipeline only for a live
+sample taken outside a restart, which fires after the reset and after every
+restart.
+
+Mutant 20 leaves the packer's partial beat at all ones after a short last
+beat. The input after a last beat always carries ``i_first``, which masks the
+partial beat, so legal input never shows the stale bits. ``ane_llr_packer``
+now asserts that the slots of the partial beat past ``fill_r`` hold zero, an
+invariant that the merge relies on.
+
+Mutant 24 never updates ``sum_zero_r`` in the quarter-dB converter, so a zero
+value no longer reads as zero. The old scenarios had zero mantissas only on
+absent streams, whose fields the report sets to zero itself. Note that a zero
+RSSI, or a zero mantissa with a small exponent, still reads as zero with the
+fault, because the computed value rounds to zero or below and is clipped. A
+ninth sequencer scenario therefore reports a zero RSSI and zero SINR
+mantissas with exponents 31, -32 and 12 on active streams, and ``gen.py``
+expects 0 for each from the clipping rule of the report record. With the
+fault the converter returns 241 and 12 quarter dB for the exponents 31 and
+12.
