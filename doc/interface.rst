@@ -250,7 +250,7 @@ is dropped by its PPDU number.
      - RSSI in quarter dB, ``4 * 10 log10(P)`` with ``P`` the mean power per
        sample summed over the active antennas in squared 12-bit LSBs, over
        the last block of N samples that the ingress buffer completed before
-       the second LTF peak was confirmed (it lies in the preamble)
+       the second LTF peak was confirmed (it lies in the preamble), clipped to 0 and zero when ``P`` is zero
    * - 103:72
      - snr_qdb
      - per-stream SINR of the MIMO weight pass, the linear mean over the
@@ -423,46 +423,47 @@ apply to every writable register. Fields not listed read zero.
      - same bits (0)
    * - 0x080
      - CNT_DETECT
-     - RC
+     - RO, WC
      - packet detections
    * - 0x084
      - CNT_PPDU_OK
-     - RC
+     - RO, WC
      - PPDUs received to the end
    * - 0x088
      - CNT_FALSE_ALARM
-     - RC
+     - RO, WC
      - false alarms
    * - 0x08C
      - CNT_HDR_CRC
-     - RC
+     - RO, WC
      - CRC failures
    * - 0x090
      - CNT_HDR_RANGE
-     - RC
+     - RO, WC
      - header fields out of range
    * - 0x094
      - CNT_HDR_TIMEOUT
-     - RC
+     - RO, WC
      - header timeouts
    * - 0x098
      - CNT_OVERFLOW
-     - RC
+     - RO, WC
      - overflows
    * - 0x09C
      - CNT_SIG_LOSS
-     - RC
+     - RO, WC
      - PPDUs cut short
    * - 0x0A0
      - CNT_RPT_DROP
-     - RC
+     - RO, WC
      - reports dropped
    * - 0x0A4
      - CNT_HDR_STALE
-     - RC
+     - RO, WC
      - stale header responses dropped
 
-Counters (RC) are 32 bits, wrap, and are cleared by any write. Reset values
+Counters are 32 bits and wrap. Reading leaves them unchanged and any write
+(WC) clears them. Reset values
 of the sync and estimator thresholds are given on their unit pages.
 
 Concurrent requests

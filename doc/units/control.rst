@@ -163,8 +163,9 @@ quarter-dB values come from ``ane_seq_qdb``, which computes
 ``40 log10(x)`` as ``12.0412 log2(x)``. A leading-one detector gives the
 octave, and a 32-entry table gives ``log2`` of the next five bits at the
 middle of each step. The table error is at most 0.27 quarter dB and
-rounding adds 0.5, so the result is within 0.25 dB. RSSI is clipped at 0 and
-SNR to 0 .. 255. The converter has a latency of three cycles.
+rounding adds 0.5, so the result is within 0.25 dB. A zero input reads as
+zero whatever its exponent. RSSI is clipped at 0 and SNR to 0 .. 255. The
+converter has a latency of three cycles.
 
 Event pulses
 ~~~~~~~~~~~~
@@ -325,10 +326,12 @@ The sequencer testbench plays fine timing, the feeder (random
 ``i_desc_ready``), the header decoder and the framer. ``gen.py`` computes
 the expected descriptor start counts and offsets from the field table of the
 air interface page, and the exact quarter-dB values of RSSI and SNR in
-floating point. Eight scenarios run one PPDU each: a good PPDU,
+floating point. Nine scenarios run one PPDU each: a good PPDU,
 a header timeout with a response one cycle late, a response in the expiry
 cycle, a CRC failure, an out-of-range ``n_sym``, an overflow after MLTF2,
-a signal loss, and a second good PPDU. Directed cases follow for a PPDU
+a signal loss, a second good PPDU, and a good PPDU with a zero RSSI and zero
+SINR mantissas (with large and small exponents) on three of its four
+streams. Directed cases follow for a PPDU
 waiting in the acquisition register (its ``o_wait_cnt``, an overflow while
 waiting, and a move into its entry when that frees), the overflow of the
 fed PPDU, five reports into a blocked report FIFO, and a commit while busy.
@@ -349,7 +352,7 @@ a transfer in the first cycle.
    * - Target
      - Result
    * - ``make test-sequencer``
-     - PASS, 758 checks, 20 PPDUs
+     - PASS, 808 checks, 21 PPDUs
    * - ``make test-csr``
      - PASS, 343 checks
 

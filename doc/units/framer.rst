@@ -149,7 +149,9 @@ exactly ``n_data_tones * m`` soft bits, that each PPDU starts at data symbol
 0 and counts up by one, and that no beat of another PPDU comes before the
 open one is closed. It also checks that no FIFO is written while full, that
 both ports hold their beat stable under backpressure, and that an abort beat
-has TLAST and an empty TKEEP.
+has TLAST and an empty TKEEP. Each packer checks that the slots of its
+partial beat past the fill level hold zero, because the merge ORs the next
+tone into them.
 
 Verification
 ------------

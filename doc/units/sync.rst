@@ -48,9 +48,12 @@ angle is the phase advance over ``L`` samples, so the NCO step is
 It is unambiguous within 8 tones (1.25 MHz) and wraps by 16 tones beyond that, as
 the specification expects.
 
-``i_restart`` clears the sums, the delay line pointers and the run. A change
-of ``i_carrier.bw`` does the same by itself in the cycle it is seen, so a
-restart pulse that comes a cycle later does no harm.
+``i_restart`` clears the sums, the delay line pointers and the run. The
+sample presented on ``i_live`` in the same cycle as the pulse is the first
+one of the new averages, and the samples before it that are still in the
+pipeline are dropped. A change of ``i_carrier.bw`` does the same by itself
+in the cycle it is seen, so a restart pulse that comes a cycle later does no
+harm.
 
 .. list-table:: ``ane_pkt_det`` ports
    :header-rows: 1
@@ -271,6 +274,11 @@ cases, and checks:
 * no detection on noise only, and none while disarmed,
 * one detection inside the STF, within 4 samples of the golden one, with the
   coarse CFO within 4 angle steps of the golden one,
+* on the two restart cases, which restart the detector within the STF with
+  a live sample and two more in the pipeline, the detection exactly on the
+  golden sample (``gen.py`` checks that the metric clears the threshold by
+  25 percent on every sample of the run, so the index is not decided by
+  rounding),
 * one verdict that agrees with the golden one on ``found``, and one RSSI
   latch for each confirmed verdict,
 * ``T0`` within 2 samples of the golden ``T0`` and, on flat channels, within
@@ -329,6 +337,14 @@ cases, and checks:
      - 80 and 320 MHz, 4
      - noise only, -15 dBFS
      - no detection
+   * - restart80
+     - 80 MHz, 4
+     - one path, 20 dB, -500 kHz, restart 4 STF periods in
+     - ``T0`` exact, CFO error -149 Hz
+   * - restart160
+     - 160 MHz, 2
+     - two paths, 20 dB, +800 kHz, restart 5 STF periods in
+     - ``T0`` exact, CFO error -270 Hz
 
 .. list-table:: Results
    :header-rows: 1
@@ -337,7 +353,7 @@ cases, and checks:
      - What it runs
      - Result
    * - ``make test-sync``
-     - all checks above on seeds 1, 2 and 3 (13 cases, 125 checks each),
+     - all checks above on seeds 1, 2 and 3 (15 cases, 152 checks each),
        then seed 3 again with each unit started from a random state
      - PASS
    * - ``make test-sync_earliest``

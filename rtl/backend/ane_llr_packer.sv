@@ -163,6 +163,15 @@ module ane_llr_packer
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_valid |-> (o_beat.count != '0) && (o_beat.count <= COUNT_W'(BEAT_LLRS)))
   else $error("ane_llr_packer: beat count out of range");
+
+  // The merge ORs new bits into the partial beat, so its empty slots must be zero
+  logic [BEAT_W-1:0] empty_slots;
+
+  assign empty_slots = {BEAT_W{1'b1}} << (int'(fill_r) * LLR_W);
+
+  a_empty_slots_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (part_r & empty_slots) == '0)
+  else $error("ane_llr_packer: partial beat holds bits past its fill level");
 `endif
 
 endmodule

@@ -464,6 +464,12 @@ module ane_pkt_det
   a_lag_fits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) lag <= (LAG_AW + 1)'(LAG_MAX))
   else $error("ane_pkt_det: lag beyond the delay line");
+
+  a_term_from_live_sample :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) a_valid_r |-> $past(
+      live_valid_r && !restart
+  ))
+  else $error("ane_pkt_det: term without a live sample since the restart");
 `endif
 
 endmodule

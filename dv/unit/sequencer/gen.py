@@ -31,7 +31,7 @@ def descriptors(bw, t0, cp, n_sym):
 
 
 def qdb(x):
-    return 0 if x <= 0 else 40 * math.log10(x)
+    return -math.inf if x <= 0 else 40 * math.log10(x)
 
 
 def main():
@@ -52,6 +52,8 @@ def main():
         (OVERFLOW, 320000, 0x30, 1 << 20, 0, 2, 1, 5, 0, [(0x800, 0)] * 4),
         (SIG_LOSS, 380000, 0x40, 1, 0, 2, 1, 5, 0, [(0x800, 0)] * 4),
         (OK, 440000, 0x50, 2**31 + 5, 2, 5, 0, 2, 0, [(0x900, 2), (0xFFF, 20), (0x800, -3), (0, 0)]),
+        # Zero power and zero SINR on active streams, whatever the exponent
+        (OK, 500000, 0x60, 0, 3, 4, 0, 2, 0, [(0, 31), (0xA00, 6), (0, -32), (0, 12)]),
     ]
     lines = [str(len(scenarios))]
     desc_lines = []
@@ -65,7 +67,7 @@ def main():
         snr = []
         for s, (man, exp) in enumerate(sinr):
             value = man * 2.0 ** (exp - 11)
-            q = 0 if (man == 0 or s > n_ss_m1) else round(100 * min(max(qdb(value), 0), 255))
+            q = 0 if s > n_ss_m1 else round(100 * min(max(qdb(value), 0), 255))
             snr.append(q)
         info = n_ss_m1 | mod << 2 | cp << 5 | n_sym << 7 | (0x1234 << 17)
         sinr_words = " ".join(f"{man} {exp}" for man, exp in sinr)

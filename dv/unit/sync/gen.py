@@ -29,7 +29,14 @@ CASES = [
     ("stf320", 2, 0xF, 15.0, -400e3, [(0, 1.0)], -12.0, 0, "stf", 1),
     ("noise80", 0, 0xF, None, 0.0, [], -15.0, 0, "noise", 1),
     ("noise320", 2, 0xF, None, 0.0, [], -15.0, 0, "noise", 1),
+    ("restart80", 0, 0xF, 20.0, -500e3, [(0, 1.0)], -12.0, 1000, "ppdu", 1),
+    ("restart160", 1, 0x9, 20.0, 800e3, [(0, 1.0), (2, 0.3)], -18.0, 0xFFFFFE00, "ppdu", 1),
 ]
+
+# Cases restarted within the STF, this many STF periods after its start. Every sample
+# qualifies from the first complete window on, so the detection index is exact.
+RESTART_PERIODS = {"restart80": 4, "restart160": 5}
+EXACT_MARGIN = 1.25
 
 
 def quantize(signal):
@@ -70,6 +77,18 @@ def build(case, rng):
     return quantize(rx), t0_true, cfo_true, lead
 
 
+def check_margin(samples, mask, bw, det_index):
+    """Every sample of the run must clear the threshold well, or the exact index is luck."""
+    n_fft = model.MODES[bw][0]
+    lag = n_fft // 16
+    log2_n = n_fft.bit_length() - 1
+    corr_sum, power_sum = model.lag_sums(samples, mask, bw)
+    run = slice(2 * lag - 1, det_index + 1)
+    metric = np.abs(corr_sum[run]) * 65536 / power_sum[run]
+    if det_index != 2 * lag - 1 + (PLATEAU << (log2_n - 7)) or metric.min() < EXACT_MARGIN * THRESH:
+        raise SystemExit(f"restart case too close to the threshold: metric {metric.min() / 65536:.3f}")
+
+
 def write_samples(path, samples):
     lines = []
     for row in samples.astype(complex):
@@ -100,9 +119,16 @@ def main():
         n_fft = model.MODES[bw][0]
 
         armed = case[9]
-        det = model.detector(samples, mask, bw, THRESH, PLATEAU) if armed else None
+        restart_at = 0
+        if name in RESTART_PERIODS:
+            restart_at = lead + RESTART_PERIODS[name] * n_fft // 16
+        after = samples[restart_at:]
+        det = model.detector(after, mask, bw, THRESH, PLATEAU) if armed else None
         det_ok = det is not None
-        det_index, coarse = det if det_ok else (0, 0)
+        det_index, coarse = (det[0] + restart_at, det[1]) if det_ok else (0, 0)
+        exact = restart_at != 0
+        if exact:
+            check_margin(after, mask, bw, det_index - restart_at)
         found, t0, cfo = (False, None, None)
         if det_ok:
             found, t0, cfo = model.fine_timing(samples, mask, bw, det_index, WINDOW, coarse)
@@ -116,11 +142,12 @@ def main():
             int(expect_det), int(det_ok), det_index, coarse, int(found),
             t0 if found else 0, cfo if found else 0,
             t0_true if truth else 0, cfo_true if truth else 0,
-            stf_lo, stf_hi, int(len(case[5]) == 1), armed, int(truth),
+            stf_lo, stf_hi, int(len(case[5]) == 1), armed, int(truth), restart_at, int(exact),
         ]
         # Coarse CFO of the samples around the golden detection, for a detection a little off
-        corr_sum, _ = model.lag_sums(samples, mask, bw)
-        row += [model.coarse_cfo(corr_sum, bw, det_index + k) for k in range(-DET_SLACK, DET_SLACK + 1)]
+        corr_sum, _ = model.lag_sums(after, mask, bw)
+        row += [model.coarse_cfo(corr_sum, bw, det_index - restart_at + k)
+                for k in range(-DET_SLACK, DET_SLACK + 1)]
         rows.append(" ".join(str(v) for v in row))
         summary = f"{name}: det={det_index if det_ok else None} found={found}"
         if found and truth:

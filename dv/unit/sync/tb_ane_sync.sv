@@ -129,6 +129,9 @@ module tb_ane_sync;
     int index, bw, mask, th, pl, win, count, expect_det, gold_det, gold_found;
     longint first_cnt, gold_det_index, gold_coarse, gold_t0, gold_cfo, true_t0, true_cfo;
     int stf_lo, stf_hi, flat, armed, truth, log2_n, n_fft, rate;
+    int restart_at, det_exact;
+    bit armed_now;
+    bit burst;
     int fields;
     longint coarse_near[2*DET_SLACK+1];
     longint det_index, t0_index, tone_nco, err;
@@ -136,7 +139,7 @@ module tb_ane_sync;
 
     fields = $fscanf(
         fd,
-        "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
+        "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
         index,
         bw,
         mask,
@@ -158,12 +161,14 @@ module tb_ane_sync;
         stf_hi,
         flat,
         armed,
-        truth
+        truth,
+        restart_at,
+        det_exact
     );
     for (int k = 0; k < 2 * DET_SLACK + 1; k++) begin
       fields += $fscanf(fd, "%d", coarse_near[k]);
     end
-    if (fields != 22 + 2 * DET_SLACK + 1) begin
+    if (fields != 24 + 2 * DET_SLACK + 1) begin
       $error("case file: %0d fields read", fields);
       $finish;
     end
@@ -186,15 +191,27 @@ module tb_ane_sync;
     @(posedge clk);
     restart <= 1'b0;
     clear_events <= 1'b0;
-    case_armed <= 1'(armed);
+    armed_now = restart_at == 0 && armed != 0;
+    case_armed <= armed_now;
 
     // Stream at the carrier's mean rate with random gaps, count from the case's first value
     for (int n = 0; n < count;) begin
       @(posedge clk);
-      if ($urandom_range(8, 0) < rate) begin
+      restart <= 1'b0;
+      clear_events <= 1'b0;
+      case_armed <= armed_now;
+
+      // A restart within the stream comes with sample restart_at, behind two samples in flight
+      burst = restart_at != 0 && n >= restart_at - 2 && n <= restart_at;
+      if (burst || $urandom_range(8, 0) < rate) begin
         live.valid <= 1'b1;
         live.cnt <= 32'(first_cnt + n);
         live.s <= ant12_t'(samples[n]);
+        if (restart_at != 0 && n == restart_at) begin
+          restart <= 1'b1;
+          clear_events <= 1'b1;
+          armed_now = armed != 0;
+        end
         n++;
       end else begin
         live.valid <= 1'b0;
@@ -223,6 +240,15 @@ module tb_ane_sync;
           "%s: detection at %0d outside the STF [%0d, %0d]", name, det_index, stf_lo, stf_hi));
     check(det_index >= gold_det_index - DET_SLACK && det_index <= gold_det_index + DET_SLACK,
           $sformatf("%s: detection at %0d, golden %0d", name, det_index, gold_det_index));
+    if (det_exact) begin
+      check(det_index == gold_det_index, $sformatf(
+            "%s: detection at %0d after the restart at %0d, golden %0d",
+            name,
+            det_index,
+            restart_at,
+            gold_det_index
+            ));
+    end
     if (det_index >= gold_det_index - DET_SLACK && det_index <= gold_det_index + DET_SLACK) begin
       gold_coarse = coarse_near[det_index-gold_det_index+DET_SLACK];
       err = signed_diff(det_seen.coarse_cfo, 32'(gold_coarse));
