@@ -36,19 +36,20 @@ is written to RAM 1. Three things happen on the fly.
   channel's weights, which a plain ``sum Z[k]`` would not give. Two 1024-word
   RAMs hold the lower half of ``Z`` for these sums, which use ``Z`` rounded to
   2^-10 and saturated to 20 bits.
-* The header-pass noise. ``D = (Y1 - Y2) L`` is differenced twice across
-  tones, ``E = D[k] - (D[k-1] + D[k+1]) / 2``, inside each half band. A
+* The header-pass noise. ``V = (Y1 - Y2) L`` is differenced twice across
+  tones, ``E = V[k] - (V[k-1] + V[k+1]) / 2``, inside each half band. A
   linear phase between the copies cancels to first order, and the noise in
-  ``E`` is ``3 sigma^2`` per antenna.
+  ``E`` is ``3 sigma^2`` per antenna, so the sum of ``|2 E|^2`` over the
+  ``n_occ - 4`` inner tones is divided by ``12 n_act (n_occ - 4)``.
 
 At the end of LTF2 two vectoring CORDICs take the angles, and ``o_prior``
-pulses 34 cycles after the last tone.
+follows.
 
 **Noise pass.** The prior also starts a pass over RAM 0 and RAM 1, one tone
 per cycle, that turns Y2 back by the measured common phase and slope and
-sums ``|Y1 - Y2|^2`` over antennas and tones. It ends about ``n_occ + 30``
-cycles after the prior, long before MLTF4 can arrive. Its result, divided by
-``2 n_act n_occ``, is the MIMO pass's ``sigma2``.
+sums ``|Y1 - Y2|^2`` over antennas and tones. It ends long before MLTF4 can
+arrive. Its result, divided by ``2 n_act n_occ``, is the MIMO pass's
+``sigma2``.
 
 **MLTF1 to MLTF4.** Each MLTF tone is turned back by the phase predicted for
 its window, ``omega (t - N/2) + (eps (t - N/2) + ramp) k``, with ``t`` the
@@ -85,7 +86,8 @@ where ``H(N/2)`` is the channel as a window at offset ``N/2`` would see it,
 including the residual CFO and sampling-offset phase up to that time. The
 header pass gets this reference for free, since averaging the two copies
 splits their phase difference evenly. An equalized tone ``k`` of the window
-at offset ``t`` then has the phase ``phase0 + omega t + (ramp + eps t) k``.
+at offset ``t`` then has the phase ``phase0 + omega t + (ramp + eps t) k``
+relative to the transmitted symbol.
 
 .. list-table::
    :header-rows: 1
@@ -147,8 +149,9 @@ antennas only.
      - rounded half up, saturated to 16 bits
 
 The FFT unit page puts the mean bin power at -18 dBFS at most, about 2^12
-rms, and 24 dB lower at the lowest input level. The scaled ``Z`` then stays
-about 18 dB below its saturation at the highest level and keeps about 8 bits
+rms, and 24 dB lower at the lowest input level. The mean of the scaled ``Z``
+then stays 8 times below its saturation at the highest level, which leaves
+9 dB for tones that the channel lifts above the mean, and keeps about 8 bits
 at the lowest. It is rounded rather than truncated, because truncation adds
 a small bias of fixed phase to every term, which shows in the angles at low
 levels.
@@ -387,15 +390,18 @@ and ``eps`` within 5 % plus four angle steps.
 
 PPDU 9 drives the bins into saturation on purpose, so only its agreement
 with the model is checked, which covers the saturation of ``Z``, of the
-rotators and of the stored MLTF tones. The test makes about 268,000 checks
-and runs in about 20 seconds. The same testbench also passes under
-Verilator, where it reached 89.9 % line and 92.8 % branch coverage over the
-testbench and the design (before PPDU 9 was added). In the estimator's own
-files only saturation branches were left unexercised then.
+rotators and of the stored MLTF tones. The test makes about 337,000 checks
+and runs in about 20 seconds.
+
+The same testbench also passes under Verilator, with 90.8 % line and 91.9 %
+branch coverage over the testbench and the design. In the estimator's files
+the lines left are the saturation of ``eps`` and of the mini-float exponent,
+which the specification's limits cannot reach, and lines inside functions,
+which Verilator reports as never run even where they run on every tone.
 
 The RTL is clean under ``verilator --lint-only -Wall`` and the synthesis
 tool's structural lint with latches refused. Synthesis of the unit alone at
-the slow corner (ASAP7 RVT, SS) gave 150,761 cells, 31,038 of them
-registers, and an area of 50,231 um^2, and estimated the 2.78 ns clock met
-with 52 ps to spare. The slowest path runs from a RAM tile's row select
-through the noise pass's difference and square.
+the slow corner (ASAP7 RVT, SS) gave 145,526 cells, 29,187 of them
+registers, and an area of 51,600 um^2, and estimated the 2.78 ns clock met
+with 3 ps to spare. The slowest path is the gain multiply inside the header
+pass's 18-bit rotating CORDIC.

@@ -1,10 +1,10 @@
 // LTF statistics and the tracker prior. While the second LTF copy streams
 // in, we form Z[k] = Y2[k] Y1*[k] summed over antennas, which carries no
 // channel phase. Z[k] Z[-k] gives twice the common phase free of the slope,
-// Z[k] Z*[k-D] with D = k_max + 2 gives D times the sampling-offset slope
-// whatever the channel's weights, and the power of the second
-// difference across tones of (Y1 - Y2) L gives the noise. At the end we take
-// both angles and form the prior and the noise variance.
+// and Z[k] Z*[k-D] with D = k_max + 2 gives D times the sampling-offset
+// slope, whatever the channel's weights. The power of the second difference
+// across tones of (Y1 - Y2) L gives the header pass's noise. At the end we
+// take both angles and form the prior.
 module ane_chest_ltf
   import ane_pkg::*;
   import ane_chest_pkg::*;

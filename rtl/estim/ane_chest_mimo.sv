@@ -290,7 +290,9 @@ module ane_chest_mimo
 
   // Columns beyond n_ss are zero
   always_ff @(posedge i_clk) begin
-    if (coded_despread_r && coded_first_r) begin
+    if (!i_rst_n) begin
+      n_ss_m1_r <= '0;
+    end else if (coded_despread_r && coded_first_r) begin
       n_ss_m1_r <= i_n_ss_m1;
     end
   end

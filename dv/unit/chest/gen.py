@@ -86,10 +86,6 @@ def angle16(z):
     return wrap(int(np.round(np.angle(z) / (2 * np.pi) * TURN)), 16)
 
 
-def round_half_up(value, shift):
-    return (value + (1 << (shift - 1))) >> shift
-
-
 def mfloat(total, man_scale, exp_scale):
     if total == 0:
         return 0, 0
@@ -303,7 +299,6 @@ class Ppdu:
         y1 = self.y_ltf1[:, tones + ICFO_SPAN * self.shift - self.ltf1_tones[0]]
         base = omega << self.log2_n
         slope = eps << (self.log2_n - 8)
-        total = 0
         angle = np.array([wrap(-((p >> 16) + ((p >> 15) & 1)), 16)
                           for p in (wrap(base + slope * int(k), 32) for k in tones)])
         rot = rotate_round(self.y_ltf2.astype(complex), angle / TURN, 2 ** 16)

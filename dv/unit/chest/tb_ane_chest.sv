@@ -264,8 +264,8 @@ module tb_ane_chest;
             ((removed - hdr_model_ramp + 65536 + 32768) % 65536 - 32768) : 0;
         checks++;
         if (!near(removed, hdr_model_ramp, 1, 65536)) begin
-          fail($sformatf("ppdu %0d: removed ramp %0d, model %0d", hdr_ppdu, removed,
-                         hdr_model_ramp));
+          fail($sformatf("ppdu %0d: removed ramp %0d, model %0d", hdr_ppdu, removed, hdr_model_ramp
+               ));
         end
         check_nmse(hdr_ppdu, 0, hdr_err[ramp_step+1], hdr_ref, hdr_bound);
         hdr_pending = 1'b0;
@@ -430,8 +430,8 @@ module tb_ane_chest;
              pass_id, nmse_db, bound);
     checks++;
     if (nmse_db > bound) begin
-      fail($sformatf("ppdu %0d pass %0d: NMSE %0.1f dB above %0.1f dB", ppdu, pass_id, nmse_db,
-                     bound));
+      fail($sformatf(
+           "ppdu %0d pass %0d: NMSE %0.1f dB above %0.1f dB", ppdu, pass_id, nmse_db, bound));
     end
   endtask
 
