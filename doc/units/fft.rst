@@ -58,21 +58,37 @@ FFT while the sequencer withholds MLTF4 for the header verdict, and MLTF4
 pushes it out. If the header fails, the abort marks the context and MLTF3 is
 flushed.
 
-The decision is taken when the feeder reaches the boundary and the bank rule
-allows a push, so a window that completes during a bank wait is pushed
-directly and saves the flush. A descriptor that is still being loaded into
-the slot (its phase takes three cycles) is waited for before a flush is
-chosen.
+The decision is taken when the feeder reaches the boundary. A descriptor
+that is still being loaded into the slot (its phase takes three cycles) is
+waited for before a flush is chosen.
 
 Bank rule
 ~~~~~~~~~
 
 Real windows are given symbol-buffer banks 0, 1, 0, 1 and so on from reset,
 counted when they start, whether or not their PPDU is aborted later. Dummy
-windows get no bank. Before any push that moves a real symbol out of the
-FFT, the next window or a dummy window, the feeder waits until
-``i_bank_busy`` is clear for that symbol's bank. A push that follows a dummy
-window moves nothing out and needs no bank.
+windows get no bank.
+
+The SDF core puts out bin 0 of a symbol 27 to 33 cycles after the symbol's
+last sample (see the FFT output timing below), and the other bins as the
+next window goes in. The first write into a symbol's bank is therefore
+caused by the symbol's own last sample, not by the next window. The feeder
+holds the read request of that last sample until ``i_bank_busy`` is clear
+for the window's bank, that is until the reader has released the symbol two
+back. Once clear, the bit stays clear until this symbol's bin 0 arrives,
+because no other symbol is written into that bank in between. The next
+window or a flush then needs no check of its own, and the feeder never
+waits at the boundary for a bank.
+
+Seen at the FFT output, the hold falls exactly between two symbols. The
+previous symbol's last bin has left with the current window's sample
+N - 2, and nothing of the current symbol has left yet.
+
+Note that a bank check at the boundary after the window would come one
+sample too late. Bin 0 has turned the bank busy by then, and at 2048 points,
+when the next window is not yet complete, the feeder would wait for a
+release that needs the next window to push the symbol out. That deadlock
+ends only in an ingress overflow.
 
 Derotation
 ~~~~~~~~~~
@@ -158,7 +174,38 @@ reads overlap the end of the current one, two windows that are both ready
 reach the FFT one idle cycle apart (measured in the backlog cases). A window
 therefore costs N + 1 cycles, well inside the 2448-cycle symbol period at
 2048 points and CP 1/16, and a window and its flush at 1024 points take
-about 2N cycles.
+about 2N cycles. A bank release reaches the FFT input as the held last
+sample 26 cycles later.
+
+The feeder's lag is the distance from the ingress write count to
+``o_keep_cnt``, and the ingress buffer flags an overflow at 4080 samples.
+The table gives the lag measured in the top-level cases with a probe on the
+two counts (seed 1 at 160 MHz, seed 3 at 320 MHz, four PPDUs each).
+
+.. list-table:: Feeder lag in the top-level cases, in samples
+   :header-rows: 1
+
+   * - Case
+     - At the LTF1 start
+     - At later window starts
+     - Lowest while reading
+     - Bank wait cycles
+   * - ``one_stream.mixed_160``
+     - 1098 to 1187
+     - 1024 to 1073
+     - 456
+     - 0
+   * - ``one_stream.mixed_320``
+     - 2196 to 2200
+     - 2048 to 2049
+     - 1821
+     - 0
+
+At 320 MHz the LTF1 descriptor reaches the feeder about 2200 samples after
+the LTF1 window's first sample. From LTF2 on, every window start waits for
+the window's last sample to be written, so the lag at a start is N plus a
+few samples, and the header verdict gate at MLTF4 cost no cycles in these
+cases.
 
 FFT
 ---
@@ -336,9 +383,10 @@ backlog), returns reads after ``INGRESS_RD_LAT`` cycles and drops its ready
 for 1 to 4 cycles at random. Descriptor streams follow the air interface for
 one or two PPDUs per case, with aborts at LTF2, MLTF2 and MLTF3. The MLTF4
 descriptor is held back until 200 samples after its window is complete, as
-the header verdict would hold it. A symbol-buffer model sets a
-bank busy when its symbol is pushed out and releases it after a random time
-of up to 9,000 cycles. The bench checks:
+the header verdict would hold it. A symbol-buffer model sets a bank busy
+when the last sample of a real window goes in, starts its read once the next
+window or a flush has pushed N - 1 more samples, and releases it after a
+random time of up to 9,000 cycles after that. The bench checks:
 
 * every sample of every fed window against the derotated NumPy window (3 LSB
   per sample and 1 LSB rms per window), which checks the window cut and the
@@ -349,10 +397,11 @@ of up to 9,000 cycles. The bench checks:
   not complete,
 * that a real window follows a real symbol directly at 512 and 1024 points
   only when it was complete, and at 2048 points never after a last symbol,
-* that every push out of the FFT finds its bank released,
+* that the last sample of every real window finds its bank released, and
+  that it follows the release within 32 cycles when the ready never drops,
 * that reads only touch written samples at or above the keep count,
 * that no real symbol is left in the FFT at the end, and that windows have no
-  gaps when the ready never drops.
+  gaps before their last sample when the ready never drops.
 
 .. list-table:: Feeder cases, seed 1
    :header-rows: 1
@@ -369,13 +418,13 @@ of up to 9,000 cycles. The bench checks:
      - abort at MLTF2
    * - 512
      - 10
-     - 9
-     - 9534
+     - 8
+     - 13342
      - long bank holds
    * - 1024
      - 11
-     - 9
-     - 9328
+     - 3
+     - 17813
      - abort at LTF2, ready drops
    * - 2048
      - 15
@@ -385,12 +434,12 @@ of up to 9,000 cycles. The bench checks:
    * - 2048
      - 9
      - 1
-     - 3568
+     - 7744
      - long bank holds, CFO 1.25 MHz
    * - 1024
      - 10
      - 1
-     - 3210
+     - 6409
      - backlog, ready drops
    * - 2048
      - 9

@@ -2,7 +2,7 @@
 // derotates it and pushes it into the FFT. A descriptor waits in a one-entry
 // slot while we compute its start phase and watch its window fill. At each
 // symbol boundary we start that window, drop it, or flush the FFT with a dummy
-// window, and a push that moves a real symbol out first waits for its bank.
+// window. The last sample of a real window waits for the window's bank.
 // Reads run ahead into a small FIFO, so short drops of the ingress ready cost
 // no feed cycles.
 module ane_feeder
@@ -174,7 +174,6 @@ module ane_feeder
   logic   [PPDU_W-1:0] hold_ppdu_r;
   logic                hold_live;
   logic                real_bank_r;
-  logic                bank_ok;
   logic                next_settling;
   logic                next_ready;
   logic                drop;
@@ -185,7 +184,6 @@ module ane_feeder
 
   assign at_boundary = (state_r == ST_BOUNDARY);
   assign hold_live = ctx_live(i_ctx, hold_ppdu_r);
-  assign bank_ok = !hold_real_r || !i_bank_busy[hold_bank_r];
   assign next_settling = next_valid_r ? !phase_done_r : i_desc_valid;
   assign next_ready = next_valid_r && phase_done_r && next_complete_r && next_live;
   assign drop = at_boundary && next_valid_r && !next_live;
@@ -193,9 +191,8 @@ module ane_feeder
   // At 2048 points a symbol is flushed only when nothing of its PPDU follows.
   assign flush_want = hold_real_r && ((log2n_r != LOG2N_2048) || hold_last_r || !hold_live);
 
-  assign start_window = at_boundary && next_ready && bank_ok && info_ready;
-  assign start_flush = at_boundary && !next_settling && !drop && !next_ready && flush_want
-      && bank_ok;
+  assign start_window = at_boundary && next_ready && info_ready;
+  assign start_flush = at_boundary && !next_settling && !drop && !next_ready && flush_want;
   assign leave_slot = drop || start_window;
 
   always_ff @(posedge i_clk) begin
@@ -221,21 +218,26 @@ module ane_feeder
   logic  [   SCNT_W-1:0] rd_cnt_r;
   logic  [RESERVE_W-1:0] reserved_r;
   logic                  can_issue;
+  logic                  last_idx;
+  logic                  bank_free;
+  logic                  read_open;
   logic                  issue;
   logic                  window_done;
   mark_t                 issue_mark;
   logic                  pop;
 
+  // The SDF core puts out bin 0 of a symbol right after the symbol's last sample,
+  // so that sample, not the next window, is the first push into the symbol's
+  // bank. It is held until the reader has released the bank.
   assign can_issue = (reserved_r < RESERVE_W'(SAMPLE_DEPTH));
-  assign o_rd_valid = (state_r == ST_READ) && can_issue;
+  assign last_idx = (idx_r == size_r - 1'b1);
+  assign bank_free = !i_bank_busy[hold_bank_r];
+  assign read_open = (state_r == ST_READ) && can_issue && (bank_free || !last_idx);
+  assign o_rd_valid = read_open;
   assign o_rd_cnt = rd_cnt_r;
-  assign issue = can_issue && ((state_r == ST_FLUSH) || ((state_r == ST_READ) && i_rd_ready));
-  assign window_done = issue && (idx_r == size_r - 1'b1);
-  assign issue_mark = '{
-          first: (idx_r == '0),
-          last: (idx_r == size_r - 1'b1),
-          dummy: (state_r == ST_FLUSH)
-      };
+  assign issue = (can_issue && (state_r == ST_FLUSH)) || (read_open && i_rd_ready);
+  assign window_done = issue && last_idx;
+  assign issue_mark = '{first: (idx_r == '0), last: last_idx, dummy: (state_r == ST_FLUSH)};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -468,8 +470,8 @@ module ane_feeder
 
   a_bank_released :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ((start_window || start_flush) && hold_real_r) |-> !i_bank_busy[hold_bank_r])
-  else $error("ane_feeder: symbol pushed out into a busy bank");
+      (issue && (state_r == ST_READ) && last_idx) |-> !i_bank_busy[hold_bank_r])
+  else $error("ane_feeder: last sample of a window sent towards a busy bank");
 
   a_window_written :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) start_window |-> !fill_margin[SCNT_W-1])

@@ -7,6 +7,7 @@ module tb_ane_feeder;
   localparam int unsigned N_MAX = FFT_N_MAX;
   localparam int unsigned EXP_FRAC = 16;
   localparam int unsigned DECISION_LAG = 64;
+  localparam int unsigned RELEASE_LAG = 32;
   localparam int unsigned WATCHDOG_CYCLES = 3_000_000;
   localparam real SAMPLE_TOL = 3.0;
   localparam real WINDOW_RMS_TOL = 1.0;
@@ -222,12 +223,18 @@ module tb_ane_feeder;
 
   // Symbol buffer banks
   int bank_timer[2];
+  longint bank_release_cycle[2];
+  bit filling;
+  int filling_bank;
 
   always @(negedge i_clk) begin
     for (int b = 0; b < 2; b++) begin
       if (bank_timer[b] > 0) begin
         bank_timer[b]--;
-        if (bank_timer[b] == 0) bank_busy[b] <= 1'b0;
+        if (bank_timer[b] == 0) begin
+          bank_busy[b] <= 1'b0;
+          bank_release_cycle[b] = cycle;
+        end
       end
     end
   end
@@ -249,8 +256,7 @@ module tb_ane_feeder;
   int max_gap_run;
   longint decision_cycle;
   longint wr_at_decision;
-  bit bank_wait;
-  bit waited;
+  longint sample_cycle;
   longint wr_history[longint];
   real window_err;
   int next_fed_desc;
@@ -263,12 +269,10 @@ module tb_ane_feeder;
   endfunction
 
   always @(posedge i_clk) begin
-    if (running && in_window && !fft_in.valid && !window_dummy) gaps++;
-    if (running && !in_window && held_real && bank_busy[held_bank]) bank_waits++;
-    if (bank_wait && !bank_busy[held_bank]) begin
-      bank_wait = 1'b0;
-      decision_cycle = cycle;
-      wr_at_decision = wr_cnt;
+    // A real window's last sample waits for its bank
+    if (running && in_window && !fft_in.valid && !window_dummy) begin
+      if (out_sample != size - 1) gaps++;
+      else if (bank_busy[held_bank]) bank_waits++;
     end
     if (running && fft_in.valid) begin
       if (fft_in.first) begin
@@ -284,17 +288,6 @@ module tb_ane_feeder;
         out_sample = 0;
         window_err = 0.0;
 
-        // Bank rule: the symbol moved out must go to a released bank
-        if (held_real) begin
-          if (bank_busy[held_bank]) begin
-            $error("window pushed out a symbol into busy bank %0d", held_bank);
-            errors++;
-          end
-          bank_busy[held_bank] <= 1'b1;
-          bank_timer[held_bank] = (bank_hold == 0) ? 1 : $urandom_range(bank_hold, 1);
-          checks++;
-        end
-
         if (fft_in.dummy) begin
           dummy_windows++;
           if (!held_real) begin
@@ -307,7 +300,7 @@ module tb_ane_feeder;
             int n;
             longint seen;
             n = next_offered_after(held_desc);
-            seen = decision_cycle - (waited ? 2 : DECISION_LAG);
+            seen = decision_cycle - DECISION_LAG;
             if (n >= 0 && d_withhold[n] == 0 && wr_history.exists(
                     seen
                 ) && $signed(
@@ -372,6 +365,13 @@ module tb_ane_feeder;
         errors++;
       end
 
+      // The symbol buffer reads a symbol only once the next window has pushed
+      // out its last bin
+      if (filling && out_sample == size - 2) begin
+        filling = 1'b0;
+        bank_timer[filling_bank] = (bank_hold == 0) ? 1 : $urandom_range(bank_hold, 1);
+      end
+
       if (fft_in.last != (out_sample == size - 1)) begin
         $error("last flag at sample %0d", out_sample);
         errors++;
@@ -381,10 +381,27 @@ module tb_ane_feeder;
         window_end_cycle = cycle;
         decision_cycle = cycle;
         wr_at_decision = wr_cnt;
-        bank_wait = !window_dummy && bank_busy[held_bank];
-        waited = bank_wait;
         if (!window_dummy) begin
           real rms;
+
+          // Bank rule: bin 0 leaves the FFT right after the last sample, so
+          // that sample must find the symbol's bank released, and it must not
+          // wait longer than the path from the read to the FFT input
+          if (bank_busy[held_bank]) begin
+            $error("window %0d: last sample sent towards busy bank %0d", out_window, held_bank);
+            errors++;
+          end
+          if (drops == 0 && cycle - sample_cycle > 1
+              && cycle - bank_release_cycle[held_bank] > RELEASE_LAG) begin
+            $error("window %0d: last sample held %0d cycles with bank %0d free", out_window,
+                   cycle - sample_cycle - 1, held_bank);
+            errors++;
+          end
+          bank_busy[held_bank] <= 1'b1;
+          filling = 1'b1;
+          filling_bank = held_bank;
+          checks++;
+
           rms = $sqrt(window_err / (2.0 * N_ANT * size));
           if (rms > WINDOW_RMS_TOL) begin
             $error("window %0d: rms error %0.2f", out_window, rms);
@@ -395,6 +412,7 @@ module tb_ane_feeder;
         end
       end
       out_sample++;
+      sample_cycle = cycle;
     end
   end
 
@@ -445,6 +463,9 @@ module tb_ane_feeder;
       bank_busy = '0;
       bank_timer[0] = 0;
       bank_timer[1] = 0;
+      bank_release_cycle[0] = 0;
+      bank_release_cycle[1] = 0;
+      filling = 1'b0;
       next_desc = 0;
       out_window = 0;
       in_window = 1'b0;
