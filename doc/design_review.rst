@@ -132,8 +132,9 @@ marked *not yet written* does not exist in the repository yet.
      - A flush writes a bank without starting a symbol, so with a decoder
        stall it overwrites unread tones of the symbol two back.
      - major
-     - The feeder checks the bank of the outgoing symbol before any push
-       that moves a symbol out of the FFT, dummy samples included.
+     - The feeder holds the last sample of every real window until the
+       bank its symbol will occupy is released, so neither the next window
+       nor a flush can move a symbol into a bank still being read.
      - ``feeder`` (random bank release), ``symbuf`` overwrite assertion
    * - S4
      - An abort during a header request leaves the header decoder with a

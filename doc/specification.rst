@@ -164,10 +164,14 @@ not already complete in the ingress buffer, so a symbol leaves within about N
 cycles of its last sample. At 2048 points there is no time for this, so the
 feeder flushes only when no symbol follows (the end of a PPDU, or an abort).
 
-Before any push that moves a symbol out of the FFT, whether by the next
-window or by dummy samples, the feeder checks that the symbol buffer bank
-that the outgoing symbol will be written into has been released. Symbols go
-to the two banks alternately, and only real (not dummy) windows count.
+The SDF core puts out bin 0 of a symbol a few cycles after the symbol's
+last sample goes in, and the rest of the symbol leaves as the next window or
+a flush pushes it out. The feeder therefore holds the last sample of every
+real window until the symbol buffer bank that the symbol will be written
+into has been released. The next window or a flush then moves the rest out
+with no further check, so a flush can never overwrite a bank that is still
+being read. Symbols go to the two banks alternately, and only real (not
+dummy) windows count.
 
 Symbol buffer read order
 ------------------------
@@ -191,8 +195,9 @@ Flow control
 ------------
 
 Backpressure from the LDPC decoder reaches only the symbol buffer reader.
-The feeder holds at a symbol boundary for the bank release and, before
-MLTF4, for the header verdict. Every other pipeline is valid-driven with no
+The feeder holds before a window's last sample for the bank release, which
+is a symbol boundary at the FFT output, and before MLTF4 for the header
+verdict. Every other pipeline is valid-driven with no
 stall input. The sample input never deasserts TREADY outside reset. When the
 feeder falls so far behind that the ingress buffer would overwrite a sample
 that the feeder, or a waiting PPDU, still needs, the ingress buffer flags an
