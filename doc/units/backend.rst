@@ -17,7 +17,7 @@ PPDU number or is aborted, and each passes on only HDR and DATA tones.
      - 10
    * - Pilot tracker
      - ``ane_pilot_track``
-     - 176 for a data tone
+     - 182 for a data tone
    * - Demapper
      - ``ane_demapper``
      - 9
@@ -80,24 +80,40 @@ symbol's offset ``t`` (``tag.offset``),
 ``phase0 + omega t + (ramp + eps t) k``, computed once per symbol in a
 three-stage pipeline while the pilots wait.
 
-The residual slope is the angle of the summed products of neighbouring
-pilots (30 tones apart, the pair across DC left out) divided by 30, which
-cannot wrap within the specification's sampling-offset limit. The pilots
-are stored, and a second pass rotates them back by that slope and takes the
-common phase as the angle of their sum. The phase of tone ``k`` is then
+The residual slope is found in two steps. The coarse slope is the angle of
+the summed products of neighbouring pilots (30 tones apart, the pair across
+DC left out) divided by 30, which cannot wrap within the specification's
+sampling-offset limit. That sum telescopes, so it rests on the outer pilots
+of each half band and is noisy. The fine slope uses the products of pilots
+half the grid apart, ``z[p + P/2] z*[p]`` for ``P`` pilots, which all span
+the same lag ``L = 15 P + 4`` tones (244, 484 and 964). The angle of their
+sum is ``L`` times the slope, wrapped, so we subtract ``L`` times the coarse
+slope, wrap the difference to half a turn, divide it by ``L`` with a
+constant multiply and add the coarse slope back. Every pilot then counts
+with a lever of ``L``, and the slope variance is within about 1.2 dB of a
+least-squares fit over all pilots. The angle step also shrinks from 2^-16
+of a turn over 30 tones to 2^-16 of a turn over ``L`` tones. Each pilot's
+partner is read from the pilot store as the pilot arrives, and the two sums
+share one vectoring CORDIC a cycle apart.
+
+A second pass over the stored pilots rotates them back by the fine slope and
+takes the common phase as the angle of their sum. The phase of tone ``k`` is
+then
 
 ``theta(k) = prior(k) + phase + slope * k``
 
 Phases are kept in 40 bits (2^40 per turn), so the running sum does not
-drift over 1856 tones. Data tones pass through a delay line of 156 cycles
-(``ane_ram_1r1w``, 256 words), enough for the estimate at 64 pilots. At the
-first data tone the corrector loads ``theta(-k_max)`` and the slope, then
-adds ``slope``, ``2 slope`` or ``4 slope`` as the tone steps by 1, 2 (a
-pilot skipped) or 4 (across DC). Four ``ane_cordic_rot`` instances (14
-iterations) rotate the streams by ``-theta(k)``. Pilots are consumed, and
-the output carries ``first`` on the first and ``last`` on the last data
-tone of the symbol. ``a_estimate_ready`` checks that the estimate in use
-belongs to the symbol whose data tones are being corrected.
+drift over 1856 tones. Data tones pass through a delay line of 162 cycles
+(``ane_ram_1r1w``, 256 words), and at 64 pilots the estimate is ready 8
+cycles before the first data tone leaves it. At the first data tone the
+corrector loads ``theta(-k_max)`` and the slope, then adds ``slope``,
+``2 slope`` or ``4 slope`` as the tone steps by 1, 2 (a pilot skipped) or 4
+(across DC). Four ``ane_cordic_rot`` instances (14 iterations) rotate the
+streams by ``-theta(k)``. Pilots are consumed, and the output carries
+``first`` on the first and ``last`` on the last data tone of the symbol.
+``a_estimate_ready`` checks that the estimate in use belongs to the symbol
+whose data tones are being corrected, and ``a_store_port_free`` that the
+partner reads never meet the second pass on the pilot store.
 
 .. list-table::
    :header-rows: 1
@@ -206,8 +222,46 @@ Verification
        38 dB and random gaps. The NumPy model runs the same algorithm in
        floating point, and every corrected tone must lie within
        8 + 0.008 ``|x|`` of it.
-     - pass, 19024 tones, largest error 101 LSB
+     - pass, 19024 tones, largest error 6.6 LSB
 
-The largest tracker error (0.0046 rad at tone 961, 2048 points) comes from
-the 16-bit CORDIC angle of the neighbour sum, which sets the slope step to
-2^-16 of a turn over 30 tones.
+The tracker's model in ``dv/unit/tracker/gen.py`` follows the same two-step
+slope in floating point. Its estimate lies within 0.011 rad of the applied
+residual phase and slope at the band edge on every symbol of the test.
+
+Equalized-symbol EVM
+--------------------
+
+The top-level tests compare the EVM of the corrected data tones on the debug
+tap with the double-precision model on the same samples. With the slope from
+neighbouring pilots only, the tracker cost 0.5 to 1.8 dB there, because its
+slope error grows with the tone and at 1024 points it dominated the error.
+Run in the model on its own, that estimator gives the same loss (0.47, 0.95
+and 1.84 dB on the three cases below), and the two-step slope gives 0.10,
+0.02 and 0.02 dB. Once the tracker is out of the way, a per-symbol fit of
+phase and slope leaves the design within -49 dB of the model's equalized
+points at 80 MHz. The 1/4, 1/2, 1/4 smoothing of the estimator, against the
+model's equal weights, accounts for about 0.05 dB of that.
+
+.. list-table:: Tap EVM over the DATA tones, dB
+   :header-rows: 1
+
+   * - Make target
+     - Design
+     - Model
+     - Limit
+     - Distance to the model
+   * - ``make test-top_bpsk_80``
+     - -34.22
+     - -34.47
+     - -33.97
+     - -47.2
+   * - ``make test-top_mixed_80``
+     - -38.39
+     - -38.49
+     - -37.99
+     - -53.4
+   * - ``make test-top_mixed_160``
+     - -38.62
+     - -38.74
+     - -38.24
+     - -52.2

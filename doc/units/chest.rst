@@ -74,6 +74,15 @@ spread of ``tau`` samples after the ramp, ``1 - rho`` is about
 smoothing above 16 samples. Noise also lowers ``rho``, by about ``1 / SNR``,
 which is 655 at 20 dB.
 
+The ``SMOOTH_THRESH`` register drives ``i_smooth_thresh`` and resets to
+13107 (0x3333), so smoothing is bypassed when ``rho`` falls below 0.8. That
+is the rule of the reference model, which the top-level EVM tests compare
+against. It keeps smoothing on down to about 7 dB SNR on a flat channel,
+but it also keeps it on up to about 50 samples of rms delay spread at 512
+points, where the three-tone bias is far above the noise at high SNR. A
+system that runs at high SNR on long channels should write a lower value,
+such as the 1264 above.
+
 Reference time and prior
 ------------------------
 

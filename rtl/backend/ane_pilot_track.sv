@@ -29,7 +29,7 @@ module ane_pilot_track
   localparam int unsigned DELAY_DEPTH = 256;
   localparam int unsigned DELAY_AW = $clog2(DELAY_DEPTH);
   // Longest estimate after the last pilot, with margin; checked by a_estimate_ready
-  localparam int unsigned DATA_DELAY = 4 * CORDIC_LATENCY + PILOT_MAX + 24;
+  localparam int unsigned DATA_DELAY = 4 * CORDIC_LATENCY + PILOT_MAX + 30;
   localparam int unsigned S7_LEN = 127;
   localparam int unsigned S9_LEN = 511;
 

@@ -1,9 +1,12 @@
 // Residual phase and slope of one symbol from its pilots, which arrive here
-// already combined over the streams and derotated by the prior. The slope
-// comes from the angle of the summed products of neighbouring pilots, 30 tones
-// apart, so it cannot wrap. A second pass over the stored pilots removes that
-// slope and takes the common phase from their sum. The result is the phase at
-// the first data tone and the slope per tone, both including the prior.
+// already combined over the streams and derotated by the prior. A coarse slope
+// comes from the summed products of neighbouring pilots, 30 tones apart, so it
+// cannot wrap. The summed products of pilots half the grid apart (the lag L is
+// the same for every pair) give L times the slope with far less noise, and the
+// coarse slope picks its turn. A second pass over the stored pilots removes the
+// fine slope and takes the common phase from their sum. The result is the
+// phase at the first data tone and the slope per tone, both including the
+// prior.
 module ane_track_est
   import ane_pkg::*;
 #(
@@ -38,8 +41,29 @@ module ane_track_est
   // round(2^40 / 30) per 2^16 of angle, scaled by 2^8 to keep precision
   localparam logic signed [28:0] INV_SPACING = 29'sd143165577;
   localparam int unsigned INV_SPACING_SHIFT = 8;
+  localparam int unsigned LAG_W = 10;
+  localparam int unsigned TURN_W = 24;
+  localparam int unsigned INV_LAG_W = 22;
+  localparam int unsigned INV_LAG_SHIFT = 12;
+  localparam int unsigned FINE_STAGES = 5;
 
   typedef logic [PHASE_W-1:0] phase_t;
+  typedef logic signed [ANGLE_W-1:0] signed_angle_t;
+
+  // Half-grid lag 30 h + 4 tones for h pilots a side, and round(2^28 / lag)
+  function automatic int unsigned lag_tones(int unsigned half);
+    return 30 * half + 4;
+  endfunction
+
+  function automatic logic signed [INV_LAG_W-1:0] inverse_lag(int unsigned half);
+    int unsigned lag;
+    lag = lag_tones(half);
+    return INV_LAG_W'(((32'd1 << 28) + lag / 2) / lag);
+  endfunction
+
+  localparam logic signed [INV_LAG_W-1:0] INV_LAG_16 = inverse_lag(8);
+  localparam logic signed [INV_LAG_W-1:0] INV_LAG_32 = inverse_lag(16);
+  localparam logic signed [INV_LAG_W-1:0] INV_LAG_64 = inverse_lag(32);
 
   // Neighbour products, skipping the pair across DC
   logic signed [Z_W-1:0] prev_re_r;
@@ -48,7 +72,7 @@ module ane_track_est
   logic signed [PRODUCT_W-1:0] product_im;
   logic [1:0] use_pair_r;
   logic [1:0] load_pair_r;
-  logic [1:0] last_pilot_r;
+  logic [2:0] last_pilot_r;
   logic [PILOT_IDX_W-1:0] pilot_mid;
   logic [PILOT_IDX_W-1:0] pilot_last;
 
@@ -86,7 +110,7 @@ module ane_track_est
     end else begin
       use_pair_r   <= {use_pair_r[0], i_valid && i_pidx != '0 && i_pidx != pilot_mid};
       load_pair_r  <= {load_pair_r[0], i_valid && i_pidx == PILOT_IDX_W'(1)};
-      last_pilot_r <= {last_pilot_r[0], i_valid && i_pidx == pilot_last};
+      last_pilot_r <= {last_pilot_r[1:0], i_valid && i_pidx == pilot_last};
     end
   end
 
@@ -117,7 +141,60 @@ module ane_track_est
     end
   end
 
-  // Normalize the sum for the angle
+  // Half-grid products. The partner was written half a grid earlier and is
+  // read back while the pilot is held in the neighbour register.
+  logic lag_read;
+  logic [PILOT_IDX_W-1:0] lag_read_idx;
+  logic [2*Z_W-1:0] stored;
+  logic signed [PRODUCT_W-1:0] lag_product_re;
+  logic signed [PRODUCT_W-1:0] lag_product_im;
+  logic [2:0] use_lag_r;
+  logic [2:0] load_lag_r;
+  logic signed [ACC_W-1:0] lag_acc_re_r;
+  logic signed [ACC_W-1:0] lag_acc_im_r;
+  logic lag_done_r;
+
+  assign lag_read = i_valid && i_pidx >= pilot_mid;
+  assign lag_read_idx = i_pidx - pilot_mid;
+
+  ane_cmul #(
+      .A_W   (Z_W),
+      .B_W   (Z_W),
+      .OUT_W (PRODUCT_W),
+      .SHIFT (0),
+      .CONJ_B(1'b1)
+  ) u_half_grid (
+      .i_clk (i_clk),
+      .i_a_re(prev_re_r),
+      .i_a_im(prev_im_r),
+      .i_b_re(stored[2*Z_W-1:Z_W]),
+      .i_b_im(stored[Z_W-1:0]),
+      .o_p_re(lag_product_re),
+      .o_p_im(lag_product_im)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      use_lag_r    <= '0;
+      load_lag_r   <= '0;
+      lag_done_r   <= 1'b0;
+      lag_acc_re_r <= '0;
+      lag_acc_im_r <= '0;
+    end else begin
+      use_lag_r  <= {use_lag_r[1:0], lag_read};
+      load_lag_r <= {load_lag_r[1:0], i_valid && i_pidx == pilot_mid};
+      lag_done_r <= last_pilot_r[2];
+      if (load_lag_r[2]) begin
+        lag_acc_re_r <= ACC_W'(lag_product_re);
+        lag_acc_im_r <= ACC_W'(lag_product_im);
+      end else if (use_lag_r[2]) begin
+        lag_acc_re_r <= lag_acc_re_r + ACC_W'(lag_product_re);
+        lag_acc_im_r <= lag_acc_im_r + ACC_W'(lag_product_im);
+      end
+    end
+  end
+
+  // Normalize each sum for the angle, the half-grid one a cycle later
   logic [NORM_SHIFT_W-1:0] norm_shift_r;
   logic signed [ACC_W-1:0] norm_re_r;
   logic signed [ACC_W-1:0] norm_im_r;
@@ -125,11 +202,18 @@ module ane_track_est
   logic signed [NORM_W-1:0] angle_in_re_r;
   logic signed [NORM_W-1:0] angle_in_im_r;
   logic angle_in_valid_r;
+  logic norm_lag_r;
+  logic angle_in_lag_r;
+  logic signed [ACC_W-1:0] sum_re;
+  logic signed [ACC_W-1:0] sum_im;
+
+  assign sum_re = lag_done_r ? lag_acc_re_r : pair_acc_r;
+  assign sum_im = lag_done_r ? lag_acc_im_r : pair_acc_im_r;
 
   always_ff @(posedge i_clk) begin
     logic [ACC_W-1:0] magnitude;
     logic [NORM_SHIFT_W-1:0] top;
-    magnitude = (pair_acc_r ^ (pair_acc_r >>> 1)) | (pair_acc_im_r ^ (pair_acc_im_r >>> 1));
+    magnitude = (sum_re ^ (sum_re >>> 1)) | (sum_im ^ (sum_im >>> 1));
     top = '0;
     for (int i = 0; i < ACC_W; i++) begin
       if (magnitude[i]) begin
@@ -137,8 +221,8 @@ module ane_track_est
       end
     end
     norm_shift_r <= top > NORM_SHIFT_W'(NORM_W - 2) ? top - NORM_SHIFT_W'(NORM_W - 2) : '0;
-    norm_re_r <= pair_acc_r;
-    norm_im_r <= pair_acc_im_r;
+    norm_re_r <= sum_re;
+    norm_im_r <= sum_im;
   end
 
   always_ff @(posedge i_clk) begin
@@ -150,18 +234,23 @@ module ane_track_est
     if (!i_rst_n) begin
       norm_valid_r <= 1'b0;
       angle_in_valid_r <= 1'b0;
+      norm_lag_r <= 1'b0;
+      angle_in_lag_r <= 1'b0;
     end else begin
-      norm_valid_r <= pair_done_r;
+      norm_valid_r <= pair_done_r || lag_done_r;
       angle_in_valid_r <= norm_valid_r;
+      norm_lag_r <= lag_done_r;
+      angle_in_lag_r <= norm_lag_r;
     end
   end
 
-  // Slope angle over 30 tones
-  logic slope_angle_valid;
-  logic signed [ANGLE_W-1:0] slope_angle;
+  // Neighbour angle, then the half-grid angle a cycle later
+  logic angle_valid;
+  logic angle_is_lag;
+  logic signed [ANGLE_W-1:0] angle;
   // Only the angle is needed
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [NORM_W:0] slope_magnitude;
+  logic [NORM_W:0] angle_magnitude;
   /* verilator lint_on UNUSEDSIGNAL */
 
   ane_cordic_vec #(
@@ -173,27 +262,91 @@ module ane_track_est
       .i_valid(angle_in_valid_r),
       .i_x    (angle_in_re_r),
       .i_y    (angle_in_im_r),
-      .o_valid(slope_angle_valid),
-      .o_mag  (slope_magnitude),
-      .o_angle(slope_angle)
+      .o_valid(angle_valid),
+      .o_mag  (angle_magnitude),
+      .o_angle(angle)
   );
 
-  // Residual slope per tone, and its negative for the second pass
-  logic signed [ANGLE_W+29-1:0] slope_scaled;
-  phase_t residual_slope_r;
-  logic residual_valid_r;
+  ane_delay #(
+      .WIDTH(1),
+      .DELAY(CORDIC_LATENCY)
+  ) u_angle_kind (
+      .i_clk(i_clk),
+      .i_d  (angle_in_lag_r),
+      .o_q  (angle_is_lag)
+  );
 
-  assign slope_scaled = slope_angle * INV_SPACING;
+  // Coarse slope per tone from the neighbour angle over 30 tones
+  logic signed [ANGLE_W+29-1:0] slope_scaled;
+  phase_t coarse_slope_r;
+  signed_angle_t lag_angle_r;
+
+  assign slope_scaled = angle * INV_SPACING;
 
   always_ff @(posedge i_clk) begin
-    residual_slope_r <= PHASE_W'(slope_scaled >>> INV_SPACING_SHIFT);
+    if (angle_valid && !angle_is_lag) begin
+      coarse_slope_r <= PHASE_W'(slope_scaled >>> INV_SPACING_SHIFT);
+    end
+    if (angle_valid && angle_is_lag) begin
+      lag_angle_r <= angle;
+    end
+  end
+
+  // Fine slope: the half-grid angle less L times the coarse slope, wrapped to
+  // half a turn, over L, added to the coarse slope
+  logic [LAG_W-1:0] lag;
+  logic signed [INV_LAG_W-1:0] inv_lag;
+  phase_t coarse_turns;
+  logic signed [TURN_W-1:0] fine_turns_r;
+  logic signed [TURN_W+INV_LAG_W-1:0] fine_scaled;
+  phase_t fine_step_r;
+  phase_t fine_slope_r;
+  logic [FINE_STAGES-1:0] fine_valid_r;
+
+  always_comb begin
+    case (i_n_pilots)
+      7'd32: begin
+        lag = LAG_W'(lag_tones(16));
+        inv_lag = INV_LAG_32;
+      end
+      7'd64: begin
+        lag = LAG_W'(lag_tones(32));
+        inv_lag = INV_LAG_64;
+      end
+      default: begin
+        lag = LAG_W'(lag_tones(8));
+        inv_lag = INV_LAG_16;
+      end
+    endcase
+  end
+
+  ane_track_angle_mul #(
+      .ANGLE_W(PHASE_W),
+      .TONE_W (TONE_W)
+  ) u_coarse_turns (
+      .i_clk  (i_clk),
+      .i_base ('0),
+      .i_slope(coarse_slope_r),
+      .i_tone (TONE_W'(lag)),
+      .o_angle(coarse_turns)
+  );
+
+  assign fine_scaled = fine_turns_r * inv_lag;
+
+  always_ff @(posedge i_clk) begin
+    phase_t difference;
+    difference = {lag_angle_r, ANGLE_TO_PHASE'(0)} - coarse_turns
+      + (PHASE_W'(1) << (PHASE_W - TURN_W - 1));
+    fine_turns_r <= TURN_W'(difference >> (PHASE_W - TURN_W));
+    fine_step_r  <= PHASE_W'(fine_scaled >>> INV_LAG_SHIFT);
+    fine_slope_r <= coarse_slope_r + fine_step_r;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      residual_valid_r <= 1'b0;
+      fine_valid_r <= '0;
     end else begin
-      residual_valid_r <= slope_angle_valid;
+      fine_valid_r <= {fine_valid_r[FINE_STAGES-2:0], angle_valid && angle_is_lag};
     end
   end
 
@@ -202,7 +355,7 @@ module ane_track_est
   phase_t back_slope;
   logic [1:0] pass_start_valid_r;
 
-  assign back_slope = -residual_slope_r;
+  assign back_slope = -fine_slope_r;
 
   ane_track_angle_mul #(
       .ANGLE_W(PHASE_W),
@@ -219,7 +372,7 @@ module ane_track_est
     if (!i_rst_n) begin
       pass_start_valid_r <= '0;
     end else begin
-      pass_start_valid_r <= {pass_start_valid_r[0], residual_valid_r};
+      pass_start_valid_r <= {pass_start_valid_r[0], fine_valid_r[FINE_STAGES-1]};
     end
   end
 
@@ -227,7 +380,6 @@ module ane_track_est
   logic [PILOT_IDX_W-1:0] read_idx_r;
   logic pass_run_r;
   logic pass_read;
-  logic [2*Z_W-1:0] stored;
 
   ane_ram_1r1w #(
       .DEPTH(PILOT_RAM_DEPTH),
@@ -237,8 +389,8 @@ module ane_track_est
       .i_wr_en  (i_valid),
       .i_wr_addr(i_pidx),
       .i_wr_data({i_z_re, i_z_im}),
-      .i_rd_en  (pass_read),
-      .i_rd_addr(read_idx_r),
+      .i_rd_en  (pass_read || lag_read),
+      .i_rd_addr(pass_run_r ? read_idx_r : lag_read_idx),
       .o_rd_data(stored)
   );
 
@@ -253,7 +405,7 @@ module ane_track_est
   assign pass_read = pass_run_r;
 
   always_ff @(posedge i_clk) begin
-    if (residual_valid_r) begin
+    if (fine_valid_r[FINE_STAGES-1]) begin
       back_slope_hold_r <= back_slope;
     end
   end
@@ -378,17 +530,17 @@ module ane_track_est
   phase_t total_slope_r;
   logic total_valid_r;
   logic [1:0] data_start_valid_r;
-  phase_t residual_slope_hold_r;
+  phase_t fine_slope_hold_r;
 
   always_ff @(posedge i_clk) begin
-    if (residual_valid_r) begin
-      residual_slope_hold_r <= residual_slope_r;
+    if (fine_valid_r[FINE_STAGES-1]) begin
+      fine_slope_hold_r <= fine_slope_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
     total_phase_r <= i_prior_phase + {phase_angle, ANGLE_TO_PHASE'(0)};
-    total_slope_r <= i_prior_slope + residual_slope_hold_r;
+    total_slope_r <= i_prior_slope + fine_slope_hold_r;
   end
 
   ane_track_angle_mul #(
@@ -427,6 +579,9 @@ module ane_track_est
 `ifndef SYNTHESIS
   a_pass_not_restarted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pass_run_r |-> !pass_start_valid_r[1]);
+
+  a_store_port_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(pass_run_r && lag_read));
 
   a_pilots_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

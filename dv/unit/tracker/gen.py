@@ -50,13 +50,17 @@ def prior_phase(prior, offset, tones):
 
 
 def track_model(pilot_x, pilots, ltf, u, n_active, prior, offset, data_tones, data_x):
-    """Tracker reference: combine, derotate by the prior, slope from neighbours, phase from the sum."""
+    """Tracker reference: combine, derotate by the prior, coarse slope from neighbours, fine slope
+    from pilots half the grid apart, phase from the sum."""
     signs = np.array([[ltf[k] * (1 - 2 * S7[(u + s) % 127]) for s in range(4)] for k in pilots])
     z = (pilot_x[:, :n_active] * signs[:, :n_active]).sum(axis=1)
     z = z * np.exp(-2j * np.pi * prior_phase(prior, offset, pilots))
     mid = len(pilots) // 2
     pairs = [p for p in range(1, len(pilots)) if p != mid]
-    slope = np.angle(sum(z[p] * np.conj(z[p - 1]) for p in pairs)) / 30.0
+    coarse = np.angle(sum(z[p] * np.conj(z[p - 1]) for p in pairs)) / 30.0
+    lag = pilots[mid] - pilots[0]
+    turn = np.angle(np.sum(z[mid:] * np.conj(z[:mid])))
+    slope = coarse + np.angle(np.exp(1j * (turn - coarse * lag))) / lag
     phase = np.angle(np.sum(z * np.exp(-1j * slope * np.array(pilots))))
     total = 2 * np.pi * prior_phase(prior, offset, data_tones) + phase + slope * np.array(data_tones)
     return data_x * np.exp(-1j * total)[:, None], phase, slope
