@@ -408,7 +408,7 @@ apply to every writable register. Fields not listed read zero.
    * - 0x034
      - SMOOTH_THRESH
      - RW
-     - 15:0 smoothing bypass threshold (estimator unit page)
+     - 15:0 smoothing is bypassed when the LTF1 ramp coherence is below ``1 - SMOOTH_THRESH / 2^16`` (0x3333)
    * - 0x038
      - LLR_SHIFT
      - RW

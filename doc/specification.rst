@@ -271,6 +271,18 @@ first cycle after reset accepts samples and APB transfers normally. An LLR
 stream cut by a reset is not closed. The decoder sees the next PPDU's
 first-symbol flag instead.
 
+Estimation details
+------------------
+
+The channel estimate is smoothed across tones with weights 1/4, 1/2, 1/4,
+and the end tones of each half band pass unsmoothed. The ramp coherence that
+decides the bypass is measured on the first LTF copy. The pilot tracker takes
+the residual slope of each symbol from its own pilots in two steps: the
+products of neighbouring pilots give a coarse slope that cannot wrap within
+the limits, and the products of pilots half the pilot grid apart refine it.
+Its variance is within 1.5 dB of a magnitude-weighted least-squares fit over
+the symbol's pilots.
+
 Fixed-point conventions
 -----------------------
 

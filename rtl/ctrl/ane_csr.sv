@@ -33,7 +33,7 @@ module ane_csr
   localparam logic [15:0] DET_THRESH_RESET = 16'h8000;
   localparam logic [7:0] DET_PLATEAU_RESET = 8'd24;
   localparam logic [11:0] FT_WINDOW_RESET = 12'd77;
-  localparam logic [15:0] SMOOTH_THRESH_RESET = 16'h2000;
+  localparam logic [15:0] SMOOTH_THRESH_RESET = 16'h3333;
 
   localparam logic [15:0] HDR_TIMEOUT_RESET = 16'd1440;
   localparam logic [3:0] LOSS_SHIFT_RESET = 4'd3;

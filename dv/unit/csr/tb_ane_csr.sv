@@ -174,7 +174,7 @@ module tb_ane_csr;
         '{12'h028, 32'h0000004D, 32'hFFF, "FT_WINDOW"},
         '{12'h02C, 32'd1440, 32'hFFFF, "HDR_TIMEOUT"},
         '{12'h030, 32'd3, 32'hF, "LOSS_SHIFT"},
-        '{12'h034, 32'h00002000, 32'hFFFF, "SMOOTH_THRESH"},
+        '{12'h034, 32'h00003333, 32'hFFFF, "SMOOTH_THRESH"},
         '{12'h038, 32'd4, 32'hF, "LLR_SHIFT"},
         '{12'h044, 32'h0, 32'h1F, "IRQ_ENABLE"}
     };
