@@ -58,8 +58,13 @@ with S7, adds the repeats of each of the 48 header bits, takes the sign and
 checks the CRC. The decoded header must equal the one sent, and the request's
 soft bits are compared with the model's HDR line like a DATA symbol. The
 answer carries the request's PPDU number and goes out ``HDR_LATENCY`` cycles
-after the last beat. A second request while an answer is still due is an
-error unless the latency exceeds the header timeout.
+after the last beat, unless the case gives the PPDU its own latency in
+``ppdu.txt``. Such a PPDU is either never answered or answered late, and a
+late answer is timed to arrive while the next PPDU's request is outstanding.
+Answers go out in the order in which they fall due. A late answer is counted
+as stale when it is handed over and is not kept for the report check. A
+second request while an on-time answer is still due is an error unless
+``HDR_LATENCY`` exceeds the header timeout.
 
 The header request also tells the testbench which PPDU of the case a PPDU
 number stands for: it is the latest PPDU sent whose ``T0`` the front end has
@@ -69,15 +74,27 @@ that never made a request are taken in order.
 
 **LDPC sink.** ``i_llr_tready`` is high in ``LLR_READY_PCT`` percent of the
 cycles, and with ``LLR_STALL_PER_MILLE`` a stall of ``LLR_STALL_CYCLES``
-cycles starts in that many cycles per thousand. Every accepted beat is
+cycles starts in that many cycles per thousand. A case can also ask for one
+stall of ``llr_hold_cycles`` that starts when the front end has played
+``llr_hold_at`` samples. Every accepted beat is
 checked against the position the interface page gives for it: PPDU number,
 data symbol, stream in round-robin order, ``first_beat``, ``last_beat``,
 ``first_sym``, ``last_sym``, TKEEP and TLAST. An abort beat must have TKEEP
-and TDATA zero, stream 0, TLAST set, and belong to an open PPDU whose
-expected reason is not 0. A reset closes the open PPDU without a check.
+and TDATA zero, stream 0, TLAST set, and belong to an open PPDU that the case
+allows to end with a reason other than 0. A reset closes the open PPDU
+without a check.
 
 **Report reader.** ``i_rpt_tready`` is high in ``RPT_READY_PCT`` percent of
-the cycles. Each report is checked as below.
+the cycles. When the summary sets ``rpt_hold``, it stays low until the front
+end has played the file and the soft-bit stream is idle. Each report is
+checked as below.
+
+**Second outcome.** A PPDU can carry a second allowed reason in ``ppdu.txt``
+(the stall cases allow an overflow). Its report decides which of the two
+applies, and from then on the beat checks, the TLAST count and the counters
+hold it to that reason. Its soft bits are compared with the model as long as
+it is not aborted, and a symbol cut short on the tap by its abort is printed,
+not counted as an error.
 
 **Debug tap.** ``CTRL.DBG_EN`` is set in every traffic test. Within a symbol
 the tap must show data tones only, in ascending order, and every data tone
@@ -105,28 +122,35 @@ Checks and bounds
    * - EVM of the DATA tones on the tap
      - ``evm_limit_db`` (the model's EVM plus 0.5 dB)
    * - Report ``ltf_cnt``
-     - ``t0_tol`` samples from the model's ``T0``, plus the samples of the
-       earlier passes
+     - the line's ``t0_tol`` samples from the model's ``T0``, plus the
+       samples of the earlier passes
    * - Report ``cfo`` (modulo 2^32)
-     - ``cfo_tol``
+     - the line's ``cfo_tol``
    * - Report ``rssi_qdb``
      - ``rssi_tol_qdb``
    * - Report ``snr_qdb`` of each present stream, received PPDUs only
      - ``snr_tol_qdb``, the model's value clipped to 0 .. 255; absent
        streams read 0
    * - Report ``ppdu``, ``kind``, ``reason``, ``reserved``
-     - exact; the reports number the PPDUs from 0 after reset, with no gap
+     - exact; one report per PPDU number, and the numbers from 0 after
+       reset with no gap, in any order (reports follow the order in which
+       PPDUs end)
    * - Report flags and ``hdr_info``
      - aborted bit set exactly when the reason is not 0, both header bits
-       set when received, CRC bit and info equal to the decoder's answer
-   * - Reports and PPDUs closed by TLAST at the end
-     - every PPDU sent has a report, and every received PPDU its TLAST
+       set when received and clear after a CRC failure or a timeout, CRC bit
+       and info equal to the decoder's on-time answer, info zero after a
+       timeout
+   * - Reports and PPDUs closed at the end
+     - every PPDU sent has a report (the first four only when the reader is
+       held), every received PPDU its TLAST, and no PPDU whose beats have
+       started is left open
    * - Counters at the end
      - ``CNT_PPDU_OK``, ``CNT_HDR_CRC``, ``CNT_SIG_LOSS``,
-       ``CNT_HDR_TIMEOUT``, ``CNT_OVERFLOW`` and ``CNT_HDR_STALE`` equal the
-       case's PPDUs of each reason, ``CNT_RPT_DROP`` zero, ``CNT_DETECT`` at
-       least the PPDUs sent; a counter keeps its value when read and reads 0
-       after a write
+       ``CNT_HDR_TIMEOUT`` and ``CNT_OVERFLOW`` equal the PPDUs of each
+       reason, ``CNT_HDR_STALE`` the late answers handed over,
+       ``CNT_RPT_DROP`` the reports not delivered (and ``IRQ_STATUS.RPT_DROP``
+       set if any), ``CNT_DETECT`` at least the PPDUs sent; a counter keeps
+       its value when read and reads 0 after a write
    * - Status and interrupt at the end
      - ``STATUS`` reads ARMED only, ``PPDU_DONE`` is set, ``o_irq`` is high,
        and both clear after a write of 1 to ``PPDU_DONE``
@@ -202,12 +226,61 @@ the simulator.
        registers, commit while idle, ARMED, W1C, counter clear, PSLVERR and
        read zero on unmapped addresses, reset after writes with a read in the
        first cycle after it
+   * - ``test-top_mimo_4x4``
+     - ``mimo.qam4096_80_short``, 6
+     - one 4-stream 4096-QAM PPDU with 3 data symbols at 40 dB SNR on a
+       16-tap Rayleigh channel, CP 1/16, so the tap EVM bound is the
+       accuracy target's 0.5 dB
+   * - ``test-top_mimo_2x2``
+     - ``mimo.qam16_2x2_80``, 7
+     - two 2-stream 16-QAM PPDUs at 35 dB SNR, 16 taps, CP 1/16
+   * - ``test-top_hdr_timeout``
+     - ``flow.hdr_timeout``, 8
+     - four BPSK PPDUs: the first answered after the timeout while the
+       second's request is outstanding, the third never answered; reasons
+       3, 0, 3, 0, two timeouts and one stale answer counted
+   * - ``test-top_truncated``
+     - ``corner.truncated``, 9
+     - a QPSK PPDU cut after 2 of its 6 data symbols (reason 5, an abort
+       beat if beats had left), then a whole one
+   * - ``test-top_rpt_overflow``
+     - ``flow.rpt_overflow``, 10
+     - six BPSK PPDUs 4 us apart with the report reader held: every PPDU
+       received, reports of PPDUs 0 to 3 delivered, two dropped and counted
+   * - ``test-top_commit``
+     - ``flow.commit_80_160``, 11
+     - a QPSK PPDU at 80 MHz, then one at 160 MHz, with the commit written
+       in the middle of the first PPDU
+   * - ``test-top_cfo_wrap``
+     - ``corner.cfo_sweep``, 12
+     - six QPSK PPDUs at +-1.24, +-1.25 and +-1.26 MHz, every one received
+   * - ``test-top_three_ppdu``
+     - ``flow.three_ppdu_80``, 13
+     - three one-symbol BPSK PPDUs 8 us apart (2, 1 and 1 streams) with
+       the decoder stalled for 150 us from the end of PPDU 0; PPDU 0 must be
+       received, PPDUs 1 and 2 received or aborted as overflows
+   * - ``test-top_stall_80``
+     - ``flow.stall_80``, 14
+     - a 64-QAM PPDU of 6 symbols, then a QPSK PPDU 16 us later, with the
+       decoder stalled for 48 us from 16 us before the end of the first; the
+       second is received or aborted as an overflow
 
 After reset, and again after the reset of ``test-top_reset``, the traffic
 flow reads ``ID`` in the first cycle, writes ``CARRIER`` from the summary,
 commits and waits for ``COMMIT`` to clear, then writes ``LLR_SHIFT``,
 ``IRQ_ENABLE`` (``PPDU_DONE``) and ``CTRL`` (``ENABLE``, ``DBG_EN`` and
 ``SMOOTH_OFF`` from the summary). The thresholds keep their reset values.
+
+When the summary names a second carrier (``bw_next``), a second thread
+writes ``CARRIER`` and ``COMMIT`` once the front end has played
+``commit_at`` samples, which lies in the middle of the first carrier's last
+PPDU. It then expects ``COMMIT`` to read 1, ``STATUS`` to show BUSY and
+COMMIT_PENDING without ARMED, and ``CARRIER_LIVE`` to keep the old value. It
+polls ``COMMIT`` every 32 cycles. While the commit is pending, either a PPDU
+of the first carrier must still be open or the soft-bit stream busy. Once
+it reads 0, every PPDU of the first carrier must have been closed by TLAST,
+``CARRIER_LIVE`` must hold the new value, and this must happen before the
+front end reaches the second carrier's first ``T0``.
 
 Running a case
 --------------
@@ -232,31 +305,93 @@ with 100 % ready by default. Under Verilator, ``$error`` stops the run unless
 Results
 -------
 
-.. list-table:: Simulation speed, seven tests in parallel on an 8-core machine
+The table gives the latest run of every top-level test, seventeen tests with
+``make -j2`` on a shared 8-core machine. Together they took 2 minutes 5 s of
+wall time, stimulus generation included. Earlier runs on a busier machine
+ran at 1,500 to 4,500 cycles per second. The set is 1.75 million cycles, so
+at 3,000 cycles per second and job it needs about 5 minutes on two cores.
+
+.. list-table::
    :header-rows: 1
 
-   * - Run
+   * - Make target
      - Cycles
-     - Cycles per second
+     - Wall time (s)
+     - Result
    * - ``test-top_bpsk_80``
      - 84,131
-     - 3,128
+     - 12.2
+     - pass
+   * - ``test-top_mixed_80``
+     - 143,027
+     - 14.1
+     - pass
+   * - ``test-top_mixed_160``
+     - 143,029
+     - 13.1
+     - pass
+   * - ``test-top_mixed_320``
+     - 143,030
+     - 13.1
+     - pass
+   * - ``test-top_backpressure``
+     - 132,803
+     - 14.2
+     - pass
    * - ``test-top_reset``
      - 111,144
-     - 3,163
-   * - ``test-top_bad_crc`` (no PPDU acquired)
-     - 228,372
-     - 12,663
+     - 13.0
+     - pass
+   * - ``test-top_bad_crc``
+     - 78,371
+     - 10.7
+     - pass
+   * - ``test-top_registers``
+     - 554
+     - 0.8
+     - fail, no reset value for ``SMOOTH_THRESH`` on the estimator page
+   * - ``test-top_mimo_4x4``
+     - 40,787
+     - 7.7
+     - fail, 62 sure soft bits of the wrong sign (bound 54), tap EVM
+       -25.08 dB within the limit -24.79 dB
+   * - ``test-top_mimo_2x2``
+     - 75,779
+     - 7.3
+     - pass
+   * - ``test-top_hdr_timeout``
+     - 127,907
+     - 9.7
+     - pass
+   * - ``test-top_truncated``
+     - 87,011
+     - 7.2
+     - pass, with an abort beat
+   * - ``test-top_rpt_overflow``
+     - 163,052
+     - 9.3
+     - pass, two reports dropped and counted
+   * - ``test-top_commit``
+     - 84,131
+     - 7.1
+     - fail, every testbench check passes but the design's ingress power
+       assertion fires at the commit
+   * - ``test-top_cfo_wrap``
+     - 163,043
+     - 12.5
+     - fail, every PPDU received, ``T0`` up to 118 samples early
+   * - ``test-top_three_ppdu``
+     - 88,739
+     - 8.6
+     - pass, PPDU 2 aborted as an overflow and reported before PPDUs 0 and 1
+   * - ``test-top_stall_80``
+     - 84,131
+     - 6.0
+     - pass, PPDU B received
 
-A lone run of ``one_stream.bpsk_80`` reached 4,484 cycles per second. The
-seven traffic tests took 51 s of wall time together, and 3 minutes 43 s of
-processor time.
-
-The testbench alone, with the block's ports tied off, compiled and ran under
-both simulators. Every top-level test fails on the current design, and
-``dv/known_issues.txt`` gives the reason of each. The reset test passes every
-check of the reset itself, and the soft-bit order, TKEEP, TLAST, header
-decoding and hard decisions pass wherever a PPDU is acquired with the right
-``T0``. Not run yet: the MIMO and the remaining corner cases
-of the model, the header timeout, the report FIFO overflow, a commit during a
-PPDU, and the Verilator build on the whole design.
+``dv/known_issues.txt`` lists the failing tests. The design changed while
+these runs were made, so an earlier run of the same tests gave other
+verdicts. The testbench alone compiled under both simulators, and slang
+elaborates it with the whole design without warnings. Not run yet: the
+remaining MIMO and corner cases of the model and the Verilator build on the
+whole design.

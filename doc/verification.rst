@@ -47,7 +47,32 @@ Stimulus is generated per case into the build folder and never committed:
 
 A case name is ``<set>.<case>``, where the set is a file in
 ``dv/tests/cases/`` holding a dictionary ``CASES`` of case descriptions. The
-keys of a case are listed in ``dv/model/stimulus.py`` (``DEFAULTS``).
+keys of a case are listed in ``dv/model/stimulus.py`` (``DEFAULTS`` and
+``PPDU_DEFAULTS``). Most describe the channel and the PPDUs. A few describe
+what the testbench does around them:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Key
+     - Effect
+   * - ``cfo_hz``
+     - one CFO for every PPDU, or a list with one per PPDU
+   * - ``then``
+     - a second carrier, given as overrides of the case keys (``bw``,
+       ``lead_us``, ``ppdus``, ``seed``). Its samples follow the first
+       carrier's in the same file, and the testbench commits it in the
+       middle of the first carrier's last PPDU
+   * - ``llr_hold``
+     - one decoder stall: ``ppdu``, ``from_end_us`` (start relative to that
+       PPDU's last sample) and ``us`` (length)
+   * - ``rpt_hold``
+     - the report reader is held until every PPDU has ended
+   * - ``hdr_answer`` (per PPDU)
+     - ``on_time``, ``late`` (after the timeout, inside the next PPDU's
+       request) or ``none``; the last two expect reason 3
+   * - ``may_overflow`` (per PPDU)
+     - an overflow (reason 4) is allowed in place of the expected reason
 
 Stimulus file formats
 ---------------------
@@ -89,12 +114,21 @@ files count the valid lines from 0.
      - true ``T0`` in samples (first path, sampling offset included)
    * - last
      - sample count of the PPDU's last sample
+   * - bw
+     - bandwidth code of the PPDU's carrier
+   * - alt_reason
+     - a second reason that the PPDU may end with, or -1
+   * - hdr_latency
+     - header answer latency in cycles, 0 for the testbench's default and -1
+       for no answer
 
 ``report.txt`` holds the model's report fields, one line per PPDU:
-``index rssi_qdb snr_qdb0 snr_qdb1 snr_qdb2 snr_qdb3 cfo ltf_cnt``. These are
-the report record's fields as the interface page defines them (``cfo`` as a
-signed decimal NCO step), computed by the non-genie model. The testbench
-compares them within the tolerances in ``summary.txt``.
+``index rssi_qdb snr_qdb0 snr_qdb1 snr_qdb2 snr_qdb3 cfo ltf_cnt t0_tol
+cfo_tol``. These are the report record's fields as the interface page
+defines them (``cfo`` as a signed decimal NCO step), computed by the
+non-genie model, followed by the ``ltf_cnt`` and ``cfo`` tolerances at the
+PPDU's sample rate. The testbench compares the other fields within the
+tolerances in ``summary.txt``.
 
 ``llr.txt`` holds one line per symbol and stream whose soft bits leave the
 block: ``index kind dsym stream n_bits tx sign sure``. The kind is 2 for the
@@ -141,6 +175,14 @@ present stream, and checks it against ``evm_limit_db``.
      - allowed absolute differences from ``report.txt``
    * - seed
      - the case seed
+   * - rpt_hold
+     - 1 if the report reader is held until every PPDU has ended
+   * - bw_next, commit_at
+     - second carrier's bandwidth code and the sample count at which the
+       testbench commits it (only with a second carrier)
+   * - llr_hold_at, llr_hold_cycles
+     - sample count at which the decoder stall starts and its length in
+       cycles (only with a stall)
 
 Test cases
 ----------
@@ -157,12 +199,19 @@ The cases live in ``dv/tests/cases/``.
        short PPDUs back to back with 16 us gaps, 30 to 40 dB SNR, a few taps
    * - ``mimo``
      - 4x4 4096-QAM at 40 dB SNR on 16-tap Rayleigh channels (the accuracy
-       target) at 80 and 320 MHz, with and without +-20 ppm, 2 and 3
-       streams, and the throughput run (one 200-symbol PPDU played 50 times)
+       target) at 80 and 320 MHz, with and without +-20 ppm, a short
+       3-symbol version at 80 MHz, 2 streams of 16-QAM, 2 and 3 streams at
+       160 MHz, and the throughput run (one 200-symbol PPDU played 50 times)
    * - ``corner``
-     - CFO at +1.25 and -1.26 MHz, a dead antenna, a rank-deficient channel,
-       a PPDU cut short, a bad header CRC, the delay-spread limit at 80 MHz
-       and CP 1/16 with -20 ppm, back-to-back PPDUs with no gap
+     - CFO at +1.25 and -1.26 MHz, a sweep of six PPDUs at +-1.24, +-1.25
+       and +-1.26 MHz, a dead antenna, a rank-deficient channel, a PPDU cut
+       short, a bad header CRC, the delay-spread limit at 80 MHz and CP 1/16
+       with -20 ppm, back-to-back PPDUs with no gap
+   * - ``flow``
+     - late and missing header answers, six PPDUs with the report reader
+       held, a change from 80 to 160 MHz committed during a PPDU, three
+       PPDUs in flight behind a 150 us decoder stall, and a 48 us stall
+       over the end of one PPDU and the start of the next
 
 Model choices
 -------------

@@ -29,10 +29,17 @@ DEFAULTS = {
     "smooth_off": 0,
     "repeat": 1,
     "seed": 1,
+    "then": None,           # second carrier: overrides of these keys, committed mid-run
+    "llr_hold": None,       # decoder stall: ppdu, from_end_us (start after its last sample), us
+    "rpt_hold": 0,          # report reader held until every PPDU has ended
 }
 PPDU_DEFAULTS = {"n_ss": 1, "modulation": "bpsk", "cp": 2, "n_sym": 4, "ldpc": 0,
-                 "bad_crc": False, "keep_symbols": None}
+                 "bad_crc": False, "keep_symbols": None, "hdr_answer": "on_time",
+                 "may_overflow": False}
 CP_CODES = {"1/16": 0, "1/8": 1, "1/4": 2}
+NO_ANSWER = -1
+HDR_TIMEOUT_CYCLES = 1440
+LATE_INSIDE_NEXT = 150
 
 SURE_MARGIN = 1.5
 SURE_MISMATCH_FRACTION = 1e-3
@@ -48,6 +55,10 @@ def load_case(name):
     module = importlib.import_module(f"dv.tests.cases.{set_name}")
     case = dict(DEFAULTS, **module.CASES[case_name])
     case["ppdus"] = [dict(PPDU_DEFAULTS, **ppdu) for ppdu in case["ppdus"]]
+    if case["then"] is not None:
+        later = dict(case, then=None, **case["then"])
+        later["ppdus"] = [dict(PPDU_DEFAULTS, **ppdu) for ppdu in later["ppdus"]]
+        case["then"] = later
     return case
 
 
@@ -96,6 +107,8 @@ def generate(case):
 
 
 def expected_reason(spec):
+    if spec["hdr_answer"] != "on_time":
+        return rx.REASON_TIMEOUT
     if spec["bad_crc"]:
         return rx.REASON_CRC
     if spec["keep_symbols"] is not None:
@@ -112,7 +125,8 @@ def match(results, truths, num):
     return paired
 
 
-def write_samples(path, samples, per_9):
+def sample_lines(samples, per_9):
+    """samples.hex text of one carrier: one line per clock cycle."""
     n_samples = samples.shape[1]
     cycles = channel.cycles_for(n_samples, per_9)
     valid = channel.valid_pattern(cycles, per_9)
@@ -128,8 +142,7 @@ def write_samples(path, samples, per_9):
         for digit in range(6):
             nibble = (words[antenna] >> (4 * (5 - digit))) & 0xF
             lines[rows, column + digit] = HEX[nibble]
-    path.write_bytes(lines.tobytes())
-    return cycles
+    return lines.tobytes(), cycles
 
 
 def nco_step(cycles_per_sample):
@@ -141,81 +154,134 @@ def unit(m):
     return 256.0 / air.constellation_scale(m)
 
 
+def header_latency(spec, truths, index, num):
+    """Answer latency of the header decoder model in cycles, 0 for its default."""
+    if spec["hdr_answer"] == "none":
+        return NO_ANSWER
+    if spec["hdr_answer"] != "late":
+        return 0
+
+    # A late answer lands while the next PPDU's request is outstanding, so that
+    # the block must drop it by its number and still take the right one.
+    if index + 1 < len(truths):
+        distance = truths[index + 1]["t0"] - truths[index]["t0"]
+        return distance * 9 // num.valid_per_9 + LATE_INSIDE_NEXT
+    return 2 * HDR_TIMEOUT_CYCLES
+
+
 def write(case, out):
     out = Path(out)
     out.mkdir(parents=True, exist_ok=True)
-    ppdus, truths, samples, results, info = generate(case)
-    num = air.NUMEROLOGY[case["bw"]]
-    paired = match(results, truths, num)
-    cycles = write_samples(out / "samples.hex", samples, num.valid_per_9)
+    carriers = [case] + ([case["then"]] if case["then"] is not None else [])
 
-    ppdu_lines, report_lines, llr_lines, eq_lines = [], [], [], []
+    stream, ppdu_lines, report_lines, llr_lines, eq_lines = [], [], [], [], []
     error_power = ideal_power = 0.0
     sure_bits = 0
     warnings = []
-    for index, (ppdu, truth, result, spec) in enumerate(zip(ppdus, truths, paired, case["ppdus"])):
-        reason = expected_reason(spec)
-        fields = air.header_fields(ppdu.hdr_bits)
-        ppdu_lines.append(f"{index} {air.bits_to_hex(ppdu.hdr_bits)} {fields['n_ss']} "
-                          f"{fields['modulation']} {fields['cp']} {fields['n_sym']} "
-                          f"{fields['ldpc']} {reason} {truth['t0']} {truth['last']}")
-        if result is None:
-            warnings.append(f"PPDU {index}: the model did not acquire it")
-            continue
-        if result.reason != reason:
-            warnings.append(f"PPDU {index}: model reason {result.reason}, expected {reason}")
-        snr = " ".join(str(v) for v in result.snr_qdb)
-        report_lines.append(f"{index} {result.rssi_qdb} {snr} {nco_step(result.cfo)} {result.t0}")
+    cycles = 0
+    offset = 0
+    index = 0
+    commit_at = 0
+    extra = {}
+    for number, carrier in enumerate(carriers):
+        ppdus, truths, samples, results, info = generate(carrier)
+        num = air.NUMEROLOGY[carrier["bw"]]
+        paired = match(results, truths, num)
+        text, carrier_cycles = sample_lines(samples, num.valid_per_9)
+        stream.append(text)
+        cycles += carrier_cycles
+        t0_tol = max(2, num.n_fft // 256)
+        cfo_tol = int(round(CFO_TOL_HZ / num.sample_rate * 2 ** 32))
 
-        # HDR soft bits and equalized tones
-        data_tones = num.data
-        hdr_sign = result.hdr_soft < 0
-        hdr_noise = np.sqrt(1.0 / (2.0 * np.maximum(result.hdr_sinr, 1e-30)))
-        hdr_sure = np.abs(result.hdr_x.real) >= SURE_MARGIN * hdr_noise
-        sure_bits += int(hdr_sure.sum())
-        llr_lines.append(f"{index} 2 0 0 {len(data_tones)} {air.bits_to_hex(ppdu.hdr_coded)} "
-                         f"{air.bits_to_hex(hdr_sign)} {air.bits_to_hex(hdr_sure)}")
-        for tone, value, ideal in zip(data_tones, result.hdr_x, air.map_bits(ppdu.hdr_coded, 1)):
-            eq_lines.append(f"{index} 2 0 {tone} {int(round(value.real * 256))} "
-                            f"{int(round(value.imag * 256))} 0 0 0 0 0 0 "
-                            f"{int(round(ideal.real * 256))} 0 0 0 0 0 0 0")
-        if result.reason != rx.REASON_OK or reason != rx.REASON_OK:
-            continue
+        # Second carrier: commit in the middle of the first carrier's last PPDU
+        if number == 1:
+            extra["bw_next"] = num.bw_code
+            extra["commit_at"] = int(commit_at)
+        commit_at = offset + (truths[-1]["t0"] + truths[-1]["last"]) // 2
 
-        # DATA soft bits and equalized tones
-        m = ppdu.bits_per_tone
-        scale = unit(m)
-        noise = np.sqrt(1.0 / (2.0 * np.maximum(result.sinr, 1e-30)))
-        for symbol in range(ppdu.n_sym):
-            for stream in range(ppdu.n_ss):
-                sure = result.margin[symbol, stream] >= SURE_MARGIN * np.repeat(noise[stream], m)
-                sure_bits += int(sure.sum())
-                llr_lines.append(f"{index} 7 {symbol} {stream} {len(sure)} "
-                                 f"{air.bits_to_hex(ppdu.bits[symbol, stream])} "
-                                 f"{air.bits_to_hex(result.soft[symbol, stream] < 0)} "
-                                 f"{air.bits_to_hex(sure)}")
-            x = np.zeros((4, len(data_tones)), complex)
-            ideal = np.zeros((4, len(data_tones)), complex)
-            x[:ppdu.n_ss] = np.round(result.x[symbol] * scale)
-            ideal[:ppdu.n_ss] = np.round(ppdu.points[symbol] * scale)
-            error_power += np.sum(np.abs(x - ideal) ** 2)
-            ideal_power += np.sum(np.abs(ideal) ** 2)
-            for t, tone in enumerate(data_tones):
-                values = " ".join(f"{int(v.real)} {int(v.imag)}" for v in x[:, t])
-                ideals = " ".join(f"{int(v.real)} {int(v.imag)}" for v in ideal[:, t])
-                eq_lines.append(f"{index} 7 {symbol} {tone} {values} {ideals}")
+        if carrier["llr_hold"] is not None:
+            hold = carrier["llr_hold"]
+            start = truths[hold["ppdu"]]["last"] + round(hold["from_end_us"] * 1e-6 * num.sample_rate)
+            extra["llr_hold_at"] = int(offset + max(0, start))
+            extra["llr_hold_cycles"] = int(round(hold["us"] * 360))
 
+        for local, (ppdu, truth, result, spec) in enumerate(zip(ppdus, truths, paired,
+                                                                carrier["ppdus"])):
+            reason = expected_reason(spec)
+            alternative = rx.REASON_OVERFLOW if spec["may_overflow"] else -1
+            fields = air.header_fields(ppdu.hdr_bits)
+            ppdu_lines.append(f"{index} {air.bits_to_hex(ppdu.hdr_bits)} {fields['n_ss']} "
+                              f"{fields['modulation']} {fields['cp']} {fields['n_sym']} "
+                              f"{fields['ldpc']} {reason} {truth['t0'] + offset} "
+                              f"{truth['last'] + offset} {num.bw_code} {alternative} "
+                              f"{header_latency(spec, truths, local, num)}")
+            index += 1
+            if result is None:
+                warnings.append(f"PPDU {index - 1}: the model did not acquire it")
+                continue
+            if result.reason != reason and reason != rx.REASON_TIMEOUT:
+                warnings.append(f"PPDU {index - 1}: model reason {result.reason}, "
+                                f"expected {reason}")
+            snr = " ".join(str(v) for v in result.snr_qdb)
+            report_lines.append(f"{index - 1} {result.rssi_qdb} {snr} {nco_step(result.cfo)} "
+                                f"{result.t0 + offset} {t0_tol} {cfo_tol}")
+
+            # HDR soft bits and equalized tones
+            data_tones = num.data
+            hdr_noise = np.sqrt(1.0 / (2.0 * np.maximum(result.hdr_sinr, 1e-30)))
+            hdr_sure = np.abs(result.hdr_x.real) >= SURE_MARGIN * hdr_noise
+            sure_bits += int(hdr_sure.sum())
+            llr_lines.append(f"{index - 1} 2 0 0 {len(data_tones)} "
+                             f"{air.bits_to_hex(ppdu.hdr_coded)} "
+                             f"{air.bits_to_hex(result.hdr_soft < 0)} {air.bits_to_hex(hdr_sure)}")
+            for tone, value, ideal in zip(data_tones, result.hdr_x,
+                                          air.map_bits(ppdu.hdr_coded, 1)):
+                eq_lines.append(f"{index - 1} 2 0 {tone} {int(round(value.real * 256))} "
+                                f"{int(round(value.imag * 256))} 0 0 0 0 0 0 "
+                                f"{int(round(ideal.real * 256))} 0 0 0 0 0 0 0")
+            if result.reason != rx.REASON_OK or reason != rx.REASON_OK:
+                continue
+
+            # DATA soft bits and equalized tones
+            m = ppdu.bits_per_tone
+            scale = unit(m)
+            noise = np.sqrt(1.0 / (2.0 * np.maximum(result.sinr, 1e-30)))
+            for symbol in range(ppdu.n_sym):
+                for stream_index in range(ppdu.n_ss):
+                    sure = (result.margin[symbol, stream_index]
+                            >= SURE_MARGIN * np.repeat(noise[stream_index], m))
+                    sure_bits += int(sure.sum())
+                    llr_lines.append(f"{index - 1} 7 {symbol} {stream_index} {len(sure)} "
+                                     f"{air.bits_to_hex(ppdu.bits[symbol, stream_index])} "
+                                     f"{air.bits_to_hex(result.soft[symbol, stream_index] < 0)} "
+                                     f"{air.bits_to_hex(sure)}")
+                x = np.zeros((4, len(data_tones)), complex)
+                ideal = np.zeros((4, len(data_tones)), complex)
+                x[:ppdu.n_ss] = np.round(result.x[symbol] * scale)
+                ideal[:ppdu.n_ss] = np.round(ppdu.points[symbol] * scale)
+                error_power += np.sum(np.abs(x - ideal) ** 2)
+                ideal_power += np.sum(np.abs(ideal) ** 2)
+                for t, tone in enumerate(data_tones):
+                    values = " ".join(f"{int(v.real)} {int(v.imag)}" for v in x[:, t])
+                    ideals = " ".join(f"{int(v.real)} {int(v.imag)}" for v in ideal[:, t])
+                    eq_lines.append(f"{index - 1} 7 {symbol} {tone} {values} {ideals}")
+        offset += samples.shape[1]
+
+    num = air.NUMEROLOGY[case["bw"]]
     evm = 10.0 * math.log10(error_power / ideal_power) if ideal_power else 0.0
     summary = {
         "bw": num.bw_code, "ant_mask": case["ant_mask"], "llr_shift": case["llr_shift"],
-        "smooth_off": case["smooth_off"], "n_ppdu": len(ppdus), "cycles": cycles,
+        "smooth_off": case["smooth_off"], "n_ppdu": index, "cycles": cycles,
         "repeat": case["repeat"], "evm_model_db": round(evm, 2),
         "evm_limit_db": round(evm + EVM_MARGIN_DB, 2), "sure_margin": SURE_MARGIN,
         "sure_mismatch_max": int(math.floor(SURE_MISMATCH_FRACTION * sure_bits)),
         "t0_tol": max(2, num.n_fft // 256),
         "cfo_tol": int(round(CFO_TOL_HZ / num.sample_rate * 2 ** 32)),
         "rssi_tol_qdb": RSSI_TOL_QDB, "snr_tol_qdb": SNR_TOL_QDB, "seed": case["seed"],
+        "rpt_hold": int(case["rpt_hold"]),
     }
+    summary.update(extra)
+    (out / "samples.hex").write_bytes(b"".join(stream))
     (out / "ppdu.txt").write_text("\n".join(ppdu_lines) + "\n")
     (out / "report.txt").write_text("\n".join(report_lines) + "\n" if report_lines else "")
     (out / "llr.txt").write_text("\n".join(llr_lines) + "\n" if llr_lines else "")

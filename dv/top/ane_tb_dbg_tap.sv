@@ -17,11 +17,22 @@ module ane_tb_dbg_tap
   int last_tone;
   int tones;
 
+  function automatic bw_e symbol_bw();
+    if (ppdu_table.size() == 0) return bw_e'(summary_int("bw", 0));
+    return ppdu_bw(case_index(int'(ppdu)));
+  endfunction
+
   function automatic void close_symbol();
     int expected;
-    expected = int'(n_data_tones(case_bw()));
-    check(tones == expected, $sformatf("tap PPDU %0d kind %0d symbol %0d: %0d tones, expected %0d",
-                                       ppdu, kind, dsym, tones, expected));
+    expected = int'(n_data_tones(symbol_bw()));
+
+    // An abort can cut the symbol on the tap of a PPDU that may be aborted
+    if (tones != expected && ppdu_table.size() != 0 && may_abort(case_index(int'(ppdu))))
+      $display("tap PPDU %0d kind %0d symbol %0d: %0d tones before the abort", ppdu, kind, dsym,
+               tones);
+    else
+      check(tones == expected, $sformatf("tap PPDU %0d kind %0d symbol %0d: %0d tones, expected %0d",
+                                         ppdu, kind, dsym, tones, expected));
     in_symbol = 1'b0;
   endfunction
 
@@ -33,7 +44,7 @@ module ane_tb_dbg_tap
     real error_i, error_q, model_i, model_q, ideal_i, ideal_q;
 
     index = case_index(int'(record.ppdu));
-    if (ppdu_table[index].reason != 0 && record.kind == KIND_DATA) return;
+    if (!reason_allowed(index, REASON_OK) && record.kind == KIND_DATA) return;
     key = eq_key(index, int'(record.kind), int'(record.dsym), int'(record.tone));
     if (!eq_table.exists(key)) begin
       check(0, $sformatf("tap PPDU %0d kind %0d symbol %0d tone %0d not in the model", record.ppdu,
@@ -81,12 +92,12 @@ module ane_tb_dbg_tap
         check(record.kind == KIND_HDR || record.kind == KIND_DATA,
               $sformatf("tap PPDU %0d shows kind %0d", record.ppdu, record.kind));
       end
-      check(int'(record.tone) > last_tone && is_data_tone(case_bw(), int'(record.tone)),
+      check(int'(record.tone) > last_tone && is_data_tone(symbol_bw(), int'(record.tone)),
             $sformatf("tap PPDU %0d kind %0d symbol %0d: tone %0d after %0d", record.ppdu,
                       record.kind, record.dsym, record.tone, last_tone));
       last_tone = int'(record.tone);
       tones++;
-      if (tones == int'(n_data_tones(case_bw()))) close_symbol();
+      if (tones == int'(n_data_tones(symbol_bw()))) close_symbol();
       if (ppdu_table.size() != 0) add_tone(record);
     end
   end

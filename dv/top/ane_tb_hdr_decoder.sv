@@ -23,6 +23,7 @@ module ane_tb_hdr_decoder
     bit [PPDU_W-1:0] ppdu;
     bit crc_ok;
     bit [HDR_INFO_W-1:0] info;
+    bit late;
   } response_t;
 
   int latency;
@@ -59,10 +60,11 @@ module ane_tb_hdr_decoder
     bit [HDR_BITS-1:0] hdr;
     soft_vec_t sign;
     bit crc_ok;
+    int answer_latency;
     response_t response;
 
-    total_bits = int'(n_data_tones(case_bw()));
     index = case_index(int'(request_ppdu));
+    total_bits = int'(n_data_tones(ppdu_bw(index)));
     check(beats == beats_per_symbol(total_bits),
           $sformatf("header request of PPDU %0d: %0d beats, expected %0d", request_ppdu, beats,
                     beats_per_symbol(total_bits)));
@@ -86,12 +88,20 @@ module ane_tb_hdr_decoder
       compare_soft(index, int'(KIND_HDR), 0, 0, sign, soft_count);
     end
 
-    response.due = cycle + longint'(latency);
+    requests++;
+    answer_latency = latency;
+    if (index < ppdu_table.size() && ppdu_table[index].hdr_latency != HDR_LATENCY_DEFAULT)
+      answer_latency = ppdu_table[index].hdr_latency;
+    if (answer_latency == HDR_NO_ANSWER) begin
+      $display("header request of PPDU %0d left unanswered, cycle %0d", request_ppdu, cycle);
+      return;
+    end
+    response.due = cycle + longint'(answer_latency);
     response.ppdu = request_ppdu;
     response.crc_ok = crc_ok;
     response.info = hdr[HDR_INFO_W-1:0];
+    response.late = answer_latency > timeout;
     pending.push_back(response);
-    requests++;
   endfunction
 
   // Request beats
@@ -103,9 +113,10 @@ module ane_tb_hdr_decoder
       pending.delete();
     end else if (i_req_tvalid && o_req_tready) begin
       if (!active) begin
-        check(pending.size() == 0 || latency > timeout,
-              $sformatf("header request of PPDU %0d while PPDU %0d is outstanding", i_req_tuser,
-                        pending.size() ? pending[0].ppdu : 0));
+        foreach (pending[i])
+          check(pending[i].late || latency > timeout,
+                $sformatf("header request of PPDU %0d while PPDU %0d is outstanding",
+                          i_req_tuser, pending[i].ppdu));
         active = 1'b1;
         request_ppdu = i_req_tuser;
         if (ppdu_table.size() != 0) place_ppdu(int'(i_req_tuser));
@@ -131,20 +142,33 @@ module ane_tb_hdr_decoder
     end
   end
 
-  // Responses
+  // Responses, the earliest due first. A late answer is one that the block must
+  // drop as stale, so it is counted here and not kept for the report check.
+  int next;
+
   always @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_rsp_valid <= 1'b0;
     end else begin
       if (o_rsp_valid && i_rsp_ready) begin
-        hdr_answers[int'(o_rsp_ppdu)] = '{crc_ok: o_rsp_crc_ok, info: o_rsp_info};
-        void'(pending.pop_front());
+        if (pending[next].late) begin
+          stale_answers++;
+          $display("late header answer for PPDU %0d handed over, cycle %0d, %0d answers due",
+                   o_rsp_ppdu, cycle, pending.size() - 1);
+        end else begin
+          hdr_answers[int'(o_rsp_ppdu)] = '{crc_ok: o_rsp_crc_ok, info: o_rsp_info};
+        end
+        pending.delete(next);
       end
-      if (pending.size() != 0 && pending[0].due <= cycle) begin
+
+      next = -1;
+      foreach (pending[i])
+        if (pending[i].due <= cycle && (next < 0 || pending[i].due < pending[next].due)) next = i;
+      if (next >= 0) begin
         o_rsp_valid <= 1'b1;
-        o_rsp_ppdu <= pending[0].ppdu;
-        o_rsp_crc_ok <= pending[0].crc_ok;
-        o_rsp_info <= pending[0].info;
+        o_rsp_ppdu <= pending[next].ppdu;
+        o_rsp_crc_ok <= pending[next].crc_ok;
+        o_rsp_info <= pending[next].info;
       end else begin
         o_rsp_valid <= 1'b0;
       end

@@ -18,6 +18,9 @@ module ane_tb_llr_sink
   int stall_per_mille;
   int stall_cycles;
   int stall_left;
+  longint hold_at;
+  int hold_cycles;
+  bit held;
 
   // Position expected for the next beat
   bit in_ppdu;
@@ -43,18 +46,29 @@ module ane_tb_llr_sink
     if (!$value$plusargs("LLR_STALL_CYCLES=%d", stall_cycles)) stall_cycles = 2000;
     o_tready = 1'b0;
     stall_left = 0;
+    held = 1'b0;
     in_ppdu = 1'b0;
     cycle = 0;
     last_beat_cycle = 0;
   end
 
-  // Random backpressure with occasional long stalls
+  // Random backpressure with occasional long stalls, and the case's one stall
+  // that starts at a given sample
   always @(posedge i_clk) begin
     cycle <= cycle + 1;
     if (!i_rst_n) begin
       o_tready <= 1'b0;
       stall_left = 0;
+      held = 1'b0;
+      hold_at = longint'(summary_int("llr_hold_at", -1));
+      hold_cycles = summary_int("llr_hold_cycles", 0);
     end else begin
+      if (!held && hold_at >= 0 && samples_played >= hold_at) begin
+        held = 1'b1;
+        stall_left = hold_cycles;
+        $display("decoder stall of %0d cycles from sample %0d, cycle %0d", hold_cycles,
+                 samples_played, cycle);
+      end
       if (stall_left > 0) stall_left--;
       else if (stall_per_mille > 0 && $urandom_range(999) < stall_per_mille)
         stall_left = stall_cycles;
@@ -71,11 +85,11 @@ module ane_tb_llr_sink
     expected = ppdu_table[index];
     n_ss = expected.n_ss;
     n_sym = expected.n_sym;
-    n_bits = data_bits(expected.modulation);
+    n_bits = data_bits(ppdu_bw(index), expected.modulation);
     n_beats = beats_per_symbol(n_bits);
     dsym = 0;
     position = 0;
-    compare = expected.reason == 0;
+    compare = reason_allowed(index, REASON_OK);
     in_ppdu = 1'b1;
     check(user.first_sym && user.dsym == 0,
           $sformatf("PPDU %0d starts with symbol %0d, first_sym %0d", ppdu, user.dsym,
@@ -142,7 +156,7 @@ module ane_tb_llr_sink
         check(i_tkeep == '0 && i_tdata == '0 && user.stream == 0 && i_tlast,
               $sformatf("abort beat of PPDU %0d: TKEEP %h stream %0d TLAST %0d", user.ppdu,
                         i_tkeep, user.stream, i_tlast));
-        check(ppdu_table[case_index(int'(user.ppdu))].reason != 0,
+        check(may_abort(case_index(int'(user.ppdu))),
               $sformatf("PPDU %0d aborted, expected to be received", user.ppdu));
         in_ppdu = 1'b0;
         ppdus_aborted++;

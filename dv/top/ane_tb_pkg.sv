@@ -4,6 +4,18 @@ package ane_tb_pkg;
 
   localparam int unsigned SOFT_MAX = 1856 * MAX_BITS;
   localparam int unsigned ERROR_PRINT_MAX = 20;
+  localparam int unsigned RPT_FIFO_DEPTH = 4;
+
+  // Header answer latency codes of ppdu.txt
+  localparam int HDR_LATENCY_DEFAULT = 0;
+  localparam int HDR_NO_ANSWER = -1;
+
+  // Report reasons
+  localparam int REASON_OK = 0;
+  localparam int REASON_CRC = 1;
+  localparam int REASON_TIMEOUT = 3;
+  localparam int REASON_OVERFLOW = 4;
+  localparam int REASON_SIG_LOSS = 5;
 
   typedef bit [SOFT_MAX-1:0] soft_vec_t;
 
@@ -18,6 +30,9 @@ package ane_tb_pkg;
     int reason;
     longint t0;
     longint last;
+    int bw;
+    int alt_reason;
+    int hdr_latency;
   } ppdu_exp_t;
 
   // One line of report.txt
@@ -26,6 +41,8 @@ package ane_tb_pkg;
     bit [3:0][31:0] snr_qdb;
     longint cfo;
     longint ltf_cnt;
+    int t0_tol;
+    int cfo_tol;
   } report_exp_t;
 
   // One line of llr.txt
@@ -69,6 +86,11 @@ package ane_tb_pkg;
   int reports_seen;
   int ppdus_closed;
   int ppdus_aborted;
+  int stale_answers;
+  bit reported[int];
+
+  // Reasons reported where the case allows a second outcome, by pass and PPDU
+  int outcome[longint];
 
   // Hard decisions against the model
   longint soft_bits_checked;
@@ -131,17 +153,18 @@ package ane_tb_pkg;
 
   function automatic void load_ppdus(string dir);
     int fd;
-    int index, n_ss, modulation, cp, n_sym, ldpc, reason;
+    int index, n_ss, modulation, cp, n_sym, ldpc, reason, bw, alt_reason, hdr_latency;
     bit [47:0] hdr;
     longint t0, last;
     ppdu_exp_t entry;
     fd = $fopen(case_file(dir, "ppdu.txt"), "r");
     if (fd == 0) $fatal(1, "cannot open %s", case_file(dir, "ppdu.txt"));
-    while ($fscanf(fd, "%d %h %d %d %d %d %d %d %d %d", index, hdr, n_ss, modulation, cp, n_sym,
-                   ldpc, reason, t0, last) == 10) begin
+    while ($fscanf(fd, "%d %h %d %d %d %d %d %d %d %d %d %d %d", index, hdr, n_ss, modulation, cp,
+                   n_sym, ldpc, reason, t0, last, bw, alt_reason, hdr_latency) == 13) begin
       if (index != ppdu_table.size()) $fatal(1, "ppdu.txt out of order at %0d", index);
       entry = '{hdr: hdr, n_ss: n_ss, modulation: modulation, cp: cp, n_sym: n_sym, ldpc: ldpc,
-                reason: reason, t0: t0, last: last};
+                reason: reason, t0: t0, last: last, bw: bw, alt_reason: alt_reason,
+                hdr_latency: hdr_latency};
       ppdu_table.push_back(entry);
     end
     $fclose(fd);
@@ -149,17 +172,19 @@ package ane_tb_pkg;
 
   function automatic void load_reports(string dir);
     int fd;
-    int index, rssi_qdb, snr0, snr1, snr2, snr3;
+    int index, rssi_qdb, snr0, snr1, snr2, snr3, t0_tol, cfo_tol;
     longint cfo, ltf_cnt;
     report_exp_t entry;
     fd = $fopen(case_file(dir, "report.txt"), "r");
     if (fd == 0) $fatal(1, "cannot open %s", case_file(dir, "report.txt"));
-    while ($fscanf(fd, "%d %d %d %d %d %d %d %d", index, rssi_qdb, snr0, snr1, snr2, snr3, cfo,
-                   ltf_cnt) == 8) begin
+    while ($fscanf(fd, "%d %d %d %d %d %d %d %d %d %d", index, rssi_qdb, snr0, snr1, snr2, snr3,
+                   cfo, ltf_cnt, t0_tol, cfo_tol) == 10) begin
       entry.rssi_qdb = rssi_qdb;
       entry.snr_qdb = {snr3, snr2, snr1, snr0};
       entry.cfo = cfo;
       entry.ltf_cnt = ltf_cnt;
+      entry.t0_tol = t0_tol;
+      entry.cfo_tol = cfo_tol;
       report_table[index] = entry;
     end
     $fclose(fd);
@@ -223,6 +248,9 @@ package ane_tb_pkg;
     reports_seen = 0;
     ppdus_closed = 0;
     ppdus_aborted = 0;
+    stale_answers = 0;
+    reported.delete();
+    outcome.delete();
   endfunction
 
   // PPDU number to case index. The header request places each PPDU: it is the
@@ -277,13 +305,36 @@ package ane_tb_pkg;
     return ppdu / ppdu_table.size();
   endfunction
 
-  // Numerology
-  function automatic bw_e case_bw();
-    return bw_e'(summary_int("bw", 0));
+  // A PPDU that the case lets end in either of two ways is held to the way
+  // that its report gives.
+  function automatic longint outcome_key(int index, int pass);
+    return longint'(pass) * longint'(ppdu_table.size()) + longint'(index);
   endfunction
 
-  function automatic int data_bits(int modulation);
-    return int'(n_data_tones(case_bw())) * int'(bits_per_tone(mod_e'(modulation)));
+  function automatic bit reason_allowed(int index, int reason);
+    return reason == ppdu_table[index].reason || reason == ppdu_table[index].alt_reason;
+  endfunction
+
+  function automatic bit may_abort(int index);
+    return ppdu_table[index].reason != REASON_OK || ppdu_table[index].alt_reason > REASON_OK;
+  endfunction
+
+  function automatic void record_outcome(int index, int pass, int reason);
+    if (ppdu_table[index].alt_reason >= 0) outcome[outcome_key(index, pass)] = reason;
+  endfunction
+
+  function automatic int expected_outcome(int index, int pass);
+    if (outcome.exists(outcome_key(index, pass))) return outcome[outcome_key(index, pass)];
+    return ppdu_table[index].reason;
+  endfunction
+
+  // Numerology, per PPDU since a run can change the carrier
+  function automatic bw_e ppdu_bw(int index);
+    return bw_e'(ppdu_table[index].bw);
+  endfunction
+
+  function automatic int data_bits(bw_e bw, int modulation);
+    return int'(n_data_tones(bw)) * int'(bits_per_tone(mod_e'(modulation)));
   endfunction
 
   function automatic int beats_per_symbol(int n_bits);

@@ -7,7 +7,8 @@ module ane_tb_rpt_sink
   input  logic i_rst_n,
   input  logic i_tvalid,
   input  logic [RPT_W-1:0] i_tdata,
-  output logic o_tready
+  output logic o_tready,
+  input  logic i_hold
 );
 
   int ready_percent;
@@ -17,7 +18,7 @@ module ane_tb_rpt_sink
     o_tready = 1'b0;
   end
 
-  always @(posedge i_clk) o_tready <= i_rst_n && ($urandom_range(99) < ready_percent);
+  always @(posedge i_clk) o_tready <= i_rst_n && !i_hold && ($urandom_range(99) < ready_percent);
 
   function automatic void check_report(report_t report);
     int ppdu;
@@ -34,14 +35,20 @@ module ane_tb_rpt_sink
     index = case_index(ppdu);
     sent = ppdu_table[index];
     expected_reason = sent.reason;
+    if (int'(report.reason) == sent.alt_reason) begin
+      expected_reason = sent.alt_reason;
+      $display("PPDU %0d (case PPDU %0d) ends with its second allowed reason %0d", ppdu, index,
+               sent.alt_reason);
+    end
+    record_outcome(index, case_pass(ppdu), int'(report.reason));
     $display("report PPDU %0d: reason %0d flags %h info %h rssi %0d snr %0d %0d %0d %0d cfo %0d ltf %0d sat %0d",
              ppdu, report.reason, report.flags, report.hdr_info, report.rssi_qdb,
              report.snr_qdb[0], report.snr_qdb[1], report.snr_qdb[2], report.snr_qdb[3],
              $signed(report.cfo), report.ltf_cnt, report.sat_count);
 
     // Identity and verdict
-    check(ppdu == reports_seen % 256,
-          $sformatf("report for PPDU %0d, expected PPDU %0d", ppdu, reports_seen % 256));
+    check(!reported.exists(ppdu), $sformatf("second report for PPDU %0d", ppdu));
+    reported[ppdu] = 1'b1;
     check(report.kind == 4'd0 && report.reserved == '0,
           $sformatf("report of PPDU %0d: kind %0d, reserved bits set", ppdu, report.kind));
     check(int'(report.reason) == expected_reason,
@@ -52,9 +59,14 @@ module ane_tb_rpt_sink
     if (expected_reason == 0)
       check(report.flags[1:0] == 2'b11,
             $sformatf("report of PPDU %0d: flags %h, header bits clear", ppdu, report.flags));
-    if (expected_reason == 1)
+    if (expected_reason == REASON_CRC || expected_reason == REASON_TIMEOUT)
       check(report.flags[1:0] == 2'b00,
-            $sformatf("report of PPDU %0d: flags %h after a CRC failure", ppdu, report.flags));
+            $sformatf("report of PPDU %0d: flags %h after reason %0d", ppdu, report.flags,
+                      expected_reason));
+    if (expected_reason == REASON_TIMEOUT)
+      check(report.hdr_info == '0,
+            $sformatf("report of PPDU %0d: info %h after a header timeout", ppdu,
+                      report.hdr_info));
 
     // Header as answered
     if (hdr_answers.exists(ppdu)) begin
@@ -71,11 +83,11 @@ module ane_tb_rpt_sink
     if (!report_table.exists(index)) return;
     model = report_table[index];
     t0 = model.ltf_cnt + longint'(case_pass(ppdu)) * samples_per_pass;
-    tolerance = summary_int("t0_tol", 2);
+    tolerance = model.t0_tol;
     check(abs64(wrap_diff32(longint'(report.ltf_cnt), t0)) <= tolerance,
           $sformatf("report of PPDU %0d: ltf_cnt %0d, model %0d, tolerance %0d", ppdu,
                     report.ltf_cnt, t0, tolerance));
-    tolerance = summary_int("cfo_tol", 0);
+    tolerance = model.cfo_tol;
     check(abs64(wrap_diff32(longint'(report.cfo), model.cfo)) <= tolerance,
           $sformatf("report of PPDU %0d: cfo %0d, model %0d, tolerance %0d", ppdu,
                     $signed(report.cfo), model.cfo, tolerance));

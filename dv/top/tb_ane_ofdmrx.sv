@@ -42,6 +42,14 @@ module tb_ane_ofdmrx;
 
   // Interrupt bits
   localparam int unsigned IRQ_PPDU_DONE = 0;
+  localparam int unsigned IRQ_RPT_DROP = 3;
+
+  // Status bits
+  localparam logic [31:0] STATUS_BUSY = 32'h1;
+  localparam logic [31:0] STATUS_COMMIT_PENDING = 32'h2;
+  localparam logic [31:0] STATUS_ARMED = 32'h4;
+
+  localparam int unsigned COMMIT_POLL_CYCLES = 32;
 
   logic clk;
   logic rst_n;
@@ -94,6 +102,8 @@ module tb_ane_ofdmrx;
   longint sample_count;
   bit play_done;
   bit llr_idle;
+  logic rpt_hold;
+  bit commit_done;
 
   ane_ofdmrx u_dut (
     .i_clk            (clk),
@@ -181,7 +191,8 @@ module tb_ane_ofdmrx;
     .i_rst_n  (rst_n),
     .i_tvalid (rpt_tvalid),
     .i_tdata  (rpt_tdata),
-    .o_tready (rpt_tready)
+    .o_tready (rpt_tready),
+    .i_hold   (rpt_hold)
   );
 
   ane_tb_dbg_tap u_dbg_tap (
@@ -190,6 +201,26 @@ module tb_ane_ofdmrx;
     .i_valid (dbg_valid),
     .i_data  (dbg_data)
   );
+
+  // Requirement targets, under +TARGETS. The weight flag is the only probe
+  // inside the block, since no port shows the end of a weight pass.
+  ane_tb_targets u_targets (
+    .i_clk        (clk),
+    .i_rst_n      (rst_n),
+    .i_s_tvalid   (s_tvalid),
+    .i_s_tready   (s_tready),
+    .i_llr_tvalid (llr_tvalid),
+    .i_llr_tready (llr_tready),
+    .i_llr_tuser  (llr_tuser),
+    .i_wflag      (u_dut.wflag)
+  );
+
+  // The report reader is held, where the case asks for it, until every PPDU
+  // has ended, so that the report FIFO overflows
+  always @(posedge clk) begin
+    if (!rst_n) rpt_hold <= 1'(summary_int("rpt_hold", 0));
+    else if (play_done && llr_idle) rpt_hold <= 1'b0;
+  end
 
   // Clock and watchdog. The clock period is two time units, since the design
   // and the models carry no time scale.
@@ -303,9 +334,58 @@ module tb_ane_ofdmrx;
   function automatic int expected_with_reason(int reason);
     int count;
     count = 0;
-    foreach (ppdu_table[i]) if (ppdu_table[i].reason == reason) count++;
-    return count * play_repeat;
+    for (int pass = 0; pass < play_repeat; pass++)
+      foreach (ppdu_table[i]) if (expected_outcome(i, pass) == reason) count++;
+    return count;
   endfunction
+
+  // Commit of the second carrier while the first carrier's last PPDU is in flight
+  task automatic commit_in_flight();
+    logic [31:0] data;
+    logic [31:0] old_carrier;
+    logic [31:0] new_carrier;
+    int first_next;
+    int closed_before;
+    int polls;
+
+    old_carrier = {24'h0, 4'(summary_int("ant_mask", 15)), 2'b00, 2'(summary_int("bw", 0))};
+    new_carrier = {24'h0, 4'(summary_int("ant_mask", 15)), 2'b00, 2'(summary_int("bw_next", 0))};
+    first_next = ppdu_table.size();
+    for (int i = ppdu_table.size() - 1; i >= 0; i--)
+      if (ppdu_table[i].bw == summary_int("bw_next", 0)) first_next = i;
+    closed_before = 0;
+    for (int i = 0; i < first_next; i++) if (ppdu_table[i].reason == REASON_OK) closed_before++;
+
+    wait (sample_count >= longint'(summary_int("commit_at", 0)));
+    @(posedge clk);
+    $display("commit of carrier %h at sample %0d, cycle %0d", new_carrier, sample_count, cycle);
+    apb_write(ADDR_CARRIER, new_carrier);
+    apb_write(ADDR_COMMIT, 32'h1);
+    apb_expect(ADDR_COMMIT, 32'h1);
+    apb_expect(ADDR_STATUS, STATUS_BUSY | STATUS_COMMIT_PENDING,
+               STATUS_BUSY | STATUS_COMMIT_PENDING | STATUS_ARMED);
+    apb_expect(ADDR_CARRIER_LIVE, old_carrier);
+
+    // Pending until the PPDU's last beat has gone
+    polls = 0;
+    do begin
+      repeat (COMMIT_POLL_CYCLES) @(posedge clk);
+      apb_read(ADDR_COMMIT, data);
+      polls++;
+      if (data[0])
+        check(ppdus_closed < closed_before || !llr_idle,
+              $sformatf("commit still pending at cycle %0d with the block idle", cycle));
+    end while (data[0] && first_next < ppdu_table.size()
+               && sample_count < ppdu_table[first_next].t0);
+    $display("commit taken by cycle %0d after %0d polls, %0d PPDUs closed", cycle, polls,
+             ppdus_closed);
+    check(!data[0], "commit still pending at the next carrier's first PPDU");
+    check(ppdus_closed >= closed_before,
+          $sformatf("commit taken with %0d of %0d PPDUs closed", ppdus_closed, closed_before));
+    apb_expect(ADDR_CARRIER_LIVE, new_carrier);
+    apb_expect(ADDR_STATUS, 32'h0, STATUS_COMMIT_PENDING);
+    commit_done = 1'b1;
+  endtask
 
   task automatic run_traffic();
     longint done_cycle;
@@ -318,6 +398,13 @@ module tb_ane_ofdmrx;
 
     reset_dut(8);
     configure();
+    commit_done = 1'b1;
+    if (summary.exists("bw_next")) begin
+      commit_done = 1'b0;
+      fork
+        commit_in_flight();
+      join_none
+    end
     if (reset_at > 0) begin
       wait (sample_count >= reset_at);
       @(posedge clk);
@@ -326,13 +413,16 @@ module tb_ane_ofdmrx;
       configure();
     end
 
-    wait (play_done);
+    wait (play_done && commit_done);
     done_cycle = cycle;
     expected_reports = ppdu_table.size() * play_repeat;
-    expected_ok = expected_with_reason(0);
-    while ((reports_seen < expected_reports || !llr_idle || ppdus_closed < expected_ok)
+    if (summary_int("rpt_hold", 0) != 0 && expected_reports > RPT_FIFO_DEPTH)
+      expected_reports = RPT_FIFO_DEPTH;
+    while ((reports_seen < expected_reports || !llr_idle
+            || ppdus_closed < expected_with_reason(REASON_OK))
            && cycle < done_cycle + DRAIN_CYCLES)
       @(posedge clk);
+    expected_ok = expected_with_reason(REASON_OK);
     $display("samples played %0d, drained %0d cycles after the last one", sample_count,
              cycle - done_cycle);
     for (int pass = 0; pass < play_repeat; pass++) begin
@@ -340,13 +430,22 @@ module tb_ane_ofdmrx;
         bit found;
         found = 1'b0;
         foreach (ppdu_index[ppdu]) if (ppdu_index[ppdu] == i && ppdu_pass[ppdu] == pass) found = 1'b1;
-        check(found, $sformatf("PPDU %0d of pass %0d made no header request", i, pass));
+
+        // An overflow can abort a waiting PPDU before its header request
+        if (expected_outcome(i, pass) != REASON_OVERFLOW)
+          check(found, $sformatf("PPDU %0d of pass %0d made no header request", i, pass));
       end
     end
     check(reports_seen == expected_reports,
           $sformatf("%0d reports, expected %0d", reports_seen, expected_reports));
+
+    // Reports follow the order in which PPDUs end, so only the set is checked
+    for (int ppdu = 0; ppdu < expected_reports; ppdu++)
+      check(reported.exists(ppdu % 256), $sformatf("no report for PPDU %0d", ppdu));
     check(ppdus_closed == expected_ok,
           $sformatf("%0d PPDUs closed by TLAST, expected %0d", ppdus_closed, expected_ok));
+    check(!u_llr_sink.in_ppdu, "a PPDU with beats sent was closed by neither TLAST nor an abort beat");
+    $display("PPDUs closed by TLAST %0d, by an abort beat %0d", ppdus_closed, ppdus_aborted);
 
     // Hard decisions
     mismatch_max = summary_int("sure_mismatch_max", 0) * play_repeat;
@@ -380,12 +479,14 @@ module tb_ane_ofdmrx;
     apb_expect(ADDR_CNT_PPDU_OK, expected_ok);
     apb_write(ADDR_CNT_PPDU_OK, 32'h0);
     apb_expect(ADDR_CNT_PPDU_OK, 0);
-    apb_expect(ADDR_CNT_HDR_CRC, expected_with_reason(1));
-    apb_expect(ADDR_CNT_SIG_LOSS, expected_with_reason(5));
-    apb_expect(ADDR_CNT_HDR_TIMEOUT, expected_with_reason(3));
-    apb_expect(ADDR_CNT_OVERFLOW, expected_with_reason(4));
-    apb_expect(ADDR_CNT_RPT_DROP, 0);
-    apb_expect(ADDR_CNT_HDR_STALE, expected_with_reason(3));
+    apb_expect(ADDR_CNT_HDR_CRC, expected_with_reason(REASON_CRC));
+    apb_expect(ADDR_CNT_SIG_LOSS, expected_with_reason(REASON_SIG_LOSS));
+    apb_expect(ADDR_CNT_HDR_TIMEOUT, expected_with_reason(REASON_TIMEOUT));
+    apb_expect(ADDR_CNT_OVERFLOW, expected_with_reason(REASON_OVERFLOW));
+    apb_expect(ADDR_CNT_RPT_DROP, ppdu_table.size() * play_repeat - expected_reports);
+    apb_expect(ADDR_CNT_HDR_STALE, stale_answers);
+    if (expected_reports < ppdu_table.size() * play_repeat)
+      apb_expect(ADDR_IRQ_STATUS, 32'h1 << IRQ_RPT_DROP, 32'h1 << IRQ_RPT_DROP);
     apb_read(ADDR_CNT_DETECT, data);
     check(data >= expected_reports, $sformatf("CNT_DETECT %0d below %0d", data, expected_reports));
     apb_read(ADDR_CNT_FALSE_ALARM, data);
@@ -550,6 +651,7 @@ module tb_ane_ofdmrx;
     rate = (elapsed_ns > 0) ? real'(cycle) / (real'(elapsed_ns) * 1.0e-9) : 0.0;
     $display("speed: %0d cycles in %0.1f s of wall time, %0.0f cycles per second", cycle,
              real'(elapsed_ns) * 1.0e-9, rate);
+    u_targets.report();
     if (checks == 0) begin
       $error("no check ran");
       errors++;

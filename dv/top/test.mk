@@ -1,5 +1,6 @@
 TOP_TESTS += top_bpsk_80 top_mixed_80 top_mixed_160 top_mixed_320 top_backpressure top_reset \
-	top_bad_crc top_registers
+	top_bad_crc top_registers top_mimo_4x4 top_mimo_2x2 top_hdr_timeout top_truncated \
+	top_rpt_overflow top_commit top_cfo_wrap top_three_ppdu top_stall_80
 
 TOP_SIM_F := dv/top/files.f
 
@@ -36,3 +37,35 @@ test-top_bad_crc:
 test-top_registers:
 	@$(call RECORD,top_registers,$(call SIM_RUN,$(TOP_SIM_F),tb_ane_ofdmrx,5,+TEST=registers \
 	+RUN_DIR=$(BUILD)/top_registers))
+
+test-top_mimo_4x4:
+	@$(call TOP_CASE,top_mimo_4x4,mimo.qam4096_80_short,6,)
+
+test-top_mimo_2x2:
+	@$(call TOP_CASE,top_mimo_2x2,mimo.qam16_2x2_80,7,)
+
+# PPDU 0 answered after the timeout, inside PPDU 1's request, PPDU 2 never answered
+test-top_hdr_timeout:
+	@$(call TOP_CASE,top_hdr_timeout,flow.hdr_timeout,8,)
+
+test-top_truncated:
+	@$(call TOP_CASE,top_truncated,corner.truncated,9,)
+
+# Report reader held until the last PPDU has ended
+test-top_rpt_overflow:
+	@$(call TOP_CASE,top_rpt_overflow,flow.rpt_overflow,10,)
+
+# 80 MHz, then 160 MHz, committed in the middle of the 80 MHz PPDU
+test-top_commit:
+	@$(call TOP_CASE,top_commit,flow.commit_80_160,11,)
+
+test-top_cfo_wrap:
+	@$(call TOP_CASE,top_cfo_wrap,corner.cfo_sweep,12,)
+
+# Decoder stalled for 150 us from the end of PPDU 0
+test-top_three_ppdu:
+	@$(call TOP_CASE,top_three_ppdu,flow.three_ppdu_80,13,)
+
+# Decoder stalled for 48 us from 16 us before the end of PPDU A
+test-top_stall_80:
+	@$(call TOP_CASE,top_stall_80,flow.stall_80,14,)

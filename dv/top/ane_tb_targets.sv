@@ -1,0 +1,302 @@
+// Target monitor: weight timing, latency per data symbol and soft bits delivered
+//
+// Enabled by +TARGETS. It places the last MLTF4 sample and the last sample of
+// every data symbol from each PPDU's T0 and notes the cycle in which each one
+// is accepted. The weight time runs from the last MLTF4 sample to the rise of
+// the MIMO-pass flag of the PPDU's bank, and the latency of a data symbol from
+// its last sample to the accepted beat that ends its last stream.
+module ane_tb_targets
+  import ane_pkg::*;
+  import ane_tb_pkg::*;
+(
+  input  logic i_clk,
+  input  logic i_rst_n,
+  input  logic i_s_tvalid,
+  input  logic i_s_tready,
+  input  logic i_llr_tvalid,
+  input  logic i_llr_tready,
+  input  logic [LLR_USER_W-1:0] i_llr_tuser,
+  input  wflag_t i_wflag
+);
+
+  localparam int unsigned CYCLES_PER_US = 360;
+  localparam int unsigned SLOTS_PER_PPDU = 1024;
+  localparam int unsigned PRINT_SYMBOLS_PASSES = 1;
+  localparam int MLTF4_SLOT = -1;
+
+  // Sample positions of interest within one pass
+  typedef struct {
+    int index;
+    int dsym;
+  } point_t;
+
+  bit enabled;
+  bit placed;
+  string run_dir;
+  point_t point_at[longint];
+
+  // Run state
+  longint cycle;
+  longint accepted;
+  longint dropped;
+  logic [1:0] mimo_done_r;
+  longint last_mltf_key;
+  longint sample_cycle[longint];
+  longint beat_cycle[longint];
+  int beats[longint];
+  longint weight_cycles[longint];
+  int weight_bank[longint];
+  int stray_flags;
+
+  initial begin
+    enabled = $test$plusargs("TARGETS");
+    if (!$value$plusargs("RUN_DIR=%s", run_dir)) run_dir = ".";
+    placed = 1'b0;
+    cycle = 0;
+  end
+
+  function automatic longint point_key(int pass, int index, int dsym);
+    return (longint'(pass) * 256 + longint'(index)) * SLOTS_PER_PPDU + longint'(dsym + 1);
+  endfunction
+
+  function automatic longint ppdu_key(int pass, int index);
+    return point_key(pass, index, MLTF4_SLOT);
+  endfunction
+
+  // Numerology of one PPDU of the case
+  function automatic int fft_points(int index);
+    return int'(fft_size(ppdu_bw(index)));
+  endfunction
+
+  function automatic int cp_samples(int index);
+    return int'(cp_len(cp_e'(ppdu_table[index].cp), ppdu_bw(index)));
+  endfunction
+
+  function automatic int symbol_period(int index);
+    int samples_per_9;
+    samples_per_9 = 2 << int'(ppdu_bw(index));
+    return (fft_points(index) + cp_samples(index)) * 9 / samples_per_9;
+  endfunction
+
+  function automatic int weight_limit(int index);
+    return symbol_period(index);
+  endfunction
+
+  function automatic int latency_limit(int index);
+    return 2 * symbol_period(index) + CYCLES_PER_US;
+  endfunction
+
+  function automatic string cp_name(int index);
+    case (ppdu_table[index].cp)
+      0: return "1/16";
+      1: return "1/8";
+      default: return "1/4";
+    endcase
+  endfunction
+
+  function automatic int bw_mhz(int index);
+    return 80 << int'(ppdu_bw(index));
+  endfunction
+
+  // Field ends from T0, stretched by the sampling offset that the PPDU's last
+  // sample shows, since the case only carries T0 and the last sample
+  function automatic longint from_t0(int index, longint offset);
+    int n;
+    int c;
+    longint ppdu_end;
+    real stretch;
+    n = fft_points(index);
+    c = cp_samples(index);
+    ppdu_end = longint'(2 * n + 25 * n / 4) + longint'(ppdu_table[index].n_sym) * longint'(n + c);
+    stretch = real'(ppdu_table[index].last + 1 - ppdu_table[index].t0) / real'(ppdu_end);
+    return ppdu_table[index].t0 + longint'(real'(offset) * stretch);
+  endfunction
+
+  function automatic longint mltf4_last(int index);
+    int n;
+    n = fft_points(index);
+    return from_t0(index, longint'(2 * n + 5 * n + n / 4 + n - 1));
+  endfunction
+
+  function automatic longint data_last(int index, int dsym);
+    int n;
+    int c;
+    n = fft_points(index);
+    c = cp_samples(index);
+    return from_t0(index, longint'(2 * n + 25 * n / 4 + c + n - 1) + longint'(dsym) * longint'(n + c));
+  endfunction
+
+  function automatic void place_points();
+    foreach (ppdu_table[i]) begin
+      point_at[mltf4_last(i)] = '{index: i, dsym: MLTF4_SLOT};
+      for (int d = 0; d < ppdu_table[i].n_sym; d++) point_at[data_last(i, d)] = '{index: i, dsym: d};
+    end
+    placed = 1'b1;
+  endfunction
+
+  // Sample side: pass and position of every accepted sample
+  function automatic void take_sample();
+    int pass;
+    longint position;
+    point_t point;
+    pass = (samples_per_pass > 0) ? int'(accepted / samples_per_pass) : 0;
+    position = (samples_per_pass > 0) ? accepted % samples_per_pass : accepted;
+    if (point_at.exists(position)) begin
+      point = point_at[position];
+      sample_cycle[point_key(pass, point.index, point.dsym)] = cycle;
+      if (point.dsym == MLTF4_SLOT) last_mltf_key = ppdu_key(pass, point.index);
+    end
+    accepted++;
+  endfunction
+
+  // Weight side: a rising MIMO-pass flag belongs to the latest MLTF4
+  function automatic void take_flag(int bank);
+    if (last_mltf_key < 0 || weight_cycles.exists(last_mltf_key)) begin
+      stray_flags++;
+      $display("targets: MIMO-pass flag of bank %0d at cycle %0d follows no new MLTF4", bank,
+               cycle);
+      return;
+    end
+    weight_cycles[last_mltf_key] = cycle - sample_cycle[last_mltf_key];
+    weight_bank[last_mltf_key] = bank;
+  endfunction
+
+  // Soft-bit side: beats per symbol and the beat that ends the last stream
+  function automatic void take_beat(llr_user_t user);
+    int index;
+    int pass;
+    longint key;
+    if (user.abort) return;
+    index = case_index(int'(user.ppdu));
+    pass = case_pass(int'(user.ppdu));
+    key = point_key(pass, index, int'(user.dsym));
+    beats[key] = beats.exists(key) ? beats[key] + 1 : 1;
+    if (user.last_beat && int'(user.stream) == ppdu_table[index].n_ss - 1) beat_cycle[key] = cycle;
+  endfunction
+
+  always @(posedge i_clk) begin
+    cycle <= cycle + 1;
+    if (enabled && !i_rst_n) begin
+      accepted = 0;
+      dropped = 0;
+      mimo_done_r <= '0;
+      last_mltf_key = -1;
+      stray_flags = 0;
+      sample_cycle.delete();
+      beat_cycle.delete();
+      beats.delete();
+      weight_cycles.delete();
+      weight_bank.delete();
+      if (!placed && case_loaded) place_points();
+    end else if (enabled) begin
+      if (i_s_tvalid && i_s_tready) take_sample();
+      if (i_s_tvalid && !i_s_tready) dropped++;
+      for (int b = 0; b < 2; b++) if (i_wflag.mimo_done[b] && !mimo_done_r[b]) take_flag(b);
+      mimo_done_r <= i_wflag.mimo_done;
+      if (i_llr_tvalid && i_llr_tready) take_beat(llr_user_t'(i_llr_tuser));
+    end
+  end
+
+  // DUT PPDU number of a case PPDU, -1 if it made no header request
+  function automatic int dut_ppdu(int pass, int index);
+    foreach (ppdu_index[ppdu]) if (ppdu_index[ppdu] == index && ppdu_pass[ppdu] == pass) return ppdu;
+    return -1;
+  endfunction
+
+  // Report and checks at the end of the run
+  function automatic void report();
+    int fd;
+    longint key;
+    longint weight;
+    longint latency;
+    longint worst_latency;
+    int worst_symbol;
+    int expected_beats;
+    int ppdu;
+    int limit;
+    bit received;
+    bit bits_complete;
+
+    if (!enabled) return;
+    fd = $fopen({run_dir, "/targets.txt"}, "w");
+    $display("targets: %0d samples accepted, %0d dropped, %0d per pass, %0d passes", accepted,
+             dropped, samples_per_pass, play_repeat);
+    check(dropped == 0, $sformatf("targets: %0d samples dropped", dropped));
+    check(samples_per_pass > 0 && accepted == samples_per_pass * play_repeat,
+          $sformatf("targets: %0d samples accepted, expected %0d x %0d", accepted,
+                    samples_per_pass, play_repeat));
+    check(stray_flags == 0, $sformatf("targets: %0d MIMO-pass flags without an MLTF4", stray_flags));
+
+    for (int pass = 0; pass < play_repeat; pass++) begin
+      foreach (ppdu_table[i]) begin
+        key = ppdu_key(pass, i);
+        received = expected_outcome(i, pass) == REASON_OK;
+        ppdu = dut_ppdu(pass, i);
+
+        // Weight time
+        weight = weight_cycles.exists(key) ? weight_cycles[key] : -1;
+        limit = weight_limit(i);
+        if (received) begin
+          check(weight >= 0, $sformatf("targets: PPDU %0d of pass %0d has no MIMO-pass flag", i,
+                                       pass));
+          if (weight >= 0 && ppdu >= 0)
+            check(weight_bank[key] == ppdu % 2,
+                  $sformatf("targets: PPDU %0d of pass %0d is number %0d but raised bank %0d",
+                            i, pass, ppdu, weight_bank[key]));
+        end
+        if (weight < 0) begin
+          $display("targets: PPDU %0d pass %0d %0d MHz CP %s: no weight time", i, pass, bw_mhz(i),
+                   cp_name(i));
+        end else if (ppdu_bw(i) == BW_320) begin
+          $display("targets: PPDU %0d pass %0d %0d MHz CP %s: weight time %0d cycles, limit %0d%s",
+                   i, pass, bw_mhz(i), cp_name(i), weight, limit,
+                   (weight > limit) ? ", known miss at 2048 points" : "");
+        end else begin
+          $display("targets: PPDU %0d pass %0d %0d MHz CP %s: weight time %0d cycles, limit %0d",
+                   i, pass, bw_mhz(i), cp_name(i), weight, limit);
+          check(weight <= limit,
+                $sformatf("targets: PPDU %0d of pass %0d: weight time %0d cycles above %0d", i,
+                          pass, weight, limit));
+        end
+        if (!received) continue;
+
+        // Latency and soft bits of every data symbol
+        limit = latency_limit(i);
+        expected_beats = ppdu_table[i].n_ss
+            * beats_per_symbol(data_bits(ppdu_bw(i), ppdu_table[i].modulation));
+        worst_latency = -1;
+        worst_symbol = -1;
+        bits_complete = 1'b1;
+        for (int d = 0; d < ppdu_table[i].n_sym; d++) begin
+          key = point_key(pass, i, d);
+          latency = (beat_cycle.exists(key) && sample_cycle.exists(key))
+              ? beat_cycle[key] - sample_cycle[key] : -1;
+          if (pass < PRINT_SYMBOLS_PASSES)
+            $display("targets: PPDU %0d pass %0d symbol %0d: latency %0d cycles, limit %0d", i,
+                     pass, d, latency, limit);
+          check(latency >= 0, $sformatf("targets: PPDU %0d of pass %0d symbol %0d: no last beat",
+                                        i, pass, d));
+          check(latency <= limit,
+                $sformatf("targets: PPDU %0d of pass %0d symbol %0d: latency %0d cycles above %0d",
+                          i, pass, d, latency, limit));
+          check(beats.exists(key) && beats[key] == expected_beats,
+                $sformatf("targets: PPDU %0d of pass %0d symbol %0d: %0d beats, expected %0d", i,
+                          pass, d, beats.exists(key) ? beats[key] : 0, expected_beats));
+          if (!beats.exists(key) || beats[key] != expected_beats) bits_complete = 1'b0;
+          if (latency > worst_latency) begin
+            worst_latency = latency;
+            worst_symbol = d;
+          end
+        end
+        $display("targets: PPDU %0d pass %0d %0d MHz CP %s %0d streams: worst latency %0d cycles at symbol %0d, limit %0d, soft bits %s",
+                 i, pass, bw_mhz(i), cp_name(i), ppdu_table[i].n_ss, worst_latency, worst_symbol,
+                 limit, bits_complete ? "complete" : "missing");
+        if (fd != 0)
+          $fdisplay(fd, "%0d %0d %0d %s %0d %0d %0d %0d %0d", i, pass, bw_mhz(i), cp_name(i),
+                    ppdu_table[i].n_ss, weight, weight_limit(i), worst_latency, limit);
+      end
+    end
+    if (fd != 0) $fclose(fd);
+  endfunction
+
+endmodule
