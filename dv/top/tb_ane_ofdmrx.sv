@@ -516,7 +516,7 @@ module tb_ane_ofdmrx;
     apb_expect(ADDR_FT_WINDOW, FT_WINDOW_RESET);
     apb_expect(ADDR_HDR_TIMEOUT, 32'd1440);
     apb_expect(ADDR_LOSS_SHIFT, 32'd3);
-    check(0, "SMOOTH_THRESH has no reset value on the estimator unit page");
+    apb_expect(ADDR_SMOOTH_THRESH, 32'h3333);
     apb_expect(ADDR_LLR_SHIFT, 32'd4);
     apb_expect(ADDR_IRQ_STATUS, 32'h0);
     apb_expect(ADDR_IRQ_ENABLE, 32'h0);
@@ -546,7 +546,6 @@ module tb_ane_ofdmrx;
 
   task automatic run_registers();
     logic [31:0] data;
-    logic [31:0] smooth_thresh_reset;
     logic [11:0] unmapped[] = '{12'h03C, 12'h048, 12'h04C, 12'h07C, 12'h0A8, 12'h0FC, 12'h100,
                                 12'h400, 12'hFFC};
 
@@ -555,7 +554,6 @@ module tb_ane_ofdmrx;
     // An access in the first cycle after reset
     apb_expect(ADDR_CTRL, 32'h0);
     check_reset_values();
-    apb_read(ADDR_SMOOTH_THRESH, smooth_thresh_reset);
 
     // Read-write fields
     check_read_write(ADDR_CTRL, 32'h7, 32'h0);
@@ -564,7 +562,7 @@ module tb_ane_ofdmrx;
     check_read_write(ADDR_FT_WINDOW, 32'hFFF, FT_WINDOW_RESET);
     check_read_write(ADDR_HDR_TIMEOUT, 32'hFFFF, 32'd1440);
     check_read_write(ADDR_LOSS_SHIFT, 32'hF, 32'd3);
-    check_read_write(ADDR_SMOOTH_THRESH, 32'hFFFF, smooth_thresh_reset);
+    check_read_write(ADDR_SMOOTH_THRESH, 32'hFFFF, 32'h3333);
     check_read_write(ADDR_LLR_SHIFT, 32'hF, 32'd4);
     check_read_write(ADDR_IRQ_ENABLE, 32'h1F, 32'h0);
 
