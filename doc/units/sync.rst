@@ -8,7 +8,7 @@ for its correlation peak, confirms it by the second LTF copy and reports
 ``T0`` (the first sample of the first LTF copy on the earliest path) and the
 total CFO, or a false alarm. Both units see every live sample (``live_t``
 from the ingress buffer) and keep no sample memory beyond their own delay
-lines, so neither ever stalls the input. ``rtl/sync/sync.f`` lists the four
+lines, so neither ever stalls the input. ``rtl/sync/sync.f`` lists the five
 files after the shared package and the common blocks.
 
 Packet detector
@@ -101,44 +101,60 @@ The detection leaves 29 cycles after the detecting sample is presented on
 Fine timing
 -----------
 
-Each antenna runs a sliding correlation against the first ``M = N/32``
-samples of the LTF symbol (16, 32 or 64 taps), with the reference quantized
-to the signs of its I and Q parts. A tap then only adds or subtracts the I
-and Q parts of its sample, and a four-stage adder tree sums the 64 taps.
-Taps beyond ``M`` are switched off. The reference signs come from
-``ane_ltf_ref_rom.sv``, which ``rtl/sync/gen_ltf_ref.py`` writes from the
-air interface page. A vectoring CORDIC per antenna gives the magnitude, and
-the magnitudes of the active antennas add up to the timing metric ``m[s]``,
-labelled with the first sample ``s`` of its correlation window. The metric
-peaks at ``s = T0`` on a single path.
+Each antenna runs a sliding correlation against the first 64 samples of the
+LTF symbol, with the reference quantized to the signs of its I and Q parts.
+A tap then only adds or subtracts the I and Q parts of its sample, and a
+four-stage adder tree sums the 64 taps. A vectoring CORDIC per antenna gives
+the magnitude, and the magnitudes of the active antennas add up to the timing
+metric ``m[s]``, labelled with the first sample ``s`` of its correlation
+window. The metric peaks at ``s = T0`` on a single path.
+
+A reference of 64 samples spans a whole turn of the largest CFO at 80 MHz,
+so it is turned by the coarse CFO before it is quantized. At each detection
+``ane_ltf_ref`` forms
+
+``phi[j] = theta[j] + j * step``
+
+for ``j = 0 .. 63``, where ``theta`` is the phase of LTF sample ``j`` in
+2^-8 turn (``ane_ltf_ref_rom.sv``, written by ``rtl/sync/gen_ltf_ref.py``
+from the air interface page, and rounded within the sample's own quadrant)
+and ``step`` is the top 12 bits of the coarse CFO. The quadrant of
+``phi[j]`` gives the two signs of tap ``j``. Eight multiples of ``step`` are
+formed once and shared by all taps, so every tap costs one three-input add
+of 12 bits. The new taps are in place three cycles after the detection.
+The first window of the search ends 63 samples after the detecting sample,
+and the detection itself leaves the packet detector 29 cycles after that
+sample, so the taps are ready in time at any sample rate up to one per cycle.
+
+Near the CFO wrap the coarse value can be 16 tones off (see the packet
+detector), and a reference turned by it would cancel over 64 samples. When
+``step`` lies more than 7 tones from zero we therefore turn nothing and use
+only the first ``N/32`` samples (the oldest ``N/32`` taps), which lose at
+most 10 % to a CFO of 8 tones. The label stays the first sample of the
+window in both cases.
+
+On the test channels the 64-sample reference keeps the clean sidelobes
+below 0.35, 0.47 and 0.55 of the peak within the delay-spread limit of
+CP 1/4 at 80, 160 and 320 MHz, against 0.81, 0.61 and 0.55 for ``N/32``
+samples. That is still too high for a search back over the whole delay
+spread. With four antennas and a few taps each, the sidelobes of the paths
+add up, and on the test channels they reach 0.9 of the peak within that
+range.
 
 After a detection we search the window of ``WINDOW * N/64`` labels that
 starts at the detection count. The largest metric in the window is the peak
 ``p``. When the label ``p + N`` arrives, the peak is confirmed if
 ``m[p + N]`` lies between 3/4 and 4/3 of ``m[p]``. Otherwise the verdict is a
-false alarm, and so is a window that ends without any metric above zero. On
-the test channels a true LTF gives a ratio between 0.84 and 1.13 unless the
-peak sits on a sidelobe, while an STF followed by random samples mostly gives
-0.5 to 0.8.
+false alarm, and so is a window that ends without any metric above zero.
 
-The earliest path is found on the way to the second peak. Since the LTF is
-periodic, the metric over ``p + N - D .. p + N`` repeats the one before the
-first peak, with ``D`` the delay-spread limit of CP 1/4 (113, 226 or 453
-samples). The first label in that range whose metric reaches the back-search
-threshold gives ``T0 = label - N``. A new peak in the window restarts this
-search, which cannot have begun for it yet because ``N > D``.
-
-The specification asks for a quarter of the peak as the back-search
-threshold. With an ``N/32``-tap sign-quantized reference that does not work.
-On a clean single path the correlation already reaches 0.81, 0.61 and 0.55 of
-the peak within ``D`` samples before it at 80, 160 and 320 MHz, so a quarter
-would place ``T0`` on a sidelobe up to ``D`` samples early, which eats the CP.
-We therefore use the larger of a quarter of the peak and a ceiling of 1.35
-times that clean sidelobe, which the generator computes per bandwidth and
-stores with the taps. The ceilings are 255/256, 210/256 and 190/256, so at
-80 MHz the back search is practically off. An earlier path is followed only
-when its metric comes close to the peak. The specification's rule needs a
-longer or unquantized reference to work as written.
+The earliest path is searched for on the way to the second peak. Since the
+LTF is periodic, the metric over ``p + N - 4 .. p + N`` repeats the one just
+before the first peak. The first of these labels whose metric reaches 9/16
+of ``m[p]`` gives ``T0 = label - N``. A new peak in the window restarts this
+search, which cannot have begun for it yet. The short span finds an earlier
+path that lies within four samples of the strongest one, which is where the
+first paths of the test channels lie. An earlier path further away is not
+followed, so ``T0`` then sits on the strongest path.
 
 The fine CFO is the angle of ``Z = sum over antennas of Y[p + N] conj(Y[p])``,
 where ``Y`` are the complex correlations kept with the peak. One complex
@@ -151,7 +167,7 @@ within half a tone (78 kHz), and it inherits the 16-tone ambiguity at the
 wrap that the channel estimator resolves.
 
 ``o_rssi_latch`` pulses when the second peak confirms, 22 cycles after the
-live sample ``p + N + M - 1``, so the ingress buffer's last N samples then
+live sample ``p + N + 63``, so the ingress buffer's last N samples then
 lie on the LTF. ``o_sync`` follows 30 cycles after the pulse. ``o_busy`` is
 high from the detection to the verdict, and a detection that arrives while
 busy is ignored, so the arming logic should keep the detector disarmed
@@ -201,7 +217,8 @@ meanwhile.
 The window has to contain the first LTF peak and must end before the
 second one, or the search jumps to the second copy and the confirmation
 fails. With the detection ``d`` samples before ``T0`` and the strongest path
-up to ``D`` after it, ``d + D < WINDOW * N/64 < d + N``. The detection falls
+up to ``D`` after it (the delay-spread limit of CP 1/4, 113, 226 or 453
+samples), ``d + D < WINDOW * N/64 < d + N``. The detection falls
 between about ``0.97 N`` (early in the STF) and ``0.25 N`` (at its end)
 before ``T0``, so the window is between ``1.19 N`` and ``1.25 N``. The
 recommended 77 is ``1.203 N``.
@@ -220,6 +237,8 @@ Word lengths
      - 34 bits signed and 33 bits unsigned, exact
    * - Detector CORDIC input
      - ``C >> 8``, 26 bits, 16 iterations
+   * - Reference phase ``theta`` and turned phase ``phi``
+     - 8 and 12 bits, 2^8 and 2^12 per turn
    * - Correlation per antenna
      - 20 bits signed per part, exact
    * - Magnitude CORDIC
@@ -296,27 +315,27 @@ cases, and checks:
    * - flat80
      - 80 MHz, 4
      - one path, 20 dB, +300 kHz
-     - ``T0`` exact, CFO error 385 Hz
+     - ``T0`` exact, CFO error 302 Hz
    * - multi80
      - 80 MHz, 4
      - four paths with a 0.5 early path, 10 dB, -1.2 MHz
-     - ``T0`` 100 late (peak on a sidelobe)
+     - ``T0`` 100 late (short reference near the wrap, peak on a sidelobe)
    * - wrap80
      - 80 MHz, 1
      - two paths, 15 dB, +1.245 MHz, -6 dBFS, count wraps
-     - ``T0`` exact, CFO error 1552 Hz
+     - ``T0`` 1 early, CFO error 1552 Hz
    * - mask160
      - 160 MHz, 2
      - three paths with a 0.7 early path, 12 dB, +500 kHz
-     - ``T0`` 6 late
+     - ``T0`` 6 late (early path beyond the four-sample span)
    * - flat320
      - 320 MHz, 4
      - one path, 15 dB, -700 kHz
-     - ``T0`` exact, CFO error 382 Hz
+     - ``T0`` exact, CFO error 170 Hz
    * - early320
      - 320 MHz, 4
      - 0.95 path 60 samples before the main one, 20 dB, +1 MHz
-     - ``T0`` 60 late (early path below the ceiling)
+     - ``T0`` 60 late (early path beyond the span)
    * - multi320
      - 320 MHz, 4
      - four paths, 10 dB, -1.249 MHz
@@ -337,14 +356,10 @@ cases, and checks:
      - 80 and 320 MHz, 4
      - noise only, -15 dBFS
      - no detection
-   * - restart80
-     - 80 MHz, 4
-     - one path, 20 dB, -500 kHz, restart 4 STF periods in
-     - ``T0`` exact, CFO error -149 Hz
-   * - restart160
-     - 160 MHz, 2
-     - two paths, 20 dB, +800 kHz, restart 5 STF periods in
-     - ``T0`` exact, CFO error -270 Hz
+   * - restart80, restart160
+     - 80 MHz, 4 and 160 MHz, 2
+     - restart within the STF, 20 dB
+     - ``T0`` exact
 
 .. list-table:: Results
    :header-rows: 1
@@ -360,15 +375,47 @@ cases, and checks:
      - seed 1 with ``T0`` against the earliest path on every PPDU case
      - FAIL, multi80 and early320 as in the table
 
-The same testbench also runs under Verilator. Its line coverage of the two
-units leaves only the no-peak false alarm, the reserved bandwidth and the
-default branch of the search state machine unvisited. Over 12 seeds of the eight PPDU cases the golden model puts 80 of
-96 ``T0`` values within ``N/64`` of the earliest path. Of the others, ten
-are early (on a sidelobe before the peak), five are late and one PPDU is
-lost as a false alarm. Seeds 4 to 24 of ``test-sync`` all pass, and in them
-3 of 168 PPDUs (all multi80) end as false alarms while 4 of 42 STF-only
-cases are wrongly confirmed. Both units meet the
-360 MHz clock at the slow corner in synthesis, with estimated slack of 14 ps
-(packet detector, 18,400 cells, four register-file macros) and 4 ps (fine
-timing, 90,600 cells). In both the critical path is the gain multiply of a
-CORDIC.
+We also ran the golden model on the stimulus of every one-stream, corner
+and MIMO top-level case except the 50-PPDU throughput case, with the case's
+own seed and six more, and compared ``T0`` with the first channel tap.
+
+.. list-table:: ``T0`` against the first tap, golden model
+   :header-rows: 1
+
+   * - Carrier
+     - PPDUs found
+     - Exact, N/32-sample reference
+     - Exact, turned 64-sample reference
+     - Beyond ``N/64``, turned reference
+   * - 80 MHz
+     - 167 of 168
+     - 59
+     - 119
+     - 10 (wrap and spread-limit cases)
+   * - 160 MHz
+     - 63 of 63
+     - 38
+     - 63
+     - 0
+   * - 320 MHz
+     - 35 of 35
+     - 20
+     - 32
+     - 0
+
+At 80 MHz the PPDUs beyond ``N/64`` are those of the two CFO-wrap cases,
+which keep the 16-sample reference and often peak on a sidelobe, and of the
+18-tap spread-limit case, whose strongest path lies more than four samples
+after the first. With the ``N/32``-sample reference 90 of the 266 PPDUs were
+beyond ``N/64``.
+
+The line coverage and the synthesis figures below were measured before the
+reference was turned, and have not been repeated since. The testbench then
+also ran under Verilator, and its line coverage of the two units left only
+the no-peak false alarm, the reserved bandwidth and the default branch of
+the search state machine unvisited. Both units met the 360 MHz clock at the
+slow corner in synthesis, with estimated slack of 14 ps (packet detector,
+18,400 cells, four register-file macros) and 4 ps (fine timing, 90,600
+cells). In both the critical path is the gain multiply of a CORDIC. The
+turned reference adds 64 three-input 12-bit adders and about 100 registers
+to fine timing, off that path.

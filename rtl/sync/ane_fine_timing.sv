@@ -1,11 +1,11 @@
-// Fine timing and CFO. Each antenna is correlated against the first N/32
-// samples of the LTF symbol, and the CORDIC magnitudes of the active antennas
-// are summed into a timing metric. After a detection we keep the largest
-// metric in the search window and confirm it by a metric of about the same
-// size N samples later. On the way to that second peak the earliest sample of
-// the back-search range that reaches the back-search threshold gives T0. The
-// fine CFO is the angle between the two peak correlations, resolved around
-// the coarse CFO.
+// Fine timing and CFO. Each antenna is correlated against the first 64
+// samples of the LTF symbol, turned by the coarse CFO, and the CORDIC
+// magnitudes of the active antennas are summed into a timing metric. After a
+// detection we keep the largest metric in the search window and confirm it by
+// a metric of about the same size N samples later. On the way to that second
+// peak the earliest of the few samples before it that reaches 9/16 of the
+// peak gives T0. The fine CFO is the angle between the two peak correlations,
+// resolved around the coarse CFO.
 module ane_fine_timing
   import ane_pkg::*;
 (
@@ -28,7 +28,7 @@ module ane_fine_timing
   localparam int unsigned MAG_LAT = MAG_ITER + 3;
   localparam int unsigned MAG_W = CORR_W + 1;
   localparam int unsigned METRIC_W = MAG_W + 2;
-  localparam int unsigned CEIL_W = 8;
+  localparam int unsigned BACK_SPAN = 4;
   localparam int unsigned PROD_W = 2 * CORR_W + 1;
   localparam int unsigned ZSUM_W = PROD_W + 2;
   localparam int unsigned NORM_W = 20;
@@ -58,53 +58,40 @@ module ane_fine_timing
   // Numerology of the live carrier
   logic [3:0] log2_n;
   logic [11:0] n_fft;
-  logic [SCNT_W-1:0] ref_len;
-  logic [SCNT_W-1:0] spread;
-
-  assign log2_n  = fft_log2(i_carrier.bw);
-  assign n_fft   = fft_size(i_carrier.bw);
-  assign ref_len = SCNT_W'(n_fft >> 5);
-
-  // Delay-spread limit of CP 1/4 in samples
-  always_comb begin
-    case (i_carrier.bw)
-      BW_80:   spread = 32'd113;
-      BW_160:  spread = 32'd226;
-      BW_320:  spread = 32'd453;
-      default: spread = 32'd453;
-    endcase
-  end
-
-  // Reference taps and back-search ceiling
-  logic [  TAPS-1:0] rom_neg_re;
-  logic [  TAPS-1:0] rom_neg_im;
-  logic [CEIL_W-1:0] rom_ceil;
-  logic [  TAPS-1:0] neg_re_r;
-  logic [  TAPS-1:0] neg_im_r;
-  logic [  TAPS-1:0] tap_en_r;
-  logic [CEIL_W-1:0] ceil_r;
   logic [SCNT_W-1:0] lag_n_r;
   logic [SCNT_W-1:0] lag_back_r;
-  logic [SCNT_W-1:0] label_offset_r;
 
-  ane_ltf_ref_rom #(
-      .TAPS(TAPS)
-  ) u_rom (
-      .i_bw       (i_carrier.bw),
-      .o_neg_re   (rom_neg_re),
-      .o_neg_im   (rom_neg_im),
-      .o_back_ceil(rom_ceil)
-  );
+  assign log2_n = fft_log2(i_carrier.bw);
+  assign n_fft  = fft_size(i_carrier.bw);
 
   always_ff @(posedge i_clk) begin
-    neg_re_r <= rom_neg_re;
-    neg_im_r <= rom_neg_im;
-    tap_en_r <= (TAPS'(1'b1) << ref_len) - TAPS'(1'b1);
-    ceil_r <= rom_ceil;
     lag_n_r <= SCNT_W'(n_fft);
-    lag_back_r <= SCNT_W'(n_fft) - spread;
-    label_offset_r <= ref_len - 1'b1;
+    lag_back_r <= SCNT_W'(n_fft) - SCNT_W'(BACK_SPAN);
   end
+
+  // Reference taps, turned at each detection
+  state_e state_r;
+  logic ref_load;
+  logic ref_busy;
+  logic [TAPS-1:0] neg_re;
+  logic [TAPS-1:0] neg_im;
+  logic [TAPS-1:0] tap_en;
+
+  assign ref_load = state_r == IDLE && i_det.valid;
+
+  ane_ltf_ref #(
+      .TAPS(TAPS)
+  ) u_ref (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_bw    (i_carrier.bw),
+      .i_load  (ref_load),
+      .i_cfo   (i_det.coarse_cfo),
+      .o_neg_re(neg_re),
+      .o_neg_im(neg_im),
+      .o_tap_en(tap_en),
+      .o_busy  (ref_busy)
+  );
 
   // Input register with antenna mask
   logic live_valid_r;
@@ -121,7 +108,7 @@ module ane_fine_timing
 
   // A metric is labelled with the first sample of its correlation window
   always_ff @(posedge i_clk) begin
-    label_r <= i_live.cnt - label_offset_r;
+    label_r <= i_live.cnt - SCNT_W'(TAPS - 1);
     for (int unsigned a = 0; a < N_ANT; a++) begin
       live_s_r[a] <= i_carrier.ant_mask[a] ? i_live.s[a] : '0;
     end
@@ -143,9 +130,9 @@ module ane_fine_timing
         .i_rst_n  (i_rst_n),
         .i_valid  (live_valid_r),
         .i_sample (live_s_r[a]),
-        .i_neg_re (neg_re_r),
-        .i_neg_im (neg_im_r),
-        .i_tap_en (tap_en_r),
+        .i_neg_re (neg_re),
+        .i_neg_im (neg_im),
+        .i_tap_en (tap_en),
         .o_valid  (corr_valid[a]),
         .o_corr_re(corr[a].re),
         .o_corr_im(corr[a].im)
@@ -220,7 +207,6 @@ module ane_fine_timing
   end
 
   // Search state
-  state_e state_r;
   logic [SCNT_W-1:0] win_start_r;
   logic [SCNT_W-1:0] win_end_r;
   logic [NCO_W-1:0] coarse_cfo_r;
@@ -353,15 +339,9 @@ module ane_fine_timing
     end
   end
 
-  // Back-search threshold, the larger of a quarter of the peak and the ceiling
-  logic [METRIC_W+CEIL_W-1:0] ceil_prod;
-  logic [METRIC_W-1:0] ceil_thr;
-
-  assign ceil_prod = (METRIC_W + CEIL_W)'(peak_val_r) * (METRIC_W + CEIL_W)'(ceil_r);
-  assign ceil_thr  = METRIC_W'(ceil_prod >> CEIL_W);
-
+  // Back-search threshold, 9/16 of the peak
   always_ff @(posedge i_clk) begin
-    back_thr_r <= (ceil_thr > (peak_val_r >> 2)) ? ceil_thr : (peak_val_r >> 2);
+    back_thr_r <= (peak_val_r >> 1) + (peak_val_r >> 4);
   end
 
   // Solve pipe: one antenna a cycle through the multiplier, sum, normalize, CORDIC, resolve
@@ -549,6 +529,15 @@ module ane_fine_timing
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_busy && !(solve_done || false_alarm) |=> o_busy)
   else $error("ane_fine_timing: busy dropped without a verdict");
+
+  logic [SCNT_W-1:0] tree_from_start;
+
+  assign tree_from_start = label_r - win_start_r;
+
+  a_reference_before_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ref_busy && state_r == SEARCH && live_valid_r |-> tree_from_start[SCNT_W-1])
+  else $error("ane_fine_timing: window sample entered the correlators before the reference");
 
   a_early_not_after_peak :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

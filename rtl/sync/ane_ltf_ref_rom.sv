@@ -2,39 +2,23 @@
 module ane_ltf_ref_rom
   import ane_pkg::*;
 #(
-    parameter int unsigned TAPS = 64
+    parameter int unsigned TAPS = 64,
+    parameter int unsigned PHASE_W = 8
 ) (
-    input  bw_e             i_bw,
-    output logic [TAPS-1:0] o_neg_re,
-    output logic [TAPS-1:0] o_neg_im,
-    output logic [     7:0] o_back_ceil
+    input  bw_e                          i_bw,
+    output logic [TAPS-1:0][PHASE_W-1:0] o_phase
 );
 
+  // Reference sample j in field j
   always_comb begin
     case (i_bw)
-      BW_80: begin
-        // Largest clean sidelobe within 113 samples before the peak: 0.808
-        o_neg_re = 64'h000000000000239f;
-        o_neg_im = 64'h0000000000006216;
-        o_back_ceil = 8'd255;
-      end
-      BW_160: begin
-        // Largest clean sidelobe within 226 samples before the peak: 0.606
-        o_neg_re = 64'h000000007df99ea6;
-        o_neg_im = 64'h000000005f7fe0a0;
-        o_back_ceil = 8'd210;
-      end
-      BW_320: begin
-        // Largest clean sidelobe within 453 samples before the peak: 0.549
-        o_neg_re = 64'h5d62a2287842aa22;
-        o_neg_im = 64'h55dda2222b8022a2;
-        o_back_ceil = 8'd190;
-      end
-      default: begin
-        o_neg_re = '0;
-        o_neg_im = '0;
-        o_back_ceil = '0;
-      end
+      BW_80:
+      o_phase = 512'h71e5277cd1af47d497c51414364ba87bc8af626423810e8a571cca42a07287159710fbad08cedeb88b2e0ccd2343118761b9ab408c022844448103253f9ac200;
+      BW_160:
+      o_phase = 512'h4c1e46f819181891ee4b2b98981701613faa81caba2b016b734f57cb7f145103294a451e2d8c3ba43b5a49494cfbff83a4fccebfbeb4b643a7d5a7aa9c4f8800;
+      BW_320:
+      o_phase = 512'h1fb31d39279c29f816b00e561e960d5f2a793f02133f53e3e0f5298574b36a0330cc22643198221c188c120109810385f873ebfdde44bfc8a91899628b088400;
+      default: o_phase = '0;
     endcase
   end
 

@@ -1,13 +1,13 @@
 #!/usr/bin/env python3
-"""Write ane_ltf_ref_rom.sv: sign-quantized LTF reference taps and back-search ceilings."""
+"""Write ane_ltf_ref_rom.sv: phases of the first 64 LTF samples, 2^8 per turn."""
 import argparse
 from pathlib import Path
 
 import numpy as np
 
 TAPS = 64
-MODES = (("BW_80", 512, 241, 113), ("BW_160", 1024, 481, 226), ("BW_320", 2048, 961, 453))
-CEIL_MARGIN = 1.35
+PHASE_BITS = 8
+MODES = (("BW_80", 512, 241), ("BW_160", 1024, 481), ("BW_320", 2048, 961))
 
 
 def s9_bits(count):
@@ -27,34 +27,24 @@ def ltf_symbol(n_fft, k_max):
     return np.fft.ifft(spectrum) * n_fft
 
 
-def mode_table(n_fft, k_max, spread):
-    taps = n_fft // 32
-    symbol = ltf_symbol(n_fft, k_max)
-    ref = symbol[:taps]
-    neg_re = (ref.real < 0).astype(int)
-    neg_im = (ref.imag < 0).astype(int)
-    coef = (1 - 2 * neg_re) + 1j * (1 - 2 * neg_im)
-
-    # Clean correlation just before the peak, cyclic over the guard
-    lags = np.arange(0, spread + 1)
-    idx = (-lags[:, None] + np.arange(taps)[None, :]) % n_fft
-    corr = np.abs((symbol[idx] * np.conj(coef)[None, :]).sum(axis=1))
-    sidelobe = corr[1:].max() / corr[0]
-    ceil = int(np.ceil(256 * max(0.25, CEIL_MARGIN * sidelobe)))
-
-    # Tap k holds the sample k steps back, so it takes reference sample taps-1-k
-    bits_re = np.zeros(TAPS, dtype=int)
-    bits_im = np.zeros(TAPS, dtype=int)
-    bits_re[:taps] = neg_re[::-1]
-    bits_im[:taps] = neg_im[::-1]
-    return bits_re, bits_im, min(ceil, 255), sidelobe
+def phases(n_fft, k_max):
+    """Rounded phase of each reference sample, kept in the quadrant of the exact sample."""
+    head = ltf_symbol(n_fft, k_max)[:TAPS]
+    steps = 1 << PHASE_BITS
+    quarter = steps // 4
+    exact = np.angle(head) / (2 * np.pi) % 1.0
+    quadrant = np.floor(exact * 4).astype(int)
+    rounded = np.round(exact * steps).astype(int) % steps
+    low = quadrant * quarter
+    return np.clip(rounded, low, low + quarter - 1)
 
 
-def to_hex(bits):
-    value = 0
-    for k, bit in enumerate(bits):
-        value |= int(bit) << k
-    return f"{TAPS}'h{value:0{TAPS // 4}x}"
+def to_hex(values):
+    word = 0
+    for j, value in enumerate(values):
+        word |= int(value) << (PHASE_BITS * j)
+    width = TAPS * PHASE_BITS
+    return f"{width}'h{word:0{width // 4}x}"
 
 
 def main():
@@ -67,34 +57,24 @@ def main():
         "module ane_ltf_ref_rom",
         "  import ane_pkg::*;",
         "#(",
-        f"    parameter int unsigned TAPS = {TAPS}",
+        f"    parameter int unsigned TAPS = {TAPS},",
+        f"    parameter int unsigned PHASE_W = {PHASE_BITS}",
         ") (",
-        "    input  bw_e             i_bw,",
-        "    output logic [TAPS-1:0] o_neg_re,",
-        "    output logic [TAPS-1:0] o_neg_im,",
-        "    output logic [     7:0] o_back_ceil",
+        "    input  bw_e                          i_bw,",
+        "    output logic [TAPS-1:0][PHASE_W-1:0] o_phase",
         ");",
         "",
+        "  // Reference sample j in field j",
         "  always_comb begin",
         "    case (i_bw)",
     ]
-    for name, n_fft, k_max, spread in MODES:
-        bits_re, bits_im, ceil, sidelobe = mode_table(n_fft, k_max, spread)
-        label = name
+    for name, n_fft, k_max in MODES:
         lines += [
-            f"      {label}: begin",
-            f"        // Largest clean sidelobe within {spread} samples before the peak: {sidelobe:.3f}",
-            f"        o_neg_re = {to_hex(bits_re)};",
-            f"        o_neg_im = {to_hex(bits_im)};",
-            f"        o_back_ceil = 8'd{ceil};",
-            "      end",
+            f"      {name}:",
+            f"      o_phase = {to_hex(phases(n_fft, k_max))};",
         ]
     lines += [
-        "      default: begin",
-        "        o_neg_re = '0;",
-        "        o_neg_im = '0;",
-        "        o_back_ceil = '0;",
-        "      end",
+        "      default: o_phase = '0;",
         "    endcase",
         "  end",
         "",

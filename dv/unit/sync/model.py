@@ -1,10 +1,14 @@
 """Preamble builder and golden model of the packet detector and fine timing."""
 import numpy as np
 
-MODES = {0: (512, 241, 113), 1: (1024, 481, 226), 2: (2048, 961, 453)}
+MODES = {0: (512, 241), 1: (1024, 481), 2: (2048, 961)}
 RATE = {0: 2, 1: 4, 2: 8}
 FS = {0: 80e6, 1: 160e6, 2: 320e6}
-BACK_MARGIN = 1.35
+TAPS = 64
+PHASE_BITS = 8
+TURN_BITS = 12
+SAFE_TONES = 7
+BACK_SPAN = 4
 
 
 def lfsr_bits(width, taps, count):
@@ -47,7 +51,7 @@ def unit_power(signal):
 
 def preamble(bw, rng):
     """STF, LTF with its guard, and a random BPSK symbol with CP 1/4, from chain 0."""
-    n_fft, k_max, _ = MODES[bw]
+    n_fft, k_max = MODES[bw]
     stf = unit_power(to_time(stf_freq(n_fft, k_max)))
     ltf = unit_power(to_time(ltf_freq(n_fft, k_max)))
     hdr_spec = np.zeros(n_fft, dtype=complex)
@@ -58,23 +62,29 @@ def preamble(bw, rng):
     return np.concatenate([stf, ltf[-quarter:], ltf, ltf, hdr[-quarter:], hdr])
 
 
-def ltf_reference(bw):
-    """Sign-quantized first N/32 samples of the LTF symbol, as +-1 +- j."""
-    n_fft, k_max, _ = MODES[bw]
-    head = to_time(ltf_freq(n_fft, k_max))[: n_fft // 32]
-    return np.where(head.real < 0, -1, 1) + 1j * np.where(head.imag < 0, -1, 1)
+def ltf_phases(bw):
+    """Phases of the first 64 LTF samples in 2^-8 turn, rounded within the sample's quadrant."""
+    n_fft, k_max = MODES[bw]
+    head = to_time(ltf_freq(n_fft, k_max))[:TAPS]
+    steps = 1 << PHASE_BITS
+    exact = np.angle(head) / (2 * np.pi) % 1.0
+    low = np.floor(exact * 4).astype(int) * (steps // 4)
+    return np.clip(np.round(exact * steps).astype(int) % steps, low, low + steps // 4 - 1)
 
 
-def back_ceiling(bw):
-    """Ceiling of the back search in 1/256 of the peak, from the clean LTF sidelobes."""
-    n_fft, k_max, spread = MODES[bw]
-    symbol = to_time(ltf_freq(n_fft, k_max))
-    ref = ltf_reference(bw)
-    taps = len(ref)
-    corr = np.array([abs(np.sum(symbol[(np.arange(taps) - d) % n_fft] * np.conj(ref)))
-                     for d in range(spread + 1)])
-    sidelobe = corr[1:].max() / corr[0]
-    return min(255, int(np.ceil(256 * max(0.25, BACK_MARGIN * sidelobe))))
+def ltf_reference(bw, coarse):
+    """Sign-quantized reference as +-1 +- j: 64 samples turned by the coarse CFO, or near the
+    CFO wrap the first N/32 samples unturned."""
+    n_fft = MODES[bw][0]
+    log2_n = n_fft.bit_length() - 1
+    step = signed32(coarse) >> (32 - TURN_BITS)
+    limit = SAFE_TONES << (TURN_BITS - log2_n)
+    turned = -limit <= step <= limit
+    j = np.arange(TAPS)
+    phi = ((ltf_phases(bw) << (TURN_BITS - PHASE_BITS)) + j * (step if turned else 0)) % (1 << TURN_BITS)
+    quadrant = phi >> (TURN_BITS - 2)
+    ref = np.where((quadrant == 1) | (quadrant == 2), -1, 1) + 1j * np.where(quadrant >= 2, -1, 1)
+    return ref if turned else ref[: n_fft // 32]
 
 
 def wrap32(value):
@@ -130,9 +140,8 @@ def detector(samples, mask, bw, thresh, plateau):
 def fine_timing(samples, mask, bw, det_index, window, coarse):
     """Fine timing model. Returns (found, T0 index, total CFO) with indices into samples."""
     n_fft = MODES[bw][0]
-    spread = MODES[bw][2]
     log2_n = n_fft.bit_length() - 1
-    ref = ltf_reference(bw)
+    ref = ltf_reference(bw, coarse)
     taps = len(ref)
     x = samples * np.array([(mask >> a) & 1 for a in range(4)])[None, :]
     count = len(x) - taps + 1
@@ -140,7 +149,6 @@ def fine_timing(samples, mask, bw, det_index, window, coarse):
     for k in range(taps):
         vec += x[k:k + count] * np.conj(ref[k])
     metric = np.sum(np.abs(vec), axis=1)
-    ceiling = back_ceiling(bw)
 
     win_end = det_index + (window << (log2_n - 6))
     peak_val, peak_pos, early = 0.0, None, None
@@ -149,13 +157,13 @@ def fine_timing(samples, mask, bw, det_index, window, coarse):
         value = metric[label]
         if label < win_end and value > peak_val:
             peak_val, peak_pos, early = value, label, None
-            threshold = max(peak_val / 4, peak_val * ceiling / 256)
+            threshold = peak_val * 9 / 16
             continue
         if peak_pos is None:
             if label >= win_end:
                 return False, None, None
             continue
-        if label >= peak_pos + n_fft - spread and early is None and value >= threshold:
+        if label >= peak_pos + n_fft - BACK_SPAN and early is None and value >= threshold:
             early = label - n_fft
         if label == peak_pos + n_fft:
             if not (4 * value >= 3 * peak_val and 3 * value <= 4 * peak_val):
