@@ -149,7 +149,8 @@ flag, RSSI, CFO and LTF index.
    * - ``hdr_info``
      - the accepted response's info, CRC failed or not
    * - ``rssi_qdb``
-     - ``i_rssi`` of the first ``i_rssi_valid`` after the sync verdict
+     - ``i_rssi`` of the last ``i_rssi_valid`` up to the sync verdict, or
+       zero if none came since the previous verdict
    * - ``snr_qdb``
      - ``i_sinr_rpt`` of the PPDU, zero for streams above ``n_ss``
    * - ``cfo``
@@ -166,6 +167,12 @@ middle of each step. The table error is at most 0.27 quarter dB and
 rounding adds 0.5, so the result is within 0.25 dB. A zero input reads as
 zero whatever its exponent. RSSI is clipped at 0 and SNR to 0 .. 255. The
 converter has a latency of three cycles.
+
+The ingress buffer measures the RSSI when fine timing confirms the second
+LTF peak, which is about 30 cycles before the verdict. The report block
+therefore holds the newest converted RSSI and copies it into the
+acquisition register with the verdict, and from there into the context
+entry. An assertion checks that every found verdict has an RSSI waiting.
 
 Event pulses
 ~~~~~~~~~~~~
@@ -205,7 +212,7 @@ Sequencer ports
      - live sample count of the ingress buffer
    * - ``i_rssi_valid``, ``i_rssi``
      - in
-     - RSSI of the PPDU just found
+     - RSSI of the PPDU being confirmed, ahead of its verdict
    * - ``o_desc_valid``, ``o_desc``, ``i_desc_ready``
      - out, out, in
      - descriptors to the feeder
@@ -323,7 +330,8 @@ Verification
 ------------
 
 The sequencer testbench plays fine timing, the feeder (random
-``i_desc_ready``), the header decoder and the framer. ``gen.py`` computes
+``i_desc_ready``), the header decoder and the framer. Each found verdict
+comes 30 cycles after its RSSI, as in the top level. ``gen.py`` computes
 the expected descriptor start counts and offsets from the field table of the
 air interface page, and the exact quarter-dB values of RSSI and SNR in
 floating point. Nine scenarios run one PPDU each: a good PPDU,
@@ -352,7 +360,7 @@ a transfer in the first cycle.
    * - Target
      - Result
    * - ``make test-sequencer``
-     - PASS, 808 checks, 21 PPDUs
+     - PASS, 799 checks, 21 PPDUs
    * - ``make test-csr``
      - PASS, 343 checks
 

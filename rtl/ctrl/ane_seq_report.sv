@@ -15,7 +15,6 @@ module ane_seq_report
     input  logic       [    SCNT_W-1:0] i_acq_ltf,
     input  logic       [     NCO_W-1:0] i_acq_cfo,
     input  logic                        i_alloc,
-    input  logic       [    PPDU_W-1:0] i_newest_ppdu,
     input  logic                        i_rssi_valid,
     input  logic       [          31:0] i_rssi,
     input  logic                        i_verdict,
@@ -60,7 +59,8 @@ module ane_seq_report
   endfunction
 
   logic [15:0] acq_rssi_qdb_r;
-  logic rssi_open_r;
+  logic rssi_held_r;
+  logic [15:0] rssi_held_qdb_r;
   slot_info_t info_r[2];
 
   logic rssi_valid;
@@ -108,20 +108,27 @@ module ane_seq_report
     return qdb[15] ? '0 : (qdb > 16'sd255) ? 8'd255 : 8'(unsigned'(qdb));
   endfunction
 
-  // RSSI goes to the newest PPDU while it is still open for one
+  // The ingress measures the RSSI at the confirmation, about 30 cycles before
+  // the verdict, so we hold the newest value and attach it at the verdict. A
+  // verdict without an RSSI since the previous one reads zero.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rssi_open_r <= 1'b0;
+      rssi_held_r <= 1'b0;
+      rssi_held_qdb_r <= '0;
       acq_rssi_qdb_r <= '0;
     end else begin
+      if (rssi_valid) begin
+        rssi_held_qdb_r <= clip_rssi(rssi_qdb);
+      end
       if (i_found) begin
-        rssi_open_r <= 1'b1;
-        acq_rssi_qdb_r <= '0;
-      end else if (rssi_valid && rssi_open_r) begin
-        rssi_open_r <= 1'b0;
-        if (i_acq_valid && i_acq_ppdu == i_newest_ppdu) begin
+        rssi_held_r <= 1'b0;
+        if (rssi_valid) begin
           acq_rssi_qdb_r <= clip_rssi(rssi_qdb);
+        end else begin
+          acq_rssi_qdb_r <= rssi_held_r ? rssi_held_qdb_r : '0;
         end
+      end else if (rssi_valid) begin
+        rssi_held_r <= 1'b1;
       end
     end
   end
@@ -130,9 +137,6 @@ module ane_seq_report
     localparam logic SLOT = (k == 1);
 
     logic [16:0] sat_sum;
-    logic newest_here;
-
-    assign newest_here = ctx_hit(i_ctx, i_newest_ppdu) && (i_newest_ppdu[0] == SLOT);
 
     assign sat_sum = 17'(info_r[k].sat_count) + 17'(i_sat_count);
 
@@ -141,11 +145,8 @@ module ane_seq_report
         info_r[k] <= '0;
       end else if (i_alloc && i_acq_ppdu[0] == SLOT) begin
         info_r[k] <= '0;
-        info_r[k].rssi_qdb <= (rssi_valid && rssi_open_r) ? clip_rssi(rssi_qdb) : acq_rssi_qdb_r;
+        info_r[k].rssi_qdb <= acq_rssi_qdb_r;
       end else begin
-        if (rssi_valid && rssi_open_r && newest_here) begin
-          info_r[k].rssi_qdb <= clip_rssi(rssi_qdb);
-        end
         if (i_verdict && i_verdict_slot == SLOT) begin
           info_r[k].hdr_info <= i_verdict_info;
           info_r[k].crc_ok <= i_verdict_crc;
@@ -257,6 +258,10 @@ module ane_seq_report
   a_rpt_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rpt_stalled |=> $stable(o_rpt_tdata))
   else $error("ane_seq_report: report changed under backpressure");
+
+  a_rssi_before_found :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_found |-> rssi_held_r || rssi_valid)
+  else $error("ane_seq_report: verdict without an RSSI");
 
   a_report_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_report |-> report_held)

@@ -558,7 +558,6 @@ module ane_sequencer
       .i_acq_ltf          (acq_ltf_r),
       .i_acq_cfo          (acq_cfo_r),
       .i_alloc            (alloc),
-      .i_newest_ppdu      (newest_ppdu_r),
       .i_rssi_valid       (i_rssi_valid),
       .i_rssi             (i_rssi),
       .i_verdict          (verdict_live),

@@ -274,17 +274,19 @@ module tb_ane_sequencer;
     ppdu = next_ppdu++;
     scen_of[ppdu] = i;
     t0_of[ppdu] = longint'(wr_cnt) + 5000;
+
+    // The RSSI comes with the confirmation, ahead of the verdict as in the top level
+    rssi_valid <= 1'b1;
+    rssi <= 32'(scen[i].rssi);
+    @(posedge clk);
+    rssi_valid <= 1'b0;
+    wait_cycles(29);
     sync.valid <= 1'b1;
     sync.found <= 1'b1;
     sync.ltf_cnt <= SCNT_W'(t0_of[ppdu]);
     sync.cfo <= NCO_W'(scen[i].cfo);
     @(posedge clk);
     sync.valid <= 1'b0;
-    @(posedge clk);
-    rssi_valid <= 1'b1;
-    rssi <= 32'(scen[i].rssi);
-    @(posedge clk);
-    rssi_valid <= 1'b0;
   endtask
 
   task automatic wait_desc(input int ppdu, input int kind);
