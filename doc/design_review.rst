@@ -114,10 +114,13 @@ marked *not yet written* does not exist in the repository yet.
        every window starts 28 samples late for the early path, about
        -20 dB of interference, and a model with the same rule hides it.
      - major
-     - Fine timing searches back over the CP 1/4 delay-spread limit for the
-       earliest correlation above a quarter of the peak. The model follows
-       the specification, not the design.
-     - ``sync`` (weak early path)
+     - Still open. A long back search lands on correlator sidelobes (up to
+       0.9 of the peak on multipath), so fine timing now uses a 64-sample
+       CFO-turned reference and takes the earliest of the four samples
+       before the peak that reaches 9/16 of it. A path more than four
+       samples before the strongest one is not followed. Listed as a known
+       issue.
+     - ``sync_earliest`` (fails, listed)
    * - S2
      - Three PPDUs in flight. With the decoder stalled, PPDU 2 reuses PPDU
        0's context entry while PPDU 0 still waits in the framer FIFOs, and

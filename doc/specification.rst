@@ -133,17 +133,19 @@ Symbol timing
 -------------
 
 The fine-timing unit reports ``T0``, the first sample of the first LTF copy
-as seen on the earliest path. It finds the strongest correlation peak,
-confirms it by the second peak N samples later (the metric there must lie
-between 3/4 and 4/3 of the first), and then searches back over the
-delay-spread limit of CP 1/4 for the earliest correlation magnitude above a
-threshold. The threshold is the larger of a quarter of the peak and 1.35
-times the highest sidelobe that the correlator's own reference produces on a
-clean LTF within that range (0.81, 0.61 and 0.55 of the peak at 80, 160 and
-320 MHz). The N/32-sample sign-quantized reference has sidelobes that high,
-so a plain quarter-of-peak rule would place ``T0`` on a sidelobe up to the
-whole delay-spread limit early. With this threshold an early path weaker
-than the sidelobe ceiling is not followed, which is listed as a known issue. A window is placed N/64 samples before the
+as seen on the channel. It correlates each antenna against a 64-sample
+reference of the LTF symbol, finds the strongest peak and confirms it by the
+second peak N samples later (the metric there must lie between 3/4 and 4/3
+of the first). The reference is the first 64 LTF samples turned by the
+coarse CFO and quantized to their quadrant, so the correlator stays
+adders-only. When the coarse CFO is more than 7 tones from zero it may be 16
+tones off, and the unturned sign pattern of the first N/32 samples is used
+instead. ``T0`` is the earliest of the four samples before the peak whose
+metric reaches 9/16 of it, or the peak itself. A path that arrives more than
+four samples before the strongest one is therefore not followed, which is
+listed as a known issue.
+
+A window is placed N/64 samples before the
 useful part of each field (see the air interface page), and it is never
 slipped. The tag's offset is the window start minus ``T0 - N/64``.
 
