@@ -126,9 +126,16 @@ While ``i_loss_arm`` is high, an RSSI has been latched and the window holds
 eight sub-blocks, each new window is compared with the RSSI. If
 ``floor(window / N) < o_rssi >> i_loss_shift``, ``o_sig_loss`` is high for
 one cycle, eight cycles after the last sample of the sub-block was
-accepted. After a pulse it stays low until ``i_loss_arm`` has been low. A
-change of ``i_carrier`` clears the window, the sub-block count and the
-latched RSSI.
+accepted. After a pulse it stays low until ``i_loss_arm`` has been low.
+
+A change of ``i_carrier`` clears the window and the sub-block count, and
+the loss check then waits for a new RSSI latch (``o_rssi`` keeps its old
+value until then). A sample is counted under the carrier that
+``i_carrier`` shows in the cycle in which the sample is accepted, and
+older samples still in the power pipeline are dropped. An assertion
+checks that the running window sum equals the sum of its eight sub-blocks
+in every cycle without a pending window update, across carrier changes
+too.
 
 .. list-table:: Word lengths
    :header-rows: 1
@@ -147,10 +154,13 @@ latched RSSI.
 Verification
 ------------
 
-``make test-ingress`` runs ``dv/unit/ingress`` twice, at 80 MHz (N = 512)
-and at 320 MHz (N = 2048), with the design started from a random register
-state. For each run ``gen.py`` writes 28,000 samples with antennas 0, 2
-and 3 active. They hold noise, a packet 26 dB stronger from sample 6000 to
+``make test-ingress`` runs ``dv/unit/ingress`` four times, with the design
+started from a random register state. Two runs keep the carrier at 80 MHz
+(N = 512) and at 320 MHz (N = 2048). The other two change it from 80 to
+160 MHz and from 320 to 80 MHz before sample 7000, while samples arrive at
+8/9, so the first RSSI is taken under the old carrier and the second
+RSSI and the signal loss under the new one. For each run ``gen.py`` writes
+28,000 samples with antennas 0, 2 and 3 active. They hold noise, a packet 26 dB stronger from sample 6000 to
 16000, and noise again. The
 masked antenna carries a strong signal throughout, so a masking fault
 shows in the power. The NumPy model gives the RSSI at two latch points and
@@ -188,8 +198,8 @@ random idle cycles in the slow segment.
    * - Target or run
      - Result
    * - ``make test-ingress``
-     - PASS, 45,413 checks in each run, 99.9 % of reads accepted at 8/9
-       input
+     - PASS, 45,413 checks in each of the four runs, 99.9 % of reads
+       accepted at 8/9 input
    * - the same testbench under Verilator 5.052 (80 MHz)
      - PASS, every line of both modules covered
    * - lint (Verilator ``-Wall``, slang ``-Weverything``)

@@ -247,18 +247,21 @@ module ane_ingress_power
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_sig_loss |=> !o_sig_loss)
   else $error("ane_ingress_power: signal loss longer than a pulse");
 
-  function automatic logic [WINDOW_W-1:0] blocks_total();
-    logic [WINDOW_W-1:0] total;
-    total = '0;
+  // The sum is a signal so that the property sees sampled sub-blocks. A
+  // function reads them after the edge and fails when a carrier change
+  // clears them.
+  logic [WINDOW_W-1:0] blocks_total;
+
+  always_comb begin
+    blocks_total = '0;
     for (int b = 0; b < int'(N_BLOCKS); b++) begin
-      total = total + WINDOW_W'(block_r[b]);
+      blocks_total = blocks_total + WINDOW_W'(block_r[b]);
     end
-    return total;
-  endfunction
+  end
 
   a_window_sum :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || clear)
-      !window_update_r && !block_done |-> (window_sum_r == blocks_total()))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !window_update_r |-> (window_sum_r == blocks_total))
   else $error("ane_ingress_power: window sum differs from its sub-blocks");
 `endif
 

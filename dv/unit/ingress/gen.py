@@ -20,6 +20,9 @@ LATCHES = (3000, 9000)
 ARM = 9100
 LOSS_SHIFT = 3
 
+# Carrier change in the packet, while samples arrive at 8/9
+SWITCH = 7000
+
 
 def make_samples(rng):
     sigma = np.full(N_SAMPLES, NOISE_SIGMA)
@@ -36,11 +39,15 @@ def power(samples):
     return (samples.astype(np.int64) ** 2).sum(axis=2) @ mask
 
 
-def window_mean(pwr, count, fft_n):
-    """Mean over the last fft_n samples that end on a sub-block boundary."""
+def window_mean(pwr, count, fft_n, origin=0):
+    """Mean over the last fft_n samples that end on a sub-block boundary.
+
+    Sub-blocks are counted from origin, the first sample accepted under the
+    carrier in force, and nothing before it is in the window.
+    """
     sub_block = fft_n // 8
-    end = count // sub_block * sub_block
-    start = max(end - fft_n, 0)
+    end = origin + (count - origin) // sub_block * sub_block
+    start = max(end - fft_n, origin)
     return int(pwr[start:end].sum()) // fft_n
 
 
@@ -49,9 +56,10 @@ def main():
     parser.add_argument("--out", required=True)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--bw", type=int, choices=sorted(FFT_SIZES), default=80)
+    parser.add_argument("--switch-to", type=int, choices=sorted(FFT_SIZES))
     args = parser.parse_args()
-    fft_n = FFT_SIZES[args.bw]
-    sub_block = fft_n // 8
+    new_bw = args.bw if args.switch_to is None else args.switch_to
+    origin = 0 if args.switch_to is None else SWITCH
     out = Path(args.out)
     out.mkdir(parents=True, exist_ok=True)
     rng = np.random.default_rng(args.seed)
@@ -66,17 +74,29 @@ def main():
         lines.append(f"{word:024x}")
     (out / "samples.hex").write_text("\n".join(lines) + "\n")
 
+    # Sub-blocks restart at the first sample accepted under the new carrier
     pwr = power(samples)
-    rssi = [window_mean(pwr, c, fft_n) for c in LATCHES]
+    rssi = [
+        window_mean(pwr, count, FFT_SIZES[args.bw])
+        if count < origin
+        else window_mean(pwr, count, FFT_SIZES[new_bw], origin)
+        for count in LATCHES
+    ]
 
     # First sub-block boundary after arming where the window mean drops
+    fft_n = FFT_SIZES[new_bw]
+    sub_block = fft_n // 8
     threshold = rssi[-1] >> LOSS_SHIFT
-    first = (ARM // sub_block + 2) * sub_block
+    first = origin + ((ARM - origin) // sub_block + 2) * sub_block
     loss = next(
-        b for b in range(first, N_SAMPLES, sub_block) if window_mean(pwr, b, fft_n) < threshold
+        b
+        for b in range(first, N_SAMPLES, sub_block)
+        if window_mean(pwr, b, fft_n, origin) < threshold
     )
 
+    switch = N_SAMPLES if args.switch_to is None else SWITCH
     events = [N_SAMPLES, *LATCHES, *rssi, ARM, LOSS_SHIFT, loss, BW_CODES[args.bw]]
+    events += [switch, BW_CODES[new_bw]]
     (out / "events.hex").write_text("\n".join(f"{v:08x}" for v in events) + "\n")
 
 

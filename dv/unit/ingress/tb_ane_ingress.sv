@@ -1,10 +1,11 @@
 // Ingress buffer testbench: sample stream at 4/9, 8/9 and 2/9, a feeder
-// reading windows with CP skips, RSSI latches, signal loss and overflow
+// reading windows with CP skips, RSSI latches, signal loss, overflow and,
+// where the vectors ask for it, a carrier change while samples flow
 module tb_ane_ingress;
   import ane_pkg::*;
 
   localparam int unsigned MAX_SAMPLES = 32768;
-  localparam int unsigned N_EVENTS = 9;
+  localparam int unsigned N_EVENTS = 11;
   localparam int unsigned WATCHDOG_CYCLES = 200000;
   localparam int WINDOW_LEN = 512;
   localparam int CP_SKIP = 32;
@@ -176,6 +177,12 @@ module tb_ane_ingress;
       end
       if (sent == int'(events[5])) begin
         loss_arm = 1'b1;
+      end
+
+      // Carrier change with the input running: sample events[9] is the
+      // first one accepted under the new carrier
+      if (sent == int'(events[9])) begin
+        carrier.bw = bw_e'(events[10][1:0]);
       end
       if (sent == OVERFLOW_PHASE && !overflow_phase) begin
         feeder_stop = 1'b1;
