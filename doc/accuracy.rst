@@ -7,7 +7,7 @@ taps, and allows 0.5 dB between them. We spend that margin on the fixed-point
 steps of the receiver. Each step is inserted into the model on its own, on the
 same channels and noise, and the change in EVM is its share of the budget.
 
-The numbers below come from
+The model's numbers on this page come from
 
 .. code-block:: none
 
@@ -60,27 +60,133 @@ same channel and noise, never an absolute number.
 
 At the bottom of the input range (-30 dBFS) the 12-bit input costs about
 1.1 dB against -15 dBFS in the double-precision model itself, and the fixed
-point steps change the EVM by at most 0.11 dB.
+point steps change the EVM by at most 0.11 dB. The Q8 grid costs nothing
+measurable, because a 4096-QAM level step is 512 grid units. The design
+writes weights with a 16-bit mantissa, and 12 bits would already do.
 
-The FFT's 55 dB SQNR bound is the largest item and uses about a third of the
-margin. The Q8 grid costs nothing measurable, because a 4096-QAM level step
-is 512 grid units. The weights need no more than a 12-bit mantissa for this
-target. The rest of the margin is left for the estimator, the inverter and
-the pilot tracker, whose word lengths are set on their unit pages. The 16-bit
-rounding of the FFT bins is not yet in the model, because the FFT page's
-scaling is not yet written.
+Budget
+------
+
+The table spends the 0.5 dB. Each share is the worst change measured for
+that step on its own, either in the model run above or on the unit named.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Design
+     - Share (dB)
+     - Measured by
+   * - FFT
+     - 16-bit bins, SQNR bound below
+     - 0.17
+     - the model run above, FFT noise at 55 dB
+   * - Equalized tones
+     - 16 bits on the Q8 grid
+     - 0.00
+     - the model run above
+   * - Weights
+     - 16-bit mantissa per tone and stream
+     - 0.00
+     - the model run above
+   * - Gram, inverter and weight former
+     - 24-bit normalized matrices and reciprocals
+     - 0.002
+     - ``make test-mmse``, design weights against the model's on the same
+       received vectors
+   * - Pilot tracker
+     - 40-bit phases, two-step slope
+     - 0.10
+     - the tracker's algorithm run in the model on the cases of
+       ``test-top_bpsk_80``, ``test-top_mixed_80`` and ``test-top_mixed_160``
+       (0.10, 0.02 and 0.02 dB, backend page)
+   * - Estimator smoothing
+     - weights 1/4, 1/2, 1/4 against the model's equal weights
+     - 0.05
+     - top-level runs at 80 MHz (backend page)
+   * - Total
+     -
+     - 0.32
+     -
+
+The FFT bound is the largest item and uses about a third of the margin.
+The design's own FFT is far better than that bound at the top of the input
+range (see below), so the FFT's real share is smaller.
+
+FFT scaling and SQNR
+--------------------
+
+The FFT takes 16-bit inputs (the 12-bit samples times 8) and puts out
+``DFT(x) / 2^S``, rounded half up and saturated to 16 bits. The pipeline
+keeps 22 bits, and only the last S butterflies halve, so a small input loses
+no precision early.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Size
+     - 512
+     - 1024
+     - 2048
+   * - S
+     - 6
+     - 6
+     - 7
+
+The SQNR is measured by ``make test-fft`` against the NumPy FFT divided by
+``2^S``, worst symbol per row. The levels are relative to the 16-bit FFT
+input, so -12 and -36 dBFS are the top and the bottom of the input range.
+The bound is the one the bench applies. The two low rows sit in the same
+rounding noise 18 and 24 dB further down, and at -36 dBFS the 12-bit input
+itself has an SNR of about 44 dB, so the FFT still adds little there.
+
+.. list-table:: FFT SQNR in dB, ``make test-fft``
+   :header-rows: 1
+
+   * - Input
+     - Bound
+     - 512
+     - 1024
+     - 2048
+   * - Gaussian, -12 dBFS
+     - 55
+     - 74.0
+     - 76.9
+     - 74.1
+   * - Full-scale 12-bit times 8
+     - 55
+     - 78.2
+     - 80.8
+     - 78.1
+   * - Tone, 0.9 of full scale at the output
+     - 55
+     - 78.1
+     - 74.0
+     - 72.0
+   * - Gaussian, -30 dBFS
+     - 50
+     - 56.4
+     - 59.5
+     - 56.3
+   * - Gaussian, -36 dBFS
+     - 45
+     - 50.5
+     - 53.3
+     - 50.4
 
 Inverse residual
 ----------------
 
-The Hermitian inverter computes ``P^-1`` by 2x2 Schur complements. We
-emulate it with every 2x2 block rounded to ``W`` significant bits with its own
-exponent, one reciprocal per block (saturated when the determinant rounds to
-zero), and ``P`` normalized per tone to a power-of-two exponent. The residual
-is the largest entry of ``|P P^-1 - I|`` per tone, over 4000 tones at
-``sigma^2`` = -40 dB relative to a unit-power channel entry.
+The Hermitian inverter computes ``P^-1`` by 2x2 Schur complements. Before
+the design was written we emulated it in the model with every 2x2 block
+rounded to ``W`` significant bits with its own exponent, one reciprocal per
+block (saturated when the determinant rounds to zero), and ``P`` normalized
+per tone to a power-of-two exponent. The residual is the largest entry of
+``|P P^-1 - I|`` per tone, over 4000 tones at ``sigma^2`` = -40 dB relative
+to a unit-power channel entry. The table comes from the run named at the
+top of the page.
 
-.. list-table:: Residual as median / 99th percentile / maximum over tones
+.. list-table:: Emulated residual as median / 99th percentile / maximum over tones
    :header-rows: 1
 
    * - Channel
@@ -109,12 +215,144 @@ is the largest entry of ``|P P^-1 - I|`` per tone, over 4000 tones at
      - 31 / 220 / 370
 
 The residual grows as the condition number times ``2^-W``, so a bound on it
-only means something together with a bound on the conditioning. For the
-i.i.d. case we propose a residual of at most ``2^-6`` for 99 % of tones at
-``W`` = 18. With a dead antenna or a rank-deficient channel the regularization
-term is the smallest eigenvalue of ``P`` and the Schur complement loses it in
-the cancellation unless it is formed in a wider accumulator and renormalized
-before the reciprocal. For those channels we therefore check the outcome
-rather than the residual: finite weights, no overflow flag, and the EVM and
-SINR of the remaining streams against the model (``corner.dead_antenna`` and
-``corner.rank_deficient``).
+only means something together with a bound on the conditioning. With a dead
+antenna or a rank-deficient channel the regularization term is the smallest
+eigenvalue of ``P``, and a block emulation loses it in the cancellation of
+the Schur complement. The design therefore takes a 24-bit normalized input,
+renormalizes every intermediate matrix to its own exponent and uses 24-bit
+reciprocal mantissas (MMSE page). Its bounds are set per class of
+conditioning and measured by ``make test-inverter`` on 150 matrices per
+class, straight into the inverter.
+
+.. list-table:: Residual ``max |P P^-1 - I|`` of the design, ``make test-inverter``
+   :header-rows: 1
+
+   * - Class
+     - Bound
+     - Worst residual
+     - Worst error against the double-precision inverse
+   * - condition up to 10
+     - 2^-14
+     - 2^-19.6
+     - 2^-21.6
+   * - condition 10 to 10^2
+     - 2^-12
+     - 2^-16.6
+     - 2^-18.3
+   * - condition 10^2 to 10^3
+     - 2^-9
+     - 2^-13.7
+     - 2^-14.7
+   * - condition 10^3 to 10^4
+     - 2^-6
+     - 2^-10.1
+     - 2^-11.6
+   * - condition 10^4 to 10^5
+     - 2^-3
+     - 2^-7.0
+     - 2^-7.4
+   * - 1 stream
+     - 2^-16
+     - 2^-21.6
+     - 2^-21.6
+   * - 2 streams
+     - 2^-12
+     - 2^-20.0
+     - 2^-21.6
+   * - 3 streams
+     - 2^-12
+     - 2^-15.8
+     - 2^-18.3
+   * - dead antenna, 40 dB
+     - 2^-3
+     - 2^-8.7
+     - 2^-9.5
+   * - two equal columns, 40 dB
+     - 2^-3
+     - 2^-8.0
+     - 2^-8.7
+   * - H of a few LSB
+     - 2^-9
+     - 2^-15.6
+     - 2^-18.2
+   * - H near full scale
+     - 2^-9
+     - 2^-11.3
+     - 2^-13.8
+
+The error is relative to the largest entry of the exact inverse. The
+residual grows by roughly ``kappa * 2^-23``, as expected from a 24-bit
+normalized input, and the regularization keeps ``kappa`` near
+``|H|^2 / sigma^2`` on a dead antenna or a rank-deficient channel. On those
+tones ``make test-mmse`` also checks the outcome, weights within 2^-5 of the
+row's largest entry and SINR within 2^-4 of the model. The top-level cases
+of the model with a dead antenna and a rank-deficient channel have no make
+target yet and were not run.
+
+Top-level EVM
+-------------
+
+The top-level tests measure the EVM of the DATA tones on the debug tap
+against the ideal points, and the model's EVM on the same samples. The limit
+is the model's EVM plus 0.5 dB. The table gives the latest run of each test.
+
+.. list-table:: Tap EVM over the DATA tones, dB
+   :header-rows: 1
+
+   * - Make target
+     - Design
+     - Model
+     - Limit
+     - Distance to the model
+   * - ``make test-top_bpsk_80``
+     - -34.25
+     - -34.47
+     - -33.97
+     - -47.5
+   * - ``make test-top_mixed_80``
+     - -38.29
+     - -38.49
+     - -37.99
+     - -51.4
+   * - ``make test-top_mixed_160``
+     - -38.65
+     - -38.74
+     - -38.24
+     - -52.9
+   * - ``make test-top_mixed_320``
+     - -44.47
+     - -44.58
+     - -44.08
+     - -59.1
+   * - ``make test-top_backpressure``
+     - -43.96
+     - -44.12
+     - -43.62
+     - -57.6
+   * - ``make test-top_mimo_4x4``
+     - -25.08
+     - -25.29
+     - -24.79
+     - -39.4
+   * - ``make test-top_mimo_2x2``
+     - -35.15
+     - -34.38
+     - -33.88
+     - -41.1
+   * - ``make test-top_three_ppdu``
+     - -32.17
+     - -32.08
+     - -31.58
+     - -38.9
+   * - ``make test-top_stall_80``
+     - -38.64
+     - -38.77
+     - -38.27
+     - -52.0
+
+``make test-top_mimo_4x4`` is the accuracy target's case: one PPDU of four
+4096-QAM streams at 40 dB SNR on a 16-tap i.i.d. Rayleigh channel at 80 MHz,
+CP 1/16, three data symbols. The design is 0.21 dB worse than the model
+there, inside the 0.5 dB. The test still fails on its soft-bit sign check
+(known issues). The 4x4 cases at 320 MHz and at +-20 ppm, and the
+multi-channel average of the budget run at the top level, have not been run.

@@ -4,8 +4,9 @@ Design review
 The architecture was reviewed before design work by reviewers who had only
 the requirements and the plan, and a second reading of the plan added four
 cases. Each row is a failing case that was shown step by step, the fix that
-the design carries, and the test or run that covers it. A covering test
-marked *not yet written* does not exist in the repository yet.
+the design carries, and the make target that covers it. A covering run
+marked *not run* has no make target yet and is listed with the known
+issues.
 
 .. list-table::
    :header-rows: 1
@@ -15,7 +16,7 @@ marked *not yet written* does not exist in the repository yet.
      - Failing case
      - Severity
      - Fix
-     - Covering test
+     - Covered by
    * - R1
      - Sampling offset breaks MLTF despreading. At 320 MHz and 10 ppm the
        phase of a band-edge tone moves 0.075 rad per MLTF symbol, so stream
@@ -25,8 +26,8 @@ marked *not yet written* does not exist in the repository yet.
      - The estimator measures residual CFO and slope from the LTF copies,
        derotates each MLTF symbol by its predicted phase and slope before
        despreading, and passes the prediction to the tracker.
-     - ``chest`` (sampling offset +-20 ppm); top-level 4x4 EVM test at
-       +-20 ppm *not yet written*
+     - ``test-chest`` (sampling offset +-20 ppm). Top-level 4x4 EVM at
+       +-20 ppm *not run*.
    * - R2
      - Three-tone smoothing biases H where the phase ramps across tones.
        At 80 MHz the backoff and a 16-tap channel turn 0.28 rad a tone and
@@ -35,8 +36,8 @@ marked *not yet written* does not exist in the repository yet.
      - The ramp measured on the LTF is removed before smoothing and not
        restored, since the tracker's prior holds it. Smoothing is bypassed
        above a delay-spread threshold.
-     - ``chest`` (ramp removal, bypass); top-level EVM on 16-tap channels
-       *not yet written*
+     - ``test-chest`` (ramp removal, bypass), ``test-top_mimo_4x4`` (EVM on
+       a 16-tap channel). A channel at the delay-spread limit *not run*.
    * - R3
      - At 2048 points the HDR read, and the DATA 1 read of a one-symbol
        PPDU, start before the weight pass has written the top tones, so the
@@ -44,16 +45,16 @@ marked *not yet written* does not exist in the repository yet.
      - major
      - The weight former raises a per-bank flag at the end of each pass.
        The reader waits for it before HDR and before the first DATA symbol.
-     - ``symbuf`` (flag interlock); 2048-point top-level PPDUs with
-       n_sym = 1 *not yet written*
+     - ``test-symbuf`` (flag interlock), ``test-top_mixed_320`` (2048-point
+       PPDUs of 2 and 3 symbols). n_sym = 1 at 2048 points *not run*.
    * - R4
      - The noise variance from the LTF difference is inflated by the slope
        between the copies, +8.5 dB at 320 MHz and 10 ppm, so SINR, soft-bit
        scale and the SNR report are off and the MMSE is over-regularized.
      - major
      - Phase and slope are removed before differencing.
-     - ``chest`` (noise variance at +-20 ppm); report check at the top
-       level *not yet written*
+     - ``test-chest`` (noise variance at +-20 ppm), the report's SNR in
+       every top-level traffic test at 0 ppm. At +-20 ppm *not run*.
    * - R5
      - A detector rearmed only when the feeder took the last symbol misses
        the next PPDU's STF when a decoder stall holds the feeder (the 80 MHz
@@ -62,8 +63,8 @@ marked *not yet written* does not exist in the repository yet.
      - Rearm when the live sample count passes the PPDU's last sample. A new
        PPDU waits in the acquisition register and the overflow check covers
        it.
-     - ``sequencer`` (arming, acquisition register); 80 MHz top-level stall
-       test *not yet written*
+     - ``test-sequencer`` (arming, acquisition register),
+       ``test-top_stall_80``
    * - R6
      - At the +-1.25 MHz wrap the coarse CFO is 16 tones off about half the
        time and the PPDU fails as a bad header.
@@ -71,16 +72,16 @@ marked *not yet written* does not exist in the repository yet.
      - The estimator tests LTF1 for a -16, 0 or +16 tone shift. Every later
        symbol is read with that bin offset, which is exact because all
        window starts differ by multiples of N/16 samples.
-     - ``sync`` (CFO across the range), ``chest`` (shift verdict);
-       top-level CFO sweep *not yet written*
+     - ``test-sync`` (CFO across the range), ``test-chest`` (shift
+       verdict), ``test-top_cfo_wrap`` (fails on ``T0``, known issues)
    * - R7
      - A register soft reset would drop TVALID mid-handshake and could hang
        APB.
      - major
      - No soft reset. An enable bit stops arming and lets the PPDU in
        progress finish.
-     - ``csr``; top-level reset in mid-traffic with an access in the first
-       cycle after reset
+     - ``test-csr``, ``test-top_reset`` (reset in mid-traffic with a sample
+       and an access in the first cycle after it)
    * - R8
      - The drift budget covered one direction only. A fast receive clock
        moves the window 22.7 samples earlier over a 512-symbol PPDU at 2048
@@ -88,26 +89,27 @@ marked *not yet written* does not exist in the repository yet.
      - major
      - The delay-spread limit is CP less backoff less worst drift, per CP
        and bandwidth (specification, operating limits).
-     - long PPDU at +-20 ppm on a channel at the limit *not yet written*
+     - long PPDU at +-20 ppm on a channel at the limit *not run*
    * - R9
      - The 50-PPDU throughput run is about 26 million cycles and cannot
        fit a ten-minute CI at a likely 10k to 50k cycles a second.
      - major
      - Measure simulation speed on the first top-level build, cache and
        reuse stimulus, budget the run.
-     - simulation speed printed by every top-level test
+     - simulation speed printed by every top-level test (testbench page).
+       The throughput run itself *not run*.
    * - R10
      - After a decoder stall the reader limits recovery, and 64-beat framer
        FIFOs leave idle gaps after each pause.
      - minor
      - 128-beat framer FIFOs per stream.
-     - ``framer`` (pause threshold under backpressure); recovery
-       measurement *not yet written*
+     - ``test-framer`` (pause threshold under backpressure). Recovery
+       measurement *not run*.
    * - R11
      - The weight-timing bound at 2048 points assumed CP 1/16 only.
      - minor
      - The bound is given per CP (about 4620, 4760 and 5050 cycles).
-     - weight-timing measurement per CP *not yet written*
+     - weight-timing measurement per CP *not run*
    * - S1
      - The window follows the strongest path. With a path of a third of the
        power 60 samples before the strongest at 2048 points and CP 1/16,
@@ -120,7 +122,7 @@ marked *not yet written* does not exist in the repository yet.
        before the peak that reaches 9/16 of it. A path more than four
        samples before the strongest one is not followed. Listed as a known
        issue.
-     - ``sync_earliest`` (fails, listed)
+     - ``test-sync_earliest`` (fails, known issues)
    * - S2
      - Three PPDUs in flight. With the decoder stalled, PPDU 2 reuses PPDU
        0's context entry while PPDU 0 still waits in the framer FIFOs, and
@@ -129,8 +131,7 @@ marked *not yet written* does not exist in the repository yet.
      - An entry is freed only when the PPDU's last beat is accepted. A
        newly found PPDU waits in the acquisition register until its entry
        is free.
-     - ``sequencer`` (acquisition register); top-level three-PPDU stall
-       *not yet written*
+     - ``test-sequencer`` (acquisition register), ``test-top_three_ppdu``
    * - S3
      - A flush writes a bank without starting a symbol, so with a decoder
        stall it overwrites unread tones of the symbol two back.
@@ -138,11 +139,12 @@ marked *not yet written* does not exist in the repository yet.
      - The feeder holds the last sample of every real window until the
        bank its symbol will occupy is released, so neither the next window
        nor a flush can move a symbol into a bank still being read.
-     - ``feeder`` (random bank release), ``symbuf`` overwrite assertion
+     - ``test-feeder`` (random bank release), the symbol buffer's
+       overwrite assertion in ``test-symbuf`` and every top-level test
    * - S4
      - An abort during a header request leaves the header decoder with a
        partial request, and every later header is misaligned.
      - major
      - A started request is always completed with zero soft bits and its
        response is dropped by PPDU number (interface page).
-     - ``framer`` (abort during a header request)
+     - ``test-framer`` (abort during a header request)

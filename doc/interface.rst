@@ -196,8 +196,10 @@ A header request carries the HDR symbol's data tones, one BPSK soft bit each
 in ascending tone order: 464, 928 or 1856 soft bits in 10, 20 or 39 beats.
 Only one request is outstanding at a time. The decoder must answer within
 ``HDR_TIMEOUT`` cycles (reset value 1440, 4 us) of the request's last beat
-being accepted. A response with another PPDU number is dropped and counted as
-stale. A response in the cycle in which the timeout expires is accepted. A
+being accepted. Counted exactly, the timeout expires ``HDR_TIMEOUT + 1``
+cycles after the cycle in which that beat is accepted, and a response in the
+expiry cycle is still accepted. A response with another PPDU number is
+dropped and counted as stale. A
 request that has started is always completed. If its PPDU is aborted
 meanwhile, the rest of the request carries zero soft bits, and its response
 is dropped by its PPDU number.
@@ -376,11 +378,12 @@ apply to every writable register. Fields not listed read zero.
    * - 0x014
      - COMMIT
      - RW
-     - 0 writing 1 requests a commit; reads 1 while it is pending
+     - 0 a write of 1 requests a commit, reads 1 while it is pending
    * - 0x018
      - CARRIER
      - RW
-     - 1:0 BW, 0 = 80, 1 = 160, 2 = 320 MHz (0); 7:4 ANT_MASK (0xF); shadow
+     - 1:0 BW, 0 = 80, 1 = 160, 2 = 320 MHz (0), 7:4 ANT_MASK (0xF),
+       shadow copy
    * - 0x01C
      - CARRIER_LIVE
      - RO
@@ -463,8 +466,8 @@ apply to every writable register. Fields not listed read zero.
      - stale header responses dropped
 
 Counters are 32 bits and wrap. Reading leaves them unchanged and any write
-(WC) clears them. Reset values
-of the sync and estimator thresholds are given on their unit pages.
+(WC) clears them. The sync page explains how the detector and fine-timing
+reset values were chosen, and the estimator page the smoothing threshold.
 
 Concurrent requests
 -------------------
@@ -479,7 +482,7 @@ Concurrent requests
        disarmed until the block is idle, then the live settings change in
        one cycle
    * - A second commit while one is pending
-     - merged; the shadow value at the moment of the copy is used
+     - merged, and the copy takes the shadow value of its own cycle
    * - A write to ``CARRIER`` while a commit is pending
      - the new value is the one copied
    * - A header response in the cycle in which the timeout expires
@@ -496,7 +499,7 @@ Concurrent requests
    * - A report while the report FIFO is full
      - the report is dropped and counted
    * - Clearing ``ENABLE`` during a PPDU
-     - the PPDU finishes normally; no new detection is armed
+     - the PPDU finishes normally and no new detection is armed
 
 The order in which two PPDUs' reports appear follows the order in which the
 PPDUs end. Otherwise, no ordering between ports is promised beyond what is

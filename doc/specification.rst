@@ -22,6 +22,8 @@ interface page, and each unit's internals in the unit pages.
    units/index
    design_review
    verification
+   testbench
+   mutants
    known_issues
 
 Operating limits
@@ -43,7 +45,7 @@ The design relies on these limits, and nothing is promised outside them.
    * - Delay spread
      - CP less N/64 less the worst drift, per the table below
    * - PPDU gap
-     - no minimum; a PPDU may start while the last one is still in the
+     - none, a PPDU may start while the previous one is still in the
        pipeline
 
 Drift is the sampling offset times the longest PPDU (512 data symbols),
@@ -98,7 +100,7 @@ downstream acts on the tag alone.
      - PPDU number, counting up from 0 after reset, one per acquired PPDU
    * - kind
      - 3
-     - LTF1, LTF2, HDR, MLTF1 to MLTF4, DATA
+     - 0 LTF1, 1 LTF2, 2 HDR, 3 to 6 MLTF1 to MLTF4, 7 DATA
    * - dsym
      - 9
      - data symbol index from 0 (0 for other kinds)
@@ -125,35 +127,33 @@ A PPDU found by the sync units while both entries are in use waits in one
 acquisition register in the sequencer (LTF index, CFO, RSSI). The feeder
 takes it when its entry frees. The ingress buffer's overflow check covers
 the waiting PPDU, so if the wait is long enough to lose its samples the
-PPDU is counted as an overflow. This is a departure from the plan, in which
-the waiting PPDU's data sat in its table entry and a third PPDU could
-overwrite a live entry.
+PPDU is counted as an overflow.
 
 Symbol timing
 -------------
 
 The fine-timing unit reports ``T0``, the first sample of the first LTF copy
 as seen on the channel. It correlates each antenna against a 64-sample
-reference of the LTF symbol, finds the strongest peak and confirms it by the
-second peak N samples later (the metric there must lie between 3/4 and 4/3
-of the first). The reference is the first 64 LTF samples turned by the
-coarse CFO and quantized to their quadrant, so the correlator stays
-adders-only. When the coarse CFO is more than 7 tones from zero it may be 16
-tones off, and the unturned sign pattern of the first N/32 samples is used
-instead. ``T0`` is the earliest of the four samples before the peak whose
-metric reaches 9/16 of it, or the peak itself. A path that arrives more than
-four samples before the strongest one is therefore not followed, which is
-listed as a known issue.
+reference of the LTF symbol, finds the strongest peak in its search window
+(``FT_WINDOW``) and confirms it by the second peak N samples later (the
+metric there must lie between 3/4 and 4/3 of the first). A window without a
+confirmed peak is a false alarm. The reference is the first 64 LTF samples
+turned by the coarse CFO and quantized to their quadrant, so the correlator
+stays adders-only. When the coarse CFO is more than 7 tones from zero it may
+be 16 tones off, and the unturned sign pattern of the first N/32 samples is
+used instead. ``T0`` is the earliest of the four samples before the peak
+whose metric reaches 9/16 of it, or the peak itself. A path that arrives
+more than four samples before the strongest one is therefore not followed,
+which is listed as a known issue.
 
-A window is placed N/64 samples before the
-useful part of each field (see the air interface page), and it is never
-slipped. The tag's offset is the window start minus ``T0 - N/64``.
+A window is placed N/64 samples before the useful part of each field (see
+the air interface page), and it is never slipped. The tag's offset is the
+window start minus ``T0 - N/64``.
 
 The sequencer issues one descriptor per symbol in the order LTF1, LTF2, HDR,
 MLTF1 to MLTF4, DATA 0 to DATA n_sym - 1. The MLTF4 descriptor waits for the
-header verdict. This is a departure from the plan, which gated the first DATA
-symbol: the MIMO weight pass runs while MLTF4 is read, and it needs the
-stream count and the modulation from the header. The verdict is due about
+header verdict, because the MIMO weight pass runs while MLTF4 is read and
+needs the stream count and the modulation from the header. The verdict is due about
 7500 cycles after the HDR's last sample, while MLTF4 is not complete before
 11520 cycles, so the gate costs nothing in normal operation.
 
@@ -200,10 +200,12 @@ Backpressure from the LDPC decoder reaches only the symbol buffer reader.
 The feeder holds before a window's last sample for the bank release, which
 is a symbol boundary at the FFT output, and before MLTF4 for the header
 verdict. Every other pipeline is valid-driven with no
-stall input. The sample input never deasserts TREADY outside reset. When the
-feeder falls so far behind that the ingress buffer would overwrite a sample
-that the feeder, or a waiting PPDU, still needs, the ingress buffer flags an
-overflow and the PPDU is aborted.
+stall input. The sample input never deasserts TREADY outside reset. The
+ingress buffer holds 4096 samples. It flags an overflow when the oldest
+sample that the feeder still needs, or the first sample of a waiting PPDU,
+lies 4080 samples behind the newest accepted sample, and that PPDU is
+aborted. The 16 samples of margin cover the check's own latency and the
+reads in flight, so no sample is overwritten before the abort.
 
 Aborts
 ------
@@ -214,24 +216,30 @@ Aborts
    * - Event
      - Detected by
      - Action
+     - Detector armed again (cycles)
    * - False alarm
      - no confirmed LTF peak within the fine-timing window after a detection
      - count, rearm the packet detector
+     - 2 after the fine-timing verdict
    * - Bad header
      - the decoder reports a CRC failure, or a field is out of range (n_ss
        above the number of active antennas, reserved modulation or CP, n_sym
        outside 1 to 512)
      - abort, report
+     - 4 after the response is accepted
    * - Header timeout
-     - no response within ``HDR_TIMEOUT`` cycles of the request's last beat;
-       a late response carries a stale PPDU number and is dropped
+     - no response within ``HDR_TIMEOUT`` cycles of the request's last beat
+       (a late response carries a stale PPDU number and is dropped)
      - abort, report
+     - ``HDR_TIMEOUT + 4`` after the request's last beat is accepted
    * - Overflow
-     - ingress buffer
+     - the ingress buffer, see flow control
      - abort, terminate the LLR stream, report
+     - 5 after the lag first reaches 4080 samples
    * - PPDU cut short
      - ingress power over one symbol below ``RSSI >> LOSS_SHIFT``
      - abort, terminate the LLR stream, report
+     - 11 after the last sample of the first power window below the limit
 
 An abort marks the context entry aborted. The sequencer stops issuing
 descriptors for the PPDU, the feeder finishes the window in progress and
@@ -239,9 +247,19 @@ flushes, and every unit drops the PPDU's symbols by their tag. The framer
 drops unsent beats, sends one abort beat with TLAST if a beat of the PPDU has
 already left, and then frees the entry. A header request that has started is
 always completed, padded with zero soft bits, and its response is dropped
-by its PPDU number. The packet detector is rearmed at the abort, so the
-receiver returns to search within a few cycles of the abort event whatever
-the state of the LDPC decoder.
+by its PPDU number.
+
+The last column gives the cycle in which the packet detector is armed again,
+counted from the event, when the aborted PPDU is the newest one acquired,
+``ENABLE`` is set and no commit is pending. Inside the sequencer every abort
+takes three cycles from its event pulse to the arm (queue, serve, arm), and
+a bad header one more for the decode of the response. The ingress buffer
+adds two cycles to an overflow and eight to a signal loss. The sequencer
+serves one event per cycle, so each event that is queued ahead (a PPDU end
+or another abort, at most five) adds one cycle. None of this depends on the
+LDPC decoder, so a stalled decoder never delays the return to search. If a
+newer PPDU has already been acquired, the detector stays disarmed under the
+arming rule below until that PPDU's last sample has arrived.
 
 Packet detector arming
 ----------------------
@@ -250,7 +268,9 @@ The detector is armed while the enable bit is set, no carrier commit is
 pending, the acquisition register is free and the live sample count has
 passed the last sample of the newest acquired PPDU. Until that PPDU's header
 is decoded, its last sample is unknown and the detector stays disarmed. An
-abort or a false alarm of that PPDU arms it at once.
+abort or a false alarm of that PPDU arms it within the cycle counts of the
+abort table. No detection is armed while fine timing is still confirming
+one.
 
 Carrier settings and enable
 ---------------------------
@@ -273,16 +293,72 @@ first cycle after reset accepts samples and APB transfers normally. An LLR
 stream cut by a reset is not closed. The decoder sees the next PPDU's
 first-symbol flag instead.
 
-Estimation details
+Channel estimation
 ------------------
 
-The channel estimate is smoothed across tones with weights 1/4, 1/2, 1/4,
-and the end tones of each half band pass unsmoothed. The ramp coherence that
-decides the bypass is measured on the first LTF copy. The pilot tracker takes
-the residual slope of each symbol from its own pilots in two steps: the
-products of neighbouring pilots give a coarse slope that cannot wrap within
-the limits, and the products of pilots half the pilot grid apart refine it.
-Its variance is within 1.5 dB of a magnitude-weighted least-squares fit over
+The channel estimator sees the six training symbols of a PPDU once each, in
+the order that the symbol buffer reads them, and works in these steps.
+
+1. **Integer CFO check.** LTF1 is read over ``-k_max - 16 .. k_max + 16``.
+   The adjacent-tone products ``sum_a Y1[k] Y1*[k+1]`` are correlated with
+   ``L[k] L[k+1]`` at shifts of -16, 0 and +16 tones. The largest
+   ``|re| + |im|`` wins and a tie goes to 0. The winner sets the bin offset
+   of every later symbol of the PPDU.
+2. **Delay ramp.** The winning correlation is ``sum H[k] H*[k+1]``. Its
+   negated angle is the delay ramp per tone, and its magnitude over the
+   energy of the same tones is the ramp coherence ``rho``.
+3. **Residual CFO and slope.** With ``Z[k] = sum_a Y2[k] Y1*[k]`` over the
+   two LTF copies, the angle of ``sum Z[k] Z[-k]`` over the upper half band
+   is twice the common phase between the copies, and the angle of
+   ``sum Z[k] Z*[k - D]`` with ``D = k_max + 2`` is ``D`` times the slope
+   between them. Divided by N they give the residual CFO and the
+   sampling-offset slope per sample.
+4. **Header pass.** The LTF average ``H = (Y1 + Y2) L / 2`` per antenna,
+   with the ramp removed and smoothed, goes to the weight pipeline as a
+   single-stream pass while LTF2 is read. Its noise variance comes from the
+   second difference across tones of ``(Y1 - Y2) L`` inside each half band,
+   the sum of ``|2 E|^2`` over the inner tones divided by
+   ``12 n_act (n_occ - 4)``.
+5. **Smoothing.** ``H`` is smoothed over three tones with weights 1/4, 1/2,
+   1/4 after the ramp has been removed, and the ramp is not put back. The
+   end tones of each half band (``-k_max``, ``-2``, ``2``, ``k_max``) pass
+   unsmoothed. Smoothing is bypassed for the whole PPDU when
+   ``CTRL.SMOOTH_OFF`` is set or when ``1 - rho`` exceeds
+   ``SMOOTH_THRESH / 2^16``.
+6. **Noise variance.** After LTF2, LTF2 is turned back by the measured
+   common phase and slope, and ``|Y1 - Y2|^2`` is summed over the active
+   antennas and the occupied tones. Divided by ``2 n_act n_occ`` it is the
+   ``sigma^2`` of the MIMO pass.
+7. **MLTF derotation and despreading.** Each MLTF tone of the window at tag
+   offset ``t`` is turned back by the phase predicted for that window,
+   ``omega (t - N/2) + (eps (t - N/2) + ramp) k``, and multiplied by
+   ``L[k]``. The four symbols are despread with the Hadamard matrix of the
+   air interface page, the columns at and above ``n_ss`` are zeroed and the
+   result is smoothed as in step 5.
+8. **MIMO pass.** The despread ``H`` and ``sigma^2`` go to the weight
+   pipeline while MLTF4 is read. It forms ``P = H^H H + sigma^2 I`` per tone,
+   inverts it and writes the unbiased MMSE weights and the SINR of each
+   stream into the PPDU's weight bank.
+9. **Prior.** At the end of LTF2 the tracker gets the prior. Both passes
+   refer ``H`` to the midpoint of the two LTF copies (window offset N/2)
+   with the ramp removed, so an equalized tone ``k`` of the window at offset
+   ``t`` has the phase ``phase0 + omega t + (ramp + eps t) k``. The fields
+   and their units are on the estimator page.
+
+The symbol buffer holds LTF2 until the integer CFO verdict, the HDR read
+until the header pass has written its bank and the first DATA read until
+the MIMO pass has, which is the weight-pass interlock of the read order
+above.
+
+Pilot tracking
+--------------
+
+The pilot tracker removes the prior, then takes the residual common phase
+and slope of each symbol from its own pilots and applies them to the same
+symbol's data tones. It finds the slope in two steps: the products of
+neighbouring pilots give a coarse slope that cannot wrap within the limits,
+and the products of pilots half the pilot grid apart refine it. Its
+variance is within 1.5 dB of a magnitude-weighted least-squares fit over
 the symbol's pilots.
 
 Fixed-point conventions

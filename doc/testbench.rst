@@ -347,9 +347,9 @@ at 3,000 cycles per second and job it needs about 5 minutes on two cores.
      - 10.7
      - pass
    * - ``test-top_registers``
-     - 554
-     - 0.8
-     - fail, no reset value for ``SMOOTH_THRESH`` on the estimator page
+     - 556
+     - 0.7
+     - pass
    * - ``test-top_mimo_4x4``
      - 40,787
      - 7.7

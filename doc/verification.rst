@@ -212,6 +212,10 @@ The cases live in ``dv/tests/cases/``.
        held, a change from 80 to 160 MHz committed during a PPDU, three
        PPDUs in flight behind a 150 us decoder stall, and a 48 us stall
        over the end of one PPDU and the start of the next
+   * - ``targets``
+     - one stream of 16-QAM at each CP and bandwidth, 4 streams of 64-QAM at
+       160 MHz, and 4x4 4096-QAM at 320 MHz played back to back, 5 times
+       with 60 symbols and 50 times with 200 symbols
 
 Model choices
 -------------

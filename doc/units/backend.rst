@@ -236,32 +236,12 @@ tap with the double-precision model on the same samples. With the slope from
 neighbouring pilots only, the tracker cost 0.5 to 1.8 dB there, because its
 slope error grows with the tone and at 1024 points it dominated the error.
 Run in the model on its own, that estimator gives the same loss (0.47, 0.95
-and 1.84 dB on the three cases below), and the two-step slope gives 0.10,
+and 1.84 dB on the cases of ``make test-top_bpsk_80``,
+``make test-top_mixed_80`` and ``make test-top_mixed_160``), and the two-step slope gives 0.10,
 0.02 and 0.02 dB. Once the tracker is out of the way, a per-symbol fit of
 phase and slope leaves the design within -49 dB of the model's equalized
 points at 80 MHz. The 1/4, 1/2, 1/4 smoothing of the estimator, against the
 model's equal weights, accounts for about 0.05 dB of that.
 
-.. list-table:: Tap EVM over the DATA tones, dB
-   :header-rows: 1
-
-   * - Make target
-     - Design
-     - Model
-     - Limit
-     - Distance to the model
-   * - ``make test-top_bpsk_80``
-     - -34.22
-     - -34.47
-     - -33.97
-     - -47.2
-   * - ``make test-top_mixed_80``
-     - -38.39
-     - -38.49
-     - -37.99
-     - -53.4
-   * - ``make test-top_mixed_160``
-     - -38.62
-     - -38.74
-     - -38.24
-     - -52.2
+The tap EVM of every top-level test, with the model's EVM and the limit,
+is on the accuracy page.

@@ -112,7 +112,9 @@ from the sync verdict until the header has been decoded, and then it is
 is armed while ``ENABLE`` is set, no commit is pending, the acquisition
 register is empty, no detection is being confirmed, and the newest PPDU has
 either ended by abort or its last sample lies behind ``i_wr_cnt``. A false
-alarm or an abort of the newest PPDU arms it within two cycles.
+alarm arms it two cycles after the verdict, and an abort of the newest PPDU
+two cycles after the abort event is served (the abort table of the
+specification counts these from the event).
 ``o_det_arm`` is registered and drops in the cycle after a detection.
 
 ``o_loss_arm`` is high from the sync verdict of the newest PPDU until
@@ -294,9 +296,10 @@ An event sets its bit even in a cycle in which software writes 1 to it.
 later. A counter read in its increment cycle returns the old value, and a
 counter write in its increment cycle leaves it at 1.
 
-The reset values of ``DET_THRESH`` (0x4000), ``DET_PLATEAU`` (32),
-``FT_WINDOW`` (1024) and ``SMOOTH_THRESH`` (0x2000) are placeholders at the
-top of ``ane_csr.sv`` until the sync and estimator unit pages fix them.
+The reset values of ``DET_THRESH``, ``DET_PLATEAU``, ``FT_WINDOW`` and
+``SMOOTH_THRESH`` are local parameters at the top of ``ane_csr.sv``. They
+hold the values of the interface page, which the sync and estimator pages
+explain.
 
 .. list-table:: Register block ports
    :header-rows: 1

@@ -343,38 +343,9 @@ is the one sample per cycle throughput at 2048 points. It runs the sizes in
 the order 512, 1024, 2048 without reset, and the FFT starts from a random
 register state.
 
-.. list-table:: Measured SQNR in dB, worst symbol
-   :header-rows: 1
-
-   * - Input
-     - 512
-     - 1024
-     - 2048
-   * - Gaussian, -12 dBFS
-     - 74.0
-     - 76.9
-     - 74.1
-   * - Full-scale 12-bit times 8
-     - 78.2
-     - 80.8
-     - 78.1
-   * - Tone, 0.9 of full scale at the output
-     - 78.1
-     - 74.0
-     - 72.0
-   * - Gaussian, -30 dBFS
-     - 56.4
-     - 59.5
-     - 56.3
-   * - Gaussian, -36 dBFS
-     - 50.5
-     - 53.3
-     - 50.4
-
-The bench requires 55 dB, the specification's bound, on the first three rows.
-The two low rows sit in the same rounding noise 18 and 24 dB further down,
-and the bench requires 50 and 45 dB there. At -36 dBFS the 12-bit input
-itself has an SNR of about 44 dB, so the FFT still adds little.
+The bench requires an SQNR of 55 dB on the first three symbol types and
+less on the two low levels. The bounds and the measured SQNR per size are
+on the accuracy page.
 
 ``make test-feeder`` runs ``dv/unit/feeder/``. A behavioral ingress buffer
 holds a sample hash that the NumPy model computes too, writes 2, 4 or 8

@@ -174,67 +174,8 @@ Verification
 per class, and checks the residual ``max |P P^-1 - I|`` over the active
 streams and the error against the double-precision inverse (relative to its
 largest entry), each against a bound per class. The inputs are scaled to
-24 bits as the Gram unit does. Results of the run:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Class
-     - Bound
-     - Worst residual
-     - Worst error
-   * - condition up to 10
-     - 2^-14
-     - 2^-19.6
-     - 2^-21.6
-   * - condition 10 to 10^2
-     - 2^-12
-     - 2^-16.6
-     - 2^-18.3
-   * - condition 10^2 to 10^3
-     - 2^-9
-     - 2^-13.7
-     - 2^-14.7
-   * - condition 10^3 to 10^4
-     - 2^-6
-     - 2^-10.1
-     - 2^-11.6
-   * - condition 10^4 to 10^5
-     - 2^-3
-     - 2^-7.0
-     - 2^-7.4
-   * - 1 stream
-     - 2^-16
-     - 2^-21.6
-     - 2^-21.6
-   * - 2 streams
-     - 2^-12
-     - 2^-20.0
-     - 2^-21.6
-   * - 3 streams
-     - 2^-12
-     - 2^-15.8
-     - 2^-18.3
-   * - dead antenna, 40 dB
-     - 2^-3
-     - 2^-8.7
-     - 2^-9.5
-   * - two equal columns, 40 dB
-     - 2^-3
-     - 2^-8.0
-     - 2^-8.7
-   * - H of a few LSB
-     - 2^-9
-     - 2^-15.6
-     - 2^-18.2
-   * - H near full scale
-     - 2^-9
-     - 2^-11.3
-     - 2^-13.8
-
-The residual grows with the condition number by roughly ``kappa * 2^-23``, as
-expected from a 24-bit normalized input. The regularization keeps ``kappa``
-near ``|H|^2 / sigma^2`` on a dead antenna or a rank-deficient channel.
+24 bits as the Gram unit does. The classes, their bounds and the measured
+residuals are on the accuracy page, and every class passes.
 
 ``make test-mmse`` runs the four modules together on four PPDUs (480 tones
 each): 4 streams of 4096-QAM at 40 dB with an amplitude of 2000 LSB, 2
