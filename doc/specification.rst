@@ -154,17 +154,28 @@ The sequencer issues one descriptor per symbol in the order LTF1, LTF2, HDR,
 MLTF1 to MLTF4, DATA 0 to DATA n_sym - 1. The MLTF4 descriptor waits for the
 header verdict, because the MIMO weight pass runs while MLTF4 is read and
 needs the stream count and the modulation from the header. The verdict is due about
-7500 cycles after the HDR's last sample, while MLTF4 is not complete before
-11520 cycles, so the gate costs nothing in normal operation.
+7500 cycles after the HDR's last sample, while the first sample of the MLTF4
+window arrives 4N samples (9216 cycles) after it, so the gate costs nothing in
+normal operation.
 
 FFT pacing
 ----------
 
+The feeder streams each window into the FFT as its samples arrive. A window
+starts as soon as its first sample is written in the ingress buffer and the
+FFT can take it, and every read waits until its sample has been written, so
+the feed of a window ends a few cycles after its last sample arrives. The FFT
+takes the gaps between samples in its stride.
+
 An SDF core emits a symbol while the next one enters. At 512 and 1024 points
 the feeder flushes a symbol with N dummy samples whenever the next window is
-not already complete in the ingress buffer, so a symbol leaves within about N
-cycles of its last sample. At 2048 points there is no time for this, so the
-feeder flushes only when no symbol follows (the end of a PPDU, or an abort).
+not already complete in the ingress buffer, and then streams the next window,
+so a symbol leaves within about N cycles of its last sample. A next window
+that is already complete goes in at once at one sample per cycle instead of
+the flush. At 2048 points there is no time for a flush, so the next window
+streams in and pushes the symbol out about one symbol period after its last
+sample. The feeder flushes at 2048 points only when no symbol follows (the
+end of a PPDU, or an abort).
 
 The SDF core puts out bin 0 of a symbol a few cycles after the symbol's
 last sample goes in, and the rest of the symbol leaves as the next window or

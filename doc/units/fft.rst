@@ -11,43 +11,68 @@ The RTL is in ``rtl/fft/`` and ``rtl/fft.f`` lists it after the common blocks.
 Feeder
 ------
 
-The feeder holds one descriptor in a slot. While the descriptor waits there,
-we compute its start phase and watch ``i_wr_cnt`` until all N samples of its
-window are written. At every symbol boundary the feeder does one of three
-things:
+The feeder streams. A window is fed while its samples arrive in the ingress
+buffer, so its feed ends a few cycles after its last sample is written, and
+the gaps between samples go through the derotator and the FFT as gaps in
+valid.
 
-* It starts the window in the slot, if the window is complete and its context
-  is live.
+The feeder holds one descriptor in a slot. While the descriptor waits there,
+we compute its start phase and watch ``i_wr_cnt`` for the first and for the
+last sample of its window. At every symbol boundary the feeder does one of
+three things:
+
+* It starts the window in the slot, if its context is live and the window may
+  start under the flush rule below. A window may start once its first sample
+  is written, except where it would push out a symbol that wants a flush. It
+  must then be complete.
 * It drops the descriptor, if its context is aborted, invalid or holds another
   PPDU. Nothing is pushed for it.
 * It flushes the FFT with N dummy samples (``dummy`` set, samples zero), as
   the flush rule below asks.
 
-A window is read with one request per cycle on the ingress read port. The
-data comes back ``INGRESS_RD_LAT`` cycles later into a 16-entry sample FIFO,
-and dummy samples take the same path without a read, so they stay in order.
-A window leaves the FIFO once 8 of its samples are waiting, and from then on
-at one sample per cycle. Short drops of ``i_rd_ready`` are absorbed by those
-8 samples. A longer stall shows up as gaps in ``o_fft.valid``, which the FFT
-tolerates. The next window's reads start as soon as the last read of the
+A window is read with one request per cycle on the ingress read port, and
+each request waits until its sample is written. A registered flag tells
+whether the sample at the read count is below ``i_wr_cnt``, computed from the
+write count of the cycle before, so the request path has no 32-bit compare.
+The ingress publishes its write count in pairs and up to 10 samples behind
+what it accepted, which only delays a read. The data comes back
+``INGRESS_RD_LAT`` cycles later into a 16-entry sample FIFO, and dummy
+samples take the same path without a read, so they stay in order. A window
+leaves the FIFO once 8 of its samples are waiting, and from then on as fast
+as its samples come back. For a complete window that is one sample per
+cycle, and short drops of ``i_rd_ready`` are absorbed by those 8 samples. A
+longer stall, or a streaming window, shows up as gaps in ``o_fft.valid``,
+which the FFT tolerates. The next window's reads start as soon as the last read of the
 current one is issued.
 
 Flush rule
 ~~~~~~~~~~
 
 An SDF core puts a symbol out while the next one goes in, so the symbol in
-the FFT leaves only when the next window or a dummy window pushes it.
+the FFT leaves only when the next window or a dummy window pushes it. The
+table gives what the feeder does at a boundary while the FFT holds a real
+symbol.
 
 .. list-table::
    :header-rows: 1
 
    * - Size
-     - The FFT holds a real symbol and the slot holds no complete window
+     - Next window complete
+     - Next window not complete, or no descriptor
    * - 512, 1024
-     - flush at once
+     - start it at one sample per cycle
+     - flush at once, then stream the next window
    * - 2048
-     - flush only if the symbol has ``tag.last`` set or its context is no
-       longer live, otherwise wait
+     - start it at one sample per cycle
+     - stream the next window once its first sample is written, or flush if
+       the symbol has ``tag.last`` set or its context is no longer live
+
+When the FFT holds no real symbol (after a flush or from reset), the next
+window streams as soon as its first sample is written. At 512 and 1024 points
+a symbol therefore leaves about N cycles after its last sample, and the next
+window, which the flush has left partly written, then catches up with the
+writes. At 2048 points a symbol leaves as the next window streams in, about
+one symbol period after its last sample.
 
 At 2048 points this covers every way a PPDU can end. A PPDU that finishes
 sends its last DATA symbol with ``tag.last``, and one that is aborted for any
@@ -60,7 +85,9 @@ flushed.
 
 The decision is taken when the feeder reaches the boundary. A descriptor
 that is still being loaded into the slot (its phase takes three cycles) is
-waited for before a flush is chosen.
+waited for before a flush is chosen. A window that has started is fed to its
+end even if its context is aborted meanwhile, because the ingress buffer
+keeps writing, and the abort then turns the boundary after it into a flush.
 
 Bank rule
 ~~~~~~~~~
@@ -85,9 +112,9 @@ previous symbol's last bin has left with the current window's sample
 N - 2, and nothing of the current symbol has left yet.
 
 Note that a bank check at the boundary after the window would come one
-sample too late. Bin 0 has turned the bank busy by then, and at 2048 points,
-when the next window is not yet complete, the feeder would wait for a
-release that needs the next window to push the symbol out. That deadlock
+sample too late. Bin 0 has turned the bank busy by then, and at 2048 points
+the feeder would wait for a release that needs the next window to push the
+symbol out. That deadlock
 ends only in an ingress overflow.
 
 Derotation
@@ -169,18 +196,19 @@ Feeder timing
 ~~~~~~~~~~~~~
 
 A sample reaches ``o_fft`` 22 cycles after it leaves the sample FIFO (phase,
-angle, 19 CORDIC cycles and the output register). Because the next window's
-reads overlap the end of the current one, two windows that are both ready
-reach the FFT one idle cycle apart (measured in the backlog cases). A window
-therefore costs N + 1 cycles, well inside the 2448-cycle symbol period at
-2048 points and CP 1/16, and a window and its flush at 1024 points take
-about 2N cycles. A bank release reaches the FFT input as the held last
-sample 26 cycles later.
+angle, 19 CORDIC cycles and the output register). A streaming window's
+samples reach the FFT input within 40 cycles of being written, which the
+unit test checks. Because the next window's reads overlap the end of the
+current one, two complete windows reach the FFT one idle cycle apart
+(measured in the backlog cases), so a window that catches up costs N + 1
+cycles. A bank release reaches the FFT input as the held last sample 26
+cycles later.
 
 The feeder's lag is the distance from the ingress write count to
 ``o_keep_cnt``, and the ingress buffer flags an overflow at 4080 samples.
 The table gives the lag measured in the top-level cases with a probe on the
-two counts (seed 1 at 160 MHz, seed 3 at 320 MHz, four PPDUs each).
+two counts (seed 1 at 160 MHz, seed 3 at 320 MHz, four PPDUs and 38 windows
+each). The last column is the closest a taken read came to the write count.
 
 .. list-table:: Feeder lag in the top-level cases, in samples
    :header-rows: 1
@@ -188,24 +216,29 @@ two counts (seed 1 at 160 MHz, seed 3 at 320 MHz, four PPDUs each).
    * - Case
      - At the LTF1 start
      - At later window starts
-     - Lowest while reading
+     - Highest
+     - Closest read
      - Bank wait cycles
    * - ``one_stream.mixed_160``
-     - 1098 to 1187
-     - 1024 to 1073
-     - 456
+     - 1130 to 1132
+     - 200 to 1020
+     - 1134
+     - 1
      - 0
    * - ``one_stream.mixed_320``
-     - 2196 to 2200
-     - 2048 to 2049
-     - 1821
+     - 2196 to 2198
+     - 1 to 1970
+     - 2200
+     - 1
      - 0
 
-At 320 MHz the LTF1 descriptor reaches the feeder about 2200 samples after
-the LTF1 window's first sample. From LTF2 on, every window start waits for
-the window's last sample to be written, so the lag at a start is N plus a
-few samples, and the header verdict gate at MLTF4 cost no cycles in these
-cases.
+The LTF1 descriptor reaches the feeder about 1130 samples (160 MHz) or 2200
+samples (320 MHz) after the LTF1 window's first sample, which sets the
+highest lag. The following windows catch up with the writes. At 160 MHz
+every window from MLTF2 on starts 200 or 392 samples behind, which is what
+its flush lets arrive, and at 320 MHz from MLTF2 on every window starts one
+or two samples behind and the 38 windows need 4 flushes, one per PPDU. The
+header verdict gate at MLTF4 cost no cycles in these cases.
 
 FFT
 ---
@@ -349,8 +382,8 @@ on the accuracy page.
 
 ``make test-feeder`` runs ``dv/unit/feeder/``. A behavioral ingress buffer
 holds a sample hash that the NumPy model computes too, writes 2, 4 or 8
-samples per 9 cycles (or has everything written at the start, to build a
-backlog), returns reads after ``INGRESS_RD_LAT`` cycles and drops its ready
+samples per 9 cycles and publishes its write count in pairs, as the ingress
+does (or has everything written at the start, to build a backlog), returns reads after ``INGRESS_RD_LAT`` cycles and drops its ready
 for 1 to 4 cycles at random. Descriptor streams follow the air interface for
 one or two PPDUs per case, with aborts at LTF2, MLTF2 and MLTF3. The MLTF4
 descriptor is held back until 200 samples after its window is complete, as
@@ -370,58 +403,78 @@ random time of up to 9,000 cycles after that. The bench checks:
   only when it was complete, and at 2048 points never after a last symbol,
 * that the last sample of every real window finds its bank released, and
   that it follows the release within 32 cycles when the ready never drops,
-* that reads only touch written samples at or above the keep count,
-* that no real symbol is left in the FFT at the end, and that windows have no
-  gaps before their last sample when the ready never drops.
+* that reads never pass the write count and never fall below the keep
+  count,
+* that windows start before they are complete in every case with live
+  writes, and that in the backlog cases no window streams and, when the
+  ready never drops, no window has gaps,
+* when the ready never drops, that a window never stalls for a sample that
+  was written 40 cycles earlier, and that a window the FFT can take starts
+  within 48 cycles once its descriptor is in and its first 8 samples are
+  written,
+* that no real symbol is left in the FFT at the end.
 
 .. list-table:: Feeder cases, seed 1
    :header-rows: 1
 
    * - Size
      - Windows
+     - Streamed
      - Dummy windows
      - Bank wait cycles
      - Notes
    * - 512
      - 14
+     - 13
      - 14
      - 0
      - abort at MLTF2
    * - 512
      - 10
+     - 7
      - 8
-     - 13342
+     - 13370
      - long bank holds
    * - 1024
      - 11
      - 3
-     - 17813
+     - 5
+     - 15651
      - abort at LTF2, ready drops
    * - 2048
      - 15
+     - 12
      - 2
      - 0
      - abort at MLTF3, ready drops
    * - 2048
      - 9
+     - 8
      - 1
-     - 7744
+     - 6446
      - long bank holds, CFO 1.25 MHz
    * - 1024
      - 10
+     - 0
      - 1
-     - 6409
+     - 6420
      - backlog, ready drops
    * - 2048
      - 9
+     - 0
      - 1
      - 0
      - backlog
 
+A window counts as streamed when its first sample reaches the FFT before its
+last sample is written. With long bank holds most windows are complete by
+the time their bank is free, so they go in at full rate.
+
 Both benches also run under Verilator 5.052. In a standalone synthesis with
 the slow-corner RVT cells, the feeder, a butterfly and a twiddle site each
-meet the 360 MHz clock by the layout estimate. The paths through the
-delay-line macros were not part of that run.
+met the 360 MHz clock by the layout estimate. That run predates streaming,
+which adds two 32-bit subtractions in front of one flag register, and the
+paths through the delay-line macros were not part of it.
 
 Known limits
 ------------

@@ -2,9 +2,9 @@
 // derotates it and pushes it into the FFT. A descriptor waits in a one-entry
 // slot while we compute its start phase and watch its window fill. At each
 // symbol boundary we start that window, drop it, or flush the FFT with a dummy
-// window. The last sample of a real window waits for the window's bank.
-// Reads run ahead into a small FIFO, so short drops of the ingress ready cost
-// no feed cycles.
+// window. A window streams: it starts once its first sample is written and
+// every read waits for its sample, so its feed ends just after its last sample.
+// The last sample of a real window also waits for the window's bank.
 module ane_feeder
   import ane_pkg::*;
   import ane_fft_pkg::*;
@@ -99,9 +99,11 @@ module ane_feeder
   logic                        next_valid_nxt;
   desc_t                       next_r;
   logic                        next_complete_r;
+  logic                        next_begun_r;
   logic                        next_live;
   logic        [   SCNT_W-1:0] window_end_r;
   logic        [   SCNT_W-1:0] fill_margin;
+  logic        [   SCNT_W-1:0] begin_margin;
   logic        [          2:0] phase_pipe_r;
   logic                        phase_done_r;
   logic signed [      K_W-1:0] k_r;
@@ -133,13 +135,16 @@ module ane_feeder
     end
   end
 
-  // Window complete once every one of its N samples is written
-  assign fill_margin = i_wr_cnt - window_end_r;
+  // Window begun once its first sample is written, complete once all N are
+  assign begin_margin = next_r.start_cnt - i_wr_cnt;
+  assign fill_margin  = i_wr_cnt - window_end_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      next_begun_r <= 1'b0;
       next_complete_r <= 1'b0;
     end else begin
+      next_begun_r <= next_valid_r && !take && begin_margin[SCNT_W-1];
       next_complete_r <= next_valid_r && !take && !fill_margin[SCNT_W-1];
     end
   end
@@ -185,11 +190,15 @@ module ane_feeder
   assign at_boundary = (state_r == ST_BOUNDARY);
   assign hold_live = ctx_live(i_ctx, hold_ppdu_r);
   assign next_settling = next_valid_r ? !phase_done_r : i_desc_valid;
-  assign next_ready = next_valid_r && phase_done_r && next_complete_r && next_live;
   assign drop = at_boundary && next_valid_r && !next_live;
 
   // At 2048 points a symbol is flushed only when nothing of its PPDU follows.
   assign flush_want = hold_real_r && ((log2n_r != LOG2N_2048) || hold_last_r || !hold_live);
+
+  // A window that would push a symbol out ahead of a wanted flush must be
+  // complete, so it goes in at full rate. Any other window streams.
+  assign next_ready = next_valid_r && phase_done_r && next_live
+      && (next_complete_r || (next_begun_r && !flush_want));
 
   assign start_window = at_boundary && next_ready && info_ready;
   assign start_flush = at_boundary && !next_settling && !drop && !next_ready && flush_want;
@@ -216,6 +225,10 @@ module ane_feeder
   // Request issue
   logic  [    IDX_W-1:0] idx_r;
   logic  [   SCNT_W-1:0] rd_cnt_r;
+  logic  [   SCNT_W-1:0] rd_cnt_inc;
+  logic  [   SCNT_W-1:0] stay_margin;
+  logic  [   SCNT_W-1:0] step_margin;
+  logic                  written_r;
   logic  [RESERVE_W-1:0] reserved_r;
   logic                  can_issue;
   logic                  last_idx;
@@ -232,7 +245,7 @@ module ane_feeder
   assign can_issue = (reserved_r < RESERVE_W'(SAMPLE_DEPTH));
   assign last_idx = (idx_r == size_r - 1'b1);
   assign bank_free = !i_bank_busy[hold_bank_r];
-  assign read_open = (state_r == ST_READ) && can_issue && (bank_free || !last_idx);
+  assign read_open = (state_r == ST_READ) && can_issue && written_r && (bank_free || !last_idx);
   assign o_rd_valid = read_open;
   assign o_rd_cnt = rd_cnt_r;
   assign issue = (can_issue && (state_r == ST_FLUSH)) || (read_open && i_rd_ready);
@@ -253,10 +266,27 @@ module ane_feeder
       idx_r   <= '0;
     end else if (issue) begin
       idx_r <= idx_r + 1'b1;
-      rd_cnt_r <= rd_cnt_r + 1'b1;
+      rd_cnt_r <= rd_cnt_inc;
       if (window_done) begin
         state_r <= ST_BOUNDARY;
       end
+    end
+  end
+
+  // Sample at rd_cnt_r written, from the write count of one cycle earlier
+  assign rd_cnt_inc  = rd_cnt_r + 1'b1;
+  assign stay_margin = rd_cnt_r - i_wr_cnt;
+  assign step_margin = rd_cnt_inc - i_wr_cnt;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      written_r <= 1'b0;
+    end else if (start_window) begin
+      written_r <= 1'b1;
+    end else if (issue) begin
+      written_r <= step_margin[SCNT_W-1];
+    end else begin
+      written_r <= stay_margin[SCNT_W-1];
     end
   end
 
@@ -473,9 +503,19 @@ module ane_feeder
       (issue && (state_r == ST_READ) && last_idx) |-> !i_bank_busy[hold_bank_r])
   else $error("ane_feeder: last sample of a window sent towards a busy bank");
 
-  a_window_written :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) start_window |-> !fill_margin[SCNT_W-1])
-  else $error("ane_feeder: window started before it was written");
+  a_window_begun :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) start_window |-> begin_margin[SCNT_W-1])
+  else $error("ane_feeder: window started before its first sample was written");
+
+  a_push_complete :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (start_window && flush_want) |-> !fill_margin[SCNT_W-1])
+  else $error("ane_feeder: incomplete window pushed out a symbol that wanted a flush");
+
+  a_read_written :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_rd_valid |-> (signed'(i_wr_cnt - o_rd_cnt) > 0))
+  else $error("ane_feeder: read of sample %0d passes the write count %0d", o_rd_cnt, i_wr_cnt);
 
   a_size_steady :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_idle |=> $stable(log2n_r))

@@ -8,6 +8,9 @@ module tb_ane_feeder;
   localparam int unsigned EXP_FRAC = 16;
   localparam int unsigned DECISION_LAG = 64;
   localparam int unsigned RELEASE_LAG = 32;
+  localparam int unsigned FEED_LAG = 40;
+  localparam int unsigned START_LAG = 48;
+  localparam int unsigned PREFILL = 8;
   localparam int unsigned WATCHDOG_CYCLES = 3_000_000;
   localparam real SAMPLE_TOL = 3.0;
   localparam real WINDOW_RMS_TOL = 1.0;
@@ -130,8 +133,9 @@ module tb_ane_feeder;
     end
   endtask
 
-  // Ingress buffer model
+  // Ingress buffer model, which publishes its write count in pairs of samples
   longint wr_acc;
+  logic [SCNT_W-1:0] accepted_cnt;
   logic [INGRESS_RD_LAT-1:0] ret_valid;
   logic [SCNT_W-1:0] ret_cnt[INGRESS_RD_LAT];
   int accepted_reads;
@@ -174,7 +178,8 @@ module tb_ane_feeder;
         wr_acc += rate;
         if (wr_acc >= 9) begin
           wr_acc -= 9;
-          wr_cnt <= wr_cnt + 1;
+          accepted_cnt = accepted_cnt + 1;
+          wr_cnt <= accepted_cnt & ~SCNT_W'(1);
         end
       end
       if (drop_left > 0) begin
@@ -190,14 +195,18 @@ module tb_ane_feeder;
   end
 
   // Descriptor source with the MLTF4 hold and the context table
-  int   next_desc;
-  logic desc_ready_q;
+  int     next_desc;
+  logic   desc_ready_q;
+  longint take_cycle   [MAX_DESC];
 
   always @(posedge i_clk) desc_ready_q <= desc_ready;
 
   always @(negedge i_clk) begin
     if (running) begin
-      if (desc_valid && desc_ready_q) next_desc++;
+      if (desc_valid && desc_ready_q) begin
+        take_cycle[next_desc] = cycle;
+        next_desc++;
+      end
       desc_valid <= 1'b0;
       if (next_desc < desc_count) begin
         int i;
@@ -251,6 +260,8 @@ module tb_ane_feeder;
   int dummy_windows;
   int gaps;
   int bank_waits;
+  int streamed;
+  int stalls;
   longint window_end_cycle;
   longint min_window_gap = 1000000;
   int max_gap_run;
@@ -268,11 +279,52 @@ module tb_ane_feeder;
     return -1;
   endfunction
 
+  // Absolute sample number written at least lag cycles ago
+  function automatic bit written_before(input longint lag, input longint sample);
+    if (!wr_history.exists(cycle - lag)) return 1'b0;
+    return $signed(32'(wr_history[cycle-lag]) - 32'(sample)) > 0;
+  endfunction
+
+  // The FFT may take the next fed window at once: nothing real is held in it,
+  // or at 2048 points the held symbol is followed by one of its own PPDU
+  function automatic bit fft_free();
+    if (!held_real) return 1'b1;
+    return log2n == 11 && d_last[held_desc] == 0 && !ctx_dead(d_ppdu[held_desc]);
+  endfunction
+
   always @(posedge i_clk) begin
-    // A real window's last sample waits for its bank
+    // Inside a window, the feed waits only for writes, and the last sample also for its bank
     if (running && in_window && !fft_in.valid && !window_dummy) begin
+      int i;
+      int wait_for;
+      i = fed_desc[out_window];
+      wait_for = (out_sample < PREFILL - 1) ? PREFILL - 1 : out_sample;
       if (out_sample != size - 1) gaps++;
       else if (bank_busy[held_bank]) bank_waits++;
+      if (drops == 0 && out_sample != size - 1 && written_before(
+              FEED_LAG, d_start[i] + wait_for
+          )) begin
+        if (stalls < 5) begin
+          $error("window %0d stalls at sample %0d although it was written", out_window, out_sample);
+        end
+        stalls++;
+        errors++;
+      end
+    end
+
+    // A streaming window starts once its first samples are written and the FFT is free
+    if (running && !in_window && drops == 0 && out_window < fed_count && fft_free()) begin
+      int i;
+      i = fed_desc[out_window];
+      if (next_desc > i && cycle - take_cycle[i] > START_LAG && cycle - window_end_cycle > START_LAG
+          && written_before(
+              START_LAG, d_start[i] + PREFILL - 1
+          )) begin
+        if (stalls < 5)
+          $error("window %0d waits although its first samples are written", out_window);
+        stalls++;
+        errors++;
+      end
     end
     if (running && fft_in.valid) begin
       if (fft_in.first) begin
@@ -336,6 +388,7 @@ module tb_ane_feeder;
               $error("2048-point last symbol not flushed");
               errors++;
             end
+            if ($signed(wr_cnt - (d_start[i] + size)) < 0) streamed++;
             checks++;
             if (d_abort[i] != 0) ctx[d_ppdu[i]%2].aborted <= 1'b1;
             held_real = 1'b1;
@@ -392,7 +445,10 @@ module tb_ane_feeder;
             errors++;
           end
           if (drops == 0 && cycle - sample_cycle > 1
-              && cycle - bank_release_cycle[held_bank] > RELEASE_LAG) begin
+              && cycle - bank_release_cycle[held_bank] > RELEASE_LAG
+              && written_before(
+                  FEED_LAG, d_start[fed_desc[out_window]] + size - 1
+              )) begin
             $error("window %0d: last sample held %0d cycles with bank %0d free", out_window,
                    cycle - sample_cycle - 1, held_bank);
             errors++;
@@ -458,6 +514,7 @@ module tb_ane_feeder;
       endcase
       wr_cnt = backlog != 0 ? SCNT_W'(total) : '0;
       wr_acc = 0;
+      accepted_cnt = wr_cnt;
       drop_left = 0;
       ctx = '0;
       bank_busy = '0;
@@ -473,6 +530,8 @@ module tb_ane_feeder;
       real_windows = 0;
       dummy_windows = 0;
       gaps = 0;
+      streamed = 0;
+      stalls = 0;
       window_end_cycle = 0;
       bank_waits = 0;
       accepted_reads = 0;
@@ -493,14 +552,24 @@ module tb_ane_feeder;
         $error("case %0d: a real symbol was left in the FFT", case_index);
         errors++;
       end
-      if (drops == 0 && gaps != 0) begin
-        $error("case %0d: %0d gaps inside windows with no ready drops", case_index, gaps);
+      if (backlog == 0 && streamed == 0) begin
+        $error("case %0d: no window started before it was complete", case_index);
+        errors++;
+      end
+      if (backlog != 0 && (streamed != 0 || (drops == 0 && gaps != 0))) begin
+        $error("case %0d: %0d windows streamed, %0d gap cycles with everything written",
+               case_index, streamed, gaps);
+        errors++;
+      end
+      if (accepted_reads == 0) begin
+        $error("case %0d: no read reached the ingress buffer", case_index);
         errors++;
       end
       checks++;
       $display(
-          "case %0d size %0d: %0d windows, %0d dummies, %0d gap cycles, %0d bank waits, %0d cycles",
-          case_index, size, real_windows, dummy_windows, gaps, bank_waits, cycle - start_cycle);
+          "case %0d size %0d: %0d windows (%0d streamed), %0d dummies, %0d gap cycles, %0d bank waits, %0d cycles",
+          case_index, size, real_windows, streamed, dummy_windows, gaps, bank_waits,
+          cycle - start_cycle);
     end
 
     $display("shortest gap between two windows: %0d cycles", min_window_gap);
