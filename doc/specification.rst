@@ -140,11 +140,15 @@ metric there must lie between 3/4 and 4/3 of the first). A window without a
 confirmed peak is a false alarm. The reference is the first 64 LTF samples
 turned by the coarse CFO and quantized to their quadrant, so the correlator
 stays adders-only. When the coarse CFO is more than 7 tones from zero it may
-be 16 tones off, and the unturned sign pattern of the first N/32 samples is
-used instead. ``T0`` is the earliest of the four samples before the peak
-whose metric reaches 9/16 of it, or the peak itself. A path that arrives
-more than four samples before the strongest one is therefore not followed,
-which is listed as a known issue.
+be 16 tones off, so a second metric is formed for the other side of the wrap
+(the coarse CFO minus 16 tones if it is positive, plus 16 tones if it is
+negative), with each group of N/64 reference samples turned by whole
+quarters. The hypothesis with the larger peak in the window is followed to
+the confirmation, and the reported CFO is resolved around it. ``T0`` is the
+earliest of the four samples before the peak whose metric reaches 9/16 of
+it, or the peak itself. A path that arrives more than four samples before
+the strongest one is therefore not followed, which is listed as a known
+issue.
 
 A window is placed N/64 samples before the useful part of each field (see
 the air interface page), and it is never slipped. The tag's offset is the

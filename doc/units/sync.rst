@@ -128,10 +128,24 @@ sample, so the taps are ready in time at any sample rate up to one per cycle.
 
 Near the CFO wrap the coarse value can be 16 tones off (see the packet
 detector), and a reference turned by it would cancel over 64 samples. When
-``step`` lies more than 7 tones from zero we therefore turn nothing and use
-only the first ``N/32`` samples (the oldest ``N/32`` taps), which lose at
-most 10 % to a CFO of 8 tones. The label stays the first sample of the
-window in both cases.
+``step`` lies more than 7 tones from zero we therefore also correlate against
+the other side of the wrap, the coarse CFO minus 16 tones when it is positive
+and plus 16 tones when it is negative. The second hypothesis shares the tap
+line and the first two tree stages. Over 64 samples, 16 tones turn the
+reference by exactly one quarter turn every ``N/64`` samples (8, 16 or 32),
+so the tail of a second tree turns each group of eight taps by its group's
+whole quarters (a swap of I and Q and a negation) before summing. Within a
+group the reference is not turned further, which costs about 10 % of the
+peak of this hypothesis. The tail is held at zero while the hypothesis is
+off, and a second CORDIC per antenna gives its metric ``m'[s]``.
+
+As an example, at 80 MHz a coarse CFO of +7.9 tones (+1.23 MHz) turns the
+reference by 7.9 tones and enables the second hypothesis at -8.1 tones,
+whose groups of eight taps turn by 0, 1, 2, 3, 0, 1, 2 and 3 quarters from
+the oldest on. If the true CFO was -8.1 tones, ``m`` sees only sidelobes
+below half of a peak and ``m'`` peaks at about 0.9 of it. At 320 MHz the 16
+tones turn 64 samples by only half a turn, so there the wrong hypothesis
+keeps about two thirds of the peak in the right place.
 
 On the test channels the 64-sample reference keeps the clean sidelobes
 below 0.35, 0.47 and 0.55 of the peak within the delay-spread limit of
@@ -142,19 +156,24 @@ add up, and on the test channels they reach 0.9 of the peak within that
 range.
 
 After a detection we search the window of ``WINDOW * N/64`` labels that
-starts at the detection count. The largest metric in the window is the peak
-``p``. When the label ``p + N`` arrives, the peak is confirmed if
-``m[p + N]`` lies between 3/4 and 4/3 of ``m[p]``. Otherwise the verdict is a
-false alarm, and so is a window that ends without any metric above zero.
+starts at the detection count. The largest metric of each hypothesis in the
+window is its peak, and we follow the hypothesis with the larger peak (the
+coarse one on a tie). Its peak is ``p``, and from here on ``m`` is the
+metric of that hypothesis. When the label ``p + N`` arrives, the peak is
+confirmed if ``m[p + N]`` lies between 3/4 and 4/3 of ``m[p]``. Otherwise
+the verdict is a false alarm, and so is a window that ends without any
+metric above zero. The window ends before the second peak, so the choice is
+settled before the back search and the confirmation begin.
 
 The earliest path is searched for on the way to the second peak. Since the
 LTF is periodic, the metric over ``p + N - 4 .. p + N`` repeats the one just
 before the first peak. The first of these labels whose metric reaches 9/16
-of ``m[p]`` gives ``T0 = label - N``. A new peak in the window restarts this
-search, which cannot have begun for it yet. The short span finds an earlier
-path that lies within four samples of the strongest one, which is where the
-first paths of the test channels lie. An earlier path further away is not
-followed, so ``T0`` then sits on the strongest path.
+of ``m[p]`` gives ``T0 = label - N``. A new peak of either hypothesis in the
+window restarts this search, which cannot have begun for it yet. The short
+span finds an earlier path that lies within four samples of the strongest
+one, which is where the first paths of the test channels lie. An earlier
+path further away is not followed, so ``T0`` then sits on the strongest
+path.
 
 The fine CFO is the angle of ``Z = sum over antennas of Y[p + N] conj(Y[p])``,
 where ``Y`` are the complex correlations kept with the peak. One complex
@@ -162,9 +181,10 @@ multiplier takes the antennas in turn, the sum is normalized to 20 bits and
 a CORDIC gives the angle ``phi``. The fine step ``phi * 2^16 / N`` is only
 known modulo one tone (``2^32 / N``), so we take the difference to the
 coarse CFO modulo one tone, wrap it into half a tone either way and add it
-to the coarse CFO. The total is right as long as the coarse estimate is
-within half a tone (78 kHz), and it inherits the 16-tone ambiguity at the
-wrap that the channel estimator resolves.
+to the coarse CFO of the chosen hypothesis. The total is right as long as
+that CFO is within half a tone (78 kHz). Near the wrap the choice of the
+hypothesis already resolves the 16 tones, and the channel estimator still
+checks the integer CFO as before.
 
 ``o_rssi_latch`` pulses when the second peak confirms, 22 cycles after the
 live sample ``p + N + 63``, so the ingress buffer's last N samples then
@@ -239,7 +259,7 @@ Word lengths
      - ``C >> 8``, 26 bits, 16 iterations
    * - Reference phase ``theta`` and turned phase ``phi``
      - 8 and 12 bits, 2^8 and 2^12 per turn
-   * - Correlation per antenna
+   * - Correlation per antenna and hypothesis
      - 20 bits signed per part, exact
    * - Magnitude CORDIC
      - 20-bit input, 12 iterations, 21-bit magnitude
@@ -319,11 +339,11 @@ cases, and checks:
    * - multi80
      - 80 MHz, 4
      - four paths with a 0.5 early path, 10 dB, -1.2 MHz
-     - ``T0`` 100 late (short reference near the wrap, peak on a sidelobe)
+     - ``T0`` 4 late (the early path stays below 9/16), CFO error -103 Hz
    * - wrap80
      - 80 MHz, 1
      - two paths, 15 dB, +1.245 MHz, -6 dBFS, count wraps
-     - ``T0`` 1 early, CFO error 1552 Hz
+     - ``T0`` exact, CFO error 717 Hz
    * - mask160
      - 160 MHz, 2
      - three paths with a 0.7 early path, 12 dB, +500 kHz
@@ -339,7 +359,7 @@ cases, and checks:
    * - multi320
      - 320 MHz, 4
      - four paths, 10 dB, -1.249 MHz
-     - ``T0`` 12 late
+     - ``T0`` 8 late
    * - edge320
      - 320 MHz, 2
      - two paths, 15 dB, -1.25 MHz, -30 dBFS
@@ -372,12 +392,15 @@ cases, and checks:
        then seed 3 again with each unit started from a random state
      - PASS
    * - ``make test-sync_earliest``
-     - seed 1 with ``T0`` against the earliest path on every PPDU case
-     - FAIL, multi80 and early320 as in the table
+     - seed 1 with ``T0`` against the earliest path (within ``N/64``) on
+       every PPDU case
+     - FAIL, early320 as in the table
 
-We also ran the golden model on the stimulus of every one-stream, corner
-and MIMO top-level case except the 50-PPDU throughput case, with the case's
-own seed and six more, and compared ``T0`` with the first channel tap.
+Before the second hypothesis was added, with the unturned ``N/32``-sample
+reference near the wrap, we ran the golden model on the stimulus of every
+one-stream, corner and MIMO top-level case except the 50-PPDU throughput
+case, with the case's own seed and six more, and compared ``T0`` with the
+first channel tap.
 
 .. list-table:: ``T0`` against the first tap, golden model
    :header-rows: 1
@@ -403,11 +426,13 @@ own seed and six more, and compared ``T0`` with the first channel tap.
      - 32
      - 0
 
-At 80 MHz the PPDUs beyond ``N/64`` are those of the two CFO-wrap cases,
-which keep the 16-sample reference and often peak on a sidelobe, and of the
-18-tap spread-limit case, whose strongest path lies more than four samples
-after the first. With the ``N/32``-sample reference 90 of the 266 PPDUs were
-beyond ``N/64``.
+At 80 MHz the PPDUs beyond ``N/64`` were those of the two CFO-wrap cases,
+which then kept the 16-sample reference and often peaked on a sidelobe, and
+of the 18-tap spread-limit case, whose strongest path lies more than four
+samples after the first. With the ``N/32``-sample reference 90 of the 266
+PPDUs were beyond ``N/64``. This survey has not been repeated with the
+second hypothesis. At the top level, ``make test-top_cfo_wrap`` now reports
+``T0`` exactly on all six PPDUs of its sweep (+-1.24, +-1.25 and +-1.26 MHz).
 
 The line coverage and the synthesis figures below were measured before the
 reference was turned, and have not been repeated since. The testbench then
@@ -418,4 +443,7 @@ slow corner in synthesis, with estimated slack of 14 ps (packet detector,
 18,400 cells, four register-file macros) and 4 ps (fine timing, 90,600
 cells). In both the critical path is the gain multiply of a CORDIC. The
 turned reference adds 64 three-input 12-bit adders and about 100 registers
-to fine timing, off that path.
+to fine timing, off that path. The second hypothesis adds, per antenna, a
+tree tail of eight quarter turns and six adders in two stages, a second
+magnitude CORDIC and a 15-cycle delay of its correlation (600 registers),
+and a second set of peak registers. It has not been through synthesis yet.

@@ -1,11 +1,13 @@
 // Fine timing and CFO. Each antenna is correlated against the first 64
 // samples of the LTF symbol, turned by the coarse CFO, and the CORDIC
-// magnitudes of the active antennas are summed into a timing metric. After a
-// detection we keep the largest metric in the search window and confirm it by
-// a metric of about the same size N samples later. On the way to that second
-// peak the earliest of the few samples before it that reaches 9/16 of the
-// peak gives T0. The fine CFO is the angle between the two peak correlations,
-// resolved around the coarse CFO.
+// magnitudes of the active antennas are summed into a timing metric. Near the
+// CFO wrap a second metric follows the hypothesis 16 tones away on the other
+// side of the wrap. After a detection we keep the largest metric of each
+// hypothesis in the search window, follow the larger of the two and confirm
+// it by a metric of about the same size N samples later. On the way to that
+// second peak the earliest of the few samples before it that reaches 9/16 of
+// the peak gives T0. The fine CFO is the angle between the two peak
+// correlations, resolved around the coarse CFO of the chosen hypothesis.
 module ane_fine_timing
   import ane_pkg::*;
 (
@@ -22,6 +24,9 @@ module ane_fine_timing
 
   // Sizes
   localparam int unsigned TAPS = FFT_N_MAX / 32;
+  localparam int unsigned GROUPS = TAPS / 8;
+  localparam int unsigned HYPS = 2;
+  localparam int unsigned WRAP_TONES = 16;
   localparam int unsigned CORR_W = 20;
   localparam int unsigned CORR_LAT = 4;
   localparam int unsigned MAG_ITER = 12;
@@ -55,6 +60,8 @@ module ane_fine_timing
 
   typedef corr_t [N_ANT-1:0] corr_vec_t;
 
+  typedef logic [METRIC_W-1:0] metric_t;
+
   // Numerology of the live carrier
   logic [3:0] log2_n;
   logic [11:0] n_fft;
@@ -75,23 +82,35 @@ module ane_fine_timing
   logic ref_busy;
   logic [TAPS-1:0] neg_re;
   logic [TAPS-1:0] neg_im;
-  logic [TAPS-1:0] tap_en;
+  logic alt_en;
+  logic alt_up;
+  logic [GROUPS-1:0][1:0] alt_rot;
 
   assign ref_load = state_r == IDLE && i_det.valid;
 
   ane_ltf_ref #(
-      .TAPS(TAPS)
+      .TAPS  (TAPS),
+      .GROUPS(GROUPS)
   ) u_ref (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .i_bw    (i_carrier.bw),
-      .i_load  (ref_load),
-      .i_cfo   (i_det.coarse_cfo),
-      .o_neg_re(neg_re),
-      .o_neg_im(neg_im),
-      .o_tap_en(tap_en),
-      .o_busy  (ref_busy)
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_bw     (i_carrier.bw),
+      .i_load   (ref_load),
+      .i_cfo    (i_det.coarse_cfo),
+      .o_neg_re (neg_re),
+      .o_neg_im (neg_im),
+      .o_alt_en (alt_en),
+      .o_alt_up (alt_up),
+      .o_alt_rot(alt_rot),
+      .o_busy   (ref_busy)
   );
+
+  // Offset of the other hypothesis, 16 tones up or down
+  logic [NCO_W-1:0] wrap_step;
+  logic [NCO_W-1:0] wrap_offset;
+
+  assign wrap_step   = NCO_W'(WRAP_TONES) << (6'(NCO_W) - 6'(log2_n));
+  assign wrap_offset = alt_up ? wrap_step : -wrap_step;
 
   // Input register with antenna mask
   logic live_valid_r;
@@ -114,17 +133,18 @@ module ane_fine_timing
     end
   end
 
-  // Correlation and magnitude per antenna
+  // Correlation and magnitude per antenna and hypothesis
   logic [N_ANT-1:0] corr_valid;
-  logic [N_ANT-1:0] mag_valid;
-  corr_vec_t corr;
-  logic [MAG_W-1:0] mag[N_ANT];
-  wire signed [ANGLE_W-1:0] unused_angle[N_ANT];
+  logic [HYPS-1:0][N_ANT-1:0] mag_valid;
+  corr_vec_t corr[HYPS];
+  logic [MAG_W-1:0] mag[HYPS][N_ANT];
+  wire signed [ANGLE_W-1:0] unused_angle[HYPS][N_ANT];
 
   for (genvar a = 0; a < N_ANT; a++) begin : g_ant
     ane_ltf_corr #(
-        .TAPS (TAPS),
-        .OUT_W(CORR_W)
+        .TAPS  (TAPS),
+        .GROUPS(GROUPS),
+        .OUT_W (CORR_W)
     ) u_corr (
         .i_clk    (i_clk),
         .i_rst_n  (i_rst_n),
@@ -132,42 +152,49 @@ module ane_fine_timing
         .i_sample (live_s_r[a]),
         .i_neg_re (neg_re),
         .i_neg_im (neg_im),
-        .i_tap_en (tap_en),
+        .i_alt_en (alt_en),
+        .i_alt_rot(alt_rot),
         .o_valid  (corr_valid[a]),
-        .o_corr_re(corr[a].re),
-        .o_corr_im(corr[a].im)
+        .o_corr_re(corr[0][a].re),
+        .o_corr_im(corr[0][a].im),
+        .o_alt_re (corr[1][a].re),
+        .o_alt_im (corr[1][a].im)
     );
 
-    ane_cordic_vec #(
-        .IN_W(CORR_W),
-        .ITER(MAG_ITER)
-    ) u_mag (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_valid(corr_valid[a]),
-        .i_x    (corr[a].re),
-        .i_y    (corr[a].im),
-        .o_valid(mag_valid[a]),
-        .o_mag  (mag[a]),
-        .o_angle(unused_angle[a])
-    );
+    for (genvar h = 0; h < HYPS; h++) begin : g_hyp
+      ane_cordic_vec #(
+          .IN_W(CORR_W),
+          .ITER(MAG_ITER)
+      ) u_mag (
+          .i_clk  (i_clk),
+          .i_rst_n(i_rst_n),
+          .i_valid(corr_valid[a]),
+          .i_x    (corr[h][a].re),
+          .i_y    (corr[h][a].im),
+          .o_valid(mag_valid[h][a]),
+          .o_mag  (mag[h][a]),
+          .o_angle(unused_angle[h][a])
+      );
+    end
   end
 
   // Vectors and labels alongside the magnitudes
-  corr_vec_t corr_dly;
-  logic [VEC_W-1:0] corr_dly_bits;
+  corr_vec_t corr_dly[HYPS];
+  logic [VEC_W-1:0] corr_dly_bits[HYPS];
   logic [SCNT_W-1:0] label_dly;
 
-  ane_delay #(
-      .WIDTH(VEC_W),
-      .DELAY(MAG_LAT)
-  ) u_vec_delay (
-      .i_clk(i_clk),
-      .i_d  (VEC_W'(corr)),
-      .o_q  (corr_dly_bits)
-  );
+  for (genvar h = 0; h < HYPS; h++) begin : g_vec_delay
+    ane_delay #(
+        .WIDTH(VEC_W),
+        .DELAY(MAG_LAT)
+    ) u_vec_delay (
+        .i_clk(i_clk),
+        .i_d  (VEC_W'(corr[h])),
+        .o_q  (corr_dly_bits[h])
+    );
 
-  assign corr_dly = corr_vec_t'(corr_dly_bits);
+    assign corr_dly[h] = corr_vec_t'(corr_dly_bits[h]);
+  end
 
   ane_delay #(
       .WIDTH(SCNT_W),
@@ -178,17 +205,19 @@ module ane_fine_timing
       .o_q  (label_dly)
   );
 
-  // Timing metric
+  // Timing metrics
   logic metric_valid_r;
-  logic [METRIC_W-1:0] metric_r;
+  metric_t metric_r[HYPS];
   logic [SCNT_W-1:0] metric_label_r;
-  corr_vec_t metric_vec_r;
-  logic [METRIC_W-1:0] metric_sum;
+  corr_vec_t metric_vec_r[HYPS];
+  metric_t metric_sum[HYPS];
 
   always_comb begin
-    metric_sum = '0;
-    for (int unsigned a = 0; a < N_ANT; a++) begin
-      metric_sum = metric_sum + METRIC_W'(mag[a]);
+    for (int unsigned h = 0; h < HYPS; h++) begin
+      metric_sum[h] = '0;
+      for (int unsigned a = 0; a < N_ANT; a++) begin
+        metric_sum[h] = metric_sum[h] + METRIC_W'(mag[h][a]);
+      end
     end
   end
 
@@ -196,7 +225,7 @@ module ane_fine_timing
     if (!i_rst_n) begin
       metric_valid_r <= 1'b0;
     end else begin
-      metric_valid_r <= mag_valid[0];
+      metric_valid_r <= mag_valid[0][0];
     end
   end
 
@@ -206,29 +235,60 @@ module ane_fine_timing
     metric_vec_r <= corr_dly;
   end
 
-  // Search state
+  // Search state, a peak for each hypothesis
   logic [SCNT_W-1:0] win_start_r;
   logic [SCNT_W-1:0] win_end_r;
   logic [NCO_W-1:0] coarse_cfo_r;
-  logic peak_found_r;
-  logic [METRIC_W-1:0] peak_val_r;
-  logic [SCNT_W-1:0] peak_pos_r;
-  corr_vec_t peak_vec_r;
-  logic [SCNT_W-1:0] back_start_r;
-  logic [SCNT_W-1:0] second_pos_r;
-  logic [METRIC_W-1:0] back_thr_r;
+  logic [NCO_W-1:0] hyp_cfo_r;
+  logic [HYPS-1:0] peak_found_r;
+  metric_t peak_val_r[HYPS];
+  logic [SCNT_W-1:0] peak_pos_r[HYPS];
+  corr_vec_t peak_vec_r[HYPS];
+  logic [SCNT_W-1:0] back_start_r[HYPS];
+  logic [SCNT_W-1:0] second_pos_r[HYPS];
+  logic sel_r;
+  metric_t back_thr_r;
   logic early_found_r;
   logic [SCNT_W-1:0] early_pos_r;
   corr_vec_t second_vec_r;
   logic [SCNT_W-1:0] t0_r;
   logic confirm_r;
 
-  // Window and back-search tests on the current metric
+  // Peak tests per hypothesis
+  logic [HYPS-1:0] hyp_en;
+  logic [HYPS-1:0] new_peak;
+  metric_t next_val[HYPS];
+  logic any_new_peak;
+  logic sel_nxt;
   logic in_window;
   logic past_window;
+  logic [SCNT_W-1:0] from_start;
+  logic [SCNT_W-1:0] from_end;
+  logic [WIN_W-1:0] win_len;
+
+  assign win_len = WIN_W'(i_window) << (log2_n - 4'd6);
+  assign from_start = metric_label_r - win_start_r;
+  assign from_end = metric_label_r - win_end_r;
+  assign in_window = !from_start[SCNT_W-1] && from_end[SCNT_W-1];
+  assign past_window = !from_end[SCNT_W-1];
+  assign hyp_en = {alt_en, 1'b1};
+
+  always_comb begin
+    for (int unsigned h = 0; h < HYPS; h++) begin
+      new_peak[h] = in_window && hyp_en[h] && metric_r[h] > peak_val_r[h];
+      next_val[h] = new_peak[h] ? metric_r[h] : peak_val_r[h];
+    end
+  end
+
+  assign any_new_peak = |new_peak;
+  assign sel_nxt = next_val[1] > next_val[0];
+
+  // Back search and confirmation on the chosen hypothesis
+  metric_t sel_metric;
+  metric_t sel_peak_val;
+  logic peak_found;
   logic in_back;
   logic at_second;
-  logic new_peak;
   logic early_hit;
   logic confirm;
   logic [METRIC_W+1:0] second_x4;
@@ -237,28 +297,22 @@ module ane_fine_timing
   logic [METRIC_W+1:0] peak_x3;
   logic no_peak;
   logic [SCNT_W-1:0] label_minus_n;
-  logic [SCNT_W-1:0] from_start;
-  logic [SCNT_W-1:0] from_end;
   logic [SCNT_W-1:0] from_back;
-  logic [WIN_W-1:0] win_len;
 
-  assign win_len = WIN_W'(i_window) << (log2_n - 4'd6);
+  assign sel_metric = metric_r[sel_r];
+  assign sel_peak_val = peak_val_r[sel_r];
+  assign peak_found = |peak_found_r;
   assign label_minus_n = metric_label_r - lag_n_r;
-  assign from_start = metric_label_r - win_start_r;
-  assign from_end = metric_label_r - win_end_r;
-  assign from_back = metric_label_r - back_start_r;
-  assign in_window = !from_start[SCNT_W-1] && from_end[SCNT_W-1];
-  assign past_window = !from_end[SCNT_W-1];
-  assign in_back = peak_found_r && !from_back[SCNT_W-1];
-  assign at_second = peak_found_r && metric_label_r == second_pos_r;
-  assign new_peak = in_window && metric_r > peak_val_r;
-  assign early_hit = in_back && !early_found_r && metric_r >= back_thr_r;
-  assign second_x4 = (METRIC_W + 2)'(metric_r) << 2;
-  assign second_x3 = ((METRIC_W + 2)'(metric_r) << 1) + (METRIC_W + 2)'(metric_r);
-  assign peak_x4 = (METRIC_W + 2)'(peak_val_r) << 2;
-  assign peak_x3 = ((METRIC_W + 2)'(peak_val_r) << 1) + (METRIC_W + 2)'(peak_val_r);
-  assign confirm = peak_val_r != '0 && second_x4 >= peak_x3 && second_x3 <= peak_x4;
-  assign no_peak = !peak_found_r && past_window;
+  assign from_back = metric_label_r - back_start_r[sel_r];
+  assign in_back = peak_found && !from_back[SCNT_W-1];
+  assign at_second = peak_found && metric_label_r == second_pos_r[sel_r];
+  assign early_hit = in_back && !early_found_r && sel_metric >= back_thr_r;
+  assign second_x4 = (METRIC_W + 2)'(sel_metric) << 2;
+  assign second_x3 = ((METRIC_W + 2)'(sel_metric) << 1) + (METRIC_W + 2)'(sel_metric);
+  assign peak_x4 = (METRIC_W + 2)'(sel_peak_val) << 2;
+  assign peak_x3 = ((METRIC_W + 2)'(sel_peak_val) << 1) + (METRIC_W + 2)'(sel_peak_val);
+  assign confirm = sel_peak_val != '0 && second_x4 >= peak_x3 && second_x3 <= peak_x4;
+  assign no_peak = !peak_found && past_window;
 
   logic search_step;
   logic solve_start;
@@ -266,27 +320,30 @@ module ane_fine_timing
   logic false_alarm;
 
   assign search_step = state_r == SEARCH && metric_valid_r;
-  assign solve_start = search_step && !new_peak && at_second;
+  assign solve_start = search_step && !any_new_peak && at_second;
   assign false_alarm = search_step && no_peak;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r <= IDLE;
-      peak_found_r <= 1'b0;
+      peak_found_r <= '0;
+      sel_r <= 1'b0;
       early_found_r <= 1'b0;
     end else begin
       case (state_r)
         IDLE: begin
           if (i_det.valid) begin
             state_r <= SEARCH;
-            peak_found_r <= 1'b0;
+            peak_found_r <= '0;
+            sel_r <= 1'b0;
             early_found_r <= 1'b0;
           end
         end
         SEARCH: begin
           if (search_step) begin
-            if (new_peak) begin
-              peak_found_r  <= 1'b1;
+            peak_found_r <= peak_found_r | new_peak;
+            sel_r <= sel_nxt;
+            if (any_new_peak) begin
               early_found_r <= 1'b0;
             end else if (early_hit) begin
               early_found_r <= 1'b1;
@@ -314,34 +371,40 @@ module ane_fine_timing
       win_start_r <= i_det.cnt;
       win_end_r <= i_det.cnt + SCNT_W'(win_len);
       coarse_cfo_r <= i_det.coarse_cfo;
-      peak_val_r <= '0;
+      for (int unsigned h = 0; h < HYPS; h++) begin
+        peak_val_r[h] <= '0;
+      end
     end else if (search_step) begin
-      if (new_peak) begin
-        peak_val_r   <= metric_r;
-        peak_pos_r   <= metric_label_r;
-        peak_vec_r   <= metric_vec_r;
-        back_start_r <= metric_label_r + lag_back_r;
-        second_pos_r <= metric_label_r + lag_n_r;
-      end else if (early_hit) begin
+      for (int unsigned h = 0; h < HYPS; h++) begin
+        if (new_peak[h]) begin
+          peak_val_r[h]   <= metric_r[h];
+          peak_pos_r[h]   <= metric_label_r;
+          peak_vec_r[h]   <= metric_vec_r[h];
+          back_start_r[h] <= metric_label_r + lag_back_r;
+          second_pos_r[h] <= metric_label_r + lag_n_r;
+        end
+      end
+      if (!any_new_peak && early_hit) begin
         early_pos_r <= label_minus_n;
       end
       if (solve_start) begin
-        second_vec_r <= metric_vec_r;
+        second_vec_r <= metric_vec_r[sel_r];
         confirm_r <= confirm;
+        hyp_cfo_r <= sel_r ? coarse_cfo_r + wrap_offset : coarse_cfo_r;
         if (early_found_r) begin
           t0_r <= early_pos_r;
         end else if (early_hit) begin
           t0_r <= label_minus_n;
         end else begin
-          t0_r <= peak_pos_r;
+          t0_r <= peak_pos_r[sel_r];
         end
       end
     end
   end
 
-  // Back-search threshold, 9/16 of the peak
+  // Back-search threshold, 9/16 of the chosen peak
   always_ff @(posedge i_clk) begin
-    back_thr_r <= (peak_val_r >> 1) + (peak_val_r >> 4);
+    back_thr_r <= (sel_peak_val >> 1) + (sel_peak_val >> 4);
   end
 
   // Solve pipe: one antenna a cycle through the multiplier, sum, normalize, CORDIC, resolve
@@ -375,7 +438,7 @@ module ane_fine_timing
 
   always_ff @(posedge i_clk) begin
     feed_a_r <= second_vec_r[feed_sel];
-    feed_b_r <= peak_vec_r[feed_sel];
+    feed_b_r <= peak_vec_r[sel_r][feed_sel];
   end
 
   ane_cmul #(
@@ -473,7 +536,7 @@ module ane_fine_timing
   assign fine_cfo = unsigned'(NCO_W'(fine_angle)) << (5'd16 - 5'(log2_n));
 
   always_ff @(posedge i_clk) begin
-    cfo_diff_r <= fine_cfo - coarse_cfo_r;
+    cfo_diff_r <= fine_cfo - hyp_cfo_r;
   end
 
   assign cfo_wrapped = unsigned'(signed'(cfo_diff_r << log2_n) >>> log2_n);
@@ -494,7 +557,7 @@ module ane_fine_timing
   always_ff @(posedge i_clk) begin
     if (solve_done && confirm_r) begin
       o_sync.ltf_cnt <= t0_r;
-      o_sync.cfo <= coarse_cfo_r + cfo_wrapped;
+      o_sync.cfo <= hyp_cfo_r + cfo_wrapped;
     end else begin
       o_sync.ltf_cnt <= '0;
       o_sync.cfo <= '0;
@@ -507,10 +570,11 @@ module ane_fine_timing
 `ifndef SYNTHESIS
   logic [SCNT_W-1:0] early_lead;
 
-  assign early_lead = peak_pos_r - early_pos_r;
+  assign early_lead = peak_pos_r[sel_r] - early_pos_r;
 
   a_antennas_in_step :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) mag_valid == {N_ANT{mag_valid[0]}})
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      mag_valid == {HYPS * N_ANT{mag_valid[0][0]}})
   else $error("ane_fine_timing: antenna pipes out of step");
 
   a_one_cycle_sync :
@@ -543,6 +607,10 @@ module ane_fine_timing
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       solve_start && early_found_r |-> !early_lead[SCNT_W-1])
   else $error("ane_fine_timing: earliest path after the peak");
+
+  a_other_hypothesis_near_wrap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r != IDLE && sel_r |-> alt_en)
+  else $error("ane_fine_timing: other hypothesis chosen away from the wrap");
 `endif
 
 endmodule

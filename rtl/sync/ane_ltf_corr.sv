@@ -1,23 +1,28 @@
 // Sliding correlation of one antenna against the sign-quantized LTF reference.
 // Every tap adds or subtracts the I and Q parts of its sample, so there are no
-// multipliers, and a four-stage adder tree sums the taps. Taps beyond the
-// current reference length are disabled and add nothing.
+// multipliers, and a four-stage adder tree sums the taps. Near the CFO wrap a
+// second tail of the tree turns each group of eight taps by its own quarter
+// turns before summing, which gives the correlation of the other hypothesis.
 module ane_ltf_corr
   import ane_pkg::*;
 #(
-    parameter int unsigned TAPS  = 64,
-    parameter int unsigned OUT_W = 20
+    parameter int unsigned TAPS   = 64,
+    parameter int unsigned GROUPS = TAPS / 8,
+    parameter int unsigned OUT_W  = 20
 ) (
-    input  logic                    i_clk,
-    input  logic                    i_rst_n,
-    input  logic                    i_valid,
-    input  cs12_t                   i_sample,
-    input  logic        [ TAPS-1:0] i_neg_re,
-    input  logic        [ TAPS-1:0] i_neg_im,
-    input  logic        [ TAPS-1:0] i_tap_en,
-    output logic                    o_valid,
-    output logic signed [OUT_W-1:0] o_corr_re,
-    output logic signed [OUT_W-1:0] o_corr_im
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
+    input  logic                          i_valid,
+    input  cs12_t                         i_sample,
+    input  logic        [  TAPS-1:0]      i_neg_re,
+    input  logic        [  TAPS-1:0]      i_neg_im,
+    input  logic                          i_alt_en,
+    input  logic        [GROUPS-1:0][1:0] i_alt_rot,
+    output logic                          o_valid,
+    output logic signed [ OUT_W-1:0]      o_corr_re,
+    output logic signed [ OUT_W-1:0]      o_corr_im,
+    output logic signed [ OUT_W-1:0]      o_alt_re,
+    output logic signed [ OUT_W-1:0]      o_alt_im
 );
 
   localparam int unsigned LATENCY = 4;
@@ -59,18 +64,12 @@ module ane_ltf_corr
     return negate ? -term_t'(value) : term_t'(value);
   endfunction
 
-  function automatic term_t term_re(input cs12_t sample, input logic neg_re, input logic neg_im,
-                                    input logic enable);
-    term_t value;
-    value = signed_part(sample.re, neg_re) + signed_part(sample.im, neg_im);
-    return enable ? value : term_t'(0);
+  function automatic term_t term_re(input cs12_t sample, input logic neg_re, input logic neg_im);
+    return signed_part(sample.re, neg_re) + signed_part(sample.im, neg_im);
   endfunction
 
-  function automatic term_t term_im(input cs12_t sample, input logic neg_re, input logic neg_im,
-                                    input logic enable);
-    term_t value;
-    value = signed_part(sample.im, neg_re) - signed_part(sample.re, neg_im);
-    return enable ? value : term_t'(0);
+  function automatic term_t term_im(input cs12_t sample, input logic neg_re, input logic neg_im);
+    return signed_part(sample.im, neg_re) - signed_part(sample.re, neg_im);
   endfunction
 
   // Tree stage 1: tap pairs
@@ -80,14 +79,14 @@ module ane_ltf_corr
   always_ff @(posedge i_clk) begin
     for (int unsigned j = 0; j < PAIRS; j++) begin
       pair_re_r[j] <= PAIR_W'(term_re(
-          window[2*j], i_neg_re[2*j], i_neg_im[2*j], i_tap_en[2*j]
+          window[2*j], i_neg_re[2*j], i_neg_im[2*j]
       )) + PAIR_W'(term_re(
-          window[2*j+1], i_neg_re[2*j+1], i_neg_im[2*j+1], i_tap_en[2*j+1]
+          window[2*j+1], i_neg_re[2*j+1], i_neg_im[2*j+1]
       ));
       pair_im_r[j] <= PAIR_W'(term_im(
-          window[2*j], i_neg_re[2*j], i_neg_im[2*j], i_tap_en[2*j]
+          window[2*j], i_neg_re[2*j], i_neg_im[2*j]
       )) + PAIR_W'(term_im(
-          window[2*j+1], i_neg_re[2*j+1], i_neg_im[2*j+1], i_tap_en[2*j+1]
+          window[2*j+1], i_neg_re[2*j+1], i_neg_im[2*j+1]
       ));
     end
   end
@@ -124,6 +123,70 @@ module ane_ltf_corr
     o_corr_im <= OUT_W'(half_im_r[0]) + OUT_W'(half_im_r[1]);
   end
 
+  // Other hypothesis, stage 3: quads turned by whole quarters. The tail is
+  // held at zero while the hypothesis is off, so it does not toggle.
+  typedef logic signed [QUAD_W-1:0] quad_t;
+
+  function automatic quad_t turn_re(input quad_t re, input quad_t im, input logic [1:0] rot);
+    case (rot)
+      2'd1: return -im;
+      2'd2: return -re;
+      2'd3: return im;
+      default: return re;
+    endcase
+  endfunction
+
+  function automatic quad_t turn_im(input quad_t re, input quad_t im, input logic [1:0] rot);
+    case (rot)
+      2'd1: return re;
+      2'd2: return -im;
+      2'd3: return -re;
+      default: return im;
+    endcase
+  endfunction
+
+  logic signed [HALF_W-1:0] alt_half_re_r[HALVES];
+  logic signed [HALF_W-1:0] alt_half_im_r[HALVES];
+
+  always_ff @(posedge i_clk) begin
+    for (int unsigned j = 0; j < HALVES; j++) begin
+      if (!i_alt_en) begin
+        alt_half_re_r[j] <= '0;
+        alt_half_im_r[j] <= '0;
+      end else begin
+        alt_half_re_r[j] <= HALF_W'(turn_re(
+            quad_re_r[4*j], quad_im_r[4*j], i_alt_rot[4*j]
+        )) + HALF_W'(turn_re(
+            quad_re_r[4*j+1], quad_im_r[4*j+1], i_alt_rot[4*j+1]
+        )) + HALF_W'(turn_re(
+            quad_re_r[4*j+2], quad_im_r[4*j+2], i_alt_rot[4*j+2]
+        )) + HALF_W'(turn_re(
+            quad_re_r[4*j+3], quad_im_r[4*j+3], i_alt_rot[4*j+3]
+        ));
+        alt_half_im_r[j] <= HALF_W'(turn_im(
+            quad_re_r[4*j], quad_im_r[4*j], i_alt_rot[4*j]
+        )) + HALF_W'(turn_im(
+            quad_re_r[4*j+1], quad_im_r[4*j+1], i_alt_rot[4*j+1]
+        )) + HALF_W'(turn_im(
+            quad_re_r[4*j+2], quad_im_r[4*j+2], i_alt_rot[4*j+2]
+        )) + HALF_W'(turn_im(
+            quad_re_r[4*j+3], quad_im_r[4*j+3], i_alt_rot[4*j+3]
+        ));
+      end
+    end
+  end
+
+  // Other hypothesis, stage 4
+  always_ff @(posedge i_clk) begin
+    if (!i_alt_en) begin
+      o_alt_re <= '0;
+      o_alt_im <= '0;
+    end else begin
+      o_alt_re <= OUT_W'(alt_half_re_r[0]) + OUT_W'(alt_half_re_r[1]);
+      o_alt_im <= OUT_W'(alt_half_im_r[0]) + OUT_W'(alt_half_im_r[1]);
+    end
+  end
+
   // Valid pipe, quiet until the tap line has filled once after reset
   logic [LATENCY-1:0] valid_r;
   logic [$clog2(TAPS):0] fill_r;
@@ -148,7 +211,7 @@ module ane_ltf_corr
   // Assertions
 `ifndef SYNTHESIS
   initial begin
-    assert (TAPS == 64 && HALVES == 2 && OUT_W >= HALF_W + 1)
+    assert (TAPS == 64 && GROUPS == QUADS && HALVES == 2 && OUT_W >= HALF_W + 1)
     else $error("ane_ltf_corr: the tree is laid out for 64 taps");
   end
 

@@ -2,22 +2,26 @@
 // phases of the first 64 LTF samples by the coarse CFO, phi_j = theta_j + j cfo,
 // and keep the quadrant of each result as the signs of its I and Q parts. The
 // correlators then stay adders only and lose nothing to the CFO over 64 taps.
-// Near the CFO wrap the coarse value can be 16 tones off, which would cancel a
-// turned reference, so there we keep the unturned first N/32 samples.
+// Near the CFO wrap the coarse value can be 16 tones off, so there we also
+// enable the second hypothesis on the other side of the wrap and give each
+// group of N/64 taps its quarter turn towards it.
 module ane_ltf_ref
   import ane_pkg::*;
 #(
-    parameter int unsigned TAPS = 64
+    parameter int unsigned TAPS   = 64,
+    parameter int unsigned GROUPS = TAPS / 8
 ) (
-    input  logic             i_clk,
-    input  logic             i_rst_n,
-    input  bw_e              i_bw,
-    input  logic             i_load,
-    input  logic [NCO_W-1:0] i_cfo,
-    output logic [ TAPS-1:0] o_neg_re,
-    output logic [ TAPS-1:0] o_neg_im,
-    output logic [ TAPS-1:0] o_tap_en,
-    output logic             o_busy
+    input  logic                   i_clk,
+    input  logic                   i_rst_n,
+    input  bw_e                    i_bw,
+    input  logic                   i_load,
+    input  logic [ NCO_W-1:0]      i_cfo,
+    output logic [  TAPS-1:0]      o_neg_re,
+    output logic [  TAPS-1:0]      o_neg_im,
+    output logic                   o_alt_en,
+    output logic                   o_alt_up,
+    output logic [GROUPS-1:0][1:0] o_alt_rot,
+    output logic                   o_busy
 );
 
   localparam int unsigned PHASE_W = 8;
@@ -52,29 +56,30 @@ module ane_ltf_ref
 
   assign o_busy = |load_r;
 
-  // Step per sample in 2^-12 turn, zero near the wrap
+  // Step per sample in 2^-12 turn, and whether it lies near the wrap
   logic [3:0] log2_n;
   logic signed [TURN_W-1:0] step;
   logic signed [TURN_W-1:0] safe_limit;
-  logic turned;
+  logic near_wrap;
   turn_t step_r;
-  logic turned_r;
+  logic near_wrap_r;
 
   assign log2_n = fft_log2(i_bw);
   assign step = signed'(i_cfo[NCO_W-1-:TURN_W]);
   assign safe_limit = signed'(TURN_W'(SAFE_TONES) << (4'(TURN_W) - log2_n));
-  assign turned = step >= -safe_limit && step <= safe_limit;
+  assign near_wrap = step < -safe_limit || step > safe_limit;
 
   always_ff @(posedge i_clk) begin
     if (i_load) begin
-      step_r   <= turned ? unsigned'(step) : '0;
-      turned_r <= turned;
+      step_r <= unsigned'(step);
+      near_wrap_r <= near_wrap;
     end
   end
 
   // Multiples 0 to 7 of the step
   turn_t multiple_r[MULTIPLES];
-  logic turned_dly_r;
+  logic near_wrap_dly_r;
+  logic alt_up_dly_r;
 
   always_ff @(posedge i_clk) begin
     if (load_r[0]) begin
@@ -86,7 +91,8 @@ module ane_ltf_ref
       multiple_r[5] <= (step_r << 2) + step_r;
       multiple_r[6] <= (step_r << 2) + (step_r << 1);
       multiple_r[7] <= (step_r << 3) - step_r;
-      turned_dly_r  <= turned_r;
+      near_wrap_dly_r <= near_wrap_r;
+      alt_up_dly_r <= step_r[TURN_W-1];
     end
   end
 
@@ -94,7 +100,6 @@ module ane_ltf_ref
   // it takes reference sample TAPS-1-k.
   logic [TAPS-1:0] quad_re;
   logic [TAPS-1:0] quad_im;
-  logic [TAPS-1:0] short_en;
 
   always_comb begin
     for (int unsigned j = 0; j < TAPS; j++) begin
@@ -106,21 +111,40 @@ module ane_ltf_ref
     end
   end
 
-  logic [$clog2(TAPS):0] short_len;
+  // Quarter turns of the other hypothesis. Group g of N/64 reference samples
+  // turns by g quarters, forwards when the other side of the wrap lies below
+  // the coarse CFO. Reference block b of eight samples sits in tap block
+  // GROUPS-1-b.
+  logic [1:0] group_shift;
+  logic [GROUPS-1:0][1:0] alt_rot;
 
-  assign short_len = ($clog2(TAPS) + 1)'(fft_size(i_bw) >> 5);
-  assign short_en  = ~((TAPS'(1'b1) << (($clog2(TAPS) + 1)'(TAPS) - short_len)) - TAPS'(1'b1));
+  assign group_shift = 2'(log2_n - 4'd9);
 
-  // The taps stay off until the first detection
+  always_comb begin
+    for (int unsigned q = 0; q < GROUPS; q++) begin
+      logic [1:0] group;
+      group = 2'(((GROUPS - 1 - q) >> group_shift));
+      alt_rot[q] = alt_up_dly_r ? -group : group;
+    end
+  end
+
+  // Plain signs and no second hypothesis until the first detection
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_neg_re <= '0;
       o_neg_im <= '0;
-      o_tap_en <= '0;
+      o_alt_en <= 1'b0;
     end else if (load_r[1]) begin
       o_neg_re <= quad_re;
       o_neg_im <= quad_im;
-      o_tap_en <= turned_dly_r ? '1 : short_en;
+      o_alt_en <= near_wrap_dly_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (load_r[1]) begin
+      o_alt_up  <= alt_up_dly_r;
+      o_alt_rot <= alt_rot;
     end
   end
 
@@ -131,8 +155,8 @@ module ane_ltf_ref
   // Assertions
 `ifndef SYNTHESIS
   initial begin
-    assert (TAPS == MULTIPLES * MULTIPLES)
-    else $error("ane_ltf_ref: the multiples cover 64 taps");
+    assert (TAPS == MULTIPLES * MULTIPLES && GROUPS == MULTIPLES)
+    else $error("ane_ltf_ref: the multiples and groups cover 64 taps");
   end
 
   a_load_spaced :

@@ -73,18 +73,37 @@ def ltf_phases(bw):
 
 
 def ltf_reference(bw, coarse):
-    """Sign-quantized reference as +-1 +- j: 64 samples turned by the coarse CFO, or near the
-    CFO wrap the first N/32 samples unturned."""
+    """Sign-quantized reference as +-1 +- j: the first 64 LTF samples turned by the coarse CFO."""
+    step = signed32(coarse) >> (32 - TURN_BITS)
+    j = np.arange(TAPS)
+    phi = ((ltf_phases(bw) << (TURN_BITS - PHASE_BITS)) + j * step) % (1 << TURN_BITS)
+    quadrant = phi >> (TURN_BITS - 2)
+    return np.where((quadrant == 1) | (quadrant == 2), -1, 1) + 1j * np.where(quadrant >= 2, -1, 1)
+
+
+def wrap_hypothesis(bw, coarse):
+    """Near the CFO wrap, the other side of the wrap: its offset from the coarse CFO as an NCO
+    step, and the reference of that hypothesis. Otherwise None."""
     n_fft = MODES[bw][0]
     log2_n = n_fft.bit_length() - 1
     step = signed32(coarse) >> (32 - TURN_BITS)
     limit = SAFE_TONES << (TURN_BITS - log2_n)
-    turned = -limit <= step <= limit
-    j = np.arange(TAPS)
-    phi = ((ltf_phases(bw) << (TURN_BITS - PHASE_BITS)) + j * (step if turned else 0)) % (1 << TURN_BITS)
-    quadrant = phi >> (TURN_BITS - 2)
-    ref = np.where((quadrant == 1) | (quadrant == 2), -1, 1) + 1j * np.where(quadrant >= 2, -1, 1)
-    return ref if turned else ref[: n_fft // 32]
+    if -limit <= step <= limit:
+        return None
+    # The reference turned 16 tones further is approximated by turning each group of N/64
+    # samples, a quarter turn per group, and nothing within a group.
+    sign = -1 if step > 0 else 1
+    group = np.arange(TAPS) // (n_fft // 64)
+    ref = ltf_reference(bw, coarse) * (1j ** ((sign * group) % 4))
+    return wrap32(sign * (16 << (32 - log2_n))), ref
+
+
+def correlate(x, ref):
+    count = len(x) - len(ref) + 1
+    vec = np.zeros((count, 4), dtype=complex)
+    for k in range(len(ref)):
+        vec += x[k:k + count] * np.conj(ref[k])
+    return vec
 
 
 def wrap32(value):
@@ -141,40 +160,51 @@ def fine_timing(samples, mask, bw, det_index, window, coarse):
     """Fine timing model. Returns (found, T0 index, total CFO) with indices into samples."""
     n_fft = MODES[bw][0]
     log2_n = n_fft.bit_length() - 1
-    ref = ltf_reference(bw, coarse)
-    taps = len(ref)
     x = samples * np.array([(mask >> a) & 1 for a in range(4)])[None, :]
-    count = len(x) - taps + 1
-    vec = np.zeros((count, 4), dtype=complex)
-    for k in range(taps):
-        vec += x[k:k + count] * np.conj(ref[k])
-    metric = np.sum(np.abs(vec), axis=1)
+    vecs = [correlate(x, ltf_reference(bw, coarse))]
+    offsets = [0]
+    other = wrap_hypothesis(bw, coarse)
+    if other is not None:
+        vecs.append(correlate(x, other[1]))
+        offsets.append(other[0])
+    metrics = [np.sum(np.abs(vec), axis=1) for vec in vecs]
+    count = len(metrics[0])
 
+    # Each hypothesis keeps its own peak, and the larger one is followed to the second peak
     win_end = det_index + (window << (log2_n - 6))
-    peak_val, peak_pos, early = 0.0, None, None
-    threshold = 0.0
+    peak_val = [0.0] * len(vecs)
+    peak_pos = [None] * len(vecs)
+    early = None
     for label in range(det_index, count):
-        value = metric[label]
-        if label < win_end and value > peak_val:
-            peak_val, peak_pos, early = value, label, None
-            threshold = peak_val * 9 / 16
+        new_peak = False
+        for h, metric in enumerate(metrics):
+            if label < win_end and metric[label] > peak_val[h]:
+                peak_val[h], peak_pos[h] = metric[label], label
+                new_peak = True
+        if new_peak:
+            early = None
             continue
-        if peak_pos is None:
+        if all(pos is None for pos in peak_pos):
             if label >= win_end:
                 return False, None, None
             continue
-        if label >= peak_pos + n_fft - BACK_SPAN and early is None and value >= threshold:
+        sel = 1 if len(vecs) == 2 and peak_val[1] > peak_val[0] else 0
+        value = metrics[sel][label]
+        threshold = peak_val[sel] * 9 / 16
+        if label >= peak_pos[sel] + n_fft - BACK_SPAN and early is None and value >= threshold:
             early = label - n_fft
-        if label == peak_pos + n_fft:
-            if not (4 * value >= 3 * peak_val and 3 * value <= 4 * peak_val):
+        if label == peak_pos[sel] + n_fft:
+            if not (4 * value >= 3 * peak_val[sel] and 3 * value <= 4 * peak_val[sel]):
                 return False, None, None
-            z = np.sum(vec[label] * np.conj(vec[peak_pos]))
+            vec = vecs[sel]
+            z = np.sum(vec[label] * np.conj(vec[peak_pos[sel]]))
             fine = signed32(angle16(z) << (16 - log2_n))
-            diff = (fine - coarse) & 0xFFFFFFFF
+            base = wrap32(coarse + offsets[sel])
+            diff = (fine - base) & 0xFFFFFFFF
             width = 32 - log2_n
             wrapped = diff & ((1 << width) - 1)
             if wrapped >> (width - 1):
                 wrapped -= 1 << width
-            t0 = early if early is not None else peak_pos
-            return True, t0, wrap32(coarse + wrapped)
+            t0 = early if early is not None else peak_pos[sel]
+            return True, t0, wrap32(base + wrapped)
     return False, None, None
