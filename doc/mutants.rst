@@ -149,6 +149,11 @@ build or ran into the limit. Rows 16 and 24 had moved by one and three lines
 after later edits of their files. The symbol buffer drew no line in this
 draw.
 
+The fine-timing unit was later rewritten and row 16's line disappeared, so
+row 16 left the table. A second draw (``draw.py --drop 16 --units sync
+--control 0 --data 1 --seed 2``) added row 31 in the same unit. It was
+committed before it ran, and ``run.py --ids 31`` killed it.
+
 .. list-table::
    :header-rows: 1
 
@@ -248,12 +253,6 @@ draw.
      - ``ane_herm_inv.sv:137``
      - ``'0`` to ``'1``
      - killed
-   * - 16
-     - sync
-     - data
-     - ``ane_fine_timing.sv:99``
-     - register holds
-     - killed
    * - 17
      - demapper
      - data
@@ -336,6 +335,12 @@ draw.
      - common_fifo
      - data
      - ``ane_fifo.sv:123``
+     - register holds
+     - killed
+   * - 31
+     - sync
+     - data
+     - ``ane_ltf_corr.sv:44``
      - register holds
      - killed
 
