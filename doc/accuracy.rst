@@ -37,30 +37,30 @@ same channel and noise, never an absolute number.
      - Mean over 6 channels
      - Worst change
    * - Double precision
-     - -24.90
+     - -24.97
      - 0
    * - FFT noise at 55 dB SQNR
-     - -24.84
+     - -24.88
      - 0.17
    * - Equalized tones rounded to the Q8 grid
-     - -24.90
+     - -24.97
      - 0.00
    * - Weights with a 12-bit mantissa per tone and stream
-     - -24.88
-     - 0.04
+     - -24.96
+     - 0.01
    * - Weights with a 16-bit mantissa
-     - -24.90
+     - -24.97
      - 0.00
    * - FFT at 55 dB, Q8 grid and 16-bit weights together
-     - -24.84
+     - -24.88
      - 0.17
    * - Acquired timing and CFO instead of genie
-     - -24.90
+     - -24.97
      - 0.00
 
 At the bottom of the input range (-30 dBFS) the 12-bit input costs about
-1.1 dB against -15 dBFS in the double-precision model itself, and the fixed
-point steps change the EVM by at most 0.11 dB. The Q8 grid costs nothing
+1.0 dB against -15 dBFS in the double-precision model itself, and the fixed
+point steps change the EVM by at most 0.13 dB. The Q8 grid costs nothing
 measurable, because a 4096-QAM level step is 512 grid units. The design
 writes weights with a 16-bit mantissa, and 12 bits would already do.
 
@@ -100,14 +100,15 @@ that step on its own, either in the model run above or on the unit named.
      - the tracker's algorithm run in the model on the cases of
        ``test-top_bpsk_80``, ``test-top_mixed_80`` and ``test-top_mixed_160``
        (0.10, 0.02 and 0.02 dB, backend page)
-   * - Estimator smoothing
-     - weights 1/4, 1/2, 1/4 against the model's equal weights
-     - 0.05
-     - top-level runs at 80 MHz (backend page)
    * - Total
      -
-     - 0.32
+     - 0.27
      -
+
+The channel estimator has no row, because the model now uses the
+estimator's own rules (the specification's phase and slope sums and its
+1/4, 1/2, 1/4 smoothing), so only the estimator's word lengths remain. They
+show in the distance to the model in the top-level table below.
 
 The FFT bound is the largest item and uses about a third of the margin.
 The design's own FFT is far better than that bound at the top of the input
@@ -294,7 +295,8 @@ Top-level EVM
 
 The top-level tests measure the EVM of the DATA tones on the debug tap
 against the ideal points, and the model's EVM on the same samples. The limit
-is the model's EVM plus 0.5 dB. The table gives the latest run of each test.
+is the model's EVM plus 0.5 dB. The table gives the latest run of each test,
+all with the present model and ``BUILD=build/v5``.
 
 .. list-table:: Tap EVM over the DATA tones, dB
    :header-rows: 1
@@ -306,53 +308,59 @@ is the model's EVM plus 0.5 dB. The table gives the latest run of each test.
      - Distance to the model
    * - ``make test-top_bpsk_80``
      - -34.25
-     - -34.47
-     - -33.97
-     - -47.5
+     - -34.41
+     - -33.91
+     - -48.5
    * - ``make test-top_mixed_80``
      - -38.29
-     - -38.49
-     - -37.99
-     - -51.4
+     - -38.45
+     - -37.95
+     - -52.4
    * - ``make test-top_mixed_160``
      - -38.65
-     - -38.74
-     - -38.24
-     - -52.9
+     - -38.70
+     - -38.20
+     - -54.0
    * - ``make test-top_mixed_320``
      - -44.47
-     - -44.58
-     - -44.08
-     - -59.1
+     - -44.53
+     - -44.03
+     - -60.5
    * - ``make test-top_backpressure``
      - -43.96
      - -44.12
      - -43.62
-     - -57.6
+     - -59.6
    * - ``make test-top_mimo_4x4``
      - -25.08
-     - -25.29
-     - -24.79
-     - -39.4
+     - -25.08
+     - -24.58
+     - -46.9
    * - ``make test-top_mimo_2x2``
      - -35.15
-     - -34.38
-     - -33.88
-     - -41.1
+     - -35.18
+     - -34.68
+     - -57.0
    * - ``make test-top_three_ppdu``
      - -32.17
-     - -32.08
-     - -31.58
-     - -38.9
+     - -32.38
+     - -31.88
+     - -48.6
    * - ``make test-top_stall_80``
      - -38.64
-     - -38.77
-     - -38.27
-     - -52.0
+     - -38.75
+     - -38.25
+     - -53.0
+   * - ``make test-top_throughput_short``
+     - -25.82
+     - -25.85
+     - -25.35
+     - -47.4
 
 ``make test-top_mimo_4x4`` is the accuracy target's case: one PPDU of four
 4096-QAM streams at 40 dB SNR on a 16-tap i.i.d. Rayleigh channel at 80 MHz,
-CP 1/16, three data symbols. The design is 0.21 dB worse than the model
-there, inside the 0.5 dB. The test still fails on its soft-bit sign check
-(known issues). The 4x4 cases at 320 MHz and at +-20 ppm, and the
-multi-channel average of the budget run at the top level, have not been run.
+CP 1/16, three data symbols. The design's EVM equals the model's there, and
+the test passes. ``make test-top_throughput_short`` is the same kind of
+channel at 320 MHz, five copies of one PPDU of 60 symbols, and the design is
+0.03 dB worse than the model there. The 4x4 cases at +-20 ppm and the
+multi-channel average of the budget run at the top level have not been run.

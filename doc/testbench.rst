@@ -84,6 +84,15 @@ and TDATA zero, stream 0, TLAST set, and belong to an open PPDU that the case
 allows to end with a reason other than 0. A reset closes the open PPDU
 without a check.
 
+**Sign comparison.** The soft bits of every DATA symbol and stream, and of
+every header request, are compared with the model's line in ``llr.txt``. A
+soft bit of 0 is the specification's rounding of a value within 0.5 of zero,
+and under ``LLR = ln(P(b = 0) / P(b = 1))`` it favours neither bit. A design
+0 therefore never counts as a wrong sign, and the model leaves its own soft
+bits that round to 0 out of the sure set. When a symbol has a wrong sign or
+a design 0 among its sure bits, the testbench prints both counts. The
+hard-decision count against the bits sent reads a 0 as bit 0.
+
 **Report reader.** ``i_rpt_tready`` is high in ``RPT_READY_PCT`` percent of
 the cycles. When the summary sets ``rpt_hold``, it stays low until the front
 end has played the file and the soft-bit stream is idle. Each report is
@@ -115,7 +124,8 @@ Checks and bounds
 
    * - Check
      - Bound
-   * - Sure soft bits of the wrong sign, summed over the run
+   * - Sure soft bits of the wrong sign, summed over the run (a design 0
+       is of neither sign)
      - ``sure_mismatch_max`` of the summary, times ``repeat``
    * - Hard-decision errors against the bits sent
      - twice the model's errors plus the bound above
@@ -305,11 +315,13 @@ with 100 % ready by default. Under Verilator, ``$error`` stops the run unless
 Results
 -------
 
-The table gives the latest run of every top-level test, seventeen tests with
-``make -j2`` on a shared 8-core machine. Together they took 2 minutes 5 s of
-wall time, stimulus generation included. Earlier runs on a busier machine
-ran at 1,500 to 4,500 cycles per second. The set is 1.75 million cycles, so
-at 3,000 cycles per second and job it needs about 5 minutes on two cores.
+The table gives the latest run of every top-level test, seventeen tests run
+with ``BUILD=build/v5`` and ``make -j4`` in three batches on a shared 8-core
+machine, after the model took the estimation rules of the specification and
+the sign rule above. Other simulations shared the machine, so the wall times
+are long. Earlier runs on a busier machine ran at 1,500 to 4,500 cycles per
+second. The set is 1.75 million cycles, so at 3,000 cycles per second and
+job it needs about 5 minutes on two cores.
 
 .. list-table::
    :header-rows: 1
@@ -320,31 +332,31 @@ at 3,000 cycles per second and job it needs about 5 minutes on two cores.
      - Result
    * - ``test-top_bpsk_80``
      - 84,131
-     - 12.2
+     - 23.4
      - pass
    * - ``test-top_mixed_80``
      - 143,027
-     - 14.1
+     - 33.4
      - pass
    * - ``test-top_mixed_160``
      - 143,029
-     - 13.1
+     - 38.3
      - pass
    * - ``test-top_mixed_320``
      - 143,030
-     - 13.1
+     - 31.8
      - pass
    * - ``test-top_backpressure``
      - 132,803
-     - 14.2
+     - 23.4
      - pass
    * - ``test-top_reset``
      - 111,144
-     - 13.0
+     - 24.5
      - pass
    * - ``test-top_bad_crc``
      - 78,371
-     - 10.7
+     - 22.9
      - pass
    * - ``test-top_registers``
      - 556
@@ -352,46 +364,44 @@ at 3,000 cycles per second and job it needs about 5 minutes on two cores.
      - pass
    * - ``test-top_mimo_4x4``
      - 40,787
-     - 7.7
-     - fail, 62 sure soft bits of the wrong sign (bound 54), tap EVM
-       -25.08 dB within the limit -24.79 dB
+     - 15.4
+     - pass
    * - ``test-top_mimo_2x2``
      - 75,779
-     - 7.3
+     - 19.4
      - pass
    * - ``test-top_hdr_timeout``
      - 127,907
-     - 9.7
+     - 25.0
      - pass
    * - ``test-top_truncated``
      - 87,011
-     - 7.2
+     - 23.1
      - pass, with an abort beat
    * - ``test-top_rpt_overflow``
      - 163,052
-     - 9.3
+     - 22.0
      - pass, two reports dropped and counted
    * - ``test-top_commit``
      - 84,131
-     - 7.1
-     - fail, every testbench check passes but the design's ingress power
-       assertion fires at the commit
+     - 20.0
+     - pass
    * - ``test-top_cfo_wrap``
      - 163,043
-     - 12.5
-     - fail, every PPDU received, ``T0`` up to 118 samples early
+     - 21.7
+     - pass
    * - ``test-top_three_ppdu``
      - 88,739
-     - 8.6
+     - 22.5
      - pass, PPDU 2 aborted as an overflow and reported before PPDUs 0 and 1
    * - ``test-top_stall_80``
      - 84,131
-     - 6.0
+     - 21.0
      - pass, PPDU B received
 
-``dv/known_issues.txt`` lists the failing tests. The design changed while
-these runs were made, so an earlier run of the same tests gave other
-verdicts. The testbench alone compiled under both simulators, and slang
-elaborates it with the whole design without warnings. Not run yet: the
-remaining MIMO and corner cases of the model and the Verilator build on the
-whole design.
+``dv/known_issues.txt`` lists the failing tests, and none of these
+seventeen is among them now. Slang elaborates the testbench with the whole
+design without warnings. The testbench alone compiled under Verilator before
+the sign rule was added, and it has not been built under Verilator since.
+Not run yet: the remaining MIMO and corner cases of the model and the
+Verilator build on the whole design.

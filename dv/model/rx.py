@@ -17,7 +17,7 @@ DEFAULT_OPTIONS = {
     "ant_mask": 0xF,
     "llr_shift": 4,
     "smooth": "auto",           # True, False or "auto" (bypass on low ramp coherence)
-    "smooth_coherence": 0.8,
+    "smooth_thresh": 13107,     # bypass when 1 - rho exceeds this over 2^16
     "det_threshold": 0.5,
     "det_window": 4,            # correlation window in STF periods
     "det_plateau": 2,           # plateau in STF periods
@@ -39,7 +39,8 @@ class RxPpdu:
     reason: int
     hdr_bits: np.ndarray
     fields: dict
-    sigma2: float = 0.0
+    sigma2: float = 0.0         # noise variance of the MIMO pass
+    hdr_sigma2: float = 0.0     # noise variance of the header pass
     hdr_x: np.ndarray = None    # (n_data,) equalized HDR data tones
     hdr_soft: np.ndarray = None
     hdr_sinr: np.ndarray = None
@@ -219,47 +220,67 @@ class Windows:
 
 
 def integer_cfo(y1, num):
-    """Tone shift of LTF1 among -16, 0, +16 by differential correlation."""
+    """Tone shift of LTF1 among -16, 0, +16, its winning correlation and the energy under it.
+
+    y1 holds LTF1 on tones -k_max - 16 .. k_max + 16.
+    """
     tones = np.arange(-num.k_max - 16, num.k_max + 17)
     occ = num.occupied
     pairs = occ[:-1][np.diff(occ) == 1]
     reference = air.ltf_at(num.bw_mhz, pairs) * air.ltf_at(num.bw_mhz, pairs + 1)
-    best, best_metric = 0, -1.0
-    for shift in (-16, 0, 16):
+    best = None
+    for shift in (0, -16, 16):
         first = pairs + shift - tones[0]
-        value = np.sum(y1[:, first + 1] * np.conj(y1[:, first]) * reference[None, :])
-        if abs(value) > best_metric:
-            best, best_metric = shift, abs(value)
-    return best
+        value = np.sum(y1[:, first] * np.conj(y1[:, first + 1]) * reference[None, :])
+        metric = abs(value.real) + abs(value.imag)
+        if best is None or metric > best[0]:
+            energy = np.sum(np.abs(y1[:, occ + shift - tones[0]]) ** 2)
+            best = (metric, shift, value, energy)
+    return best[1], best[2], best[3]
 
 
-def adjacent_angle(values, tones):
-    """Mean phase step per tone from adjacent tone pairs, summed over the leading axes."""
-    step = np.flatnonzero(np.diff(tones) == 1)
-    value = np.sum(values[..., step + 1] * np.conj(values[..., step]))
-    total = np.sum(np.abs(values) ** 2)
-    return np.angle(value), abs(value) / max(total, 1e-30)
+def ltf_phase_slope(y1, y2, num):
+    """Common phase and slope per tone between the LTF copies.
+
+    They come from sum Z[k] Z[-k] and sum Z[k] Z*[k - D] over the upper half band.
+    """
+    occ = num.occupied
+    z = dict(zip(occ.tolist(), np.sum(y2 * np.conj(y1), axis=0)))
+    upper = occ[occ > 0]
+    distance = num.k_max + 2
+    mirror = sum(z[k] * z[-k] for k in upper.tolist())
+    shifted = sum(z[k] * np.conj(z[k - distance]) for k in upper.tolist() if k - distance in z)
+    return np.angle(mirror) / 2.0, np.angle(shifted) / distance
 
 
-def smooth(h, tones, ramp, options):
-    """Three-tone smoothing with the ramp removed; tones at a gap average what they have."""
-    if options["smooth"] is False:
+def second_difference_noise(y1, y2, ltf, num):
+    """Header-pass noise variance from the second difference of (Y1 - Y2) L per half band."""
+    occ = num.occupied
+    v = (y1 - y2) * ltf[None, :]
+    inner = np.flatnonzero(~np.isin(occ, end_tones(num)))
+    e = v[:, inner] - 0.5 * (v[:, inner - 1] + v[:, inner + 1])
+    return np.sum(np.abs(2.0 * e) ** 2) / (12.0 * y1.shape[0] * len(inner))
+
+
+def end_tones(num):
+    return [-num.k_max, -2, 2, num.k_max]
+
+
+def smooth(h, num, enabled):
+    """Weights 1/4, 1/2, 1/4 over the occupied tones, the end tones of each half band unsmoothed."""
+    if not enabled:
         return h
-    rotation = np.exp(-1j * ramp * tones)
-    flat = h * rotation
-    position = {int(k): i for i, k in enumerate(tones)}
-    total = flat.copy()
-    count = np.ones(len(tones))
-    for neighbor in (-1, 1):
-        index = np.array([position.get(int(k) + neighbor, -1) for k in tones])
-        has = index >= 0
-        total[..., has] += flat[..., index[has]]
-        count[has] += 1
-    return total / count / rotation
+    occ = num.occupied
+    inner = np.flatnonzero(~np.isin(occ, end_tones(num)))
+    out = h.copy()
+    out[..., inner] = 0.25 * h[..., inner - 1] + 0.5 * h[..., inner] + 0.25 * h[..., inner + 1]
+    return out
 
 
-def phase_plane(a, b, tones, elapsed, n_fft):
-    return (a + b * np.asarray(tones)) * elapsed / n_fft
+def predicted_phase(prior, offset, tones, n_fft):
+    """Phase of tone k in the window at offset t relative to an estimate referred to N/2."""
+    elapsed = offset - n_fft / 2.0
+    return prior["omega"] * elapsed + (prior["ramp"] + prior["eps"] * elapsed) * np.asarray(tones)
 
 
 def track(z, pilots, expected, tones, weights=None):
@@ -319,30 +340,37 @@ def receive_ppdu(samples, num, t0, cfo, options, known=None):
     rssi_power = np.mean(np.sum(np.abs(samples[ants, max(begin, 0):begin + n_fft]) ** 2, axis=0))
     rssi = int(np.rint(40.0 * np.log10(max(rssi_power, 1e-30))))
 
-    # Integer CFO on LTF1
+    # Integer CFO, delay ramp and its coherence on LTF1
     wide = np.arange(-num.k_max - 16, num.k_max + 17)
     y1_wide = windows.tones(0, wide)
-    shift = integer_cfo(y1_wide, num)
+    shift, corr, energy = integer_cfo(y1_wide, num)
     if shift:
         windows.cfo = cfo + shift / n_fft
+    ramp = -np.angle(corr)
+    coherence = abs(corr) / max(energy, 1e-30)
+    smoothing = options["smooth"]
+    if smoothing == "auto":
+        smoothing = 1.0 - coherence <= options["smooth_thresh"] / 2.0 ** 16
     occ = num.occupied
     ltf = air.ltf_at(num.bw_mhz, occ)
+    unramp = np.exp(-1j * ramp * occ)[None, :]
 
-    # LTF: residual CFO and slope, average, noise variance
-    y1 = windows.tones(0, occ)
-    y2 = windows.tones(n_fft, occ)
-    cross = np.sum(y2 * np.conj(y1), axis=0)
-    slope, _ = adjacent_angle(cross, occ)
-    common = np.angle(np.sum(cross * np.exp(-1j * slope * occ)))
-    turn = np.exp(-1j * phase_plane(common, slope, occ, n_fft, n_fft))
-    h_ltf = 0.5 * (y1 + y2 * turn[None, :]) * ltf[None, :]
-    sigma2 = np.sum(np.abs(y2 * turn[None, :] - y1) ** 2) / (2.0 * len(ants) * len(occ))
-    ramp, coherence = adjacent_angle(h_ltf, occ)
-    if options["smooth"] == "auto":
-        options = dict(options, smooth=coherence >= options["smooth_coherence"])
-    h_ltf = smooth(h_ltf, occ, ramp, options)
+    # Residual CFO and slope between the LTF copies
+    y1 = windows.tones(0, occ)[ants]
+    y2 = windows.tones(n_fft, occ)[ants]
+    common, slope = ltf_phase_slope(y1, y2, num)
+    prior = {"omega": common / n_fft, "eps": slope / n_fft, "ramp": ramp}
 
-    # Header pass
+    # Header pass: plain average of the copies, which lands on their midpoint
+    h_ltf = np.zeros((4, len(occ)), complex)
+    h_ltf[ants] = smooth(0.5 * (y1 + y2) * ltf[None, :] * unramp, num, smoothing)
+    hdr_sigma2 = second_difference_noise(y1, y2, ltf, num)
+
+    # Noise pass: LTF2 turned back by the measured phase and slope
+    turned = y2 * np.exp(-1j * (common + slope * occ))[None, :]
+    sigma2 = np.sum(np.abs(y1 - turned) ** 2) / (2.0 * len(ants) * len(occ))
+
+    # HDR symbol
     data_tones = num.data
     pilot_tones = num.pilots
     data_index = np.searchsorted(occ, data_tones)
@@ -351,11 +379,11 @@ def receive_ppdu(samples, num, t0, cfo, options, known=None):
     h0 = h_ltf
     gain = np.sum(np.abs(h0) ** 2, axis=0)
     x_hdr = np.sum(np.conj(h0) * y_hdr, axis=0) / gain
-    x_hdr *= np.exp(-1j * phase_plane(common, slope, occ, num.hdr_start(), n_fft))
+    x_hdr *= np.exp(-1j * predicted_phase(prior, num.hdr_start(), occ, n_fft))
     correction = track(x_hdr[None, pilot_index], pilot_tones,
                        air.pilot_values(num.bw_mhz, 0, 0)[None, :], occ)
     x_hdr = x_hdr * np.exp(-1j * correction)
-    hdr_sinr = gain / sigma2
+    hdr_sinr = gain / max(hdr_sigma2, 1e-30)
     x_hdr = q8(x_hdr, 1, options["q8"])
     hdr_soft, _ = soft_bits(x_hdr[None, data_index], hdr_sinr[None, data_index], 1, options["llr_shift"])
     hdr_soft = hdr_soft[0]
@@ -365,11 +393,11 @@ def receive_ppdu(samples, num, t0, cfo, options, known=None):
         fields = dict(known, crc_ok=fields["crc_ok"])
 
     result = RxPpdu(t0=t0, cfo=windows.cfo, icfo=shift, rssi_qdb=rssi, reason=REASON_OK,
-                    hdr_bits=hdr_bits, fields=fields, sigma2=sigma2,
+                    hdr_bits=hdr_bits, fields=fields, sigma2=sigma2, hdr_sigma2=hdr_sigma2,
                     hdr_x=x_hdr[data_index], hdr_soft=hdr_soft,
                     hdr_sinr=hdr_sinr[data_index])
     result.info.update(common=common, slope=slope, ramp=ramp, coherence=coherence,
-                       smooth=options["smooth"])
+                       smooth=smoothing)
     if known is None:
         if not fields["crc_ok"]:
             result.reason = REASON_CRC
@@ -380,15 +408,15 @@ def receive_ppdu(samples, num, t0, cfo, options, known=None):
             return result
     n_ss, m, cp, n_sym = fields["n_ss"], air.MOD_BITS[fields["modulation"]], fields["cp"], fields["n_sym"]
 
-    # MLTF despreading with the predicted phase and slope
+    # MLTF derotation and despreading
     h = np.zeros((4, n_ss, len(occ)), complex)
     for symbol in range(4):
         start = num.mltf_start(symbol)
         y = windows.tones(start, occ)
-        y *= np.exp(-1j * phase_plane(common, slope, occ, start, n_fft))[None, :]
+        y *= np.exp(-1j * predicted_phase(prior, start, occ, n_fft))[None, :]
         for stream in range(n_ss):
             h[:, stream, :] += 0.25 * air.HADAMARD[stream, symbol] * y * ltf[None, :]
-    h = smooth(h, occ, ramp, options)
+    h = smooth(h, num, smoothing)
 
     # MMSE weights per tone
     g, bias, sinr = mmse(np.transpose(h, (2, 0, 1)), sigma2, options["weight_bits"])
@@ -411,7 +439,7 @@ def receive_ppdu(samples, num, t0, cfo, options, known=None):
         start = num.data_start(symbol, cp)
         y = windows.tones(start, occ)
         x = np.einsum("tsr,rt->st", g, y) / bias.T
-        x *= np.exp(-1j * phase_plane(common, slope, occ, start, n_fft))[None, :]
+        x *= np.exp(-1j * predicted_phase(prior, start, occ, n_fft))[None, :]
         expected = np.array([air.pilot_values(num.bw_mhz, symbol + 1, stream) for stream in range(n_ss)])
         correction = track(x[:, pilot_index], pilot_tones, expected, occ)
         x = x * np.exp(-1j * correction)[None, :]

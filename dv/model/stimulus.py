@@ -229,11 +229,12 @@ def write(case, out):
             # HDR soft bits and equalized tones
             data_tones = num.data
             hdr_noise = np.sqrt(1.0 / (2.0 * np.maximum(result.hdr_sinr, 1e-30)))
-            hdr_sure = np.abs(result.hdr_x.real) >= SURE_MARGIN * hdr_noise
+            hdr_llr = rx.saturate(result.hdr_soft)
+            hdr_sure = (np.abs(result.hdr_x.real) >= SURE_MARGIN * hdr_noise) & (hdr_llr != 0)
             sure_bits += int(hdr_sure.sum())
             llr_lines.append(f"{index - 1} 2 0 0 {len(data_tones)} "
                              f"{air.bits_to_hex(ppdu.hdr_coded)} "
-                             f"{air.bits_to_hex(result.hdr_soft < 0)} {air.bits_to_hex(hdr_sure)}")
+                             f"{air.bits_to_hex(hdr_llr < 0)} {air.bits_to_hex(hdr_sure)}")
             for tone, value, ideal in zip(data_tones, result.hdr_x,
                                           air.map_bits(ppdu.hdr_coded, 1)):
                 eq_lines.append(f"{index - 1} 2 0 {tone} {int(round(value.real * 256))} "
@@ -248,13 +249,13 @@ def write(case, out):
             noise = np.sqrt(1.0 / (2.0 * np.maximum(result.sinr, 1e-30)))
             for symbol in range(ppdu.n_sym):
                 for stream_index in range(ppdu.n_ss):
-                    sure = (result.margin[symbol, stream_index]
-                            >= SURE_MARGIN * np.repeat(noise[stream_index], m))
+                    llr = result.llr[symbol, stream_index]
+                    sure = ((result.margin[symbol, stream_index]
+                             >= SURE_MARGIN * np.repeat(noise[stream_index], m)) & (llr != 0))
                     sure_bits += int(sure.sum())
                     llr_lines.append(f"{index - 1} 7 {symbol} {stream_index} {len(sure)} "
                                      f"{air.bits_to_hex(ppdu.bits[symbol, stream_index])} "
-                                     f"{air.bits_to_hex(result.soft[symbol, stream_index] < 0)} "
-                                     f"{air.bits_to_hex(sure)}")
+                                     f"{air.bits_to_hex(llr < 0)} {air.bits_to_hex(sure)}")
                 x = np.zeros((4, len(data_tones)), complex)
                 ideal = np.zeros((4, len(data_tones)), complex)
                 x[:ppdu.n_ss] = np.round(result.x[symbol] * scale)

@@ -59,6 +59,7 @@ module ane_tb_hdr_decoder
     int sum[HDR_BITS];
     bit [HDR_BITS-1:0] hdr;
     soft_vec_t sign;
+    soft_vec_t zero;
     bit crc_ok;
     int answer_latency;
     response_t response;
@@ -74,8 +75,10 @@ module ane_tb_hdr_decoder
 
     for (int j = 0; j < HDR_BITS; j++) sum[j] = 0;
     sign = '0;
+    zero = '0;
     for (int t = 0; t < soft_count; t++) begin
       sign[t] = soft_bits[t] < 0;
+      zero[t] = soft_bits[t] == 0;
       sum[t % HDR_BITS] += s7_bit(t) ? -soft_bits[t] : soft_bits[t];
     end
     for (int j = 0; j < HDR_BITS; j++) hdr[j] = sum[j] < 0;
@@ -85,7 +88,7 @@ module ane_tb_hdr_decoder
       check(hdr == ppdu_table[index].hdr,
             $sformatf("header of PPDU %0d decoded as %h, sent %h", request_ppdu, hdr,
                       ppdu_table[index].hdr));
-      compare_soft(index, int'(KIND_HDR), 0, 0, sign, soft_count);
+      compare_soft(index, int'(KIND_HDR), 0, 0, sign, zero, soft_count);
     end
 
     requests++;

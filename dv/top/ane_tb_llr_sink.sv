@@ -35,6 +35,7 @@ module ane_tb_llr_sink
   bit compare;
 
   soft_vec_t sign[N_SS_MAX];
+  soft_vec_t zero[N_SS_MAX];
   int beats_total;
   int saturated;
   longint last_beat_cycle;
@@ -134,11 +135,12 @@ module ane_tb_llr_sink
       if (beat * BEAT_LLRS + j < n_bits) begin
         value = data[LLR_W*j+:LLR_W];
         sign[stream][beat * BEAT_LLRS + j] = value < 0;
+        zero[stream][beat * BEAT_LLRS + j] = value == 0;
         if (value == 127 || value == -127) saturated++;
       end
     end
     if (beat == n_beats - 1 && compare)
-      compare_soft(index, int'(KIND_DATA), dsym, stream, sign[stream], n_bits);
+      compare_soft(index, int'(KIND_DATA), dsym, stream, sign[stream], zero[stream], n_bits);
   endfunction
 
   // Beat checks

@@ -383,12 +383,15 @@ package ane_tb_pkg;
     return 1;
   endfunction
 
-  // Compare the signs of one symbol and stream with the model's line
+  // Compare the signs of one symbol and stream with the model's line. A soft bit
+  // of 0 has no sign, so a design 0 never counts against a sure bit.
   function automatic void compare_soft(int index, int kind, int dsym, int stream,
-                                       soft_vec_t design_sign, int n_bits);
+                                       soft_vec_t design_sign, soft_vec_t design_zero,
+                                       int n_bits);
     llr_exp_t expected;
     soft_vec_t mask;
     int mismatches;
+    int zeros;
     bit [31:0] key;
     key = llr_key(index, kind, dsym, stream);
     if (!llr_table.exists(key)) return;
@@ -398,16 +401,17 @@ package ane_tb_pkg;
                     index, kind, dsym, stream, n_bits, expected.n_bits));
     mask = '0;
     for (int n = 0; n < expected.n_bits; n++) mask[n] = 1'b1;
-    mismatches = $countones((design_sign ^ expected.sign) & expected.sure & mask);
+    mismatches = $countones((design_sign ^ expected.sign) & ~design_zero & expected.sure & mask);
+    zeros = $countones(design_zero & expected.sure & mask);
     soft_bits_checked += expected.n_bits;
     sure_bits_checked += $countones(expected.sure & mask);
     sure_mismatches += mismatches;
     design_bit_errors += $countones((design_sign ^ expected.tx) & mask);
     model_bit_errors += $countones((expected.sign ^ expected.tx) & mask);
     symbols_compared++;
-    if (mismatches != 0)
-      $display("PPDU %0d kind %0d symbol %0d stream %0d: %0d sure soft bits of the wrong sign",
-               index, kind, dsym, stream, mismatches);
+    if (mismatches != 0 || zeros != 0)
+      $display("PPDU %0d kind %0d symbol %0d stream %0d: sure soft bits %0d wrong sign, %0d zero",
+               index, kind, dsym, stream, mismatches, zeros);
   endfunction
 
   // Signed difference modulo 2^32
