@@ -32,11 +32,17 @@ written from the documents alone, without the RTL. It has four parts.
 
 The receiver follows the specification step by step: detection by the
 lag N/16 autocorrelation, fine timing on the earliest path, fine CFO from the
-two LTF copies, windows N/64 samples early, the integer CFO check on LTF1,
-residual CFO and slope removal between the LTF copies, the noise variance
-from their difference, derotated MLTF despreading, MMSE weights with
-unbiasing and the SINR of the specification, pilot tracking of common phase
-and slope per symbol, and the max-log soft bit formula.
+two LTF copies, windows N/64 samples early, and then the nine steps of the
+channel estimation in floating point. The delay ramp and its coherence come
+from LTF1, the residual CFO and slope from ``sum Z[k] Z[-k]`` and
+``sum Z[k] Z*[k - D]``, the header pass from the plain average of the copies
+with its second-difference noise, and the MIMO pass from the noise pass and
+the derotated, despread MLTF. Both passes are smoothed with weights 1/4, 1/2,
+1/4 and end tones left alone. They keep the ramp removed, so the predicted
+phase of each window takes it off the equalized tones together with the
+residual CFO and slope. MMSE weights with unbiasing and
+the SINR of the specification, pilot tracking of common phase and slope per
+symbol and the max-log soft bit formula follow.
 
 Stimulus is generated per case into the build folder and never committed:
 
@@ -139,9 +145,11 @@ bit ``n`` of the symbol in bit ``n``, which is bit ``n mod 48`` of beat
 ``c[t]``), ``sign`` is 1 where the model's soft bit is negative, and ``sure``
 is 1 where the model's equalized tone lies further from that bit's decision
 boundary than ``sure_margin`` times the tone's noise per axis,
-``1 / sqrt(2 SINR)``, on the unit-power scale. The testbench must find the
-sign of every sure soft bit equal to the model's, allowing
-``sure_mismatch_max`` disagreements.
+``1 / sqrt(2 SINR)``, on the unit-power scale. The model's soft bit here is
+the specification's, rounded and then saturated. A soft bit that rounds to 0
+says nothing about the bit (``LLR = ln(P(b = 0) / P(b = 1))`` is 0), so it
+is never sure. The testbench must find the sign of every sure soft bit equal
+to the model's, allowing ``sure_mismatch_max`` disagreements.
 
 ``eq.txt`` holds one line per data tone of every HDR and DATA symbol, in the
 debug tap's order: ``index kind dsym tone`` then the model's equalized tone
@@ -217,6 +225,176 @@ The cases live in ``dv/tests/cases/``.
        160 MHz, and 4x4 4096-QAM at 320 MHz played back to back, 5 times
        with 60 symbols and 50 times with 200 symbols
 
+Targets
+-------
+
+The requirement's three targets are measured at the top level by the target
+monitor ``ane_tb_targets``, which the testbench enables with ``+TARGETS``.
+From each PPDU's ``T0`` in ``ppdu.txt`` it places the last sample of MLTF4
+(8.25 N samples after ``T0``) and the last sample of every data symbol, and
+it notes the cycle in which each of them is accepted. The positions are
+stretched by the PPDU's length in ``ppdu.txt``, which carries the sampling
+offset. The monitor then measures two figures:
+
+* the weight time, from the last MLTF4 sample to the rise of the MIMO-pass
+  flag of the PPDU's weight bank. This flag (``wflag`` in ``ane_ofdmrx``) is
+  the only probe inside the block, because no port shows the end of a weight
+  pass. A flag belongs to the latest MLTF4, and its bank must be the low bit
+  of the PPDU number that the header request carried.
+* the latency of each data symbol, from its last sample to the accepted beat
+  that has ``last_beat`` set on the symbol's last stream. The decoder is
+  always ready in these tests.
+
+The limits are one data symbol period P for the weight time and 2P + 360
+cycles for the latency. In cycles of the 360 MHz clock P is 2448, 2592 and
+2880 at CP 1/16, 1/8 and 1/4, at every bandwidth. The 2048-point weight time
+is reported and not checked, because the architecture cannot meet it with an
+SDF FFT. The monitor also counts the soft-bit beats of every data symbol
+against n_ss times the beats per symbol, counts samples offered while
+``o_s_tready`` is low, and checks that every sample of every pass was
+accepted. With ``+TARGETS_TIMING_REPORT`` the two timing figures are printed
+but not checked. The throughput runs use it and leave the timing verdict to
+the timing tests. Each run writes one line per received PPDU to
+``targets.txt`` in its build folder: index, pass, bandwidth, CP, streams,
+weight time and its limit, worst latency and its limit.
+
+Timing figures
+~~~~~~~~~~~~~~
+
+Every figure is in clock cycles and was measured by the make target named.
+The latency was the same on every data symbol of a PPDU except the last one
+at 2048 points, which is flushed and comes out after about 4210 cycles at
+every CP.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Make target
+     - MHz
+     - CP
+     - Streams
+     - Weight time
+     - Limit
+     - Worst latency
+     - Limit
+   * - ``test-top_targets_80``
+     - 80
+     - 1/16, 1/8, 1/4
+     - 1
+     - 1119
+     - 2448, 2592, 2880
+     - 1228
+     - 5256, 5544, 6120
+   * - ``test-top_targets_160``
+     - 160
+     - 1/16, 1/8, 1/4
+     - 1
+     - 2112
+     - 2448, 2592, 2880
+     - 2221
+     - 5256, 5544, 6120
+   * - ``test-top_targets_4x4``
+     - 160
+     - 1/8
+     - 4
+     - 2112
+     - 2592
+     - 2224
+     - 5544
+   * - ``test-top_targets_320``
+     - 320
+     - 1/16
+     - 1
+     - **4493**
+     - 2448
+     - 4602
+     - 5256
+   * - ``test-top_targets_320``
+     - 320
+     - 1/8
+     - 1
+     - **4637**
+     - 2592
+     - 4746
+     - 5544
+   * - ``test-top_targets_320``
+     - 320
+     - 1/4
+     - 1
+     - **4925**
+     - 2880
+     - 5034
+     - 6120
+   * - ``test-top_throughput_short``
+     - 320
+     - 1/16
+     - 4
+     - **4493**
+     - 2448
+     - 4605
+     - 5256
+
+Figures in bold miss their limit. Only the 2048-point weight time misses,
+by 2045 cycles at every CP, and it is the known miss of the architecture.
+MLTF4 leaves the SDF FFT only when the DATA 0 window has been fed behind it,
+so the weight time is one data symbol period plus the 1920-tone MIMO pass
+and about 125 cycles of pipeline. The latency leaves 654, 798 and 1086
+cycles of margin at 2048 points, and more than 3000 at the smaller sizes.
+
+Sustained throughput
+~~~~~~~~~~~~~~~~~~~~
+
+The throughput cases play one PPDU of 4x4 4096-QAM at 320 MHz and CP 1/16
+back to back. The case has no gap after the PPDU, so the 8 us tail and the
+next copy's 8 us lead make the 16 us gap of the requirement. The decoder is
+always ready.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Make target
+     - PPDUs x symbols
+     - Cycles
+     - Wall time
+     - Cycles per second
+     - Samples dropped
+     - Soft bits
+     - Result
+   * - ``test-top_throughput_short``
+     - 5 x 60
+     - 874,076
+     - 91 s
+     - 9,570
+     - 0
+     - all delivered
+     - passes, no sure soft bit of the wrong sign (bound 20,830)
+   * - ``make throughput``
+     - 50 x 200
+     - 25,863,836
+     - 809 s
+     - 32,000
+     - 0
+     - all delivered
+     - passes, 555,600 sure soft bits of the wrong sign against 678,000
+
+Both runs meet the throughput target. No sample met ``o_s_tready`` low, and
+every data symbol of every PPDU delivered all its beats. The full run was
+run with ``make throughput``, and it passed every check of the testbench.
+The weight time (4493 cycles) and the worst latency (4605 cycles) were the
+same on all 50 PPDUs. That run used the model from before it took the
+estimation rules of the specification (reference model above) and has not
+been repeated since.
+``test-top_throughput_short`` was run with the present model. Its tap EVM is
+-25.82 dB against the model's -25.85 dB, and 2,380 of its 20.8 million sure
+soft bits came out as 0 from the design, which the sign check does not
+count.
+
+The simulator's speed, from the testbench's speed line, was 32,000 cycles
+per second on the full run and 9,570 to 24,300 cycles per second on the
+short run, while other simulations shared the machine. At those speeds the
+25.9 million cycles of the full run take 14 to 45 minutes, plus about a
+minute and a half for the stimulus, so the run stays outside ``make test``.
+
 Model choices
 -------------
 
@@ -228,11 +406,12 @@ of its search. A reference that long no longer survives a coarse CFO that is
 16 tones off, so when the coarse CFO is within one tone of the wrap we try it
 and its two 16-tone neighbours and keep the strongest peak. The packet
 detector uses a window of 4 STF periods, a threshold of half the energy and a
-plateau of 2 periods. RSSI is measured over the STF. Smoothing averages each
-tone with its neighbours at a distance of one tone, after removing the LTF
-ramp, and is bypassed when the ramp coherence is below 0.8. The SNR report is
-the linear mean of the per-tone MMSE SINR over data tones. The report's CFO is
-the offset itself (positive for a carrier above nominal), not its negation.
+plateau of 2 periods. RSSI is measured over the STF. The ramp coherence
+divides the winning LTF1 correlation by the energy of LTF1 on the occupied
+tones at the winning shift, and the smoothing threshold is the register's
+reset value (13107). The SNR report is the linear mean of the per-tone MMSE
+SINR over data tones. The report's CFO is the offset itself (positive for a
+carrier above nominal), not its negation.
 
 Model self-test
 ---------------

@@ -1,10 +1,4 @@
-// Target monitor: weight timing, latency per data symbol and soft bits delivered
-//
-// Enabled by +TARGETS. It places the last MLTF4 sample and the last sample of
-// every data symbol from each PPDU's T0 and notes the cycle in which each one
-// is accepted. The weight time runs from the last MLTF4 sample to the rise of
-// the MIMO-pass flag of the PPDU's bank, and the latency of a data symbol from
-// its last sample to the accepted beat that ends its last stream.
+// Target monitor: weight time, latency per data symbol and soft bits delivered
 module ane_tb_targets
   import ane_pkg::*;
   import ane_tb_pkg::*;
@@ -16,10 +10,10 @@ module ane_tb_targets
   input  logic i_llr_tvalid,
   input  logic i_llr_tready,
   input  logic [LLR_USER_W-1:0] i_llr_tuser,
-  input  wflag_t i_wflag
+  input  logic [1:0] i_mimo_done
 );
 
-  localparam int unsigned CYCLES_PER_US = 360;
+  localparam longint CYCLES_PER_US = 360;
   localparam int unsigned SLOTS_PER_PPDU = 1024;
   localparam int unsigned PRINT_SYMBOLS_PASSES = 1;
   localparam int MLTF4_SLOT = -1;
@@ -31,6 +25,7 @@ module ane_tb_targets
   } point_t;
 
   bit enabled;
+  bit timing_checked;
   bit placed;
   string run_dir;
   point_t point_at[longint];
@@ -48,15 +43,18 @@ module ane_tb_targets
   int weight_bank[longint];
   int stray_flags;
 
+  // Off unless +TARGETS. +TARGETS_TIMING_REPORT prints the timing figures
+  // without checking them.
   initial begin
     enabled = $test$plusargs("TARGETS");
+    timing_checked = !$test$plusargs("TARGETS_TIMING_REPORT");
     if (!$value$plusargs("RUN_DIR=%s", run_dir)) run_dir = ".";
     placed = 1'b0;
     cycle = 0;
   end
 
   function automatic longint point_key(int pass, int index, int dsym);
-    return (longint'(pass) * 256 + longint'(index)) * SLOTS_PER_PPDU + longint'(dsym + 1);
+    return (longint'(pass) * 256 + longint'(index)) * SLOTS_PER_PPDU + longint'(dsym) + 1;
   endfunction
 
   function automatic longint ppdu_key(int pass, int index);
@@ -64,25 +62,25 @@ module ane_tb_targets
   endfunction
 
   // Numerology of one PPDU of the case
-  function automatic int fft_points(int index);
-    return int'(fft_size(ppdu_bw(index)));
+  function automatic longint fft_points(int index);
+    return longint'(fft_size(ppdu_bw(index)));
   endfunction
 
-  function automatic int cp_samples(int index);
-    return int'(cp_len(cp_e'(ppdu_table[index].cp), ppdu_bw(index)));
+  function automatic longint cp_samples(int index);
+    return longint'(cp_len(cp_e'(ppdu_table[index].cp), ppdu_bw(index)));
   endfunction
 
-  function automatic int symbol_period(int index);
-    int samples_per_9;
-    samples_per_9 = 2 << int'(ppdu_bw(index));
+  function automatic longint symbol_period(int index);
+    longint samples_per_9;
+    samples_per_9 = longint'(2 << int'(ppdu_bw(index)));
     return (fft_points(index) + cp_samples(index)) * 9 / samples_per_9;
   endfunction
 
-  function automatic int weight_limit(int index);
+  function automatic longint weight_limit(int index);
     return symbol_period(index);
   endfunction
 
-  function automatic int latency_limit(int index);
+  function automatic longint latency_limit(int index);
     return 2 * symbol_period(index) + CYCLES_PER_US;
   endfunction
 
@@ -101,35 +99,36 @@ module ane_tb_targets
   // Field ends from T0, stretched by the sampling offset that the PPDU's last
   // sample shows, since the case only carries T0 and the last sample
   function automatic longint from_t0(int index, longint offset);
-    int n;
-    int c;
+    longint n;
+    longint c;
     longint ppdu_end;
     real stretch;
     n = fft_points(index);
     c = cp_samples(index);
-    ppdu_end = longint'(2 * n + 25 * n / 4) + longint'(ppdu_table[index].n_sym) * longint'(n + c);
+    ppdu_end = 2 * n + 25 * n / 4 + longint'(ppdu_table[index].n_sym) * (n + c);
     stretch = real'(ppdu_table[index].last + 1 - ppdu_table[index].t0) / real'(ppdu_end);
     return ppdu_table[index].t0 + longint'(real'(offset) * stretch);
   endfunction
 
   function automatic longint mltf4_last(int index);
-    int n;
+    longint n;
     n = fft_points(index);
-    return from_t0(index, longint'(2 * n + 5 * n + n / 4 + n - 1));
+    return from_t0(index, 2 * n + 5 * n + n / 4 + n - 1);
   endfunction
 
   function automatic longint data_last(int index, int dsym);
-    int n;
-    int c;
+    longint n;
+    longint c;
     n = fft_points(index);
     c = cp_samples(index);
-    return from_t0(index, longint'(2 * n + 25 * n / 4 + c + n - 1) + longint'(dsym) * longint'(n + c));
+    return from_t0(index, 2 * n + 25 * n / 4 + c + n - 1 + longint'(dsym) * (n + c));
   endfunction
 
   function automatic void place_points();
     foreach (ppdu_table[i]) begin
       point_at[mltf4_last(i)] = '{index: i, dsym: MLTF4_SLOT};
-      for (int d = 0; d < ppdu_table[i].n_sym; d++) point_at[data_last(i, d)] = '{index: i, dsym: d};
+      for (int d = 0; d < ppdu_table[i].n_sym; d++)
+        point_at[data_last(i, d)] = '{index: i, dsym: d};
     end
     placed = 1'b1;
   endfunction
@@ -191,15 +190,16 @@ module ane_tb_targets
     end else if (enabled) begin
       if (i_s_tvalid && i_s_tready) take_sample();
       if (i_s_tvalid && !i_s_tready) dropped++;
-      for (int b = 0; b < 2; b++) if (i_wflag.mimo_done[b] && !mimo_done_r[b]) take_flag(b);
-      mimo_done_r <= i_wflag.mimo_done;
+      for (int b = 0; b < 2; b++) if (i_mimo_done[b] && !mimo_done_r[b]) take_flag(b);
+      mimo_done_r <= i_mimo_done;
       if (i_llr_tvalid && i_llr_tready) take_beat(llr_user_t'(i_llr_tuser));
     end
   end
 
-  // DUT PPDU number of a case PPDU, -1 if it made no header request
+  // Block's PPDU number of a case PPDU, -1 if it made no header request
   function automatic int dut_ppdu(int pass, int index);
-    foreach (ppdu_index[ppdu]) if (ppdu_index[ppdu] == index && ppdu_pass[ppdu] == pass) return ppdu;
+    foreach (ppdu_index[ppdu])
+      if (ppdu_index[ppdu] == index && ppdu_pass[ppdu] == pass) return ppdu;
     return -1;
   endfunction
 
@@ -213,7 +213,7 @@ module ane_tb_targets
     int worst_symbol;
     int expected_beats;
     int ppdu;
-    int limit;
+    longint limit;
     bit received;
     bit bits_complete;
 
@@ -225,7 +225,8 @@ module ane_tb_targets
     check(samples_per_pass > 0 && accepted == samples_per_pass * play_repeat,
           $sformatf("targets: %0d samples accepted, expected %0d x %0d", accepted,
                     samples_per_pass, play_repeat));
-    check(stray_flags == 0, $sformatf("targets: %0d MIMO-pass flags without an MLTF4", stray_flags));
+    check(stray_flags == 0,
+          $sformatf("targets: %0d MIMO-pass flags without an MLTF4", stray_flags));
 
     for (int pass = 0; pass < play_repeat; pass++) begin
       foreach (ppdu_table[i]) begin
@@ -254,9 +255,10 @@ module ane_tb_targets
         end else begin
           $display("targets: PPDU %0d pass %0d %0d MHz CP %s: weight time %0d cycles, limit %0d",
                    i, pass, bw_mhz(i), cp_name(i), weight, limit);
-          check(weight <= limit,
-                $sformatf("targets: PPDU %0d of pass %0d: weight time %0d cycles above %0d", i,
-                          pass, weight, limit));
+          if (timing_checked)
+            check(weight <= limit,
+                  $sformatf("targets: PPDU %0d of pass %0d: weight time %0d cycles above %0d",
+                            i, pass, weight, limit));
         end
         if (!received) continue;
 
@@ -276,9 +278,10 @@ module ane_tb_targets
                      pass, d, latency, limit);
           check(latency >= 0, $sformatf("targets: PPDU %0d of pass %0d symbol %0d: no last beat",
                                         i, pass, d));
-          check(latency <= limit,
-                $sformatf("targets: PPDU %0d of pass %0d symbol %0d: latency %0d cycles above %0d",
-                          i, pass, d, latency, limit));
+          if (timing_checked)
+            check(latency <= limit,
+                  $sformatf("targets: PPDU %0d of pass %0d symbol %0d: latency %0d above %0d",
+                            i, pass, d, latency, limit));
           check(beats.exists(key) && beats[key] == expected_beats,
                 $sformatf("targets: PPDU %0d of pass %0d symbol %0d: %0d beats, expected %0d", i,
                           pass, d, beats.exists(key) ? beats[key] : 0, expected_beats));
@@ -288,9 +291,9 @@ module ane_tb_targets
             worst_symbol = d;
           end
         end
-        $display("targets: PPDU %0d pass %0d %0d MHz CP %s %0d streams: worst latency %0d cycles at symbol %0d, limit %0d, soft bits %s",
-                 i, pass, bw_mhz(i), cp_name(i), ppdu_table[i].n_ss, worst_latency, worst_symbol,
-                 limit, bits_complete ? "complete" : "missing");
+        $display("targets: PPDU %0d pass %0d: worst latency %0d at symbol %0d, limit %0d, %s",
+                 i, pass, worst_latency, worst_symbol, limit,
+                 bits_complete ? "soft bits complete" : "soft bits missing");
         if (fd != 0)
           $fdisplay(fd, "%0d %0d %0d %s %0d %0d %0d %0d %0d", i, pass, bw_mhz(i), cp_name(i),
                     ppdu_table[i].n_ss, weight, weight_limit(i), worst_latency, limit);

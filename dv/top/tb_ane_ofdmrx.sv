@@ -212,7 +212,7 @@ module tb_ane_ofdmrx;
     .i_llr_tvalid (llr_tvalid),
     .i_llr_tready (llr_tready),
     .i_llr_tuser  (llr_tuser),
-    .i_wflag      (u_dut.wflag)
+    .i_mimo_done  (u_dut.wflag.mimo_done)
   );
 
   // The report reader is held, where the case asks for it, until every PPDU
@@ -253,9 +253,12 @@ module tb_ane_ofdmrx;
   endfunction
 
   // APB host
+  bit apb_release;
+
   task automatic apb_access(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
                             input logic [3:0] strb, output logic [31:0] rdata,
                             output logic error);
+    apb_release = 1'b0;
     psel <= 1'b1;
     penable <= 1'b0;
     pwrite <= write;
@@ -269,9 +272,19 @@ module tb_ane_ofdmrx;
     check(pready === 1'b1, $sformatf("APB %s of %h: wait state", write ? "write" : "read", addr));
     rdata = prdata;
     error = pslverr;
-    psel <= 1'b0;
-    penable <= 1'b0;
+    apb_release = 1'b1;
   endtask
+
+  // Bus release on the falling edge. Verilator 5.052 can keep the first of two
+  // non-blocking writes to PSEL in one time step when a loop runs back-to-back
+  // accesses, so the release must not share the rising edge with the next setup.
+  always @(negedge clk) begin
+    if (apb_release) begin
+      psel <= 1'b0;
+      penable <= 1'b0;
+      apb_release = 1'b0;
+    end
+  end
 
   task automatic apb_write(input logic [11:0] addr, input logic [31:0] data,
                            input logic [3:0] strb = 4'hF, input bit expect_error = 1'b0);

@@ -69,3 +69,29 @@ test-top_three_ppdu:
 # Decoder stalled for 48 us from 16 us before the end of PPDU A
 test-top_stall_80:
 	@$(call TOP_CASE,top_stall_80,flow.stall_80,14,)
+
+# Requirement targets: weight timing and latency per bandwidth and CP
+TOP_TESTS += top_targets_80 top_targets_160 top_targets_320 top_targets_4x4 top_throughput_short
+
+test-top_targets_80:
+	@$(call TOP_CASE,top_targets_80,targets.timing_80,21,+TARGETS)
+
+test-top_targets_160:
+	@$(call TOP_CASE,top_targets_160,targets.timing_160,22,+TARGETS)
+
+test-top_targets_320:
+	@$(call TOP_CASE,top_targets_320,targets.timing_320,23,+TARGETS)
+
+test-top_targets_4x4:
+	@$(call TOP_CASE,top_targets_4x4,targets.timing_4x4_160,24,+TARGETS)
+
+# Sustained throughput, reduced to five PPDUs of 60 symbols: no sample dropped
+# and every soft bit delivered. The timing figures are reported, not checked.
+test-top_throughput_short:
+	@$(call TOP_CASE,top_throughput_short,targets.throughput_short,25,+TARGETS \
+	+TARGETS_TIMING_REPORT)
+
+# The full requirement run, 50 PPDUs of 200 symbols, outside make test
+.PHONY: throughput
+throughput:
+	@$(call TOP_CASE,throughput,targets.throughput,26,+TARGETS +TARGETS_TIMING_REPORT)

@@ -14,7 +14,7 @@ CASES = {
     "timing_320": {"bw": 320, "snr_db": 35.0, "taps": 4, "seed": 63, "ppdus": EACH_CP},
     "timing_4x4_160": {"bw": 160, "snr_db": 40.0, "taps": 8, "seed": 64,
                        "ppdus": [{"n_ss": 4, "modulation": "qam64", "cp": "1/8", "n_sym": 3}]},
-    "throughput_short": dict(BACK_TO_BACK, seed=65, repeat=3,
-                             ppdus=[dict(QAM4096, n_sym=24)]),
+    "throughput_short": dict(BACK_TO_BACK, seed=65, repeat=5,
+                             ppdus=[dict(QAM4096, n_sym=60)]),
     "throughput": dict(BACK_TO_BACK, seed=66, repeat=50, ppdus=[dict(QAM4096, n_sym=200)]),
 }
