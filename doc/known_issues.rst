@@ -15,21 +15,12 @@ Failing tests
    * - Make target
      - Reason
    * - ``test-sync_earliest``
-     - ``T0`` misses the earliest path in two cases. At -1.2 MHz (multi80)
-       the coarse CFO is past 7 tones, so the unturned N/32 reference is used
-       and the peak falls on a sidelobe 100 samples late. In early320 the
-       strong early path lies 60 samples ahead, beyond the four-sample back
-       search.
-   * - ``test-top_mimo_4x4``
-     - 62 sure soft bits have the wrong sign against a bound of 54, although
-       the tap EVM (-25.08 dB) is inside its limit (-24.79 dB).
-   * - ``test-top_cfo_wrap``
-     - Every PPDU is received, but ``T0`` is 116 to 118 samples early at
-       +1.25 and +1.26 MHz and 3 to 4 samples early at +-1.24 and -1.26 MHz,
-       against a tolerance of 2.
+     - ``T0`` misses the earliest path in the early320 case. Its strong early
+       path (0.95 of the main one) lies 60 samples before the peak, beyond
+       the four-sample back search of the fine-timing unit.
 
-Missed targets
---------------
+Targets
+-------
 
 .. list-table::
    :header-rows: 1
@@ -38,20 +29,25 @@ Missed targets
      - Status
    * - Weights for all tones within one symbol period after the last MIMO
        training sample
-     - Missed at 2048 points. MLTF4 leaves the FFT only when the DATA 0
-       window pushes it out, and the 1920-tone pass follows, so the weights
-       are ready about 4620, 4760 and 5050 cycles after the last MLTF4
-       sample at CP 1/16, 1/8 and 1/4, against 2448, 2592 and 2880. This is
-       an estimate, and no test measures it yet.
+     - Met at 512 and 1024 points (1119 and 2112 cycles, ``test-top_targets_80``
+       and ``test-top_targets_160``). Missed at 2048 points, where MLTF4
+       leaves the SDF FFT only as the DATA 0 window pushes it out and the
+       1920-tone pass follows. ``test-top_targets_320`` measures 4493, 4637
+       and 4925 cycles at CP 1/16, 1/8 and 1/4 against 2448, 2592 and 2880.
    * - Sustained throughput (50 PPDUs of 200 symbols, 4x4 4096-QAM at
-       320 MHz)
-     - Not measured. The model holds the case, but it has no make target
-       because the run is too long for the CI budget.
+       320 MHz, 16 us gaps)
+     - Met in one run of ``make throughput`` (no sample dropped, every soft
+       bit delivered, 25.9 million cycles in 809 s). That run is outside
+       ``make test`` because of its length, and it used stimulus generated
+       before the last change of the reference model's estimator. CI runs
+       the five-PPDU ``test-top_throughput_short`` instead.
    * - Latency from a data symbol's last sample to its last soft bit
-     - Not measured by any test.
-   * - EVM within 0.5 dB of the model on 4x4 16-tap channels
-     - Met on the one 80 MHz channel of ``test-top_mimo_4x4`` (0.21 dB).
-       The 320 MHz and +-20 ppm cases have not been run.
+     - Met at every bandwidth and CP (worst 4602, 4746 and 5034 cycles at
+       320 MHz against 5256, 5544 and 6120, ``test-top_targets_320``).
+   * - EVM within 0.5 dB of the model on 4x4 16-tap channels at 40 dB SNR
+     - Met on the 80 MHz channel of ``test-top_mimo_4x4`` and the 320 MHz
+       channel of ``test-top_throughput_short``. Cases at +-20 ppm and at
+       the delay-spread limit have not been run at the top level.
 
 Weaknesses
 ----------
@@ -106,10 +102,11 @@ Not built or not run
      - Not written yet.
    * - Top-level cases of the model for a dead antenna, a rank-deficient
        channel, the delay-spread limit at -20 ppm, back-to-back PPDUs with no
-       gap, 4x4 at 320 MHz and at +-20 ppm, and 2048-point PPDUs with one
-       data symbol
+       gap, 4x4 at +-20 ppm, and 2048-point PPDUs with one data symbol
      - The model generates them, but they have no make target yet.
-   * - The top-level testbench on the whole design under Verilator
-     - Not run yet. The unit testbenches run under it.
+   * - Synthesis, layout and equivalence of the whole block
+     - Not part of this release's make targets. Units were synthesized by
+       hand during design, with no script committed, and no figure from
+       those runs is claimed.
    * - Decoder-stall recovery time
      - Not measured.

@@ -5,8 +5,8 @@ The top-level testbench ``tb_ane_ofdmrx`` plays one case of the reference
 model through the whole receiver and checks every port against the model's
 expected files. It is written from the interface page, the air interface page
 and the file formats of the verification page, and it sees the design only
-through the ports of ``ane_ofdmrx``. It compiles under the simulator and
-under Verilator 5.052 (``--binary --timing``) and uses no UVM and no
+through the ports of ``ane_ofdmrx``. It runs under the simulator and
+under Verilator 5.052 (see below) and uses no UVM and no
 ``randomize()``. Random choices come from ``$urandom`` under the run's seed.
 
 Structure
@@ -34,10 +34,15 @@ the running counts through ``ane_tb_pkg``.
      - report reader
    * - ``ane_tb_dbg_tap.sv``
      - debug tap reader
+   * - ``ane_tb_targets.sv``
+     - target monitor under ``+TARGETS``: weight time, latency, dropped
+       samples and delivered beats
    * - ``tb_ane_ofdmrx.sv``
      - clock, reset, APB host, the two test flows, assertions, watchdog
    * - ``tb.f``, ``files.f``
      - the testbench files, and the design's lists followed by ``tb.f``
+   * - ``verilator.mk``, ``ane_tb_main.cpp``
+     - the Verilator targets and the main of the Verilator build
 
 The clock period is two time units. The design and the models carry no
 time scale, so cycles are the only unit that the logs use.
@@ -401,7 +406,115 @@ job it needs about 5 minutes on two cores.
 
 ``dv/known_issues.txt`` lists the failing tests, and none of these
 seventeen is among them now. Slang elaborates the testbench with the whole
-design without warnings. The testbench alone compiled under Verilator before
-the sign rule was added, and it has not been built under Verilator since.
-Not run yet: the remaining MIMO and corner cases of the model and the
-Verilator build on the whole design.
+design without warnings. Not run yet: the remaining MIMO and corner cases
+of the model. The Verilator runs are in the next section.
+
+Verilator
+---------
+
+The same testbench runs under Verilator 5.052, which counts the line and
+branch coverage that the simulator does not. The targets live in
+``dv/top/verilator.mk`` and are not part of ``make test``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Make target
+     - What it does
+   * - ``verilate-top``
+     - builds the design and the testbench into
+       ``build/verilator_top/obj_run``
+   * - ``verilate-test-<test>``
+     - runs one top-level test (``verilate-test-top_bpsk_80`` for example)
+       with the stimulus, seed and plusargs of ``test-<test>``, in
+       ``build/verilator_top/run``
+   * - ``verilate-test-top``
+     - runs every top-level test and summarizes them against
+       ``dv/known_issues.txt`` as ``make test`` does
+   * - ``verilate-coverage-top``
+     - the same with ``--coverage-line --coverage-user`` in
+       ``build/verilator_top/cov``, then merges the runs with
+       ``verilator_coverage`` into ``coverage.dat`` and ``coverage.info``
+       and prints the line and branch figures of ``rtl/``
+
+The build uses ``--timing --assert --x-assign fast`` and compiles the
+generated C++ at ``-O1`` with one job per core. An earlier build at the
+default ``-Os`` had been stopped after six minutes. Each run gets
+``+verilator+seed+<seed>`` and ``+verilator+error+limit+1000``, so that it
+reports every error instead of stopping at the first. The main that
+``--binary`` generates then exits 0 whatever the errors were, so the build
+brings its own main (``ane_tb_main.cpp``). It exits 1 after any ``$error``
+or failed assertion, and when the run ends without ``$finish``.
+
+Two things differ from the simulator. Verilator has two states, so
+``a_known_controls`` and ``a_known_payload`` cannot fail under it. Also,
+Verilator 5.052 can keep the first of two non-blocking writes to one
+variable in a time step when a loop in a suspended process makes them. The
+APB host hit this in ``test-top_registers``. Back-to-back accesses in a loop
+lost PSEL, so the reads of unmapped addresses saw no PSLVERR. The host now
+releases PSEL and PENABLE on the falling clock edge, which leaves the bus
+unchanged at every rising edge.
+
+For the comparison below, both flows ran on one copy of the tree, so the
+design, the model and the testbench were the same. Every top-level test
+passed under both, and every line the testbench prints (reports, counts,
+EVM, check counts, PASS line) was identical, apart from the speed line. The
+machine had 8 cores and was shared with other jobs, at a load average of 9
+to 28, so the times below vary by up to a factor of two from run to run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Wall time
+   * - ``verilate-top``, quietest run
+     - 90 s (Verilator 18 s, C++ 69 s)
+   * - ``verilate-top``, other runs
+     - 113 to 194 s
+   * - ``verilate-top`` with coverage
+     - 295 to 346 s
+   * - ``verilate-test-top``, 22 tests, ``JOBS=3``, build included
+     - 7 min 32 s
+   * - the same 22 tests under the simulator, ``-j3``, at the same time
+     - 3 min 38 s
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Cycles
+     - Cycles per second
+   * - ``verilate-test-top_bpsk_80``
+     - 84,131
+     - 7,091 alone, 7,538 beside other tests
+   * - ``test-top_bpsk_80`` (simulator), beside other tests
+     - 84,131
+     - 6,118
+   * - the other 20 traffic tests under Verilator
+     - 40,787 to 874,076
+     - 6,224 to 8,481
+   * - ``top_bpsk_80`` with coverage
+     - 84,131
+     - 3,628
+
+Line and branch coverage of ``rtl/`` from ``make verilate-coverage-top``,
+as ``verilator_coverage --report summary`` counts its points. The runs of
+the 22 top-level tests are merged, and the points of the testbench are left
+out.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Metric
+     - Points hit
+     - Coverage
+   * - Line
+     - 1,427 of 1,604
+     - 89.0 %
+   * - Branch
+     - 1,455 of 1,538
+     - 94.6 %
+
+These figures come from the top-level tests alone. The points that no test
+reaches have not been reviewed yet. ``verilator_coverage --annotate`` on
+``build/verilator_top/coverage_rtl.dat`` marks them in the sources.
