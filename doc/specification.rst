@@ -26,6 +26,17 @@ interface page, and each unit's internals in the unit pages.
    mutants
    known_issues
 
+References
+----------
+
+Two public documents supply the heart of the detector and are cited by
+title and section. *Design of Over Giga-bit Wireless LSI Systems* gives the
+fully pipelined MMSE preprocessing (slides "MMSE Detection" to "Matrix
+Inversion (2)"). *An FPGA 1Gbps Wireless Baseband MIMO Transceiver*, section
+IV ("Design and Implementation of 4x4 MIMO OFDM Baseband Circuit"), gives the
+sliding cross-correlation timing search with CORDIC magnitude and the pilot
+phase and timing-drift correction with a running adder.
+
 Operating limits
 ----------------
 

@@ -72,7 +72,9 @@ Pilot tracker
 
 The tracker measures the common phase and the sampling-offset slope of each
 symbol on its own pilots and removes them from the same symbol's data
-tones. We combine the streams, since both effects are common to all of
+tones, with the running phase adder of *An FPGA 1Gbps Wireless Baseband MIMO
+Transceiver* (section IV, receiver architecture, pilot phase and
+feed-forward timing correction). We combine the streams, since both effects are common to all of
 them: each pilot is multiplied by its known sign ``L[k_p] (1 - 2 b7((u + s)
 mod 127))`` (``u = 0`` for HDR, ``dsym + 1`` for DATA) and the active
 streams are added. The sum is derotated by the estimator's prior for the
@@ -240,8 +242,9 @@ and 1.84 dB on the cases of ``make test-top_bpsk_80``,
 ``make test-top_mixed_80`` and ``make test-top_mixed_160``), and the two-step slope gives 0.10,
 0.02 and 0.02 dB. Once the tracker is out of the way, a per-symbol fit of
 phase and slope leaves the design within -49 dB of the model's equalized
-points at 80 MHz. The 1/4, 1/2, 1/4 smoothing of the estimator, against the
-model's equal weights, accounts for about 0.05 dB of that.
+points at 80 MHz. That comparison was made before the model took over the
+estimator's 1/4, 1/2, 1/4 smoothing, which then accounted for about 0.05 dB
+of the difference.
 
 The tap EVM of every top-level test, with the model's EVM and the limit,
 is on the accuracy page.

@@ -11,6 +11,13 @@ two banks for the detector. Each tone carries its own block exponent from
 the Gram unit to the store, so a channel at any level from a few LSB to full
 scale is handled alike.
 
+The structure follows the fully pipelined MMSE detector of *Design of Over
+Giga-bit Wireless LSI Systems* (slides "MMSE Detection", "Circuit Structure
+of MMSE Detector", "Matrix Operations" and "Matrix Inversion (1)" and "(2)"):
+Gram matrix with noise regularization, inversion by 2x2 submatrices with
+conjugate symmetry, and block floating point around the inverter. Its word
+lengths and 80 MHz numerology were not taken over.
+
 Operation
 ---------
 

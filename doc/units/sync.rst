@@ -9,7 +9,10 @@ for its correlation peak, confirms it by the second LTF copy and reports
 total CFO, or a false alarm. Both units see every live sample (``live_t``
 from the ingress buffer) and keep no sample memory beyond their own delay
 lines, so neither ever stalls the input. ``rtl/sync/sync.f`` lists the five
-files after the shared package and the common blocks.
+files after the shared package and the common blocks. The fine-timing search
+is the sliding cross-correlation with CORDIC magnitude of *An FPGA 1Gbps
+Wireless Baseband MIMO Transceiver* (section IV, receiver architecture, time
+synchronizer), made adders-only by a quantized reference.
 
 Packet detector
 ---------------
