@@ -6,6 +6,8 @@ TOP := ane_ofdmrx
 RTL_F := rtl/ane_ofdmrx.f
 MODELS_F := rtl/macro_models.f
 
+.DEFAULT_GOAL := all
+
 include tools/tools.mk
 
 # $(call RECORD,test name,command): runs the command and records its verdict
@@ -21,6 +23,7 @@ UNIT_TESTS :=
 TOP_TESTS :=
 include $(sort $(wildcard dv/unit/*/test.mk))
 -include dv/top/test.mk
+-include dv/top/verilator.mk
 -include dv/mutants/mutants.mk
 
 ALL_TESTS := $(UNIT_TESTS) $(TOP_TESTS)

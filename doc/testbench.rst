@@ -438,8 +438,8 @@ branch coverage that the simulator does not. The targets live in
        and prints the line and branch figures of ``rtl/``
 
 The build uses ``--timing --assert --x-assign fast`` and compiles the
-generated C++ at ``-O1`` with one job per core. An earlier build at the
-default ``-Os`` had been stopped after six minutes. Each run gets
+generated C++ at ``-O1`` with one job per core. The default ``-Os`` took
+four times longer to build for the same run speed. Each run gets
 ``+verilator+seed+<seed>`` and ``+verilator+error+limit+1000``, so that it
 reports every error instead of stopping at the first. The main that
 ``--binary`` generates then exits 0 whatever the errors were, so the build
@@ -455,28 +455,32 @@ lost PSEL, so the reads of unmapped addresses saw no PSLVERR. The host now
 releases PSEL and PENABLE on the falling clock edge, which leaves the bus
 unchanged at every rising edge.
 
-For the comparison below, both flows ran on one copy of the tree, so the
-design, the model and the testbench were the same. Every top-level test
-passed under both, and every line the testbench prints (reports, counts,
-EVM, check counts, PASS line) was identical, apart from the speed line. The
-machine had 8 cores and was shared with other jobs, at a load average of 9
-to 28, so the times below vary by up to a factor of two from run to run.
+For the comparison, both flows ran on one copy of the tree, so the design,
+the model and the testbench were the same. Every one of the 22 top-level
+tests passed under both, and every line that the testbench prints (reports,
+counts, EVM, check counts, PASS line) was identical apart from the speed
+line. The machine has 8 cores and is shared with other jobs. A quiet
+machine had a load average of about 4, a busy one 9 to 28.
 
 .. list-table::
    :header-rows: 1
 
    * - Step
      - Wall time
-   * - ``verilate-top``, quietest run
-     - 90 s (Verilator 18 s, C++ 69 s)
-   * - ``verilate-top``, other runs
-     - 113 to 194 s
+   * - ``verilate-top``, quiet machine
+     - 49 s (Verilator 12 s, C++ 35 s)
+   * - the same build at ``-Os``, quiet machine
+     - 214 s (C++ 201 s)
+   * - ``verilate-top``, busy machine
+     - 90 to 194 s
    * - ``verilate-top`` with coverage
-     - 295 to 346 s
-   * - ``verilate-test-top``, 22 tests, ``JOBS=3``, build included
+     - 117 s quiet, up to 346 s busy
+   * - ``verilate-test-top``, ``JOBS=3``, build included, busy
      - 7 min 32 s
-   * - the same 22 tests under the simulator, ``-j3``, at the same time
+   * - the 22 tests under the simulator, ``-j3``, at the same time
      - 3 min 38 s
+   * - ``verilate-coverage-top``, ``JOBS=4``, build included
+     - 6 min 16 s
 
 .. list-table::
    :header-rows: 1
@@ -486,16 +490,16 @@ to 28, so the times below vary by up to a factor of two from run to run.
      - Cycles per second
    * - ``verilate-test-top_bpsk_80``
      - 84,131
-     - 7,091 alone, 7,538 beside other tests
-   * - ``test-top_bpsk_80`` (simulator), beside other tests
+     - 11,757 quiet, 7,100 to 7,700 beside other runs
+   * - ``test-top_bpsk_80`` under the simulator
      - 84,131
-     - 6,118
-   * - the other 20 traffic tests under Verilator
+     - 14,565 quiet, 6,118 busy
+   * - the other 20 traffic tests under Verilator, busy
      - 40,787 to 874,076
      - 6,224 to 8,481
-   * - ``top_bpsk_80`` with coverage
+   * - ``top_bpsk_80`` with coverage, busy
      - 84,131
-     - 3,628
+     - 3,628 to 4,939
 
 Line and branch coverage of ``rtl/`` from ``make verilate-coverage-top``,
 as ``verilator_coverage --report summary`` counts its points. The runs of

@@ -91,6 +91,7 @@ two simulation jobs.
 | Weight time at 2048 points, CP 1/16, 1/8, 1/4 | 4493, 4637, 4925 cycles (limit 2448, 2592, 2880), missed | `make test-top_targets_320` |
 | Latency, last sample of a data symbol to its last soft bit, 320 MHz | 4602, 4746, 5034 cycles (limit 5256, 5544, 6120) | `make test-top_targets_320` |
 | Sustained throughput, 50 PPDUs of 200 symbols, 4x4 4096-QAM, 320 MHz | no sample dropped, every soft bit delivered, 25.9 million cycles | `make throughput` (run once, outside CI) |
+| Line and branch coverage of the RTL by the top-level tests | 89.0 % of lines, 94.6 % of branches | `make verilate-coverage-top` (outside CI) |
 | Simulation speed of the whole block | 850 to 25,000 cycles per second, depending on load | every top-level test |
 
 Synthesis, layout and timing closure of the whole block have not been run
