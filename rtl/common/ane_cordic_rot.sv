@@ -23,6 +23,7 @@ module ane_cordic_rot
   localparam int unsigned GUARD = $unsigned($clog2(ITER)) + 2;
   localparam int unsigned XY_W = W + 2 + GUARD;
   localparam int unsigned ANGLE_W = 16;
+  localparam int unsigned QUADRANT_W = 2;
   localparam int unsigned Z_GUARD = 4;
   localparam int unsigned Z_W = ANGLE_W + Z_GUARD;
   localparam int unsigned GAIN_W = 18;
@@ -81,7 +82,7 @@ module ane_cordic_rot
   assign z_in = Z_W'(i_angle) <<< Z_GUARD;
 
   always_ff @(posedge i_clk) begin
-    case (i_angle[15:14])
+    case (i_angle[ANGLE_W-1-:QUADRANT_W])
       2'b01: begin
         x_r[0] <= -y_in;
         y_r[0] <= x_in;

@@ -25,6 +25,8 @@ module ane_recip
   localparam int unsigned LZ_W = $unsigned($clog2(IN_W + 1));
   localparam int unsigned EXP_W = 8;
   localparam int unsigned SEED_W = 9;
+  localparam int unsigned SEED_INDEX_W = 7;
+  localparam logic signed [EXP_W-1:0] EXP_MAX = EXP_W'(127);
   localparam int unsigned FRAC_W = OUT_W + 4;
   localparam int unsigned F_W = FRAC_W + 1;
   localparam int unsigned R_W = FRAC_W + 2;
@@ -100,7 +102,7 @@ module ane_recip
   // Seed
   always_ff @(posedge i_clk) begin
     f_r[1] <= f_r[0];
-    r_r[1] <= R_W'({1'b1, recip_seed(f_r[0][F_W-2-:7])}) << (FRAC_W - SEED_W);
+    r_r[1] <= R_W'({1'b1, recip_seed(f_r[0][F_W-2-:SEED_INDEX_W])}) << (FRAC_W - SEED_W);
     exp_r[1] <= exp_r[0];
     zero_r[1] <= zero_r[0];
   end
@@ -145,10 +147,10 @@ module ane_recip
   always_ff @(posedge i_clk) begin
     if (zero_r[LAST]) begin
       o_man <= '1;
-      o_exp <= 8'sd127;
+      o_exp <= EXP_MAX;
     end else if (man_full[OUT_W]) begin
       o_man <= {1'b1, {(OUT_W - 1) {1'b0}}};
-      o_exp <= exp_r[LAST] + 8'sd1;
+      o_exp <= exp_r[LAST] + 1'b1;
     end else if (!man_full[OUT_W-1]) begin
       o_man <= {1'b1, {(OUT_W - 1) {1'b0}}};
       o_exp <= exp_r[LAST];

@@ -43,7 +43,9 @@ module ane_feeder
   localparam int unsigned K_LO_W = 12;
   localparam int unsigned HI_PROD_W = NCO_W - K_LO_W;
   localparam int unsigned BACKOFF_SHIFT = 6;
-  localparam logic [3:0] LOG2N_2048 = 4'd11;
+  localparam int unsigned PHASE_CYCLES = 3;
+  localparam int unsigned LASTS_W = 2;
+  localparam logic [FFT_LOG2_W-1:0] LOG2N_2048 = FFT_LOG2_W'(FFT_LOG2_MAX);
 
   typedef enum logic [1:0] {
     ST_BOUNDARY,
@@ -83,7 +85,7 @@ module ane_feeder
   assign unused_mask = ^{i_carrier.ant_mask, info_level};
 
   // Size
-  logic [3:0] log2n_r;
+  logic [FFT_LOG2_W-1:0] log2n_r;
   logic [IDX_W-1:0] size_r;
 
   // The size follows the carrier through reset, so it is right from the first cycle after it.
@@ -93,24 +95,24 @@ module ane_feeder
   end
 
   // Descriptor slot
-  logic                        take;
-  logic                        desc_ready_r;
-  logic                        next_valid_r;
-  logic                        next_valid_nxt;
-  desc_t                       next_r;
-  logic                        next_complete_r;
-  logic                        next_begun_r;
-  logic                        next_live;
-  logic        [   SCNT_W-1:0] window_end_r;
-  logic        [   SCNT_W-1:0] fill_margin;
-  logic        [   SCNT_W-1:0] begin_margin;
-  logic        [          2:0] phase_pipe_r;
-  logic                        phase_done_r;
-  logic signed [      K_W-1:0] k_r;
-  logic        [    NCO_W-1:0] prod_lo_r;
-  logic        [HI_PROD_W-1:0] prod_hi_r;
-  logic        [    NCO_W-1:0] phase0_r;
-  logic                        leave_slot;
+  logic                           take;
+  logic                           desc_ready_r;
+  logic                           next_valid_r;
+  logic                           next_valid_nxt;
+  desc_t                          next_r;
+  logic                           next_complete_r;
+  logic                           next_begun_r;
+  logic                           next_live;
+  logic        [      SCNT_W-1:0] window_end_r;
+  logic        [      SCNT_W-1:0] fill_margin;
+  logic        [      SCNT_W-1:0] begin_margin;
+  logic        [PHASE_CYCLES-1:0] phase_pipe_r;
+  logic                           phase_done_r;
+  logic signed [         K_W-1:0] k_r;
+  logic        [       NCO_W-1:0] prod_lo_r;
+  logic        [   HI_PROD_W-1:0] prod_hi_r;
+  logic        [       NCO_W-1:0] phase0_r;
+  logic                           leave_slot;
 
   assign o_desc_ready = desc_ready_r;
   assign take = i_desc_valid && desc_ready_r;
@@ -161,10 +163,10 @@ module ane_feeder
       phase_pipe_r <= '0;
       phase_done_r <= 1'b0;
     end else begin
-      phase_pipe_r <= {phase_pipe_r[1:0], take};
+      phase_pipe_r <= {phase_pipe_r[PHASE_CYCLES-2:0], take};
       if (take) begin
         phase_done_r <= 1'b0;
-      end else if (phase_pipe_r[2]) begin
+      end else if (phase_pipe_r[PHASE_CYCLES-1]) begin
         phase_done_r <= 1'b1;
       end
     end
@@ -225,7 +227,7 @@ module ane_feeder
   // Request issue
   logic  [    IDX_W-1:0] idx_r;
   logic  [   SCNT_W-1:0] rd_cnt_r;
-  logic  [   SCNT_W-1:0] rd_cnt_inc;
+  logic  [   SCNT_W-1:0] rd_cnt_inc_r;
   logic  [   SCNT_W-1:0] stay_margin;
   logic  [   SCNT_W-1:0] step_margin;
   logic                  written_r;
@@ -257,26 +259,30 @@ module ane_feeder
       state_r <= ST_BOUNDARY;
       idx_r <= '0;
       rd_cnt_r <= '0;
+      rd_cnt_inc_r <= SCNT_W'(1);
     end else if (start_window) begin
       state_r <= ST_READ;
       idx_r <= '0;
       rd_cnt_r <= next_r.start_cnt;
+      rd_cnt_inc_r <= next_r.start_cnt + 1'b1;
     end else if (start_flush) begin
       state_r <= ST_FLUSH;
       idx_r   <= '0;
     end else if (issue) begin
       idx_r <= idx_r + 1'b1;
-      rd_cnt_r <= rd_cnt_inc;
+      rd_cnt_r <= rd_cnt_inc_r;
+      rd_cnt_inc_r <= rd_cnt_inc_r + 1'b1;
       if (window_done) begin
         state_r <= ST_BOUNDARY;
       end
     end
   end
 
-  // Sample at rd_cnt_r written, from the write count of one cycle earlier
-  assign rd_cnt_inc  = rd_cnt_r + 1'b1;
+  // Sample at rd_cnt_r written, from the write count of one cycle earlier.
+  // The next count has its own register, so one subtractor sits in front of
+  // written_r instead of an increment followed by a subtract.
   assign stay_margin = rd_cnt_r - i_wr_cnt;
-  assign step_margin = rd_cnt_inc - i_wr_cnt;
+  assign step_margin = rd_cnt_inc_r - i_wr_cnt;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -334,7 +340,7 @@ module ane_feeder
   logic                 sample_valid;
   entry_t               head;
   logic   [LEVEL_W-1:0] sample_level;
-  logic   [        1:0] lasts_r;
+  logic   [LASTS_W-1:0] lasts_r;
   logic                 run_r;
   logic                 info_push;
   logic                 info_valid;
@@ -387,7 +393,7 @@ module ane_feeder
       if (pop) begin
         run_r <= !head.last;
       end
-      lasts_r <= lasts_r + 2'(push && push_entry.last) - 2'(pop && head.last);
+      lasts_r <= lasts_r + LASTS_W'(push && push_entry.last) - LASTS_W'(pop && head.last);
     end
   end
 
@@ -516,6 +522,10 @@ module ane_feeder
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_rd_valid |-> (signed'(i_wr_cnt - o_rd_cnt) > 0))
   else $error("ane_feeder: read of sample %0d passes the write count %0d", o_rd_cnt, i_wr_cnt);
+
+  a_next_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_cnt_inc_r == rd_cnt_r + 1'b1)
+  else $error("ane_feeder: next read count out of step");
 
   a_size_steady :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_idle |=> $stable(log2n_r))

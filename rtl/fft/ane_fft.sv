@@ -27,8 +27,8 @@ module ane_fft
 
   bw_e                                  bw_r;
   logic                                 size_change_r;
-  logic       [                    3:0] log2n_r;
-  logic       [                    3:0] scale_log2_r;
+  logic       [         FFT_LOG2_W-1:0] log2n_r;
+  logic       [         FFT_LOG2_W-1:0] scale_log2_r;
   logic       [          FFT_POS_W-1:0] size_mask_r;
   fft_in_t                              in_r;
   logic       [          FFT_POS_W-1:0] in_pos_r;
@@ -195,7 +195,7 @@ module ane_fft
 
   always_ff @(posedge i_clk) begin
     if (sdf_valid) begin
-      out_r.bin  <= bin_rev >> (4'(FFT_LOG2_MAX) - log2n_r);
+      out_r.bin  <= bin_rev >> (FFT_LOG2_W'(FFT_LOG2_MAX) - log2n_r);
       out_r.last <= (sdf_pos == size_mask_r);
       out_r.tag  <= frame_tag;
       for (int unsigned lane = 0; lane < N_ANT; lane++) begin

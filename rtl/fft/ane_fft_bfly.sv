@@ -38,11 +38,12 @@ module ane_fft_bfly
   logic       [FFT_POS_W-1:0] pos_r;
   fft_lanes_t                 data_r;
 
-  // Round half up when halving, then saturate
+  // Halve when asked, then saturate. The caller adds the rounding bit into its
+  // own sum as a carry-in, so the stage has one adder in series, not two.
   function automatic logic signed [FFT_DATA_W-1:0] fit(input logic signed [WIDE_W-1:0] value,
                                                        input logic halve);
     logic signed [WIDE_W-1:0] scaled;
-    scaled = halve ? (value + WIDE_W'(1)) >>> 1 : value;
+    scaled = halve ? value >>> 1 : value;
     if (scaled > DATA_MAX) begin
       return signed'(DATA_MAX[FFT_DATA_W-1:0]);
     end else if (scaled < DATA_MIN) begin
@@ -65,16 +66,37 @@ module ane_fft_bfly
     logic signed [WIDE_W-1:0] a_im;
     logic signed [WIDE_W-1:0] b_re;
     logic signed [WIDE_W-1:0] b_im;
+    logic signed [WIDE_W-1:0] round_in;
+    logic signed [WIDE_W-1:0] sum_re;
+    logic signed [WIDE_W-1:0] sum_im;
+    logic signed [WIDE_W-1:0] diff_re;
+    logic signed [WIDE_W-1:0] diff_im;
 
     assign a_re = WIDE_W'(head[lane].re);
     assign a_im = WIDE_W'(head[lane].im);
-    assign b_re = rotate ? WIDE_W'(i_data[lane].im) : WIDE_W'(i_data[lane].re);
-    assign b_im = rotate ? -WIDE_W'(i_data[lane].re) : WIDE_W'(i_data[lane].im);
+    assign b_re = WIDE_W'(i_data[lane].re);
+    assign b_im = WIDE_W'(i_data[lane].im);
+    assign round_in = WIDE_W'(i_scale);
 
-    assign sum_out[lane].re = fit(a_re + b_re, i_scale);
-    assign sum_out[lane].im = fit(a_im + b_im, i_scale);
-    assign line_in[lane].re = second_half ? fit(a_re - b_re, i_scale) : i_data[lane].re;
-    assign line_in[lane].im = second_half ? fit(a_im - b_im, i_scale) : i_data[lane].im;
+    // Times -j folded into the add and subtract, so no negation sits in series
+    always_comb begin
+      if (rotate) begin
+        sum_re  = a_re + b_im + round_in;
+        sum_im  = a_im - b_re + round_in;
+        diff_re = a_re - b_im + round_in;
+        diff_im = a_im + b_re + round_in;
+      end else begin
+        sum_re  = a_re + b_re + round_in;
+        sum_im  = a_im + b_im + round_in;
+        diff_re = a_re - b_re + round_in;
+        diff_im = a_im - b_im + round_in;
+      end
+    end
+
+    assign sum_out[lane].re = fit(sum_re, i_scale);
+    assign sum_out[lane].im = fit(sum_im, i_scale);
+    assign line_in[lane].re = second_half ? fit(diff_re, i_scale) : i_data[lane].re;
+    assign line_in[lane].im = second_half ? fit(diff_im, i_scale) : i_data[lane].im;
   end
 
   // Delay line

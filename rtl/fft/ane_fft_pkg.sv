@@ -6,6 +6,7 @@ package ane_fft_pkg;
   localparam int unsigned FFT_FRAC_W = 2;
   localparam int unsigned FFT_DATA_W = 22;
   localparam int unsigned FFT_POS_W = FFT_LOG2_MAX;
+  localparam int unsigned FFT_LOG2_W = 4;
 
   // Internal sample, one per antenna lane
   typedef struct packed {
@@ -24,11 +25,11 @@ package ane_fft_pkg;
       + FFT_TWIDDLE_SITES * FFT_TWIDDLE_CYCLES;
 
   // Bins leave as DFT(x) / 2^S
-  function automatic logic [3:0] fft_scale(input bw_e bw);
+  function automatic logic [FFT_LOG2_W-1:0] fft_scale(input bw_e bw);
     case (bw)
-      BW_80, BW_160:   return 4'd6;
-      BW_320, BW_RSVD: return 4'd7;
-      default:         return 4'd7;
+      BW_80, BW_160:   return FFT_LOG2_W'(6);
+      BW_320, BW_RSVD: return FFT_LOG2_W'(7);
+      default:         return FFT_LOG2_W'(7);
     endcase
   endfunction
 

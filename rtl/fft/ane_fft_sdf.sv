@@ -7,17 +7,17 @@ module ane_fft_sdf
   import ane_pkg::*;
   import ane_fft_pkg::*;
 (
-    input  logic                       i_clk,
-    input  logic                       i_rst_n,
-    input  logic       [          3:0] i_log2n,
-    input  logic       [          3:0] i_scale_log2,
-    input  logic       [FFT_POS_W-1:0] i_size_mask,
-    input  logic                       i_valid,
-    input  logic       [FFT_POS_W-1:0] i_pos,
-    input  fft_lanes_t                 i_data,
-    output logic                       o_valid,
-    output logic       [FFT_POS_W-1:0] o_pos,
-    output fft_lanes_t                 o_data
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  logic       [FFT_LOG2_W-1:0] i_log2n,
+    input  logic       [FFT_LOG2_W-1:0] i_scale_log2,
+    input  logic       [ FFT_POS_W-1:0] i_size_mask,
+    input  logic                        i_valid,
+    input  logic       [ FFT_POS_W-1:0] i_pos,
+    input  fft_lanes_t                  i_data,
+    output logic                        o_valid,
+    output logic       [ FFT_POS_W-1:0] o_pos,
+    output fft_lanes_t                  o_data
 );
 
   localparam int unsigned STAGES = FFT_LOG2_MAX;
@@ -44,21 +44,21 @@ module ane_fft_sdf
       bfly_in_data[s]  = '0;
     end
 
-    bfly_in_valid[0] = i_valid && (i_log2n == 4'(LOG2N_MAX));
+    bfly_in_valid[0] = i_valid && (i_log2n == FFT_LOG2_W'(LOG2N_MAX));
     bfly_in_pos[0]   = i_pos;
     bfly_in_data[0]  = i_data;
 
-    if (i_log2n == 4'(LOG2N_MAX)) begin
+    if (i_log2n == FFT_LOG2_W'(LOG2N_MAX)) begin
       bfly_in_valid[1] = tw_out_valid[0];
       bfly_in_pos[1]   = tw_out_pos[0];
       bfly_in_data[1]  = tw_out_data[0];
     end else begin
-      bfly_in_valid[1] = i_valid && (i_log2n == 4'(LOG2N_MAX - 1));
+      bfly_in_valid[1] = i_valid && (i_log2n == FFT_LOG2_W'(LOG2N_MAX - 1));
       bfly_in_pos[1]   = i_pos;
       bfly_in_data[1]  = i_data;
     end
 
-    if (i_log2n == 4'(LOG2N_MAX - 2)) begin
+    if (i_log2n == FFT_LOG2_W'(LOG2N_MAX - 2)) begin
       bfly_in_valid[2] = i_valid;
       bfly_in_pos[2]   = i_pos;
       bfly_in_data[2]  = i_data;
@@ -135,7 +135,7 @@ module ane_fft_sdf
 `ifndef SYNTHESIS
   a_supported_size :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_valid |-> (i_log2n >= 4'(LOG2N_MAX - 2) && i_log2n <= 4'(LOG2N_MAX)))
+      i_valid |-> (i_log2n >= FFT_LOG2_W'(LOG2N_MAX - 2) && i_log2n <= FFT_LOG2_W'(LOG2N_MAX)))
   else $error("ane_fft_sdf: unsupported size 2^%0d", i_log2n);
 `endif
 

@@ -24,27 +24,29 @@ module ane_fft_twiddle
   localparam int unsigned CIRCLE_W = 11;
   localparam int unsigned OCTANT_W = 8;
   localparam int unsigned INDEX_W = OCTANT_W + 1;
+  localparam int unsigned OCTANT_SEL_W = CIRCLE_W - OCTANT_W;
+  localparam int unsigned TABLE_CYCLES = 2;
   localparam int unsigned CMUL_CYCLES = 2;
 
-  logic        [  LOG_DELAY-1:0] m;
-  logic                          k0;
-  logic                          k1;
-  logic        [      EXP_W-1:0] exponent;
-  logic        [   CIRCLE_W-1:0] angle;
-  logic        [            2:0] octant;
-  logic        [    INDEX_W-1:0] index;
-  logic        [            2:0] octant_r;
-  logic signed [  TWIDDLE_W-1:0] table_cos_r;
-  logic signed [  TWIDDLE_W-1:0] table_sin_r;
-  logic signed [  TWIDDLE_W-1:0] cos_val;
-  logic signed [  TWIDDLE_W-1:0] sin_val;
-  logic signed [  TWIDDLE_W-1:0] tw_re_r;
-  logic signed [  TWIDDLE_W-1:0] tw_im_r;
-  logic        [            1:0] valid_r;
-  logic        [  FFT_POS_W-1:0] pos_r        [2];
-  fft_lanes_t                    data_r       [2];
-  logic                          cmul_valid;
-  logic        [CMUL_CYCLES-1:0] cmul_valid_r;
+  logic        [   LOG_DELAY-1:0] m;
+  logic                           k0;
+  logic                           k1;
+  logic        [       EXP_W-1:0] exponent;
+  logic        [    CIRCLE_W-1:0] angle;
+  logic        [OCTANT_SEL_W-1:0] octant;
+  logic        [     INDEX_W-1:0] index;
+  logic        [OCTANT_SEL_W-1:0] octant_r;
+  logic signed [   TWIDDLE_W-1:0] table_cos_r;
+  logic signed [   TWIDDLE_W-1:0] table_sin_r;
+  logic signed [   TWIDDLE_W-1:0] cos_val;
+  logic signed [   TWIDDLE_W-1:0] sin_val;
+  logic signed [   TWIDDLE_W-1:0] tw_re_r;
+  logic signed [   TWIDDLE_W-1:0] tw_im_r;
+  logic        [TABLE_CYCLES-1:0] valid_r;
+  logic        [   FFT_POS_W-1:0] pos_r        [TABLE_CYCLES];
+  fft_lanes_t                     data_r       [TABLE_CYCLES];
+  logic                           cmul_valid;
+  logic        [ CMUL_CYCLES-1:0] cmul_valid_r;
 
   // Exponent in units of W(4*DELAY), then of W(2048)
   assign m  = i_pos[LOG_DELAY-1:0];

@@ -39,8 +39,8 @@ module ane_ingress
   localparam int unsigned WORD_AW = INGRESS_AW - 1;
   localparam int unsigned WORD_CNT_W = SCNT_W - 1;
   localparam int unsigned QUEUE_DEPTH = 4;
-  localparam int unsigned QUEUE_AW = 2;
-  localparam int unsigned QUEUE_CNT_W = 3;
+  localparam int unsigned QUEUE_AW = $clog2(QUEUE_DEPTH);
+  localparam int unsigned QUEUE_CNT_W = $clog2(QUEUE_DEPTH + 1);
 
   // Overflow fires this many samples before the buffer wraps onto the kept
   // sample, to cover the check's own two cycles and reads in flight
@@ -177,7 +177,7 @@ module ane_ingress
     if (!i_rst_n) begin
       rd_ready_r <= 1'b0;
     end else begin
-      rd_ready_r <= (queue_count_nxt < 3'd2);
+      rd_ready_r <= (queue_count_nxt < QUEUE_CNT_W'(QUEUE_DEPTH / 2));
     end
   end
 

@@ -24,7 +24,9 @@ module ane_ingress_power
   localparam int unsigned ANT_POWER_W = SQUARE_W + 1;
   localparam int unsigned POWER_W = ANT_POWER_W + $unsigned($clog2(N_ANT));
   localparam int unsigned N_BLOCKS = 8;
-  localparam int unsigned BLOCKS_LOG2 = 3;
+  localparam int unsigned BLOCKS_LOG2 = $clog2(N_BLOCKS);
+  localparam int unsigned SEEN_W = $clog2(N_BLOCKS + 1);
+  localparam int unsigned LOG2_W = 4;
   localparam int unsigned BLOCK_LOG2_MAX = FFT_LOG2_MAX - BLOCKS_LOG2;
   localparam int unsigned BLOCK_W = POWER_W + BLOCK_LOG2_MAX;
   localparam int unsigned WINDOW_W = POWER_W + FFT_LOG2_MAX;
@@ -36,7 +38,7 @@ module ane_ingress_power
   // Settings
   carrier_t                      carrier_r;
   logic                          clear;
-  logic        [            3:0] fft_log2_r;
+  logic        [     LOG2_W-1:0] fft_log2_r;
   logic        [BLOCK_CNT_W-1:0] block_last_r;
 
   // Power pipeline
@@ -64,7 +66,7 @@ module ane_ingress_power
   logic                          window_update_r;
   logic                          window_ready_r;
   logic        [   WINDOW_W-1:0] window_sum_r;
-  logic        [            3:0] blocks_seen_r;
+  logic        [     SEEN_W-1:0] blocks_seen_r;
   logic                          window_full;
   logic        [     MEAN_W-1:0] window_mean;
 
@@ -82,12 +84,12 @@ module ane_ingress_power
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       carrier_r <= '0;
-      fft_log2_r <= 4'(FFT_LOG2_MAX);
+      fft_log2_r <= LOG2_W'(FFT_LOG2_MAX);
       block_last_r <= '1;
     end else begin
       carrier_r <= i_carrier;
       fft_log2_r <= fft_log2(i_carrier.bw);
-      block_last_r <= BLOCK_CNT_W'((fft_size(i_carrier.bw) >> BLOCKS_LOG2) - 12'd1);
+      block_last_r <= BLOCK_CNT_W'((fft_size(i_carrier.bw) >> BLOCKS_LOG2) - 1'b1);
     end
   end
 
@@ -182,7 +184,7 @@ module ane_ingress_power
           block_r[b] <= block_r[b-1];
         end
         window_delta_r <= signed'({1'b0, block_sum}) - signed'({1'b0, block_r[N_BLOCKS-1]});
-        if (blocks_seen_r != 4'(N_BLOCKS)) begin
+        if (blocks_seen_r != SEEN_W'(N_BLOCKS)) begin
           blocks_seen_r <= blocks_seen_r + 1'b1;
         end
       end
@@ -192,7 +194,7 @@ module ane_ingress_power
     end
   end
 
-  assign window_full = (blocks_seen_r == 4'(N_BLOCKS));
+  assign window_full = (blocks_seen_r == SEEN_W'(N_BLOCKS));
   assign window_mean = MEAN_W'(window_sum_r >> fft_log2_r);
 
   // RSSI latch

@@ -24,6 +24,9 @@ module ane_symbuf
 );
 
   localparam int unsigned N_BANKS = 2;
+  localparam int unsigned N_CTX = $bits(ctx_table_t) / $bits(ctx_t);
+  localparam int unsigned PILOTS_W = 7;
+  localparam int unsigned SHIFT_W = 2;
   localparam int unsigned WORD_W = $bits(ant16_t);
   localparam int unsigned CFO_STEP = ICFO_TONES;
   localparam int unsigned GUARD_TONES = ICFO_TONES;
@@ -60,13 +63,13 @@ module ane_symbuf
   logic [BIN_IDX_W-1:0] bin_mask;
 
   always_comb begin
-    logic [6:0] pilots;
+    logic [PILOTS_W-1:0] pilots;
     pilots = n_pilots(i_carrier.bw);
     k_max = tone_t'(tone_max(i_carrier.bw));
     pilot_low = -tone_t'(PILOT_FIRST + PILOT_STEP * ((int'(pilots) >> 1) - 1));
-    pilot_last = PILOT_IDX_W'(pilots - 7'd1);
-    pilot_mid = PILOT_IDX_W'((pilots >> 1) - 7'd1);
-    bin_mask = BIN_IDX_W'(fft_size(i_carrier.bw) - 12'd1);
+    pilot_last = PILOT_IDX_W'(pilots - 1'b1);
+    pilot_mid = PILOT_IDX_W'((pilots >> 1) - 1'b1);
+    bin_mask = BIN_IDX_W'(fft_size(i_carrier.bw) - 1'b1);
   end
 
   // Bank states
@@ -110,9 +113,9 @@ module ane_symbuf
   end
 
   // Integer CFO verdict per context entry
-  logic [1:0] icfo_known_r;
-  logic [PPDU_W-1:0] icfo_ppdu_r[2];
-  logic signed [1:0] icfo_shift_r[2];
+  logic [N_CTX-1:0] icfo_known_r;
+  logic [PPDU_W-1:0] icfo_ppdu_r[N_CTX];
+  logic signed [SHIFT_W-1:0] icfo_shift_r[N_CTX];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -163,7 +166,7 @@ module ane_symbuf
   tone_t next_pilot_r;
   logic [PILOT_IDX_W-1:0] pidx_r;
   logic first_r;
-  logic signed [1:0] shift_r;
+  logic signed [SHIFT_W-1:0] shift_r;
   logic issue;
   logic issue_last;
   logic start;
@@ -200,7 +203,7 @@ module ane_symbuf
       first_r <= 1'b1;
       pidx_r <= '0;
       next_pilot_r <= pilot_low;
-      shift_r <= rd_tag.kind == KIND_LTF1 ? 2'sd0 : icfo_shift_r[rd_entry];
+      shift_r <= rd_tag.kind == KIND_LTF1 ? '0 : icfo_shift_r[rd_entry];
       case (rd_tag.kind)
         KIND_LTF1: begin
           seq_r  <= SEQ_EXTENDED;
@@ -275,33 +278,33 @@ module ane_symbuf
   end
 
   // Read pipeline: RAM cycle, then output register
-  logic iss_valid_r;
-  logic iss_train_r;
-  logic iss_bank_r;
-  logic iss_first_r;
-  logic iss_last_r;
-  logic iss_pilot_r;
-  logic [PILOT_IDX_W-1:0] iss_pidx_r;
-  tone_t iss_tone_r;
-  tag_t iss_tag_r;
+  logic issued_valid_r;
+  logic issued_train_r;
+  logic issued_bank_r;
+  logic issued_first_r;
+  logic issued_last_r;
+  logic issued_pilot_r;
+  logic [PILOT_IDX_W-1:0] issued_pidx_r;
+  tone_t issued_tone_r;
+  tag_t issued_tag_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      iss_valid_r <= 1'b0;
+      issued_valid_r <= 1'b0;
     end else begin
-      iss_valid_r <= issue;
+      issued_valid_r <= issue;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    iss_train_r <= seq_r == SEQ_EXTENDED || seq_r == SEQ_OCCUPIED;
-    iss_bank_r  <= rd_bank_r;
-    iss_first_r <= first_r;
-    iss_last_r  <= issue_last;
-    iss_pilot_r <= seq_r == SEQ_PILOTS;
-    iss_pidx_r  <= seq_r == SEQ_PILOTS ? pidx_r : '0;
-    iss_tone_r  <= tone_r;
-    iss_tag_r   <= rd_tag;
+    issued_train_r <= seq_r == SEQ_EXTENDED || seq_r == SEQ_OCCUPIED;
+    issued_bank_r  <= rd_bank_r;
+    issued_first_r <= first_r;
+    issued_last_r  <= issue_last;
+    issued_pilot_r <= seq_r == SEQ_PILOTS;
+    issued_pidx_r  <= seq_r == SEQ_PILOTS ? pidx_r : '0;
+    issued_tone_r  <= tone_r;
+    issued_tag_r   <= rd_tag;
   end
 
   always_ff @(posedge i_clk) begin
@@ -309,47 +312,52 @@ module ane_symbuf
       o_train.valid <= 1'b0;
       o_ytone.valid <= 1'b0;
     end else begin
-      o_train.valid <= iss_valid_r && iss_train_r;
-      o_ytone.valid <= iss_valid_r && !iss_train_r;
+      o_train.valid <= issued_valid_r && issued_train_r;
+      o_ytone.valid <= issued_valid_r && !issued_train_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    o_train.first <= iss_first_r;
-    o_train.last <= iss_last_r;
-    o_train.tone <= iss_tone_r;
-    o_train.y <= rdata[iss_bank_r];
-    o_train.tag <= iss_tag_r;
-    o_ytone.first <= iss_first_r;
-    o_ytone.last <= iss_last_r;
-    o_ytone.pilot <= iss_pilot_r;
-    o_ytone.pidx <= iss_pidx_r;
-    o_ytone.tone <= iss_tone_r;
-    o_ytone.y <= rdata[iss_bank_r];
-    o_ytone.tag <= iss_tag_r;
+    o_train.first <= issued_first_r;
+    o_train.last <= issued_last_r;
+    o_train.tone <= issued_tone_r;
+    o_train.y <= rdata[issued_bank_r];
+    o_train.tag <= issued_tag_r;
+    o_ytone.first <= issued_first_r;
+    o_ytone.last <= issued_last_r;
+    o_ytone.pilot <= issued_pilot_r;
+    o_ytone.pidx <= issued_pidx_r;
+    o_ytone.tone <= issued_tone_r;
+    o_ytone.y <= rdata[issued_bank_r];
+    o_ytone.tag <= issued_tag_r;
   end
 
   // Assertions
 `ifndef SYNTHESIS
   a_no_overwrite :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_fft.valid |-> bank_state_r[wr_bank_r] != BANK_FULL);
+    i_fft.valid |-> bank_state_r[wr_bank_r] != BANK_FULL)
+  else $error("ane_symbuf: FFT write into a full bank");
 
   a_read_full_bank :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    issue |-> bank_state_r[rd_bank_r] == BANK_FULL);
+    issue |-> bank_state_r[rd_bank_r] == BANK_FULL)
+  else $error("ane_symbuf: read from a bank that is not full");
 
   a_no_same_bank :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_fft.valid && issue |-> wr_bank_r != rd_bank_r);
+    i_fft.valid && issue |-> wr_bank_r != rd_bank_r)
+  else $error("ane_symbuf: write and read on the same bank");
 
   a_bin_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_fft.valid |-> (i_fft.bin & ~bin_mask) == '0);
+    i_fft.valid |-> (i_fft.bin & ~bin_mask) == '0)
+  else $error("ane_symbuf: bin %0d outside the FFT size", i_fft.bin);
 
   a_pause_holds :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    read_state_r == READ_RUN && i_pause |-> !issue);
+    read_state_r == READ_RUN && i_pause |-> !issue)
+  else $error("ane_symbuf: tone issued during a pause");
 `endif
 
 endmodule

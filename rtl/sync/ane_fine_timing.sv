@@ -46,6 +46,10 @@ module ane_fine_timing
   localparam int unsigned SOLVE_LAT = ANGLE_START + ANGLE_LAT + 2;
   localparam int unsigned WIN_W = 18;
   localparam int unsigned VEC_W = N_ANT * 2 * CORR_W;
+  localparam int unsigned LOG2_W = 4;
+  localparam int unsigned SIZE_W = 12;
+  localparam int unsigned WINDOW_UNIT_LOG2 = 6;
+  localparam int unsigned NCO_SHIFT_W = $clog2(NCO_W + 1);
 
   typedef enum logic [1:0] {
     IDLE,
@@ -63,8 +67,8 @@ module ane_fine_timing
   typedef logic [METRIC_W-1:0] metric_t;
 
   // Numerology of the live carrier
-  logic [3:0] log2_n;
-  logic [11:0] n_fft;
+  logic [LOG2_W-1:0] log2_n;
+  logic [SIZE_W-1:0] n_fft;
   logic [SCNT_W-1:0] lag_n_r;
   logic [SCNT_W-1:0] lag_back_r;
 
@@ -109,7 +113,7 @@ module ane_fine_timing
   logic [NCO_W-1:0] wrap_step;
   logic [NCO_W-1:0] wrap_offset;
 
-  assign wrap_step   = NCO_W'(WRAP_TONES) << (6'(NCO_W) - 6'(log2_n));
+  assign wrap_step   = NCO_W'(WRAP_TONES) << (NCO_SHIFT_W'(NCO_W) - NCO_SHIFT_W'(log2_n));
   assign wrap_offset = alt_up ? wrap_step : -wrap_step;
 
   // Input register with antenna mask
@@ -266,7 +270,7 @@ module ane_fine_timing
   logic [SCNT_W-1:0] from_end;
   logic [WIN_W-1:0] win_len;
 
-  assign win_len = WIN_W'(i_window) << (log2_n - 4'd6);
+  assign win_len = WIN_W'(i_window) << (log2_n - LOG2_W'(WINDOW_UNIT_LOG2));
   assign from_start = metric_label_r - win_start_r;
   assign from_end = metric_label_r - win_end_r;
   assign in_window = !from_start[SCNT_W-1] && from_end[SCNT_W-1];
@@ -533,7 +537,8 @@ module ane_fine_timing
   logic [NCO_W-1:0] cfo_diff_r;
   logic [NCO_W-1:0] cfo_wrapped;
 
-  assign fine_cfo = unsigned'(NCO_W'(fine_angle)) << (5'd16 - 5'(log2_n));
+  assign fine_cfo = unsigned'(NCO_W'(fine_angle))
+      << (NCO_SHIFT_W'(NCO_W - ANGLE_W) - NCO_SHIFT_W'(log2_n));
 
   always_ff @(posedge i_clk) begin
     cfo_diff_r <= fine_cfo - hyp_cfo_r;

@@ -29,6 +29,10 @@ module ane_ltf_ref
   localparam int unsigned MULTIPLES = 8;
   localparam int unsigned LOAD_LAT = 3;
   localparam int unsigned SAFE_TONES = 7;
+  localparam int unsigned MULTIPLES_LOG2 = $clog2(MULTIPLES);
+  localparam int unsigned LOG2_W = 4;
+  localparam int unsigned LOG2N_MIN = FFT_LOG2_MAX - 2;
+  localparam int unsigned ROT_W = 2;
 
   typedef logic [TURN_W-1:0] turn_t;
 
@@ -57,7 +61,7 @@ module ane_ltf_ref
   assign o_busy = |load_r;
 
   // Step per sample in 2^-12 turn, and whether it lies near the wrap
-  logic [3:0] log2_n;
+  logic [LOG2_W-1:0] log2_n;
   logic signed [TURN_W-1:0] step;
   logic signed [TURN_W-1:0] safe_limit;
   logic near_wrap;
@@ -66,7 +70,7 @@ module ane_ltf_ref
 
   assign log2_n = fft_log2(i_bw);
   assign step = signed'(i_cfo[NCO_W-1-:TURN_W]);
-  assign safe_limit = signed'(TURN_W'(SAFE_TONES) << (4'(TURN_W) - log2_n));
+  assign safe_limit = signed'(TURN_W'(SAFE_TONES) << (LOG2_W'(TURN_W) - log2_n));
   assign near_wrap = step < -safe_limit || step > safe_limit;
 
   always_ff @(posedge i_clk) begin
@@ -104,7 +108,7 @@ module ane_ltf_ref
   always_comb begin
     for (int unsigned j = 0; j < TAPS; j++) begin
       turn_t phi;
-      phi = (turn_t'(theta[j]) << (TURN_W - PHASE_W)) + (multiple_r[j/MULTIPLES] << 3)
+      phi = (turn_t'(theta[j]) << (TURN_W - PHASE_W)) + (multiple_r[j/MULTIPLES] << MULTIPLES_LOG2)
           + multiple_r[j%MULTIPLES];
       quad_re[TAPS-1-j] = phi[TURN_W-1] ^ phi[TURN_W-2];
       quad_im[TAPS-1-j] = phi[TURN_W-1];
@@ -115,15 +119,15 @@ module ane_ltf_ref
   // turns by g quarters, forwards when the other side of the wrap lies below
   // the coarse CFO. Reference block b of eight samples sits in tap block
   // GROUPS-1-b.
-  logic [1:0] group_shift;
-  logic [GROUPS-1:0][1:0] alt_rot;
+  logic [ROT_W-1:0] group_shift;
+  logic [GROUPS-1:0][ROT_W-1:0] alt_rot;
 
-  assign group_shift = 2'(log2_n - 4'd9);
+  assign group_shift = ROT_W'(log2_n - LOG2_W'(LOG2N_MIN));
 
   always_comb begin
     for (int unsigned q = 0; q < GROUPS; q++) begin
-      logic [1:0] group;
-      group = 2'(((GROUPS - 1 - q) >> group_shift));
+      logic [ROT_W-1:0] group;
+      group = ROT_W'(((GROUPS - 1 - q) >> group_shift));
       alt_rot[q] = alt_up_dly_r ? -group : group;
     end
   end

@@ -19,7 +19,13 @@ module ane_pkt_det
 );
 
   // Sizes
-  localparam int unsigned LAG_MAX = FFT_N_MAX / 16;
+  localparam int unsigned LAG_LOG2 = 4;
+  localparam int unsigned LAG_MAX = FFT_N_MAX >> LAG_LOG2;
+  localparam int unsigned LOG2_W = 4;
+  localparam int unsigned PLATEAU_LOG2 = 7;
+  localparam int unsigned CFO_SHIFT_W = 5;
+  localparam int unsigned CFO_SHIFT_BASE = NCO_W - ANGLE_W + LAG_LOG2;
+  localparam int unsigned CMUL_LAT = 2;
   localparam int unsigned LAG_AW = $clog2(LAG_MAX);
   localparam int unsigned FILL_W = LAG_AW + 1;
   localparam int unsigned ANT_W = N_ANT * 2 * SAMPLE_W;
@@ -49,12 +55,12 @@ module ane_pkt_det
 
   // Carrier numerology
   logic [LAG_AW:0] lag;
-  logic [3:0] log2_n;
+  logic [LOG2_W-1:0] log2_n;
   bw_e bw_r;
   logic restart;
 
   assign log2_n = fft_log2(i_carrier.bw);
-  assign lag = (LAG_AW + 1)'(fft_size(i_carrier.bw) >> 4);
+  assign lag = (LAG_AW + 1)'(fft_size(i_carrier.bw) >> LAG_LOG2);
 
   // A bandwidth change restarts the averages even before the restart pulse arrives
   always_ff @(posedge i_clk) begin
@@ -168,20 +174,22 @@ module ane_pkt_det
   end
 
   // Valid and count alongside the products
-  logic [1:0] prod_valid_r;
-  logic [SCNT_W-1:0] prod_cnt_r[2];
+  logic [CMUL_LAT-1:0] prod_valid_r;
+  logic [SCNT_W-1:0] prod_cnt_r[CMUL_LAT];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || restart) begin
       prod_valid_r <= '0;
     end else begin
-      prod_valid_r <= {prod_valid_r[0], a_valid_r};
+      prod_valid_r <= {prod_valid_r[CMUL_LAT-2:0], a_valid_r};
     end
   end
 
   always_ff @(posedge i_clk) begin
     prod_cnt_r[0] <= a_cnt_r;
-    prod_cnt_r[1] <= prod_cnt_r[0];
+    for (int unsigned i = 1; i < CMUL_LAT; i++) begin
+      prod_cnt_r[i] <= prod_cnt_r[i-1];
+    end
   end
 
   // Sum over antennas
@@ -203,13 +211,13 @@ module ane_pkt_det
     if (!i_rst_n || restart) begin
       term_valid_r <= 1'b0;
     end else begin
-      term_valid_r <= prod_valid_r[1];
+      term_valid_r <= prod_valid_r[CMUL_LAT-1];
     end
   end
 
   always_ff @(posedge i_clk) begin
     term_r <= term_sum;
-    term_cnt_r <= prod_cnt_r[1];
+    term_cnt_r <= prod_cnt_r[CMUL_LAT-1];
   end
 
   // Window delay line for the terms that leave the running sums
@@ -397,7 +405,7 @@ module ane_pkt_det
   logic detect;
 
   always_ff @(posedge i_clk) begin
-    plateau_samples_r <= RUN_W'(i_plateau) << (log2_n - 4'd7);
+    plateau_samples_r <= RUN_W'(i_plateau) << (log2_n - LOG2_W'(PLATEAU_LOG2));
   end
 
   assign detect = above_valid_r && above_r && run_r >= plateau_samples_r && !fired_r && i_arm;
@@ -424,7 +432,8 @@ module ane_pkt_det
   // Detection record, CFO per sample is the angle over N/16 samples
   logic [NCO_W-1:0] coarse_cfo;
 
-  assign coarse_cfo = unsigned'(NCO_W'(above_angle_r)) << (5'd20 - 5'(log2_n));
+  assign coarse_cfo = unsigned'(NCO_W'(above_angle_r))
+      << (CFO_SHIFT_W'(CFO_SHIFT_BASE) - CFO_SHIFT_W'(log2_n));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
