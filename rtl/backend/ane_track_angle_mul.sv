@@ -1,5 +1,4 @@
-// Angle plus slope times tone, modulo one turn: o_angle = i_base + i_slope * i_tone.
-// The 40-bit slope is split in halves so that each multiply fits its own stage.
+// Angle plus slope times tone, modulo one turn
 module ane_track_angle_mul #(
     parameter int unsigned ANGLE_W = 40,
     parameter int unsigned TONE_W  = 12
@@ -13,7 +12,8 @@ module ane_track_angle_mul #(
 
   localparam int unsigned HALF_W = ANGLE_W / 2;
 
-  // Partial products
+  // Partial products. We split the slope in halves so that each multiply
+  // fits its own stage.
   logic [ANGLE_W-1:0] low_r;
   logic [ HALF_W-1:0] high_r;
   logic [ANGLE_W-1:0] base_r;

@@ -1,11 +1,9 @@
-// Residual phase and slope of one symbol from its pilots, which arrive here
-// already combined over the streams and derotated by the prior. A coarse slope
-// comes from the summed products of neighbouring pilots, 30 tones apart, so it
-// cannot wrap. The summed products of pilots half the grid apart (the lag L is
-// the same for every pair) give L times the slope with far less noise, and the
-// coarse slope picks its turn. A second pass over the stored pilots removes the
-// fine slope and takes the common phase from their sum. The result is the
-// phase at the first data tone and the slope per tone, both including the
+// Residual phase and slope of one symbol from its pilots, already combined
+// over the streams and derotated by the prior. A coarse slope from neighbouring
+// pilots, 30 tones apart, cannot wrap, and it picks the turn of the fine slope
+// that pilots half the grid apart give with far less noise (the lag L is the
+// same for every pair). A second pass over the stored pilots removes the fine
+// slope and takes the common phase from their sum, and the result includes the
 // prior.
 module ane_track_est
   import ane_pkg::*;

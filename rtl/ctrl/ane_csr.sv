@@ -29,18 +29,32 @@ module ane_csr
     output logic                  o_irq
 );
 
-  // Reset values owned by the sync and estimator unit pages
-  localparam logic [15:0] DET_THRESH_RESET = 16'h8000;
-  localparam logic [7:0] DET_PLATEAU_RESET = 8'd24;
-  localparam logic [11:0] FT_WINDOW_RESET = 12'd77;
-  localparam logic [15:0] SMOOTH_THRESH_RESET = 16'h3333;
+  // Field widths
+  localparam int unsigned CTRL_W = 3;
+  localparam int unsigned CARRIER_W = 8;
+  localparam int unsigned BW_W = $bits(bw_e);
+  localparam int unsigned DET_THRESH_W = 16;
+  localparam int unsigned DET_PLATEAU_W = 8;
+  localparam int unsigned FT_WINDOW_W = 12;
+  localparam int unsigned HDR_TIMEOUT_W = 16;
+  localparam int unsigned SHIFT_W = 4;
+  localparam int unsigned SMOOTH_THRESH_W = 16;
+  localparam int unsigned BYTE_W = 8;
+  localparam int unsigned N_BYTES = APB_DW / BYTE_W;
 
-  localparam logic [15:0] HDR_TIMEOUT_RESET = 16'd1440;
-  localparam logic [3:0] LOSS_SHIFT_RESET = 4'd3;
-  localparam logic [3:0] LLR_SHIFT_RESET = 4'd4;
+  // Reset values owned by the sync and estimator unit pages
+  localparam logic [DET_THRESH_W-1:0] DET_THRESH_RESET = 16'h8000;
+  localparam logic [DET_PLATEAU_W-1:0] DET_PLATEAU_RESET = 8'd24;
+  localparam logic [FT_WINDOW_W-1:0] FT_WINDOW_RESET = 12'd77;
+  localparam logic [SMOOTH_THRESH_W-1:0] SMOOTH_THRESH_RESET = 16'h3333;
+
+  localparam logic [HDR_TIMEOUT_W-1:0] HDR_TIMEOUT_RESET = 16'd1440;
+  localparam logic [SHIFT_W-1:0] LOSS_SHIFT_RESET = 4'd3;
+  localparam logic [SHIFT_W-1:0] LLR_SHIFT_RESET = 4'd4;
 
   localparam int unsigned WORD_AW = APB_AW - 2;
   localparam int unsigned N_CNT = 10;
+  localparam int unsigned CNT_INDEX_W = $clog2(N_CNT);
   localparam int unsigned N_IRQ = 5;
 
   // Word addresses
@@ -89,29 +103,35 @@ module ane_csr
   localparam int unsigned CARRIER_BW_LSB = 0;
   localparam int unsigned CARRIER_MASK_LSB = 4;
 
+  // All antennas on at 80 MHz, and the two bits between the fields read as zero
+  localparam logic [CARRIER_W-1:0] CARRIER_RESET = CARRIER_W'({N_ANT{1'b1}}) << CARRIER_MASK_LSB;
+  localparam logic [CARRIER_W-1:0] CARRIER_WRITE_MASK =
+      (CARRIER_W'({N_ANT{1'b1}}) << CARRIER_MASK_LSB) | CARRIER_W'({BW_W{1'b1}});
+
   logic [WORD_AW-1:0] word_addr;
   logic access;
   logic wr_en;
   logic mapped;
   logic is_counter;
-  logic [3:0] cnt_index;
+  logic [CNT_INDEX_W-1:0] cnt_index;
   logic [APB_DW-1:0] byte_mask;
   logic [APB_DW-1:0] wr_bits;
   logic [APB_DW-1:0] read_data;
   logic [APB_DW-1:0] cnt_read;
   logic [APB_DW-1:0] wr_value;
 
-  logic [2:0] ctrl_r;
-  logic [2:0] ctrl_nxt;
-  logic [7:0] carrier_r;
-  logic [7:0] carrier_nxt;
-  logic [15:0] det_thresh_r;
-  logic [7:0] det_plateau_r;
-  logic [11:0] ft_window_r;
-  logic [15:0] hdr_timeout_r;
-  logic [3:0] loss_shift_r;
-  logic [15:0] smooth_thresh_r;
-  logic [3:0] llr_shift_r;
+  logic [CTRL_W-1:0] ctrl_r;
+  logic [CTRL_W-1:0] ctrl_nxt;
+  logic [CARRIER_W-1:0] carrier_r;
+  logic [CARRIER_W-1:0] carrier_nxt;
+  logic [CARRIER_W-1:0] carrier_live;
+  logic [DET_THRESH_W-1:0] det_thresh_r;
+  logic [DET_PLATEAU_W-1:0] det_plateau_r;
+  logic [FT_WINDOW_W-1:0] ft_window_r;
+  logic [HDR_TIMEOUT_W-1:0] hdr_timeout_r;
+  logic [SHIFT_W-1:0] loss_shift_r;
+  logic [SMOOTH_THRESH_W-1:0] smooth_thresh_r;
+  logic [SHIFT_W-1:0] llr_shift_r;
   logic [N_IRQ-1:0] irq_status_r;
   logic [N_IRQ-1:0] irq_status_nxt;
   logic [N_IRQ-1:0] irq_enable_r;
@@ -126,7 +146,7 @@ module ane_csr
   assign access = i_psel && i_penable && i_rst_n;
   assign wr_en = access && i_pwrite;
   assign is_counter = (word_addr >= ADDR_CNT_FIRST) && (word_addr < ADDR_CNT_FIRST + WORD_AW'(N_CNT));
-  assign cnt_index = 4'(word_addr - ADDR_CNT_FIRST);
+  assign cnt_index = CNT_INDEX_W'(word_addr - ADDR_CNT_FIRST);
 
   always_comb begin
     case (word_addr)
@@ -138,8 +158,8 @@ module ane_csr
     endcase
   end
 
-  for (genvar b = 0; b < 4; b++) begin : g_strobe
-    assign byte_mask[8*b+:8] = {8{i_pstrb[b]}};
+  for (genvar b = 0; b < N_BYTES; b++) begin : g_strobe
+    assign byte_mask[BYTE_W*b+:BYTE_W] = {BYTE_W{i_pstrb[b]}};
   end
 
   assign wr_bits = i_pwdata & byte_mask;
@@ -151,10 +171,12 @@ module ane_csr
   endfunction
 
   // Read mux
+  assign carrier_live = {i_carrier_live.ant_mask, (CARRIER_MASK_LSB - BW_W)'(0), i_carrier_live.bw};
+
   always_comb begin
     cnt_read = '0;
     for (int unsigned c = 0; c < N_CNT; c++) begin
-      if (cnt_index == 4'(c)) begin
+      if (cnt_index == CNT_INDEX_W'(c)) begin
         cnt_read = cnt_r[c];
       end
     end
@@ -170,7 +192,7 @@ module ane_csr
       ADDR_CTRL: read_data = APB_DW'(ctrl_r);
       ADDR_COMMIT: read_data = APB_DW'(i_commit_pending);
       ADDR_CARRIER: read_data = APB_DW'(carrier_r);
-      ADDR_CARRIER_LIVE: read_data = APB_DW'({i_carrier_live.ant_mask, 2'b00, i_carrier_live.bw});
+      ADDR_CARRIER_LIVE: read_data = APB_DW'(carrier_live);
       ADDR_DET_THRESH: read_data = APB_DW'(det_thresh_r);
       ADDR_DET_PLATEAU: read_data = APB_DW'(det_plateau_r);
       ADDR_FT_WINDOW: read_data = APB_DW'(ft_window_r);
@@ -197,13 +219,14 @@ module ane_csr
   // Control and settings
   // The read mux holds the addressed register, so a write merges into it.
   assign wr_value = merge(read_data, wr_bits, byte_mask);
-  assign ctrl_nxt = (wr_en && word_addr == ADDR_CTRL) ? 3'(wr_value) : ctrl_r;
-  assign carrier_nxt = (wr_en && word_addr == ADDR_CARRIER) ? 8'(wr_value & 32'hF3) : carrier_r;
+  assign ctrl_nxt = (wr_en && word_addr == ADDR_CTRL) ? CTRL_W'(wr_value) : ctrl_r;
+  assign carrier_nxt = (wr_en && word_addr == ADDR_CARRIER) ? CARRIER_W'(wr_value & APB_DW'(CARRIER_WRITE_MASK))
+      : carrier_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ctrl_r <= '0;
-      carrier_r <= {4'hF, 4'h0};
+      carrier_r <= CARRIER_RESET;
       det_thresh_r <= DET_THRESH_RESET;
       det_plateau_r <= DET_PLATEAU_RESET;
       ft_window_r <= FT_WINDOW_RESET;
@@ -217,13 +240,13 @@ module ane_csr
       carrier_r <= carrier_nxt;
       if (wr_en) begin
         case (word_addr)
-          ADDR_DET_THRESH: det_thresh_r <= 16'(wr_value);
-          ADDR_DET_PLATEAU: det_plateau_r <= 8'(wr_value);
-          ADDR_FT_WINDOW: ft_window_r <= 12'(wr_value);
-          ADDR_HDR_TIMEOUT: hdr_timeout_r <= 16'(wr_value);
-          ADDR_LOSS_SHIFT: loss_shift_r <= 4'(wr_value);
-          ADDR_SMOOTH_THRESH: smooth_thresh_r <= 16'(wr_value);
-          ADDR_LLR_SHIFT: llr_shift_r <= 4'(wr_value);
+          ADDR_DET_THRESH: det_thresh_r <= DET_THRESH_W'(wr_value);
+          ADDR_DET_PLATEAU: det_plateau_r <= DET_PLATEAU_W'(wr_value);
+          ADDR_FT_WINDOW: ft_window_r <= FT_WINDOW_W'(wr_value);
+          ADDR_HDR_TIMEOUT: hdr_timeout_r <= HDR_TIMEOUT_W'(wr_value);
+          ADDR_LOSS_SHIFT: loss_shift_r <= SHIFT_W'(wr_value);
+          ADDR_SMOOTH_THRESH: smooth_thresh_r <= SMOOTH_THRESH_W'(wr_value);
+          ADDR_LLR_SHIFT: llr_shift_r <= SHIFT_W'(wr_value);
           ADDR_IRQ_ENABLE: irq_enable_r <= N_IRQ'(wr_value);
           default: ;
         endcase
@@ -247,7 +270,7 @@ module ane_csr
     o_cfg.enable = ctrl_r[CTRL_ENABLE];
     o_cfg.smooth_off = ctrl_r[CTRL_SMOOTH_OFF];
     o_cfg.dbg_en = ctrl_r[CTRL_DBG_EN];
-    o_cfg.carrier.bw = bw_e'(carrier_r[CARRIER_BW_LSB+:2]);
+    o_cfg.carrier.bw = bw_e'(carrier_r[CARRIER_BW_LSB+:BW_W]);
     o_cfg.carrier.ant_mask = carrier_r[CARRIER_MASK_LSB+:N_ANT];
     o_cfg.det_thresh = det_thresh_r;
     o_cfg.det_plateau = det_plateau_r;
@@ -273,7 +296,7 @@ module ane_csr
   // A write clears the counter whatever the strobes, and an event in the
   // same cycle is still counted.
   for (genvar c = 0; c < N_CNT; c++) begin : g_cnt
-    localparam logic [3:0] INDEX = 4'(unsigned'(c));
+    localparam logic [CNT_INDEX_W-1:0] INDEX = CNT_INDEX_W'(unsigned'(c));
 
     logic clear;
 

@@ -1,7 +1,7 @@
 // Quarter-dB value 40 log10(x) of x = i_value * 2^i_exp, by a leading-one
 // detector and a 32-entry table of log2 over the next five bits. The table
-// holds the midpoint of each step, which keeps the error under 0.2 dB.
-// Latency is three cycles, and a zero value reads as zero.
+// holds the midpoint of each step, which keeps the error under 0.2 dB. A zero
+// value reads as zero.
 module ane_seq_qdb (
     input  logic               i_clk,
     input  logic               i_rst_n,

@@ -55,6 +55,8 @@ module ane_sequencer
 );
 
   localparam int unsigned TIMER_W = 17;
+  localparam int unsigned LOG2_N_W = 4;
+  localparam int unsigned ANT_CNT_W = $clog2(N_ANT + 1);
   localparam logic [NSYM_W-1:0] NSYM_MAX = NSYM_W'(512);
 
   // Event sources, lowest index served first
@@ -123,15 +125,15 @@ module ane_sequencer
   //--------------------------------------------------------------------------
   // Helpers
   //--------------------------------------------------------------------------
-  logic [3:0] log2_n;
+  logic [LOG2_N_W-1:0] log2_n;
   logic [SCNT_W-1:0] n_samples;
   logic [SCNT_W-1:0] backoff;
-  logic [2:0] active_ants;
+  logic [ANT_CNT_W-1:0] active_ants;
 
   assign log2_n = fft_log2(carrier_r.bw);
   assign n_samples = SCNT_W'(fft_size(carrier_r.bw));
   assign backoff = n_samples >> 6;
-  assign active_ants = 3'(unsigned'($countones(carrier_r.ant_mask)));
+  assign active_ants = ANT_CNT_W'(unsigned'($countones(carrier_r.ant_mask)));
 
   function automatic logic ctx_hit(input ctx_table_t ctx, input logic [PPDU_W-1:0] ppdu);
     return ctx[ppdu[0]].valid && (ctx[ppdu[0]].ppdu == ppdu);
@@ -232,12 +234,8 @@ module ane_sequencer
   logic verdict_range_ok;
   logic verdict_live;
 
-  assign verdict_fields.n_ss_m1 = verdict_info_r[1:0];
-  assign verdict_fields.modulation = mod_e'(verdict_info_r[4:2]);
-  assign verdict_fields.cp = cp_e'(verdict_info_r[6:5]);
-  assign verdict_fields.n_sym = verdict_info_r[16:7];
-  assign verdict_fields.ldpc = verdict_info_r[31:17];
-  assign verdict_range_ok = (3'(verdict_fields.n_ss_m1) < active_ants)
+  assign verdict_fields = hdr_fields_t'(verdict_info_r);
+  assign verdict_range_ok = (ANT_CNT_W'(verdict_fields.n_ss_m1) < active_ants)
       && (verdict_fields.modulation != MOD_RSVD) && (verdict_fields.cp != CP_RSVD)
       && (verdict_fields.n_sym != '0) && (verdict_fields.n_sym <= NSYM_MAX);
   assign verdict_live = verdict_r && ctx_live(ctx_r, verdict_ppdu_r);
@@ -446,7 +444,7 @@ module ane_sequencer
   always_comb begin
     logic [SCNT_W-1:0] n_sym;
     n_sym = SCNT_W'(verdict_fields.n_sym);
-    span = (n_sym << log2_n) + ((n_sym << log2_n) >> (4'd4 - 4'(verdict_fields.cp)))
+    span = (n_sym << log2_n) + ((n_sym << log2_n) >> (LOG2_N_W'(4) - LOG2_N_W'(verdict_fields.cp)))
         + (n_samples << 3) + (n_samples >> 2) - 1'b1;
   end
 
@@ -613,6 +611,11 @@ module ane_sequencer
 
   // Assertions
 `ifndef SYNTHESIS
+  initial begin
+    assert ($bits(hdr_fields_t) == HDR_INFO_W)
+    else $error("ane_sequencer: header info and decoded fields differ in width");
+  end
+
   for (genvar e = 0; e < N_EV; e++) begin : g_ev_check
     a_event_not_lost :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) (ev_set[e] && ev_r[e]) |-> ev_pick[e])

@@ -1,6 +1,6 @@
 // Per-tone derotator for four antennas. Each tone k is turned by
 // -(base + slope * k), both in 2^-32 turns, and the angle is rounded to 16
-// bits for the rotating CORDICs. Latency is ROT_ITER + 5 cycles.
+// bits for the rotating CORDICs.
 module ane_chest_derot
   import ane_pkg::*;
   import ane_chest_pkg::*;
@@ -24,31 +24,32 @@ module ane_chest_derot
     output logic signed [     W-1:0] o_re   [N_ANT],
     output logic signed [     W-1:0] o_im   [N_ANT]
 );
+  localparam int unsigned PHASE_W = 32;
   localparam int unsigned CORDIC_LATENCY = ROT_ITER + 3;
   localparam int unsigned SIDE_W = 2 + TONE_W;
 
-  logic                     valid_r;
-  logic                     angle_valid_r;
-  logic signed [      31:0] base_r;
-  logic signed [      31:0] tone_phase_r;
+  logic                      valid_r;
+  logic                      angle_valid_r;
+  logic signed [PHASE_W-1:0] base_r;
+  logic signed [PHASE_W-1:0] tone_phase_r;
   // The low half is rounded away
   /* verilator lint_off UNUSEDSIGNAL */
-  logic signed [      31:0] phase;
+  logic signed [PHASE_W-1:0] phase;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic signed [      15:0] angle_r;
-  logic signed [     W-1:0] re_r          [N_ANT];
-  logic signed [     W-1:0] im_r          [N_ANT];
-  logic signed [     W-1:0] re_rr         [N_ANT];
-  logic signed [     W-1:0] im_rr         [N_ANT];
-  logic        [SIDE_W-1:0] side_r;
-  logic        [SIDE_W-1:0] side_rr;
-  logic        [SIDE_W-1:0] side_out;
-  logic        [ N_ANT-1:0] rot_valid;
+  logic signed [ANGLE_W-1:0] angle_r;
+  logic signed [      W-1:0] re_r          [N_ANT];
+  logic signed [      W-1:0] im_r          [N_ANT];
+  logic signed [      W-1:0] re_rr         [N_ANT];
+  logic signed [      W-1:0] im_rr         [N_ANT];
+  logic        [ SIDE_W-1:0] side_r;
+  logic        [ SIDE_W-1:0] side_rr;
+  logic        [ SIDE_W-1:0] side_out;
+  logic        [  N_ANT-1:0] rot_valid;
 
   // Tone phase
   always_ff @(posedge i_clk) begin
     base_r <= i_base;
-    tone_phase_r <= i_slope * 32'(i_tone);
+    tone_phase_r <= i_slope * PHASE_W'(i_tone);
     side_r <= {i_first, i_last, i_tone};
     re_r <= i_re;
     im_r <= i_im;
@@ -58,7 +59,7 @@ module ane_chest_derot
   assign phase = base_r + tone_phase_r;
 
   always_ff @(posedge i_clk) begin
-    angle_r <= -signed'(phase[31:16] + 16'(phase[15]));
+    angle_r <= -signed'(phase[PHASE_W-1-:ANGLE_W] + ANGLE_W'(phase[PHASE_W-ANGLE_W-1]));
     side_rr <= side_r;
     re_rr   <= re_r;
     im_rr   <= im_r;

@@ -1,7 +1,6 @@
 // Scales an unsigned sum by a constant and packs it as a mini-float. The
 // constant is man * 2^(-15 - exp) with man normalized to 16 bits. The
-// mantissa is truncated, not rounded, so that it never overflows. Latency is
-// four cycles.
+// mantissa is truncated, not rounded, so that it never overflows.
 module ane_chest_mfloat
   import ane_pkg::*;
   import ane_chest_pkg::*;
@@ -17,13 +16,14 @@ module ane_chest_mfloat
     output logic                      o_valid,
     output mfloat_t                   o_value
 );
+  localparam int unsigned LATENCY = 4;
   localparam int unsigned LEAD_W = $clog2(IN_W);
   localparam int unsigned NORM_BITS = 16;
   localparam int unsigned PRODUCT_W = NORM_BITS + SCALE_W;
   localparam int signed EXP_MAX = 2 ** (EXP_W - 1) - 1;
   localparam int signed EXP_MIN = -(2 ** (EXP_W - 1));
 
-  logic        [          3:0] valid_r;
+  logic        [  LATENCY-1:0] valid_r;
   logic        [     IN_W-1:0] sum_r;
   logic        [   LEAD_W-1:0] lead_r;
   logic        [   LEAD_W-1:0] lead_nxt;
@@ -92,11 +92,11 @@ module ane_chest_mfloat
     if (!i_rst_n) begin
       valid_r <= '0;
     end else begin
-      valid_r <= {valid_r[2:0], i_valid};
+      valid_r <= {valid_r[LATENCY-2:0], i_valid};
     end
   end
 
-  assign o_valid = valid_r[3];
+  assign o_valid = valid_r[LATENCY-1];
   assign o_value = value_r;
 
 endmodule

@@ -1,8 +1,7 @@
 // Three-tone smoother over N_CH complex channels. A tone leaves when the next
 // one arrives, weighted 1/4, 1/2, 1/4 with its neighbours, or alone at the
 // four segment ends and while smoothing is off. The last tone of a symbol
-// leaves one cycle after it arrives. With tones every cycle the latency is
-// two cycles.
+// is flushed one cycle after it arrives.
 module ane_chest_smooth
   import ane_pkg::*;
   import ane_chest_pkg::*;

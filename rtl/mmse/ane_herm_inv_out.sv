@@ -4,40 +4,32 @@
 module ane_herm_inv_out
   import ane_mmse_pkg::*;
 (
-    input  logic             i_clk,
-    input  logic             i_rst_n,
-    input  logic             i_valid,
-    input  mside_t           i_side,
-    input  mexp_t            i_exp_in,
-    input  herm2_t           i_a,
-    input  herm2_t           i_e,
-    input  mexp_t            i_e_exp,
-    input  cmat2_t           i_k,
-    input  mexp_t            i_k_exp,
-    input  herm2_t           i_l,
-    input  mexp_t            i_l_exp,
-    input  logic   [M_W-1:0] i_ra_man,
-    input  mexp_t            i_ra_exp,
-    input  logic   [M_W-1:0] i_re_man,
-    input  mexp_t            i_re_exp,
-    output herm_t            o_pinv
+    input  logic   i_clk,
+    input  logic   i_rst_n,
+    input  logic   i_valid,
+    input  mside_t i_side,
+    input  mexp_t  i_exp_in,
+    input  herm2_t i_a,
+    input  herm2_t i_e,
+    input  mexp_t  i_e_exp,
+    input  cmat2_t i_k,
+    input  mexp_t  i_k_exp,
+    input  herm2_t i_l,
+    input  mexp_t  i_l_exp,
+    input  mman_t  i_ra_man,
+    input  mexp_t  i_ra_exp,
+    input  mman_t  i_re_man,
+    input  mexp_t  i_re_exp,
+    output herm_t  o_pinv
 );
 
-  localparam int unsigned SUM_W = 2 * M_W + 2;
   localparam int unsigned T_X11 = 1 + NORM_LAT;
   localparam int unsigned T_X01 = 3 + NORM_LAT;
   localparam int unsigned T_TERM2 = 5 + NORM_LAT;
   localparam int unsigned T_X00 = T_TERM2 + 1 + NORM_LAT;
   localparam int unsigned SIDE_W = $bits(mside_t);
 
-  typedef logic signed [SUM_W-1:0] sum_t;
-  typedef logic [M_W-1:0] mman_t;
   typedef logic [2*M_W-1:0] mprod_t;
-
-
-  function automatic sum_t mul_man(input mval_t a, input mman_t m);
-    return SUM_W'(a) * $signed({1'b0, m});
-  endfunction
 
   // Keep the top M_W bits of a product of two normalized mantissas
   function automatic mman_t top_man(input mprod_t p);
@@ -116,21 +108,21 @@ module ane_herm_inv_out
   // ---------------------------------------------------------------------
   // X11 = rE adj(E) and the first term of X00, rA adj(A)
 
-  logic signed [SUM_W-1:0] x11_raw_r[4];
+  logic signed [INV_SUM_W-1:0] x11_raw_r[4];
   mexp_t x11_exp_r;
-  logic signed [SUM_W-1:0] term1_raw_r[4];
+  logic signed [INV_SUM_W-1:0] term1_raw_r[4];
   mexp_t term1_exp_r;
 
   always_ff @(posedge i_clk) begin
-    x11_raw_r[0] <= mul_man(i_e.m11, i_re_man);
-    x11_raw_r[1] <= mul_man(i_e.m00, i_re_man);
-    x11_raw_r[2] <= -mul_man(i_e.m01.re, i_re_man);
-    x11_raw_r[3] <= -mul_man(i_e.m01.im, i_re_man);
+    x11_raw_r[0] <= inv_mul_man(i_e.m11, i_re_man);
+    x11_raw_r[1] <= inv_mul_man(i_e.m00, i_re_man);
+    x11_raw_r[2] <= -inv_mul_man(i_e.m01.re, i_re_man);
+    x11_raw_r[3] <= -inv_mul_man(i_e.m01.im, i_re_man);
     x11_exp_r <= i_e_exp + i_re_exp;
-    term1_raw_r[0] <= mul_man(i_a.m11, i_ra_man);
-    term1_raw_r[1] <= mul_man(i_a.m00, i_ra_man);
-    term1_raw_r[2] <= -mul_man(i_a.m01.re, i_ra_man);
-    term1_raw_r[3] <= -mul_man(i_a.m01.im, i_ra_man);
+    term1_raw_r[0] <= inv_mul_man(i_a.m11, i_ra_man);
+    term1_raw_r[1] <= inv_mul_man(i_a.m00, i_ra_man);
+    term1_raw_r[2] <= -inv_mul_man(i_a.m01.re, i_ra_man);
+    term1_raw_r[3] <= -inv_mul_man(i_a.m01.im, i_ra_man);
     term1_exp_r <= i_ra_exp;
   end
 
@@ -141,7 +133,7 @@ module ane_herm_inv_out
 
   ane_mmse_norm #(
       .N_VAL(4),
-      .IN_W (SUM_W),
+      .IN_W (INV_SUM_W),
       .OUT_W(M_W),
       .EXP_W(MEXP_W)
   ) u_x11_norm (
@@ -154,7 +146,7 @@ module ane_herm_inv_out
 
   ane_mmse_norm #(
       .N_VAL(4),
-      .IN_W (SUM_W),
+      .IN_W (INV_SUM_W),
       .OUT_W(M_W),
       .EXP_W(MEXP_W)
   ) u_term1_norm (
@@ -170,7 +162,7 @@ module ane_herm_inv_out
 
   cmat2_t k_ae;
   mexp_t k_exp_ae;
-  logic signed [SUM_W-1:0] x01_raw_r[8];
+  logic signed [INV_SUM_W-1:0] x01_raw_r[8];
   mexp_t x01_exp_r;
 
   ane_delay #(
@@ -185,8 +177,8 @@ module ane_herm_inv_out
   always_ff @(posedge i_clk) begin
     for (int i = 0; i < 2; i++) begin
       for (int j = 0; j < 2; j++) begin
-        x01_raw_r[4*i+2*j]   <= -mul_man(k_ae[i][j].re, ae_man_r);
-        x01_raw_r[4*i+2*j+1] <= -mul_man(k_ae[i][j].im, ae_man_r);
+        x01_raw_r[4*i+2*j]   <= -inv_mul_man(k_ae[i][j].re, ae_man_r);
+        x01_raw_r[4*i+2*j+1] <= -inv_mul_man(k_ae[i][j].im, ae_man_r);
       end
     end
     x01_exp_r <= k_exp_ae + ae_exp2_r;
@@ -197,7 +189,7 @@ module ane_herm_inv_out
 
   ane_mmse_norm #(
       .N_VAL(8),
-      .IN_W (SUM_W),
+      .IN_W (INV_SUM_W),
       .OUT_W(M_W),
       .EXP_W(MEXP_W)
   ) u_x01_norm (
@@ -213,7 +205,7 @@ module ane_herm_inv_out
 
   herm2_t l_aae;
   mexp_t l_exp_aae;
-  logic signed [SUM_W-1:0] term2_raw_r[4];
+  logic signed [INV_SUM_W-1:0] term2_raw_r[4];
   mexp_t term2_exp_r;
 
   ane_delay #(
@@ -226,10 +218,10 @@ module ane_herm_inv_out
   );
 
   always_ff @(posedge i_clk) begin
-    term2_raw_r[0] <= mul_man(l_aae.m00, aae_man_r);
-    term2_raw_r[1] <= mul_man(l_aae.m11, aae_man_r);
-    term2_raw_r[2] <= mul_man(l_aae.m01.re, aae_man_r);
-    term2_raw_r[3] <= mul_man(l_aae.m01.im, aae_man_r);
+    term2_raw_r[0] <= inv_mul_man(l_aae.m00, aae_man_r);
+    term2_raw_r[1] <= inv_mul_man(l_aae.m11, aae_man_r);
+    term2_raw_r[2] <= inv_mul_man(l_aae.m01.re, aae_man_r);
+    term2_raw_r[3] <= inv_mul_man(l_aae.m01.im, aae_man_r);
     term2_exp_r <= l_exp_aae + aae_exp2_r;
   end
 
@@ -240,7 +232,7 @@ module ane_herm_inv_out
 
   ane_mmse_norm #(
       .N_VAL(4),
-      .IN_W (SUM_W),
+      .IN_W (INV_SUM_W),
       .OUT_W(M_W),
       .EXP_W(MEXP_W)
   ) u_term2_norm (

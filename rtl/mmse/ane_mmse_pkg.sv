@@ -9,6 +9,7 @@ package ane_mmse_pkg;
   localparam int unsigned P_FRAC = 8;
   localparam int unsigned P_RAW_W = 2 * SIG_W + 3 + P_FRAC;
   localparam int unsigned RECIP_OUT_W = 24;
+  localparam int unsigned RECIP_EXP_W = 8;
   localparam int unsigned H_DELAY_AW = 7;
 
   // Pipeline latencies
@@ -17,16 +18,26 @@ package ane_mmse_pkg;
   localparam int unsigned GRAM_LAT = 3 + NORM_LAT;
   localparam int unsigned WFORM_LAT = RECIP_LAT + 7 + NORM_LAT;
   localparam int unsigned INV_OUT_LAT = 7 + 2 * NORM_LAT;
-  localparam int unsigned INV_SCHUR = 3 + NORM_LAT + ((2 + NORM_LAT > RECIP_LAT) ?
-      4 + 2 * NORM_LAT : 2 + NORM_LAT + RECIP_LAT);
-  localparam int unsigned INV_LAT = 1 + INV_SCHUR + ((2 + NORM_LAT + RECIP_LAT > 4 + 2 * NORM_LAT) ?
-      2 + NORM_LAT + RECIP_LAT : 4 + 2 * NORM_LAT) + INV_OUT_LAT;
+
+  // Inverter schedule, in cycles after its input register
+  localparam int unsigned INV_ST_CN = 2 + NORM_LAT;
+  localparam int unsigned INV_ST_FN = INV_ST_CN + 2 + NORM_LAT;
+  localparam int unsigned INV_ST_RA = INV_ST_CN + RECIP_LAT;
+  localparam int unsigned INV_ST_Q = (INV_ST_FN > INV_ST_RA) ? INV_ST_FN : INV_ST_RA;
+  localparam int unsigned INV_ST_EN = INV_ST_Q + 3 + NORM_LAT;
+  localparam int unsigned INV_ST_DE = INV_ST_EN + 2 + NORM_LAT;
+  localparam int unsigned INV_ST_RE = INV_ST_DE + RECIP_LAT;
+  localparam int unsigned INV_ST_KN = INV_ST_EN + 2 + NORM_LAT;
+  localparam int unsigned INV_ST_LN = INV_ST_KN + 2 + NORM_LAT;
+  localparam int unsigned INV_ST_F = (INV_ST_RE > INV_ST_LN) ? INV_ST_RE : INV_ST_LN;
+  localparam int unsigned INV_LAT = 1 + INV_ST_F + INV_OUT_LAT;
 
   // Identity padding of unused streams after scale-in
   localparam logic signed [M_W-1:0] PAD_ONE = M_W'(1) <<< (M_W - 2);
 
   typedef logic signed [M_W-1:0] mval_t;
   typedef logic signed [MEXP_W-1:0] mexp_t;
+  typedef logic [M_W-1:0] mman_t;
 
   typedef struct packed {
     mval_t re;
@@ -41,6 +52,25 @@ package ane_mmse_pkg;
   } herm2_t;
 
   typedef mcplx_t [1:0][1:0] cmat2_t;
+
+  // Products and sums inside the inverter
+  localparam int unsigned INV_PROD_W = 2 * M_W;
+  localparam int unsigned INV_SUM_W = 2 * M_W + 2;
+
+  typedef logic signed [INV_PROD_W-1:0] inv_prod_t;
+  typedef logic signed [INV_SUM_W-1:0] inv_sum_t;
+
+  typedef struct packed {
+    inv_prod_t rr;
+    inv_prod_t ii;
+    inv_prod_t ri;
+    inv_prod_t ir;
+  } inv_cprod_t;
+
+  typedef struct packed {
+    inv_sum_t re;
+    inv_sum_t im;
+  } inv_csum_t;
 
   // Side information of a tone, carried along the pipeline
   typedef struct packed {
@@ -76,6 +106,25 @@ package ane_mmse_pkg;
   } wwr_t;
 
   localparam mfloat_t MFLOAT_ONE = '{exp: '0, man: MAN_W'(1) << (MAN_W - 1)};
+
+  // Four partial products of a complex multiply
+  function automatic inv_cprod_t inv_cmul_parts(input mcplx_t a, input mcplx_t b);
+    inv_cprod_t p;
+    p.rr = a.re * b.re;
+    p.ii = a.im * b.im;
+    p.ri = a.re * b.im;
+    p.ir = a.im * b.re;
+    return p;
+  endfunction
+
+  function automatic inv_prod_t inv_mul(input mval_t a, input mval_t b);
+    return a * b;
+  endfunction
+
+  // Scalar mantissa times a signed entry
+  function automatic inv_sum_t inv_mul_man(input mval_t a, input mman_t m);
+    return INV_SUM_W'(a) * $signed({1'b0, m});
+  endfunction
 
   // Off-diagonal slot of entry (row, col), row < col
   /* verilator lint_off UNUSEDSIGNAL */

@@ -35,7 +35,6 @@ module ane_wform
 
   typedef logic signed [HX_W-1:0] hx_t;
   typedef logic signed [G_W-1:0] g_t;
-  typedef logic [M_W-1:0] mman_t;
 
   typedef struct packed {
     hx_t rr;

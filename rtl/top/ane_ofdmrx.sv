@@ -7,57 +7,57 @@ module ane_ofdmrx
   import ane_pkg::*;
   import ane_mmse_pkg::*;
 (
-  input  logic i_clk,
-  input  logic i_rst_n,
-  input  logic [3:0] i_instance_id,
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic [3:0] i_instance_id,
 
-  // Samples
-  input  logic i_s_tvalid,
-  input  logic [N_ANT*2*SAMPLE_W-1:0] i_s_tdata,
-  output logic o_s_tready,
+    // Samples
+    input logic i_s_tvalid,
+    input logic [N_ANT*2*SAMPLE_W-1:0] i_s_tdata,
+    output logic o_s_tready,
 
-  // Soft bits
-  output logic o_llr_tvalid,
-  output logic [BEAT_W-1:0] o_llr_tdata,
-  output logic [BEAT_LLRS-1:0] o_llr_tkeep,
-  output logic [LLR_USER_W-1:0] o_llr_tuser,
-  output logic o_llr_tlast,
-  input  logic i_llr_tready,
+    // Soft bits
+    output logic o_llr_tvalid,
+    output logic [BEAT_W-1:0] o_llr_tdata,
+    output logic [BEAT_LLRS-1:0] o_llr_tkeep,
+    output logic [LLR_USER_W-1:0] o_llr_tuser,
+    output logic o_llr_tlast,
+    input logic i_llr_tready,
 
-  // Header request and response
-  output logic o_hdr_req_tvalid,
-  output logic [BEAT_W-1:0] o_hdr_req_tdata,
-  output logic [BEAT_LLRS-1:0] o_hdr_req_tkeep,
-  output logic o_hdr_req_tlast,
-  output logic [PPDU_W-1:0] o_hdr_req_tuser,
-  input  logic i_hdr_req_tready,
-  input  logic i_hdr_rsp_valid,
-  input  logic [PPDU_W-1:0] i_hdr_rsp_ppdu,
-  input  logic i_hdr_rsp_crc_ok,
-  input  logic [HDR_INFO_W-1:0] i_hdr_rsp_info,
-  output logic o_hdr_rsp_ready,
+    // Header request and response
+    output logic o_hdr_req_tvalid,
+    output logic [BEAT_W-1:0] o_hdr_req_tdata,
+    output logic [BEAT_LLRS-1:0] o_hdr_req_tkeep,
+    output logic o_hdr_req_tlast,
+    output logic [PPDU_W-1:0] o_hdr_req_tuser,
+    input logic i_hdr_req_tready,
+    input logic i_hdr_rsp_valid,
+    input logic [PPDU_W-1:0] i_hdr_rsp_ppdu,
+    input logic i_hdr_rsp_crc_ok,
+    input logic [HDR_INFO_W-1:0] i_hdr_rsp_info,
+    output logic o_hdr_rsp_ready,
 
-  // Reports
-  output logic o_rpt_tvalid,
-  output logic [RPT_W-1:0] o_rpt_tdata,
-  input  logic i_rpt_tready,
+    // Reports
+    output logic o_rpt_tvalid,
+    output logic [RPT_W-1:0] o_rpt_tdata,
+    input logic i_rpt_tready,
 
-  // Debug tap
-  output logic o_dbg_valid,
-  output logic [DBG_W-1:0] o_dbg_data,
+    // Debug tap
+    output logic o_dbg_valid,
+    output logic [DBG_W-1:0] o_dbg_data,
 
-  // Registers
-  input  logic i_psel,
-  input  logic i_penable,
-  input  logic i_pwrite,
-  input  logic [APB_AW-1:0] i_paddr,
-  input  logic [APB_DW-1:0] i_pwdata,
-  input  logic [3:0] i_pstrb,
-  input  logic [2:0] i_pprot,
-  output logic [APB_DW-1:0] o_prdata,
-  output logic o_pready,
-  output logic o_pslverr,
-  output logic o_irq
+    // Registers
+    input logic i_psel,
+    input logic i_penable,
+    input logic i_pwrite,
+    input logic [APB_AW-1:0] i_paddr,
+    input logic [APB_DW-1:0] i_pwdata,
+    input logic [3:0] i_pstrb,
+    input logic [2:0] i_pprot,
+    output logic [APB_DW-1:0] o_prdata,
+    output logic o_pready,
+    output logic o_pslverr,
+    output logic o_irq
 );
 
   // Control
@@ -133,284 +133,284 @@ module ane_ofdmrx
 
   // Ingress buffer
   ane_ingress u_ingress (
-    .i_clk          (i_clk),
-    .i_rst_n        (i_rst_n),
-    .i_carrier      (carrier),
-    .i_s_tvalid     (i_s_tvalid),
-    .i_s_tdata      (i_s_tdata),
-    .o_s_tready     (o_s_tready),
-    .o_live         (live),
-    .o_wr_cnt       (wr_cnt),
-    .i_rd_valid     (rd_valid),
-    .i_rd_cnt       (rd_cnt),
-    .o_rd_ready     (rd_ready),
-    .o_rd_data_valid(rd_data_valid),
-    .o_rd_data      (rd_data),
-    .i_keep_valid   (keep_valid),
-    .i_keep_cnt     (keep_cnt),
-    .i_wait_valid   (wait_valid),
-    .i_wait_cnt     (wait_cnt),
-    .o_overflow     (overflow),
-    .o_overflow_wait(overflow_wait),
-    .i_rssi_latch   (rssi_latch),
-    .o_rssi_valid   (rssi_valid),
-    .o_rssi         (rssi),
-    .i_loss_arm     (loss_arm),
-    .i_loss_shift   (cfg.loss_shift),
-    .o_sig_loss     (sig_loss)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_carrier      (carrier),
+      .i_s_tvalid     (i_s_tvalid),
+      .i_s_tdata      (i_s_tdata),
+      .o_s_tready     (o_s_tready),
+      .o_live         (live),
+      .o_wr_cnt       (wr_cnt),
+      .i_rd_valid     (rd_valid),
+      .i_rd_cnt       (rd_cnt),
+      .o_rd_ready     (rd_ready),
+      .o_rd_data_valid(rd_data_valid),
+      .o_rd_data      (rd_data),
+      .i_keep_valid   (keep_valid),
+      .i_keep_cnt     (keep_cnt),
+      .i_wait_valid   (wait_valid),
+      .i_wait_cnt     (wait_cnt),
+      .o_overflow     (overflow),
+      .o_overflow_wait(overflow_wait),
+      .i_rssi_latch   (rssi_latch),
+      .o_rssi_valid   (rssi_valid),
+      .o_rssi         (rssi),
+      .i_loss_arm     (loss_arm),
+      .i_loss_shift   (cfg.loss_shift),
+      .o_sig_loss     (sig_loss)
   );
 
   // Sync
   ane_pkt_det u_pkt_det (
-    .i_clk     (i_clk),
-    .i_rst_n   (i_rst_n),
-    .i_carrier (carrier),
-    .i_live    (live),
-    .i_arm     (det_arm && !sync_busy),
-    .i_restart (det_restart),
-    .i_thresh  (cfg.det_thresh),
-    .i_plateau (cfg.det_plateau),
-    .o_det     (det)
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_carrier(carrier),
+      .i_live   (live),
+      .i_arm    (det_arm && !sync_busy),
+      .i_restart(det_restart),
+      .i_thresh (cfg.det_thresh),
+      .i_plateau(cfg.det_plateau),
+      .o_det    (det)
   );
 
   ane_fine_timing u_fine_timing (
-    .i_clk       (i_clk),
-    .i_rst_n     (i_rst_n),
-    .i_carrier   (carrier),
-    .i_live      (live),
-    .i_det       (det),
-    .i_window    (cfg.ft_window),
-    .o_sync      (sync),
-    .o_rssi_latch(rssi_latch),
-    .o_busy      (sync_busy)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_carrier   (carrier),
+      .i_live      (live),
+      .i_det       (det),
+      .i_window    (cfg.ft_window),
+      .o_sync      (sync),
+      .o_rssi_latch(rssi_latch),
+      .o_busy      (sync_busy)
   );
 
   // Feeder and FFT
   ane_feeder u_feeder (
-    .i_clk          (i_clk),
-    .i_rst_n        (i_rst_n),
-    .i_carrier      (carrier),
-    .i_desc_valid   (desc_valid),
-    .i_desc         (desc),
-    .o_desc_ready   (desc_ready),
-    .i_wr_cnt       (wr_cnt),
-    .o_rd_valid     (rd_valid),
-    .o_rd_cnt       (rd_cnt),
-    .i_rd_ready     (rd_ready),
-    .i_rd_data_valid(rd_data_valid),
-    .i_rd_data      (rd_data),
-    .o_keep_valid   (keep_valid),
-    .o_keep_cnt     (keep_cnt),
-    .i_bank_busy    (bank_busy),
-    .i_ctx          (ctx),
-    .o_fft          (fft_in),
-    .o_idle         (feeder_idle)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_carrier      (carrier),
+      .i_desc_valid   (desc_valid),
+      .i_desc         (desc),
+      .o_desc_ready   (desc_ready),
+      .i_wr_cnt       (wr_cnt),
+      .o_rd_valid     (rd_valid),
+      .o_rd_cnt       (rd_cnt),
+      .i_rd_ready     (rd_ready),
+      .i_rd_data_valid(rd_data_valid),
+      .i_rd_data      (rd_data),
+      .o_keep_valid   (keep_valid),
+      .o_keep_cnt     (keep_cnt),
+      .i_bank_busy    (bank_busy),
+      .i_ctx          (ctx),
+      .o_fft          (fft_in),
+      .o_idle         (feeder_idle)
   );
 
   ane_fft u_fft (
-    .i_clk    (i_clk),
-    .i_rst_n  (i_rst_n),
-    .i_carrier(carrier),
-    .i_in     (fft_in),
-    .o_out    (fft_out)
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_carrier(carrier),
+      .i_in     (fft_in),
+      .o_out    (fft_out)
   );
 
   // Symbol buffer
   ane_symbuf u_symbuf (
-    .i_clk      (i_clk),
-    .i_rst_n    (i_rst_n),
-    .i_carrier  (carrier),
-    .i_fft      (fft_out),
-    .o_bank_busy(bank_busy),
-    .i_ctx      (ctx),
-    .i_icfo     (icfo),
-    .i_wflag    (wflag),
-    .i_pause    (pause),
-    .o_train    (train),
-    .o_ytone    (ytone)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_carrier  (carrier),
+      .i_fft      (fft_out),
+      .o_bank_busy(bank_busy),
+      .i_ctx      (ctx),
+      .i_icfo     (icfo),
+      .i_wflag    (wflag),
+      .i_pause    (pause),
+      .o_train    (train),
+      .o_ytone    (ytone)
   );
 
   // Channel estimator
   ane_chest u_chest (
-    .i_clk          (i_clk),
-    .i_rst_n        (i_rst_n),
-    .i_carrier      (carrier),
-    .i_train        (train),
-    .i_ctx          (ctx),
-    .i_smooth_thresh(cfg.smooth_thresh),
-    .i_smooth_off   (cfg.smooth_off),
-    .o_icfo         (icfo),
-    .o_hrec         (hrec),
-    .o_prior        (prior)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_carrier      (carrier),
+      .i_train        (train),
+      .i_ctx          (ctx),
+      .i_smooth_thresh(cfg.smooth_thresh),
+      .i_smooth_off   (cfg.smooth_off),
+      .o_icfo         (icfo),
+      .o_hrec         (hrec),
+      .o_prior        (prior)
   );
 
   // MMSE weights
   ane_gram u_gram (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_hrec (hrec),
-    .o_p    (gram)
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_hrec (hrec),
+      .o_p    (gram)
   );
 
   ane_herm_inv u_herm_inv (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_p    (gram),
-    .o_pinv (pinv)
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_p    (gram),
+      .o_pinv (pinv)
   );
 
   ane_wform u_wform (
-    .i_clk     (i_clk),
-    .i_rst_n   (i_rst_n),
-    .i_hrec    (hrec),
-    .i_pinv    (pinv),
-    .i_ctx     (ctx),
-    .o_wwr     (wwr),
-    .o_sinr_rpt(sinr_rpt)
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_hrec    (hrec),
+      .i_pinv    (pinv),
+      .i_ctx     (ctx),
+      .o_wwr     (wwr),
+      .o_sinr_rpt(sinr_rpt)
   );
 
   ane_wstore u_wstore (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_wwr  (wwr),
-    .i_wrd  (wrd),
-    .o_wrec (wrec),
-    .o_wflag(wflag)
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_wwr  (wwr),
+      .i_wrd  (wrd),
+      .o_wrec (wrec),
+      .o_wflag(wflag)
   );
 
   // Detector and pilot tracker
   ane_detector u_detector (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_ytone(ytone),
-    .i_ctx  (ctx),
-    .o_wrd  (wrd),
-    .i_wrec (wrec),
-    .o_eq   (eq_det)
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_ytone(ytone),
+      .i_ctx  (ctx),
+      .o_wrd  (wrd),
+      .i_wrec (wrec),
+      .o_eq   (eq_det)
   );
 
   ane_pilot_track u_pilot_track (
-    .i_clk    (i_clk),
-    .i_rst_n  (i_rst_n),
-    .i_carrier(carrier),
-    .i_eq     (eq_det),
-    .i_prior  (prior),
-    .i_ctx    (ctx),
-    .o_eq     (eq_trk)
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_carrier(carrier),
+      .i_eq     (eq_det),
+      .i_prior  (prior),
+      .i_ctx    (ctx),
+      .o_eq     (eq_trk)
   );
 
   // Demapper and framer
   ane_demapper u_demapper (
-    .i_clk      (i_clk),
-    .i_rst_n    (i_rst_n),
-    .i_eq       (eq_trk),
-    .i_ctx      (ctx),
-    .i_llr_shift(cfg.llr_shift),
-    .o_llr      (llr),
-    .o_sat_valid(sat_valid),
-    .o_sat_ppdu (sat_ppdu),
-    .o_sat_count(sat_count)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_eq       (eq_trk),
+      .i_ctx      (ctx),
+      .i_llr_shift(cfg.llr_shift),
+      .o_llr      (llr),
+      .o_sat_valid(sat_valid),
+      .o_sat_ppdu (sat_ppdu),
+      .o_sat_count(sat_count)
   );
 
   ane_llr_framer u_llr_framer (
-    .i_clk           (i_clk),
-    .i_rst_n         (i_rst_n),
-    .i_carrier       (carrier),
-    .i_llr           (llr),
-    .i_ctx           (ctx),
-    .i_abort         (abort_ev),
-    .o_pause         (pause),
-    .o_llr_tvalid    (o_llr_tvalid),
-    .o_llr_tdata     (o_llr_tdata),
-    .o_llr_tkeep     (o_llr_tkeep),
-    .o_llr_tuser     (llr_user),
-    .o_llr_tlast     (o_llr_tlast),
-    .i_llr_tready    (i_llr_tready),
-    .o_hdr_tvalid    (o_hdr_req_tvalid),
-    .o_hdr_tdata     (o_hdr_req_tdata),
-    .o_hdr_tkeep     (o_hdr_req_tkeep),
-    .o_hdr_tlast     (o_hdr_req_tlast),
-    .o_hdr_tuser     (o_hdr_req_tuser),
-    .i_hdr_tready    (i_hdr_req_tready),
-    .o_hdr_done      (hdr_done),
-    .o_hdr_done_ppdu (hdr_done_ppdu),
-    .o_ppdu_done     (ppdu_done),
-    .o_ppdu_done_ppdu(ppdu_done_ppdu)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_carrier       (carrier),
+      .i_llr           (llr),
+      .i_ctx           (ctx),
+      .i_abort         (abort_ev),
+      .o_pause         (pause),
+      .o_llr_tvalid    (o_llr_tvalid),
+      .o_llr_tdata     (o_llr_tdata),
+      .o_llr_tkeep     (o_llr_tkeep),
+      .o_llr_tuser     (llr_user),
+      .o_llr_tlast     (o_llr_tlast),
+      .i_llr_tready    (i_llr_tready),
+      .o_hdr_tvalid    (o_hdr_req_tvalid),
+      .o_hdr_tdata     (o_hdr_req_tdata),
+      .o_hdr_tkeep     (o_hdr_req_tkeep),
+      .o_hdr_tlast     (o_hdr_req_tlast),
+      .o_hdr_tuser     (o_hdr_req_tuser),
+      .i_hdr_tready    (i_hdr_req_tready),
+      .o_hdr_done      (hdr_done),
+      .o_hdr_done_ppdu (hdr_done_ppdu),
+      .o_ppdu_done     (ppdu_done),
+      .o_ppdu_done_ppdu(ppdu_done_ppdu)
   );
 
   assign o_llr_tuser = llr_user;
 
   // Sequencer and registers
   ane_sequencer u_sequencer (
-    .i_clk           (i_clk),
-    .i_rst_n         (i_rst_n),
-    .i_cfg           (cfg),
-    .i_commit_req    (commit_req),
-    .o_commit_pending(commit_pending),
-    .o_carrier       (carrier),
-    .o_det_arm       (det_arm),
-    .o_det_restart   (det_restart),
-    .i_det           (det),
-    .i_sync          (sync),
-    .i_wr_cnt        (wr_cnt),
-    .i_rssi_valid    (rssi_valid),
-    .i_rssi          (rssi),
-    .o_desc_valid    (desc_valid),
-    .o_desc          (desc),
-    .i_desc_ready    (desc_ready),
-    .i_feeder_idle   (feeder_idle),
-    .o_wait_valid    (wait_valid),
-    .o_wait_cnt      (wait_cnt),
-    .i_overflow      (overflow),
-    .i_overflow_wait (overflow_wait),
-    .i_sig_loss      (sig_loss),
-    .o_loss_arm      (loss_arm),
-    .i_hdr_done      (hdr_done),
-    .i_hdr_done_ppdu (hdr_done_ppdu),
-    .i_hdr_rsp_valid (i_hdr_rsp_valid),
-    .i_hdr_rsp_ppdu  (i_hdr_rsp_ppdu),
-    .i_hdr_rsp_crc_ok(i_hdr_rsp_crc_ok),
-    .i_hdr_rsp_info  (i_hdr_rsp_info),
-    .o_hdr_rsp_ready (o_hdr_rsp_ready),
-    .i_icfo          (icfo),
-    .i_sinr_rpt      (sinr_rpt),
-    .i_sat_valid     (sat_valid),
-    .i_sat_ppdu      (sat_ppdu),
-    .i_sat_count     (sat_count),
-    .i_ppdu_done     (ppdu_done),
-    .i_ppdu_done_ppdu(ppdu_done_ppdu),
-    .o_ctx           (ctx),
-    .o_abort         (abort_ev),
-    .o_rpt_tvalid    (o_rpt_tvalid),
-    .o_rpt_tdata     (o_rpt_tdata),
-    .i_rpt_tready    (i_rpt_tready),
-    .o_stat          (stat),
-    .o_busy          (busy),
-    .o_armed         (armed)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_cfg           (cfg),
+      .i_commit_req    (commit_req),
+      .o_commit_pending(commit_pending),
+      .o_carrier       (carrier),
+      .o_det_arm       (det_arm),
+      .o_det_restart   (det_restart),
+      .i_det           (det),
+      .i_sync          (sync),
+      .i_wr_cnt        (wr_cnt),
+      .i_rssi_valid    (rssi_valid),
+      .i_rssi          (rssi),
+      .o_desc_valid    (desc_valid),
+      .o_desc          (desc),
+      .i_desc_ready    (desc_ready),
+      .i_feeder_idle   (feeder_idle),
+      .o_wait_valid    (wait_valid),
+      .o_wait_cnt      (wait_cnt),
+      .i_overflow      (overflow),
+      .i_overflow_wait (overflow_wait),
+      .i_sig_loss      (sig_loss),
+      .o_loss_arm      (loss_arm),
+      .i_hdr_done      (hdr_done),
+      .i_hdr_done_ppdu (hdr_done_ppdu),
+      .i_hdr_rsp_valid (i_hdr_rsp_valid),
+      .i_hdr_rsp_ppdu  (i_hdr_rsp_ppdu),
+      .i_hdr_rsp_crc_ok(i_hdr_rsp_crc_ok),
+      .i_hdr_rsp_info  (i_hdr_rsp_info),
+      .o_hdr_rsp_ready (o_hdr_rsp_ready),
+      .i_icfo          (icfo),
+      .i_sinr_rpt      (sinr_rpt),
+      .i_sat_valid     (sat_valid),
+      .i_sat_ppdu      (sat_ppdu),
+      .i_sat_count     (sat_count),
+      .i_ppdu_done     (ppdu_done),
+      .i_ppdu_done_ppdu(ppdu_done_ppdu),
+      .o_ctx           (ctx),
+      .o_abort         (abort_ev),
+      .o_rpt_tvalid    (o_rpt_tvalid),
+      .o_rpt_tdata     (o_rpt_tdata),
+      .i_rpt_tready    (i_rpt_tready),
+      .o_stat          (stat),
+      .o_busy          (busy),
+      .o_armed         (armed)
   );
 
   ane_csr u_csr (
-    .i_clk           (i_clk),
-    .i_rst_n         (i_rst_n),
-    .i_instance_id   (i_instance_id),
-    .i_psel          (i_psel),
-    .i_penable       (i_penable),
-    .i_pwrite        (i_pwrite),
-    .i_paddr         (i_paddr),
-    .i_pwdata        (i_pwdata),
-    .i_pstrb         (i_pstrb),
-    .i_pprot         (i_pprot),
-    .o_prdata        (o_prdata),
-    .o_pready        (o_pready),
-    .o_pslverr       (o_pslverr),
-    .o_cfg           (cfg),
-    .o_commit_req    (commit_req),
-    .i_commit_pending(commit_pending),
-    .i_carrier_live  (carrier),
-    .i_busy          (busy),
-    .i_armed         (armed),
-    .i_stat          (stat),
-    .o_irq           (o_irq)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_instance_id   (i_instance_id),
+      .i_psel          (i_psel),
+      .i_penable       (i_penable),
+      .i_pwrite        (i_pwrite),
+      .i_paddr         (i_paddr),
+      .i_pwdata        (i_pwdata),
+      .i_pstrb         (i_pstrb),
+      .i_pprot         (i_pprot),
+      .o_prdata        (o_prdata),
+      .o_pready        (o_pready),
+      .o_pslverr       (o_pslverr),
+      .o_cfg           (cfg),
+      .o_commit_req    (commit_req),
+      .i_commit_pending(commit_pending),
+      .i_carrier_live  (carrier),
+      .i_busy          (busy),
+      .i_armed         (armed),
+      .i_stat          (stat),
+      .o_irq           (o_irq)
   );
 
   // Debug tap
@@ -441,7 +441,7 @@ module ane_ofdmrx
   end
 
   assign o_dbg_valid = dbg_valid_r;
-  assign o_dbg_data = dbg_r;
+  assign o_dbg_data  = dbg_r;
 
   // Unused observation outputs
   logic unused_ok;
@@ -450,19 +450,40 @@ module ane_ofdmrx
 
   // Assertions
 `ifndef SYNTHESIS
-  a_ready_in_reset: assert property (@(posedge i_clk)
-    !i_rst_n |-> !o_s_tready && !o_pready && !o_hdr_rsp_ready);
-  a_quiet_in_reset: assert property (@(posedge i_clk)
+  a_ready_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_s_tready && !o_pready && !o_hdr_rsp_ready);
+  a_quiet_in_reset :
+  assert property (@(posedge i_clk)
     !i_rst_n ##1 !i_rst_n |-> !o_llr_tvalid && !o_hdr_req_tvalid && !o_rpt_tvalid && !o_irq);
-  a_llr_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_llr_tvalid && !i_llr_tready |=> o_llr_tvalid && $stable(o_llr_tdata) && $stable(o_llr_tkeep)
-      && $stable(o_llr_tuser) && $stable(o_llr_tlast));
-  a_hdr_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_hdr_req_tvalid && !i_hdr_req_tready |=> o_hdr_req_tvalid && $stable(o_hdr_req_tdata)
-      && $stable(o_hdr_req_tkeep) && $stable(o_hdr_req_tlast) && $stable(o_hdr_req_tuser));
-  a_rpt_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_rpt_tvalid && !i_rpt_tready |=> o_rpt_tvalid && $stable(o_rpt_tdata));
-  a_s_tready_high: assert property (@(posedge i_clk) i_rst_n |-> o_s_tready);
+  a_llr_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_llr_tvalid && !i_llr_tready |=> o_llr_tvalid && $stable(
+      o_llr_tdata
+  ) && $stable(
+      o_llr_tkeep
+  ) && $stable(
+      o_llr_tuser
+  ) && $stable(
+      o_llr_tlast
+  ));
+  a_hdr_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_hdr_req_tvalid && !i_hdr_req_tready |=> o_hdr_req_tvalid && $stable(
+      o_hdr_req_tdata
+  ) && $stable(
+      o_hdr_req_tkeep
+  ) && $stable(
+      o_hdr_req_tlast
+  ) && $stable(
+      o_hdr_req_tuser
+  ));
+  a_rpt_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_rpt_tvalid && !i_rpt_tready |=> o_rpt_tvalid && $stable(
+      o_rpt_tdata
+  ));
+  a_s_tready_high :
+  assert property (@(posedge i_clk) i_rst_n |-> o_s_tready);
 `endif
 
 endmodule
