@@ -26,8 +26,10 @@ issues.
      - The estimator measures residual CFO and slope from the LTF copies,
        derotates each MLTF symbol by its predicted phase and slope before
        despreading, and passes the prediction to the tracker.
-     - ``test-chest`` (sampling offset +-20 ppm). Top-level 4x4 EVM at
-       +-20 ppm *not run*.
+     - ``test-chest`` (sampling offset +-20 ppm), ``test-top_ppm_fast_80``,
+       ``test-top_ppm_slow_80``, ``test-top_ppm_fast_320`` and
+       ``test-top_ppm_slow_320`` (4x4 4096-QAM at 40 dB and -20 and +20
+       ppm, tap EVM within 0.16 dB of the model at 512 and 2048 points)
    * - R2
      - Three-tone smoothing biases H where the phase ramps across tones.
        At 80 MHz the backoff and a 16-tap channel turn 0.28 rad a tone and
@@ -37,7 +39,11 @@ issues.
        restored, since the tracker's prior holds it. Smoothing is bypassed
        above a delay-spread threshold.
      - ``test-chest`` (ramp removal, bypass), ``test-top_mimo_4x4`` (EVM on
-       a 16-tap channel). A channel at the delay-spread limit *not run*.
+       a 16-tap channel), ``test-top_smooth_on_80`` and
+       ``test-top_smooth_off_80`` (one 16-tap channel smoothed and with
+       ``CTRL.SMOOTH_OFF``, -26.58 and -25.29 dB, both within 0.02 dB of
+       the model), ``test-top_spread_limit_80`` (fails, known issues:
+       ``T0`` 11 samples late on a uniform channel at the limit)
    * - R3
      - At 2048 points the HDR read, and the DATA 1 read of a one-symbol
        PPDU, start before the weight pass has written the top tones, so the
@@ -46,7 +52,10 @@ issues.
      - The weight former raises a per-bank flag at the end of each pass.
        The reader waits for it before HDR and before the first DATA symbol.
      - ``test-symbuf`` (flag interlock), ``test-top_mixed_320`` (2048-point
-       PPDUs of 2 and 3 symbols). n_sym = 1 at 2048 points *not run*.
+       PPDUs of 2 and 3 symbols), ``test-top_one_symbol_320`` (three
+       one-symbol PPDUs, every header right, both four-stream PPDUs equal
+       to the model in each half band). It fails on PPDU 1, whose ``T0`` is
+       326 samples early (known issues).
    * - R4
      - The noise variance from the LTF difference is inflated by the slope
        between the copies, +8.5 dB at 320 MHz and 10 ppm, so SINR, soft-bit
@@ -54,7 +63,10 @@ issues.
      - major
      - Phase and slope are removed before differencing.
      - ``test-chest`` (noise variance at +-20 ppm), the report's SNR in
-       every top-level traffic test at 0 ppm. At +-20 ppm *not run*.
+       every top-level traffic test, ``test-top_snr_fast_320`` and
+       ``test-top_snr_slow_320`` (30 dB, -20 and +20 ppm) and the four
+       ``test-top_ppm_*`` tests (40 dB). Every ``snr_qdb`` was within 1 qdB
+       of the model.
    * - R5
      - A detector rearmed only when the feeder took the last symbol misses
        the next PPDU's STF when a decoder stall holds the feeder (the 80 MHz
@@ -89,7 +101,10 @@ issues.
      - major
      - The delay-spread limit is CP less backoff less worst drift, per CP
        and bandwidth (specification, operating limits).
-     - long PPDU at +-20 ppm on a channel at the limit *not run*
+     - ``test-top_long_fast_80`` and ``test-top_long_slow_80`` (64 symbols
+       at 512 points and -20 and +20 ppm on a uniform channel at the limit,
+       so 0.7 samples of drift instead of 6). Both fail on ``T0``, 9 and 6
+       samples late (known issues). The 512-symbol PPDU *not run*.
    * - R9
      - The 50-PPDU throughput run is about 26 million cycles and cannot
        fit a ten-minute CI at a likely 10k to 50k cycles a second.
@@ -103,8 +118,11 @@ issues.
        FIFOs leave idle gaps after each pause.
      - minor
      - 128-beat framer FIFOs per stream.
-     - ``test-framer`` (pause threshold under backpressure). Recovery
-       measurement *not run*.
+     - ``test-framer`` (pause threshold under backpressure),
+       ``test-top_stall_recovery_80`` (after a 45 us stall the stream runs
+       at full rate for 1280 cycles, then leaves gaps, and the last idle
+       cycle comes 3023 cycles after the release, 3248 beats in 3487
+       cycles)
    * - R11
      - The weight-timing bound at 2048 points assumed CP 1/16 only.
      - minor

@@ -81,7 +81,11 @@ that never made a request are taken in order.
 cycles, and with ``LLR_STALL_PER_MILLE`` a stall of ``LLR_STALL_CYCLES``
 cycles starts in that many cycles per thousand. A case can also ask for one
 stall of ``llr_hold_cycles`` that starts when the front end has played
-``llr_hold_at`` samples. Every accepted beat is
+``llr_hold_at`` samples. After that stall the sink measures the recovery
+until the next TLAST or abort beat. It prints the cycles from the release to
+the first beat, the beats and idle cycles (ready and no TVALID) up to that
+beat, the offset of the last idle cycle, after which the stream ran at full
+rate, and the beats in each 256-cycle block. Every accepted beat is
 checked against the position the interface page gives for it: PPDU number,
 data symbol, stream in round-robin order, ``first_beat``, ``last_beat``,
 ``first_sym``, ``last_sym``, TKEEP and TLAST. An abort beat must have TKEEP
@@ -115,7 +119,9 @@ the tap must show data tones only, in ascending order, and every data tone
 once. The EVM against the ideal points is summed over the DATA tones of the
 received PPDUs and the present streams, as the verification page defines it.
 The distance to the model's own equalized tones and the EVM of the HDR
-symbols are printed, but not bounded.
+symbols are printed, but not bounded. With ``+TAP_DETAIL`` the tap also
+prints the EVM of every DATA symbol over the tones below and above DC,
+next to the model's.
 
 **APB host.** ``apb_write`` and ``apb_read`` run a setup and an access phase,
 drive a random PPROT, require PREADY in the access phase and compare PSLVERR
@@ -313,8 +319,8 @@ plusargs are ``CASE_DIR``, ``RUN_DIR`` (for the wall-clock file), ``TEST``
 (``traffic`` or ``registers``), ``RESET_AT`` (sample count),
 ``MAX_CYCLES``, ``HDR_LATENCY`` (300), ``HDR_READY_PCT``, ``HDR_TIMEOUT``
 (written to the register when given), ``LLR_READY_PCT``,
-``LLR_STALL_PER_MILLE``, ``LLR_STALL_CYCLES`` (2000) and ``RPT_READY_PCT``,
-with 100 % ready by default. Under Verilator, ``$error`` stops the run unless
+``LLR_STALL_PER_MILLE``, ``LLR_STALL_CYCLES`` (2000), ``RPT_READY_PCT`` and
+``TAP_DETAIL``, with 100 % ready by default. Under Verilator, ``$error`` stops the run unless
 ``+verilator+error+limit+1000`` is given.
 
 Results
@@ -408,6 +414,117 @@ job it needs about 5 minutes on two cores.
 seventeen is among them now. Slang elaborates the testbench with the whole
 design without warnings. Not run yet: the remaining MIMO and corner cases
 of the model. The Verilator runs are in the next section.
+
+Design review tests
+~~~~~~~~~~~~~~~~~~~
+
+The cases of ``dv/tests/cases/review.py`` cover the review's findings at the
+top level (design review page). The sampling offset follows the model's
+sign, so -20 ppm is a fast receive clock and the PPDU takes more samples.
+The thirteen tests ran with ``make -j2`` in 68 s on the shared 8-core
+machine. The wall time below is the simulation's alone, from the speed line.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Make target
+     - Cycles
+     - Wall time (s)
+     - Result
+   * - ``test-top_ppm_fast_80``
+     - 43,235
+     - 4.2
+     - pass, EVM -24.81 dB (model -24.92 dB)
+   * - ``test-top_ppm_slow_80``
+     - 43,231
+     - 3.6
+     - pass, EVM -27.01 dB (model -27.03 dB)
+   * - ``test-top_ppm_fast_320``
+     - 38,342
+     - 5.8
+     - pass, EVM -26.09 dB (model -26.25 dB)
+   * - ``test-top_ppm_slow_320``
+     - 38,341
+     - 5.0
+     - pass, EVM -23.63 dB (model -23.59 dB)
+   * - ``test-top_smooth_on_80``
+     - 40,787
+     - 4.6
+     - pass, EVM -26.58 dB (model -26.60 dB)
+   * - ``test-top_smooth_off_80``
+     - 40,787
+     - 4.8
+     - pass, EVM -25.29 dB (model -25.27 dB)
+   * - ``test-top_spread_limit_80``
+     - 40,787
+     - 4.3
+     - **fail**, ``T0`` 11 samples late, EVM -17.74 dB (model -27.34 dB)
+   * - ``test-top_one_symbol_320``
+     - 96,230
+     - 7.5
+     - **fail**, PPDU 1 ``T0`` 326 samples early, its DATA 0 at -10 dB EVM
+   * - ``test-top_snr_fast_320``
+     - 35,894
+     - 3.3
+     - pass, SNR within 1 qdB of the model
+   * - ``test-top_snr_slow_320``
+     - 35,893
+     - 3.4
+     - pass, SNR within 1 qdB of the model
+   * - ``test-top_long_fast_80``
+     - 190,115
+     - 10.8
+     - **fail**, ``T0`` 9 samples late, EVM -32.87 dB (limit -33.35 dB)
+   * - ``test-top_long_slow_80``
+     - 190,111
+     - 10.8
+     - **fail**, ``T0`` 6 samples late, EVM -33.84 dB (model -33.97 dB)
+   * - ``test-top_stall_recovery_80``
+     - 62,819
+     - 5.5
+     - pass, recovery figures below
+
+All four failures start with ``T0``. On the uniform 19-tap channels at
+80 MHz the design's ``T0`` lies 6 to 11 samples after the first path, which
+is what finding S1 of the design review predicts when a later path is the
+strongest. The long PPDU at -20 ppm is 2.0 dB worse than the model over data
+symbols 0 to 7, and the gap shrinks along the PPDU to 0.2 dB over symbols 56
+to 63. PPDU 1 of ``test-top_one_symbol_320`` has 8 exponential taps and
+still lands 326 samples early. The N/4 guard of the preamble covers that
+error, so its header decodes, and DATA 0 with its N/8 guard does not. The
+other two one-symbol PPDUs have four streams at CP 1/16 and match the model
+within 0.05 dB in both half bands, so their top tones did not use stale
+weights.
+
+The long PPDUs have 64 data symbols, 448 short of the longest PPDU, so their
+drift is 0.7 samples instead of the 6 that the delay-spread limit allows
+for. A 512-symbol PPDU has not been run.
+
+``test-top_stall_recovery_80`` holds the decoder for 45 us from 40 us before
+the end of one 12-symbol 4x4 4096-QAM PPDU at 80 MHz. The backlog then
+leaves the block as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - First beat after the release
+     - same cycle
+   * - Beats up to TLAST
+     - 3,248 in 3,487 cycles
+   * - Idle cycles up to TLAST
+     - 239
+   * - Back-to-back beats from the release
+     - 1,280 cycles
+   * - Last idle cycle
+     - 3,023 cycles after the release
+
+The stream runs back to back for the first 1,280 cycles. After that every
+second 256-cycle block carries only 159 to 207 beats, and the stream does
+not return to full rate before the backlog is drained. This agrees with the
+known weakness of the symbol buffer's reader, which does not start the next
+symbol's pilots while the current data tones finish.
 
 Verilator
 ---------

@@ -191,6 +191,9 @@ present stream, and checks it against ``evm_limit_db``.
    * - llr_hold_at, llr_hold_cycles
      - sample count at which the decoder stall starts and its length in
        cycles (only with a stall)
+   * - smoothed
+     - PPDUs whose channel estimate the model smoothed (not read by the
+       testbench)
 
 Test cases
 ----------
@@ -224,6 +227,13 @@ The cases live in ``dv/tests/cases/``.
      - one stream of 16-QAM at each CP and bandwidth, 4 streams of 64-QAM at
        160 MHz, and 4x4 4096-QAM at 320 MHz played back to back, 5 times
        with 60 symbols and 50 times with 200 symbols
+   * - ``review``
+     - the design review's cases: 4x4 4096-QAM at 40 dB and +-20 ppm at 80
+       and 320 MHz, one 16-tap channel smoothed and with ``SMOOTH_OFF``, a
+       uniform 19-tap channel at the 80 MHz CP 1/16 delay-spread limit,
+       three one-symbol PPDUs at 320 MHz, the SNR report at 30 dB and
+       +-20 ppm at 320 MHz, 64-symbol PPDUs at +-20 ppm at the limit, and a
+       45 us decoder stall over the end of a 12-symbol PPDU
 
 Targets
 -------

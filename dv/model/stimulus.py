@@ -177,6 +177,7 @@ def write(case, out):
     stream, ppdu_lines, report_lines, llr_lines, eq_lines = [], [], [], [], []
     error_power = ideal_power = 0.0
     sure_bits = 0
+    smoothed = 0
     warnings = []
     cycles = 0
     offset = 0
@@ -219,6 +220,7 @@ def write(case, out):
             if result is None:
                 warnings.append(f"PPDU {index - 1}: the model did not acquire it")
                 continue
+            smoothed += int(bool(result.info["smooth"]))
             if result.reason != reason and reason != rx.REASON_TIMEOUT:
                 warnings.append(f"PPDU {index - 1}: model reason {result.reason}, "
                                 f"expected {reason}")
@@ -279,7 +281,7 @@ def write(case, out):
         "t0_tol": max(2, num.n_fft // 256),
         "cfo_tol": int(round(CFO_TOL_HZ / num.sample_rate * 2 ** 32)),
         "rssi_tol_qdb": RSSI_TOL_QDB, "snr_tol_qdb": SNR_TOL_QDB, "seed": case["seed"],
-        "rpt_hold": int(case["rpt_hold"]),
+        "rpt_hold": int(case["rpt_hold"]), "smoothed": smoothed,
     }
     summary.update(extra)
     (out / "samples.hex").write_bytes(b"".join(stream))
@@ -306,7 +308,7 @@ def main(argv=None):
     for warning in warnings:
         print(f"warning: {warning}", file=sys.stderr)
     print(f"{args.case}: {summary['n_ppdu']} PPDUs, {summary['cycles']} cycles, "
-          f"model EVM {summary['evm_model_db']} dB")
+          f"model EVM {summary['evm_model_db']} dB, smoothing on in {summary['smoothed']}")
     return 0
 
 

@@ -17,6 +17,12 @@ module ane_tb_dbg_tap
   int last_tone;
   int tones;
 
+  // Per-symbol EVM of the lower and upper half band under +TAP_DETAIL
+  bit detail = $test$plusargs("TAP_DETAIL");
+  real band_error[2];
+  real band_model_error[2];
+  real band_ideal[2];
+
   function automatic bw_e symbol_bw();
     if (ppdu_table.size() == 0) return bw_e'(summary_int("bw", 0));
     return ppdu_bw(case_index(int'(ppdu)));
@@ -33,6 +39,10 @@ module ane_tb_dbg_tap
     else
       check(tones == expected, $sformatf("tap PPDU %0d kind %0d symbol %0d: %0d tones, expected %0d",
                                          ppdu, kind, dsym, tones, expected));
+    if (detail && kind == KIND_DATA && band_ideal[0] > 0.0 && band_ideal[1] > 0.0)
+      $display("tap PPDU %0d symbol %0d: EVM lower %0.2f upper %0.2f dB, model %0.2f %0.2f dB",
+               ppdu, dsym, db10(band_error[0], band_ideal[0]), db10(band_error[1], band_ideal[1]),
+               db10(band_model_error[0], band_ideal[0]), db10(band_model_error[1], band_ideal[1]));
     in_symbol = 1'b0;
   endfunction
 
@@ -42,6 +52,7 @@ module ane_tb_dbg_tap
     bit [31:0] key;
     eq_exp_t expected;
     real error_i, error_q, model_i, model_q, ideal_i, ideal_q;
+    int band;
 
     index = case_index(int'(record.ppdu));
     if (!reason_allowed(index, REASON_OK) && record.kind == KIND_DATA) return;
@@ -53,6 +64,7 @@ module ane_tb_dbg_tap
     end
     expected = eq_table[key];
     present = (record.kind == KIND_DATA) ? ppdu_table[index].n_ss : 1;
+    band = $signed(record.tone) > 0;
     for (int i = 0; i < present; i++) begin
       ideal_i = real'($signed(expected.ideal[2*i]));
       ideal_q = real'($signed(expected.ideal[2*i+1]));
@@ -66,6 +78,9 @@ module ane_tb_dbg_tap
         tap_model_power += (real'($signed(record.x[i].re)) - model_i) ** 2
                          + (real'($signed(record.x[i].im)) - model_q) ** 2;
         tap_data_tones++;
+        band_error[band] += error_i * error_i + error_q * error_q;
+        band_model_error[band] += (model_i - ideal_i) ** 2 + (model_q - ideal_q) ** 2;
+        band_ideal[band] += ideal_i * ideal_i + ideal_q * ideal_q;
       end else begin
         tap_hdr_error_power += error_i * error_i + error_q * error_q;
         tap_hdr_ideal_power += ideal_i * ideal_i + ideal_q * ideal_q;
@@ -89,6 +104,9 @@ module ane_tb_dbg_tap
         dsym = record.dsym;
         tones = 0;
         last_tone = -100000;
+        band_error = '{0.0, 0.0};
+        band_model_error = '{0.0, 0.0};
+        band_ideal = '{0.0, 0.0};
         check(record.kind == KIND_HDR || record.kind == KIND_DATA,
               $sformatf("tap PPDU %0d shows kind %0d", record.ppdu, record.kind));
       end
@@ -97,8 +115,8 @@ module ane_tb_dbg_tap
                       record.kind, record.dsym, record.tone, last_tone));
       last_tone = int'(record.tone);
       tones++;
-      if (tones == int'(n_data_tones(symbol_bw()))) close_symbol();
       if (ppdu_table.size() != 0) add_tone(record);
+      if (tones == int'(n_data_tones(symbol_bw()))) close_symbol();
     end
   end
 

@@ -14,6 +14,8 @@ module ane_tb_llr_sink
   output bit o_idle
 );
 
+  localparam int RECOVERY_BLOCK = 256;
+
   int ready_percent;
   int stall_per_mille;
   int stall_cycles;
@@ -21,6 +23,17 @@ module ane_tb_llr_sink
   longint hold_at;
   int hold_cycles;
   bit held;
+  bit holding;
+
+  // Recovery after the case's stall
+  bit recovering;
+  bit recovery_done;
+  longint release_cycle;
+  longint first_beat_cycle;
+  longint last_idle_cycle;
+  int recovery_beats;
+  int recovery_idle;
+  int block_beats[$];
 
   // Position expected for the next beat
   bit in_ppdu;
@@ -48,6 +61,9 @@ module ane_tb_llr_sink
     o_tready = 1'b0;
     stall_left = 0;
     held = 1'b0;
+    holding = 1'b0;
+    recovering = 1'b0;
+    recovery_done = 1'b0;
     in_ppdu = 1'b0;
     cycle = 0;
     last_beat_cycle = 0;
@@ -61,17 +77,26 @@ module ane_tb_llr_sink
       o_tready <= 1'b0;
       stall_left = 0;
       held = 1'b0;
+      holding = 1'b0;
+      recovering = 1'b0;
       hold_at = longint'(summary_int("llr_hold_at", -1));
       hold_cycles = summary_int("llr_hold_cycles", 0);
     end else begin
       if (!held && hold_at >= 0 && samples_played >= hold_at) begin
         held = 1'b1;
+        holding = 1'b1;
         stall_left = hold_cycles;
         $display("decoder stall of %0d cycles from sample %0d, cycle %0d", hold_cycles,
                  samples_played, cycle);
       end
-      if (stall_left > 0) stall_left--;
-      else if (stall_per_mille > 0 && $urandom_range(999) < stall_per_mille)
+      if (stall_left > 0) begin
+        stall_left--;
+        if (stall_left == 0 && holding) begin
+          holding = 1'b0;
+          recovering = 1'b1;
+          release_cycle = -1;
+        end
+      end else if (stall_per_mille > 0 && $urandom_range(999) < stall_per_mille)
         stall_left = stall_cycles;
       o_tready <= (stall_left == 0) && ($urandom_range(99) < ready_percent);
     end
@@ -142,6 +167,52 @@ module ane_tb_llr_sink
     if (beat == n_beats - 1 && compare)
       compare_soft(index, int'(KIND_DATA), dsym, stream, sign[stream], zero[stream], n_bits);
   endfunction
+
+  // A cycle counts as idle when the sink is ready and the block offers no beat.
+  // The run ends with the TLAST or abort beat of the PPDU that was open or
+  // next at the release, so the case must put the whole stall inside one PPDU.
+  function automatic void measure_recovery();
+    int offset;
+    if (release_cycle < 0) begin
+      release_cycle = cycle;
+      first_beat_cycle = -1;
+      last_idle_cycle = -1;
+      recovery_beats = 0;
+      recovery_idle = 0;
+      block_beats.delete();
+    end
+    offset = int'(cycle - release_cycle);
+    if (offset / RECOVERY_BLOCK >= block_beats.size()) block_beats.push_back(0);
+    if (i_tvalid) begin
+      recovery_beats++;
+      block_beats[offset / RECOVERY_BLOCK]++;
+      if (first_beat_cycle < 0) first_beat_cycle = cycle;
+    end else begin
+      recovery_idle++;
+      last_idle_cycle = cycle;
+    end
+  endfunction
+
+  function automatic void report_recovery();
+    string profile;
+    profile = "";
+    foreach (block_beats[i]) profile = {profile, $sformatf(" %0d", block_beats[i])};
+    $display("stall recovery: first beat %0d cycles after the release, %0d beats in %0d cycles, %0d idle",
+             first_beat_cycle - release_cycle, recovery_beats, cycle - release_cycle + 1,
+             recovery_idle);
+    $display("stall recovery: full rate from %0d cycles after the release", last_idle_cycle < 0 ? 0 :
+             last_idle_cycle - release_cycle + 1);
+    $display("stall recovery: beats per %0d cycles:%s", RECOVERY_BLOCK, profile);
+    recovering = 1'b0;
+    recovery_done = 1'b1;
+  endfunction
+
+  always @(posedge i_clk) begin
+    if (i_rst_n && recovering && o_tready) begin
+      measure_recovery();
+      if (i_tvalid && i_tlast) report_recovery();
+    end
+  end
 
   // Beat checks
   always @(posedge i_clk) begin

@@ -458,6 +458,8 @@ module tb_ane_ofdmrx;
     check(ppdus_closed == expected_ok,
           $sformatf("%0d PPDUs closed by TLAST, expected %0d", ppdus_closed, expected_ok));
     check(!u_llr_sink.in_ppdu, "a PPDU with beats sent was closed by neither TLAST nor an abort beat");
+    if (summary_int("llr_hold_at", -1) >= 0)
+      check(u_llr_sink.recovery_done, "no PPDU ended after the decoder stall");
     $display("PPDUs closed by TLAST %0d, by an abort beat %0d", ppdus_closed, ppdus_aborted);
 
     // Hard decisions

@@ -95,3 +95,52 @@ test-top_throughput_short:
 .PHONY: throughput
 throughput:
 	@$(call TOP_CASE,throughput,targets.throughput,26,+TARGETS +TARGETS_TIMING_REPORT)
+
+# Design review cases
+TOP_TESTS += top_ppm_fast_80 top_ppm_slow_80 top_ppm_fast_320 top_ppm_slow_320 \
+	top_smooth_on_80 top_smooth_off_80 top_spread_limit_80 top_one_symbol_320 \
+	top_snr_fast_320 top_snr_slow_320 top_long_fast_80 top_long_slow_80 top_stall_recovery_80
+
+# 4x4 4096-QAM at 40 dB with the receive clock 20 ppm fast and slow
+test-top_ppm_fast_80:
+	@$(call TOP_CASE,top_ppm_fast_80,review.qam4096_80_fast,61,)
+
+test-top_ppm_slow_80:
+	@$(call TOP_CASE,top_ppm_slow_80,review.qam4096_80_slow,62,)
+
+test-top_ppm_fast_320:
+	@$(call TOP_CASE,top_ppm_fast_320,review.qam4096_320_fast,63,)
+
+test-top_ppm_slow_320:
+	@$(call TOP_CASE,top_ppm_slow_320,review.qam4096_320_slow,64,)
+
+# One 16-tap channel, smoothed and with CTRL.SMOOTH_OFF
+test-top_smooth_on_80:
+	@$(call TOP_CASE,top_smooth_on_80,review.smooth_on_80,65,)
+
+test-top_smooth_off_80:
+	@$(call TOP_CASE,top_smooth_off_80,review.smooth_off_80,65,)
+
+test-top_spread_limit_80:
+	@$(call TOP_CASE,top_spread_limit_80,review.spread_limit_80,66,+TAP_DETAIL)
+
+test-top_one_symbol_320:
+	@$(call TOP_CASE,top_one_symbol_320,review.one_symbol_320,67,+TAP_DETAIL)
+
+test-top_snr_fast_320:
+	@$(call TOP_CASE,top_snr_fast_320,review.snr_320_fast,68,)
+
+test-top_snr_slow_320:
+	@$(call TOP_CASE,top_snr_slow_320,review.snr_320_slow,69,)
+
+# 64 symbols at the delay-spread limit, 20 ppm fast and slow. The review cases
+# on multipath print the EVM of every data symbol by half band.
+test-top_long_fast_80:
+	@$(call TOP_CASE,top_long_fast_80,review.long_80_fast,70,+TAP_DETAIL)
+
+test-top_long_slow_80:
+	@$(call TOP_CASE,top_long_slow_80,review.long_80_slow,71,+TAP_DETAIL)
+
+# Decoder stalled for 45 us over the end of the PPDU, recovery printed
+test-top_stall_recovery_80:
+	@$(call TOP_CASE,top_stall_recovery_80,review.stall_recovery_80,72,)
