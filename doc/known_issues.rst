@@ -18,6 +18,21 @@ Failing tests
      - ``T0`` misses the earliest path in the early320 case. Its strong early
        path (0.95 of the main one) lies 60 samples before the peak, beyond
        the four-sample back search of the fine-timing unit.
+   * - ``test-top_spread_limit_80``
+     - On a uniform 19-tap channel at the delay-spread limit (80 MHz, CP
+       1/16) ``T0`` lands 11 samples after the first path, past the 8-sample
+       backoff, and the tap EVM is -17.7 dB against the model's -27.3 dB.
+   * - ``test-top_long_fast_80``
+     - On a 19-tap channel at -20 ppm ``T0`` lands 9 samples late, and the
+       first data symbols lose about 2 dB against the model.
+   * - ``test-top_long_slow_80``
+     - The same channel at +20 ppm puts ``T0`` 6 samples late. EVM and soft
+       bits pass, but ``T0`` is outside its tolerance of 2.
+   * - ``test-top_one_symbol_320``
+     - In a run of three one-symbol PPDUs at 2048 points, the second PPDU's
+       ``T0`` is 326 samples early. Its header decodes, because the LTF
+       guard hides the error, but its data symbol comes out at about
+       -10 dB EVM.
 
 Targets
 -------
@@ -45,9 +60,11 @@ Targets
      - Met at every bandwidth and CP (worst 4602, 4746 and 5034 cycles at
        320 MHz against 5256, 5544 and 6120, ``test-top_targets_320``).
    * - EVM within 0.5 dB of the model on 4x4 16-tap channels at 40 dB SNR
-     - Met on the 80 MHz channel of ``test-top_mimo_4x4`` and the 320 MHz
-       channel of ``test-top_throughput_short``. Cases at +-20 ppm and at
-       the delay-spread limit have not been run at the top level.
+     - Met on ``test-top_mimo_4x4``, ``test-top_throughput_short``, the
+       +-20 ppm cases at 512 and 2048 points (``test-top_ppm_fast_80``,
+       ``_slow_80``, ``_fast_320``, ``_slow_320``) and with smoothing on and
+       off (``test-top_smooth_on_80``, ``_off_80``). Missed at the
+       delay-spread limit, where ``T0`` lands late (above).
 
 Weaknesses
 ----------
@@ -101,12 +118,19 @@ Not built or not run
        ping-pong and the return to search
      - Not written yet.
    * - Top-level cases of the model for a dead antenna, a rank-deficient
-       channel, the delay-spread limit at -20 ppm, back-to-back PPDUs with no
-       gap, 4x4 at +-20 ppm, and 2048-point PPDUs with one data symbol
+       channel and back-to-back PPDUs with no gap
      - The model generates them, but they have no make target yet.
+   * - The drift case of the design review at full length (512 data
+       symbols at +-20 ppm)
+     - ``test-top_long_fast_80`` and ``_slow_80`` run 64 symbols, which
+       gives 0.7 samples of drift instead of 6.
    * - Synthesis, layout and equivalence of the whole block
      - Not part of this release's make targets. Units were synthesized by
        hand during design, with no script committed, and no figure from
        those runs is claimed.
-   * - Decoder-stall recovery time
-     - Not measured.
+   * - Decoder-stall recovery
+     - Measured by ``test-top_stall_recovery_80``: after a 45 us stall the
+       stream runs back to back for 1280 cycles and then at about 70 % until
+       the backlog is gone (3248 beats in 3487 cycles). It never returns to
+       full rate before that, because the reader does not overlap the next
+       symbol's pilots with the current data.
