@@ -156,10 +156,12 @@ be 16 tones off, so a second metric is formed for the other side of the wrap
 negative), with each group of N/64 reference samples turned by whole
 quarters. The hypothesis with the larger peak in the window is followed to
 the confirmation, and the reported CFO is resolved around it. ``T0`` is the
-earliest of the four samples before the peak whose metric reaches 9/16 of
-it, or the peak itself. A path that arrives more than four samples before
-the strongest one is therefore not followed, which is listed as a known
-issue.
+earliest of the N/32 samples before the peak whose metric reaches 3/4 of
+it, or the peak itself. A path that arrives more than N/32 samples before
+the strongest one, or below 3/4 of it, is therefore not followed. At 2048
+points a correlator sidelobe in the LTF guard can exceed the true peak on a
+spread channel and is confirmed by the second copy like the true peak,
+which is listed as a known issue.
 
 A window is placed N/64 samples before the useful part of each field (see
 the air interface page), and it is never slipped. The tag's offset is the

@@ -169,14 +169,25 @@ metric above zero. The window ends before the second peak, so the choice is
 settled before the back search and the confirmation begin.
 
 The earliest path is searched for on the way to the second peak. Since the
-LTF is periodic, the metric over ``p + N - 4 .. p + N`` repeats the one just
-before the first peak. The first of these labels whose metric reaches 9/16
-of ``m[p]`` gives ``T0 = label - N``. A new peak of either hypothesis in the
-window restarts this search, which cannot have begun for it yet. The short
-span finds an earlier path that lies within four samples of the strongest
-one, which is where the first paths of the test channels lie. An earlier
-path further away is not followed, so ``T0`` then sits on the strongest
-path.
+LTF is periodic, the metric over ``p + N - N/32 .. p + N`` repeats the one
+just before the first peak. The first of these labels whose metric reaches
+3/4 of ``m[p]`` gives ``T0 = label - N``. A new peak of either hypothesis in
+the window restarts this search for the new peak. The span of ``N/32``
+samples (16, 32 or 64) covers the spread of the CP 1/16 and CP 1/8 channels
+at 80 MHz, and the threshold of 3/4 lies above the sidelobes that the
+top-level channels showed within that span. An earlier path further away,
+or one below 3/4 of the peak, is not followed, so ``T0`` then sits on a
+later path.
+
+The window is placed by the strongest metric, and at 2048 points the LTF
+gives the 64-sample reference a clean sidelobe of 0.43 of the peak 326
+samples before it, inside the N/4 guard. A channel that spreads the main
+peak can lift that sidelobe above it. The guard repeats the end of the
+LTF, so the sidelobe is confirmed N samples later like a true peak, and
+``T0`` then comes out 326 samples early. Neither the window nor the
+confirmation can tell the two apart. Telling them apart needs either the
+end of the STF (the end of the detector's run lies about N/32 after it) or
+a third copy at ``p + 2N``, which only the guard has.
 
 The fine CFO is the angle of ``Z = sum over antennas of Y[p + N] conj(Y[p])``,
 where ``Y`` are the complex correlations kept with the peak. One complex
@@ -342,7 +353,7 @@ cases, and checks:
    * - multi80
      - 80 MHz, 4
      - four paths with a 0.5 early path, 10 dB, -1.2 MHz
-     - ``T0`` 4 late (the early path stays below 9/16), CFO error -103 Hz
+     - ``T0`` 4 late (the early path stays below 3/4), CFO error -103 Hz
    * - wrap80
      - 80 MHz, 1
      - two paths, 15 dB, +1.245 MHz, -6 dBFS, count wraps
@@ -350,7 +361,7 @@ cases, and checks:
    * - mask160
      - 160 MHz, 2
      - three paths with a 0.7 early path, 12 dB, +500 kHz
-     - ``T0`` 6 late (early path beyond the four-sample span)
+     - ``T0`` exact, CFO error 1222 Hz
    * - flat320
      - 320 MHz, 4
      - one path, 15 dB, -700 kHz
@@ -358,11 +369,11 @@ cases, and checks:
    * - early320
      - 320 MHz, 4
      - 0.95 path 60 samples before the main one, 20 dB, +1 MHz
-     - ``T0`` 60 late (early path beyond the span)
+     - ``T0`` exact, CFO error -24 Hz
    * - multi320
      - 320 MHz, 4
      - four paths, 10 dB, -1.249 MHz
-     - ``T0`` 8 late
+     - ``T0`` 12 late
    * - edge320
      - 320 MHz, 2
      - two paths, 15 dB, -1.25 MHz, -30 dBFS
@@ -397,7 +408,7 @@ cases, and checks:
    * - ``make test-sync_earliest``
      - seed 1 with ``T0`` against the earliest path (within ``N/64``) on
        every PPDU case
-     - FAIL, early320 as in the table
+     - PASS
 
 Before the second hypothesis was added, with the unturned ``N/32``-sample
 reference near the wrap, we ran the golden model on the stimulus of every
@@ -436,6 +447,15 @@ samples after the first. With the ``N/32``-sample reference 90 of the 266
 PPDUs were beyond ``N/64``. This survey has not been repeated with the
 second hypothesis. At the top level, ``make test-top_cfo_wrap`` now reports
 ``T0`` exactly on all six PPDUs of its sweep (+-1.24, +-1.25 and +-1.26 MHz).
+
+The survey was taken with the four-sample back search at 9/16. We ran the
+golden model's detector and fine timing on the stimulus of thirteen
+top-level cases (34 PPDUs) with back searches of 4 to 64 samples and
+thresholds of 5/16 to 13/16 of the peak. Thresholds below 3/4 put ``T0``
+up to 31 samples early on sidelobes at 80 and 320 MHz. With ``N/32`` and
+3/4, 26 PPDUs are exact, seven are one sample off, the 19-tap spread-limit
+PPDU is 4 samples late (11 before) and the guard sidelobe case above stays
+326 samples early.
 
 The line coverage and the synthesis figures below were measured before the
 reference was turned, and have not been repeated since. The testbench then

@@ -5,8 +5,8 @@
 // side of the wrap. After a detection we keep the largest metric of each
 // hypothesis in the search window, follow the larger of the two and confirm
 // it by a metric of about the same size N samples later. On the way to that
-// second peak the earliest of the few samples before it that reaches 9/16 of
-// the peak gives T0. The fine CFO is the angle between the two peak
+// second peak the earliest of the N/32 samples before it that reaches 3/4
+// of the peak gives T0. The fine CFO is the angle between the two peak
 // correlations, resolved around the coarse CFO of the chosen hypothesis.
 module ane_fine_timing
   import ane_pkg::*;
@@ -33,7 +33,7 @@ module ane_fine_timing
   localparam int unsigned MAG_LAT = MAG_ITER + 3;
   localparam int unsigned MAG_W = CORR_W + 1;
   localparam int unsigned METRIC_W = MAG_W + 2;
-  localparam int unsigned BACK_SPAN = 4;
+  localparam int unsigned BACK_SPAN_LOG2 = 5;
   localparam int unsigned PROD_W = 2 * CORR_W + 1;
   localparam int unsigned ZSUM_W = PROD_W + 2;
   localparam int unsigned NORM_W = 20;
@@ -77,7 +77,7 @@ module ane_fine_timing
 
   always_ff @(posedge i_clk) begin
     lag_n_r <= SCNT_W'(n_fft);
-    lag_back_r <= SCNT_W'(n_fft) - SCNT_W'(BACK_SPAN);
+    lag_back_r <= SCNT_W'(n_fft) - SCNT_W'(n_fft >> BACK_SPAN_LOG2);
   end
 
   // Reference taps, turned at each detection
@@ -406,9 +406,9 @@ module ane_fine_timing
     end
   end
 
-  // Back-search threshold, 9/16 of the chosen peak
+  // Back-search threshold, 3/4 of the chosen peak
   always_ff @(posedge i_clk) begin
-    back_thr_r <= (sel_peak_val >> 1) + (sel_peak_val >> 4);
+    back_thr_r <= (sel_peak_val >> 1) + (sel_peak_val >> 2);
   end
 
   // Solve pipe: one antenna a cycle through the multiplier, sum, normalize, CORDIC, resolve

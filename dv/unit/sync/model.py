@@ -8,7 +8,7 @@ TAPS = 64
 PHASE_BITS = 8
 TURN_BITS = 12
 SAFE_TONES = 7
-BACK_SPAN = 4
+BACK_SPAN_DIV = 32
 
 
 def lfsr_bits(width, taps, count):
@@ -190,8 +190,8 @@ def fine_timing(samples, mask, bw, det_index, window, coarse):
             continue
         sel = 1 if len(vecs) == 2 and peak_val[1] > peak_val[0] else 0
         value = metrics[sel][label]
-        threshold = peak_val[sel] * 9 / 16
-        if label >= peak_pos[sel] + n_fft - BACK_SPAN and early is None and value >= threshold:
+        threshold = peak_val[sel] * 3 / 4
+        if label >= peak_pos[sel] + n_fft - n_fft // BACK_SPAN_DIV and early is None and value >= threshold:
             early = label - n_fft
         if label == peak_pos[sel] + n_fft:
             if not (4 * value >= 3 * peak_val[sel] and 3 * value <= 4 * peak_val[sel]):
