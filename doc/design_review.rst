@@ -42,8 +42,8 @@ issues.
        a 16-tap channel), ``test-top_smooth_on_80`` and
        ``test-top_smooth_off_80`` (one 16-tap channel smoothed and with
        ``CTRL.SMOOTH_OFF``, -26.58 and -25.29 dB, both within 0.02 dB of
-       the model), ``test-top_spread_limit_80`` (fails, known issues:
-       ``T0`` 11 samples late on a uniform channel at the limit)
+       the model), ``test-top_spread_limit_80`` (EVM within 0.2 dB of the
+       model, fails its 2-sample ``T0`` tolerance by 2, known issues)
    * - R3
      - At 2048 points the HDR read, and the DATA 1 read of a one-symbol
        PPDU, start before the weight pass has written the top tones, so the
@@ -103,8 +103,8 @@ issues.
        and bandwidth (specification, operating limits).
      - ``test-top_long_fast_80`` and ``test-top_long_slow_80`` (64 symbols
        at 512 points and -20 and +20 ppm on a uniform channel at the limit,
-       so 0.7 samples of drift instead of 6). Both fail on ``T0``, 9 and 6
-       samples late (known issues). The 512-symbol PPDU *not run*.
+       so 0.7 samples of drift instead of 6), both pass. The 512-symbol
+       PPDU *not run*.
    * - R9
      - The 50-PPDU throughput run is about 26 million cycles and cannot
        fit a ten-minute CI at a likely 10k to 50k cycles a second.
@@ -112,7 +112,9 @@ issues.
      - Measure simulation speed on the first top-level build, cache and
        reuse stimulus, budget the run.
      - simulation speed printed by every top-level test (testbench page).
-       The throughput run itself *not run*.
+       ``test-top_throughput_short`` (5 PPDUs) runs in CI, and
+       ``make throughput`` ran the full 50-PPDU case once outside it
+       (25.9 million cycles in 809 s).
    * - R10
      - After a decoder stall the reader limits recovery, and 64-beat framer
        FIFOs leave idle gaps after each pause.
@@ -127,20 +129,21 @@ issues.
      - The weight-timing bound at 2048 points assumed CP 1/16 only.
      - minor
      - The bound is given per CP (about 4620, 4760 and 5050 cycles).
-     - weight-timing measurement per CP *not run*
+     - ``test-top_targets_320`` (4493, 4637 and 4925 cycles at CP 1/16,
+       1/8 and 1/4, listed as a missed target)
    * - S1
      - The window follows the strongest path. With a path of a third of the
        power 60 samples before the strongest at 2048 points and CP 1/16,
        every window starts 28 samples late for the early path, about
        -20 dB of interference, and a model with the same rule hides it.
      - major
-     - Still open. A long back search lands on correlator sidelobes (up to
-       0.9 of the peak on multipath), so fine timing now uses a 64-sample
-       CFO-turned reference and takes the earliest of the four samples
-       before the peak that reaches 9/16 of it. A path more than four
-       samples before the strongest one is not followed. Listed as a known
-       issue.
-     - ``test-sync_earliest`` (fails, known issues)
+     - Partly fixed, still open. A long back search lands on correlator
+       sidelobes, so fine timing uses a 64-sample CFO-turned reference and
+       takes the earliest sample within N/32 before the peak that reaches
+       three quarters of it. A weaker or earlier path is not followed.
+     - ``test-sync_earliest`` (passes), ``test-top_long_fast_80`` and
+       ``_slow_80`` (pass), ``test-top_spread_limit_80`` (4 samples late,
+       listed)
    * - S2
      - Three PPDUs in flight. With the decoder stalled, PPDU 2 reuses PPDU
        0's context entry while PPDU 0 still waits in the framer FIFOs, and

@@ -14,25 +14,20 @@ Failing tests
 
    * - Make target
      - Reason
-   * - ``test-sync_earliest``
-     - ``T0`` misses the earliest path in the early320 case. Its strong early
-       path (0.95 of the main one) lies 60 samples before the peak, beyond
-       the four-sample back search of the fine-timing unit.
    * - ``test-top_spread_limit_80``
      - On a uniform 19-tap channel at the delay-spread limit (80 MHz, CP
-       1/16) ``T0`` lands 11 samples after the first path, past the 8-sample
-       backoff, and the tap EVM is -17.7 dB against the model's -27.3 dB.
-   * - ``test-top_long_fast_80``
-     - On a 19-tap channel at -20 ppm ``T0`` lands 9 samples late, and the
-       first data symbols lose about 2 dB against the model.
-   * - ``test-top_long_slow_80``
-     - The same channel at +20 ppm puts ``T0`` 6 samples late. EVM and soft
-       bits pass, but ``T0`` is outside its tolerance of 2.
+       1/16) ``T0`` lands 4 samples after the first path, whose taps stay
+       below three quarters of the peak. That is inside the 8-sample
+       backoff, and the EVM is within 0.2 dB of the model, but it misses the
+       test's 2-sample tolerance.
    * - ``test-top_one_symbol_320``
      - In a run of three one-symbol PPDUs at 2048 points, the second PPDU's
        ``T0`` is 326 samples early. Its header decodes, because the LTF
        guard hides the error, but its data symbol comes out at about
-       -10 dB EVM.
+       -10 dB EVM. A correlator sidelobe 326 samples before the true peak
+       lies in the LTF guard, exceeds the peak on that 8-tap channel and
+       repeats N samples later like a true peak, so the confirmation
+       passes.
 
 Targets
 -------
@@ -63,8 +58,10 @@ Targets
      - Met on ``test-top_mimo_4x4``, ``test-top_throughput_short``, the
        +-20 ppm cases at 512 and 2048 points (``test-top_ppm_fast_80``,
        ``_slow_80``, ``_fast_320``, ``_slow_320``) and with smoothing on and
-       off (``test-top_smooth_on_80``, ``_off_80``). Missed at the
-       delay-spread limit, where ``T0`` lands late (above).
+       off (``test-top_smooth_on_80``, ``_off_80``), and on the long PPDUs
+       at +-20 ppm (``test-top_long_fast_80``, ``_slow_80``). At the
+       delay-spread limit the EVM is 0.18 dB behind the model, and only the
+       ``T0`` tolerance fails (above).
 
 Weaknesses
 ----------
@@ -75,9 +72,9 @@ Weaknesses
    * - Unit
      - Weakness and reason
    * - Fine timing
-     - An early path more than four samples ahead of the strongest one is
-       not followed, because a longer back search lands on correlator
-       sidelobes of up to 0.9 of the peak on multipath.
+     - An early path below three quarters of the peak, or more than N/32
+       samples ahead of it, is not followed, because a lower threshold or a
+       longer back search lands on correlator sidelobes.
    * - Fine timing
      - Near the CFO wrap at 80 MHz the unturned 16-sample reference often
        peaks on a sidelobe. On the model's top-level stimulus 10 of 167

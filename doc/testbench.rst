@@ -458,7 +458,8 @@ machine. The wall time below is the simulation's alone, from the speed line.
    * - ``test-top_spread_limit_80``
      - 40,787
      - 4.3
-     - **fail**, ``T0`` 11 samples late, EVM -17.74 dB (model -27.34 dB)
+     - **fail**, ``T0`` 4 samples late (tolerance 2), EVM -27.16 dB
+       (model -27.34 dB)
    * - ``test-top_one_symbol_320``
      - 96,230
      - 7.5
@@ -474,22 +475,23 @@ machine. The wall time below is the simulation's alone, from the speed line.
    * - ``test-top_long_fast_80``
      - 190,115
      - 10.8
-     - **fail**, ``T0`` 9 samples late, EVM -32.87 dB (limit -33.35 dB)
+     - pass, EVM -33.78 dB (model -33.85 dB)
    * - ``test-top_long_slow_80``
      - 190,111
      - 10.8
-     - **fail**, ``T0`` 6 samples late, EVM -33.84 dB (model -33.97 dB)
+     - pass
    * - ``test-top_stall_recovery_80``
      - 62,819
      - 5.5
      - pass, recovery figures below
 
-All four failures start with ``T0``. On the uniform 19-tap channels at
-80 MHz the design's ``T0`` lies 6 to 11 samples after the first path, which
-is what finding S1 of the design review predicts when a later path is the
-strongest. The long PPDU at -20 ppm is 2.0 dB worse than the model over data
-symbols 0 to 7, and the gap shrinks along the PPDU to 0.2 dB over symbols 56
-to 63. PPDU 1 of ``test-top_one_symbol_320`` has 8 exponential taps and
+The first runs of these tests failed four times on ``T0``. On the
+uniform 19-tap channels at 80 MHz ``T0`` lay 6 to 11 samples after the first
+path, as finding S1 of the design review predicts when a later path is the
+strongest. After the fine-timing back search was widened to N/32 samples at
+three quarters of the peak, the long PPDUs pass and the channel at the
+delay-spread limit is 4 samples late, inside the backoff, with its EVM within
+0.2 dB of the model. It still fails its 2-sample ``T0`` tolerance. PPDU 1 of ``test-top_one_symbol_320`` has 8 exponential taps and
 still lands 326 samples early. The N/4 guard of the preamble covers that
 error, so its header decodes, and DATA 0 with its N/8 guard does not. The
 other two one-symbol PPDUs have four streams at CP 1/16 and match the model
