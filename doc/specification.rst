@@ -148,20 +148,23 @@ as seen on the channel. It correlates each antenna against a 64-sample
 reference of the LTF symbol, finds the strongest peak in its search window
 (``FT_WINDOW``) and confirms it by the second peak N samples later (the
 metric there must lie between 3/4 and 4/3 of the first). A window without a
-confirmed peak is a false alarm. The reference is the first 64 LTF samples
-turned by the coarse CFO and quantized to their quadrant, so the correlator
-stays adders-only. When the coarse CFO is more than 7 tones from zero it may
-be 16 tones off, so a second metric is formed for the other side of the wrap
-(the coarse CFO minus 16 tones if it is positive, plus 16 tones if it is
-negative), with each group of N/64 reference samples turned by whole
-quarters. The hypothesis with the larger peak in the window is followed to
-the confirmation, and the reported CFO is resolved around it. ``T0`` is the
-earliest of the N/32 samples before the peak whose metric reaches 3/4 of
-it, or the peak itself. A path that arrives more than N/32 samples before
-the strongest one, or below 3/4 of it, is therefore not followed. At 2048
-points a correlator sidelobe in the LTF guard can exceed the true peak on a
-spread channel and is confirmed by the second copy like the true peak,
-which is listed as a known issue.
+confirmed peak is a false alarm. The window starts at the detection. When
+the packet detector's qualifying run ends at sample ``e`` and ``e + 3N/32``
+lies within the window, the window starts at ``e + 3N/32`` instead, and
+peaks before it are not taken. The run ends about N/32 after the STF, so the
+search starts about N/8 before ``T0``, behind the correlator sidelobes that
+the LTF guard would otherwise present as a confirmed peak. The reference is
+the first 64 LTF samples turned by the coarse CFO and quantized to their
+quadrant, so the correlator stays adders-only. When the coarse CFO is more
+than 7 tones from zero it may be 16 tones off, so a second metric is formed
+for the other side of the wrap (the coarse CFO minus 16 tones if it is
+positive, plus 16 tones if it is negative), with each group of N/64
+reference samples turned by whole quarters. The hypothesis with the larger
+peak in the window is followed to the confirmation, and the reported CFO is
+resolved around it. ``T0`` is the earliest of the N/32 samples before the
+peak whose metric reaches 3/4 of it, or the peak itself. A path that arrives
+more than N/32 samples before the strongest one, or below 3/4 of it, is
+therefore not followed.
 
 A window is placed N/64 samples before the useful part of each field (see
 the air interface page), and it is never slipped. The tag's offset is the

@@ -45,6 +45,15 @@ it the right to report again, ends at the first sample that does not qualify.
 With the recommended 24 the run must last three STF periods, so a detection
 typically comes about 4.5 STF periods into the STF.
 
+The detector also reports where the detecting run ends, with a pulse on
+``o_run_end`` and the count of the first sample that no longer qualifies on
+``o_run_end_cnt``. Runs without a detection, and a run cut short by a
+restart, report no end. On the STF the metric stays above the threshold to
+the end of the STF and falls below 1/2 once half of the last ``L`` products
+pair a guard sample with an STF sample, so on a single path the run ends
+about ``N/32`` samples after the STF. Fine timing uses this count to skip
+the LTF guard.
+
 The coarse CFO comes from the angle of ``C`` on the detecting sample. The
 angle is the phase advance over ``L`` samples, so the NCO step is
 ``angle * 2^16 / L``, a left shift by 11, 10 or 9 at 80, 160 and 320 MHz.
@@ -97,9 +106,18 @@ harm.
      - out
      - ``det_t``
      - one-cycle valid, count of the detecting sample, coarse CFO
+   * - ``o_run_end``
+     - out
+     - logic
+     - pulse, the detecting run has ended
+   * - ``o_run_end_cnt``
+     - out
+     - [31:0]
+     - count of the first sample after the run, valid with ``o_run_end``
 
 The detection leaves 29 cycles after the detecting sample is presented on
-``i_live``.
+``i_live``, and the run end 29 cycles after the first sample that does not
+qualify.
 
 Fine timing
 -----------
@@ -159,14 +177,20 @@ add up, and on the test channels they reach 0.9 of the peak within that
 range.
 
 After a detection we search the window of ``WINDOW * N/64`` labels that
-starts at the detection count. The largest metric of each hypothesis in the
-window is its peak, and we follow the hypothesis with the larger peak (the
-coarse one on a tie). Its peak is ``p``, and from here on ``m`` is the
-metric of that hypothesis. When the label ``p + N`` arrives, the peak is
-confirmed if ``m[p + N]`` lies between 3/4 and 4/3 of ``m[p]``. Otherwise
-the verdict is a false alarm, and so is a window that ends without any
-metric above zero. The window ends before the second peak, so the choice is
-settled before the back search and the confirmation begin.
+starts at the detection count. When the detector's run end ``e`` arrives and
+``e + 3N/32`` lies before the end of the window, the window restarts there.
+The peaks found so far are dropped, which loses nothing, because the labels
+trail the live samples by 63 samples and about 20 cycles, while the run end
+leaves the detector 29 cycles after sample ``e``, so no label at or after
+the new start has been searched yet. A run end beyond the window, or none at
+all, leaves the window at the detection. The largest metric of each
+hypothesis in the window is its peak, and we follow the hypothesis with the
+larger peak (the coarse one on a tie). Its peak is ``p``, and from here on
+``m`` is the metric of that hypothesis. When the label ``p + N`` arrives,
+the peak is confirmed if ``m[p + N]`` lies between 3/4 and 4/3 of ``m[p]``.
+Otherwise the verdict is a false alarm, and so is a window that ends without
+any metric above zero. The window ends before the second peak, so the choice
+is settled before the back search and the confirmation begin.
 
 The earliest path is searched for on the way to the second peak. Since the
 LTF is periodic, the metric over ``p + N - N/32 .. p + N`` repeats the one
@@ -179,15 +203,26 @@ top-level channels showed within that span. An earlier path further away,
 or one below 3/4 of the peak, is not followed, so ``T0`` then sits on a
 later path.
 
-The window is placed by the strongest metric, and at 2048 points the LTF
+The restart after the run end is there for the guard. At 2048 points the LTF
 gives the 64-sample reference a clean sidelobe of 0.43 of the peak 326
-samples before it, inside the N/4 guard. A channel that spreads the main
-peak can lift that sidelobe above it. The guard repeats the end of the
-LTF, so the sidelobe is confirmed N samples later like a true peak, and
-``T0`` then comes out 326 samples early. Neither the window nor the
-confirmation can tell the two apart. Telling them apart needs either the
-end of the STF (the end of the detector's run lies about N/32 after it) or
-a third copy at ``p + 2N``, which only the guard has.
+samples before it, inside the N/4 guard, and a channel that spreads the main
+peak can lift that sidelobe above it. The guard repeats the end of the LTF,
+so the confirmation N samples later cannot tell the sidelobe from a true
+peak, and ``T0`` would come out 326 samples early. Since ``T0`` lies ``N/4``
+after the end of the STF and the run ends about ``N/32`` after it, the
+search now starts about ``N/8`` before ``T0`` (64, 128 and 256 samples at
+80, 160 and 320 MHz), and at 2048 points about 70 samples after the guard
+sidelobe of the first path. The margin of ``3N/32`` (48, 96 and 192 samples)
+keeps the start at least the back-search span ``N/32`` before ``T0`` as long
+as the run ends no more than ``3N/32`` after the STF, which leaves 32, 64
+and 128 samples for delay spread. Noise lowers the metric, so it tends to
+end the run earlier, which moves the start away from ``T0``. We ran the
+golden model on the stimulus of 16 top-level cases, each with its own seed
+and three more (148 PPDUs). The run ended 102 to 116, 218 to 227 and 439 to
+451 samples before ``T0`` at 80, 160 and 320 MHz, so the search started at
+least 54, 127 and 247 samples before ``T0``. The only ``T0`` that changed
+was the guard sidelobe PPDU of ``make test-top_one_symbol_320``, which is
+now exact.
 
 The fine CFO is the angle of ``Z = sum over antennas of Y[p + N] conj(Y[p])``,
 where ``Y`` are the complex correlations kept with the peak. One complex
@@ -230,6 +265,10 @@ meanwhile.
      - in
      - ``det_t``
      - detection from the packet detector
+   * - ``i_run_end``, ``i_run_end_cnt``
+     - in
+     - logic, [31:0]
+     - end of the detecting run from the packet detector
    * - ``i_window``
      - in
      - [11:0]
@@ -327,6 +366,8 @@ cases, and checks:
 * no detection on noise only, and none while disarmed,
 * one detection inside the STF, within 4 samples of the golden one, with the
   coarse CFO within 4 angle steps of the golden one,
+* one run end within 4 samples of the golden one, and none without a
+  detection,
 * on the two restart cases, which restart the detector within the STF with
   a live sample and two more in the pipeline, the detection exactly on the
   golden sample (``gen.py`` checks that the metric clears the threshold by
@@ -402,7 +443,7 @@ cases, and checks:
      - What it runs
      - Result
    * - ``make test-sync``
-     - all checks above on seeds 1, 2 and 3 (15 cases, 152 checks each),
+     - all checks above on seeds 1, 2 and 3 (15 cases, 179 checks each),
        then seed 3 again with each unit started from a random state
      - PASS
    * - ``make test-sync_earliest``
@@ -454,8 +495,8 @@ top-level cases (34 PPDUs) with back searches of 4 to 64 samples and
 thresholds of 5/16 to 13/16 of the peak. Thresholds below 3/4 put ``T0``
 up to 31 samples early on sidelobes at 80 and 320 MHz. With ``N/32`` and
 3/4, 26 PPDUs are exact, seven are one sample off, the 19-tap spread-limit
-PPDU is 4 samples late (11 before) and the guard sidelobe case above stays
-326 samples early.
+PPDU is 4 samples late (11 before) and the guard sidelobe case above stayed
+326 samples early until the search started after the detector's run.
 
 The line coverage and the synthesis figures below were measured before the
 reference was turned, and have not been repeated since. The testbench then

@@ -8,18 +8,23 @@
 // second peak the earliest of the N/32 samples before it that reaches 3/4
 // of the peak gives T0. The fine CFO is the angle between the two peak
 // correlations, resolved around the coarse CFO of the chosen hypothesis.
+// When the packet detector reports the end of its run inside the window, the
+// window restarts 3N/32 samples after it, so a sidelobe in the LTF guard
+// cannot be taken for the peak.
 module ane_fine_timing
   import ane_pkg::*;
 (
-    input  logic            i_clk,
-    input  logic            i_rst_n,
-    input  carrier_t        i_carrier,
-    input  live_t           i_live,
-    input  det_t            i_det,
-    input  logic     [11:0] i_window,
-    output sync_t           o_sync,
-    output logic            o_rssi_latch,
-    output logic            o_busy
+    input  logic                  i_clk,
+    input  logic                  i_rst_n,
+    input  carrier_t              i_carrier,
+    input  live_t                 i_live,
+    input  det_t                  i_det,
+    input  logic                  i_run_end,
+    input  logic     [SCNT_W-1:0] i_run_end_cnt,
+    input  logic     [      11:0] i_window,
+    output sync_t                 o_sync,
+    output logic                  o_rssi_latch,
+    output logic                  o_busy
 );
 
   // Sizes
@@ -34,6 +39,8 @@ module ane_fine_timing
   localparam int unsigned MAG_W = CORR_W + 1;
   localparam int unsigned METRIC_W = MAG_W + 2;
   localparam int unsigned BACK_SPAN_LOG2 = 5;
+  localparam int unsigned RUN_MARGIN = 3;
+  localparam int unsigned RUN_MARGIN_UNIT_LOG2 = 5;
   localparam int unsigned PROD_W = 2 * CORR_W + 1;
   localparam int unsigned ZSUM_W = PROD_W + 2;
   localparam int unsigned NORM_W = 20;
@@ -71,6 +78,7 @@ module ane_fine_timing
   logic [SIZE_W-1:0] n_fft;
   logic [SCNT_W-1:0] lag_n_r;
   logic [SCNT_W-1:0] lag_back_r;
+  logic [SCNT_W-1:0] run_margin_r;
 
   assign log2_n = fft_log2(i_carrier.bw);
   assign n_fft  = fft_size(i_carrier.bw);
@@ -78,6 +86,7 @@ module ane_fine_timing
   always_ff @(posedge i_clk) begin
     lag_n_r <= SCNT_W'(n_fft);
     lag_back_r <= SCNT_W'(n_fft) - SCNT_W'(n_fft >> BACK_SPAN_LOG2);
+    run_margin_r <= (SCNT_W'(RUN_MARGIN) * SCNT_W'(n_fft)) >> RUN_MARGIN_UNIT_LOG2;
   end
 
   // Reference taps, turned at each detection
@@ -258,6 +267,31 @@ module ane_fine_timing
   logic [SCNT_W-1:0] t0_r;
   logic confirm_r;
 
+  // Search start after the detector's run
+  logic run_end_r;
+  logic [SCNT_W-1:0] run_start_r;
+  logic [SCNT_W-1:0] run_to_end;
+  logic [SCNT_W-1:0] run_from_label;
+  logic restart_search;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      run_end_r <= 1'b0;
+    end else begin
+      run_end_r <= i_run_end;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    run_start_r <= i_run_end_cnt + run_margin_r;
+  end
+
+  // The labels trail the live samples by more than the detector's latency, so no label at
+  // or after the new start has been searched yet, and every peak found so far is dropped.
+  assign run_to_end = run_start_r - win_end_r;
+  assign run_from_label = metric_label_r - run_start_r;
+  assign restart_search = state_r == SEARCH && run_end_r && run_to_end[SCNT_W-1];
+
   // Peak tests per hypothesis
   logic [HYPS-1:0] hyp_en;
   logic [HYPS-1:0] new_peak;
@@ -323,7 +357,7 @@ module ane_fine_timing
   logic solve_done;
   logic false_alarm;
 
-  assign search_step = state_r == SEARCH && metric_valid_r;
+  assign search_step = state_r == SEARCH && metric_valid_r && !restart_search;
   assign solve_start = search_step && !any_new_peak && at_second;
   assign false_alarm = search_step && no_peak;
 
@@ -344,7 +378,11 @@ module ane_fine_timing
           end
         end
         SEARCH: begin
-          if (search_step) begin
+          if (restart_search) begin
+            peak_found_r <= '0;
+            sel_r <= 1'b0;
+            early_found_r <= 1'b0;
+          end else if (search_step) begin
             peak_found_r <= peak_found_r | new_peak;
             sel_r <= sel_nxt;
             if (any_new_peak) begin
@@ -375,6 +413,11 @@ module ane_fine_timing
       win_start_r <= i_det.cnt;
       win_end_r <= i_det.cnt + SCNT_W'(win_len);
       coarse_cfo_r <= i_det.coarse_cfo;
+      for (int unsigned h = 0; h < HYPS; h++) begin
+        peak_val_r[h] <= '0;
+      end
+    end else if (restart_search) begin
+      win_start_r <= run_start_r;
       for (int unsigned h = 0; h < HYPS; h++) begin
         peak_val_r[h] <= '0;
       end
@@ -612,6 +655,11 @@ module ane_fine_timing
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       solve_start && early_found_r |-> !early_lead[SCNT_W-1])
   else $error("ane_fine_timing: earliest path after the peak");
+
+  a_restart_ahead_of_labels :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      restart_search && metric_valid_r |-> run_from_label[SCNT_W-1])
+  else $error("ane_fine_timing: run end arrived after its labels were searched");
 
   a_other_hypothesis_near_wrap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r != IDLE && sel_r |-> alt_en)

@@ -3,19 +3,22 @@
 // correlation C and of the power P over the last N/16 samples. A sample
 // qualifies when |C| >= thr * P, and a run of qualifying samples longer than
 // the plateau setting reports a detection with the coarse CFO taken from the
-// angle of C on the detecting sample.
+// angle of C on the detecting sample. The end of the detecting run is reported
+// as well, because fine timing uses it to skip the guard before the LTF.
 module ane_pkt_det
   import ane_pkg::*;
 (
-    input  logic            i_clk,
-    input  logic            i_rst_n,
-    input  carrier_t        i_carrier,
-    input  live_t           i_live,
-    input  logic            i_arm,
-    input  logic            i_restart,
-    input  logic     [15:0] i_thresh,
-    input  logic     [ 7:0] i_plateau,
-    output det_t            o_det
+    input  logic                  i_clk,
+    input  logic                  i_rst_n,
+    input  carrier_t              i_carrier,
+    input  live_t                 i_live,
+    input  logic                  i_arm,
+    input  logic                  i_restart,
+    input  logic     [      15:0] i_thresh,
+    input  logic     [       7:0] i_plateau,
+    output det_t                  o_det,
+    output logic                  o_run_end,
+    output logic     [SCNT_W-1:0] o_run_end_cnt
 );
 
   // Sizes
@@ -429,6 +432,23 @@ module ane_pkt_det
     end
   end
 
+  // End of the detecting run, at its first sample that does not qualify
+  logic run_end;
+
+  assign run_end = above_valid_r && !above_r && fired_r && !restart;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_run_end <= 1'b0;
+    end else begin
+      o_run_end <= run_end;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_run_end_cnt <= above_cnt_r;
+  end
+
   // Detection record, CFO per sample is the angle over N/16 samples
   logic [NCO_W-1:0] coarse_cfo;
 
@@ -458,6 +478,14 @@ module ane_pkt_det
   a_one_cycle_det :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_det.valid |=> !o_det.valid)
   else $error("ane_pkt_det: detection held for two cycles");
+
+  a_one_cycle_run_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_run_end |=> !o_run_end)
+  else $error("ane_pkt_det: run end held for two cycles");
+
+  a_run_end_after_det :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_det.valid |-> !o_run_end)
+  else $error("ane_pkt_det: run end together with its detection");
 
   a_det_on_plateau :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_det.valid |-> $past(

@@ -93,6 +93,8 @@ module ane_ofdmrx
   logic det_arm;
   logic det_restart;
   det_t det;
+  logic run_end;
+  logic [SCNT_W-1:0] run_end_cnt;
   sync_t sync;
   logic sync_busy;
   logic desc_valid;
@@ -162,27 +164,31 @@ module ane_ofdmrx
 
   // Sync
   ane_pkt_det u_pkt_det (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_carrier(carrier),
-      .i_live   (live),
-      .i_arm    (det_arm && !sync_busy),
-      .i_restart(det_restart),
-      .i_thresh (cfg.det_thresh),
-      .i_plateau(cfg.det_plateau),
-      .o_det    (det)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_carrier    (carrier),
+      .i_live       (live),
+      .i_arm        (det_arm && !sync_busy),
+      .i_restart    (det_restart),
+      .i_thresh     (cfg.det_thresh),
+      .i_plateau    (cfg.det_plateau),
+      .o_det        (det),
+      .o_run_end    (run_end),
+      .o_run_end_cnt(run_end_cnt)
   );
 
   ane_fine_timing u_fine_timing (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_carrier   (carrier),
-      .i_live      (live),
-      .i_det       (det),
-      .i_window    (cfg.ft_window),
-      .o_sync      (sync),
-      .o_rssi_latch(rssi_latch),
-      .o_busy      (sync_busy)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_carrier    (carrier),
+      .i_live       (live),
+      .i_det        (det),
+      .i_run_end    (run_end),
+      .i_run_end_cnt(run_end_cnt),
+      .i_window     (cfg.ft_window),
+      .o_sync       (sync),
+      .o_rssi_latch (rssi_latch),
+      .o_busy       (sync_busy)
   );
 
   // Feeder and FFT

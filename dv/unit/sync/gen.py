@@ -126,12 +126,13 @@ def main():
         det = model.detector(after, mask, bw, THRESH, PLATEAU) if armed else None
         det_ok = det is not None
         det_index, coarse = (det[0] + restart_at, det[1]) if det_ok else (0, 0)
+        run_end = det[2] + restart_at if det_ok and det[2] is not None else None
         exact = restart_at != 0
         if exact:
             check_margin(after, mask, bw, det_index - restart_at)
         found, t0, cfo = (False, None, None)
         if det_ok:
-            found, t0, cfo = model.fine_timing(samples, mask, bw, det_index, WINDOW, coarse)
+            found, t0, cfo = model.fine_timing(samples, mask, bw, det_index, WINDOW, coarse, run_end)
         # The detection must fall inside the STF, between its first 2 periods and its end
         stf_lo = lead + 2 * n_fft // 16
         stf_hi = lead + n_fft + n_fft // 16
@@ -143,6 +144,7 @@ def main():
             t0 if found else 0, cfo if found else 0,
             t0_true if truth else 0, cfo_true if truth else 0,
             stf_lo, stf_hi, int(len(case[5]) == 1), armed, int(truth), restart_at, int(exact),
+            run_end if run_end is not None else -1,
         ]
         # Coarse CFO of the samples around the golden detection, for a detection a little off
         corr_sum, _ = model.lag_sums(after, mask, bw)

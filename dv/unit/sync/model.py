@@ -9,6 +9,7 @@ PHASE_BITS = 8
 TURN_BITS = 12
 SAFE_TONES = 7
 BACK_SPAN_DIV = 32
+RUN_MARGIN_32 = 3
 
 
 def lfsr_bits(width, taps, count):
@@ -138,25 +139,41 @@ def coarse_cfo(corr_sum, bw, index):
 
 
 def detector(samples, mask, bw, thresh, plateau):
-    """Streaming detector model. samples: (n, 4) complex integers. Returns (index, coarse CFO) or None."""
+    """Streaming detector model. samples: (n, 4) complex integers. Returns (index, coarse CFO, run end)
+    or None. The run end is the first sample after the detection that does not qualify, or None."""
     n_fft = MODES[bw][0]
     lag = n_fft // 16
     log2_n = n_fft.bit_length() - 1
     corr_sum, power_sum = lag_sums(samples, mask, bw)
     plateau_samples = plateau << (log2_n - 7)
+    above = np.arange(len(samples)) >= 2 * lag - 1
+    above &= np.abs(corr_sum) * 65536 >= thresh * power_sum
     run = 0
     for n in range(len(samples)):
-        above = n >= 2 * lag - 1 and abs(corr_sum[n]) * 65536 >= thresh * power_sum[n]
-        if not above:
+        if not above[n]:
             run = 0
             continue
         if run >= plateau_samples:
-            return n, coarse_cfo(corr_sum, bw, n)
+            ends = np.flatnonzero(~above[n + 1:])
+            run_end = n + 1 + int(ends[0]) if len(ends) else None
+            return n, coarse_cfo(corr_sum, bw, n), run_end
         run += 1
     return None
 
 
-def fine_timing(samples, mask, bw, det_index, window, coarse):
+def search_start(bw, det_index, window, run_end):
+    """First label of the search: the end of the detecting run plus 3N/32 when that lies inside the
+    window, otherwise the detection."""
+    n_fft = MODES[bw][0]
+    log2_n = n_fft.bit_length() - 1
+    win_end = det_index + (window << (log2_n - 6))
+    start = None if run_end is None else run_end + RUN_MARGIN_32 * n_fft // 32
+    if start is not None and start < win_end:
+        return start
+    return det_index
+
+
+def fine_timing(samples, mask, bw, det_index, window, coarse, run_end=None):
     """Fine timing model. Returns (found, T0 index, total CFO) with indices into samples."""
     n_fft = MODES[bw][0]
     log2_n = n_fft.bit_length() - 1
@@ -175,7 +192,7 @@ def fine_timing(samples, mask, bw, det_index, window, coarse):
     peak_val = [0.0] * len(vecs)
     peak_pos = [None] * len(vecs)
     early = None
-    for label in range(det_index, count):
+    for label in range(search_start(bw, det_index, window, run_end), count):
         new_peak = False
         for h, metric in enumerate(metrics):
             if label < win_end and metric[label] > peak_val[h]:

@@ -19,6 +19,8 @@ module tb_ane_sync;
   logic [7:0] plateau;
   logic [11:0] window;
   det_t det;
+  logic run_end;
+  logic [SCNT_W-1:0] run_end_cnt;
   sync_t sync;
   logic rssi_latch;
   logic busy;
@@ -26,33 +28,39 @@ module tb_ane_sync;
   always #1 clk = ~clk;
 
   ane_pkt_det u_det (
-      .i_clk    (clk),
-      .i_rst_n  (rst_n),
-      .i_carrier(carrier),
-      .i_live   (live),
-      .i_arm    (arm),
-      .i_restart(restart),
-      .i_thresh (thresh),
-      .i_plateau(plateau),
-      .o_det    (det)
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_carrier    (carrier),
+      .i_live       (live),
+      .i_arm        (arm),
+      .i_restart    (restart),
+      .i_thresh     (thresh),
+      .i_plateau    (plateau),
+      .o_det        (det),
+      .o_run_end    (run_end),
+      .o_run_end_cnt(run_end_cnt)
   );
 
   ane_fine_timing u_fine (
-      .i_clk       (clk),
-      .i_rst_n     (rst_n),
-      .i_carrier   (carrier),
-      .i_live      (live),
-      .i_det       (det),
-      .i_window    (window),
-      .o_sync      (sync),
-      .o_rssi_latch(rssi_latch),
-      .o_busy      (busy)
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_carrier    (carrier),
+      .i_live       (live),
+      .i_det        (det),
+      .i_run_end    (run_end),
+      .i_run_end_cnt(run_end_cnt),
+      .i_window     (window),
+      .o_sync       (sync),
+      .o_rssi_latch (rssi_latch),
+      .o_busy       (busy)
   );
 
   // Events of the current case
   int det_count;
   int sync_count;
   int latch_count;
+  int run_end_count;
+  logic [SCNT_W-1:0] run_end_seen;
   det_t det_seen;
   sync_t sync_seen;
   logic case_armed;
@@ -62,9 +70,10 @@ module tb_ane_sync;
 
   always @(posedge clk) begin
     if (clear_events) begin
-      det_count   <= 0;
-      sync_count  <= 0;
+      det_count <= 0;
+      sync_count <= 0;
       latch_count <= 0;
+      run_end_count <= 0;
     end
     if (det.valid) begin
       det_count <= det_count + 1;
@@ -76,6 +85,10 @@ module tb_ane_sync;
     end
     if (rssi_latch) begin
       latch_count <= latch_count + 1;
+    end
+    if (run_end) begin
+      run_end_count <= run_end_count + 1;
+      run_end_seen  <= run_end_cnt;
     end
   end
 
@@ -130,6 +143,7 @@ module tb_ane_sync;
     longint first_cnt, gold_det_index, gold_coarse, gold_t0, gold_cfo, true_t0, true_cfo;
     int stf_lo, stf_hi, flat, armed, truth, log2_n, n_fft, rate;
     int restart_at, det_exact;
+    longint gold_run_end, run_end_index;
     bit armed_now;
     bit burst;
     int fields;
@@ -139,7 +153,7 @@ module tb_ane_sync;
 
     fields = $fscanf(
         fd,
-        "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
+        "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
         index,
         bw,
         mask,
@@ -163,12 +177,13 @@ module tb_ane_sync;
         armed,
         truth,
         restart_at,
-        det_exact
+        det_exact,
+        gold_run_end
     );
     for (int k = 0; k < 2 * DET_SLACK + 1; k++) begin
       fields += $fscanf(fd, "%d", coarse_near[k]);
     end
-    if (fields != 24 + 2 * DET_SLACK + 1) begin
+    if (fields != 25 + 2 * DET_SLACK + 1) begin
       $error("case file: %0d fields read", fields);
       $finish;
     end
@@ -226,6 +241,7 @@ module tb_ane_sync;
     if (!expect_det) begin
       check(det_count == 0, $sformatf("%s: %0d detections on noise", name, det_count));
       check(sync_count == 0, $sformatf("%s: verdict on noise", name));
+      check(run_end_count == 0, $sformatf("%s: run end without a detection", name));
       return;
     end
 
@@ -254,6 +270,14 @@ module tb_ane_sync;
       err = signed_diff(det_seen.coarse_cfo, 32'(gold_coarse));
       check(err >= -(longint'(4) << (20 - log2_n)) && err <= (longint'(4) << (20 - log2_n)),
             $sformatf("%s: coarse CFO %0d, golden %0d", name, det_seen.coarse_cfo, gold_coarse));
+    end
+
+    // End of the detecting run
+    if (gold_run_end >= 0) begin
+      run_end_index = signed_diff(run_end_seen, 32'(first_cnt));
+      check(run_end_count == 1, $sformatf("%s: %0d run ends", name, run_end_count));
+      check(run_end_index >= gold_run_end - DET_SLACK && run_end_index <= gold_run_end + DET_SLACK,
+            $sformatf("%s: run end at %0d, golden %0d", name, run_end_index, gold_run_end));
     end
 
     // Verdict
