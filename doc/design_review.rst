@@ -54,8 +54,8 @@ issues.
      - ``test-symbuf`` (flag interlock), ``test-top_mixed_320`` (2048-point
        PPDUs of 2 and 3 symbols), ``test-top_one_symbol_320`` (three
        one-symbol PPDUs, every header right, both four-stream PPDUs equal
-       to the model in each half band). It fails on PPDU 1, whose ``T0`` is
-       326 samples early (known issues).
+       to the model in each half band, passes since the fine-timing search
+       starts after the STF run).
    * - R4
      - The noise variance from the LTF difference is inflated by the slope
        between the copies, +8.5 dB at 320 MHz and 10 ppm, so SINR, soft-bit

@@ -20,14 +20,6 @@ Failing tests
        below three quarters of the peak. That is inside the 8-sample
        backoff, and the EVM is within 0.2 dB of the model, but it misses the
        test's 2-sample tolerance.
-   * - ``test-top_one_symbol_320``
-     - In a run of three one-symbol PPDUs at 2048 points, the second PPDU's
-       ``T0`` is 326 samples early. Its header decodes, because the LTF
-       guard hides the error, but its data symbol comes out at about
-       -10 dB EVM. A correlator sidelobe 326 samples before the true peak
-       lies in the LTF guard, exceeds the peak on that 8-tap channel and
-       repeats N samples later like a true peak, so the confirmation
-       passes.
 
 Targets
 -------
@@ -76,12 +68,19 @@ Weaknesses
        samples ahead of it, is not followed, because a lower threshold or a
        longer back search lands on correlator sidelobes.
    * - Fine timing
-     - Near the CFO wrap at 80 MHz the unturned 16-sample reference often
-       peaks on a sidelobe. On the model's top-level stimulus 10 of 167
-       PPDUs at 80 MHz had ``T0`` more than N/64 off the first tap.
+     - The search starts 3N/32 samples after the detector's STF run ends.
+       A channel whose delay spread keeps the run going more than 3N/32
+       past the STF would start the search after the first LTF path. On the
+       model's top-level cases the run ended at least 54, 127 and 247
+       samples before ``T0`` at 80, 160 and 320 MHz.
    * - Fine timing
-     - Line coverage and synthesis were measured before the reference was
-       turned by the coarse CFO and have not been repeated.
+     - One PPDU of ``review.snr_320_slow`` run with seed 302 (not a make
+       target) gave ``T0`` 64 samples early in the golden model, with and
+       without the search start. The cause has not been found.
+   * - Packet detector and fine timing
+     - Synthesis was run by hand before the CFO-turned reference, the
+       second CFO hypothesis and the search start were added, and has not
+       been repeated.
    * - Channel estimator
      - The header pass's noise variance reads about 2 dB high with a strong
        late echo, because its second difference assumes a phase that is

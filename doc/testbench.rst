@@ -463,7 +463,7 @@ machine. The wall time below is the simulation's alone, from the speed line.
    * - ``test-top_one_symbol_320``
      - 96,230
      - 7.5
-     - **fail**, PPDU 1 ``T0`` 326 samples early, its DATA 0 at -10 dB EVM
+     - pass (failed first with PPDU 1's ``T0`` 326 samples early)
    * - ``test-top_snr_fast_320``
      - 35,894
      - 3.3
@@ -491,10 +491,14 @@ path, as finding S1 of the design review predicts when a later path is the
 strongest. After the fine-timing back search was widened to N/32 samples at
 three quarters of the peak, the long PPDUs pass and the channel at the
 delay-spread limit is 4 samples late, inside the backoff, with its EVM within
-0.2 dB of the model. It still fails its 2-sample ``T0`` tolerance. PPDU 1 of ``test-top_one_symbol_320`` has 8 exponential taps and
-still lands 326 samples early. The N/4 guard of the preamble covers that
-error, so its header decodes, and DATA 0 with its N/8 guard does not. The
-other two one-symbol PPDUs have four streams at CP 1/16 and match the model
+0.2 dB of the model. It still fails its 2-sample ``T0`` tolerance.
+
+PPDU 1 of ``test-top_one_symbol_320`` (8 exponential taps) first landed 326
+samples early, on a correlator sidelobe inside the LTF guard that the second
+LTF copy confirms like a true peak. The N/4 guard of the preamble covered
+that error, so its header decoded, and DATA 0 with its N/8 guard did not.
+Fine timing now starts its search 3N/32 samples after the detector's STF run
+ends, past that sidelobe, and the test passes. The other two one-symbol PPDUs have four streams at CP 1/16 and match the model
 within 0.05 dB in both half bands, so their top tones did not use stale
 weights.
 

@@ -80,7 +80,7 @@ two simulation jobs.
 
 | Result | Figure | Make target |
 | --- | --- | --- |
-| Unit and top-level tests | 52 pass, 2 known failing (`top_spread_limit_80`, `top_one_symbol_320`) | `make test` |
+| Unit and top-level tests | 53 pass, 1 known failing (`top_spread_limit_80`) | `make test` |
 | Lint, both linters | clean | `make lint` |
 | Structural check (latches, loops, drivers) | clean | `make elab` |
 | Planted faults | 29 of 30 killed, 1 equivalent and waived | `make mutants` |
