@@ -22,9 +22,9 @@ RECORD = mkdir -p $(BUILD)/results $(BUILD)/$(1); \
 UNIT_TESTS :=
 TOP_TESTS :=
 include $(sort $(wildcard dv/unit/*/test.mk))
--include dv/top/test.mk
--include dv/top/verilator.mk
--include dv/mutants/mutants.mk
+include $(sort $(wildcard dv/top/*.mk))
+include dv/mutants/mutants.mk
+include $(wildcard syn/*.mk pnr/*.mk dv/formal/*.mk dv/coverage/*.mk)
 
 ALL_TESTS := $(UNIT_TESTS) $(TOP_TESTS)
 
