@@ -1,5 +1,7 @@
 # Tool commands for the make targets. Only this folder names the tools.
 
+include $(filter-out tools/tools.mk,$(sort $(wildcard tools/*.mk)))
+
 SIM ?= poppy
 SYNTH ?= gatesyn
 
