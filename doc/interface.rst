@@ -49,7 +49,8 @@ Ports
    * - o_s_tready
      - out
      - 1
-     - high in every cycle outside reset, low during reset
+     - high outside reset, low from the second cycle of reset through the
+       first cycle after it
 
 The front end delivers the sample rate of the carrier, which is 2, 4 or 8
 samples in every 9 clock cycles at 80, 160 or 320 MHz. The block never drops
@@ -190,7 +191,8 @@ instead. The port follows AXI4-Stream rules, so ``tdata``, ``tkeep``,
    * - o_hdr_rsp_ready
      - out
      - 1
-     - high outside reset
+     - high outside reset, low from the second cycle of reset through the
+       first cycle after it
 
 A header request carries the HDR symbol's data tones, one BPSK soft bit each
 in ascending tone order: 464, 928 or 1856 soft bits in 10, 20 or 39 beats.
@@ -331,7 +333,8 @@ on the Q8 grid of the specification. It has no backpressure.
    * - o_pready
      - out
      - 1
-     - high outside reset (no wait states), low during reset
+     - high outside reset (no wait states), low from the second cycle of
+       reset through the first cycle after it
    * - o_pslverr
      - out
      - 1
@@ -508,7 +511,16 @@ written above.
 Reset
 -----
 
-During reset ``o_s_tready``, ``o_hdr_rsp_ready`` and ``o_pready`` are low,
-every output valid is low and ``o_irq`` is low. Every register returns to its
-reset value and the counters to zero. The first cycle after reset accepts a
-sample and an APB transfer.
+During reset every output valid is low and ``o_irq`` is low. Every register
+returns to its reset value and the counters to zero.
+
+The three readies (``o_s_tready``, ``o_hdr_rsp_ready`` and ``o_pready``) are
+driven from flops that load ``i_rst_n``, so that no path runs from the reset
+pin to an output port. Each ready therefore falls at the first clock edge of
+reset and rises at the first edge after it. A transfer in the first cycle of
+reset completes and is lost with everything else that the reset clears, as
+if it had arrived just before the reset. From the second cycle of reset
+through the first cycle after it no port accepts a transfer. The second cycle
+after reset accepts a sample, a header response and the access phase of an
+APB transfer, so an APB transfer whose setup phase falls in the first cycle
+after reset has no wait state.

@@ -42,7 +42,8 @@ module ane_tb_frontend
   end
 
   // Leading idle lines are skipped after every reset so that the first cycle
-  // after reset carries a sample. Sample counts are unchanged by this.
+  // after reset carries a sample. Sample counts are unchanged by this. That
+  // first sample is held while o_s_tready is still low in that one cycle.
   always @(posedge i_clk) begin
     if (!i_rst_n) begin
       if (!primed && case_dir != "") begin
@@ -58,6 +59,8 @@ module ane_tb_frontend
       end
       o_tvalid <= primed & line[DATA_W];
       o_tdata <= line[DATA_W-1:0];
+    end else if (primed && o_tvalid && i_tready !== 1'b1) begin
+      primed = 1'b0;
     end else begin
       primed = 1'b0;
       if (o_tvalid) begin

@@ -731,7 +731,7 @@ module tb_ane_ofdmrx;
   else assertion_failed("a_rpt_stable");
 
   a_ready_outside_reset :
-  assert property (@(posedge clk) rst_n |-> s_tready && hdr_rsp_ready && pready)
+  assert property (@(posedge clk) rst_n && $past(rst_n) |-> s_tready && hdr_rsp_ready && pready)
   else assertion_failed("a_ready_outside_reset");
 
   a_quiet_in_reset :

@@ -138,12 +138,13 @@ module ane_csr
   logic [N_IRQ-1:0] irq_event;
   logic irq_r;
   logic commit_req_r;
+  logic pready_r;
   logic [N_CNT-1:0] cnt_event;
   logic [APB_DW-1:0] cnt_r[N_CNT];
 
   // Transfer decode
   assign word_addr = i_paddr[APB_AW-1:2];
-  assign access = i_psel && i_penable && i_rst_n;
+  assign access = i_psel && i_penable && pready_r;
   assign wr_en = access && i_pwrite;
   assign is_counter = (word_addr >= ADDR_CNT_FIRST) && (word_addr < ADDR_CNT_FIRST + WORD_AW'(N_CNT));
   assign cnt_index = CNT_INDEX_W'(word_addr - ADDR_CNT_FIRST);
@@ -210,9 +211,18 @@ module ane_csr
     endcase
   end
 
-  // PREADY follows the reset input so that the first cycle after reset
-  // already completes a transfer; the reset is synchronous to i_clk.
-  assign o_pready = i_rst_n;
+  // PREADY comes from a flop so that no path runs from the reset pin to the
+  // port. It falls one cycle into reset and rises one cycle after it, so an
+  // access phase in the first cycle after reset waits one cycle.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pready_r <= 1'b0;
+    end else begin
+      pready_r <= 1'b1;
+    end
+  end
+
+  assign o_pready = pready_r;
   assign o_pslverr = access && !mapped;
   assign o_prdata = (access && !i_pwrite) ? read_data : '0;
 

@@ -347,13 +347,24 @@ module ane_sequencer
   //--------------------------------------------------------------------------
   // Header request and response
   //--------------------------------------------------------------------------
+  logic hdr_rsp_ready_r;
   logic rsp_accept;
   logic rsp_match;
   logic done_live;
   logic timeout;
 
-  assign o_hdr_rsp_ready = i_rst_n;
-  assign rsp_accept = i_hdr_rsp_valid && i_rst_n;
+  // Ready comes from a flop so that no path runs from the reset pin to the
+  // port. It falls one cycle into reset and rises one cycle after it.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hdr_rsp_ready_r <= 1'b0;
+    end else begin
+      hdr_rsp_ready_r <= 1'b1;
+    end
+  end
+
+  assign o_hdr_rsp_ready = hdr_rsp_ready_r;
+  assign rsp_accept = i_hdr_rsp_valid && hdr_rsp_ready_r;
   assign done_live = i_hdr_done && ctx_live(ctx_r, i_hdr_done_ppdu);
   assign rsp_match = rsp_accept && ((hdr_wait_r && (i_hdr_rsp_ppdu == hdr_ppdu_r))
       || (done_live && (i_hdr_rsp_ppdu == i_hdr_done_ppdu)));

@@ -101,10 +101,22 @@ module ane_ingress
   logic                          wait_over_r;
   logic                          overflow_r;
   logic                          overflow_wait_r;
+  logic                          s_tready_r;
 
-  // The input never stalls outside reset
-  assign o_s_tready = i_rst_n;
-  assign sample_accept = i_s_tvalid && o_s_tready;
+  // Ready
+  // The input never stalls outside reset. Ready comes from a flop so that no
+  // path runs from the reset pin to the port, so it falls one cycle into reset
+  // and rises one cycle after it.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s_tready_r <= 1'b0;
+    end else begin
+      s_tready_r <= 1'b1;
+    end
+  end
+
+  assign o_s_tready = s_tready_r;
+  assign sample_accept = i_s_tvalid && s_tready_r;
 
   // Sample count
   always_ff @(posedge i_clk) begin
@@ -334,7 +346,7 @@ module ane_ingress
   else $error("ane_ingress: write queue overrun");
 
   a_ready_in_reset :
-  assert property (@(posedge i_clk) !i_rst_n |-> !o_s_tready)
+  assert property (@(posedge i_clk) !i_rst_n |=> !o_s_tready)
   else $error("ane_ingress: tready high in reset");
 
   a_read_latency :

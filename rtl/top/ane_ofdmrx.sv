@@ -457,7 +457,7 @@ module ane_ofdmrx
   // Assertions
 `ifndef SYNTHESIS
   a_ready_in_reset :
-  assert property (@(posedge i_clk) !i_rst_n |-> !o_s_tready && !o_pready && !o_hdr_rsp_ready);
+  assert property (@(posedge i_clk) !i_rst_n |=> !o_s_tready && !o_pready && !o_hdr_rsp_ready);
   a_quiet_in_reset :
   assert property (@(posedge i_clk)
     !i_rst_n ##1 !i_rst_n |-> !o_llr_tvalid && !o_hdr_req_tvalid && !o_rpt_tvalid && !o_irq);
@@ -489,7 +489,7 @@ module ane_ofdmrx
       o_rpt_tdata
   ));
   a_s_tready_high :
-  assert property (@(posedge i_clk) i_rst_n |-> o_s_tready);
+  assert property (@(posedge i_clk) i_rst_n |=> o_s_tready);
 `endif
 
 endmodule
