@@ -114,6 +114,58 @@ The FFT bound is the largest item and uses about a third of the margin.
 The design's own FFT is far better than that bound at the top of the input
 range (see below), so the FFT's real share is smaller.
 
+FFT window placement
+--------------------
+
+Every FFT window starts N/64 samples (the backoff) before ``T0``. A path that
+arrives ``tau`` samples after ``T0`` sees no interference from the
+neighbouring symbols as long as ``-N/64 <= tau <= CP - N/64`` holds at every
+symbol of the PPDU. Over a PPDU the sampling offset moves ``tau`` by up to
+the drift in the specification's table, so the two ends of that range carry
+two budgets.
+
+.. list-table:: Window budget in samples
+   :header-rows: 1
+
+   * - Item
+     - 80 MHz
+     - 160 MHz
+     - 320 MHz
+   * - Backoff N/64
+     - 8
+     - 16
+     - 32
+   * - Worst drift (CP 1/4)
+     - 7
+     - 14
+     - 27
+   * - Left for a late ``T0``
+     - 1
+     - 2
+     - 5
+   * - Fine-timing energy window ``W``
+     - 19
+     - 37
+     - 74
+
+On the early side of the window, drift towards later windows and a late
+``T0`` share the backoff. The fine-timing rule may leave paths ahead of
+``T0`` that hold together up to 1/16 of the clipped energy of its window,
+and paths whose squared metric stays below four times the sidelobe floor.
+Only the part of such a path beyond the margin in the table does harm. A
+path with a share ``rho`` of the power that lies ``delta`` samples beyond the
+margin leaks about ``2 rho delta / N`` of the power into the neighbouring
+symbol, so a tap of 1/19 of the power 4 samples beyond at 512 points costs
+-31 dB, and the early path of the design review (a third of the power 60
+samples ahead at 2048 points) would cost -20 dB if it were missed.
+
+On the late side, drift towards earlier windows comes out of the delay-spread
+allowance, as the specification's limits state. The rule can put ``T0`` one
+or two samples ahead of a path that falls between two samples. It does so
+only while its window of ``W`` labels, exactly the delay-spread limit of CP
+1/16 plus one, still holds 15/16 of the energy, so a channel within that
+limit stays inside the window.
+
 FFT scaling and SQNR
 --------------------
 

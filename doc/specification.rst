@@ -60,9 +60,13 @@ The design relies on these limits, and nothing is promised outside them.
        pipeline
 
 Drift is the sampling offset times the longest PPDU (512 data symbols),
-rounded up. The FFT window starts N/64 samples before the earliest path, so
-drift towards later windows is absorbed by that backoff and drift towards
-earlier windows comes out of the delay-spread allowance.
+rounded up. The FFT window starts N/64 samples before ``T0``, which sits on
+the earliest path within the errors of the fine-timing rule (see symbol
+timing below). Drift towards later windows and a late ``T0`` are absorbed by
+that backoff, and drift towards earlier windows and an early ``T0`` come out
+of the delay-spread allowance. The backoff leaves 1, 2 and 5 samples beyond
+the worst drift at 80, 160 and 320 MHz for a late ``T0``, and the accuracy
+page gives the budget.
 
 .. list-table:: Delay-spread limit in samples (drift in brackets)
    :header-rows: 1
@@ -144,27 +148,59 @@ Symbol timing
 -------------
 
 The fine-timing unit reports ``T0``, the first sample of the first LTF copy
-as seen on the channel. It correlates each antenna against a 64-sample
-reference of the LTF symbol, finds the strongest peak in its search window
-(``FT_WINDOW``) and confirms it by the second peak N samples later (the
-metric there must lie between 3/4 and 4/3 of the first). A window without a
-confirmed peak is a false alarm. The window starts at the detection. When
-the packet detector's qualifying run ends at sample ``e`` and ``e + 3N/32``
-lies within the window, the window starts at ``e + 3N/32`` instead, and
-peaks before it are not taken. The run ends about N/32 after the STF, so the
-search starts about N/8 before ``T0``, behind the correlator sidelobes that
-the LTF guard would otherwise present as a confirmed peak. The reference is
-the first 64 LTF samples turned by the coarse CFO and quantized to their
-quadrant, so the correlator stays adders-only. When the coarse CFO is more
-than 7 tones from zero it may be 16 tones off, so a second metric is formed
-for the other side of the wrap (the coarse CFO minus 16 tones if it is
-positive, plus 16 tones if it is negative), with each group of N/64
-reference samples turned by whole quarters. The hypothesis with the larger
-peak in the window is followed to the confirmation, and the reported CFO is
-resolved around it. ``T0`` is the earliest of the N/32 samples before the
-peak whose metric reaches 3/4 of it, or the peak itself. A path that arrives
-more than N/32 samples before the strongest one, or below 3/4 of it, is
-therefore not followed.
+as seen on the channel. Each antenna is correlated against the first 128
+samples of the LTF symbol, turned by the coarse CFO and quantized to their
+quadrant, so the correlator stays adders-only. Each reference sample is
+``+-1 +- j``, and the correlation of the 12-bit input samples against it is
+halved (rounded down per part). The magnitudes of these correlations over
+the active antennas add up to the timing metric ``m[s]``, labelled with the
+first sample ``s`` of its correlation window. When the coarse CFO is more than 7 tones
+from zero it may be 16 tones off, so a second metric is formed for the other
+side of the wrap (the coarse CFO minus 16 tones if it is positive, plus 16
+tones if it is negative), with each group of N/64 reference samples turned
+by whole quarters.
+
+The unit finds the strongest peak ``p`` in its search window (``FT_WINDOW``)
+and confirms it by the second peak N samples later (the metric there must
+lie between 3/4 and 4/3 of the first). A window without a confirmed peak is
+a false alarm. The window starts at the detection. When the packet
+detector's qualifying run ends at sample ``e`` and ``e + 3N/32`` lies within
+the window, the window starts at ``e + 3N/32`` instead, and peaks before it
+are not taken. The run ends about N/32 after the STF, so the search starts
+about N/8 before ``T0``, behind the correlator sidelobes that the LTF guard
+would otherwise present as a confirmed peak. The hypothesis with the larger
+peak in the window is followed (the unturned one on a tie), ``m`` is its
+metric from here on, and the reported CFO is resolved around it.
+
+``T0`` is then placed by the energy of the metric around the peak, so that
+the FFT window holds the earliest path that carries a fair share of the
+energy, even when a later path is stronger. The rule works on integers as
+follows.
+
+#. Scale. ``b`` is the bit length of ``m[p]`` and ``sh = max(0, b - 16)``.
+   Every label gets ``u[s] = min(floor(m[s] / 2^sh), 65535)`` and
+   ``q[s] = u[s]^2``.
+#. Floor. ``F = floor(S / (N/2))``, where ``S`` is the sum of ``q[s]`` over
+   the N/2 labels ``p + N/4`` to ``p + 3N/4 - 1``. That span holds only
+   correlator sidelobes and noise as long as the channel is shorter than
+   N/4.
+#. Clip. ``r[s] = max(q[s] - 4F, 0)``.
+#. Window energy. For each start ``s`` from ``p - W + 1`` to ``p``,
+   ``E[s]`` is the sum of ``r[k + N]`` over ``k = s .. s + W - 1``, taken on
+   the second LTF copy, which repeats the metric of the first one N samples
+   later. ``W`` is 19, 37 and 74 labels at 80, 160 and 320 MHz, the
+   delay-spread limit of CP 1/16 plus one.
+#. Choice. ``Emax`` is the largest ``E[s]``, and ``T0`` is the latest start
+   ``s`` with ``16 E[s] >= 15 Emax``. If every ``r`` is zero this is ``p``.
+
+The rule therefore allows two errors. A path whose ``q`` stays below four
+times the floor does not count, and the paths ahead of ``T0`` may together
+hold up to 1/16 of the clipped energy of the window, so ``T0`` can sit after
+weak early paths. A path that falls between two samples spreads over two
+labels, so ``T0`` can also sit a sample or two before the earliest path. The
+backoff absorbs these errors together with the drift (see the operating
+limits above and the accuracy page). The verdict leaves fine timing after the label ``p + N + W -
+1`` has been seen, that is about W samples after the confirmation.
 
 A window is placed N/64 samples before the useful part of each field (see
 the air interface page), and it is never slipped. The tag's offset is the

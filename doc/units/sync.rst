@@ -122,65 +122,65 @@ qualify.
 Fine timing
 -----------
 
-Each antenna runs a sliding correlation against the first 64 samples of the
+Each antenna runs a sliding correlation against the first 128 samples of the
 LTF symbol, with the reference quantized to the signs of its I and Q parts.
 A tap then only adds or subtracts the I and Q parts of its sample, and a
-four-stage adder tree sums the 64 taps. A vectoring CORDIC per antenna gives
-the magnitude, and the magnitudes of the active antennas add up to the timing
-metric ``m[s]``, labelled with the first sample ``s`` of its correlation
-window. The metric peaks at ``s = T0`` on a single path.
+four-stage adder tree sums the 128 taps (pairs, then groups of four, four and
+four). The 21-bit sum is halved to 20 bits. A vectoring CORDIC per antenna
+gives the magnitude, and the magnitudes of the active antennas add up to the
+timing metric ``m[s]``, labelled with the first sample ``s`` of its
+correlation window. The metric peaks at ``s = T0`` on a single path.
 
-A reference of 64 samples spans a whole turn of the largest CFO at 80 MHz,
-so it is turned by the coarse CFO before it is quantized. At each detection
+A reference of 128 samples spans two turns of the largest CFO at 80 MHz, so
+it is turned by the coarse CFO before it is quantized. At each detection
 ``ane_ltf_ref`` forms
 
 ``phi[j] = theta[j] + j * step``
 
-for ``j = 0 .. 63``, where ``theta`` is the phase of LTF sample ``j`` in
+for ``j = 0 .. 127``, where ``theta`` is the phase of LTF sample ``j`` in
 2^-8 turn (``ane_ltf_ref_rom.sv``, written by ``rtl/sync/gen_ltf_ref.py``
 from the air interface page, and rounded within the sample's own quadrant)
 and ``step`` is the top 12 bits of the coarse CFO. The quadrant of
-``phi[j]`` gives the two signs of tap ``j``. Eight multiples of ``step`` are
-formed once and shared by all taps, so every tap costs one three-input add
-of 12 bits. The new taps are in place three cycles after the detection.
-The first window of the search ends 63 samples after the detecting sample,
-and the detection itself leaves the packet detector 29 cycles after that
-sample, so the taps are ready in time at any sample rate up to one per cycle.
+``phi[j]`` gives the two signs of tap ``j``. Sixteen multiples of ``step``
+are formed once and shared by all taps (``j * step`` is the multiple
+``j / 8`` shifted left by three plus the multiple ``j mod 8``), so every tap
+costs one three-input add of 12 bits. The new taps are in place three cycles
+after the detection. The first window of the search ends 127 samples after
+the detecting sample, and the detection itself leaves the packet detector 29
+cycles after that sample, so the taps are ready in time at any sample rate up
+to one per cycle.
 
 Near the CFO wrap the coarse value can be 16 tones off (see the packet
-detector), and a reference turned by it would cancel over 64 samples. When
-``step`` lies more than 7 tones from zero we therefore also correlate against
-the other side of the wrap, the coarse CFO minus 16 tones when it is positive
-and plus 16 tones when it is negative. The second hypothesis shares the tap
-line and the first two tree stages. Over 64 samples, 16 tones turn the
-reference by exactly one quarter turn every ``N/64`` samples (8, 16 or 32),
-so the tail of a second tree turns each group of eight taps by its group's
-whole quarters (a swap of I and Q and a negation) before summing. Within a
+detector), and a reference turned by it would cancel. When ``step`` lies
+more than 7 tones from zero we therefore also correlate against the other
+side of the wrap, the coarse CFO minus 16 tones when it is positive and plus
+16 tones when it is negative. The second hypothesis shares the tap line and
+the first two tree stages. 16 tones turn the reference by exactly one
+quarter turn every ``N/64`` samples (8, 16 or 32), so the tail of a second
+tree turns each group of eight taps by the whole quarters of its group of
+``N/64`` samples (a swap of I and Q and a negation) before summing. Within a
 group the reference is not turned further, which costs about 10 % of the
-peak of this hypothesis. The tail is held at zero while the hypothesis is
-off, and a second CORDIC per antenna gives its metric ``m'[s]``.
+peak of this hypothesis at 80 MHz. The tail is held at zero while the
+hypothesis is off, and a second CORDIC per antenna gives its metric
+``m'[s]``.
 
 As an example, at 80 MHz a coarse CFO of +7.9 tones (+1.23 MHz) turns the
 reference by 7.9 tones and enables the second hypothesis at -8.1 tones,
-whose groups of eight taps turn by 0, 1, 2, 3, 0, 1, 2 and 3 quarters from
-the oldest on. If the true CFO was -8.1 tones, ``m`` sees only sidelobes
-below half of a peak and ``m'`` peaks at about 0.9 of it. At 320 MHz the 16
-tones turn 64 samples by only half a turn, so there the wrong hypothesis
-keeps about two thirds of the peak in the right place.
+whose sixteen groups of eight taps turn by 0, 1, 2, 3, 0, 1, ... quarters
+from the oldest on. If the true CFO was -8.1 tones, ``m`` sees only
+sidelobes and ``m'`` peaks at about 0.9 of a full peak.
 
-On the test channels the 64-sample reference keeps the clean sidelobes
-below 0.35, 0.47 and 0.55 of the peak within the delay-spread limit of
-CP 1/4 at 80, 160 and 320 MHz, against 0.81, 0.61 and 0.55 for ``N/32``
-samples. That is still too high for a search back over the whole delay
-spread. With four antennas and a few taps each, the sidelobes of the paths
-add up, and on the test channels they reach 0.9 of the peak within that
-range.
+On a clean single path the 128-sample reference keeps its sidelobes below
+0.20, 0.20 and 0.36 of the peak within ``W + 8`` labels of it (``W`` below)
+at 80, 160 and 320 MHz, and below 0.26, 0.39 and 0.45 within ``N/4``. At
+2048 points the sidelobes at 32 and 64 labels from the peak are the largest,
+which is why the energy rule below clips at four times the floor.
 
 After a detection we search the window of ``WINDOW * N/64`` labels that
 starts at the detection count. When the detector's run end ``e`` arrives and
 ``e + 3N/32`` lies before the end of the window, the window restarts there.
 The peaks found so far are dropped, which loses nothing, because the labels
-trail the live samples by 63 samples and about 20 cycles, while the run end
+trail the live samples by 127 samples and about 20 cycles, while the run end
 leaves the detector 29 cycles after sample ``e``, so no label at or after
 the new start has been searched yet. A run end beyond the window, or none at
 all, leaves the window at the detection. The largest metric of each
@@ -189,40 +189,65 @@ larger peak (the coarse one on a tie). Its peak is ``p``, and from here on
 ``m`` is the metric of that hypothesis. When the label ``p + N`` arrives,
 the peak is confirmed if ``m[p + N]`` lies between 3/4 and 4/3 of ``m[p]``.
 Otherwise the verdict is a false alarm, and so is a window that ends without
-any metric above zero. The window ends before the second peak, so the choice
-is settled before the back search and the confirmation begin.
+any metric above zero.
 
-The earliest path is searched for on the way to the second peak. Since the
-LTF is periodic, the metric over ``p + N - N/32 .. p + N`` repeats the one
-just before the first peak. The first of these labels whose metric reaches
-3/4 of ``m[p]`` gives ``T0 = label - N``. A new peak of either hypothesis in
-the window restarts this search for the new peak. The span of ``N/32``
-samples (16, 32 or 64) covers the spread of the CP 1/16 and CP 1/8 channels
-at 80 MHz, and the threshold of 3/4 lies above the sidelobes that the
-top-level channels showed within that span. An earlier path further away,
-or one below 3/4 of the peak, is not followed, so ``T0`` then sits on a
-later path.
+``T0`` follows the specification's energy rule. From each new peak on, the
+chosen metric goes through a pipe that shifts it by ``sh`` (from the bit
+length of the peak), saturates it to 16 bits and squares it in a multiplier
+of its own stage, which gives ``q``. An accumulator sums ``q`` over the N/2
+labels from ``p + N/4`` on, and its top bits (a shift by ``log2 N - 1``)
+give the floor ``F``. A new peak of the chosen hypothesis, or a change of
+hypothesis, clears the accumulator and recomputes ``sh``, and nothing is
+lost, because the floor span starts N/4 labels after the new peak. From the
+label ``p + N - W + 1`` on, ``r = max(q - 4F, 0)`` enters a running sum and
+a delay line of ``W`` words, so that the sum holds the last ``W`` values of
+``r``. From the label ``p + N`` to ``p + N + W - 1`` each sum is the window
+energy ``E[s]`` of one start ``s``, oldest first. We keep the largest sum
+``Emax`` and the candidate start. A sum above ``Emax`` becomes the new
+``Emax`` and its start the candidate, and any other sum with
+``16 E >= 15 Emax`` also moves the candidate to its start. Because later
+starts always win, the last candidate is the latest start that holds 15/16
+of the final ``Emax``, exactly as the rule asks, without storing the sums.
+``15 Emax`` is kept in a register next to ``Emax``, so the compare is one
+40-bit subtraction.
 
-The restart after the run end is there for the guard. At 2048 points the LTF
-gives the 64-sample reference a clean sidelobe of 0.43 of the peak 326
-samples before it, inside the N/4 guard, and a channel that spreads the main
-peak can lift that sidelobe above it. The guard repeats the end of the LTF,
-so the confirmation N samples later cannot tell the sidelobe from a true
-peak, and ``T0`` would come out 326 samples early. Since ``T0`` lies ``N/4``
-after the end of the STF and the run ends about ``N/32`` after it, the
-search now starts about ``N/8`` before ``T0`` (64, 128 and 256 samples at
-80, 160 and 320 MHz), and at 2048 points about 70 samples after the guard
-sidelobe of the first path. The margin of ``3N/32`` (48, 96 and 192 samples)
-keeps the start at least the back-search span ``N/32`` before ``T0`` as long
-as the run ends no more than ``3N/32`` after the STF, which leaves 32, 64
-and 128 samples for delay spread. Noise lowers the metric, so it tends to
-end the run earlier, which moves the start away from ``T0``. We ran the
-golden model on the stimulus of 16 top-level cases, each with its own seed
-and three more (148 PPDUs). The run ended 102 to 116, 218 to 227 and 439 to
-451 samples before ``T0`` at 80, 160 and 320 MHz, so the search started at
-least 54, 127 and 247 samples before ``T0``. The only ``T0`` that changed
-was the guard sidelobe PPDU of ``make test-top_one_symbol_320``, which is
-now exact.
+.. list-table:: Energy window
+   :header-rows: 1
+
+   * - Carrier
+     - ``W`` (labels)
+     - Floor span
+     - ``T0`` known at label
+   * - 80 MHz
+     - 19
+     - ``p + 128 .. p + 383``
+     - ``p + 530``
+   * - 160 MHz
+     - 37
+     - ``p + 256 .. p + 767``
+     - ``p + 1060``
+   * - 320 MHz
+     - 74
+     - ``p + 512 .. p + 1535``
+     - ``p + 2121``
+
+The restart after the run end is there for the guard. The guard repeats the
+end of the LTF, so a correlator sidelobe in the guard is confirmed N samples
+later just like a true peak, and a channel that spreads the main peak can
+lift such a sidelobe above it. With the 64-sample reference used before,
+this put ``T0`` 326 samples early on one PPDU of
+``make test-top_one_symbol_320``. Since ``T0`` lies ``N/4`` after the end of
+the STF and the run ends about ``N/32`` after it, the search now starts
+about ``N/8`` before ``T0`` (64, 128 and 256 samples at 80, 160 and 320
+MHz). The margin of ``3N/32`` (48, 96 and 192 samples) keeps the start ahead
+of the first path as long as the run ends no more than ``3N/32`` after the
+STF, which leaves 32, 64 and 128 samples for delay spread. Noise lowers the
+metric, so it tends to end the run earlier, which moves the start away from
+``T0``. We ran the golden model on the stimulus of 16 top-level cases, each
+with its own seed and three more (148 PPDUs), with the 64-sample reference.
+The run ended 102 to 116, 218 to 227 and 439 to 451 samples before ``T0`` at
+80, 160 and 320 MHz, so the search started at least 54, 127 and 247 samples
+before ``T0``.
 
 The fine CFO is the angle of ``Z = sum over antennas of Y[p + N] conj(Y[p])``,
 where ``Y`` are the complex correlations kept with the peak. One complex
@@ -236,8 +261,10 @@ hypothesis already resolves the 16 tones, and the channel estimator still
 checks the integer CFO as before.
 
 ``o_rssi_latch`` pulses when the second peak confirms, 22 cycles after the
-live sample ``p + N + 63``, so the ingress buffer's last N samples then
-lie on the LTF. ``o_sync`` follows 30 cycles after the pulse. ``o_busy`` is
+live sample ``p + N + 127``, so the ingress buffer's last N samples then
+lie on the LTF. The solve pipe for the fine CFO starts when the energy
+window has seen its last label ``p + N + W - 1``, and ``o_sync`` follows 30
+cycles after that label leaves the metric pipe. ``o_busy`` is
 high from the detection to the verdict, and a detection that arrives while
 busy is ignored, so the arming logic should keep the detector disarmed
 meanwhile.
@@ -313,11 +340,15 @@ Word lengths
    * - Reference phase ``theta`` and turned phase ``phi``
      - 8 and 12 bits, 2^8 and 2^12 per turn
    * - Correlation per antenna and hypothesis
-     - 20 bits signed per part, exact
+     - 21-bit exact sum halved (rounded down) to 20 bits signed per part
    * - Magnitude CORDIC
      - 20-bit input, 12 iterations, 21-bit magnitude
    * - Timing metric
      - 23 bits unsigned
+   * - Scaled metric ``u`` and its square ``q``
+     - 16 and 32 bits unsigned
+   * - Floor sum, window energy ``E``
+     - 42 and 40 bits unsigned, exact
    * - Peak product ``Z``
      - 41 bits per antenna, 43-bit sum, normalized to 20 bits
    * - Angle CORDIC
