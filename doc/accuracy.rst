@@ -151,7 +151,8 @@ two budgets.
 On the early side of the window, drift towards later windows and a late
 ``T0`` share the backoff. The fine-timing rule may leave paths ahead of
 ``T0`` that hold together up to 1/16 of the clipped energy of its window,
-and paths whose squared metric stays below four times the sidelobe floor.
+and paths whose squared metric stays below its clip level (four times the
+sidelobe floor, and at least 1/16 of the peak).
 Only the part of such a path beyond the margin in the table does harm. A
 path with a share ``rho`` of the power that lies ``delta`` samples beyond the
 margin leaks about ``2 rho delta / N`` of the power into the neighbouring

@@ -148,11 +148,11 @@ Symbol timing
 -------------
 
 The fine-timing unit reports ``T0``, the first sample of the first LTF copy
-as seen on the channel. Each antenna is correlated against the first 128
+as seen on the channel. Each antenna is correlated against the first 256
 samples of the LTF symbol, turned by the coarse CFO and quantized to their
 quadrant, so the correlator stays adders-only. Each reference sample is
 ``+-1 +- j``, and the correlation of the 12-bit input samples against it is
-halved (rounded down per part). The magnitudes of these correlations over
+divided by 4 (rounded down per part). The magnitudes of these correlations over
 the active antennas add up to the timing metric ``m[s]``, labelled with the
 first sample ``s`` of its correlation window. When the coarse CFO is more than 7 tones
 from zero it may be 16 tones off, so a second metric is formed for the other
@@ -184,7 +184,9 @@ follows.
    the N/2 labels ``p + N/4`` to ``p + 3N/4 - 1``. That span holds only
    correlator sidelobes and noise as long as the channel is shorter than
    N/4.
-#. Clip. ``r[s] = max(q[s] - 4F, 0)``.
+#. Clip. ``c = max(4F, floor(q[p] / 16))`` and ``r[s] = max(q[s] - c, 0)``.
+   The first term removes the floor, and the second the clean sidelobes of
+   a strong path, which reach about a third of its metric next to it.
 #. Window energy. For each start ``s`` from ``p - W + 1`` to ``p``,
    ``E[s]`` is the sum of ``r[k + N]`` over ``k = s .. s + W - 1``, taken on
    the second LTF copy, which repeats the metric of the first one N samples
@@ -193,8 +195,8 @@ follows.
 #. Choice. ``Emax`` is the largest ``E[s]``, and ``T0`` is the latest start
    ``s`` with ``16 E[s] >= 15 Emax``. If every ``r`` is zero this is ``p``.
 
-The rule therefore allows two errors. A path whose ``q`` stays below four
-times the floor does not count, and the paths ahead of ``T0`` may together
+The rule therefore allows two errors. A path whose ``q`` stays below the
+clip level ``c`` does not count, and the paths ahead of ``T0`` may together
 hold up to 1/16 of the clipped energy of the window, so ``T0`` can sit after
 weak early paths. A path that falls between two samples spreads over two
 labels, so ``T0`` can also sit a sample or two before the earliest path. The

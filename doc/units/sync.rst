@@ -122,30 +122,31 @@ qualify.
 Fine timing
 -----------
 
-Each antenna runs a sliding correlation against the first 128 samples of the
+Each antenna runs a sliding correlation against the first 256 samples of the
 LTF symbol, with the reference quantized to the signs of its I and Q parts.
 A tap then only adds or subtracts the I and Q parts of its sample, and a
-four-stage adder tree sums the 128 taps (pairs, then groups of four, four and
-four). The 21-bit sum is halved to 20 bits. A vectoring CORDIC per antenna
+five-stage adder tree sums the 256 taps (pairs, then groups of four, four and
+four, then the last pair). The 22-bit sum is divided by 4 to 20 bits. A vectoring CORDIC per antenna
 gives the magnitude, and the magnitudes of the active antennas add up to the
 timing metric ``m[s]``, labelled with the first sample ``s`` of its
 correlation window. The metric peaks at ``s = T0`` on a single path.
 
-A reference of 128 samples spans two turns of the largest CFO at 80 MHz, so
+A reference of 256 samples spans four turns of the largest CFO at 80 MHz, so
 it is turned by the coarse CFO before it is quantized. At each detection
 ``ane_ltf_ref`` forms
 
 ``phi[j] = theta[j] + j * step``
 
-for ``j = 0 .. 127``, where ``theta`` is the phase of LTF sample ``j`` in
+for ``j = 0 .. 255``, where ``theta`` is the phase of LTF sample ``j`` in
 2^-8 turn (``ane_ltf_ref_rom.sv``, written by ``rtl/sync/gen_ltf_ref.py``
 from the air interface page, and rounded within the sample's own quadrant)
-and ``step`` is the top 12 bits of the coarse CFO. The quadrant of
-``phi[j]`` gives the two signs of tap ``j``. Sixteen multiples of ``step``
-are formed once and shared by all taps (``j * step`` is the multiple
-``j / 8`` shifted left by three plus the multiple ``j mod 8``), so every tap
-costs one three-input add of 12 bits. The new taps are in place three cycles
-after the detection. The first window of the search ends 127 samples after
+and ``step`` is the top 14 bits of the coarse CFO, in 2^-14 turn. The
+quadrant of ``phi[j]`` gives the two signs of tap ``j``. Sixteen multiples
+of ``step`` are formed once and shared by all taps (``j * step`` is the
+multiple ``j / 16`` shifted left by four plus the multiple ``j mod 16``), so
+every tap costs one three-input add of 14 bits. The truncated step leaves at
+most 1/64 turn of error at the last tap. The new taps are in place three cycles
+after the detection. The first window of the search ends 255 samples after
 the detecting sample, and the detection itself leaves the packet detector 29
 cycles after that sample, so the taps are ready in time at any sample rate up
 to one per cycle.
@@ -166,21 +167,25 @@ hypothesis is off, and a second CORDIC per antenna gives its metric
 
 As an example, at 80 MHz a coarse CFO of +7.9 tones (+1.23 MHz) turns the
 reference by 7.9 tones and enables the second hypothesis at -8.1 tones,
-whose sixteen groups of eight taps turn by 0, 1, 2, 3, 0, 1, ... quarters
+whose 32 groups of eight taps turn by 0, 1, 2, 3, 0, 1, ... quarters
 from the oldest on. If the true CFO was -8.1 tones, ``m`` sees only
 sidelobes and ``m'`` peaks at about 0.9 of a full peak.
 
-On a clean single path the 128-sample reference keeps its sidelobes below
-0.20, 0.20 and 0.36 of the peak within ``W + 8`` labels of it (``W`` below)
-at 80, 160 and 320 MHz, and below 0.26, 0.39 and 0.45 within ``N/4``. At
-2048 points the sidelobes at 32 and 64 labels from the peak are the largest,
-which is why the energy rule below clips at four times the floor.
+On a clean single path the 256-sample reference keeps its sidelobes below
+0.11, 0.15 and 0.30 of the peak within ``W + 8`` labels of it (``W`` below)
+at 80, 160 and 320 MHz, and below 0.16, 0.23 and 0.30 within ``N/4``. A
+shorter reference does much worse at 2048 points. There the LTF sequence
+repeats about every 511 tones, so the symbol is nearly periodic in short
+stretches, and 128 samples leave sidelobes of 0.36 and 0.27 of the peak 64
+and 32 labels before it, as strong as a real path at a third of the power.
+The largest sidelobe of the 256-sample reference there sits two labels from
+the peak.
 
 After a detection we search the window of ``WINDOW * N/64`` labels that
 starts at the detection count. When the detector's run end ``e`` arrives and
 ``e + 3N/32`` lies before the end of the window, the window restarts there.
 The peaks found so far are dropped, which loses nothing, because the labels
-trail the live samples by 127 samples and about 20 cycles, while the run end
+trail the live samples by 255 samples and about 20 cycles, while the run end
 leaves the detector 29 cycles after sample ``e``, so no label at or after
 the new start has been searched yet. A run end beyond the window, or none at
 all, leaves the window at the detection. The largest metric of each
@@ -196,10 +201,12 @@ chosen metric goes through a pipe that shifts it by ``sh`` (from the bit
 length of the peak), saturates it to 16 bits and squares it in a multiplier
 of its own stage, which gives ``q``. An accumulator sums ``q`` over the N/2
 labels from ``p + N/4`` on, and its top bits (a shift by ``log2 N - 1``)
-give the floor ``F``. A new peak of the chosen hypothesis, or a change of
+give the floor ``F``. The peak metric itself goes through a second
+multiplier for ``q[p]``, and the clip level ``c`` is the larger of ``4F`` and
+``q[p] / 16``. A new peak of the chosen hypothesis, or a change of
 hypothesis, clears the accumulator and recomputes ``sh``, and nothing is
 lost, because the floor span starts N/4 labels after the new peak. From the
-label ``p + N - W + 1`` on, ``r = max(q - 4F, 0)`` enters a running sum and
+label ``p + N - W + 1`` on, ``r = max(q - c, 0)`` enters a running sum and
 a delay line of ``W`` words, so that the sum holds the last ``W`` values of
 ``r``. From the label ``p + N`` to ``p + N + W - 1`` each sum is the window
 energy ``E[s]`` of one start ``s``, oldest first. We keep the largest sum
@@ -261,7 +268,7 @@ hypothesis already resolves the 16 tones, and the channel estimator still
 checks the integer CFO as before.
 
 ``o_rssi_latch`` pulses when the second peak confirms, 22 cycles after the
-live sample ``p + N + 127``, so the ingress buffer's last N samples then
+live sample ``p + N + 255``, so the ingress buffer's last N samples then
 lie on the LTF. The solve pipe for the fine CFO starts when the energy
 window has seen its last label ``p + N + W - 1``, and ``o_sync`` follows 30
 cycles after that label leaves the metric pipe. ``o_busy`` is
@@ -338,9 +345,9 @@ Word lengths
    * - Detector CORDIC input
      - ``C >> 8``, 26 bits, 16 iterations
    * - Reference phase ``theta`` and turned phase ``phi``
-     - 8 and 12 bits, 2^8 and 2^12 per turn
+     - 8 and 14 bits, 2^8 and 2^14 per turn
    * - Correlation per antenna and hypothesis
-     - 21-bit exact sum halved (rounded down) to 20 bits signed per part
+     - 22-bit exact sum divided by 4 (rounded down) to 20 bits signed per part
    * - Magnitude CORDIC
      - 20-bit input, 12 iterations, 21-bit magnitude
    * - Timing metric
