@@ -1,16 +1,17 @@
-// Fine timing and CFO. Each antenna is correlated against the first 64
+// Fine timing and CFO. Each antenna is correlated against the first 256
 // samples of the LTF symbol, turned by the coarse CFO, and the CORDIC
 // magnitudes of the active antennas are summed into a timing metric. Near the
 // CFO wrap a second metric follows the hypothesis 16 tones away on the other
 // side of the wrap. After a detection we keep the largest metric of each
 // hypothesis in the search window, follow the larger of the two and confirm
-// it by a metric of about the same size N samples later. On the way to that
-// second peak the earliest of the N/32 samples before it that reaches 3/4
-// of the peak gives T0. The fine CFO is the angle between the two peak
-// correlations, resolved around the coarse CFO of the chosen hypothesis.
-// When the packet detector reports the end of its run inside the window, the
-// window restarts 3N/32 samples after it, so a sidelobe in the LTF guard
-// cannot be taken for the peak.
+// it by a metric of about the same size N samples later. T0 is the latest
+// start of a W-label window on the second LTF copy that holds 15/16 of the
+// largest window energy, where energy is the squared metric less a clip level
+// from the sidelobe floor and the peak. The fine CFO is the angle between the
+// two peak correlations, resolved around the coarse CFO of the chosen
+// hypothesis. When the packet detector reports the end of its run inside the
+// window, the window restarts 3N/32 samples after it, so a sidelobe in the LTF
+// guard cannot be taken for the peak.
 module ane_fine_timing
   import ane_pkg::*;
 (
@@ -28,17 +29,16 @@ module ane_fine_timing
 );
 
   // Sizes
-  localparam int unsigned TAPS = FFT_N_MAX / 32;
+  localparam int unsigned TAPS = FFT_N_MAX / 8;
   localparam int unsigned GROUPS = TAPS / 8;
   localparam int unsigned HYPS = 2;
   localparam int unsigned WRAP_TONES = 16;
   localparam int unsigned CORR_W = 20;
-  localparam int unsigned CORR_LAT = 4;
+  localparam int unsigned CORR_LAT = 5;
   localparam int unsigned MAG_ITER = 12;
   localparam int unsigned MAG_LAT = MAG_ITER + 3;
   localparam int unsigned MAG_W = CORR_W + 1;
   localparam int unsigned METRIC_W = MAG_W + 2;
-  localparam int unsigned BACK_SPAN_LOG2 = 5;
   localparam int unsigned RUN_MARGIN = 3;
   localparam int unsigned RUN_MARGIN_UNIT_LOG2 = 5;
   localparam int unsigned PROD_W = 2 * CORR_W + 1;
@@ -57,10 +57,22 @@ module ane_fine_timing
   localparam int unsigned SIZE_W = 12;
   localparam int unsigned WINDOW_UNIT_LOG2 = 6;
   localparam int unsigned NCO_SHIFT_W = $clog2(NCO_W + 1);
+  localparam int unsigned SCALE_W = 16;
+  localparam int unsigned SHIFT_W = $clog2(METRIC_W - SCALE_W + 1);
+  localparam int unsigned SQUARE_W = 2 * SCALE_W;
+  localparam int unsigned FLOOR_SUM_W = SQUARE_W + FFT_LOG2_MAX - 1;
+  localparam int unsigned CLIP_W = SQUARE_W + 2;
+  localparam int unsigned CLIP_FLOORS_LOG2 = 2;
+  localparam int unsigned PEAK_CLIP_LOG2 = 4;
+  localparam int unsigned ENERGY_W = SQUARE_W + 8;
+  localparam int unsigned ENERGY_X16_W = ENERGY_W + 4;
+  localparam int unsigned WIN_MAX = 74;
+  localparam int unsigned WIN_LEN_W = $clog2(WIN_MAX + 1);
 
   typedef enum logic [1:0] {
     IDLE,
     SEARCH,
+    TAIL,
     SOLVE
   } state_e;
 
@@ -77,16 +89,37 @@ module ane_fine_timing
   logic [LOG2_W-1:0] log2_n;
   logic [SIZE_W-1:0] n_fft;
   logic [SCNT_W-1:0] lag_n_r;
-  logic [SCNT_W-1:0] lag_back_r;
   logic [SCNT_W-1:0] run_margin_r;
+  logic [WIN_LEN_W-1:0] energy_len;
+  logic [WIN_LEN_W-1:0] energy_len_r;
+  logic [SCNT_W-1:0] floor_first_r;
+  logic [SCNT_W-1:0] floor_end_r;
+  logic [SCNT_W-1:0] energy_first_r;
+  logic [SCNT_W-1:0] energy_last_r;
+  logic [SCNT_W-1:0] energy_full_r;
 
   assign log2_n = fft_log2(i_carrier.bw);
   assign n_fft  = fft_size(i_carrier.bw);
 
+  // Energy window, the delay-spread limit of CP 1/16 plus one
+  always_comb begin
+    case (i_carrier.bw)
+      BW_80:   energy_len = WIN_LEN_W'(19);
+      BW_160:  energy_len = WIN_LEN_W'(37);
+      default: energy_len = WIN_LEN_W'(WIN_MAX);
+    endcase
+  end
+
+  // Label offsets from the peak: floor span, energy span, first complete window
   always_ff @(posedge i_clk) begin
     lag_n_r <= SCNT_W'(n_fft);
-    lag_back_r <= SCNT_W'(n_fft) - SCNT_W'(n_fft >> BACK_SPAN_LOG2);
     run_margin_r <= (SCNT_W'(RUN_MARGIN) * SCNT_W'(n_fft)) >> RUN_MARGIN_UNIT_LOG2;
+    energy_len_r <= energy_len;
+    floor_first_r <= SCNT_W'(n_fft >> 2);
+    floor_end_r <= SCNT_W'(n_fft >> 2) * 3;
+    energy_first_r <= SCNT_W'(n_fft) - SCNT_W'(energy_len) + 1'b1;
+    energy_last_r <= SCNT_W'(n_fft) + SCNT_W'(energy_len) - 1'b1;
+    energy_full_r <= SCNT_W'(n_fft);
   end
 
   // Reference taps, turned at each detection
@@ -257,12 +290,8 @@ module ane_fine_timing
   metric_t peak_val_r[HYPS];
   logic [SCNT_W-1:0] peak_pos_r[HYPS];
   corr_vec_t peak_vec_r[HYPS];
-  logic [SCNT_W-1:0] back_start_r[HYPS];
   logic [SCNT_W-1:0] second_pos_r[HYPS];
   logic sel_r;
-  metric_t back_thr_r;
-  logic early_found_r;
-  logic [SCNT_W-1:0] early_pos_r;
   corr_vec_t second_vec_r;
   logic [SCNT_W-1:0] t0_r;
   logic confirm_r;
@@ -321,30 +350,22 @@ module ane_fine_timing
   assign any_new_peak = |new_peak;
   assign sel_nxt = next_val[1] > next_val[0];
 
-  // Back search and confirmation on the chosen hypothesis
+  // Confirmation on the chosen hypothesis
   metric_t sel_metric;
   metric_t sel_peak_val;
   logic peak_found;
-  logic in_back;
   logic at_second;
-  logic early_hit;
   logic confirm;
   logic [METRIC_W+1:0] second_x4;
   logic [METRIC_W+1:0] second_x3;
   logic [METRIC_W+1:0] peak_x4;
   logic [METRIC_W+1:0] peak_x3;
   logic no_peak;
-  logic [SCNT_W-1:0] label_minus_n;
-  logic [SCNT_W-1:0] from_back;
 
   assign sel_metric = metric_r[sel_r];
   assign sel_peak_val = peak_val_r[sel_r];
   assign peak_found = |peak_found_r;
-  assign label_minus_n = metric_label_r - lag_n_r;
-  assign from_back = metric_label_r - back_start_r[sel_r];
-  assign in_back = peak_found && !from_back[SCNT_W-1];
   assign at_second = peak_found && metric_label_r == second_pos_r[sel_r];
-  assign early_hit = in_back && !early_found_r && sel_metric >= back_thr_r;
   assign second_x4 = (METRIC_W + 2)'(sel_metric) << 2;
   assign second_x3 = ((METRIC_W + 2)'(sel_metric) << 1) + (METRIC_W + 2)'(sel_metric);
   assign peak_x4 = (METRIC_W + 2)'(sel_peak_val) << 2;
@@ -353,12 +374,15 @@ module ane_fine_timing
   assign no_peak = !peak_found && past_window;
 
   logic search_step;
+  logic second_seen;
+  logic energy_done;
   logic solve_start;
   logic solve_done;
   logic false_alarm;
 
   assign search_step = state_r == SEARCH && metric_valid_r && !restart_search;
-  assign solve_start = search_step && !any_new_peak && at_second;
+  assign second_seen = search_step && !any_new_peak && at_second;
+  assign solve_start = state_r == TAIL && energy_done;
   assign false_alarm = search_step && no_peak;
 
   always_ff @(posedge i_clk) begin
@@ -366,7 +390,6 @@ module ane_fine_timing
       state_r <= IDLE;
       peak_found_r <= '0;
       sel_r <= 1'b0;
-      early_found_r <= 1'b0;
     end else begin
       case (state_r)
         IDLE: begin
@@ -374,27 +397,25 @@ module ane_fine_timing
             state_r <= SEARCH;
             peak_found_r <= '0;
             sel_r <= 1'b0;
-            early_found_r <= 1'b0;
           end
         end
         SEARCH: begin
           if (restart_search) begin
             peak_found_r <= '0;
             sel_r <= 1'b0;
-            early_found_r <= 1'b0;
           end else if (search_step) begin
             peak_found_r <= peak_found_r | new_peak;
             sel_r <= sel_nxt;
-            if (any_new_peak) begin
-              early_found_r <= 1'b0;
-            end else if (early_hit) begin
-              early_found_r <= 1'b1;
-            end
-            if (solve_start) begin
-              state_r <= SOLVE;
+            if (second_seen) begin
+              state_r <= TAIL;
             end else if (false_alarm) begin
               state_r <= IDLE;
             end
+          end
+        end
+        TAIL: begin
+          if (energy_done) begin
+            state_r <= SOLVE;
           end
         end
         SOLVE: begin
@@ -408,6 +429,8 @@ module ane_fine_timing
   end
 
   // Window and peak registers
+  logic [SCNT_W-1:0] energy_t0;
+
   always_ff @(posedge i_clk) begin
     if (state_r == IDLE && i_det.valid) begin
       win_start_r <= i_det.cnt;
@@ -427,32 +450,273 @@ module ane_fine_timing
           peak_val_r[h]   <= metric_r[h];
           peak_pos_r[h]   <= metric_label_r;
           peak_vec_r[h]   <= metric_vec_r[h];
-          back_start_r[h] <= metric_label_r + lag_back_r;
           second_pos_r[h] <= metric_label_r + lag_n_r;
         end
       end
-      if (!any_new_peak && early_hit) begin
-        early_pos_r <= label_minus_n;
-      end
-      if (solve_start) begin
+      if (second_seen) begin
         second_vec_r <= metric_vec_r[sel_r];
         confirm_r <= confirm;
         hyp_cfo_r <= sel_r ? coarse_cfo_r + wrap_offset : coarse_cfo_r;
-        if (early_found_r) begin
-          t0_r <= early_pos_r;
-        end else if (early_hit) begin
-          t0_r <= label_minus_n;
-        end else begin
-          t0_r <= peak_pos_r[sel_r];
-        end
+      end
+    end
+    if (solve_start) begin
+      t0_r <= energy_t0;
+    end
+  end
+
+  // Energy rule. The labels enter one cycle late, when the peak registers already hold
+  // any peak found on them, so the offset from the chosen peak is zero exactly on a new
+  // peak of the chosen hypothesis, and every stage clears its sums on that label.
+  logic ev_valid_r;
+  logic [SCNT_W-1:0] ev_label_r;
+  metric_t ev_metric_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ev_valid_r <= 1'b0;
+    end else begin
+      ev_valid_r <= metric_valid_r && ((search_step && (peak_found || any_new_peak)) || state_r == TAIL);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    ev_label_r  <= metric_label_r;
+    ev_metric_r <= metric_r[sel_nxt];
+  end
+
+  // Scale from the bit length of the chosen peak
+  logic [SHIFT_W-1:0] shift;
+  logic [SHIFT_W-1:0] shift_r;
+  logic [SCALE_W-1:0] peak_scaled_r;
+  logic [SQUARE_W-1:0] peak_square_r;
+
+  always_comb begin
+    shift = '0;
+    for (int unsigned b = SCALE_W; b < METRIC_W; b++) begin
+      if (sel_peak_val[b]) begin
+        shift = SHIFT_W'(b - SCALE_W + 1);
       end
     end
   end
 
-  // Back-search threshold, 3/4 of the chosen peak
   always_ff @(posedge i_clk) begin
-    back_thr_r <= (sel_peak_val >> 1) + (sel_peak_val >> 2);
+    shift_r <= shift;
+    peak_scaled_r <= SCALE_W'(sel_peak_val >> shift_r);
+    peak_square_r <= SQUARE_W'(peak_scaled_r) * SQUARE_W'(peak_scaled_r);
   end
+
+  // Stage 1: offset from the peak and the scaled metric
+  logic e1_valid_r;
+  logic [SCNT_W-1:0] e1_offset_r;
+  logic [SCNT_W-1:0] e1_label_r;
+  logic [SCALE_W-1:0] e1_scaled_r;
+  metric_t ev_shifted;
+
+  assign ev_shifted = ev_metric_r >> shift_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      e1_valid_r <= 1'b0;
+    end else begin
+      e1_valid_r <= ev_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    e1_offset_r <= ev_label_r - peak_pos_r[sel_r];
+    e1_label_r  <= ev_label_r;
+    e1_scaled_r <= |ev_shifted[METRIC_W-1:SCALE_W] ? '1 : SCALE_W'(ev_shifted);
+  end
+
+  // Stage 2: square, and where the label lies
+  logic e2_valid_r;
+  logic [SCNT_W-1:0] e2_label_r;
+  logic [SQUARE_W-1:0] e2_square_r;
+  logic e2_peak_r;
+  logic e2_floor_r;
+  logic e2_energy_r;
+  logic e2_full_r;
+  logic e2_drop_r;
+  logic e2_last_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      e2_valid_r <= 1'b0;
+    end else begin
+      e2_valid_r <= e1_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    e2_label_r  <= e1_label_r;
+    e2_square_r <= SQUARE_W'(e1_scaled_r) * SQUARE_W'(e1_scaled_r);
+    e2_peak_r   <= e1_offset_r == '0;
+    e2_floor_r  <= e1_offset_r >= floor_first_r && e1_offset_r < floor_end_r;
+    e2_energy_r <= e1_offset_r >= energy_first_r && e1_offset_r <= energy_last_r;
+    e2_full_r   <= e1_offset_r >= energy_full_r;
+    e2_drop_r   <= e1_offset_r > energy_full_r;
+    e2_last_r   <= e1_offset_r == energy_last_r;
+  end
+
+  // Stage 3: floor sum and clip
+  logic [FLOOR_SUM_W-1:0] floor_sum_r;
+  logic [CLIP_W-1:0] floor_clip;
+  logic [CLIP_W-1:0] peak_clip;
+  logic [CLIP_W-1:0] clip_r;
+  logic e3_valid_r;
+  logic [SCNT_W-1:0] e3_label_r;
+  logic [SQUARE_W-1:0] e3_excess_r;
+  logic e3_peak_r;
+  logic e3_energy_r;
+  logic e3_full_r;
+  logic e3_drop_r;
+  logic e3_last_r;
+
+  assign floor_clip = CLIP_W'(floor_sum_r >> (log2_n - 1'b1)) << CLIP_FLOORS_LOG2;
+  assign peak_clip  = CLIP_W'(peak_square_r >> PEAK_CLIP_LOG2);
+
+  always_ff @(posedge i_clk) begin
+    clip_r <= floor_clip > peak_clip ? floor_clip : peak_clip;
+    if (e2_valid_r && e2_peak_r) begin
+      floor_sum_r <= '0;
+    end else if (e2_valid_r && e2_floor_r) begin
+      floor_sum_r <= floor_sum_r + FLOOR_SUM_W'(e2_square_r);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      e3_valid_r <= 1'b0;
+    end else begin
+      e3_valid_r <= e2_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    e3_label_r  <= e2_label_r;
+    e3_excess_r <= CLIP_W'(e2_square_r) > clip_r ? SQUARE_W'(CLIP_W'(e2_square_r) - clip_r) : '0;
+    e3_peak_r   <= e2_peak_r;
+    e3_energy_r <= e2_energy_r;
+    e3_full_r   <= e2_full_r;
+    e3_drop_r   <= e2_drop_r;
+    e3_last_r   <= e2_last_r;
+  end
+
+  // Stage 4: running sum over the last W labels of the energy span
+  logic [SQUARE_W-1:0] excess_line_r[WIN_MAX];
+  logic [SQUARE_W-1:0] excess_old;
+  logic [ENERGY_W-1:0] window_sum_r;
+  logic e4_valid_r;
+  logic e4_ready_r;
+  logic e4_peak_r;
+  logic e4_last_r;
+  logic [SCNT_W-1:0] e4_start_r;
+  logic e3_step;
+
+  assign e3_step = e3_valid_r && e3_energy_r;
+  always_comb begin
+    case (energy_len_r)
+      WIN_LEN_W'(19): excess_old = excess_line_r[18];
+      WIN_LEN_W'(37): excess_old = excess_line_r[36];
+      default: excess_old = excess_line_r[WIN_MAX-1];
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (e3_step) begin
+      excess_line_r[0] <= e3_excess_r;
+      for (int unsigned k = 1; k < WIN_MAX; k++) begin
+        excess_line_r[k] <= excess_line_r[k-1];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (e3_valid_r && e3_peak_r) begin
+      window_sum_r <= '0;
+    end else if (e3_step) begin
+      window_sum_r <= window_sum_r + ENERGY_W'(e3_excess_r)
+          - (e3_drop_r ? ENERGY_W'(excess_old) : '0);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      e4_valid_r <= 1'b0;
+    end else begin
+      e4_valid_r <= e3_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    e4_ready_r <= e3_step && e3_full_r;
+    e4_peak_r  <= e3_peak_r;
+    e4_last_r  <= e3_last_r;
+    e4_start_r <= e3_label_r - lag_n_r - SCNT_W'(energy_len_r) + 1'b1;
+  end
+
+  // Stage 5: the energy times 15 for the next compares
+  logic e5_valid_r;
+  logic e5_ready_r;
+  logic e5_peak_r;
+  logic e5_last_r;
+  logic [SCNT_W-1:0] e5_start_r;
+  logic [ENERGY_W-1:0] e5_energy_r;
+  logic [ENERGY_X16_W-1:0] e5_energy_x15_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      e5_valid_r <= 1'b0;
+    end else begin
+      e5_valid_r <= e4_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    e5_ready_r <= e4_ready_r;
+    e5_peak_r <= e4_peak_r;
+    e5_last_r <= e4_last_r;
+    e5_start_r <= e4_start_r;
+    e5_energy_r <= window_sum_r;
+    e5_energy_x15_r <= (ENERGY_X16_W'(window_sum_r) << 4) - ENERGY_X16_W'(window_sum_r);
+  end
+
+  // Stage 6: largest energy and the latest start within 15/16 of it
+  logic [ENERGY_W-1:0] energy_max_r;
+  logic [ENERGY_X16_W-1:0] energy_max_x15_r;
+  logic [SCNT_W-1:0] energy_start_r;
+  logic energy_done_r;
+  logic energy_above;
+  logic energy_near;
+
+  assign energy_above = e5_energy_r > energy_max_r;
+  assign energy_near = (ENERGY_X16_W'(e5_energy_r) << 4) >= energy_max_x15_r;
+
+  always_ff @(posedge i_clk) begin
+    if (e5_valid_r && e5_peak_r) begin
+      energy_max_r <= '0;
+      energy_max_x15_r <= '0;
+    end else if (e5_valid_r && e5_ready_r) begin
+      if (energy_above) begin
+        energy_max_r <= e5_energy_r;
+        energy_max_x15_r <= e5_energy_x15_r;
+      end
+      if (energy_above || energy_near) begin
+        energy_start_r <= e5_start_r;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      energy_done_r <= 1'b0;
+    end else begin
+      energy_done_r <= e5_valid_r && e5_ready_r && e5_last_r;
+    end
+  end
+
+  assign energy_done = energy_done_r;
+  assign energy_t0 = energy_start_r;
 
   // Solve pipe: one antenna a cycle through the multiplier, sum, normalize, CORDIC, resolve
   logic [SOLVE_LAT-1:0] solve_r;
@@ -598,7 +862,7 @@ module ane_fine_timing
     end else begin
       o_sync.valid <= solve_done || false_alarm;
       o_sync.found <= solve_done && confirm_r;
-      o_rssi_latch <= solve_start && confirm;
+      o_rssi_latch <= second_seen && confirm;
     end
   end
 
@@ -616,9 +880,9 @@ module ane_fine_timing
 
   // Assertions
 `ifndef SYNTHESIS
-  logic [SCNT_W-1:0] early_lead;
+  logic [SCNT_W-1:0] t0_lead;
 
-  assign early_lead = peak_pos_r[sel_r] - early_pos_r;
+  assign t0_lead = peak_pos_r[sel_r] - energy_t0;
 
   a_antennas_in_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -651,10 +915,14 @@ module ane_fine_timing
       ref_busy && state_r == SEARCH && live_valid_r |-> tree_from_start[SCNT_W-1])
   else $error("ane_fine_timing: window sample entered the correlators before the reference");
 
-  a_early_not_after_peak :
+  a_energy_after_second :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) energy_done |-> state_r == TAIL)
+  else $error("ane_fine_timing: energy window ended before the confirmation");
+
+  a_t0_not_after_peak :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      solve_start && early_found_r |-> !early_lead[SCNT_W-1])
-  else $error("ane_fine_timing: earliest path after the peak");
+      solve_start |-> !t0_lead[SCNT_W-1] && t0_lead < SCNT_W'(WIN_MAX))
+  else $error("ane_fine_timing: T0 outside the energy window before the peak");
 
   a_restart_ahead_of_labels :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

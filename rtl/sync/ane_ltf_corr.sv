@@ -1,12 +1,13 @@
 // Sliding correlation of one antenna against the sign-quantized LTF reference.
 // Every tap adds or subtracts the I and Q parts of its sample, so there are no
-// multipliers, and a four-stage adder tree sums the taps. Near the CFO wrap a
+// multipliers, and a five-stage adder tree sums the taps. Near the CFO wrap a
 // second tail of the tree turns each group of eight taps by its own quarter
 // turns before summing, which gives the correlation of the other hypothesis.
+// Both sums are divided by 4 on the way out.
 module ane_ltf_corr
   import ane_pkg::*;
 #(
-    parameter int unsigned TAPS   = 64,
+    parameter int unsigned TAPS   = 256,
     parameter int unsigned GROUPS = TAPS / 8,
     parameter int unsigned OUT_W  = 20
 ) (
@@ -25,16 +26,21 @@ module ane_ltf_corr
     output logic signed [ OUT_W-1:0]      o_alt_im
 );
 
-  localparam int unsigned LATENCY = 4;
+  localparam int unsigned LATENCY = 5;
   localparam int unsigned PAIRS = TAPS / 2;
-  localparam int unsigned QUADS = PAIRS / 4;
-  localparam int unsigned HALVES = QUADS / 4;
+  localparam int unsigned BLOCKS = GROUPS / 4;
+  localparam int unsigned HALVES = BLOCKS / 4;
   localparam int unsigned TERM_W = SAMPLE_W + 2;
   localparam int unsigned PAIR_W = TERM_W + 1;
-  localparam int unsigned QUAD_W = PAIR_W + 2;
-  localparam int unsigned HALF_W = QUAD_W + 2;
+  localparam int unsigned GROUP_W = PAIR_W + 2;
+  localparam int unsigned BLOCK_W = GROUP_W + 2;
+  localparam int unsigned HALF_W = BLOCK_W + 2;
+  localparam int unsigned SUM_W = HALF_W + 1;
+  localparam int unsigned OUT_SHIFT = 2;
 
   typedef logic signed [TERM_W-1:0] term_t;
+  typedef logic signed [GROUP_W-1:0] group_t;
+  typedef logic signed [SUM_W-1:0] sum_t;
 
   // Tap line, newest sample in tap 0
   cs12_t taps_r[TAPS];
@@ -91,43 +97,60 @@ module ane_ltf_corr
     end
   end
 
-  // Tree stage 2: four pairs each
-  logic signed [QUAD_W-1:0] quad_re_r[QUADS];
-  logic signed [QUAD_W-1:0] quad_im_r[QUADS];
+  // Tree stage 2: groups of eight taps
+  group_t group_re_r[GROUPS];
+  group_t group_im_r[GROUPS];
 
   always_ff @(posedge i_clk) begin
-    for (int unsigned j = 0; j < QUADS; j++) begin
-      quad_re_r[j] <= QUAD_W'(pair_re_r[4*j]) + QUAD_W'(pair_re_r[4*j+1])
-          + QUAD_W'(pair_re_r[4*j+2]) + QUAD_W'(pair_re_r[4*j+3]);
-      quad_im_r[j] <= QUAD_W'(pair_im_r[4*j]) + QUAD_W'(pair_im_r[4*j+1])
-          + QUAD_W'(pair_im_r[4*j+2]) + QUAD_W'(pair_im_r[4*j+3]);
+    for (int unsigned j = 0; j < GROUPS; j++) begin
+      group_re_r[j] <= GROUP_W'(pair_re_r[4*j]) + GROUP_W'(pair_re_r[4*j+1])
+          + GROUP_W'(pair_re_r[4*j+2]) + GROUP_W'(pair_re_r[4*j+3]);
+      group_im_r[j] <= GROUP_W'(pair_im_r[4*j]) + GROUP_W'(pair_im_r[4*j+1])
+          + GROUP_W'(pair_im_r[4*j+2]) + GROUP_W'(pair_im_r[4*j+3]);
     end
   end
 
-  // Tree stage 3: four quads each
+  // Tree stage 3: blocks of four groups
+  logic signed [BLOCK_W-1:0] block_re_r[BLOCKS];
+  logic signed [BLOCK_W-1:0] block_im_r[BLOCKS];
+
+  always_ff @(posedge i_clk) begin
+    for (int unsigned j = 0; j < BLOCKS; j++) begin
+      block_re_r[j] <= BLOCK_W'(group_re_r[4*j]) + BLOCK_W'(group_re_r[4*j+1])
+          + BLOCK_W'(group_re_r[4*j+2]) + BLOCK_W'(group_re_r[4*j+3]);
+      block_im_r[j] <= BLOCK_W'(group_im_r[4*j]) + BLOCK_W'(group_im_r[4*j+1])
+          + BLOCK_W'(group_im_r[4*j+2]) + BLOCK_W'(group_im_r[4*j+3]);
+    end
+  end
+
+  // Tree stage 4: halves of four blocks
   logic signed [HALF_W-1:0] half_re_r[HALVES];
   logic signed [HALF_W-1:0] half_im_r[HALVES];
 
   always_ff @(posedge i_clk) begin
     for (int unsigned j = 0; j < HALVES; j++) begin
-      half_re_r[j] <= HALF_W'(quad_re_r[4*j]) + HALF_W'(quad_re_r[4*j+1])
-          + HALF_W'(quad_re_r[4*j+2]) + HALF_W'(quad_re_r[4*j+3]);
-      half_im_r[j] <= HALF_W'(quad_im_r[4*j]) + HALF_W'(quad_im_r[4*j+1])
-          + HALF_W'(quad_im_r[4*j+2]) + HALF_W'(quad_im_r[4*j+3]);
+      half_re_r[j] <= HALF_W'(block_re_r[4*j]) + HALF_W'(block_re_r[4*j+1])
+          + HALF_W'(block_re_r[4*j+2]) + HALF_W'(block_re_r[4*j+3]);
+      half_im_r[j] <= HALF_W'(block_im_r[4*j]) + HALF_W'(block_im_r[4*j+1])
+          + HALF_W'(block_im_r[4*j+2]) + HALF_W'(block_im_r[4*j+3]);
     end
   end
 
-  // Tree stage 4: the last pair
+  // Tree stage 5: the last pair, divided by 4
+  sum_t sum_re;
+  sum_t sum_im;
+
+  assign sum_re = SUM_W'(half_re_r[0]) + SUM_W'(half_re_r[1]);
+  assign sum_im = SUM_W'(half_im_r[0]) + SUM_W'(half_im_r[1]);
+
   always_ff @(posedge i_clk) begin
-    o_corr_re <= OUT_W'(half_re_r[0]) + OUT_W'(half_re_r[1]);
-    o_corr_im <= OUT_W'(half_im_r[0]) + OUT_W'(half_im_r[1]);
+    o_corr_re <= OUT_W'(sum_re >>> OUT_SHIFT);
+    o_corr_im <= OUT_W'(sum_im >>> OUT_SHIFT);
   end
 
-  // Other hypothesis, stage 3: quads turned by whole quarters. The tail is
+  // Other hypothesis, stage 3: groups turned by whole quarters. The tail is
   // held at zero while the hypothesis is off, so it does not toggle.
-  typedef logic signed [QUAD_W-1:0] quad_t;
-
-  function automatic quad_t turn_re(input quad_t re, input quad_t im, input logic [1:0] rot);
+  function automatic group_t turn_re(input group_t re, input group_t im, input logic [1:0] rot);
     case (rot)
       2'd1: return -im;
       2'd2: return -re;
@@ -136,7 +159,7 @@ module ane_ltf_corr
     endcase
   endfunction
 
-  function automatic quad_t turn_im(input quad_t re, input quad_t im, input logic [1:0] rot);
+  function automatic group_t turn_im(input group_t re, input group_t im, input logic [1:0] rot);
     case (rot)
       2'd1: return re;
       2'd2: return -im;
@@ -145,6 +168,38 @@ module ane_ltf_corr
     endcase
   endfunction
 
+  logic signed [BLOCK_W-1:0] alt_block_re_r[BLOCKS];
+  logic signed [BLOCK_W-1:0] alt_block_im_r[BLOCKS];
+
+  always_ff @(posedge i_clk) begin
+    for (int unsigned j = 0; j < BLOCKS; j++) begin
+      if (!i_alt_en) begin
+        alt_block_re_r[j] <= '0;
+        alt_block_im_r[j] <= '0;
+      end else begin
+        alt_block_re_r[j] <= BLOCK_W'(turn_re(
+            group_re_r[4*j], group_im_r[4*j], i_alt_rot[4*j]
+        )) + BLOCK_W'(turn_re(
+            group_re_r[4*j+1], group_im_r[4*j+1], i_alt_rot[4*j+1]
+        )) + BLOCK_W'(turn_re(
+            group_re_r[4*j+2], group_im_r[4*j+2], i_alt_rot[4*j+2]
+        )) + BLOCK_W'(turn_re(
+            group_re_r[4*j+3], group_im_r[4*j+3], i_alt_rot[4*j+3]
+        ));
+        alt_block_im_r[j] <= BLOCK_W'(turn_im(
+            group_re_r[4*j], group_im_r[4*j], i_alt_rot[4*j]
+        )) + BLOCK_W'(turn_im(
+            group_re_r[4*j+1], group_im_r[4*j+1], i_alt_rot[4*j+1]
+        )) + BLOCK_W'(turn_im(
+            group_re_r[4*j+2], group_im_r[4*j+2], i_alt_rot[4*j+2]
+        )) + BLOCK_W'(turn_im(
+            group_re_r[4*j+3], group_im_r[4*j+3], i_alt_rot[4*j+3]
+        ));
+      end
+    end
+  end
+
+  // Other hypothesis, stage 4
   logic signed [HALF_W-1:0] alt_half_re_r[HALVES];
   logic signed [HALF_W-1:0] alt_half_im_r[HALVES];
 
@@ -154,36 +209,28 @@ module ane_ltf_corr
         alt_half_re_r[j] <= '0;
         alt_half_im_r[j] <= '0;
       end else begin
-        alt_half_re_r[j] <= HALF_W'(turn_re(
-            quad_re_r[4*j], quad_im_r[4*j], i_alt_rot[4*j]
-        )) + HALF_W'(turn_re(
-            quad_re_r[4*j+1], quad_im_r[4*j+1], i_alt_rot[4*j+1]
-        )) + HALF_W'(turn_re(
-            quad_re_r[4*j+2], quad_im_r[4*j+2], i_alt_rot[4*j+2]
-        )) + HALF_W'(turn_re(
-            quad_re_r[4*j+3], quad_im_r[4*j+3], i_alt_rot[4*j+3]
-        ));
-        alt_half_im_r[j] <= HALF_W'(turn_im(
-            quad_re_r[4*j], quad_im_r[4*j], i_alt_rot[4*j]
-        )) + HALF_W'(turn_im(
-            quad_re_r[4*j+1], quad_im_r[4*j+1], i_alt_rot[4*j+1]
-        )) + HALF_W'(turn_im(
-            quad_re_r[4*j+2], quad_im_r[4*j+2], i_alt_rot[4*j+2]
-        )) + HALF_W'(turn_im(
-            quad_re_r[4*j+3], quad_im_r[4*j+3], i_alt_rot[4*j+3]
-        ));
+        alt_half_re_r[j] <= HALF_W'(alt_block_re_r[4*j]) + HALF_W'(alt_block_re_r[4*j+1])
+            + HALF_W'(alt_block_re_r[4*j+2]) + HALF_W'(alt_block_re_r[4*j+3]);
+        alt_half_im_r[j] <= HALF_W'(alt_block_im_r[4*j]) + HALF_W'(alt_block_im_r[4*j+1])
+            + HALF_W'(alt_block_im_r[4*j+2]) + HALF_W'(alt_block_im_r[4*j+3]);
       end
     end
   end
 
-  // Other hypothesis, stage 4
+  // Other hypothesis, stage 5
+  sum_t alt_sum_re;
+  sum_t alt_sum_im;
+
+  assign alt_sum_re = SUM_W'(alt_half_re_r[0]) + SUM_W'(alt_half_re_r[1]);
+  assign alt_sum_im = SUM_W'(alt_half_im_r[0]) + SUM_W'(alt_half_im_r[1]);
+
   always_ff @(posedge i_clk) begin
     if (!i_alt_en) begin
       o_alt_re <= '0;
       o_alt_im <= '0;
     end else begin
-      o_alt_re <= OUT_W'(alt_half_re_r[0]) + OUT_W'(alt_half_re_r[1]);
-      o_alt_im <= OUT_W'(alt_half_im_r[0]) + OUT_W'(alt_half_im_r[1]);
+      o_alt_re <= OUT_W'(alt_sum_re >>> OUT_SHIFT);
+      o_alt_im <= OUT_W'(alt_sum_im >>> OUT_SHIFT);
     end
   end
 
@@ -211,8 +258,8 @@ module ane_ltf_corr
   // Assertions
 `ifndef SYNTHESIS
   initial begin
-    assert (TAPS == 64 && GROUPS == QUADS && HALVES == 2 && OUT_W >= HALF_W + 1)
-    else $error("ane_ltf_corr: the tree is laid out for 64 taps");
+    assert (TAPS == 256 && GROUPS == 32 && HALVES == 2 && OUT_W == SUM_W - OUT_SHIFT)
+    else $error("ane_ltf_corr: the tree is laid out for 256 taps");
   end
 
   a_valid_latency :

@@ -1,14 +1,14 @@
 // Reference taps of the LTF correlators. At each detection we turn the stored
-// phases of the first 64 LTF samples by the coarse CFO, phi_j = theta_j + j cfo,
+// phases of the first 256 LTF samples by the coarse CFO, phi_j = theta_j + j cfo,
 // and keep the quadrant of each result as the signs of its I and Q parts. The
-// correlators then stay adders only and lose nothing to the CFO over 64 taps.
+// correlators then stay adders only and lose nothing to the CFO over 256 taps.
 // Near the CFO wrap the coarse value can be 16 tones off, so there we also
 // enable the second hypothesis on the other side of the wrap and give each
 // group of N/64 taps its quarter turn towards it.
 module ane_ltf_ref
   import ane_pkg::*;
 #(
-    parameter int unsigned TAPS   = 64,
+    parameter int unsigned TAPS   = 256,
     parameter int unsigned GROUPS = TAPS / 8
 ) (
     input  logic                   i_clk,
@@ -25,8 +25,8 @@ module ane_ltf_ref
 );
 
   localparam int unsigned PHASE_W = 8;
-  localparam int unsigned TURN_W = 12;
-  localparam int unsigned MULTIPLES = 8;
+  localparam int unsigned TURN_W = 14;
+  localparam int unsigned MULTIPLES = 16;
   localparam int unsigned LOAD_LAT = 3;
   localparam int unsigned SAFE_TONES = 7;
   localparam int unsigned MULTIPLES_LOG2 = $clog2(MULTIPLES);
@@ -60,7 +60,7 @@ module ane_ltf_ref
 
   assign o_busy = |load_r;
 
-  // Step per sample in 2^-12 turn, and whether it lies near the wrap
+  // Step per sample in 2^-14 turn, and whether it lies near the wrap
   logic [LOG2_W-1:0] log2_n;
   logic signed [TURN_W-1:0] step;
   logic signed [TURN_W-1:0] safe_limit;
@@ -80,21 +80,16 @@ module ane_ltf_ref
     end
   end
 
-  // Multiples 0 to 7 of the step
+  // Multiples 0 to 15 of the step, each a constant times the step, so shifts and adds
   turn_t multiple_r[MULTIPLES];
   logic near_wrap_dly_r;
   logic alt_up_dly_r;
 
   always_ff @(posedge i_clk) begin
     if (load_r[0]) begin
-      multiple_r[0] <= '0;
-      multiple_r[1] <= step_r;
-      multiple_r[2] <= step_r << 1;
-      multiple_r[3] <= (step_r << 1) + step_r;
-      multiple_r[4] <= step_r << 2;
-      multiple_r[5] <= (step_r << 2) + step_r;
-      multiple_r[6] <= (step_r << 2) + (step_r << 1);
-      multiple_r[7] <= (step_r << 3) - step_r;
+      for (int unsigned k = 0; k < MULTIPLES; k++) begin
+        multiple_r[k] <= turn_t'(k) * step_r;
+      end
       near_wrap_dly_r <= near_wrap_r;
       alt_up_dly_r <= step_r[TURN_W-1];
     end
@@ -159,8 +154,8 @@ module ane_ltf_ref
   // Assertions
 `ifndef SYNTHESIS
   initial begin
-    assert (TAPS == MULTIPLES * MULTIPLES && GROUPS == MULTIPLES)
-    else $error("ane_ltf_ref: the multiples and groups cover 64 taps");
+    assert (TAPS == MULTIPLES * MULTIPLES && GROUPS == TAPS / 8)
+    else $error("ane_ltf_ref: the multiples and groups cover 256 taps");
   end
 
   a_load_spaced :

@@ -1,11 +1,11 @@
 #!/usr/bin/env python3
-"""Write ane_ltf_ref_rom.sv: phases of the first 64 LTF samples, 2^8 per turn."""
+"""Write ane_ltf_ref_rom.sv: phases of the first 256 LTF samples, 2^8 per turn."""
 import argparse
 from pathlib import Path
 
 import numpy as np
 
-TAPS = 64
+TAPS = 256
 PHASE_BITS = 8
 MODES = (("BW_80", 512, 241), ("BW_160", 1024, 481), ("BW_320", 2048, 961))
 

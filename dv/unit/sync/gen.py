@@ -31,6 +31,8 @@ CASES = [
     ("noise320", 2, 0xF, None, 0.0, [], -15.0, 0, "noise", 1),
     ("restart80", 0, 0xF, 20.0, -500e3, [(0, 1.0)], -12.0, 1000, "ppdu", 1),
     ("restart160", 1, 0x9, 20.0, 800e3, [(0, 1.0), (2, 0.3)], -18.0, 0xFFFFFE00, "ppdu", 1),
+    ("review320", 2, 0xF, 40.0, 300e3, [(0, 0.577), (60, 1.0)], -15.0, 31337, "ppdu", 1),
+    ("limit80", 0, 0xF, 40.0, -400e3, [(k, 1.0) for k in range(19)], -15.0, 2024, "ppdu", 1),
 ]
 
 # Cases restarted within the STF, this many STF periods after its start. Every sample

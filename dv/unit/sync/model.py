@@ -4,12 +4,16 @@ import numpy as np
 MODES = {0: (512, 241), 1: (1024, 481), 2: (2048, 961)}
 RATE = {0: 2, 1: 4, 2: 8}
 FS = {0: 80e6, 1: 160e6, 2: 320e6}
-TAPS = 64
+TAPS = 256
 PHASE_BITS = 8
-TURN_BITS = 12
+TURN_BITS = 14
 SAFE_TONES = 7
-BACK_SPAN_DIV = 32
 RUN_MARGIN_32 = 3
+# Energy window in labels (the delay-spread limit of CP 1/16 plus one), scale and clip of the rule
+ENERGY_WINDOW = {0: 19, 1: 37, 2: 74}
+SCALE_BITS = 16
+CLIP_FLOORS = 4
+PEAK_CLIP_DIV = 16
 
 
 def lfsr_bits(width, taps, count):
@@ -64,7 +68,7 @@ def preamble(bw, rng):
 
 
 def ltf_phases(bw):
-    """Phases of the first 64 LTF samples in 2^-8 turn, rounded within the sample's quadrant."""
+    """Phases of the first 256 LTF samples in 2^-8 turn, rounded within the sample's quadrant."""
     n_fft, k_max = MODES[bw]
     head = to_time(ltf_freq(n_fft, k_max))[:TAPS]
     steps = 1 << PHASE_BITS
@@ -74,7 +78,7 @@ def ltf_phases(bw):
 
 
 def ltf_reference(bw, coarse):
-    """Sign-quantized reference as +-1 +- j: the first 64 LTF samples turned by the coarse CFO."""
+    """Sign-quantized reference as +-1 +- j: the first 256 LTF samples turned by the coarse CFO."""
     step = signed32(coarse) >> (32 - TURN_BITS)
     j = np.arange(TAPS)
     phi = ((ltf_phases(bw) << (TURN_BITS - PHASE_BITS)) + j * step) % (1 << TURN_BITS)
@@ -100,11 +104,28 @@ def wrap_hypothesis(bw, coarse):
 
 
 def correlate(x, ref):
+    """Correlation per antenna, divided by 4 and rounded down per part as in the correlator."""
     count = len(x) - len(ref) + 1
     vec = np.zeros((count, 4), dtype=complex)
     for k in range(len(ref)):
         vec += x[k:k + count] * np.conj(ref[k])
-    return vec
+    return np.floor(vec.real / 4) + 1j * np.floor(vec.imag / 4)
+
+
+def energy_t0(metric, peak, bw):
+    """T0 by the specification's energy rule around the confirmed peak."""
+    n_fft = MODES[bw][0]
+    width = ENERGY_WINDOW[bw]
+    shift = max(0, int(np.floor(metric[peak])).bit_length() - SCALE_BITS)
+    scaled = np.minimum(np.floor(metric / 2.0 ** shift), 2 ** SCALE_BITS - 1).astype(np.int64)
+    square = scaled * scaled
+    floor = int(np.sum(square[peak + n_fft // 4:peak + 3 * n_fft // 4])) // (n_fft // 2)
+    clip = max(CLIP_FLOORS * floor, int(square[peak]) // PEAK_CLIP_DIV)
+    clipped = np.maximum(square - clip, 0)
+    starts = range(peak - width + 1, peak + 1)
+    energy = [int(np.sum(clipped[s + n_fft:s + n_fft + width])) for s in starts]
+    best = max(energy)
+    return [s for s, e in zip(starts, energy) if 16 * e >= 15 * best][-1]
 
 
 def wrap32(value):
@@ -191,7 +212,6 @@ def fine_timing(samples, mask, bw, det_index, window, coarse, run_end=None):
     win_end = det_index + (window << (log2_n - 6))
     peak_val = [0.0] * len(vecs)
     peak_pos = [None] * len(vecs)
-    early = None
     for label in range(search_start(bw, det_index, window, run_end), count):
         new_peak = False
         for h, metric in enumerate(metrics):
@@ -199,7 +219,6 @@ def fine_timing(samples, mask, bw, det_index, window, coarse, run_end=None):
                 peak_val[h], peak_pos[h] = metric[label], label
                 new_peak = True
         if new_peak:
-            early = None
             continue
         if all(pos is None for pos in peak_pos):
             if label >= win_end:
@@ -207,11 +226,10 @@ def fine_timing(samples, mask, bw, det_index, window, coarse, run_end=None):
             continue
         sel = 1 if len(vecs) == 2 and peak_val[1] > peak_val[0] else 0
         value = metrics[sel][label]
-        threshold = peak_val[sel] * 3 / 4
-        if label >= peak_pos[sel] + n_fft - n_fft // BACK_SPAN_DIV and early is None and value >= threshold:
-            early = label - n_fft
         if label == peak_pos[sel] + n_fft:
             if not (4 * value >= 3 * peak_val[sel] and 3 * value <= 4 * peak_val[sel]):
+                return False, None, None
+            if peak_pos[sel] + n_fft + ENERGY_WINDOW[bw] > count:
                 return False, None, None
             vec = vecs[sel]
             z = np.sum(vec[label] * np.conj(vec[peak_pos[sel]]))
@@ -222,6 +240,5 @@ def fine_timing(samples, mask, bw, det_index, window, coarse, run_end=None):
             wrapped = diff & ((1 << width) - 1)
             if wrapped >> (width - 1):
                 wrapped -= 1 << width
-            t0 = early if early is not None else peak_pos[sel]
-            return True, t0, wrap32(base + wrapped)
+            return True, energy_t0(metrics[sel], peak_pos[sel], bw), wrap32(base + wrapped)
     return False, None, None
