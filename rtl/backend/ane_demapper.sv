@@ -208,17 +208,13 @@ module ane_demapper
     int unsigned a;
     logic [2:0] slot;
     logic [1:0][7:0][LLR_W-1:0] axis_llr;
-    logic [1:0][7:0] axis_sat;
     a = int'(axis_bits_d);
     slot = '0;
-    sat_count_nxt = '0;
     for (int s = 0; s < N_SS_MAX; s++) begin
       // Padded to eight slots so that every index stays inside the array
       axis_llr = '0;
-      axis_sat = '0;
       for (int axis = 0; axis < 2; axis++) begin
         axis_llr[axis][AXIS_BITS-1:0] = slot_llr[s][axis];
-        axis_sat[axis][AXIS_BITS-1:0] = slot_sat[s][axis];
       end
       for (int b = 0; b < MAX_BITS; b++) begin
         llr_nxt[s][b] = '0;
@@ -226,12 +222,39 @@ module ane_demapper
           if (b < a) begin
             slot = 3'(a - 1 - b);
             llr_nxt[s][b] = axis_llr[0][slot];
-            sat_count_nxt = sat_count_nxt + SAT_COUNT_W'(axis_sat[0][slot]);
           end else begin
             slot = 3'(2 * a - 1 - b);
             llr_nxt[s][b] = axis_llr[1][slot];
-            sat_count_nxt = sat_count_nxt + SAT_COUNT_W'(axis_sat[1][slot]);
           end
+        end
+      end
+    end
+  end
+
+  // Saturation count
+  // Bit b < a reads I slot a-1-b and bit b >= a reads Q slot 2a-1-b, so the
+  // slots in use form a mask per axis and the count is one sum of masked
+  // flags. A running sum under the bit tests made a chain far past the clock.
+  logic [1:0][AXIS_BITS-1:0] slot_used;
+
+  always_comb begin
+    int unsigned a;
+    int unsigned n;
+    a = int'(axis_bits_d);
+    n = int'(n_bits_d);
+    for (int j = 0; j < int'(AXIS_BITS); j++) begin
+      slot_used[0][j] = (j < a) && (j + n >= a);
+      slot_used[1][j] = (j < a) && (j + n >= 2 * a);
+    end
+  end
+
+  always_comb begin
+    sat_count_nxt = '0;
+    for (int s = 0; s < N_SS_MAX; s++) begin
+      for (int axis = 0; axis < 2; axis++) begin
+        for (int j = 0; j < int'(AXIS_BITS); j++) begin
+          sat_count_nxt = sat_count_nxt + SAT_COUNT_W'(slot_sat[s][axis][j]
+              && slot_used[axis][j] && (s < int'(n_ss_d)));
         end
       end
     end
