@@ -274,7 +274,6 @@ module ane_llr_framer
       llr_user_r <= '0;
       llr_user_r.abort <= 1'b1;
       llr_user_r.ppdu <= open_ppdu_r;
-      llr_last_r <= 1'b1;
     end else if (load_beat) begin
       llr_data_r <= rr_head.data;
       llr_keep_r <= keep_of(rr_head.count);
@@ -286,6 +285,16 @@ module ane_llr_framer
       llr_user_r.last_beat <= rr_head.last_beat;
       llr_user_r.first_beat <= rr_head.first_beat;
       llr_user_r.stream <= rr_r;
+    end
+  end
+
+  // TLAST is reset like the valid, so that the port is known from reset on
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      llr_last_r <= 1'b0;
+    end else if (load_abort) begin
+      llr_last_r <= 1'b1;
+    end else if (load_beat) begin
       llr_last_r <= rr_head.info.last_sym && rr_head.last_beat && (rr_r == rr_head.info.n_ss_m1);
     end
   end
@@ -373,13 +382,21 @@ module ane_llr_framer
     if (load_pad) begin
       hdr_data_r <= '0;
       hdr_keep_r <= pad_last ? keep_of(hdr_last_count) : '1;
-      hdr_last_r <= pad_last;
       hdr_user_r <= req_ppdu_r;
     end else if (load_hdr) begin
       hdr_data_r <= hdr_head.data;
       hdr_keep_r <= keep_of(hdr_head.count);
-      hdr_last_r <= hdr_head.last_beat;
       hdr_user_r <= hdr_head.info.ppdu;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hdr_last_r <= 1'b0;
+    end else if (load_pad) begin
+      hdr_last_r <= pad_last;
+    end else if (load_hdr) begin
+      hdr_last_r <= hdr_head.last_beat;
     end
   end
 
