@@ -1,0 +1,63 @@
+# Layout of the block unit by unit, each unit proved equal to its RTL after
+# routing. Not part of CI.
+
+PNR_UNITS ?= ane_csr ane_symbuf ane_wstore ane_ingress ane_sequencer \
+	ane_pkt_det ane_feeder ane_llr_framer ane_detector ane_pilot_track \
+	ane_gram ane_demapper ane_fft ane_fine_timing ane_chest ane_herm_inv \
+	ane_wform
+PNR_UNIT ?=
+PNR_JOBS ?= 2
+# PNR_SYNTH=0 lays out the netlist already in the unit's synthesis folder
+PNR_SYNTH ?= 1
+
+PNR_SELECTED = $(if $(PNR_UNIT),$(PNR_UNIT),$(PNR_UNITS))
+PNR_WORK = $(BUILD)/layout/$(1)
+PNR_RESULTS = $(BUILD)/layout/$(1)/results/asap7/$(1)/base
+PNR_SYN = $(BUILD)/layout_synth/$(1)
+PNR_EQUIV = $(BUILD)/layout/$(1)/equiv
+
+.PHONY: pnr mutant-equiv $(addprefix pnr-,$(PNR_UNITS))
+
+pnr:
+	-@$(MAKE) -k -j$(PNR_JOBS) --no-print-directory $(addprefix pnr-,$(PNR_SELECTED))
+	$(PYTHON) pnr/check_layout.py --table $(addprefix $(BUILD)/layout/,$(PNR_SELECTED))
+
+# One unit: synthesis with stages, layout, report checks, equivalence of the
+# routed netlist to the RTL
+$(addprefix pnr-,$(PNR_UNITS)): pnr-%: check-flow-home
+	@$(PNR_CHECK_TOOLS)
+ifeq ($(PNR_SYNTH),1)
+	rm -rf $(call PNR_SYN,$*) && mkdir -p $(call PNR_SYN,$*)
+	$(call EQUIV_SYNTH,$*,$(call PNR_SYN,$*)/$*.v,$(call PNR_SYN,$*)/stages,syn/ane_ofdmrx.sdc,$(RTL_F),$(SYN_LIBS_SS)) \
+	  > $(call PNR_SYN,$*)/synth.log 2>&1 || { tail -n 20 $(call PNR_SYN,$*)/synth.log; exit 1; }
+endif
+	rm -rf $(call PNR_WORK,$*) && mkdir -p $(call PNR_RESULTS,$*)
+	cp $(call PNR_SYN,$*)/$*.v $(call PNR_RESULTS,$*)/1_2_yosys.v
+	cp syn/ane_ofdmrx.sdc $(call PNR_RESULTS,$*)/1_2_yosys.sdc
+	$(call PNR_FLOW,$*,$(call PNR_WORK,$*),$(call PNR_SYN,$*)/$*.v,$(call PNR_RESULTS,$*)) \
+	  > $(call PNR_WORK,$*)/flow.log 2>&1 || { tail -n 30 $(call PNR_WORK,$*)/flow.log; exit 1; }
+	mkdir -p $(call PNR_EQUIV,$*)/in
+	cp $(call PNR_RESULTS,$*)/6_final.v $(call PNR_EQUIV,$*)/in/routed.v
+	cp -r $(call PNR_SYN,$*)/stages $(call PNR_EQUIV,$*)/in/stages
+	$(call EQUIV_REF,$*,$(call PNR_EQUIV,$*)/in/reference.v,$(RTL_F),$(SYN_LIBS_SS)) \
+	  > $(call PNR_EQUIV,$*)/reference.log 2>&1
+	$(call EQUIV_JOB,$(call PNR_EQUIV,$*),$*,in/reference.v,in/routed.v,in/stages,$(SYN_LIBS_SS))
+	($(call EQUIV_RUN,$(call PNR_EQUIV,$*))); echo $$? > $(call PNR_EQUIV,$*)/exit_code
+	$(PYTHON) pnr/check_layout.py $(call PNR_WORK,$*)
+
+# Mutant 27, applied to a copy, synthesized and proved against the RTL as it is
+MUTANT_EQUIV_ID ?= 27
+MUTANT_EQUIV_TOP ?= ane_fft
+MUTANT_EQUIV = $(BUILD)/mutant_equiv
+
+mutant-equiv:
+	@$(PNR_CHECK_TOOLS)
+	rm -rf $(MUTANT_EQUIV) && mkdir -p $(MUTANT_EQUIV)/in
+	$(PYTHON) pnr/mutant_copy.py --id $(MUTANT_EQUIV_ID) --copy $(MUTANT_EQUIV)/copy
+	cd $(MUTANT_EQUIV)/copy && $(call EQUIV_SYNTH,$(MUTANT_EQUIV_TOP),$(abspath $(MUTANT_EQUIV))/in/mutant.v,$(abspath $(MUTANT_EQUIV))/in/stages,$(abspath syn/ane_ofdmrx.sdc),$(RTL_F),$(SYN_LIBS_SS)) \
+	  > $(abspath $(MUTANT_EQUIV))/synth.log 2>&1
+	$(call EQUIV_REF,$(MUTANT_EQUIV_TOP),$(MUTANT_EQUIV)/in/reference.v,$(RTL_F),$(SYN_LIBS_SS)) \
+	  > $(MUTANT_EQUIV)/reference.log 2>&1
+	$(call EQUIV_JOB,$(MUTANT_EQUIV),$(MUTANT_EQUIV_TOP),in/reference.v,in/mutant.v,in/stages,$(SYN_LIBS_SS))
+	($(call EQUIV_RUN,$(MUTANT_EQUIV))) || { tail -n 5 $(MUTANT_EQUIV)/equiv.log; exit 1; }
+	@tail -n 1 $(MUTANT_EQUIV)/equiv.log
