@@ -51,7 +51,9 @@ set_layout_estimate -figures {hand_over 0 pin_trees 4}
 
 read_rtl -top $top {*}[list_sources $file_list]
 read_sdc $sdc_file
-synthesize
+
+# The inner stages guide the equivalence check of this same netlist
+synthesize -stages [file join $output_folder stages]
 
 write_netlist [file join $output_folder $top.v]
 report_results > [file join $report_folder results.rpt]
