@@ -1,10 +1,11 @@
 # Layout of the block unit by unit, each unit proved equal to its RTL after
 # routing. Not part of CI.
 
-PNR_UNITS ?= ane_csr ane_symbuf ane_wstore ane_ingress ane_sequencer \
-	ane_pkt_det ane_feeder ane_llr_framer ane_detector ane_pilot_track \
-	ane_gram ane_demapper ane_fft ane_fine_timing ane_chest ane_herm_inv \
-	ane_wform
+# Largest first, so that the parallel slots end at about the same time
+PNR_UNITS ?= ane_wform ane_herm_inv ane_chest ane_fine_timing ane_fft \
+	ane_demapper ane_gram ane_pilot_track ane_detector ane_llr_framer \
+	ane_feeder ane_pkt_det ane_ingress ane_sequencer ane_wstore ane_csr \
+	ane_symbuf
 PNR_UNIT ?=
 PNR_JOBS ?= 2
 # PNR_SYNTH=0 lays out the netlist already in the unit's synthesis folder
@@ -13,7 +14,7 @@ PNR_SYNTH ?= 1
 PNR_SELECTED = $(if $(PNR_UNIT),$(PNR_UNIT),$(PNR_UNITS))
 PNR_WORK = $(BUILD)/layout/$(1)
 PNR_RESULTS = $(BUILD)/layout/$(1)/results/asap7/$(1)/base
-PNR_SYN = $(BUILD)/layout_synth/$(1)
+PNR_SYN = $(BUILD)/synth/$(1)
 PNR_EQUIV = $(BUILD)/layout/$(1)/equiv
 
 .PHONY: pnr mutant-equiv $(addprefix pnr-,$(PNR_UNITS))
@@ -22,14 +23,13 @@ pnr:
 	-@$(MAKE) -k -j$(PNR_JOBS) --no-print-directory $(addprefix pnr-,$(PNR_SELECTED))
 	$(PYTHON) pnr/check_layout.py --table $(addprefix $(BUILD)/layout/,$(PNR_SELECTED))
 
-# One unit: synthesis with stages, layout, report checks, equivalence of the
-# routed netlist to the RTL
+# One unit: the synthesis netlist with its stages, layout, report checks and
+# the equivalence of the routed netlist to the RTL. Timing is judged after
+# layout, so the netlist step of the synthesis is enough here.
 $(addprefix pnr-,$(PNR_UNITS)): pnr-%: check-flow-home
 	@$(PNR_CHECK_TOOLS)
 ifeq ($(PNR_SYNTH),1)
-	rm -rf $(call PNR_SYN,$*) && mkdir -p $(call PNR_SYN,$*)
-	$(call EQUIV_SYNTH,$*,$(call PNR_SYN,$*)/$*.v,$(call PNR_SYN,$*)/stages,syn/ane_ofdmrx.sdc,$(RTL_F),$(SYN_LIBS_SS)) \
-	  > $(call PNR_SYN,$*)/synth.log 2>&1 || { tail -n 20 $(call PNR_SYN,$*)/synth.log; exit 1; }
+	$(MAKE) --no-print-directory synth-netlist SYN_TOP=$* BUILD=$(BUILD)
 endif
 	rm -rf $(call PNR_WORK,$*) && mkdir -p $(call PNR_RESULTS,$*)
 	cp $(call PNR_SYN,$*)/$*.v $(call PNR_RESULTS,$*)/1_2_yosys.v

@@ -1,6 +1,8 @@
 """Stimulus and expected files of one test case for the top-level testbench."""
 import argparse
+import hashlib
 import importlib
+import json
 import math
 import pkgutil
 import sys
@@ -32,10 +34,13 @@ DEFAULTS = {
     "then": None,           # second carrier: overrides of these keys, committed mid-run
     "llr_hold": None,       # decoder stall: ppdu, from_end_us (start after its last sample), us
     "rpt_hold": 0,          # report reader held until every PPDU has ended
+    "overlap": 0,           # each PPDU's STF must arrive before the previous one's TLAST
+    "irq_enable": None,     # IRQ_ENABLE of the run, PPDU_DONE when None
+    "abort_beats": None,    # abort beats the run must show
 }
 PPDU_DEFAULTS = {"n_ss": 1, "modulation": "bpsk", "cp": 2, "n_sym": 4, "ldpc": 0,
                  "bad_crc": False, "keep_symbols": None, "hdr_answer": "on_time",
-                 "may_overflow": False}
+                 "may_overflow": False, "must_overflow": False}
 CP_CODES = {"1/16": 0, "1/8": 1, "1/4": 2}
 NO_ANSWER = -1
 HDR_TIMEOUT_CYCLES = 1440
@@ -43,6 +48,7 @@ LATE_INSIDE_NEXT = 150
 
 SURE_MARGIN = 1.5
 SURE_MISMATCH_FRACTION = 1e-3
+SAT_MARGIN = 2.0
 RSSI_TOL_QDB = 4
 SNR_TOL_QDB = 8
 CFO_TOL_HZ = 2000.0
@@ -107,6 +113,8 @@ def generate(case):
 
 
 def expected_reason(spec):
+    if spec["must_overflow"]:
+        return rx.REASON_OVERFLOW
     if spec["hdr_answer"] != "on_time":
         return rx.REASON_TIMEOUT
     if spec["bad_crc"]:
@@ -177,6 +185,7 @@ def write(case, out):
     stream, ppdu_lines, report_lines, llr_lines, eq_lines = [], [], [], [], []
     error_power = ideal_power = 0.0
     sure_bits = 0
+    sat_bits = 0
     smoothed = 0
     warnings = []
     cycles = 0
@@ -221,7 +230,7 @@ def write(case, out):
                 warnings.append(f"PPDU {index - 1}: the model did not acquire it")
                 continue
             smoothed += int(bool(result.info["smooth"]))
-            if result.reason != reason and reason != rx.REASON_TIMEOUT:
+            if result.reason != reason and reason not in (rx.REASON_TIMEOUT, rx.REASON_OVERFLOW):
                 warnings.append(f"PPDU {index - 1}: model reason {result.reason}, "
                                 f"expected {reason}")
             snr = " ".join(str(v) for v in result.snr_qdb)
@@ -236,13 +245,15 @@ def write(case, out):
             sure_bits += int(hdr_sure.sum())
             llr_lines.append(f"{index - 1} 2 0 0 {len(data_tones)} "
                              f"{air.bits_to_hex(ppdu.hdr_coded)} "
-                             f"{air.bits_to_hex(hdr_llr < 0)} {air.bits_to_hex(hdr_sure)}")
+                             f"{air.bits_to_hex(hdr_llr < 0)} {air.bits_to_hex(hdr_sure)} "
+                             f"{air.bits_to_hex(np.zeros_like(hdr_sure))}")
             for tone, value, ideal in zip(data_tones, result.hdr_x,
                                           air.map_bits(ppdu.hdr_coded, 1)):
                 eq_lines.append(f"{index - 1} 2 0 {tone} {int(round(value.real * 256))} "
                                 f"{int(round(value.imag * 256))} 0 0 0 0 0 0 "
                                 f"{int(round(ideal.real * 256))} 0 0 0 0 0 0 0")
-            if result.reason != rx.REASON_OK or reason != rx.REASON_OK:
+            # A PPDU that must overflow keeps its DATA lines for the beats before the abort
+            if result.reason != rx.REASON_OK or reason not in (rx.REASON_OK, rx.REASON_OVERFLOW):
                 continue
 
             # DATA soft bits and equalized tones
@@ -255,9 +266,14 @@ def write(case, out):
                     sure = ((result.margin[symbol, stream_index]
                              >= SURE_MARGIN * np.repeat(noise[stream_index], m)) & (llr != 0))
                     sure_bits += int(sure.sum())
+
+                    # Soft bits far enough past the limit must come out saturated
+                    saturated = sure & (np.abs(result.soft[symbol, stream_index]) >= SAT_MARGIN * 127)
+                    sat_bits += int(saturated.sum())
                     llr_lines.append(f"{index - 1} 7 {symbol} {stream_index} {len(sure)} "
                                      f"{air.bits_to_hex(ppdu.bits[symbol, stream_index])} "
-                                     f"{air.bits_to_hex(llr < 0)} {air.bits_to_hex(sure)}")
+                                     f"{air.bits_to_hex(llr < 0)} {air.bits_to_hex(sure)} "
+                                     f"{air.bits_to_hex(saturated)}")
                 x = np.zeros((4, len(data_tones)), complex)
                 ideal = np.zeros((4, len(data_tones)), complex)
                 x[:ppdu.n_ss] = np.round(result.x[symbol] * scale)
@@ -278,11 +294,17 @@ def write(case, out):
         "repeat": case["repeat"], "evm_model_db": round(evm, 2),
         "evm_limit_db": round(evm + EVM_MARGIN_DB, 2), "sure_margin": SURE_MARGIN,
         "sure_mismatch_max": int(math.floor(SURE_MISMATCH_FRACTION * sure_bits)),
+        "sat_bits": sat_bits,
+        "sat_mismatch_max": int(math.floor(SURE_MISMATCH_FRACTION * sat_bits)),
         "t0_tol": max(2, num.n_fft // 256),
         "cfo_tol": int(round(CFO_TOL_HZ / num.sample_rate * 2 ** 32)),
         "rssi_tol_qdb": RSSI_TOL_QDB, "snr_tol_qdb": SNR_TOL_QDB, "seed": case["seed"],
         "rpt_hold": int(case["rpt_hold"]), "smoothed": smoothed,
+        "overlap": int(case["overlap"]),
     }
+    for key in ("irq_enable", "abort_beats"):
+        if case[key] is not None:
+            summary[key] = int(case[key])
     summary.update(extra)
     (out / "samples.hex").write_bytes(b"".join(stream))
     (out / "ppdu.txt").write_text("\n".join(ppdu_lines) + "\n")
@@ -293,18 +315,46 @@ def write(case, out):
     return summary, warnings
 
 
+def stimulus_key(case):
+    """Hash of the model's sources and the resolved case."""
+    digest = hashlib.sha256()
+    for source in sorted(Path(__file__).parent.glob("*.py")):
+        digest.update(source.name.encode())
+        digest.update(source.read_bytes())
+    digest.update(json.dumps(case, sort_keys=True, default=str).encode())
+    return digest.hexdigest()
+
+
+def cached(out, key):
+    out = Path(out)
+    stamp = out / "stimulus.key"
+    files = ("samples.hex", "ppdu.txt", "report.txt", "llr.txt", "eq.txt", "summary.txt")
+    return (stamp.exists() and stamp.read_text().strip() == key
+            and all((out / name).exists() for name in files))
+
+
 def main(argv=None):
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--case", help="case name, <set>.<case>")
     parser.add_argument("--out", help="output folder")
     parser.add_argument("--list", action="store_true", help="list the cases")
+    parser.add_argument("--cache", action="store_true",
+                        help="keep the files in --out when their key matches")
     args = parser.parse_args(argv)
     if args.list:
         print("\n".join(list_cases()))
         return 0
     if not args.case or not args.out:
         parser.error("--case and --out are required")
-    summary, warnings = write(load_case(args.case), args.out)
+    case = load_case(args.case)
+    key = stimulus_key(case)
+    if args.cache and cached(args.out, key):
+        print(f"{args.case}: stimulus of key {key[:16]} kept in {args.out}")
+        return 0
+    stamp = Path(args.out) / "stimulus.key"
+    stamp.unlink(missing_ok=True)
+    summary, warnings = write(case, args.out)
+    stamp.write_text(key + "\n")
     for warning in warnings:
         print(f"warning: {warning}", file=sys.stderr)
     print(f"{args.case}: {summary['n_ppdu']} PPDUs, {summary['cycles']} cycles, "

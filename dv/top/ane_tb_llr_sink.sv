@@ -49,10 +49,14 @@ module ane_tb_llr_sink
 
   soft_vec_t sign[N_SS_MAX];
   soft_vec_t zero[N_SS_MAX];
+  soft_vec_t at_limit[N_SS_MAX];
   int beats_total;
   int saturated;
   longint last_beat_cycle;
   longint cycle;
+
+  // Cycle of each case PPDU's TLAST in the first pass
+  longint tlast_cycle[int];
 
   initial begin
     if (!$value$plusargs("LLR_READY_PCT=%d", ready_percent)) ready_percent = 100;
@@ -115,7 +119,7 @@ module ane_tb_llr_sink
     n_beats = beats_per_symbol(n_bits);
     dsym = 0;
     position = 0;
-    compare = reason_allowed(index, REASON_OK);
+    compare = reason_allowed(index, REASON_OK) || expected.reason == REASON_OVERFLOW;
     in_ppdu = 1'b1;
     check(user.first_sym && user.dsym == 0,
           $sformatf("PPDU %0d starts with symbol %0d, first_sym %0d", ppdu, user.dsym,
@@ -161,11 +165,16 @@ module ane_tb_llr_sink
         value = data[LLR_W*j+:LLR_W];
         sign[stream][beat * BEAT_LLRS + j] = value < 0;
         zero[stream][beat * BEAT_LLRS + j] = value == 0;
+        at_limit[stream][beat * BEAT_LLRS + j] = value == 127 || value == -127;
         if (value == 127 || value == -127) saturated++;
+        if (value == -128)
+          check(0, $sformatf("PPDU %0d symbol %0d stream %0d: soft bit %0d is -128", ppdu, dsym,
+                             stream, beat * BEAT_LLRS + j));
       end
     end
     if (beat == n_beats - 1 && compare)
-      compare_soft(index, int'(KIND_DATA), dsym, stream, sign[stream], zero[stream], n_bits);
+      compare_soft(index, int'(KIND_DATA), dsym, stream, sign[stream], zero[stream], n_bits,
+                   at_limit[stream]);
   endfunction
 
   // A cycle counts as idle when the sink is ready and the block offers no beat.
@@ -243,9 +252,11 @@ module ane_tb_llr_sink
           dsym++;
         end
         if (i_tlast) begin
-          check(compare, $sformatf("PPDU %0d closed by TLAST, expected an abort", ppdu));
+          check(reason_allowed(index, REASON_OK),
+                $sformatf("PPDU %0d closed by TLAST, expected an abort", ppdu));
           in_ppdu = 1'b0;
           ppdus_closed++;
+          if (case_pass(ppdu) == 0) tlast_cycle[index] = cycle;
         end
       end
     end

@@ -51,6 +51,7 @@ package ane_tb_pkg;
     soft_vec_t tx;
     soft_vec_t sign;
     soft_vec_t sure;
+    soft_vec_t saturated;
   } llr_exp_t;
 
   // One line of eq.txt, streams 0 to 3 as I and Q pairs
@@ -99,6 +100,8 @@ package ane_tb_pkg;
   longint design_bit_errors;
   longint model_bit_errors;
   int symbols_compared;
+  longint sat_bits_checked;
+  longint sat_mismatches;
 
   // Debug tap sums
   real tap_error_power;
@@ -193,16 +196,17 @@ package ane_tb_pkg;
   function automatic void load_llrs(string dir);
     int fd;
     int index, kind, dsym, stream, n_bits;
-    soft_vec_t tx, sign, sure;
+    soft_vec_t tx, sign, sure, saturated;
     llr_exp_t entry;
     fd = $fopen(case_file(dir, "llr.txt"), "r");
     if (fd == 0) $fatal(1, "cannot open %s", case_file(dir, "llr.txt"));
-    while ($fscanf(fd, "%d %d %d %d %d %h %h %h", index, kind, dsym, stream, n_bits, tx, sign,
-                   sure) == 8) begin
+    while ($fscanf(fd, "%d %d %d %d %d %h %h %h %h", index, kind, dsym, stream, n_bits, tx, sign,
+                   sure, saturated) == 9) begin
       entry.n_bits = n_bits;
       entry.tx = tx;
       entry.sign = sign;
       entry.sure = sure;
+      entry.saturated = saturated;
       llr_table[llr_key(index, kind, dsym, stream)] = entry;
     end
     $fclose(fd);
@@ -384,14 +388,16 @@ package ane_tb_pkg;
   endfunction
 
   // Compare the signs of one symbol and stream with the model's line. A soft bit
-  // of 0 has no sign, so a design 0 never counts against a sure bit.
+  // of 0 has no sign, so a design 0 never counts against a sure bit. Where the
+  // model's soft bit is twice the limit, the design's must be saturated.
   function automatic void compare_soft(int index, int kind, int dsym, int stream,
                                        soft_vec_t design_sign, soft_vec_t design_zero,
-                                       int n_bits);
+                                       int n_bits, soft_vec_t design_saturated = '0);
     llr_exp_t expected;
     soft_vec_t mask;
     int mismatches;
     int zeros;
+    int unsaturated;
     bit [31:0] key;
     key = llr_key(index, kind, dsym, stream);
     if (!llr_table.exists(key)) return;
@@ -408,10 +414,13 @@ package ane_tb_pkg;
     sure_mismatches += mismatches;
     design_bit_errors += $countones((design_sign ^ expected.tx) & mask);
     model_bit_errors += $countones((expected.sign ^ expected.tx) & mask);
+    unsaturated = $countones(expected.saturated & mask & ~design_saturated);
+    sat_bits_checked += $countones(expected.saturated & mask);
+    sat_mismatches += unsaturated;
     symbols_compared++;
-    if (mismatches != 0 || zeros != 0)
-      $display("PPDU %0d kind %0d symbol %0d stream %0d: sure soft bits %0d wrong sign, %0d zero",
-               index, kind, dsym, stream, mismatches, zeros);
+    if (mismatches != 0 || zeros != 0 || unsaturated != 0)
+      $display("PPDU %0d kind %0d symbol %0d stream %0d: sure soft bits %0d wrong sign, %0d zero, %0d not saturated",
+               index, kind, dsym, stream, mismatches, zeros, unsaturated);
   endfunction
 
   // Signed difference modulo 2^32

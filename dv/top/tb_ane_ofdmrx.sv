@@ -42,7 +42,9 @@ module tb_ane_ofdmrx;
 
   // Interrupt bits
   localparam int unsigned IRQ_PPDU_DONE = 0;
+  localparam int unsigned IRQ_ABORT = 1;
   localparam int unsigned IRQ_RPT_DROP = 3;
+  localparam int unsigned IRQ_OVERFLOW = 4;
 
   // Status bits
   localparam logic [31:0] STATUS_BUSY = 32'h1;
@@ -104,6 +106,8 @@ module tb_ane_ofdmrx;
   bit llr_idle;
   logic rpt_hold;
   bit commit_done;
+  longint irq_rise_cycle;
+  longint stf_cycle[int];
 
   ane_ofdmrx u_dut (
     .i_clk            (clk),
@@ -220,6 +224,20 @@ module tb_ane_ofdmrx;
   always @(posedge clk) begin
     if (!rst_n) rpt_hold <= 1'(summary_int("rpt_hold", 0));
     else if (play_done && llr_idle) rpt_hold <= 1'b0;
+  end
+
+  // First rise of the interrupt, and the cycle in which the first sample of
+  // each PPDU's STF enters, for the cases that must overlap PPDUs
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      irq_rise_cycle <= -1;
+    end else begin
+      if (irq === 1'b1 && irq_rise_cycle < 0) irq_rise_cycle <= cycle;
+      if (s_tvalid && s_tready && summary_int("overlap", 0) != 0)
+        foreach (ppdu_table[i])
+          if (sample_count == ppdu_table[i].t0 - 5 * longint'(fft_size(ppdu_bw(i))) / 4)
+            stf_cycle[i] = cycle;
+    end
   end
 
   // Clock and watchdog. The clock period is two time units, since the design
@@ -339,7 +357,7 @@ module tb_ane_ofdmrx;
                                    2'(summary_int("bw", 0))});
     if ($value$plusargs("HDR_TIMEOUT=%d", timeout)) apb_write(ADDR_HDR_TIMEOUT, timeout);
     apb_write(ADDR_LLR_SHIFT, summary_int("llr_shift", 4));
-    apb_write(ADDR_IRQ_ENABLE, 32'h1 << IRQ_PPDU_DONE);
+    apb_write(ADDR_IRQ_ENABLE, summary_int("irq_enable", 1 << IRQ_PPDU_DONE));
     apb_write(ADDR_CTRL, {29'h0, 1'b1, 1'(summary_int("smooth_off", 0)), 1'b1});
   endtask
 
@@ -400,6 +418,39 @@ module tb_ane_ofdmrx;
     commit_done = 1'b1;
   endtask
 
+  // Each PPDU's STF must have entered before the previous PPDU's TLAST left
+  task automatic check_overlap();
+    for (int i = 1; i < ppdu_table.size(); i++) begin
+      if (!stf_cycle.exists(i) || !u_llr_sink.tlast_cycle.exists(i - 1)) begin
+        check(0, $sformatf("overlap of PPDUs %0d and %0d not measured", i - 1, i));
+        continue;
+      end
+      $display("overlap: STF of PPDU %0d entered at cycle %0d, TLAST of PPDU %0d left at cycle %0d, %0d cycles later",
+               i, stf_cycle[i], i - 1, u_llr_sink.tlast_cycle[i - 1],
+               u_llr_sink.tlast_cycle[i - 1] - stf_cycle[i]);
+      check(stf_cycle[i] < u_llr_sink.tlast_cycle[i - 1],
+            $sformatf("STF of PPDU %0d entered after the TLAST of PPDU %0d, no overlap", i,
+                      i - 1));
+    end
+  endtask
+
+  // Overflow status and interrupt, then PPDU_DONE enabled again
+  task automatic check_overflow_irq();
+    logic [31:0] flags;
+    flags = (32'h1 << IRQ_ABORT) | (32'h1 << IRQ_OVERFLOW);
+    apb_expect(ADDR_IRQ_STATUS, flags, flags);
+    if (!summary.exists("irq_enable")) return;
+    $display("o_irq first high at cycle %0d", irq_rise_cycle);
+    check(irq_rise_cycle >= 0, "o_irq never high with the overflow enabled");
+    check(irq === 1'b1, "o_irq low with OVERFLOW set and enabled");
+    apb_write(ADDR_IRQ_STATUS, flags);
+    repeat (2) @(posedge clk);
+    apb_expect(ADDR_IRQ_STATUS, 32'h0, flags);
+    check(irq === 1'b0, "o_irq high after ABORT and OVERFLOW were cleared");
+    apb_write(ADDR_IRQ_ENABLE, 32'h1 << IRQ_PPDU_DONE);
+    repeat (2) @(posedge clk);
+  endtask
+
   task automatic run_traffic();
     longint done_cycle;
     int expected_reports;
@@ -408,6 +459,7 @@ module tb_ane_ofdmrx;
     real evm_db;
     real limit_db;
     int mismatch_max;
+    int saturation_max;
 
     reset_dut(8);
     configure();
@@ -461,6 +513,11 @@ module tb_ane_ofdmrx;
     if (summary_int("llr_hold_at", -1) >= 0)
       check(u_llr_sink.recovery_done, "no PPDU ended after the decoder stall");
     $display("PPDUs closed by TLAST %0d, by an abort beat %0d", ppdus_closed, ppdus_aborted);
+    if (summary.exists("abort_beats"))
+      check(ppdus_aborted == summary_int("abort_beats", 0) * play_repeat,
+            $sformatf("%0d abort beats, expected %0d", ppdus_aborted,
+                      summary_int("abort_beats", 0) * play_repeat));
+    if (summary_int("overlap", 0) != 0) check_overlap();
 
     // Hard decisions
     mismatch_max = summary_int("sure_mismatch_max", 0) * play_repeat;
@@ -472,6 +529,10 @@ module tb_ane_ofdmrx;
     check(sure_mismatches <= mismatch_max, "too many sure soft bits of the wrong sign");
     check(design_bit_errors <= 2 * model_bit_errors + mismatch_max,
           "hard-decision errors exceed twice the model's");
+    saturation_max = summary_int("sat_mismatch_max", 0) * play_repeat;
+    $display("soft bits at twice the limit in the model %0d, not saturated %0d (bound %0d)",
+             sat_bits_checked, sat_mismatches, saturation_max);
+    check(sat_mismatches <= saturation_max, "too many soft bits not saturated");
     if (expected_ok > 0)
       check(symbols_compared > 0, "no DATA symbol was compared with the model");
 
@@ -507,6 +568,7 @@ module tb_ane_ofdmrx;
     apb_read(ADDR_CNT_FALSE_ALARM, data);
     $display("false alarms %0d", data);
     apb_expect(ADDR_STATUS, 32'h4, 32'h7);
+    if (expected_with_reason(REASON_OVERFLOW) > 0) check_overflow_irq();
     if (expected_ok > 0) begin
       apb_expect(ADDR_IRQ_STATUS, 32'h1 << IRQ_PPDU_DONE, 32'h1 << IRQ_PPDU_DONE);
       check(irq === 1'b1, "o_irq low with PPDU_DONE set and enabled");

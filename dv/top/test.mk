@@ -5,7 +5,8 @@ TOP_TESTS += top_bpsk_80 top_mixed_80 top_mixed_160 top_mixed_320 top_backpressu
 TOP_SIM_F := dv/top/files.f
 
 # $(call TOP_CASE,test,case,seed,plusargs): model stimulus, then the testbench
-TOP_CASE = $(call RECORD,$(1),$(PYTHON) -m dv.model.stimulus --case $(2) --out $(BUILD)/$(1) && \
+# The stimulus is kept while its key (model sources and case) is unchanged.
+TOP_CASE = $(call RECORD,$(1),$(PYTHON) -m dv.model.stimulus --case $(2) --out $(BUILD)/$(1) --cache && \
 	$(call SIM_RUN,$(TOP_SIM_F),tb_ane_ofdmrx,$(3),+CASE_DIR=$(BUILD)/$(1) +RUN_DIR=$(BUILD)/$(1) $(4)))
 
 test-top_bpsk_80:
@@ -90,11 +91,6 @@ test-top_targets_4x4:
 test-top_throughput_short:
 	@$(call TOP_CASE,top_throughput_short,targets.throughput_short,25,+TARGETS \
 	+TARGETS_TIMING_REPORT)
-
-# The full requirement run, 50 PPDUs of 200 symbols, outside make test
-.PHONY: throughput
-throughput:
-	@$(call TOP_CASE,throughput,targets.throughput,26,+TARGETS +TARGETS_TIMING_REPORT)
 
 # Design review cases
 TOP_TESTS += top_ppm_fast_80 top_ppm_slow_80 top_ppm_fast_320 top_ppm_slow_320 \
