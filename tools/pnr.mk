@@ -26,9 +26,8 @@ EQUIV_REF = $(SYNTH) ref --top $(1) $(addprefix --lib ,$(4)) \
 	--findings $(2).findings -o $(2) -f $(3)
 
 # $(call EQUIV_SYNTH,top,netlist,stages folder,sdc,file list,libraries):
-# synthesis with the settings of synth.tcl that also writes the inner stages
-# the checker takes as hints. A run with stages gives a slightly different
-# netlist from one without, so the netlist that is laid out comes from here.
+# synthesis of a copy of the RTL, with the register and reset settings of
+# synth.tcl and the inner stages that the checker takes as hints
 EQUIV_SYNTH = $(SYNTH) --top $(1) $(addprefix --lib ,$(6)) --threads $(PNR_CORES) \
 	--sdc $(4) --same-polarity --reset-gates --gates-where-needed --mem-max-bits 4096 \
 	--stages $(3) -o $(2) -f $(5)
