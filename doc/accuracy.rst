@@ -167,6 +167,45 @@ only while its window of ``W`` labels, exactly the delay-spread limit of CP
 1/16 plus one, still holds 15/16 of the energy, so a channel within that
 limit stays inside the window.
 
+``make study-sync`` measures both errors with the golden model of the sync
+units (40 random channels each at 30 and at 40 dB SNR, with a random
+fractional delay and a random coarse CFO). The leak is the interference of
+the paths outside the CP 1/16 window at the worse end of the drift, by the
+formula above.
+
+.. list-table:: ``T0`` minus the first path in samples, ``make study-sync``
+   :header-rows: 1
+
+   * - Channel
+     - Smallest
+     - Largest
+     - Worst leak (dB)
+   * - two paths at 2048 points, a third of the power 60 samples early
+     - -0.5
+     - 0.6
+     - none
+   * - 19 equal Rayleigh taps at 512 points (the CP 1/16 limit)
+     - -0.6
+     - 3.6
+     - -33.6
+   * - 16-tap Rayleigh, 1 dB per tap, 512 / 1024 / 2048 points
+     - -0.8
+     - 1.3
+     - none
+   * - one path at 2048 points
+     - -1.9
+     - 0.2
+     - none
+   * - CFO 16 tones from the coarse value (512 flat, 2048 16-tap)
+     - -0.8
+     - 1.2
+     - none
+
+"None" means every path of every channel stayed inside the window. The
+19-tap channel is the one that uses the late margin: its first taps each
+hold 1/19 of the power, and the rule leaves up to four of them ahead of
+``T0`` when they fade.
+
 FFT scaling and SQNR
 --------------------
 

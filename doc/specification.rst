@@ -199,9 +199,13 @@ The rule therefore allows two errors. A path whose ``q`` stays below the
 clip level ``c`` does not count, and the paths ahead of ``T0`` may together
 hold up to 1/16 of the clipped energy of the window, so ``T0`` can sit after
 weak early paths. A path that falls between two samples spreads over two
-labels, so ``T0`` can also sit a sample or two before the earliest path. The
-backoff absorbs these errors together with the drift (see the operating
-limits above and the accuracy page). The verdict leaves fine timing after the label ``p + N + W -
+labels, so ``T0`` can also sit a sample or two before the earliest path. On
+a channel whose paths all lie within ``W - 1`` samples of the first one, and
+whose first path clears ``c`` and holds more than 1/16 of the clipped
+energy, ``T0`` therefore lies between 2 samples before and 1 sample after
+the first path. On other channels only the energy shares above bound the
+late side. The backoff absorbs these errors together with the drift (see the
+operating limits above and the accuracy page). The verdict leaves fine timing after the label ``p + N + W -
 1`` has been seen, that is about W samples after the confirmation.
 
 A window is placed N/64 samples before the useful part of each field (see

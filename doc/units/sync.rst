@@ -428,35 +428,44 @@ cases, and checks:
    * - flat80
      - 80 MHz, 4
      - one path, 20 dB, +300 kHz
-     - ``T0`` exact, CFO error 302 Hz
+     - ``T0`` exact, CFO error 80 Hz
    * - multi80
      - 80 MHz, 4
      - four paths with a 0.5 early path, 10 dB, -1.2 MHz
-     - ``T0`` 4 late (the early path stays below 3/4), CFO error -103 Hz
+     - ``T0`` exact, CFO error 84 Hz
    * - wrap80
      - 80 MHz, 1
      - two paths, 15 dB, +1.245 MHz, -6 dBFS, count wraps
-     - ``T0`` exact, CFO error 717 Hz
+     - ``T0`` exact, CFO error 36 Hz
    * - mask160
      - 160 MHz, 2
      - three paths with a 0.7 early path, 12 dB, +500 kHz
-     - ``T0`` exact, CFO error 1222 Hz
+     - ``T0`` exact, CFO error 123 Hz
    * - flat320
      - 320 MHz, 4
      - one path, 15 dB, -700 kHz
-     - ``T0`` exact, CFO error 170 Hz
+     - ``T0`` exact, CFO error 234 Hz
    * - early320
      - 320 MHz, 4
      - 0.95 path 60 samples before the main one, 20 dB, +1 MHz
-     - ``T0`` exact, CFO error -24 Hz
+     - ``T0`` exact, CFO error 232 Hz
    * - multi320
      - 320 MHz, 4
      - four paths, 10 dB, -1.249 MHz
-     - ``T0`` 12 late
+     - ``T0`` exact, CFO error 25 Hz
    * - edge320
      - 320 MHz, 2
      - two paths, 15 dB, -1.25 MHz, -30 dBFS
-     - ``T0`` exact
+     - ``T0`` 2 early, as the golden model
+   * - review320
+     - 320 MHz, 4
+     - a path of a third of the power 60 samples before the main one, 40
+       dB, +300 kHz
+     - ``T0`` exact, CFO error 11 Hz
+   * - limit80
+     - 80 MHz, 4
+     - 19 equal taps at the CP 1/16 delay-spread limit, 40 dB, -400 kHz
+     - ``T0`` 1 late, as the golden model
    * - disarmed80
      - 80 MHz, 4
      - one path, ``i_arm`` low
@@ -481,7 +490,7 @@ cases, and checks:
      - What it runs
      - Result
    * - ``make test-sync``
-     - all checks above on seeds 1, 2 and 3 (15 cases, 179 checks each),
+     - all checks above on seeds 1, 2 and 3 (17 cases, 207 checks each),
        then seed 3 again with each unit started from a random state
      - PASS
    * - ``make test-sync_earliest``
@@ -489,63 +498,26 @@ cases, and checks:
        every PPDU case
      - PASS
 
-Before the second hypothesis was added, with the unturned ``N/32``-sample
-reference near the wrap, we ran the golden model on the stimulus of every
-one-stream, corner and MIMO top-level case except the 50-PPDU throughput
-case, with the case's own seed and six more, and compared ``T0`` with the
-first channel tap.
+``make study-sync`` runs the golden model's energy rule (not the RTL) on
+random channels, 40 of each at 30 and 40 dB SNR. The peak is taken as the
+largest metric within ``N/2`` labels of the LTF, so the detector and the
+search window play no part. Every channel gets a random fractional delay,
+which also covers the stretch of the preamble by a sampling offset of 20
+ppm (less than a tenth of a sample). The leak is the interference of the
+paths outside the CP 1/16 window at the worse end of the drift, by the
+formula of the accuracy page. The accuracy page gives the figures.
 
-.. list-table:: ``T0`` against the first tap, golden model
-   :header-rows: 1
+The reference and the rule were chosen in a scratch study of the same kind
+before the RTL was written. With a 64-sample reference the clean sidelobes
+of the 2048-point LTF (0.72 of the peak within ``N/4``) defeated every rule
+we tried on the review's two-path channel. With 128 samples the energy rule
+fixed that channel, but on flat 2048-point channels the sidelobe 64 labels
+before the peak took ``T0`` 64 samples early on about a third of the
+channels. With the 256-sample reference a clip at ``4F`` alone let small
+sidelobes of flat 2048-point channels through, and ``T0`` then sat up to 36
+samples early (48 with a clip at ``2F``), which the clip at ``q[p] / 16``
+removed. With 128 samples a share of 1/32 instead of 1/16 sent some 16-tap
+2048-point channels 64 samples early, and 1/8 missed the review's early path
+on about one channel in six.
 
-   * - Carrier
-     - PPDUs found
-     - Exact, N/32-sample reference
-     - Exact, turned 64-sample reference
-     - Beyond ``N/64``, turned reference
-   * - 80 MHz
-     - 167 of 168
-     - 59
-     - 119
-     - 10 (wrap and spread-limit cases)
-   * - 160 MHz
-     - 63 of 63
-     - 38
-     - 63
-     - 0
-   * - 320 MHz
-     - 35 of 35
-     - 20
-     - 32
-     - 0
-
-At 80 MHz the PPDUs beyond ``N/64`` were those of the two CFO-wrap cases,
-which then kept the 16-sample reference and often peaked on a sidelobe, and
-of the 18-tap spread-limit case, whose strongest path lies more than four
-samples after the first. With the ``N/32``-sample reference 90 of the 266
-PPDUs were beyond ``N/64``. This survey has not been repeated with the
-second hypothesis. At the top level, ``make test-top_cfo_wrap`` now reports
-``T0`` exactly on all six PPDUs of its sweep (+-1.24, +-1.25 and +-1.26 MHz).
-
-The survey was taken with the four-sample back search at 9/16. We ran the
-golden model's detector and fine timing on the stimulus of thirteen
-top-level cases (34 PPDUs) with back searches of 4 to 64 samples and
-thresholds of 5/16 to 13/16 of the peak. Thresholds below 3/4 put ``T0``
-up to 31 samples early on sidelobes at 80 and 320 MHz. With ``N/32`` and
-3/4, 26 PPDUs are exact, seven are one sample off, the 19-tap spread-limit
-PPDU is 4 samples late (11 before) and the guard sidelobe case above stayed
-326 samples early until the search started after the detector's run.
-
-The line coverage and the synthesis figures below were measured before the
-reference was turned, and have not been repeated since. The testbench then
-also ran under Verilator, and its line coverage of the two units left only
-the no-peak false alarm, the reserved bandwidth and the default branch of
-the search state machine unvisited. Both units met the 360 MHz clock at the
-slow corner in synthesis, with estimated slack of 14 ps (packet detector,
-18,400 cells, four register-file macros) and 4 ps (fine timing, 90,600
-cells). In both the critical path is the gain multiply of a CORDIC. The
-turned reference adds 64 three-input 12-bit adders and about 100 registers
-to fine timing, off that path. The second hypothesis adds, per antenna, a
-tree tail of eight quarter turns and six adders in two stages, a second
-magnitude CORDIC and a 15-cycle delay of its correlation (600 registers),
-and a second set of peak registers. It has not been through synthesis yet.
+Line coverage has not been measured since the reference was turned.

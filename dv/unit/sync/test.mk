@@ -17,3 +17,9 @@ test-sync:
 test-sync_earliest:
 	@$(call RECORD,sync_earliest,$(PYTHON) dv/unit/sync/gen.py --seed 1 --out $(BUILD)/sync_earliest && \
 	  $(call SIM_RUN,dv/unit/sync/files.f,tb_ane_sync,1,+VEC_DIR=$(BUILD)/sync_earliest +T0_TRUTH))
+
+# T0 of the energy rule on random channels, from the golden model (a report, not a test)
+.PHONY: study-sync
+study-sync:
+	@mkdir -p $(BUILD)/study_sync
+	cd dv/unit/sync && $(PYTHON) study.py --trials 40 --seed 1 | tee $(abspath $(BUILD))/study_sync/report.txt
