@@ -9,20 +9,28 @@ RESAMPLE_HALF = 64
 
 
 def rayleigh_taps(rng, n_taps=16, profile="exponential", decay_db=1.0, n_rx=4, n_tx=4,
-                  rank=None):
+                  rank=None, fading="rayleigh"):
     """I.i.d. Rayleigh taps (rx, tx, tap), unit total power per antenna pair.
 
     rank limits the channel's rank by repeating tx columns (rank-deficient cases).
+    profile may also be a list of tap powers, zeros allowed. With fading "phase"
+    every tap keeps its power exactly and only its phase is random.
     """
     # Repeated columns are turned by a quarter turn, because an exact copy would
     # cancel the Hadamard-coded MLTF symbols and look like a lost signal.
-    if profile == "uniform":
+    if not isinstance(profile, str):
+        power = np.asarray(profile, dtype=float)
+        n_taps = len(power)
+    elif profile == "uniform":
         power = np.ones(n_taps)
     else:
         power = 10.0 ** (-decay_db * np.arange(n_taps) / 10.0)
     power /= power.sum()
-    taps = (rng.standard_normal((n_rx, n_tx, n_taps)) +
-            1j * rng.standard_normal((n_rx, n_tx, n_taps))) * np.sqrt(power / 2.0)
+    if fading == "phase":
+        taps = np.exp(2j * np.pi * rng.random((n_rx, n_tx, n_taps))) * np.sqrt(power)
+    else:
+        taps = (rng.standard_normal((n_rx, n_tx, n_taps)) +
+                1j * rng.standard_normal((n_rx, n_tx, n_taps))) * np.sqrt(power / 2.0)
     if rank is not None and rank < n_tx:
         for tx in range(rank, n_tx):
             taps[:, tx, :] = 1j * taps[:, tx % rank, :]

@@ -13,15 +13,18 @@ REASON_TIMEOUT = 3
 REASON_OVERFLOW = 4
 REASON_SIG_LOSS = 5
 
+FT_TAPS = 256
+FT_ENERGY_WINDOW = {80: 19, 160: 37, 320: 74}
+FT_SAFE_TONES = 7
+
 DEFAULT_OPTIONS = {
     "ant_mask": 0xF,
     "llr_shift": 4,
     "smooth": "auto",           # True, False or "auto" (bypass on low ramp coherence)
     "smooth_thresh": 13107,     # bypass when 1 - rho exceeds this over 2^16
-    "det_threshold": 0.5,
-    "det_window": 4,            # correlation window in STF periods
-    "det_plateau": 2,           # plateau in STF periods
-    "ft_ref_fraction": 2,       # fine-timing reference is the first N/2 LTF samples
+    "det_threshold": 0.5,       # DET_THRESH over 2^16
+    "det_plateau": 24,          # DET_PLATEAU, N/128 samples
+    "ft_window": 77,            # FT_WINDOW, N/64 samples
     "loss_shift": 3,
     "fft_sqnr_db": None,        # white noise added to the bins
     "fft_scale": None,          # bins rounded to 16 bits after this gain
@@ -93,27 +96,40 @@ def saturate(soft):
 
 # Acquisition
 def detect(samples, num, options, start):
-    """First STF plateau at or after start; returns (index, coarse CFO) or None."""
+    """First detection at or after start: (index, coarse CFO, end of the detecting run) or None.
+
+    The run end is the first sample after the detection that no longer qualifies, or None.
+    """
     lag = num.n_fft // 16
-    window = options["det_window"] * lag
-    plateau = options["det_plateau"] * lag
-    region = samples[:, start:]
-    if region.shape[1] < lag + window + plateau:
+    plateau = options["det_plateau"] * num.n_fft // 128
+    base = max(0, start - 2 * lag)
+    x = samples[active(options), base:]
+    if x.shape[1] < 2 * lag + plateau:
         return None
-    products = np.sum(region[:, lag:] * np.conj(region[:, :-lag]), axis=0)
-    energy = np.sum(np.abs(region[:, lag:]) ** 2, axis=0)
-    kernel = np.ones(window)
-    corr = np.convolve(products, kernel, "valid")
-    power = np.convolve(energy, kernel, "valid")
-    above = np.abs(corr) > options["det_threshold"] * np.maximum(power, 1e-30)
-    run = np.convolve(above.astype(int), np.ones(plateau, int), "valid")
-    hits = np.flatnonzero(run == plateau)
-    if len(hits) == 0:
-        return None
-    first = hits[0]
-    detected = first + plateau
-    cfo = np.angle(corr[min(detected, len(corr) - 1)]) / (2.0 * np.pi * lag)
-    return start + detected, cfo
+    products = np.zeros(x.shape[1], complex)
+    products[lag:] = np.sum(x[:, lag:] * np.conj(x[:, :-lag]), axis=0)
+    energy = np.sum(np.abs(x) ** 2, axis=0)
+    corr = running_sum(products, lag)
+    power = running_sum(energy, lag)
+    above = np.abs(corr) >= options["det_threshold"] * power
+    above[:2 * lag - 1] = False
+
+    # A run reports once, at its sample with plateau qualifying samples before it,
+    # or at the first armed sample after that
+    edges = np.diff(np.concatenate([[0], above.astype(np.int8), [0]]))
+    for first, end in zip(np.flatnonzero(edges == 1), np.flatnonzero(edges == -1)):
+        detected = max(first + plateau, start - base)
+        if detected < end:
+            cfo = np.angle(corr[detected]) / (2.0 * np.pi * lag)
+            run_end = base + int(end) if end < len(above) else None
+            return base + int(detected), cfo, run_end
+    return None
+
+
+def running_sum(values, length):
+    total = np.cumsum(values)
+    total[length:] = total[length:] - total[:-length]
+    return total
 
 
 def derotate(samples, cfo, origin):
@@ -121,57 +137,97 @@ def derotate(samples, cfo, origin):
     return samples * np.exp(-2j * np.pi * cfo * n)[None, :]
 
 
-def ltf_reference(num):
+def ltf_symbol(num):
     ltf = np.zeros(num.n_fft, complex)
     ltf[num.bins(num.occupied)] = air.ltf_values(num.bw_mhz)
     return np.fft.ifft(ltf) * num.n_fft
 
 
-def fine_timing(samples, num, options, detected, coarse_cfo):
-    """Earliest-path T0 and fine CFO after a detection; None for a false alarm."""
-    n_fft = num.n_fft
-    first = max(0, detected - n_fft // 4)
-    last = min(samples.shape[1], detected + 4 * n_fft)
-    reference = ltf_reference(num)[:n_fft // options["ft_ref_fraction"]]
+def quadrant(values):
+    return np.where(values.real >= 0, 1.0, -1.0) + 1j * np.where(values.imag >= 0, 1.0, -1.0)
+
+
+def timing_references(num, coarse_cfo):
+    """Quadrant references of the coarse CFO and, near the wrap, of its other side.
+
+    Returns a list of (reference, CFO of the hypothesis), the coarse one first.
+    """
+    taps = np.arange(FT_TAPS)
+    turned = ltf_symbol(num)[:FT_TAPS] * np.exp(2j * np.pi * coarse_cfo * taps)
+    references = [(quadrant(turned), coarse_cfo)]
+    if abs(coarse_cfo) * num.n_fft > FT_SAFE_TONES:
+        sign = -1 if coarse_cfo > 0 else 1
+        quarters = (sign * (taps // (num.n_fft // 64))) % 4
+        references.append((references[0][0] * 1j ** quarters,
+                            coarse_cfo + sign * 16.0 / num.n_fft))
+    return references
+
+
+def correlations(samples, reference, ants):
+    """Y[a, s] = sum over j of x[a, s + j] conj(r[j]) for every full window, over 4."""
     kernel = np.conj(reference[::-1])
-    if last - first - len(reference) + 1 <= n_fft + 1:
+    y = np.array([fftconvolve(samples[a], kernel, "valid") for a in ants])
+    return np.floor(np.rint(y.real) / 4.0) + 1j * np.floor(np.rint(y.imag) / 4.0)
+
+
+def fine_timing(samples, num, options, detected, coarse_cfo, run_end=None):
+    """T0 and total CFO after a detection; None for a false alarm."""
+    n_fft = num.n_fft
+    ants = active(options)
+    first = detected
+    window_end = detected + options["ft_window"] * n_fft // 64
+    if run_end is not None and run_end + 3 * n_fft // 32 < window_end:
+        first = run_end + 3 * n_fft // 32
+    last = window_end + n_fft + FT_ENERGY_WINDOW[num.bw_mhz] + FT_TAPS
+    if last > samples.shape[1]:
         return None
 
-    # Near the wrap the coarse CFO can be 16 tones off, which decorrelates a long
-    # reference, so we also try the two neighbours there and keep the best peak.
-    candidates = [coarse_cfo]
-    if abs(coarse_cfo) * n_fft > 7.0:
-        candidates += [coarse_cfo - 16.0 / n_fft, coarse_cfo + 16.0 / n_fft]
+    # Peak of each hypothesis in the window, the larger one followed (the coarse one on a tie)
     best = None
-    for cfo in candidates:
-        region = derotate(samples[:, first:last], cfo, 0)
-        metric = np.zeros(region.shape[1] - len(reference) + 1)
-        for antenna in active(options):
-            metric += np.abs(fftconvolve(region[antenna], kernel, "valid"))
-        paired = metric[:-n_fft] + metric[n_fft:]
-        search = min(len(paired), 2 * n_fft + n_fft // 4)
-        peak = int(np.argmax(paired[:search]))
-        if best is None or paired[peak] > best[0]:
-            best = (paired[peak], cfo, metric, paired, peak)
-    _, coarse_cfo, metric, paired, peak = best
-    if metric[peak + n_fft] < 0.25 * metric[peak] or metric[peak] < 0.25 * metric[peak + n_fft]:
+    for reference, cfo in timing_references(num, coarse_cfo):
+        y = correlations(samples[:, :last], reference, ants)
+        metric = np.sum(np.abs(y), axis=0)
+        peak = first + int(np.argmax(metric[first:window_end]))
+        if best is None or metric[peak] > best["metric"][best["peak"]]:
+            best = {"y": y, "metric": metric, "peak": peak, "cfo": cfo}
+    metric, peak = best["metric"], best["peak"]
+    if metric[peak] <= 0.0:
         return None
-    back = num.cp_len(2) - num.backoff - drift(num, 2)
-    low = max(0, peak - back)
-    candidates = np.flatnonzero(paired[low:peak + 1] > 0.25 * paired[peak])
-    t0 = first + low + int(candidates[0])
 
-    # Fine CFO over the two LTF copies
-    begin = t0 - num.backoff
-    copies = derotate(samples[:, begin:begin + 2 * n_fft], coarse_cfo, begin - first)
-    lagged = np.sum(copies[active(options), n_fft:] * np.conj(copies[active(options), :n_fft]))
-    fine = np.angle(lagged) / (2.0 * np.pi * n_fft)
-    return t0, coarse_cfo + fine
+    # Confirmation by the second LTF copy
+    second = metric[peak + n_fft]
+    if not 0.75 * metric[peak] <= second <= 4.0 / 3.0 * metric[peak]:
+        return None
+    t0 = earliest_path(metric, peak, num)
+
+    # Fine CFO between the two peaks, resolved within half a tone of the hypothesis
+    z = np.sum(best["y"][:, peak + n_fft] * np.conj(best["y"][:, peak]))
+    fine = np.angle(z) / (2.0 * np.pi * n_fft)
+    tone = 1.0 / n_fft
+    offset = (fine - best["cfo"] + tone / 2.0) % tone - tone / 2.0
+    return t0, best["cfo"] + offset
 
 
-def drift(num, cp):
-    return {80: {0: 6, 1: 6, 2: 7}, 160: {0: 12, 1: 12, 2: 14},
-            320: {0: 23, 1: 24, 2: 27}}[num.bw_mhz][cp]
+def earliest_path(metric, peak, num):
+    """T0 by the energy of the metric over W labels on the second LTF copy."""
+    n_fft = num.n_fft
+    width = FT_ENERGY_WINDOW[num.bw_mhz]
+
+    # Scale to 16 bits and square
+    shift = max(0, int(metric[peak]).bit_length() - 16)
+    scaled = np.minimum(np.floor(metric / 2.0 ** shift), 65535.0)
+    square = scaled ** 2
+
+    # Clip at four times the sidelobe floor between the copies, at least 1/16 of the peak
+    floor = np.floor(np.sum(square[peak + n_fft // 4:peak + 3 * n_fft // 4]) / (n_fft // 2))
+    clip = max(4.0 * floor, np.floor(square[peak] / 16.0))
+    clipped = np.maximum(square - clip, 0.0)
+
+    # Window energy of each start, the latest one within 15/16 of the largest
+    starts = np.arange(peak - width + 1, peak + 1)
+    energy = np.array([np.sum(clipped[start + n_fft:start + n_fft + width]) for start in starts])
+    chosen = starts[16.0 * energy >= 15.0 * energy.max()]
+    return int(chosen[-1])
 
 
 def active(options):
@@ -474,11 +530,11 @@ def receive(samples, bw_mhz, options=None, genie=None):
         found = detect(samples, num, options, position)
         if found is None:
             break
-        detected, coarse = found
-        timing = fine_timing(samples, num, options, detected, coarse)
+        detected, coarse, run_end = found
+        timing = fine_timing(samples, num, options, detected, coarse, run_end)
         if timing is None:
             false_alarms += 1
-            position = detected + num.n_fft // 16
+            position = run_end if run_end is not None else detected + num.n_fft // 16
             continue
         t0, cfo = timing
         if t0 + num.ppdu_end(1, 0) > samples.shape[1]:
@@ -493,3 +549,10 @@ def receive(samples, bw_mhz, options=None, genie=None):
         else:
             position = t0 + num.hdr_start() + num.n_fft
     return results
+
+
+def receive_ideal(samples, bw_mhz, t0, acquired, options=None):
+    """One PPDU again with T0 on the true first path, the acquired CFO and its header fields."""
+    options = dict(DEFAULT_OPTIONS, **(options or {}))
+    return receive_ppdu(np.asarray(samples, complex), air.NUMEROLOGY[bw_mhz], t0, acquired.cfo,
+                        options, known=acquired.fields)

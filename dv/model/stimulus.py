@@ -34,6 +34,9 @@ DEFAULTS = {
     "then": None,           # second carrier: overrides of these keys, committed mid-run
     "llr_hold": None,       # decoder stall: ppdu, from_end_us (start after its last sample), us
     "rpt_hold": 0,          # report reader held until every PPDU has ended
+    "fading": "rayleigh",   # or "phase": every tap keeps its power, random phase
+    "ideal_check": None,    # EVM bound against the ideal-timing model; None: accuracy cases only
+    "t0_truth_check": False,  # reported T0 against the true first path
     "overlap": 0,           # each PPDU's STF must arrive before the previous one's TLAST
     "irq_enable": None,     # IRQ_ENABLE of the run, PPDU_DONE when None
     "abort_beats": None,    # abort beats the run must show
@@ -53,6 +56,10 @@ RSSI_TOL_QDB = 4
 SNR_TOL_QDB = 8
 CFO_TOL_HZ = 2000.0
 EVM_MARGIN_DB = 0.5
+
+# Allowed T0 error against the first path on a compact channel (specification, symbol timing)
+T0_EARLY_TOL = 2
+T0_LATE_TOL = 1
 HEX = np.frombuffer(b"0123456789abcdef", dtype=np.uint8)
 
 
@@ -96,7 +103,8 @@ def generate(case):
                         seed=case["seed"] * 1000 + index, hdr_bits=hdr)
         ppdus.append(ppdu)
         channels.append(channel.rayleigh_taps(rng, case["taps"], case["profile"],
-                                              case["decay_db"], rank=case["rank"]))
+                                              case["decay_db"], rank=case["rank"],
+                                              fading=case["fading"]))
         if spec["keep_symbols"] is None:
             truncate.append(None)
         else:
@@ -109,7 +117,22 @@ def generate(case):
     options = {"ant_mask": case["ant_mask"], "llr_shift": case["llr_shift"],
                "smooth": False if case["smooth_off"] else "auto"}
     results = rx.receive(samples, bw, options)
+
+    # The same PPDUs with every window placed from the true first path
+    paired = match(results, truths, air.NUMEROLOGY[bw])
+    info["ideal"] = [rx.receive_ideal(samples, bw, truth["t0"], result, options)
+                     if result is not None and result.reason == rx.REASON_OK else None
+                     for truth, result in zip(truths, paired)]
     return ppdus, truths, samples, results, info
+
+
+def ideal_check(case):
+    """The accuracy target's conditions, unless the case says otherwise."""
+    if case["ideal_check"] is not None:
+        return bool(case["ideal_check"])
+    return (case["snr_db"] == 40.0 and case["taps"] == 16 and case["profile"] == "exponential"
+            and case["ant_mask"] == 0xF and not case["dead"] and case["rank"] is None
+            and all(spec["n_ss"] == 4 for spec in case["ppdus"]))
 
 
 def expected_reason(spec):
@@ -184,6 +207,8 @@ def write(case, out):
 
     stream, ppdu_lines, report_lines, llr_lines, eq_lines = [], [], [], [], []
     error_power = ideal_power = 0.0
+    timed_error_power = 0.0
+    timed_complete = True
     sure_bits = 0
     sat_bits = 0
     smoothed = 0
@@ -233,6 +258,10 @@ def write(case, out):
             if result.reason != reason and reason not in (rx.REASON_TIMEOUT, rx.REASON_OVERFLOW):
                 warnings.append(f"PPDU {index - 1}: model reason {result.reason}, "
                                 f"expected {reason}")
+            if carrier["t0_truth_check"] and not (
+                    -T0_EARLY_TOL <= result.t0 - truth["t0"] <= T0_LATE_TOL):
+                warnings.append(f"PPDU {index - 1}: model T0 {result.t0 - truth['t0']} samples "
+                                f"from the first path")
             snr = " ".join(str(v) for v in result.snr_qdb)
             report_lines.append(f"{index - 1} {result.rssi_qdb} {snr} {nco_step(result.cfo)} "
                                 f"{result.t0 + offset} {t0_tol} {cfo_tol}")
@@ -257,6 +286,10 @@ def write(case, out):
                 continue
 
             # DATA soft bits and equalized tones
+            timed = info["ideal"][local]
+            if timed is None or timed.reason != rx.REASON_OK:
+                timed_complete = False
+                warnings.append(f"PPDU {index - 1}: the ideal-timing model did not receive it")
             m = ppdu.bits_per_tone
             scale = unit(m)
             noise = np.sqrt(1.0 / (2.0 * np.maximum(result.sinr, 1e-30)))
@@ -280,6 +313,9 @@ def write(case, out):
                 ideal[:ppdu.n_ss] = np.round(ppdu.points[symbol] * scale)
                 error_power += np.sum(np.abs(x - ideal) ** 2)
                 ideal_power += np.sum(np.abs(ideal) ** 2)
+                if timed_complete:
+                    on_time = np.round(timed.x[symbol] * scale)
+                    timed_error_power += np.sum(np.abs(on_time - ideal[:ppdu.n_ss]) ** 2)
                 for t, tone in enumerate(data_tones):
                     values = " ".join(f"{int(v.real)} {int(v.imag)}" for v in x[:, t])
                     ideals = " ".join(f"{int(v.real)} {int(v.imag)}" for v in ideal[:, t])
@@ -306,6 +342,18 @@ def write(case, out):
         if case[key] is not None:
             summary[key] = int(case[key])
     summary.update(extra)
+    if case["t0_truth_check"]:
+        summary["t0_truth_early"] = T0_EARLY_TOL
+        summary["t0_truth_late"] = T0_LATE_TOL
+
+    # Second EVM bound, against the model with its windows on the true first path
+    if timed_complete and ideal_power:
+        timed_evm = 10.0 * math.log10(timed_error_power / ideal_power)
+        summary["evm_ideal_db"] = round(timed_evm, 2)
+        if ideal_check(case):
+            summary["evm_ideal_limit_db"] = round(timed_evm + EVM_MARGIN_DB, 2)
+    elif ideal_check(case):
+        raise RuntimeError("no ideal-timing EVM for a case that is bounded by it")
     (out / "samples.hex").write_bytes(b"".join(stream))
     (out / "ppdu.txt").write_text("\n".join(ppdu_lines) + "\n")
     (out / "report.txt").write_text("\n".join(report_lines) + "\n" if report_lines else "")
@@ -358,7 +406,8 @@ def main(argv=None):
     for warning in warnings:
         print(f"warning: {warning}", file=sys.stderr)
     print(f"{args.case}: {summary['n_ppdu']} PPDUs, {summary['cycles']} cycles, "
-          f"model EVM {summary['evm_model_db']} dB, smoothing on in {summary['smoothed']}")
+          f"model EVM {summary['evm_model_db']} dB, ideal-timing model "
+          f"{summary.get('evm_ideal_db', 'none')} dB, smoothing on in {summary['smoothed']}")
     return 0
 
 

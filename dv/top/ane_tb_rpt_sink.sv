@@ -79,6 +79,17 @@ module ane_tb_rpt_sink
                                               ppdu));
     end
 
+    // T0 against the true first path, early and late bounds apart
+    if (summary.exists("t0_truth_early")) begin
+      t0 = wrap_diff32(longint'(report.ltf_cnt),
+                       sent.t0 + longint'(case_pass(ppdu)) * samples_per_pass);
+      $display("report of PPDU %0d: ltf_cnt %0d samples from the first path", ppdu, t0);
+      check(t0 >= -longint'(summary_int("t0_truth_early", 0))
+            && t0 <= longint'(summary_int("t0_truth_late", 0)),
+            $sformatf("report of PPDU %0d: ltf_cnt %0d samples from the first path, allowed -%0d to %0d",
+                      ppdu, t0, summary_int("t0_truth_early", 0), summary_int("t0_truth_late", 0)));
+    end
+
     // Measurements
     if (!report_table.exists(index)) return;
     model = report_table[index];

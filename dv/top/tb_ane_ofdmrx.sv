@@ -544,6 +544,16 @@ module tb_ane_ofdmrx;
                evm_db, tap_data_tones, summary["evm_model_db"], limit_db,
                db10(tap_model_power, tap_ideal_power));
       check(evm_db <= limit_db, $sformatf("tap EVM %0.2f dB above %0.2f dB", evm_db, limit_db));
+
+      // Against the model with its windows on the true first path
+      if (summary.exists("evm_ideal_db"))
+        $display("tap EVM %0.2f dB, ideal-timing model %0.2f dB%s", evm_db,
+                 summary["evm_ideal_db"], summary.exists("evm_ideal_limit_db") ?
+                 $sformatf(", limit %0.2f dB", summary["evm_ideal_limit_db"]) : ", not bounded");
+      if (summary.exists("evm_ideal_limit_db"))
+        check(evm_db <= summary["evm_ideal_limit_db"],
+              $sformatf("tap EVM %0.2f dB above %0.2f dB, the ideal-timing bound", evm_db,
+                        summary["evm_ideal_limit_db"]));
     end else if (expected_ok > 0) begin
       check(0, "no DATA tone on the debug tap");
     end

@@ -20,7 +20,7 @@ CASES = {
     "smooth_off_80": {"bw": 80, "snr_db": 40.0, "taps": 16, "smooth_off": 1,
                       "ppdus": [dict(QAM4096, n_sym=3)], "seed": 65},
     "spread_limit_80": dict(LIMIT_80, bw=80, snr_db=40.0, ppdus=[dict(QAM4096, n_sym=3)],
-                            seed=66),
+                            ideal_check=True, seed=66),
     "one_symbol_320": {"bw": 320, "snr_db": 35.0, "taps": 8, "seed": 67,
                        "ppdus": [{"n_ss": 4, "modulation": "qam64", "cp": "1/16", "n_sym": 1},
                                  {"n_ss": 2, "modulation": "qam16", "cp": "1/8", "n_sym": 1},
