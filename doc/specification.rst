@@ -273,7 +273,8 @@ Backpressure from the LDPC decoder reaches only the symbol buffer reader.
 The feeder holds before a window's last sample for the bank release, which
 is a symbol boundary at the FFT output, and before MLTF4 for the header
 verdict. Every other pipeline is valid-driven with no
-stall input. The sample input never deasserts TREADY outside reset. The
+stall input. The sample input deasserts TREADY only in reset and in the
+first cycle after it. The
 ingress buffer holds 4096 samples. It flags an overflow when the oldest
 sample that the feeder still needs, or the first sample of a waiting PPDU,
 lies 4080 samples behind the newest accepted sample, and that PPDU is
@@ -359,12 +360,16 @@ Reset
 -----
 
 The block has one clock and one synchronous active-low reset, so it is a
-single reset domain. While reset is asserted no input port accepts a
-transfer (the sample and header-response ports hold their ready low and APB
-holds PREADY low), every output valid is low and the interrupt is low. The
-first cycle after reset accepts samples and APB transfers normally. An LLR
-stream cut by a reset is not closed. The decoder sees the next PPDU's
-first-symbol flag instead.
+single reset domain. The reset is sampled at the clock edge, and the logic
+is in reset from the first edge that samples ``i_rst_n`` low until the first
+edge that samples it high. During that time no input port accepts a transfer
+(the sample and header-response ports hold their ready low and APB holds
+PREADY low), every output valid is low and the interrupt is low. The readies
+come from flops, so they rise one cycle after reset ends, and the second
+cycle after reset accepts samples, header responses and APB access phases
+normally. The interface page gives the cycle-by-cycle rule. An LLR stream
+cut by a reset is not closed. The decoder sees the next PPDU's first-symbol
+flag instead.
 
 Channel estimation
 ------------------
