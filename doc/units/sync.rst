@@ -267,11 +267,11 @@ that CFO is within half a tone (78 kHz). Near the wrap the choice of the
 hypothesis already resolves the 16 tones, and the channel estimator still
 checks the integer CFO as before.
 
-``o_rssi_latch`` pulses when the second peak confirms, 22 cycles after the
+``o_rssi_latch`` pulses when the second peak confirms, 23 cycles after the
 live sample ``p + N + 255``, so the ingress buffer's last N samples then
 lie on the LTF. The solve pipe for the fine CFO starts when the energy
-window has seen its last label ``p + N + W - 1``, and ``o_sync`` follows 30
-cycles after that label leaves the metric pipe. ``o_busy`` is
+window has seen its last label ``p + N + W - 1``, 7 cycles after that label's
+metric, and ``o_sync`` follows 31 cycles later. ``o_busy`` is
 high from the detection to the verdict, and a detection that arrives while
 busy is ignored, so the arming logic should keep the detector disarmed
 meanwhile.
@@ -520,4 +520,13 @@ removed. With 128 samples a share of 1/32 instead of 1/16 sent some 16-tap
 2048-point channels 64 samples early, and 1/8 missed the review's early path
 on about one channel in six.
 
-Line coverage has not been measured since the reference was turned.
+``make synth SYN_TOP=ane_fine_timing`` gives 370,949 cells and 64,669
+registers for fine timing, with a setup slack of 215 ps at the slow corner
+and 19 ps by the synthesis estimate of the layout (its latest path is the
+quarter turn and four-input add of the second hypothesis). About three
+quarters of the cells are the four correlators, a fifth of them their first
+adder stage and a tenth their tap lines (6,144 register bits each). The
+256-sample reference costs about four times the cells of the 64-sample one
+(90,600 cells in the last synthesis before the reference was turned). The
+packet detector has not changed and was not synthesized again. Line coverage
+has not been measured since the reference was turned.
