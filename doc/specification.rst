@@ -432,12 +432,41 @@ Pilot tracking
 --------------
 
 The pilot tracker removes the prior, then takes the residual common phase
-and slope of each symbol from its own pilots and applies them to the same
-symbol's data tones. It finds the slope in two steps: the products of
-neighbouring pilots give a coarse slope that cannot wrap within the limits,
-and the products of pilots half the pilot grid apart refine it. Its
-variance is within 1.5 dB of a magnitude-weighted least-squares fit over
-the symbol's pilots.
+and slope of each HDR and DATA symbol from its own pilots and applies them
+to the same symbol's data tones. The active streams are stream 0 for HDR
+and streams ``0 .. n_ss - 1`` for DATA. For pilot ``p`` (tone ``k_p``,
+``P`` pilots, ``h = P/2``) let ``x[s][p]`` be the equalized pilot of stream
+``s``, ``c[s][p]`` its known value from the air interface page and
+``g[s][p]`` its SINR from the weight bank (the value the demapper gets).
+The estimate of a symbol with offset ``t`` is, in this order:
+
+1. **Stream weights.** The streams are combined with weights in proportion
+   to their SINR, because the noise variance of an unbiased MMSE output is
+   ``1 / SINR``. Per pilot, ``E[p]`` is the largest ``floor(log2 g[s][p])``
+   over the active streams whose SINR is not zero (the mini-float's
+   exponent), and ``w[s][p] = g[s][p] 2^-E[p]``, so the strongest stream
+   has a weight in ``[1, 2)``. A stream whose SINR is zero, or whose
+   ``floor(log2 g[s][p])`` is more than 15 below ``E[p]``, has the weight
+   0, and a pilot whose active streams all have zero SINR is 0.
+2. **Combining.** ``z[p] = sum_s w[s][p] c[s][p] x[s][p]`` over the active
+   streams, derotated by the prior,
+   ``z'[p] = z[p] exp(-j 2 pi prior(k_p))`` with
+   ``prior(k) = phase0 + omega t + (ramp + eps t) k`` in turns (step 9 of
+   the channel estimator).
+3. **Coarse slope.** ``a = arg(sum z'[p] z'*[p - 1]) / 30`` radians per
+   tone, over ``p = 1 .. P - 1`` without ``p = h`` (the pair across DC).
+4. **Fine slope.** With the lag ``D = 30 h + 4`` tones (244, 484 and 964),
+   ``b = arg(sum z'[p + h] z'*[p])`` over ``p = 0 .. h - 1``, and the slope
+   is ``m = a + wrap(b - D a) / D``, where ``wrap`` brings an angle into
+   ``[-pi, pi)``.
+5. **Common phase.** ``phi = arg(sum z'[p] exp(-j m k_p))`` over every
+   pilot.
+6. **Correction.** Every active stream of data tone ``k`` is multiplied by
+   ``exp(-j (2 pi prior(k) + phi + m k))``. The pilots are not passed on.
+
+The design takes the angles with 14-iteration CORDICs (16-bit results),
+keeps phases to ``2^-40`` of a turn and rounds each weighted stream down to
+the Q8 grid before the streams are added.
 
 Fixed-point conventions
 -----------------------

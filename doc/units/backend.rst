@@ -74,13 +74,26 @@ The tracker measures the common phase and the sampling-offset slope of each
 symbol on its own pilots and removes them from the same symbol's data
 tones, with the running phase adder of *An FPGA 1Gbps Wireless Baseband MIMO
 Transceiver* (section IV, receiver architecture, pilot phase and
-feed-forward timing correction). We combine the streams, since both effects are common to all of
-them: each pilot is multiplied by its known sign ``L[k_p] (1 - 2 b7((u + s)
-mod 127))`` (``u = 0`` for HDR, ``dsym + 1`` for DATA) and the active
-streams are added. The sum is derotated by the estimator's prior for the
-symbol's offset ``t`` (``tag.offset``),
-``phase0 + omega t + (ramp + eps t) k``, computed once per symbol in a
-three-stage pipeline while the pilots wait.
+feed-forward timing correction). The steps are those of the
+specification's pilot-tracking section. We combine the streams, since both
+effects are common to all of them, and weight each by its SINR, because an
+unbiased MMSE output has the noise variance ``1 / SINR``. Without the
+weights, a stream that the channel cannot resolve (more streams than the
+channel's rank) brings large, noisy pilots that lead the common phase.
+
+Each pilot is multiplied by its known sign ``L[k_p] (1 - 2 b7((u + s) mod
+127))`` (``u = 0`` for HDR, ``dsym + 1`` for DATA) and weighted in three
+stages. The first multiplies each stream by its 12-bit SINR mantissa and
+finds the largest SINR exponent ``E`` over the active streams with a
+nonzero mantissa. The second shifts each product right by ``11 + E - e``
+(``e`` the stream's exponent), which rounds it down to the Q8 grid, and
+zeroes a stream with ``E - e > 15``, a zero mantissa or no activity. The
+strongest stream then carries a weight in ``[1, 2)``, and the sum of four
+such streams still fits the 19-bit pilot. The third adds the streams with
+their signs. The sum is derotated by the estimator's prior for the symbol's
+offset ``t`` (``tag.offset``), ``phase0 + omega t + (ramp + eps t) k``,
+computed once per symbol in a three-stage pipeline that runs alongside the
+weighting stages.
 
 The residual slope is found in two steps. The coarse slope is the angle of
 the summed products of neighbouring pilots (30 tones apart, the pair across
