@@ -143,9 +143,12 @@ def parse_sta_summary(path, check, corner):
             figures[match[1]] = match[2]
         elif match := re.match(rf"^{check}_(wns|tns) (-?[\d.]+)$", line):
             figures[match[1]] = float(match[2])
+        elif match := re.match(r"^max_(slew|capacitance)_violations (\d+)$", line):
+            figures[match[1]] = int(match[2])
         else:
             unparsed(path, number, line)
-    if figures.get("corner") != corner or "wns" not in figures or "tns" not in figures:
+    if (figures.get("corner") != corner
+            or not {"wns", "tns", "slew", "capacitance"} <= figures.keys()):
         raise ReportError(f"{path}: incomplete {check} summary at {corner}")
     return figures
 
@@ -226,6 +229,8 @@ def main():
           + (f", worst end in {unit_of(setup_end)} ({setup_end})" if setup_end else ""))
     print(f"hold, fast corner (FF)     WNS {hold['wns']:.1f} ps, TNS {hold['tns']:.1f} ps"
           + (f", worst end in {unit_of(hold_end)} ({hold_end})" if hold_end else ""))
+    print(f"pins over the slew limit   {setup['slew']} at SS, {hold['slew']} at FF")
+    print(f"pins over the load limit   {setup['capacitance']} at SS, {hold['capacitance']} at FF")
     print(f"synthesis self-check       {self_check}")
 
     if log["estimate_slack"] < 0:

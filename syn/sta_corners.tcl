@@ -39,6 +39,10 @@ puts $summary "corner $corner"
 puts $summary "top $::env(STA_TOP)"
 puts $summary [format "${check_name}_wns %.1f" [worst_slack -$check]]
 puts $summary [format "${check_name}_tns %.1f" [total_negative_slack -$check]]
+# Pins over the libraries' slew and load limits: synthesis leaves the buffer
+# trees of a large design to layout, whose repair fixes these
+puts $summary "max_slew_violations [sta::max_slew_violation_count]"
+puts $summary "max_capacitance_violations [sta::max_capacitance_violation_count]"
 close $summary
 
 sta::redirect_file_begin [file join $reports sta_${check_name}_${corner}.rpt]
