@@ -3,9 +3,15 @@ Accuracy budget
 
 The accuracy target compares the design's equalized-symbol EVM with the
 double-precision model at 40 dB SNR on 4x4 i.i.d. Rayleigh channels with 16
-taps, and allows 0.5 dB between them. We spend that margin on the fixed-point
-steps of the receiver. Each step is inserted into the model on its own, on the
-same channels and noise, and the change in EVM is its share of the budget.
+taps, and allows 0.5 dB between them. The double-precision model of that
+bound has ideal timing: its FFT windows start N/64 samples before the true
+first path, and everything else (CFO, estimation, weights, tracking) follows
+the specification. A timing rule that placed the windows badly would degrade
+the design and a model with the same rule alike, so the top-level tests hold
+the design to 0.5 dB of both models (see the top-level EVM below). We spend
+that margin on the fixed-point steps of the receiver. Each step is inserted
+into the model on its own, on the same channels and noise, and the change in
+EVM is its share of the budget.
 
 The model's numbers on this page come from
 
@@ -56,7 +62,7 @@ same channel and noise, never an absolute number.
      - 0.17
    * - Acquired timing and CFO instead of genie
      - -24.97
-     - 0.00
+     - 0.01
 
 At the bottom of the input range (-30 dBFS) the 12-bit input costs about
 1.0 dB against -15 dBFS in the double-precision model itself, and the fixed
@@ -201,7 +207,14 @@ formula above.
      - 1.2
      - none
 
-"None" means every path of every channel stayed inside the window. The
+"None" means every path of every channel stayed inside the window. Channels
+longer than the CP 1/16 limit are outside this budget. The study's last
+channel has Rayleigh paths of 0.3, 1 and 0.3 of the power at 0, 40 and 112
+samples at 512 points, within the CP 1/4 limit, and the leak is taken into a
+CP 1/4 PPDU. ``T0`` sat a median of 40 samples after the first path (at
+worst 112, where the middle path had faded), and 76 of the 80 channels
+leaked more than -30 dB (at worst -5.9 dB). That is a limit of the rule,
+listed on the known-issues page. The
 19-tap channel is the one that uses the late margin: its first taps each
 hold 1/19 of the power, and the rule leaves up to four of them ahead of
 ``T0`` when they fade.

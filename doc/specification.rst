@@ -203,10 +203,14 @@ labels, so ``T0`` can also sit a sample or two before the earliest path. On
 a channel whose paths all lie within ``W - 1`` samples of the first one, and
 whose first path clears ``c`` and holds more than 1/16 of the clipped
 energy, ``T0`` therefore lies between 2 samples before and 1 sample after
-the first path. On other channels only the energy shares above bound the
-late side. The backoff absorbs these errors together with the drift (see the
-operating limits above and the accuracy page). The verdict leaves fine timing after the label ``p + N + W -
-1`` has been seen, that is about W samples after the confirmation.
+the first path. On a channel longer than that, which CP 1/8 and CP 1/4
+allow, the window cannot hold every path, and a path more than ``W - 1``
+samples ahead of the window that holds the most energy is not followed
+whatever its share, so ``T0`` can then sit after strong early paths. The
+backoff absorbs these errors together with the drift (see the operating
+limits above and the accuracy page). The verdict leaves fine timing after
+the label ``p + N + W - 1`` has been seen, that is about W samples after
+the confirmation.
 
 A window is placed N/64 samples before the useful part of each field (see
 the air interface page), and it is never slipped. The tag's offset is the

@@ -32,8 +32,13 @@ which reads the old word of an address written in the same cycle, so one
 pointer serves both ports. The sums are exact integers and never drift.
 
 A vectoring CORDIC takes ``C >> 8`` and gives ``|C|`` and its angle. A sample
-qualifies when ``|C| * 2^16 >= THRESH * P``, so ``THRESH`` is the metric
-``|C| / P`` in Q16 (``0x8000`` is 0.5). On the STF the metric sits near
+qualifies when ``|C| * 2^16 >= THRESH * P`` and ``P >= 64 L``, so ``THRESH``
+is the metric ``|C| / P`` in Q16 (``0x8000`` is 0.5). The power floor is a
+mean power of 64 per sample (about -48 dBFS on one antenna, 18 dB below the
+lowest input level). Without it, the gaps between PPDUs at the lowest input
+level and high SNR quantize to nearly all zeros, where ``C`` and ``P`` are
+both zero and every sample qualified, so the detector fired in the gap and
+fine timing searched before the STF. On the STF the metric sits near
 ``SNR / (1 + SNR)``, and on noise it scatters around ``1 / sqrt(L * antennas)``.
 No sample qualifies until ``2L`` samples have passed since the last restart,
 because the sums are incomplete before that.
@@ -466,6 +471,10 @@ cases, and checks:
      - 80 MHz, 4
      - 19 equal taps at the CP 1/16 delay-spread limit, 40 dB, -400 kHz
      - ``T0`` 1 late, as the golden model
+   * - quiet80
+     - 80 MHz, 4
+     - two paths, 50 dB, +150 kHz, -30 dBFS, so the lead quantizes to zeros
+     - detection in the STF, ``T0`` exact
    * - disarmed80
      - 80 MHz, 4
      - one path, ``i_arm`` low
@@ -490,7 +499,7 @@ cases, and checks:
      - What it runs
      - Result
    * - ``make test-sync``
-     - all checks above on seeds 1, 2 and 3 (17 cases, 207 checks each),
+     - all checks above on seeds 1, 2 and 3 (18 cases, 221 checks each),
        then seed 3 again with each unit started from a random state
      - PASS
    * - ``make test-sync_earliest``

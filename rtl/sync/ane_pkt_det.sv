@@ -1,7 +1,8 @@
 // Packet detector. We correlate each live sample with the one N/16 samples
 // earlier, sum over the active antennas and keep running sums of that
 // correlation C and of the power P over the last N/16 samples. A sample
-// qualifies when |C| >= thr * P, and a run of qualifying samples longer than
+// qualifies when |C| >= thr * P and P lies above a floor far below the
+// lowest input level, and a run of qualifying samples longer than
 // the plateau setting reports a detection with the coarse CFO taken from the
 // angle of C on the detecting sample. The end of the detecting run is reported
 // as well, because fine timing uses it to skip the guard before the LTF.
@@ -26,6 +27,8 @@ module ane_pkt_det
   localparam int unsigned LAG_MAX = FFT_N_MAX >> LAG_LOG2;
   localparam int unsigned LOG2_W = 4;
   localparam int unsigned PLATEAU_LOG2 = 7;
+  localparam int unsigned POWER_FLOOR_LOG2 = 6;
+  localparam int unsigned LAG_LOG2_DROP = 4;
   localparam int unsigned CFO_SHIFT_W = 5;
   localparam int unsigned CFO_SHIFT_BASE = NCO_W - ANGLE_W + LAG_LOG2;
   localparam int unsigned CMUL_LAT = 2;
@@ -361,6 +364,8 @@ module ane_pkt_det
   logic [SCNT_W-1:0] cmp_cnt_r;
   logic signed [ANGLE_W-1:0] cmp_angle_r;
   logic [THRESH_W-1:0] thresh_r;
+  logic [ACC_P_W-1:0] power_floor_r;
+  logic cmp_power_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || restart) begin
@@ -370,6 +375,14 @@ module ane_pkt_det
       cmp_valid_r <= mag_valid;
       cmp_ready_r <= mag_valid && side_ready;
     end
+  end
+
+  // Power floor, a mean of 64 per sample over the N/16 samples. Near-silent input (the
+  // gaps between PPDUs at the lowest input level quantize to almost all zeros) would
+  // otherwise qualify with C and P both at or near zero.
+  always_ff @(posedge i_clk) begin
+    power_floor_r <= ACC_P_W'(1) << (POWER_FLOOR_LOG2 + log2_n - LAG_LOG2_DROP);
+    cmp_power_r <= side_p >= power_floor_r;
   end
 
   always_ff @(posedge i_clk) begin
@@ -392,7 +405,7 @@ module ane_pkt_det
       above_r <= 1'b0;
     end else begin
       above_valid_r <= cmp_valid_r;
-      above_r <= cmp_valid_r && cmp_ready_r && cmp_lhs_r >= LHS_W'(cmp_rhs_r);
+      above_r <= cmp_valid_r && cmp_ready_r && cmp_power_r && cmp_lhs_r >= LHS_W'(cmp_rhs_r);
     end
   end
 

@@ -33,6 +33,7 @@ CASES = [
     ("restart160", 1, 0x9, 20.0, 800e3, [(0, 1.0), (2, 0.3)], -18.0, 0xFFFFFE00, "ppdu", 1),
     ("review320", 2, 0xF, 40.0, 300e3, [(0, 0.577), (60, 1.0)], -15.0, 31337, "ppdu", 1),
     ("limit80", 0, 0xF, 40.0, -400e3, [(k, 1.0) for k in range(19)], -15.0, 2024, "ppdu", 1),
+    ("quiet80", 0, 0xF, 50.0, 150e3, [(0, 1.0), (3, 0.5)], -30.0, 777, "ppdu", 1),
 ]
 
 # Cases restarted within the STF, this many STF periods after its start. Every sample

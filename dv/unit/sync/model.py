@@ -9,6 +9,8 @@ PHASE_BITS = 8
 TURN_BITS = 14
 SAFE_TONES = 7
 RUN_MARGIN_32 = 3
+# Detector power floor, mean power per sample over the lag
+POWER_FLOOR = 64
 # Energy window in labels (the delay-spread limit of CP 1/16 plus one), scale and clip of the rule
 ENERGY_WINDOW = {0: 19, 1: 37, 2: 74}
 SCALE_BITS = 16
@@ -169,6 +171,7 @@ def detector(samples, mask, bw, thresh, plateau):
     plateau_samples = plateau << (log2_n - 7)
     above = np.arange(len(samples)) >= 2 * lag - 1
     above &= np.abs(corr_sum) * 65536 >= thresh * power_sum
+    above &= power_sum >= POWER_FLOOR * lag
     run = 0
     for n in range(len(samples)):
         if not above[n]:

@@ -6,19 +6,22 @@ import numpy as np
 
 import model
 
-# name, bandwidth, tap delays, tap powers, fading ("rayleigh" or "phase"), CFO near the wrap
+# name, bandwidth, tap delays, tap powers, fading ("rayleigh" or "phase"), CFO near the wrap,
+# data CP as a fraction of N
+EXPONENTIAL16 = list(10 ** (-np.arange(16) / 10))
 SCENARIOS = [
-    ("two_path_2048", 2, [0, 60], [1 / 3, 1.0], "phase", False),
-    ("uniform19_512", 0, list(range(19)), [1.0] * 19, "rayleigh", False),
-    ("rayleigh16_512", 0, list(range(16)), list(10 ** (-np.arange(16) / 10)), "rayleigh", False),
-    ("rayleigh16_1024", 1, list(range(16)), list(10 ** (-np.arange(16) / 10)), "rayleigh", False),
-    ("rayleigh16_2048", 2, list(range(16)), list(10 ** (-np.arange(16) / 10)), "rayleigh", False),
-    ("flat_2048", 2, [0], [1.0], "rayleigh", False),
-    ("wrap_flat_512", 0, [0], [1.0], "rayleigh", True),
-    ("wrap_rayleigh16_2048", 2, list(range(16)), list(10 ** (-np.arange(16) / 10)), "rayleigh", True),
+    ("two_path_2048", 2, [0, 60], [1 / 3, 1.0], "phase", False, 16),
+    ("uniform19_512", 0, list(range(19)), [1.0] * 19, "rayleigh", False, 16),
+    ("rayleigh16_512", 0, list(range(16)), EXPONENTIAL16, "rayleigh", False, 16),
+    ("rayleigh16_1024", 1, list(range(16)), EXPONENTIAL16, "rayleigh", False, 16),
+    ("rayleigh16_2048", 2, list(range(16)), EXPONENTIAL16, "rayleigh", False, 16),
+    ("flat_2048", 2, [0], [1.0], "rayleigh", False, 16),
+    ("wrap_flat_512", 0, [0], [1.0], "rayleigh", True, 16),
+    ("wrap_rayleigh16_2048", 2, list(range(16)), EXPONENTIAL16, "rayleigh", True, 16),
+    ("three_path_cp4_512", 0, [0, 40, 112], [0.3, 1.0, 0.3], "rayleigh", False, 4),
 ]
 SNRS = (30.0, 40.0)
-DRIFT_CP16 = {0: 6, 1: 12, 2: 23}
+DRIFT = {(0, 16): 6, (1, 16): 12, (2, 16): 23, (0, 4): 7, (1, 4): 14, (2, 4): 27}
 SINC_HALF = 8
 
 
@@ -56,14 +59,15 @@ def receive(bw, delays, powers, fading, cfo_tones, snr_db, rng):
     return np.clip(samples.real, -2048, 2047) + 1j * np.clip(samples.imag, -2048, 2047), t0 + frac
 
 
-def interference_db(t0, paths, powers, bw):
-    """Leak of the paths outside the CP 1/16 window at the worse end of the drift, 2 rho delta / N."""
+def interference_db(t0, paths, powers, bw, cp_fraction):
+    """Leak of the paths outside the data CP window at the worse end of the drift, 2 rho delta / N."""
     n_fft = model.MODES[bw][0]
     backoff = n_fft // 64
-    cp = n_fft // 16
+    cp = n_fft // cp_fraction
     share = np.asarray(powers) / np.sum(powers)
     worst = 0.0
-    for drift in (0, DRIFT_CP16[bw], -DRIFT_CP16[bw]):
+    drift_max = DRIFT[(bw, cp_fraction)]
+    for drift in (0, drift_max, -drift_max):
         tau = np.asarray(paths) - t0 - drift
         leak = np.maximum(0, -backoff - tau) + np.maximum(0, tau - (cp - backoff))
         worst = max(worst, float(np.sum(share * np.minimum(2 * leak / n_fft, 1))))
@@ -71,7 +75,7 @@ def interference_db(t0, paths, powers, bw):
 
 
 def trial(scenario, snr_db, rng):
-    _, bw, delays, powers, fading, wrap = scenario
+    _, bw, delays, powers, fading, wrap, cp_fraction = scenario
     n_fft = model.MODES[bw][0]
     if wrap:
         coarse_tones = 7.9 * rng.choice([-1, 1])
@@ -87,7 +91,7 @@ def trial(scenario, snr_db, rng):
     peak = first + int(np.argmax(metric[first:first + n_fft // 2]))
     found = model.energy_t0(metric, peak, bw)
     paths = [t0 + d for d in delays]
-    return found - (t0 + delays[0]), interference_db(found, paths, powers, bw)
+    return found - (t0 + delays[0]), interference_db(found, paths, powers, bw, cp_fraction)
 
 
 def main():
