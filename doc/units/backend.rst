@@ -231,17 +231,25 @@ Verification
        each read's bank and tone.
      - pass, 2378 tones, 14268 checks, exact
    * - ``make test-tracker``
-     - Six PPDUs at 512, 1024 and 2048 points, 1 to 4 streams, BPSK to
+     - Eight PPDUs at 512, 1024 and 2048 points, 1 to 4 streams, BPSK to
        4096-QAM, HDR and DATA symbols with a random prior, residual phase
-       (+-pi) and residual slope (up to two samples of timing), noise at
-       38 dB and random gaps. The NumPy model runs the same algorithm in
-       floating point, and every corrected tone must lie within
-       8 + 0.008 ``|x|`` of it.
-     - pass, 19024 tones, largest error 6.6 LSB
+       (+-pi) and residual slope (up to two samples of timing), and random
+       gaps. Six PPDUs have every stream near 38 dB. Two have unequal
+       streams (36, -3, 12 and -13 dB, and -2, 39, -1 dB), as past the
+       channel's rank, with a stream more than 15 octaves below the best and
+       three pilots of zero SINR per symbol. Every tone's SINR lies within
+       3 dB of its stream's level and matches its noise. The NumPy model
+       follows the specification's pilot-tracking steps in floating point,
+       and every corrected tone must lie within 8 + 0.008 ``|x|`` of it.
+       It takes about 8 seconds.
+     - pass, 24592 tones, largest error 7.6 LSB
 
-The tracker's model in ``dv/unit/tracker/gen.py`` follows the same two-step
-slope in floating point. Its estimate lies within 0.011 rad of the applied
-residual phase and slope at the band edge on every symbol of the test.
+The tracker's model in ``dv/unit/tracker/gen.py`` follows the same steps in
+floating point. Its estimate lies within 0.032 rad of the applied residual
+phase and slope at the band edge on every symbol of the test. With equal
+stream weights the same model is up to 0.50 rad off on the two PPDUs of
+unequal streams, and a copy of the tracker without the weights fails the
+test on 13566 of 122960 checks.
 
 Equalized-symbol EVM
 --------------------

@@ -1,7 +1,8 @@
 // Pilot tracker: common phase and sampling-offset slope of each symbol from
 // its own equalized pilots, applied to the same symbol's data tones. Pilots
-// are combined over the streams, derotated by the estimator's prior for the
-// symbol's offset and handed to the residual estimator. Data tones wait in a
+// are combined over the streams with weights in proportion to each stream's
+// SINR, derotated by the estimator's prior for the symbol's offset and handed
+// to the residual estimator. Data tones wait in a
 // delay line long enough for the estimate, then a running phase adder and
 // one rotation per stream remove phase(k) = phase + slope * k.
 module ane_pilot_track
@@ -24,7 +25,13 @@ module ane_pilot_track
   localparam int unsigned CORDIC_ITER = 14;
   localparam int unsigned CORDIC_LATENCY = CORDIC_ITER + 3;
   localparam int unsigned PILOT_MAX = 64;
-  localparam int unsigned SETUP_DELAY = 3;
+  localparam int unsigned SETUP_DELAY = 1;
+  localparam int unsigned PRODUCT_W = SIG_W + MAN_W + 1;
+  localparam int unsigned WEIGHTED_W = SIG_W + 1;
+  localparam int unsigned GAP_W = EXP_W + 1;
+  localparam int unsigned SHIFT_W = 5;
+  // Streams further below the strongest than this many octaves are left out
+  localparam int unsigned GAP_MAX = 15;
   localparam int unsigned ANGLE_TO_PHASE = PHASE_W - ANGLE_W;
   localparam int unsigned DELAY_DEPTH = 256;
   localparam int unsigned DELAY_AW = $clog2(DELAY_DEPTH);
@@ -249,6 +256,76 @@ module ane_pilot_track
       .o_angle(pilot_start)
   );
 
+  // Stream weights: SINR mantissa products and the largest exponent
+  logic signed [PRODUCT_W-1:0] product_re_r[N_SS_MAX];
+  logic signed [PRODUCT_W-1:0] product_im_r[N_SS_MAX];
+  logic [SHIFT_W-1:0] weight_shift_r[N_SS_MAX];
+  logic [N_SS_MAX-1:0] weight_used_r;
+  logic [N_SS_MAX-1:0] weight_negate_r;
+  logic weight_valid_r;
+  logic weight_first_r;
+  logic [PILOT_IDX_W-1:0] weight_pidx_r;
+  logic [N_SS_MAX-1:0] stream_used;
+  logic [GAP_W-1:0] stream_gap[N_SS_MAX];
+
+  always_comb begin
+    logic signed [EXP_W-1:0] top_exp;
+    logic any;
+    top_exp = '0;
+    any = 1'b0;
+    for (int s = 0; s < N_SS_MAX; s++) begin
+      if (active_r[s] && eq_r.sinr[s].man != '0 && (!any || eq_r.sinr[s].exp > top_exp)) begin
+        top_exp = eq_r.sinr[s].exp;
+        any = 1'b1;
+      end
+    end
+    for (int s = 0; s < N_SS_MAX; s++) begin
+      stream_gap[s] = GAP_W'($signed({top_exp[EXP_W-1], top_exp}) -
+                             $signed({eq_r.sinr[s].exp[EXP_W-1], eq_r.sinr[s].exp}));
+      stream_used[s] = active_r[s] && eq_r.sinr[s].man != '0 && stream_gap[s] <= GAP_W'(GAP_MAX);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int s = 0; s < N_SS_MAX; s++) begin
+      product_re_r[s]   <= eq_r.x[s].re * $signed({1'b0, eq_r.sinr[s].man});
+      product_im_r[s]   <= eq_r.x[s].im * $signed({1'b0, eq_r.sinr[s].man});
+      weight_shift_r[s] <= SHIFT_W'(MAN_W - 1) + SHIFT_W'(stream_gap[s]);
+    end
+    weight_used_r   <= stream_used;
+    weight_negate_r <= negate_r;
+    weight_first_r  <= eq_r.first;
+    weight_pidx_r   <= eq_r.pidx;
+  end
+
+  // Weighted streams, rounded down to the Q8 grid
+  logic signed [WEIGHTED_W-1:0] weighted_re_r[N_SS_MAX];
+  logic signed [WEIGHTED_W-1:0] weighted_im_r[N_SS_MAX];
+  logic [N_SS_MAX-1:0] weighted_negate_r;
+  logic weighted_valid_r;
+  logic weighted_first_r;
+  logic [PILOT_IDX_W-1:0] weighted_pidx_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int s = 0; s < N_SS_MAX; s++) begin
+      weighted_re_r[s] <= weight_used_r[s] ? WEIGHTED_W'(product_re_r[s] >>> weight_shift_r[s]) : '0;
+      weighted_im_r[s] <= weight_used_r[s] ? WEIGHTED_W'(product_im_r[s] >>> weight_shift_r[s]) : '0;
+    end
+    weighted_negate_r <= weight_negate_r;
+    weighted_first_r  <= weight_first_r;
+    weighted_pidx_r   <= weight_pidx_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      weight_valid_r   <= 1'b0;
+      weighted_valid_r <= 1'b0;
+    end else begin
+      weight_valid_r   <= keep_r && eq_r.pilot;
+      weighted_valid_r <= weight_valid_r;
+    end
+  end
+
   // Pilot combining over the streams
   logic signed [Z_W-1:0] combined_re_r;
   logic signed [Z_W-1:0] combined_im_r;
@@ -262,22 +339,20 @@ module ane_pilot_track
     sum_re = '0;
     sum_im = '0;
     for (int s = 0; s < N_SS_MAX; s++) begin
-      if (active_r[s]) begin
-        sum_re = negate_r[s] ? sum_re - Z_W'(eq_r.x[s].re) : sum_re + Z_W'(eq_r.x[s].re);
-        sum_im = negate_r[s] ? sum_im - Z_W'(eq_r.x[s].im) : sum_im + Z_W'(eq_r.x[s].im);
-      end
+      sum_re = weighted_negate_r[s] ? sum_re - Z_W'(weighted_re_r[s]) : sum_re + Z_W'(weighted_re_r[s]);
+      sum_im = weighted_negate_r[s] ? sum_im - Z_W'(weighted_im_r[s]) : sum_im + Z_W'(weighted_im_r[s]);
     end
     combined_re_r <= sum_re;
     combined_im_r <= sum_im;
-    combined_first_r <= eq_r.first;
-    combined_pidx_r <= eq_r.pidx;
+    combined_first_r <= weighted_first_r;
+    combined_pidx_r <= weighted_pidx_r;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       combined_valid_r <= 1'b0;
     end else begin
-      combined_valid_r <= keep_r && eq_r.pilot;
+      combined_valid_r <= weighted_valid_r;
     end
   end
 
@@ -307,7 +382,7 @@ module ane_pilot_track
       waiting_valid_r <= '0;
       pilot_valid_r   <= 1'b0;
     end else begin
-      waiting_valid_r <= {waiting_valid_r[SETUP_DELAY-2:0], combined_valid_r};
+      waiting_valid_r <= SETUP_DELAY'({waiting_valid_r, combined_valid_r});
       pilot_valid_r   <= waiting_valid_r[SETUP_DELAY-1];
     end
   end
@@ -417,7 +492,7 @@ module ane_pilot_track
   data_t data_in;
   data_t data_out;
   logic [DELAY_AW-1:0] write_addr_r;
-  logic [DELAY_AW-1:0] read_addr;
+  logic [DELAY_AW-1:0] read_addr_r;
   logic primed_r;
   logic primed_d_r;
 
@@ -431,16 +506,18 @@ module ane_pilot_track
     data_in.tag = eq_r.tag;
   end
 
-  assign read_addr = write_addr_r - DELAY_AW'(DATA_DELAY - 1);
-
   // The RAM holds no valid data until it has been written once around the delay
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       write_addr_r <= '0;
+      // The read pointer trails by DATA_DELAY - 1 from its own flop, so no
+      // subtractor drives the RAM's address fanout
+      read_addr_r <= -DELAY_AW'(DATA_DELAY - 1);
       primed_r <= 1'b0;
       primed_d_r <= 1'b0;
     end else begin
       write_addr_r <= write_addr_r + 1'b1;
+      read_addr_r  <= read_addr_r + 1'b1;
       if (write_addr_r == DELAY_AW'(DATA_DELAY - 1)) begin
         primed_r <= 1'b1;
       end
@@ -457,7 +534,7 @@ module ane_pilot_track
       .i_wr_addr(write_addr_r),
       .i_wr_data(data_in),
       .i_rd_en  (i_rst_n),
-      .i_rd_addr(read_addr),
+      .i_rd_addr(read_addr_r),
       .o_rd_data(data_out)
   );
 
@@ -570,6 +647,10 @@ module ane_pilot_track
   a_tone_steps :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     data_valid && !data_out.first |-> data_out.tone - prev_tone_r inside {1, 2, 4});
+
+  a_read_trails_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    read_addr_r == write_addr_r - DELAY_AW'(DATA_DELAY - 1));
 
   a_first_data_tone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Pilot tracker vectors: equalized symbols with a prior, a residual phase and
-slope, and a NumPy model of the tracker for the expected corrected tones."""
+slope, per-stream SINR, and a NumPy model of the specification's pilot-tracking
+steps for the expected corrected tones."""
 import argparse
 from pathlib import Path
 
@@ -49,11 +50,44 @@ def prior_phase(prior, offset, tones):
     return ((intercept + slope * np.asarray(tones, dtype=object)) % 2 ** 40).astype(float) / 2 ** 40
 
 
-def track_model(pilot_x, pilots, ltf, u, n_active, prior, offset, data_tones, data_x):
-    """Tracker reference: combine, derotate by the prior, coarse slope from neighbours, fine slope
-    from pilots half the grid apart, phase from the sum."""
+def to_mfloat(value):
+    """SINR mini-float (mantissa, exponent), value = man * 2^(exp - 11), zero as (0, -32)."""
+    if value <= 0:
+        return 0, -32
+    exp = int(np.floor(np.log2(value)))
+    man = int(round(value * 2.0 ** (11 - exp)))
+    if man == 4096:
+        man, exp = 2048, exp + 1
+    if exp < -32:
+        return 0, -32
+    return man, min(exp, 31)
+
+
+def weighted_pilots(pilot_x, sinr, n_active):
+    """Stream weights g 2^-E per pilot, E the largest SINR exponent, each weighted stream rounded
+    down to the Q8 grid; zero SINR or more than 15 octaves below E leaves a stream out."""
+    out = np.zeros(pilot_x.shape, dtype=complex)
+    for p in range(pilot_x.shape[0]):
+        used = [s for s in range(n_active) if sinr[p][s][0] != 0]
+        if not used:
+            continue
+        top = max(sinr[p][s][1] for s in used)
+        for s in used:
+            man, exp = sinr[p][s]
+            if top - exp > 15:
+                continue
+            scale = 2.0 ** (11 + top - exp)
+            out[p, s] = complex(np.floor(pilot_x[p, s].real * man / scale),
+                                np.floor(pilot_x[p, s].imag * man / scale))
+    return out
+
+
+def track_model(pilot_x, sinr, pilots, ltf, u, n_active, prior, offset, data_tones, data_x):
+    """Tracker reference: SINR-weighted combining, derotation by the prior, coarse slope from
+    neighbours, fine slope from pilots half the grid apart, phase from the sum."""
     signs = np.array([[ltf[k] * (1 - 2 * S7[(u + s) % 127]) for s in range(4)] for k in pilots])
-    z = (pilot_x[:, :n_active] * signs[:, :n_active]).sum(axis=1)
+    weighted = weighted_pilots(pilot_x, sinr, n_active)
+    z = (weighted[:, :n_active] * signs[:, :n_active]).sum(axis=1)
     z = z * np.exp(-2j * np.pi * prior_phase(prior, offset, pilots))
     mid = len(pilots) // 2
     pairs = [p for p in range(1, len(pilots)) if p != mid]
@@ -78,8 +112,14 @@ def main():
     stimulus, expected, priors = [], [], []
     worst = 0.0
     ppdu = 0
-    plan = [(0, 2, 1, 3), (0, 6, 4, 3), (1, 4, 2, 2), (2, 6, 4, 2), (2, 1, 3, 2), (0, 3, 1, 2)]
-    for bw, mod, n_ss, n_sym in plan:
+    even = [38.0] * 4
+    # Unequal streams: one column the channel resolves and others it cannot, as past its rank,
+    # one stream more than 15 octaves below the best and some pilots with zero SINR
+    plan = [(0, 2, 1, 3, even), (0, 6, 4, 3, even), (1, 4, 2, 2, even), (2, 6, 4, 2, even),
+            (2, 1, 3, 2, even), (0, 3, 1, 2, even), (1, 2, 4, 3, [36.0, -3.0, 12.0, -13.0]),
+            (0, 1, 3, 3, [-2.0, 39.0, -1.0, 0.0])]
+    unweighted_worst = 0.0
+    for bw, mod, n_ss, n_sym, snr_db in plan:
         pilots, data, ltf = tone_plan(bw)
         n = FFT_SIZE[bw]
         prior = (int(rng.integers(0, 2 ** 16)), int(rng.integers(-2 ** 22, 2 ** 22)),
@@ -109,15 +149,30 @@ def main():
                     x[t, s] = value
             theta = (2 * np.pi * prior_phase(prior, offset, tones) + residual_phase
                      + residual_slope * np.array(tones))
-            noise = grid * 10 ** (-38 / 20) / np.sqrt(2)
+            # Per-tone SINR within 3 dB of the stream's level, with noise to match
+            levels = even if kind == KIND_HDR else snr_db
+            snr = np.array(levels)[None, :] + rng.uniform(-3.0, 3.0, (len(tones), 4))
+            noise = grid * 10 ** (-snr / 20) / np.sqrt(2)
             rx = x * np.exp(1j * theta)[:, None]
-            rx[:, :active] += noise * (rng.standard_normal((len(tones), active))
-                                       + 1j * rng.standard_normal((len(tones), active)))
+            rx[:, :active] += noise[:, :active] * (rng.standard_normal((len(tones), active))
+                                                   + 1j * rng.standard_normal((len(tones), active)))
             rx = np.clip(np.round(rx.real), -32768, 32767) + 1j * np.clip(np.round(rx.imag), -32768, 32767)
-            corrected, phase, slope = track_model(rx[:len(pilots)], pilots, ltf, u, active, prior,
-                                                  offset, data, rx[len(pilots):])
+            sinr = [[to_mfloat(10 ** (snr[t, s] / 10)) for s in range(4)] for t in range(len(tones))]
+            if levels is not even:
+                for t in rng.choice(len(pilots), 3, replace=False):
+                    sinr[t][0] = to_mfloat(0.0)
+            corrected, phase, slope = track_model(rx[:len(pilots)], sinr, pilots, ltf, u, active,
+                                                  prior, offset, data, rx[len(pilots):])
             worst = max(worst, abs(np.angle(np.exp(1j * (phase - residual_phase)))),
                         abs(slope - residual_slope) * K_MAX[bw])
+            if levels is not even:
+                flat = [[(2048, 0)] * 4 for _ in pilots]
+                _, phase_flat, slope_flat = track_model(rx[:len(pilots)], flat, pilots, ltf, u,
+                                                        active, prior, offset, data,
+                                                        rx[len(pilots):])
+                unweighted_worst = max(unweighted_worst,
+                                       abs(np.angle(np.exp(1j * (phase_flat - residual_phase)))),
+                                       abs(slope_flat - residual_slope) * K_MAX[bw])
             for t, k in enumerate(tones):
                 is_pilot = t < len(pilots)
                 gap = int(rng.integers(1, 4)) if rng.random() < 0.1 else 0
@@ -125,19 +180,22 @@ def main():
                           int(t == 0), int(t == len(tones) - 1), offset, n_ss - 1]
                 for s in range(4):
                     fields += [int(rx[t, s].real), int(rx[t, s].imag)]
-                fields += [2048 + s for s in range(4)]
+                for s in range(4):
+                    fields += list(sinr[t][s])
                 stimulus.append(" ".join(str(v) for v in fields))
             for t, k in enumerate(data):
-                values = []
+                values = [v for s in range(4) for v in sinr[len(pilots) + t][s]]
                 for s in range(4):
                     values += [corrected[t, s].real, corrected[t, s].imag]
                 expected.append(f"{ppdu} {kind} {dsym} {k} {int(t == 0)} {int(t == len(data) - 1)} "
-                                + " ".join(f"{v:.3f}" for v in values))
+                                + " ".join(str(v) for v in values[:8]) + " "
+                                + " ".join(f"{v:.3f}" for v in values[8:]))
         ppdu += 1
     (out / "stimulus.txt").write_text("\n".join(stimulus) + "\n")
     (out / "expected.txt").write_text("\n".join(expected) + "\n")
     (out / "priors.txt").write_text("\n".join(priors) + "\n")
-    print(f"{len(stimulus)} tones in, {len(expected)} out; model estimate error up to {worst:.4f} rad")
+    print(f"{len(stimulus)} tones in, {len(expected)} out; model estimate error up to {worst:.4f} rad"
+          f" ({unweighted_worst:.4f} rad with equal stream weights on the unequal-SINR PPDUs)")
     if worst > 0.1:
         raise SystemExit("model estimate far from the applied residual")
 

@@ -1,5 +1,6 @@
-// Pilot tracker testbench: synthetic equalized symbols with a prior and a
-// residual phase and slope, corrected tones checked against the NumPy model
+// Pilot tracker testbench: synthetic equalized symbols with a prior, a
+// residual phase and slope and per-stream SINR, corrected tones checked
+// against the NumPy model
 module tb_ane_pilot_track;
   import ane_pkg::*;
 
@@ -45,7 +46,7 @@ module tb_ane_pilot_track;
     string dir;
     int fd, prior_fd;
     int gap, bw, kind, ppdu, dsym, tone, pilot, pidx, first, last, offset, n_ss_m1;
-    int re, im, man;
+    int re, im, man, exponent;
     int prior_ppdu, phase0, omega, ramp, eps;
     int current_ppdu;
     if (!$value$plusargs("VEC_DIR=%s", dir)) $fatal(1, "VEC_DIR not given");
@@ -86,9 +87,9 @@ module tb_ane_pilot_track;
         next.x[s].im = SIG_W'(im);
       end
       for (int s = 0; s < N_SS_MAX; s++) begin
-        void'($fscanf(fd, "%d", man));
+        void'($fscanf(fd, "%d %d", man, exponent));
         next.sinr[s].man = MAN_W'(man);
-        next.sinr[s].exp = EXP_W'(s);
+        next.sinr[s].exp = EXP_W'(exponent);
       end
       if (ppdu != current_ppdu) begin
         eq_in.valid <= 1'b0;
@@ -138,11 +139,14 @@ module tb_ane_pilot_track;
   always @(posedge clk) begin
     if (rst_n && eq_out.valid) begin
       int ppdu, kind, dsym, tone, first, last;
+      int man[N_SS_MAX];
+      int exponent[N_SS_MAX];
       real x[2*N_SS_MAX];
       received++;
       if ($fscanf(expected_fd, "%d %d %d %d %d %d", ppdu, kind, dsym, tone, first, last) != 6) begin
         fail("more output tones than expected");
       end else begin
+        for (int s = 0; s < N_SS_MAX; s++) void'($fscanf(expected_fd, "%d %d", man[s], exponent[s]));
         for (int i = 0; i < 2 * N_SS_MAX; i++) void'($fscanf(expected_fd, "%f", x[i]));
         checks++;
         if (int'(eq_out.tag.ppdu) != ppdu || int'(eq_out.tag.kind) != kind
@@ -181,7 +185,8 @@ module tb_ane_pilot_track;
                  x[2*s],
                  x[2*s+1]
                  ));
-          if (eq_out.sinr[s].man != MAN_W'(2048 + s)) fail("SINR not passed on");
+          if (eq_out.sinr[s].man != MAN_W'(man[s]) || eq_out.sinr[s].exp != EXP_W'(exponent[s]))
+            fail("SINR not passed on");
         end
       end
     end
