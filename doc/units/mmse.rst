@@ -184,16 +184,22 @@ largest entry), each against a bound per class. The inputs are scaled to
 24 bits as the Gram unit does. The classes, their bounds and the measured
 residuals are on the accuracy page, and every class passes.
 
-``make test-mmse`` runs the four modules together on four PPDUs (480 tones
-each): 4 streams of 4096-QAM at 40 dB with an amplitude of 2000 LSB, 2
-streams of 16-QAM near full scale at 30 dB, 3 streams of QPSK with ``H`` of a
-few LSB at 25 dB, and 1 stream of BPSK at 20 dB. Every seventh tone of the
-4-stream PPDU has a dead antenna and every eleventh tone of the multi-stream
-PPDUs has two equal columns. Each PPDU runs a header pass and a MIMO pass,
-and after each pass the testbench waits for the flag and reads every tone
-back. After the third PPDU has written bank 0, bank 1 is read again and must
-still hold the second PPDU's weights. The model is a double-precision MMSE
-written from the specification.
+``make test-mmse`` runs the four modules together on five PPDUs. The first
+four have the 480 tones of 512 points: 4 streams of 4096-QAM at 40 dB with an
+amplitude of 2000 LSB, 2 streams of 16-QAM near full scale at 30 dB, 3
+streams of QPSK with ``H`` of a few LSB at 25 dB, and 1 stream of BPSK at
+20 dB. The fifth fills bank 0 with the 1920 tones of 2048 points (4 streams
+of 256-QAM at 35 dB, amplitude 3000 LSB). Every seventh tone of the 4-stream
+PPDUs has a dead antenna and every eleventh tone of the multi-stream PPDUs
+has two equal columns. Each PPDU runs a header pass and a MIMO pass, and
+after each pass the testbench waits for the flag and reads every tone back,
+the 2048-point bank in a stride of 7 tones so that the reads do not follow
+the write order. After the third PPDU has written bank 0, and again after
+the fifth has, bank 1 is read again and must still hold the weights of the
+PPDU before. The model is a double-precision MMSE written from the
+specification. A copy of the store whose positive tones wrap at 1024
+addresses passes the 512-point PPDUs and fails the 2048-point one (28 dB of
+EVM loss).
 
 .. list-table::
    :header-rows: 1
@@ -207,7 +213,7 @@ written from the specification.
      - 2^-8
      - 4.1e-5
      - 2^-7
-     - 7.8e-4
+     - 8.1e-4
    * - MIMO pass, i.i.d.
      - 2^-8
      - 1.5e-3
@@ -223,14 +229,12 @@ The equalized-symbol EVM on the i.i.d. tones (design weights against the
 model's weights, same received vectors) was at most 0.002 dB worse than the
 model in every pass, against the 0.5 dB budget. The test also checks the
 pass flags, the report pulse and its mean SINR (within 2^-6), and that rows
-of unused streams are zero. Both tests pass on the simulator in about two
-seconds each.
+of unused streams are zero. ``make test-inverter`` passes on the simulator
+in about two seconds and ``make test-mmse`` in about 17 seconds.
 
 Known limits
 ------------
 
-* The tests use the 80 MHz tone range. The 1920-tone address map is checked
-  by the range assertions only.
 * A read of a bank in the same cycle as a write to it returns stale data,
   and the assertion flags it.
 * The slang run with every warning enabled still reports sign-comparison

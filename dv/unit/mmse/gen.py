@@ -5,16 +5,19 @@ from pathlib import Path
 import numpy as np
 
 MAN_W = 12
-TONES = [k for k in range(-241, 242) if abs(k) >= 2]
+TONES = {512: [k for k in range(-241, 242) if abs(k) >= 2],
+         2048: [k for k in range(-961, 962) if abs(k) >= 2]}
 GRID = {0: 1.0, 1: 2.0, 2: 10.0, 3: 42.0, 4: 170.0, 5: 682.0, 6: 2730.0}
 BITS = {0: 1, 1: 2, 2: 4, 3: 6, 4: 8, 5: 10, 6: 12}
 
-# PPDU number, streams, modulation code, channel amplitude in LSB, SNR in dB
+# PPDU number, streams, modulation code, channel amplitude in LSB, SNR in dB, FFT size.
+# The last PPDU fills a bank with all 1920 tones of 2048 points.
 PPDUS = [
-    (0, 4, 6, 2000.0, 40.0),
-    (1, 2, 2, 16000.0, 30.0),
-    (2, 3, 1, 6.0, 25.0),
-    (3, 1, 0, 500.0, 20.0),
+    (0, 4, 6, 2000.0, 40.0, 512),
+    (1, 2, 2, 16000.0, 30.0, 512),
+    (2, 3, 1, 6.0, 25.0, 512),
+    (3, 1, 0, 500.0, 20.0, 512),
+    (4, 4, 4, 3000.0, 35.0, 2048),
 ]
 
 
@@ -62,15 +65,16 @@ def main():
     recs = []
     golds = []
     rpts = []
-    for ppdu, n_ss, modulation, amp, snr_db in PPDUS:
+    for ppdu, n_ss, modulation, amp, snr_db, n_fft in PPDUS:
+        tones = TONES[n_fft]
         sigma2 = n_ss * amp**2 / 10 ** (snr_db / 10)
         s_exp, s_man, sigma2_q = to_mfloat(sigma2)
-        hmats = [channel(rng, n_ss, amp, i) for i in range(len(TONES))]
+        hmats = [channel(rng, n_ss, amp, i) for i in range(len(tones))]
         for pass_id in (0, 1):
             streams = 1 if pass_id == 0 else n_ss
             grid = 256.0 * np.sqrt(GRID[0 if pass_id == 0 else modulation])
             sinr_sum = np.zeros(4)
-            for i, tone in enumerate(TONES):
+            for i, tone in enumerate(tones):
                 h = np.zeros((4, 4), dtype=complex)
                 h[:, :streams] = hmats[i][:, :streams] if pass_id else crandn(rng, 4, 1) * amp
                 h = np.clip(np.round(h.real), -32768, 32767) + 1j * np.clip(np.round(h.imag), -32768, 32767)
@@ -94,7 +98,7 @@ def main():
                 y = hs @ sym[:streams] + noise
                 x = g @ y
                 first = int(i == 0)
-                last = int(i == len(TONES) - 1)
+                last = int(i == len(tones) - 1)
                 sig = (s_exp, s_man) if (pass_id == 1 or last) else (0, 0)
                 hint = []
                 for r in range(4):
@@ -116,7 +120,7 @@ def main():
                     row += [sym[s].real * grid, sym[s].imag * grid]
                 golds.append(row)
             if pass_id == 1:
-                rpts.append([ppdu] + list(sinr_sum / len(TONES)))
+                rpts.append([ppdu] + list(sinr_sum / len(tones)))
 
     with open(out / "mmse_recs.txt", "w") as f:
         for r in recs:

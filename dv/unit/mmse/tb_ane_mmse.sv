@@ -4,8 +4,10 @@ module tb_ane_mmse;
   import ane_pkg::*;
   import ane_mmse_pkg::*;
 
-  localparam int MAX_RECS = 4096;
-  localparam int PASS_TONES = 480;
+  localparam int MAX_RECS = 8192;
+  localparam int MAX_BLOCKS = 16;
+  // A bank of 2048 points is read in this stride, which shares no factor with 1920
+  localparam int READ_STRIDE = 7;
   localparam int N_GOLD = 60;
   localparam int WATCHDOG = 200000;
   localparam real G_BOUND = 2.0 ** -8;
@@ -70,6 +72,9 @@ module tb_ane_mmse;
   int n_rpts;
   int rpt_ppdu[8];
   real rpt_gold[8][4];
+  int n_blocks;
+  int block_first[MAX_BLOCKS];
+  int block_tones[MAX_BLOCKS];
 
   task automatic load(input string dir);
     int fd;
@@ -84,6 +89,16 @@ module tb_ane_mmse;
       n_recs++;
     end
     $fclose(fd);
+    // One block per pass, from its first to its last record
+    n_blocks = 0;
+    for (int n = 0; n < n_recs; n++) begin
+      if (rec[n][4] != 0) begin
+        if (n_blocks == MAX_BLOCKS) $fatal(1, "more than %0d passes", MAX_BLOCKS);
+        block_first[n_blocks] = n;
+        n_blocks++;
+      end
+      if (rec[n][5] != 0) block_tones[n_blocks-1] = n - block_first[n_blocks-1] + 1;
+    end
     fd = $fopen({dir, "/mmse_gold.txt"}, "r");
     for (int n = 0; n < n_recs; n++) begin
       int head[4];
@@ -122,11 +137,11 @@ module tb_ane_mmse;
   // Read checks: a request driven at one edge is checked four edges later
   int rd_pipe[4] = '{-1, -1, -1, -1};
   int read_index[int];
-  real sig_energy[8];
+  real sig_energy[MAX_BLOCKS];
   real worst_g[3];
   real worst_sinr[3];
-  real err_hw[8];
-  real err_gold[8];
+  real err_hw[MAX_BLOCKS];
+  real err_gold[MAX_BLOCKS];
   int block_of_read = 0;
 
   task automatic check_read(input int n);
@@ -247,7 +262,7 @@ module tb_ane_mmse;
   end
 
   // Stimulus
-  task automatic run_pass(input int first_rec);
+  task automatic run_pass(input int first_rec, input int n_tones);
     int ppdu;
     ppdu = rec[first_rec][1];
     ctx[ppdu%2].valid = 1'b1;
@@ -255,7 +270,7 @@ module tb_ane_mmse;
     ctx[ppdu%2].aborted = 1'b0;
     ctx[ppdu%2].hdr.n_ss_m1 = 2'(rec[first_rec][2]);
     ctx[ppdu%2].hdr.modulation = mod_e'(rec[first_rec][3]);
-    for (int n = first_rec; n < first_rec + PASS_TONES; n++) begin
+    for (int n = first_rec; n < first_rec + n_tones; n++) begin
       hrec_t h;
       h = '0;
       h.valid = 1'b1;
@@ -303,10 +318,13 @@ module tb_ane_mmse;
     n_checks++;
   endtask
 
-  task automatic read_pass(input int first_rec, input int block);
+  task automatic read_pass(input int first_rec, input int n_tones, input int stride,
+                           input int block);
     block_of_read = block;
-    for (int n = first_rec; n < first_rec + PASS_TONES; n++) begin
+    for (int i = 0; i < n_tones; i++) begin
       wrd_t r;
+      int n;
+      n = first_rec + (i * stride) % n_tones;
       r.valid = 1'b1;
       r.bank = rec[n][1] % 2 == 1;
       r.tone = TONE_W'(rec[n][6]);
@@ -323,7 +341,7 @@ module tb_ane_mmse;
     if (!$value$plusargs("VEC_DIR=%s", dir)) dir = ".";
     load(dir);
     $display("loaded %0d records, %0d reports", n_recs, n_rpts);
-    for (int k = 0; k < 8; k++) begin
+    for (int k = 0; k < MAX_BLOCKS; k++) begin
       err_hw[k] = 0.0;
       err_gold[k] = 0.0;
       sig_energy[k] = 0.0;
@@ -337,15 +355,21 @@ module tb_ane_mmse;
     rst_n <= 1'b1;
     @(posedge clk);
 
-    for (int block = 0; block < n_recs / PASS_TONES; block++) begin
+    for (int block = 0; block < n_blocks; block++) begin
       int first_rec;
-      first_rec = block * PASS_TONES;
-      run_pass(first_rec);
+      int n_tones;
+      first_rec = block_first[block];
+      n_tones = block_tones[block];
+      run_pass(first_rec, n_tones);
       wait_flag(first_rec);
-      read_pass(first_rec, block);
+      read_pass(first_rec, n_tones, n_tones > 960 ? READ_STRIDE : 1, block);
       // PPDU 2 has written bank 0: bank 1 must still hold the MIMO weights of PPDU 1
       if (block == 5) begin
-        read_pass(3 * PASS_TONES, 3);
+        read_pass(block_first[3], block_tones[3], 1, 3);
+      end
+      // PPDU 4 has filled bank 0: bank 1 must still hold the MIMO weights of PPDU 3
+      if (block == 9) begin
+        read_pass(block_first[7], block_tones[7], 1, 7);
       end
       repeat (20) @(posedge clk);
     end
@@ -357,11 +381,11 @@ module tb_ane_mmse;
                k == 0 ? "header pass" : k == 1 ? "MIMO pass, i.i.d." : "MIMO pass, dead or equal",
                worst_g[k], worst_sinr[k]);
     end
-    for (int b = 0; b < n_recs / PASS_TONES; b++) begin
+    for (int b = 0; b < n_blocks; b++) begin
       real loss;
       loss = 10.0 * $log10(err_hw[b] / err_gold[b]);
       $display("block %0d (PPDU %0d, %s): EVM model %.2f dB, design %.2f dB, loss %.3f dB", b,
-               rec[b*PASS_TONES][1], rec[b*PASS_TONES][0] ? "MIMO" : "HDR", 10.0 * $log10
+               rec[block_first[b]][1], rec[block_first[b]][0] ? "MIMO" : "HDR", 10.0 * $log10
                (err_gold[b] / sig_energy[b]), 10.0 * $log10(err_hw[b] / sig_energy[b]), loss);
       if (loss > EVM_LOSS_DB) begin
         n_errors++;
