@@ -35,6 +35,7 @@ module ane_tb_targets
   longint accepted;
   longint dropped;
   logic [1:0] mimo_done_r;
+  logic rst_n_r;
   longint last_mltf_key;
   longint sample_cycle[longint];
   longint beat_cycle[longint];
@@ -175,6 +176,7 @@ module ane_tb_targets
 
   always @(posedge i_clk) begin
     cycle <= cycle + 1;
+    rst_n_r <= i_rst_n;
     if (enabled && !i_rst_n) begin
       accepted = 0;
       dropped = 0;
@@ -189,7 +191,10 @@ module ane_tb_targets
       if (!placed && case_loaded) place_points();
     end else if (enabled) begin
       if (i_s_tvalid && i_s_tready) take_sample();
-      if (i_s_tvalid && !i_s_tready) dropped++;
+
+      // The ready comes from a flop, so it is still low in the first cycle
+      // after reset, where the front end holds its sample
+      if (i_s_tvalid && !i_s_tready && rst_n_r) dropped++;
       for (int b = 0; b < 2; b++) if (i_mimo_done[b] && !mimo_done_r[b]) take_flag(b);
       mimo_done_r <= i_mimo_done;
       if (i_llr_tvalid && i_llr_tready) take_beat(llr_user_t'(i_llr_tuser));
