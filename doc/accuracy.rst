@@ -399,9 +399,17 @@ Top-level EVM
 -------------
 
 The top-level tests measure the EVM of the DATA tones on the debug tap
-against the ideal points, and the model's EVM on the same samples. The limit
-is the model's EVM plus 0.5 dB. The table gives the latest run of each test,
-all with the present model and ``BUILD=build/v5``.
+against the ideal points. Each run also computes the EVM of the model and
+of the ideal-timing model on the same samples. The design must stay within
+0.5 dB of the model, and on the accuracy cases also within 0.5 dB of the
+ideal-timing model, whose windows start N/64 samples before the true first
+path. The ideal-timing bound applies by default to the accuracy target's
+conditions (four streams on four antennas, 16 exponential taps, 40 dB SNR)
+and to the fine-timing cases that ask for it (verification page). The limit
+in the table is the tighter of the two. The first fourteen rows carry both
+bounds, the others only the first. The table gives the latest run of each
+test, with the model that follows the specification's energy rule for
+``T0`` and the design with the same rule.
 
 .. list-table:: Tap EVM over the DATA tones, dB
    :header-rows: 1
@@ -409,63 +417,153 @@ all with the present model and ``BUILD=build/v5``.
    * - Make target
      - Design
      - Model
+     - Ideal-timing model
      - Limit
      - Distance to the model
-   * - ``make test-top_bpsk_80``
-     - -34.25
-     - -34.41
-     - -33.91
-     - -48.5
-   * - ``make test-top_mixed_80``
-     - -38.29
-     - -38.45
-     - -37.95
-     - -52.4
-   * - ``make test-top_mixed_160``
-     - -38.65
-     - -38.70
-     - -38.20
-     - -54.0
-   * - ``make test-top_mixed_320``
-     - -44.47
-     - -44.53
-     - -44.03
-     - -60.5
-   * - ``make test-top_backpressure``
-     - -43.96
-     - -44.12
-     - -43.62
-     - -59.6
    * - ``make test-top_mimo_4x4``
+     - -25.01
      - -25.08
      - -25.08
      - -24.58
-     - -46.9
-   * - ``make test-top_mimo_2x2``
-     - -35.15
-     - -35.18
-     - -34.68
-     - -57.0
-   * - ``make test-top_three_ppdu``
-     - -32.17
-     - -32.38
-     - -31.88
-     - -48.6
-   * - ``make test-top_stall_80``
-     - -38.64
-     - -38.75
-     - -38.25
-     - -53.0
+     - -46.7
    * - ``make test-top_throughput_short``
-     - -25.82
+     - -25.83
+     - -25.85
      - -25.85
      - -25.35
-     - -47.4
+     - -47.7
+   * - ``make test-top_ppm_fast_80``
+     - -24.84
+     - -24.90
+     - -24.90
+     - -24.40
+     - -44.7
+   * - ``make test-top_ppm_slow_80``
+     - -26.99
+     - -27.03
+     - -27.03
+     - -26.53
+     - -47.6
+   * - ``make test-top_ppm_fast_320``
+     - -26.26
+     - -26.24
+     - -26.24
+     - -25.74
+     - -48.3
+   * - ``make test-top_ppm_slow_320``
+     - -23.68
+     - -23.65
+     - -23.65
+     - -23.15
+     - -46.7
+   * - ``make test-top_accuracy_fast_320``
+     - -25.41
+     - -25.43
+     - -25.43
+     - -24.93
+     - -47.9
+   * - ``make test-top_accuracy_slow_320``
+     - -25.83
+     - -25.88
+     - -25.88
+     - -25.38
+     - -47.9
+   * - ``make test-top_smooth_on_80``
+     - -26.51
+     - -26.60
+     - -26.60
+     - -26.10
+     - -48.3
+   * - ``make test-top_smooth_off_80``
+     - -25.24
+     - -25.27
+     - -25.27
+     - -24.77
+     - -46.5
+   * - ``make test-top_spread_limit_80``
+     - -27.25
+     - -27.29
+     - -27.33
+     - -26.83
+     - -46.5
+   * - ``make test-top_two_path_320``
+     - -33.55
+     - -33.59
+     - -33.59
+     - -33.09
+     - -54.4
+   * - ``make test-top_drift_fast_320``
+     - -32.09
+     - -32.13
+     - -32.13
+     - -31.63
+     - -50.7
+   * - ``make test-top_drift_slow_320``
+     - -32.06
+     - -32.07
+     - -32.05
+     - -31.57
+     - -51.0
+   * - ``make test-top_bpsk_80``
+     - -34.31
+     - -34.40
+     - -34.40
+     - -33.90
+     - -49.3
+   * - ``make test-top_mixed_80``
+     - -38.44
+     - -38.44
+     - -38.44
+     - -37.94
+     - -57.5
+   * - ``make test-top_mixed_160``
+     - -38.68
+     - -38.70
+     - -38.70
+     - -38.20
+     - -57.6
+   * - ``make test-top_mixed_320``
+     - -44.44
+     - -44.48
+     - -44.48
+     - -43.98
+     - -61.3
+   * - ``make test-top_backpressure``
+     - -43.96
+     - -44.12
+     - -44.12
+     - -43.62
+     - -60.9
+   * - ``make test-top_mimo_2x2``
+     - -35.14
+     - -35.19
+     - -35.19
+     - -34.69
+     - -57.5
+   * - ``make test-top_three_ppdu``
+     - -32.21
+     - -32.39
+     - -32.39
+     - -31.89
+     - -50.8
+   * - ``make test-top_stall_80``
+     - -38.77
+     - -38.75
+     - -38.75
+     - -38.25
+     - -57.7
 
 ``make test-top_mimo_4x4`` is the accuracy target's case: one PPDU of four
 4096-QAM streams at 40 dB SNR on a 16-tap i.i.d. Rayleigh channel at 80 MHz,
-CP 1/16, three data symbols. The design's EVM equals the model's there, and
-the test passes. ``make test-top_throughput_short`` is the same kind of
-channel at 320 MHz, five copies of one PPDU of 60 symbols, and the design is
-0.03 dB worse than the model there. The 4x4 cases at +-20 ppm and the
-multi-channel average of the budget run at the top level have not been run.
+CP 1/16, three data symbols. ``make test-top_accuracy_fast_320`` and
+``_slow_320`` are the same target at 320 MHz and +-20 ppm, two PPDUs of six
+symbols each. On the 16-tap cases the acquired ``T0`` equals the first
+path, so the model and the ideal-timing model agree. On the uniform
+channels at the delay-spread limit the rule puts ``T0`` 1 to 9 samples
+late, and the two models differ by at most 0.04 dB. On the fourteen cases
+with both bounds the design stays within 0.1 dB of both models.
+``make test-top_throughput_short`` met both EVM bounds, but the run failed
+on the target monitor's count of one dropped sample, as did the four
+``test-top_targets_*`` runs of the same tree, which is not an accuracy
+check. The multi-channel average of the budget run has not been run at the
+top level.

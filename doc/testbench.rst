@@ -118,6 +118,8 @@ not counted as an error.
 the tap must show data tones only, in ascending order, and every data tone
 once. The EVM against the ideal points is summed over the DATA tones of the
 received PPDUs and the present streams, as the verification page defines it.
+It is bounded twice, by the model's EVM and, where the summary gives
+``evm_ideal_limit_db``, by the ideal-timing model's EVM, each plus 0.5 dB.
 The distance to the model's own equalized tones and the EVM of the HDR
 symbols are printed, but not bounded. With ``+TAP_DETAIL`` the tap also
 prints the EVM of every DATA symbol over the tones below and above DC,
@@ -142,9 +144,14 @@ Checks and bounds
      - twice the model's errors plus the bound above
    * - EVM of the DATA tones on the tap
      - ``evm_limit_db`` (the model's EVM plus 0.5 dB)
+   * - The same EVM, when the summary gives ``evm_ideal_limit_db``
+     - ``evm_ideal_limit_db`` (the ideal-timing model's EVM plus 0.5 dB)
    * - Report ``ltf_cnt``
      - the line's ``t0_tol`` samples from the model's ``T0``, plus the
        samples of the earlier passes
+   * - Report ``ltf_cnt``, when the summary gives ``t0_truth_early``
+     - from ``t0_truth_early`` samples before to ``t0_truth_late`` samples
+       after the true first path of ``ppdu.txt``
    * - Report ``cfo`` (modulo 2^32)
      - the line's ``cfo_tol``
    * - Report ``rssi_qdb``
@@ -421,8 +428,13 @@ Design review tests
 The cases of ``dv/tests/cases/review.py`` cover the review's findings at the
 top level (design review page). The sampling offset follows the model's
 sign, so -20 ppm is a fast receive clock and the PPDU takes more samples.
-The thirteen tests ran with ``make -j2`` in 68 s on the shared 8-core
-machine. The wall time below is the simulation's alone, from the speed line.
+The table gives the latest run, with the reference model that follows the
+specification's energy rule for ``T0`` and the design with the same rule,
+run with ``make -j3`` beside other jobs on the shared 8-core machine (load
+average about 40). The wall time is the simulation's alone, from the speed
+line. The EVM limit is the lower of the model's and the ideal-timing
+model's EVM plus 0.5 dB where the ideal-timing bound applies (marked with
+a star), and the model's EVM plus 0.5 dB elsewhere.
 
 .. list-table::
    :header-rows: 1
@@ -430,81 +442,78 @@ machine. The wall time below is the simulation's alone, from the speed line.
    * - Make target
      - Cycles
      - Wall time (s)
-     - Result
+     - Result, tap EVM in dB (model, ideal-timing model)
    * - ``test-top_ppm_fast_80``
-     - 43,235
-     - 4.2
-     - pass, EVM -24.81 dB (model -24.92 dB)
+     - 43,236
+     - 30.1
+     - pass, -24.84 (-24.90, -24.90 *)
    * - ``test-top_ppm_slow_80``
-     - 43,231
-     - 3.6
-     - pass, EVM -27.01 dB (model -27.03 dB)
+     - 43,232
+     - 33.7
+     - pass, -26.99 (-27.03, -27.03 *)
    * - ``test-top_ppm_fast_320``
-     - 38,342
-     - 5.8
-     - pass, EVM -26.09 dB (model -26.25 dB)
+     - 38,343
+     - 26.2
+     - pass, -26.26 (-26.24, -26.24 *)
    * - ``test-top_ppm_slow_320``
-     - 38,341
-     - 5.0
-     - pass, EVM -23.63 dB (model -23.59 dB)
+     - 38,342
+     - 26.0
+     - pass, -23.68 (-23.65, -23.65 *)
    * - ``test-top_smooth_on_80``
-     - 40,787
-     - 4.6
-     - pass, EVM -26.58 dB (model -26.60 dB)
+     - 40,788
+     - 35.3
+     - pass, -26.51 (-26.60, -26.60 *)
    * - ``test-top_smooth_off_80``
-     - 40,787
-     - 4.8
-     - pass, EVM -25.29 dB (model -25.27 dB)
+     - 40,788
+     - 23.7
+     - pass, -25.24 (-25.27, -25.27 *)
    * - ``test-top_spread_limit_80``
-     - 40,787
-     - 4.3
-     - **fail**, ``T0`` 4 samples late (tolerance 2), EVM -27.16 dB
-       (model -27.34 dB)
+     - 40,788
+     - 21.7
+     - pass, -27.25 (-27.29, -27.33 *), ``T0`` 2 samples after the first
+       path in both
    * - ``test-top_one_symbol_320``
-     - 96,230
-     - 7.5
-     - pass (failed first with PPDU 1's ``T0`` 326 samples early)
+     - 96,231
+     - 36.7
+     - pass, -25.82 (-25.83, -25.83)
    * - ``test-top_snr_fast_320``
-     - 35,894
-     - 3.3
+     - 35,895
+     - 12.9
      - pass, SNR within 1 qdB of the model
    * - ``test-top_snr_slow_320``
-     - 35,893
-     - 3.4
+     - 35,894
+     - 12.5
      - pass, SNR within 1 qdB of the model
    * - ``test-top_long_fast_80``
-     - 190,115
-     - 10.8
-     - pass, EVM -33.78 dB (model -33.85 dB)
+     - 190,116
+     - 41.5
+     - pass, -33.75 (-33.78, -33.78)
    * - ``test-top_long_slow_80``
-     - 190,111
-     - 10.8
-     - pass
+     - 190,112
+     - 54.7
+     - pass, -33.92 (-33.96, -33.96)
    * - ``test-top_stall_recovery_80``
-     - 62,819
-     - 5.5
+     - 62,820
+     - 24.4
      - pass, recovery figures below
 
-The first runs of these tests failed four times on ``T0``. On the
-uniform 19-tap channels at 80 MHz ``T0`` lay 6 to 11 samples after the first
-path, as finding S1 of the design review predicts when a later path is the
-strongest. After the fine-timing back search was widened to N/32 samples at
-three quarters of the peak, the long PPDUs pass and the channel at the
-delay-spread limit is 4 samples late, inside the backoff, with its EVM within
-0.2 dB of the model. It still fails its 2-sample ``T0`` tolerance.
-
-PPDU 1 of ``test-top_one_symbol_320`` (8 exponential taps) first landed 326
-samples early, on a correlator sidelobe inside the LTF guard that the second
-LTF copy confirms like a true peak. The N/4 guard of the preamble covered
-that error, so its header decoded, and DATA 0 with its N/8 guard did not.
-Fine timing now starts its search 3N/32 samples after the detector's STF run
-ends, past that sidelobe, and the test passes. The other two one-symbol PPDUs have four streams at CP 1/16 and match the model
-within 0.05 dB in both half bands, so their top tones did not use stale
-weights.
+Finding S1 made the first runs of these tests fail on ``T0``. On the uniform
+19-tap channels at 80 MHz ``T0`` lay 6 to 11 samples after the first path
+when a later path was the strongest, and PPDU 1 of
+``test-top_one_symbol_320`` landed 326 samples early on a correlator
+sidelobe inside the LTF guard, which the second LTF copy confirms like a
+true peak. The search now starts 3N/32 samples after the detector's STF run
+ends, past that sidelobe, and ``T0`` follows the energy rule of the
+specification, so every ``T0`` of these tests equals the model's. On the
+channel at the delay-spread limit both put ``T0`` 2 samples after the first
+path, which the rule allows there because the first taps of a uniform
+19-tap channel each hold only 1/19 of the power. The two one-symbol PPDUs
+with four streams at CP 1/16 match the model within 0.05 dB in both half
+bands, so their top tones did not use stale weights.
 
 The long PPDUs have 64 data symbols, 448 short of the longest PPDU, so their
 drift is 0.7 samples instead of the 6 that the delay-spread limit allows
-for. A 512-symbol PPDU has not been run.
+for. The 512-symbol PPDUs at 2048 points are the fine-timing tests below.
 
 ``test-top_stall_recovery_80`` holds the decoder for 45 us from 40 us before
 the end of one 12-symbol 4x4 4096-QAM PPDU at 80 MHz. The backlog then
@@ -531,6 +540,114 @@ second 256-cycle block carries only 159 to 207 beats, and the stream does
 not return to full rate before the backlog is drained. This agrees with the
 known weakness of the symbol buffer's reader, which does not start the next
 symbol's pilots while the current data tones finish.
+
+Fine-timing tests
+~~~~~~~~~~~~~~~~~
+
+The cases of ``dv/tests/cases/timing.py`` are in ``dv/top/test_timing.mk``.
+All run at 320 MHz (2048 points), CP 1/16, and every check of the tables
+above applies. Four of them are also held to the ideal-timing model, and
+two to the specification's ``T0`` bound on a compact channel, 2 samples
+before to 1 sample after the first path.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Make target
+     - Case, seed
+     - Stimulus
+   * - ``test-top_two_path_320``
+     - ``timing.two_path_320``, 81
+     - finding S1: the first path with a third of the power 60 samples
+       ahead of the stronger one, both at fixed power with random phases,
+       40 dB, one PPDU of four 4096-QAM streams and 3 data symbols.
+       Ideal-timing bound and ``T0`` bound
+   * - ``test-top_drift_fast_320``
+     - ``timing.drift_320_fast``, 82
+     - finding R8: one PPDU of 512 data symbols, 20 ppm fast, on a uniform
+       74-tap Rayleigh channel (the CP 1/16 delay-spread limit of 73
+       samples), 35 dB. Ideal-timing bound
+   * - ``test-top_drift_slow_320``
+     - ``timing.drift_320_slow``, 83
+     - the same 20 ppm slow
+   * - ``test-top_accuracy_fast_320``
+     - ``timing.qam4096_320_fast``, 84
+     - the accuracy target at 2048 points: two PPDUs of four 4096-QAM
+       streams and 6 data symbols, 40 dB, 16 taps, 20 ppm fast.
+       Ideal-timing bound
+   * - ``test-top_accuracy_slow_320``
+     - ``timing.qam4096_320_slow``, 85
+     - the same 20 ppm slow
+   * - ``test-top_sidelobe_320``
+     - ``timing.snr_320_slow_302``, 86
+     - the PPDU of ``review.snr_320_slow`` drawn with seed 302 (8 taps,
+       30 dB, 20 ppm slow, four 64-QAM streams, one data symbol). ``T0``
+       bound
+
+The drift PPDUs carry one BPSK stream. The case is about the window and the
+drift, and the number of streams and the modulation do not change the
+length of a 512-symbol PPDU (1.29 million cycles) but do change the model's
+and the testbench's work per symbol. One stream of BPSK ran at 11,600 to
+60,000 cycles per second depending on the load, against 2,400 to 10,000
+for the four-stream cases. A drift test took 66 s on a quiet machine (with
+the model before the energy rule) and 4 minutes beside other jobs, of which
+about a minute is the stimulus, mostly the 74-tap channel and the
+resampling.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Make target
+     - Cycles
+     - Wall time, whole test (s)
+     - ``T0`` (design, model, first path)
+     - Result, tap EVM in dB (model, ideal-timing model)
+   * - ``test-top_two_path_320``
+     - 40,791
+     - 42
+     - 5120, 5120, 5120
+     - pass, -33.55 (-33.59, -33.59)
+   * - ``test-top_drift_fast_320``
+     - 1,286,848
+     - 238
+     - 5121, 5121, 5120
+     - pass, -32.09 (-32.13, -32.13)
+   * - ``test-top_drift_slow_320``
+     - 1,286,798
+     - 245
+     - 5129, 5129, 5120
+     - pass, -32.06 (-32.07, -32.05)
+   * - ``test-top_accuracy_fast_320``
+     - 90,473
+     - 68
+     - 5120 and 42753 in all three
+     - pass, -25.41 (-25.43, -25.43)
+   * - ``test-top_accuracy_slow_320``
+     - 90,469
+     - 70
+     - 5120 and 42751 in all three
+     - pass, -25.83 (-25.88, -25.88)
+   * - ``test-top_sidelobe_320``
+     - 35,894
+     - 31
+     - 5120, 5120, 5120
+     - pass, -18.47 (-18.47, -18.47)
+
+The wall times are for ``make test-<test>`` with a fresh build folder,
+three tests at a time beside other jobs (load average about 45). Under the
+former rule (the earliest sample within N/32 before the peak that reaches
+three quarters of it, with a 64-sample reference) the design put ``T0`` of
+``test-top_two_path_320`` 60 samples late on the stronger path, with a tap
+EVM of -14.30 dB, and ``test-top_sidelobe_320`` 64 samples early. The cause
+of the latter was the rule, not the design: the 64-sample reference has a
+sidelobe 64 labels before the peak that reached 0.75 and 0.76 of it on that
+channel (the first and the second LTF copy), so the design and the sync
+unit's golden model both followed the former text. The drift cases then put
+``T0`` 161 samples early and 293 samples late, with tap EVMs of -9.8 and
+-2.7 dB. With the energy rule all six equal the model. On the uniform
+74-tap channel the rule leaves up to about 24 late among 20 random draws in
+the model (1 and 9 in these two), since each tap holds only 1/74 of the
+power, and the ideal-timing bound is what limits the harm.
 
 Verilator
 ---------

@@ -31,9 +31,11 @@ written from the documents alone, without the RTL. It has four parts.
      - the runs behind the accuracy page
 
 The receiver follows the specification step by step: detection by the
-lag N/16 autocorrelation, fine timing on the earliest path, fine CFO from the
-two LTF copies, windows N/64 samples early, and then the nine steps of the
-channel estimation in floating point. The delay ramp and its coherence come
+lag N/16 autocorrelation with the packet detector's plateau and run end,
+fine timing by the 256-sample quadrant reference and the energy rule for
+``T0``, the fine CFO from the two correlation peaks, windows N/64 samples
+before ``T0``, and then the nine steps of the channel estimation in floating
+point. The delay ramp and its coherence come
 from LTF1, the residual CFO and slope from ``sum Z[k] Z[-k]`` and
 ``sum Z[k] Z*[k - D]``, the header pass from the plain average of the copies
 with its second-difference noise, and the MIMO pass from the noise pass and
@@ -79,6 +81,17 @@ what the testbench does around them:
        request) or ``none``; the last two expect reason 3
    * - ``may_overflow`` (per PPDU)
      - an overflow (reason 4) is allowed in place of the expected reason
+   * - ``profile``, ``fading``
+     - the power delay profile (``exponential``, ``uniform`` or a list of
+       tap powers, zeros allowed), and ``phase`` to keep every tap at its
+       power with a random phase instead of Rayleigh fading
+   * - ``ideal_check``
+     - bound the tap EVM by the ideal-timing model as well (below). By
+       default this holds for the accuracy target's conditions: 40 dB SNR,
+       16 exponential taps, four streams on four live antennas
+   * - ``t0_truth_check``
+     - check the reported ``T0`` against the true first path, for channels
+       on which the specification bounds that error in samples
 
 Stimulus file formats
 ---------------------
@@ -157,7 +170,8 @@ of streams 0 to 3 as I and Q pairs, then the ideal points of streams 0 to 3
 as I and Q pairs, all on the Q8 grid and rounded to integers. Absent streams
 read 0. The testbench computes the design's EVM over the DATA lines of
 received PPDUs as ``10 log10(sum |x - ideal|^2 / sum |ideal|^2)`` over every
-present stream, and checks it against ``evm_limit_db``.
+present stream, and checks it against ``evm_limit_db`` and, where the
+summary gives it, ``evm_ideal_limit_db``.
 
 ``summary.txt`` holds ``key value`` lines, every value a number:
 
@@ -177,6 +191,16 @@ present stream, and checks it against ``evm_limit_db``.
      - the model's EVM over the same tones
    * - evm_limit_db
      - ``evm_model_db`` plus 0.5 dB
+   * - evm_ideal_db
+     - EVM over the same tones of the ideal-timing model (every received
+       PPDU again with ``T0`` on the true first path, the acquired CFO and
+       header)
+   * - evm_ideal_limit_db
+     - ``evm_ideal_db`` plus 0.5 dB, only on cases with ``ideal_check``
+   * - t0_truth_early, t0_truth_late
+     - the reported ``T0`` may lie this many samples before and after the
+       true first path (2 and 1, the specification's bound on a compact
+       channel), only on cases with ``t0_truth_check``
    * - sure_margin, sure_mismatch_max
      - as in ``llr.txt``
    * - t0_tol, cfo_tol, rssi_tol_qdb, snr_tol_qdb
@@ -234,6 +258,12 @@ The cases live in ``dv/tests/cases/``.
        three one-symbol PPDUs at 320 MHz, the SNR report at 30 dB and
        +-20 ppm at 320 MHz, 64-symbol PPDUs at +-20 ppm at the limit, and a
        45 us decoder stall over the end of a 12-symbol PPDU
+   * - ``timing``
+     - fine timing at 2048 points: the design review's two-path channel (a
+       third of the power 60 samples ahead of the stronger path), 512-symbol
+       PPDUs at +-20 ppm on a uniform 74-tap channel at the CP 1/16
+       delay-spread limit, two 6-symbol 4x4 4096-QAM PPDUs at +-20 ppm on
+       16 taps, and the PPDU of ``review.snr_320_slow`` drawn with seed 302
 
 Targets
 -------
@@ -409,19 +439,29 @@ Model choices
 -------------
 
 Where the specification leaves a detail open, the model makes these choices.
-The fine-timing reference is the first N/2 samples of the LTF symbol, because
-with N/32 samples the correlation sidelobes before the peak reach 0.4 to 0.8
-of it and the earliest-path rule (a quarter of the peak) lands at the far end
-of its search. A reference that long no longer survives a coarse CFO that is
-16 tones off, so when the coarse CFO is within one tone of the wrap we try it
-and its two 16-tone neighbours and keep the strongest peak. The packet
-detector uses a window of 4 STF periods, a threshold of half the energy and a
-plateau of 2 periods. RSSI is measured over the STF. The ramp coherence
+The packet detector and fine timing run with the reset values of
+``DET_THRESH``, ``DET_PLATEAU`` and ``FT_WINDOW``. The timing metric takes
+exact magnitudes of the correlations where the design has a CORDIC, and the
+integer steps of the ``T0`` rule (the bit length of ``m[p]``, the scaled
+metric ``u``) act on the metric rounded down. The reference is the quadrant
+of each LTF sample turned by the coarse CFO in double precision, not through
+the 8-bit phase table of the unit page. RSSI is measured over the STF. The ramp coherence
 divides the winning LTF1 correlation by the energy of LTF1 on the occupied
 tones at the winning shift, and the smoothing threshold is the register's
 reset value (13107). The SNR report is the linear mean of the per-tone MMSE
 SINR over data tones. The report's CFO is the offset itself (positive for a
 carrier above nominal), not its negation.
+
+Ideal-timing model
+------------------
+
+``rx.receive_ideal`` runs one received PPDU again with ``T0`` at the true
+first path, which is the first sample of the first LTF copy on the earliest
+tap, moved by the sampling offset and rounded (the ``t0`` of ``ppdu.txt``).
+It keeps the acquired CFO and header fields, so only the window placement
+differs from the model. The stimulus writes its EVM as ``evm_ideal_db``. The
+accuracy target's 0.5 dB refers to this model (accuracy page), so a timing
+rule that degrades the design and the model alike still fails the test.
 
 Model self-test
 ---------------

@@ -13,6 +13,7 @@ REASON_TIMEOUT = 3
 REASON_OVERFLOW = 4
 REASON_SIG_LOSS = 5
 
+DET_POWER_FLOOR = 64
 FT_TAPS = 256
 FT_ENERGY_WINDOW = {80: 19, 160: 37, 320: 74}
 FT_SAFE_TONES = 7
@@ -111,7 +112,7 @@ def detect(samples, num, options, start):
     energy = np.sum(np.abs(x) ** 2, axis=0)
     corr = running_sum(products, lag)
     power = running_sum(energy, lag)
-    above = np.abs(corr) >= options["det_threshold"] * power
+    above = (np.abs(corr) >= options["det_threshold"] * power) & (power >= DET_POWER_FLOOR * lag)
     above[:2 * lag - 1] = False
 
     # A run reports once, at its sample with plateau qualifying samples before it,
