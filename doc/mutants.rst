@@ -348,8 +348,15 @@ Survivors
 ---------
 
 Mutant 27 is equivalent and is waived. When the rounded bin equals
-``BIN_MAX`` the saturating branch returns ``BIN_MAX``, which is exactly what
-the pass-through would return.
+``BIN_MAX`` the saturating branch returns ``BIN_MAX``, which is what the
+pass-through would return. The equivalence checker proves it: ``make
+mutant-equiv`` applies the mutant to a copy of the RTL, synthesizes
+``ane_fft`` from the copy and proves that netlist equal to the unchanged RTL
+of ``ane_fft``, with the macros compared at their pins. The proof took about
+two minutes, synthesis included. The target is not part of CI. As a check that
+the job can fail, the same target with ``MUTANT_EQUIV_ID=13`` (a killed mutant
+of the same unit) ran out of its 30-minute budget with no answer, which the
+target counts as a failure.
 
 The other three were killed by new checks in their unit tests.
 
