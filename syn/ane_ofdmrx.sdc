@@ -40,6 +40,11 @@ if {[llength $reset_port] > 0} {
   set_input_delay -clock clk -min $input_delay_min $reset_port
 }
 
+# Design rules
+# The libraries' own slew limit, given for the whole design so that synthesis
+# sizes and buffers wide nets before layout rather than leaving them to repair.
+set_max_transition 320 [current_design]
+
 # Exceptions
 # None: every path, the instance ID strap and the APB included, is a
 # single-cycle path on clk.
