@@ -340,16 +340,37 @@ def predicted_phase(prior, offset, tones, n_fft):
     return prior["omega"] * elapsed + (prior["ramp"] + prior["eps"] * elapsed) * np.asarray(tones)
 
 
-def track(z, pilots, expected, tones, weights=None):
-    """Common phase and slope from pilots; returns the correction angles for tones."""
-    r = np.sum(z * np.conj(expected), axis=0)
-    if weights is not None:
-        r = r * weights
-    common = np.angle(np.sum(r))
-    residual = np.angle(r * np.exp(-1j * common))
-    magnitude = np.abs(r)
-    slope = np.sum(magnitude * pilots * residual) / max(np.sum(magnitude * pilots ** 2), 1e-30)
-    common += np.sum(magnitude * (residual - slope * pilots)) / max(np.sum(magnitude), 1e-30)
+PILOT_STEP = 30
+WEIGHT_OCTAVES = 15
+
+
+def wrap(angle):
+    return (angle + np.pi) % (2.0 * np.pi) - np.pi
+
+
+def track(x, pilots, expected, tones, sinr):
+    """Correction angles for tones from the prior-free pilots x (streams, pilots).
+
+    The steps of the specification's pilot tracking: SINR weights normalized per
+    pilot to the strongest stream's octave, coarse slope from neighbouring pilots,
+    fine slope from pilots half the grid apart, then the common phase.
+    """
+    sinr = np.asarray(sinr, dtype=float)
+    live = sinr > 0.0
+    octave = np.where(live, np.floor(np.log2(np.where(live, sinr, 1.0))), -np.inf)
+    top = octave.max(axis=0)
+    keep = live & (octave >= top - WEIGHT_OCTAVES)
+    weight = np.where(keep, sinr * 2.0 ** -np.where(np.isfinite(top), top, 0.0), 0.0)
+    z = np.sum(weight * expected * x, axis=0)
+
+    count = len(pilots)
+    half = count // 2
+    later = [p for p in range(1, count) if p != half]
+    coarse = np.angle(np.sum(z[later] * np.conj(z[[p - 1 for p in later]]))) / PILOT_STEP
+    lag = PILOT_STEP * half + 4
+    fine = np.angle(np.sum(z[half:] * np.conj(z[:half])))
+    slope = coarse + wrap(fine - lag * coarse) / lag
+    common = np.angle(np.sum(z * np.exp(-1j * slope * np.asarray(pilots))))
     return common + slope * np.asarray(tones)
 
 
@@ -437,10 +458,11 @@ def receive_ppdu(samples, num, t0, cfo, options, known=None):
     gain = np.sum(np.abs(h0) ** 2, axis=0)
     x_hdr = np.sum(np.conj(h0) * y_hdr, axis=0) / gain
     x_hdr *= np.exp(-1j * predicted_phase(prior, num.hdr_start(), occ, n_fft))
-    correction = track(x_hdr[None, pilot_index], pilot_tones,
-                       air.pilot_values(num.bw_mhz, 0, 0)[None, :], occ)
-    x_hdr = x_hdr * np.exp(-1j * correction)
     hdr_sinr = gain / max(hdr_sigma2, 1e-30)
+    correction = track(x_hdr[None, pilot_index], pilot_tones,
+                       air.pilot_values(num.bw_mhz, 0, 0)[None, :], occ,
+                       hdr_sinr[None, pilot_index])
+    x_hdr = x_hdr * np.exp(-1j * correction)
     x_hdr = q8(x_hdr, 1, options["q8"])
     hdr_soft, _ = soft_bits(x_hdr[None, data_index], hdr_sinr[None, data_index], 1, options["llr_shift"])
     hdr_soft = hdr_soft[0]
@@ -498,7 +520,8 @@ def receive_ppdu(samples, num, t0, cfo, options, known=None):
         x = np.einsum("tsr,rt->st", g, y) / bias.T
         x *= np.exp(-1j * predicted_phase(prior, start, occ, n_fft))[None, :]
         expected = np.array([air.pilot_values(num.bw_mhz, symbol + 1, stream) for stream in range(n_ss)])
-        correction = track(x[:, pilot_index], pilot_tones, expected, occ)
+        correction = track(x[:, pilot_index], pilot_tones, expected, occ,
+                           sinr[pilot_index].T)
         x = x * np.exp(-1j * correction)[None, :]
         x_all[symbol] = q8(x[:, data_index], m, options["q8"])
     soft, margin = soft_bits(x_all, np.broadcast_to(result.sinr, x_all.shape), m, options["llr_shift"])
