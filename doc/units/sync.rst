@@ -501,11 +501,11 @@ cases, and checks:
    * - ``make test-sync``
      - all checks above on seeds 1, 2 and 3 (18 cases, 221 checks each),
        then seed 3 again with each unit started from a random state
-     - PASS
+     - PASS, about 40 s
    * - ``make test-sync_earliest``
      - seed 1 with ``T0`` against the earliest path (within ``N/64``) on
        every PPDU case
-     - PASS
+     - PASS, about 9 s
 
 ``make study-sync`` runs the golden model's energy rule (not the RTL) on
 random channels, 40 of each at 30 and 40 dB SNR. The peak is taken as the
@@ -536,6 +536,8 @@ quarter turn and four-input add of the second hypothesis). About three
 quarters of the cells are the four correlators, a fifth of them their first
 adder stage and a tenth their tap lines (6,144 register bits each). The
 256-sample reference costs about four times the cells of the 64-sample one
-(90,600 cells in the last synthesis before the reference was turned). The
-packet detector has not changed and was not synthesized again. Line coverage
+(90,600 cells in the last synthesis before the reference was turned).
+``make synth SYN_TOP=ane_pkt_det`` gives 19,259 cells, 4,515 registers and
+the four register-file macros for the packet detector, with a setup slack
+of 228 ps at the slow corner and 27 ps by the synthesis estimate. Line coverage
 has not been measured since the reference was turned.
