@@ -660,6 +660,28 @@ module ane_llr_framer
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (o_llr_tvalid && o_llr_tuser.abort) |-> (o_llr_tlast && o_llr_tkeep == '0))
   else $error("ane_llr_framer: malformed abort beat");
+
+  // An abort beat closes the PPDU open on the port, so a PPDU gets one at most
+  a_abort_beat_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (llr_accept && llr_user_r.abort) |-> (ppdu_open_r && llr_user_r.ppdu == last_ppdu_r))
+  else $error("ane_llr_framer: abort beat for a PPDU that is not open on the port");
+
+  // Every live head that leaves a stream FIFO goes onto the port
+  for (genvar s = 0; s < N_SS_MAX; s++) begin : g_pop_check
+    a_live_head_sent :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (pop[s] && head_alive[s]) |-> (load_beat && rr_r == 2'(unsigned'(s))))
+    else $error("ane_llr_framer: live beat dropped from stream %0d", s);
+  end
+
+  // A done without a TLAST is owed nothing: aborted, not open and not on the port
+  a_quiet_done_owes_nothing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (done_nxt && !close_done) |-> (i_ctx[done_ppdu_nxt[0]].aborted
+      && !(open_r && open_ppdu_r == done_ppdu_nxt)
+      && !(llr_valid_r && llr_user_r.ppdu == done_ppdu_nxt)))
+  else $error("ane_llr_framer: PPDU %0d done with a beat still owed", done_ppdu_nxt);
 `endif
 
 endmodule

@@ -172,6 +172,52 @@ module ane_llr_packer
   a_empty_slots_zero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (part_r & empty_slots) == '0)
   else $error("ane_llr_packer: partial beat holds bits past its fill level");
+
+  // Soft bits in and out per symbol: a symbol's last beat closes it with every bit
+  logic [15:0] sva_in_bits_r;
+  logic [15:0] sva_end_bits_r;
+  logic [15:0] sva_out_bits_r;
+  logic sva_out_open_r;
+  logic [15:0] sva_out_base;
+
+  assign sva_out_base = o_beat.first_beat ? '0 : sva_out_bits_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sva_in_bits_r <= '0;
+      sva_out_bits_r <= '0;
+      sva_out_open_r <= 1'b0;
+    end else begin
+      if (i_valid) begin
+        sva_in_bits_r <= (i_first ? '0 : sva_in_bits_r) + 16'(i_n_bits);
+      end
+      if (i_valid && i_last) begin
+        sva_end_bits_r <= (i_first ? '0 : sva_in_bits_r) + 16'(i_n_bits);
+      end
+      if (o_valid) begin
+        sva_out_bits_r <= sva_out_base + 16'(o_beat.count);
+        sva_out_open_r <= !o_beat.last_beat;
+      end
+      if (i_valid && i_first && !defer_r) begin
+        sva_out_open_r <= 1'b0;
+      end
+    end
+  end
+
+  a_beat_continues :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_valid && !o_beat.first_beat) |-> sva_out_open_r)
+  else $error("ane_llr_packer: beat continues a symbol that is not open");
+
+  a_full_beat :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_valid && !o_beat.last_beat) |-> (o_beat.count == COUNT_W'(BEAT_LLRS)))
+  else $error("ane_llr_packer: short beat before the end of a symbol");
+
+  a_no_bit_lost :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_valid && o_beat.last_beat) |-> (sva_out_base + 16'(o_beat.count) == sva_end_bits_r))
+  else $error("ane_llr_packer: symbol closed with soft bits lost or repeated");
 `endif
 
 endmodule

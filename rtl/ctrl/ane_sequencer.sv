@@ -662,6 +662,57 @@ module ane_sequencer
   a_commit_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_det_restart |-> !o_busy)
   else $error("ane_sequencer: carrier changed with a PPDU in flight");
+
+  // Return to search: each queued event is served within N_EV cycles, and a
+  // served abort of the newest PPDU or a false alarm arms the detector two
+  // cycles later unless a detection, a commit or ENABLE intervenes
+  for (genvar e = 0; e < N_EV; e++) begin : g_ev_served
+    a_event_served :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        $rose(ev_r[e]) |-> ##[0:N_EV-1] ev_pick[e])
+    else $error("ane_sequencer: event %0d waited more than %0d cycles", e, N_EV);
+  end
+
+  logic sva_rearm_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sva_rearm_r <= 1'b0;
+    end else begin
+      sva_rearm_r <= (take_abort && ev_ppdu == newest_ppdu_r && !found && !search_r)
+          || (i_sync.valid && !i_sync.found && newest_r == NEWEST_NONE);
+    end
+  end
+
+  a_rearm :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      sva_rearm_r && i_cfg.enable && !commit_pending_r && !i_commit_req && !acq_valid_r
+      && !search_r && !i_det.valid && !found |=> o_det_arm)
+  else $error("ane_sequencer: detector not armed after an abort or a false alarm");
+
+  // An entry is freed only after the framer's done for its PPDU
+  logic [1:0] sva_done_seen_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sva_done_seen_r <= '0;
+    end else begin
+      for (int unsigned k = 0; k < 2; k++) begin
+        if (alloc && alloc_slot == 1'(k)) begin
+          sva_done_seen_r[k] <= 1'b0;
+        end else if (i_ppdu_done && ctx_hit(ctx_r, i_ppdu_done_ppdu) && i_ppdu_done_ppdu[0] == 1'(k)) begin
+          sva_done_seen_r[k] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar k = 0; k < 2; k++) begin : g_free_check
+    a_free_after_done :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        $fell(ctx_r[k].valid) |-> sva_done_seen_r[k])
+    else $error("ane_sequencer: entry %0d freed before its last beat was accepted", k);
+  end
 `endif
 
 endmodule

@@ -187,6 +187,29 @@ module ane_wstore
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_wwr.valid && !i_wwr.first |-> writing_r[i_wwr.bank])
   else $error("ane_wstore: write to bank %0d outside a pass", i_wwr.bank);
+
+  // Pass flags rise only with their pass's last record and fall with a first one
+  for (genvar b = 0; b < 2; b++) begin : g_flag_check
+    a_hdr_flag_rise :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        $rose(flag_r.hdr_done[b]) |-> $past(
+        i_wwr.valid && i_wwr.bank == 1'(b) && i_wwr.last && i_wwr.pass == PASS_HDR
+    ))
+    else $error("ane_wstore: header flag of bank %0d rose without a pass end", b);
+
+    a_mimo_flag_rise :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        $rose(flag_r.mimo_done[b]) |-> $past(
+        i_wwr.valid && i_wwr.bank == 1'(b) && i_wwr.last && i_wwr.pass == PASS_MIMO
+    ))
+    else $error("ane_wstore: MIMO flag of bank %0d rose without a pass end", b);
+
+    a_flag_clear :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_wwr.valid && i_wwr.bank == 1'(b) && i_wwr.first && !i_wwr.last |=> !flag_r.mimo_done[b]
+        && ($past(i_wwr.pass) == PASS_MIMO || !flag_r.hdr_done[b]))
+    else $error("ane_wstore: flag of bank %0d still set after a pass began", b);
+  end
 `endif
 
 endmodule

@@ -358,6 +358,45 @@ module ane_symbuf
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     read_state_r == READ_RUN && i_pause |-> !issue)
   else $error("ane_symbuf: tone issued during a pause");
+
+  // Read order: each tone steps up from the one before, within a region
+  tone_t sva_prev_tone_r;
+  seq_e sva_prev_seq_r;
+
+  always_ff @(posedge i_clk) begin
+    if (issue) begin
+      sva_prev_tone_r <= tone_r;
+      sva_prev_seq_r <= seq_r;
+    end
+  end
+
+  a_tone_ascends :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    issue && !first_r && seq_r == sva_prev_seq_r |-> tone_r > sva_prev_tone_r
+    && tone_r - sva_prev_tone_r <= (seq_r == SEQ_PILOTS ? tone_t'(PILOT_DC_GAP) : tone_t'(4)))
+  else $error("ane_symbuf: tone %0d does not follow %0d", tone_r, sva_prev_tone_r);
+
+  a_data_after_pilots :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    issue && !first_r && seq_r != sva_prev_seq_r |-> sva_prev_seq_r == SEQ_PILOTS
+    && seq_r == SEQ_DATA && sva_prev_tone_r == -pilot_low && tone_r == -k_max)
+  else $error("ane_symbuf: read left the pilots early or late");
+
+  a_read_ends_at_edge :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    issue && issue_last |-> tone_r == k_max + (seq_r == SEQ_EXTENDED ? tone_t'(GUARD_TONES) : tone_t'(0)))
+  else $error("ane_symbuf: read ended at tone %0d", tone_r);
+
+  // A symbol is read once: only a full bank is released, and a bank in use shows busy
+  a_release_full :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    release_bank |-> bank_state_r[rd_bank_r] == BANK_FULL)
+  else $error("ane_symbuf: release of a bank that holds no symbol");
+
+  a_read_bank_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    read_state_r == READ_RUN |-> o_bank_busy[rd_bank_r])
+  else $error("ane_symbuf: bank under read shows free");
 `endif
 
 endmodule
