@@ -5,4 +5,5 @@ dv/top/ane_tb_llr_sink.sv
 dv/top/ane_tb_rpt_sink.sv
 dv/top/ane_tb_dbg_tap.sv
 dv/top/ane_tb_targets.sv
+dv/top/ane_tb_cover.sv
 dv/top/tb_ane_ofdmrx.sv
