@@ -219,6 +219,8 @@ module tb_ane_ofdmrx;
     .i_mimo_done  (u_dut.wflag.mimo_done)
   );
 
+  ane_tb_cover u_cover (.*);
+
   // The report reader is held, where the case asks for it, until every PPDU
   // has ended, so that the report FIFO overflows
   always @(posedge clk) begin
