@@ -146,8 +146,10 @@ module tb_ane_demapper;
     end
   end
 
-  // End and watchdog
+  // End and watchdog. Verilator 5.052 leaves the loop at $finish and runs the
+  // statements after it, so the flag is set first to skip the watchdog.
   initial begin
+    static bit ended = 1'b0;
     int n_bits;
     for (int cycle = 0; cycle < WATCHDOG_CYCLES; cycle++) begin
       @(posedge clk);
@@ -165,11 +167,15 @@ module tb_ane_demapper;
         end else begin
           $error("FAIL tb_ane_demapper: %0d errors in %0d checks", errors, checks);
         end
+        ended = 1'b1;
         $finish;
+        break;
       end
     end
-    $error("watchdog: no end after %0d cycles", WATCHDOG_CYCLES);
-    $finish;
+    if (!ended) begin
+      $error("watchdog: no end after %0d cycles", WATCHDOG_CYCLES);
+      $finish;
+    end
   end
 
 endmodule

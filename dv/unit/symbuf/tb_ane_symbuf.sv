@@ -102,11 +102,15 @@ module tb_ane_symbuf;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
+    // Valid is dropped only where the writer waits, so that no cycle holds two
+    // writes of it. Verilator 5.052 can keep the first of two writes to one
+    // variable in a loop like this one.
     while ($fscanf(
         fd, "%d %d %d %d %d %d %d", ppdu, kind, dsym, last, bw, shift, abort_here
     ) == 7) begin
       shift_of[ppdu] = shift;
       if (bw_e'(bw) != carrier.bw) begin
+        fft.valid <= 1'b0;
         while (bank_busy != 2'b00) @(posedge clk);
         repeat (10) @(posedge clk);
         carrier.bw <= bw_e'(bw);
@@ -117,7 +121,10 @@ module tb_ane_symbuf;
         ctx[ppdu%2].ppdu <= PPDU_W'(ppdu);
         ctx[ppdu%2].aborted <= 1'b0;
       end
-      while (bank_busy[wr_bank]) @(posedge clk);
+      while (bank_busy[wr_bank]) begin
+        fft.valid <= 1'b0;
+        @(posedge clk);
+      end
       n = int'(fft_size(bw_e'(bw)));
       bits = int'(fft_log2(bw_e'(bw)));
       for (int i = 0; i < n; i++) begin
@@ -140,9 +147,9 @@ module tb_ane_symbuf;
         if (abort_here != 0 && i == n / 2) ctx[ppdu%2].aborted <= 1'b1;
         @(posedge clk);
       end
-      fft.valid <= 1'b0;
       wr_bank = !wr_bank;
     end
+    fft.valid <= 1'b0;
     writer_done = 1'b1;
   end
 
@@ -275,8 +282,10 @@ module tb_ane_symbuf;
     end
   end
 
-  // End and watchdog
+  // End and watchdog. Verilator 5.052 leaves the loop at $finish and runs the
+  // statements after it, so the flag is set first to skip the watchdog.
   initial begin
+    static bit ended = 1'b0;
     for (int cycle = 0; cycle < WATCHDOG_CYCLES; cycle++) begin
       @(posedge clk);
       if (writer_done && bank_busy == 2'b00) begin
@@ -294,12 +303,16 @@ module tb_ane_symbuf;
         end else begin
           $error("FAIL tb_ane_symbuf: %0d errors in %0d checks", errors, checks);
         end
+        ended = 1'b1;
         $finish;
+        break;
       end
     end
-    $error("watchdog: no end after %0d cycles (%0d of %0d tones read)", WATCHDOG_CYCLES, ptr,
-           n_expected);
-    $finish;
+    if (!ended) begin
+      $error("watchdog: no end after %0d cycles (%0d of %0d tones read)", WATCHDOG_CYCLES, ptr,
+             n_expected);
+      $finish;
+    end
   end
 
 endmodule

@@ -146,6 +146,7 @@ module tb_ane_sync;
     longint gold_run_end, run_end_index;
     bit armed_now;
     bit burst;
+    bit restart_now;
     int fields;
     longint coarse_near[2*DET_SLACK+1];
     longint det_index, t0_index, tone_nco, err;
@@ -209,11 +210,12 @@ module tb_ane_sync;
     armed_now = restart_at == 0 && armed != 0;
     case_armed <= armed_now;
 
-    // Stream at the carrier's mean rate with random gaps, count from the case's first value
+    // Stream at the carrier's mean rate with random gaps, count from the case's
+    // first value. Restart and clear get one write per cycle, since Verilator
+    // 5.052 can keep the first of two writes in a loop like this one.
     for (int n = 0; n < count;) begin
       @(posedge clk);
-      restart <= 1'b0;
-      clear_events <= 1'b0;
+      restart_now = 1'b0;
       case_armed <= armed_now;
 
       // A restart within the stream comes with sample restart_at, behind two samples in flight
@@ -223,14 +225,15 @@ module tb_ane_sync;
         live.cnt <= 32'(first_cnt + n);
         live.s <= ant12_t'(samples[n]);
         if (restart_at != 0 && n == restart_at) begin
-          restart <= 1'b1;
-          clear_events <= 1'b1;
+          restart_now = 1'b1;
           armed_now = armed != 0;
         end
         n++;
       end else begin
         live.valid <= 1'b0;
       end
+      restart <= restart_now;
+      clear_events <= restart_now;
     end
     @(posedge clk);
     live.valid <= 1'b0;
