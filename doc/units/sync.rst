@@ -538,8 +538,9 @@ adder stage and a tenth their tap lines (6,144 register bits each). The
 256-sample reference costs about four times the cells of the 64-sample one
 (90,600 cells in the last synthesis before the reference was turned). The
 same run counts 58,687 pins over the slew limit at the slow corner, on 456
-nets of about 128 loads each, such as the reference sign bits that every
-correlator's taps share. Synthesis leaves those buffer trees to layout.
+nets of about 128 loads each. The flat netlist does not name them, and their
+count and fanout fit the reference sign bits, which the taps of all four
+correlators share. Synthesis leaves those buffer trees to layout.
 ``make synth SYN_TOP=ane_pkt_det`` gives 19,259 cells, 4,515 registers and
 the four register-file macros for the packet detector, with a setup slack
 of 228 ps at the slow corner and 27 ps by the synthesis estimate. Line coverage
