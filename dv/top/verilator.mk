@@ -9,9 +9,10 @@ VL_OUT := $(VL_TOP_DIR)/$(VL_KIND)
 
 # The generated C++ is compiled at -O1, which builds about four times faster
 # than the default -Os and runs this testbench as fast.
-VL_FLAGS := --cc --exe --build --timing --assert --x-assign fast -j $(VL_JOBS) \
+VL_COMMON_FLAGS := --cc --exe --build --timing --assert --x-assign fast \
 	-Wno-fatal -Wno-lint -Wno-style --replication-limit 32768 \
-	-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
+	-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+VL_FLAGS := $(VL_COMMON_FLAGS) -j $(VL_JOBS) \
 	--top-module tb_ane_ofdmrx -o Vtb_ane_ofdmrx $(CURDIR)/dv/top/ane_tb_main.cpp \
 	$(if $(filter 1,$(VL_COV)),--coverage-line --coverage-user)
 

@@ -1,0 +1,97 @@
+# Line, branch and cover-bin coverage of the unit and top-level tests under Verilator
+COV_DIR ?= $(BUILD)/coverage
+COV_OBJ := $(COV_DIR)/obj
+COV_RUN := $(COV_DIR)/run
+COV_CHECK := dv/coverage/check_coverage.py
+
+# Tests left out of the coverage run, each with its reason in the verification page
+COV_SKIP ?= model top_throughput
+COV_TESTS = $(filter-out $(COV_SKIP),$(UNIT_TESTS) $(TOP_TESTS))
+
+# One binary per testbench, named after its top module
+COV_UNIT_DIRS := $(patsubst %/files.f,%,$(wildcard dv/unit/*/files.f))
+cov_tb_of = $(basename $(notdir $(firstword $(wildcard $(1)/tb_*.sv))))
+COV_TOP_BIN := $(COV_OBJ)/tb_ane_ofdmrx/Vtop
+COV_UNIT_BINS := $(foreach dir,$(COV_UNIT_DIRS),$(COV_OBJ)/$(call cov_tb_of,$(dir))/Vtop)
+COV_RTL_SOURCES := $(shell find rtl -name '*.sv' -o -name '*.f' -o -name '*.vlt')
+COV_BUILD_DEPS := dv/coverage/ane_cov_main.cpp dv/coverage/coverage.vlt
+
+# COV_KEEP=1 runs the binaries already built, whatever changed since
+COV_KEEP ?= 0
+ifeq ($(COV_KEEP),1)
+COV_RTL_SOURCES :=
+COV_BUILD_DEPS :=
+endif
+
+COV_FLAGS = $(VL_COMMON_FLAGS) --coverage-line --coverage-user --prefix Vtop -o Vtop \
+	$(CURDIR)/dv/coverage/ane_cov_main.cpp
+
+# $(call COV_VERILATE,file list,top module,C++ jobs)
+COV_VERILATE = mkdir -p $(COV_OBJ)/$(2) && \
+	echo "VERILATE $(2) with coverage" && \
+	verilator $(COV_FLAGS) -j $(3) --top-module $(2) --Mdir $(COV_OBJ)/$(2) -f $(1) \
+	  rtl/lint/ane_waivers.vlt dv/coverage/coverage.vlt > $(COV_OBJ)/$(2)/build.log 2>&1 || \
+	{ tail -n 30 $(COV_OBJ)/$(2)/build.log; exit 1; }
+
+$(COV_TOP_BIN): $(COV_RTL_SOURCES) $(if $(COV_BUILD_DEPS),$(wildcard dv/top/*.sv dv/top/*.f)) $(COV_BUILD_DEPS)
+	@$(call COV_VERILATE,$(TOP_SIM_F),tb_ane_ofdmrx,$(JOBS))
+
+define COV_UNIT_RULE
+$(COV_OBJ)/$(2)/Vtop: $(COV_RTL_SOURCES) $(if $(COV_BUILD_DEPS),$(wildcard $(1)/*.sv $(1)/*.f)) $(COV_BUILD_DEPS)
+	@$$(call COV_VERILATE,$(1)/files.f,$(2),1)
+endef
+$(foreach dir,$(COV_UNIT_DIRS),$(eval $(call COV_UNIT_RULE,$(dir),$(call cov_tb_of,$(dir)))))
+
+# Test rules call SIM_RUN with the file list, top, seed and plusargs. Every run
+# writes its own data file, because some tests run the simulator more than once.
+COV_SIM_RUN = $(COV_OBJ)/$(2)/Vtop +verilator+seed+$(3) +verilator+error+limit+1000 \
+	+verilator+coverage+file+$$(mktemp -u $(COV_RUN)/$(COV_TEST)/coverage_XXXXXX.dat) $(4)
+
+.PHONY: coverage coverage-build coverage-run $(addprefix cov-test-,$(UNIT_TESTS) $(TOP_TESTS))
+
+coverage-build: $(COV_TOP_BIN) $(COV_UNIT_BINS)
+
+# Stimulus that make test left in $(BUILD) is copied in. The generator keeps
+# it only when its key still matches the model and the case.
+COV_STIMULUS := samples.hex ppdu.txt report.txt llr.txt eq.txt summary.txt stimulus.key
+
+define COV_TEST_RECIPE
+@rm -rf $(COV_RUN)/$* && mkdir -p $(COV_RUN)/$*
+@if [ -f $(BUILD)/$*/stimulus.key ]; then \
+  for file in $(COV_STIMULUS); do \
+    if [ -f $(BUILD)/$*/$$file ]; then cp $(BUILD)/$*/$$file $(COV_RUN)/$*/; fi; \
+  done; \
+fi
+@$(MAKE) -f $(firstword $(MAKEFILE_LIST)) --no-print-directory test-$* BUILD=$(COV_RUN) \
+  COV_DIR=$(COV_DIR) COV_TEST=$* SIM_RUN='$$(COV_SIM_RUN)' SIM_RANDOM_STATE=
+endef
+
+$(addprefix cov-test-,$(UNIT_TESTS)): cov-test-%: $(COV_UNIT_BINS)
+	$(COV_TEST_RECIPE)
+
+$(addprefix cov-test-,$(TOP_TESTS)): cov-test-%: $(COV_TOP_BIN)
+	$(COV_TEST_RECIPE)
+
+# Top-level tests first, since they take longest
+coverage-run:
+	@rm -rf $(COV_RUN) && mkdir -p $(COV_RUN)/results
+	-@$(MAKE) -f $(firstword $(MAKEFILE_LIST)) -k -j$(JOBS) --no-print-directory \
+	  $(addprefix cov-test-,$(filter $(TOP_TESTS),$(COV_TESTS)) $(filter-out $(TOP_TESTS),$(COV_TESTS)))
+
+# A test that fails outside the known issues fails the target, after the
+# figures. dv/coverage/known_issues.txt lists the tests that fail under
+# Verilator alone.
+coverage: coverage-run
+	@status=0; \
+	cat dv/known_issues.txt dv/coverage/known_issues.txt > $(COV_DIR)/known_issues.txt; \
+	$(PYTHON) dv/summarize.py $(COV_RUN)/results $(COV_DIR)/known_issues.txt $(COV_TESTS) || status=1; \
+	for test in $(COV_TESTS); do \
+	  ls $(COV_RUN)/$$test/coverage_*.dat > /dev/null 2>&1 || \
+	    { echo "FAIL no coverage data from $$test"; status=1; }; \
+	done; \
+	rm -f $(COV_DIR)/coverage.dat; \
+	verilator_coverage --write $(COV_DIR)/coverage.dat $(COV_RUN)/*/coverage_*.dat || exit 1; \
+	$(PYTHON) $(COV_CHECK) --data $(COV_DIR)/coverage.dat \
+	  --exclusions dv/coverage/exclusions.txt --bins dv/coverage/cover_bins.txt \
+	  --out $(COV_DIR) --min-line 90 --min-branch 90 || exit 1; \
+	exit $$status
