@@ -14,31 +14,41 @@ def main():
     parser.add_argument("--top", required=True)
     parser.add_argument("--reference", required=True, help="relative to the folder")
     parser.add_argument("--netlist", required=True, help="relative to the folder")
-    parser.add_argument("--hints", required=True, help="stages folder, relative to the folder")
+    parser.add_argument("--hints", help="stages folder, relative to the folder")
+    parser.add_argument("--paired", action="store_true",
+                        help="a gate netlist as the reference, compared register by register")
     parser.add_argument("--clock", action="append", required=True)
     parser.add_argument("--lib", action="append", required=True)
     parser.add_argument("--budget", type=int, required=True, help="wall-clock seconds")
     args = parser.parse_args()
 
-    for relative in (args.reference, args.netlist, args.hints):
+    if not args.paired and not args.hints:
+        parser.error("a word-level reference needs the stages as hints")
+    for relative in (args.reference, args.netlist) + ((args.hints,) if args.hints else ()):
         if "/" not in relative or relative.startswith(("/", "..")):
             parser.error(f"{relative} must lie in a folder below the job's")
         if not (args.folder / relative).exists():
             parser.error(f"{args.folder / relative} is missing")
 
-    boxes = args.reference + ".boxes"
-    lines = [
-        "input_paths:",
-        f"  - {quoted([args.reference, boxes])}",
-        f"  - {quoted([args.netlist, boxes])}",
+    if args.paired:
+        # Layout resizes and buffers but keeps every register, so the two
+        # netlists must match flop for flop
+        inputs = [f"input_paths: {quoted([args.reference, args.netlist])}"]
+        claims = ["registers: paired", "mode: strict"]
+    else:
+        boxes = args.reference + ".boxes"
+        inputs = [
+            "input_paths:",
+            f"  - {quoted([args.reference, boxes])}",
+            f"  - {quoted([args.netlist, boxes])}",
+        ]
+        claims = ["mode: replace", "golden_x: free", "coarse_cells: true", f"hints: {quoted([args.hints])}"]
+    lines = inputs + [
         f"verilog_design1_top: '{args.top}'",
         f"verilog_design2_top: '{args.top}'",
         f"liberty_files: {quoted(str(Path(lib).resolve()) for lib in args.lib)}",
-        "mode: replace",
-        "golden_x: free",
-        "coarse_cells: true",
+        *claims,
         f"clock: {quoted(args.clock)}",
-        f"hints: {quoted([args.hints])}",
         f"budget_wall_s: {args.budget}",
         "report_json: 'equiv.json'",
     ]

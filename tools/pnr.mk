@@ -39,5 +39,11 @@ EQUIV_JOB = $(PYTHON) tools/equiv_job.py --folder $(1) --top $(2) \
 	--budget $(EQUIV_BUDGET) $(addprefix --lib ,$(6))
 EQUIV_BUDGET ?= 1800
 
+# $(call EQUIV_PAIRED_JOB,folder,top,reference netlist,netlist,libraries):
+# two gate netlists, register by register
+EQUIV_PAIRED_JOB = $(PYTHON) tools/equiv_job.py --folder $(1) --top $(2) \
+	--reference $(3) --netlist $(4) --paired --clock i_clk \
+	--budget $(EQUIV_BUDGET) $(addprefix --lib ,$(5))
+
 # $(call EQUIV_RUN,folder): only exit 0 is a proof; 2 is no answer
 EQUIV_RUN = cd $(1) && $(EQCHECK) --config job.yaml > equiv.log 2>&1
