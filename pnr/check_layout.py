@@ -121,11 +121,14 @@ def judge(work):
             if missing:
                 faults.append(f"{len(missing)} {direction}s without a {bound} delay, such as {sorted(missing)[0]}")
 
-    exit_file = work / "equiv/exit_code"
-    code = read_lines(exit_file)[0].strip() if exit_file.exists() else "missing"
-    verdict = {"0": "equivalent", "1": "not equivalent", "2": "no answer"}.get(code, f"not run ({code})")
-    if code != "0":
-        faults.append(f"equivalence: {verdict}")
+    verdicts = []
+    for proof in ("rtl", "layout"):
+        exit_file = work / "equiv" / proof / "exit_code"
+        code = read_lines(exit_file)[0].strip() if exit_file.exists() else "missing"
+        verdicts.append({"0": "equivalent", "1": "not equivalent", "2": "no answer"}.get(code, f"not run ({code})"))
+        if code != "0":
+            faults.append(f"equivalence, {proof} proof: {verdicts[-1]}")
+    verdict = "equivalent" if verdicts == ["equivalent", "equivalent"] else " / ".join(verdicts)
 
     metrics = {}
     for key, name in (

@@ -17,7 +17,7 @@ PNR_RESULTS = $(BUILD)/layout/$(1)/results/asap7/$(1)/base
 PNR_SYN = $(BUILD)/synth/$(1)
 PNR_EQUIV = $(BUILD)/layout/$(1)/equiv
 
-.PHONY: pnr mutant-equiv $(addprefix pnr-,$(PNR_UNITS))
+.PHONY: pnr mutant-equiv $(addprefix pnr-,$(PNR_UNITS)) $(addprefix pnr-equiv-,$(PNR_UNITS))
 
 pnr:
 	-@$(MAKE) -k -j$(PNR_JOBS) --no-print-directory $(addprefix pnr-,$(PNR_SELECTED))
@@ -36,14 +36,25 @@ endif
 	cp syn/ane_ofdmrx.sdc $(call PNR_RESULTS,$*)/1_2_yosys.sdc
 	$(call PNR_FLOW,$*,$(call PNR_WORK,$*),$(call PNR_SYN,$*)/$*.v,$(call PNR_RESULTS,$*)) \
 	  > $(call PNR_WORK,$*)/flow.log 2>&1 || { tail -n 30 $(call PNR_WORK,$*)/flow.log; exit 1; }
-	mkdir -p $(call PNR_EQUIV,$*)/in
-	cp $(call PNR_RESULTS,$*)/6_final.v $(call PNR_EQUIV,$*)/in/routed.v
-	cp -r $(call PNR_SYN,$*)/stages $(call PNR_EQUIV,$*)/in/stages
-	$(call EQUIV_REF,$*,$(call PNR_EQUIV,$*)/in/reference.v,$(RTL_F),$(SYN_LIBS_SS)) \
-	  > $(call PNR_EQUIV,$*)/reference.log 2>&1
-	$(call EQUIV_JOB,$(call PNR_EQUIV,$*),$*,in/reference.v,in/routed.v,in/stages,$(SYN_LIBS_SS))
-	($(call EQUIV_RUN,$(call PNR_EQUIV,$*))); echo $$? > $(call PNR_EQUIV,$*)/exit_code
+	$(MAKE) --no-print-directory pnr-equiv-$*
 	$(PYTHON) pnr/check_layout.py $(call PNR_WORK,$*)
+
+# Equivalence of a routed unit in two proofs: the RTL against the synthesis
+# netlist, with the stages of that run as hints, then the synthesis netlist
+# against the routed one, flop for flop. One proof from the RTL straight to
+# the routed netlist ran out of time on the larger units.
+$(addprefix pnr-equiv-,$(PNR_UNITS)): pnr-equiv-%:
+	rm -rf $(call PNR_EQUIV,$*) && mkdir -p $(call PNR_EQUIV,$*)/rtl/in $(call PNR_EQUIV,$*)/layout/in
+	cp $(call PNR_SYN,$*)/$*.v $(call PNR_EQUIV,$*)/rtl/in/synth.v
+	cp -r $(call PNR_SYN,$*)/stages $(call PNR_EQUIV,$*)/rtl/in/stages
+	$(call EQUIV_REF,$*,$(call PNR_EQUIV,$*)/rtl/in/reference.v,$(RTL_F),$(SYN_LIBS_SS)) \
+	  > $(call PNR_EQUIV,$*)/rtl/reference.log 2>&1
+	$(call EQUIV_JOB,$(call PNR_EQUIV,$*)/rtl,$*,in/reference.v,in/synth.v,in/stages,$(SYN_LIBS_SS))
+	($(call EQUIV_RUN,$(call PNR_EQUIV,$*)/rtl)); echo $$? > $(call PNR_EQUIV,$*)/rtl/exit_code
+	cp $(call PNR_SYN,$*)/$*.v $(call PNR_EQUIV,$*)/layout/in/synth.v
+	cp $(call PNR_RESULTS,$*)/6_final.v $(call PNR_EQUIV,$*)/layout/in/routed.v
+	$(call EQUIV_PAIRED_JOB,$(call PNR_EQUIV,$*)/layout,$*,in/synth.v,in/routed.v,$(SYN_LIBS_SS))
+	($(call EQUIV_RUN,$(call PNR_EQUIV,$*)/layout)); echo $$? > $(call PNR_EQUIV,$*)/layout/exit_code
 
 # Mutant 27, applied to a copy, synthesized and proved against the RTL as it is
 MUTANT_EQUIV_ID ?= 27
