@@ -1,0 +1,320 @@
+// Formal harness of the sequencer. Inputs are free within the rules of the
+// interface page, with the header timeout cut to at most 15 cycles.
+module ane_sequencer_formal
+  import ane_pkg::*;
+(
+    input logic                  i_clk,
+    input logic                  i_rst_n,
+    input cfg_t                  i_cfg,
+    input det_t                  i_det,
+    input sync_t                 i_sync,
+    input logic [SCNT_W-1:0]     i_wr_cnt,
+    input logic                  i_rssi_valid,
+    input logic [31:0]           i_rssi,
+    input logic                  i_desc_ready,
+    input logic                  i_feeder_idle,
+    input logic                  i_overflow,
+    input logic                  i_overflow_wait,
+    input logic                  i_sig_loss,
+    input logic                  i_hdr_done,
+    input logic [PPDU_W-1:0]     i_hdr_done_ppdu,
+    input logic                  i_hdr_rsp_valid,
+    input logic [PPDU_W-1:0]     i_hdr_rsp_ppdu,
+    input logic                  i_hdr_rsp_crc_ok,
+    input logic [HDR_INFO_W-1:0] i_hdr_rsp_info,
+    input icfo_t                 i_icfo,
+    input sinr_rpt_t             i_sinr_rpt,
+    input logic                  i_sat_valid,
+    input logic [PPDU_W-1:0]     i_sat_ppdu,
+    input logic [5:0]            i_sat_count,
+    input logic                  i_ppdu_done,
+    input logic [PPDU_W-1:0]     i_ppdu_done_ppdu,
+    input logic                  i_rpt_tready
+);
+
+  // Cycles from a served abort or a false alarm to the arm
+  localparam int unsigned ARM_CYCLES = 2;
+  localparam int unsigned EVENT_GAP = 16;
+
+  logic commit_pending;
+  carrier_t carrier;
+  logic det_arm;
+  logic det_restart;
+  logic desc_valid;
+  desc_t desc;
+  logic wait_valid;
+  logic [SCNT_W-1:0] wait_cnt;
+  logic loss_arm;
+  logic hdr_rsp_ready;
+  ctx_table_t ctx;
+  abort_t abort;
+  logic rpt_tvalid;
+  logic [RPT_W-1:0] rpt_tdata;
+  stat_ev_t stat;
+  logic busy;
+  logic armed;
+
+  ane_sequencer u_dut (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_cfg           (i_cfg),
+      .i_commit_req    (1'b0),
+      .o_commit_pending(commit_pending),
+      .o_carrier       (carrier),
+      .o_det_arm       (det_arm),
+      .o_det_restart   (det_restart),
+      .i_det           (i_det),
+      .i_sync          (i_sync),
+      .i_wr_cnt        (i_wr_cnt),
+      .i_rssi_valid    (i_rssi_valid),
+      .i_rssi          (i_rssi),
+      .o_desc_valid    (desc_valid),
+      .o_desc          (desc),
+      .i_desc_ready    (i_desc_ready),
+      .i_feeder_idle   (i_feeder_idle),
+      .o_wait_valid    (wait_valid),
+      .o_wait_cnt      (wait_cnt),
+      .i_overflow      (i_overflow),
+      .i_overflow_wait (i_overflow_wait),
+      .i_sig_loss      (i_sig_loss),
+      .o_loss_arm      (loss_arm),
+      .i_hdr_done      (i_hdr_done),
+      .i_hdr_done_ppdu (i_hdr_done_ppdu),
+      .i_hdr_rsp_valid (i_hdr_rsp_valid),
+      .i_hdr_rsp_ppdu  (i_hdr_rsp_ppdu),
+      .i_hdr_rsp_crc_ok(i_hdr_rsp_crc_ok),
+      .i_hdr_rsp_info  (i_hdr_rsp_info),
+      .o_hdr_rsp_ready (hdr_rsp_ready),
+      .i_icfo          (i_icfo),
+      .i_sinr_rpt      (i_sinr_rpt),
+      .i_sat_valid     (i_sat_valid),
+      .i_sat_ppdu      (i_sat_ppdu),
+      .i_sat_count     (i_sat_count),
+      .i_ppdu_done     (i_ppdu_done),
+      .i_ppdu_done_ppdu(i_ppdu_done_ppdu),
+      .o_ctx           (ctx),
+      .o_abort         (abort),
+      .o_rpt_tvalid    (rpt_tvalid),
+      .o_rpt_tdata     (rpt_tdata),
+      .i_rpt_tready    (i_rpt_tready),
+      .o_stat          (stat),
+      .o_busy          (busy),
+      .o_armed         (armed)
+  );
+
+  logic started_r = 1'b0;
+
+  always_ff @(posedge i_clk) started_r <= 1'b1;
+
+  always_comb begin
+    assume (i_rst_n == started_r);
+  end
+
+  logic check;
+
+  assign check = i_rst_n && started_r;
+
+  //--------------------------------------------------------------------------
+  // Environment
+  //--------------------------------------------------------------------------
+  cfg_t cfg_r;
+  logic confirming_r;
+  logic [PPDU_W-1:0] found_count_r;
+  logic [4:0] gap_r[6];
+  logic [5:0] pulse;
+
+  assign pulse = {i_ppdu_done, i_overflow, i_overflow_wait, i_sig_loss, i_hdr_done,
+                  u_dut.rsp_match};
+
+  always_ff @(posedge i_clk) begin
+    cfg_r <= i_cfg;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      confirming_r <= 1'b0;
+      found_count_r <= '0;
+      for (int s = 0; s < 6; s++) begin
+        gap_r[s] <= 5'(EVENT_GAP);
+      end
+    end else begin
+      if (i_det.valid) begin
+        confirming_r <= 1'b1;
+      end else if (i_sync.valid) begin
+        confirming_r <= 1'b0;
+      end
+      if (i_sync.valid && i_sync.found) begin
+        found_count_r <= found_count_r + 1'b1;
+      end
+      for (int s = 0; s < 6; s++) begin
+        if (pulse[s]) begin
+          gap_r[s] <= '0;
+        end else if (gap_r[s] != 5'(EVENT_GAP)) begin
+          gap_r[s] <= gap_r[s] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (!check) begin
+      assume (i_cfg.enable);
+    end
+    if (check) begin
+      // Settings are static, the carrier is never recommitted
+      assume (i_cfg.enable);
+      assume (i_cfg.hdr_timeout < 16'd16);
+      assume (i_cfg == cfg_r);
+      // The detector fires only while armed, and fine timing answers it once
+      assume (!i_det.valid || det_arm);
+      assume (!i_sync.valid || confirming_r);
+      assume (!(i_det.valid && i_sync.valid));
+      // Every event source pulses at most once in EVENT_GAP cycles
+      for (int s = 0; s < 6; s++) begin
+        assume (!pulse[s] || gap_r[s] == 5'(EVENT_GAP));
+      end
+      // The framer ends only PPDUs that hold an entry
+      if (i_ppdu_done) begin
+        assume (ctx[i_ppdu_done_ppdu[0]].valid && ctx[i_ppdu_done_ppdu[0]].ppdu == i_ppdu_done_ppdu);
+      end
+    end
+  end
+
+  //--------------------------------------------------------------------------
+  // Return to search. An abort event is queued in the cycle after its pulse
+  // and served once the sources ahead of it are, at most one cycle each. A
+  // served abort of the newest PPDU arms the detector two cycles later, and
+  // so does a false alarm, unless a new detection has started.
+  //--------------------------------------------------------------------------
+  logic [PPDU_W-1:0] newest;
+  logic [2:0] queue_age_r[6];
+  logic newest_abort;
+  logic false_alarm;
+  logic [1:0] arm_wait_r;
+
+  assign newest = found_count_r - 1'b1;
+  assign newest_abort = u_dut.take_abort && u_dut.ev_ppdu == newest && found_count_r != '0;
+  assign false_alarm = i_sync.valid && !i_sync.found;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      arm_wait_r <= '0;
+      for (int e = 0; e < 6; e++) begin
+        queue_age_r[e] <= '0;
+      end
+    end else begin
+      for (int e = 0; e < 6; e++) begin
+        if (u_dut.ev_set[e] || !u_dut.ev_r[e] || u_dut.ev_pick[e]) begin
+          queue_age_r[e] <= '0;
+        end else if (queue_age_r[e] != 3'd7) begin
+          queue_age_r[e] <= queue_age_r[e] + 1'b1;
+        end
+      end
+      if (det_arm || i_det.valid || (i_sync.valid && i_sync.found)) begin
+        arm_wait_r <= '0;
+      end else if ((newest_abort && !confirming_r) || false_alarm) begin
+        arm_wait_r <= 2'd1;
+      end else if (arm_wait_r != '0 && arm_wait_r != 2'd3) begin
+        arm_wait_r <= arm_wait_r + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    if (check) begin
+      for (int e = 0; e < 6; e++) begin
+        assert (queue_age_r[e] <= 3'(e));
+      end
+      assert (arm_wait_r <= 2'(ARM_CYCLES));
+    end
+  end
+
+  // Invariants that make the proof inductive
+  logic [5:0] timeout_cycles;
+
+  assign timeout_cycles = (i_cfg.hdr_timeout == '0) ? 6'd1 : 6'(i_cfg.hdr_timeout);
+
+  always_comb begin
+    if (check) begin
+      assert (u_dut.search_r == confirming_r);
+      assert (!u_dut.commit_pending_r);
+      assert (u_dut.ppdu_next_r == found_count_r);
+      if (confirming_r) begin
+        assert (u_dut.newest_r == 2'd0 && !u_dut.acq_valid_r);
+      end
+      if (arm_wait_r != '0) begin
+        assert (!confirming_r && u_dut.newest_r == 2'd0 && !u_dut.acq_valid_r);
+      end
+      assert (u_dut.newest_r != 2'd3);
+      if (u_dut.acq_valid_r) begin
+        assert (u_dut.acq_ppdu_r == newest);
+      end
+      if (u_dut.newest_r != 2'd0) begin
+        assert (u_dut.newest_ppdu_r == newest);
+      end
+      for (int s = 0; s < 6; s++) begin
+        assert (gap_r[s] <= 5'(EVENT_GAP));
+      end
+      if (u_dut.ev_r[0]) assert (gap_r[5] == 5'(queue_age_r[0]));
+      if (u_dut.ev_r[1]) assert (gap_r[0] == 5'(queue_age_r[1]) + 5'd1);
+      if (u_dut.ev_r[3]) assert (gap_r[4] == 5'(queue_age_r[3]));
+      if (u_dut.ev_r[4]) assert (gap_r[3] == 5'(queue_age_r[4]));
+      if (u_dut.ev_r[5]) assert (gap_r[2] == 5'(queue_age_r[5]));
+      if (u_dut.verdict_r) assert (gap_r[0] == 5'd0);
+      if (u_dut.hdr_wait_r) begin
+        assert (u_dut.hdr_timer_r != '0 && u_dut.hdr_timer_r <= 17'(i_cfg.hdr_timeout) + 17'd1);
+        assert (5'(u_dut.hdr_timer_r) == gap_r[1] + 5'd1);
+      end
+      if (u_dut.ev_r[2]) begin
+        assert (6'(gap_r[1]) == ((6'(queue_age_r[2]) + timeout_cycles > 6'(EVENT_GAP)) ? 6'(EVENT_GAP)
+            : 6'(queue_age_r[2]) + timeout_cycles));
+      end
+    end
+  end
+
+  //--------------------------------------------------------------------------
+  // Context table: an entry is freed only after the framer's done for its
+  // PPDU, numbers go in turn, and an abort sticks
+  //--------------------------------------------------------------------------
+  ctx_table_t ctx_d_r;
+  logic [1:0] done_seen_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ctx_d_r <= '0;
+      done_seen_r <= '0;
+    end else begin
+      ctx_d_r <= ctx;
+      for (int e = 0; e < 2; e++) begin
+        if (ctx[e].valid && !ctx_d_r[e].valid) begin
+          done_seen_r[e] <= 1'b0;
+        end
+        if (i_ppdu_done && i_ppdu_done_ppdu[0] == 1'(e) && ctx[e].valid
+            && ctx[e].ppdu == i_ppdu_done_ppdu) begin
+          done_seen_r[e] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (check) begin
+      for (int e = 0; e < 2; e++) begin
+        if (ctx_d_r[e].valid && !ctx[e].valid) begin
+          assert (done_seen_r[e]);
+        end
+        if (ctx[e].valid) begin
+          assert (ctx[e].ppdu[0] == 1'(e));
+        end
+        if (ctx[e].valid && ctx_d_r[e].valid) begin
+          assert (ctx[e].ppdu == ctx_d_r[e].ppdu);
+          assert (ctx[e].aborted || !ctx_d_r[e].aborted);
+        end
+        if (ctx[e].valid && !ctx_d_r[e].valid) begin
+          assert (!ctx[e].aborted && !ctx[e].hdr_ok);
+        end
+      end
+    end
+  end
+
+endmodule
