@@ -26,6 +26,13 @@ export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.62
 export MACRO_PLACE_HALO = 2 2
 
+# The weight former's input registers need hold buffers beside them, which
+# found no room in packed rows at the common density
+ifeq ($(DESIGN_NAME),ane_wform)
+export CORE_UTILIZATION = 30
+export PLACE_DENSITY = 0.45
+endif
+
 export HOLD_SLACK_MARGIN ?= 10
 export SETUP_SLACK_MARGIN ?= 0
 
