@@ -308,8 +308,10 @@ module ane_pilot_track
 
   always_ff @(posedge i_clk) begin
     for (int s = 0; s < N_SS_MAX; s++) begin
-      weighted_re_r[s] <= weight_used_r[s] ? WEIGHTED_W'(product_re_r[s] >>> weight_shift_r[s]) : '0;
-      weighted_im_r[s] <= weight_used_r[s] ? WEIGHTED_W'(product_im_r[s] >>> weight_shift_r[s]) : '0;
+      weighted_re_r[s] <= weight_used_r[s]
+          ? WEIGHTED_W'(product_re_r[s] >>> weight_shift_r[s]) : '0;
+      weighted_im_r[s] <= weight_used_r[s]
+          ? WEIGHTED_W'(product_im_r[s] >>> weight_shift_r[s]) : '0;
     end
     weighted_negate_r <= weight_negate_r;
     weighted_first_r  <= weight_first_r;
@@ -339,8 +341,12 @@ module ane_pilot_track
     sum_re = '0;
     sum_im = '0;
     for (int s = 0; s < N_SS_MAX; s++) begin
-      sum_re = weighted_negate_r[s] ? sum_re - Z_W'(weighted_re_r[s]) : sum_re + Z_W'(weighted_re_r[s]);
-      sum_im = weighted_negate_r[s] ? sum_im - Z_W'(weighted_im_r[s]) : sum_im + Z_W'(weighted_im_r[s]);
+      logic signed [Z_W-1:0] term_re;
+      logic signed [Z_W-1:0] term_im;
+      term_re = Z_W'(weighted_re_r[s]);
+      term_im = Z_W'(weighted_im_r[s]);
+      sum_re  = weighted_negate_r[s] ? sum_re - term_re : sum_re + term_re;
+      sum_im  = weighted_negate_r[s] ? sum_im - term_im : sum_im + term_im;
     end
     combined_re_r <= sum_re;
     combined_im_r <= sum_im;

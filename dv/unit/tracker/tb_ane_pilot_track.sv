@@ -146,7 +146,9 @@ module tb_ane_pilot_track;
       if ($fscanf(expected_fd, "%d %d %d %d %d %d", ppdu, kind, dsym, tone, first, last) != 6) begin
         fail("more output tones than expected");
       end else begin
-        for (int s = 0; s < N_SS_MAX; s++) void'($fscanf(expected_fd, "%d %d", man[s], exponent[s]));
+        for (int s = 0; s < N_SS_MAX; s++) begin
+          void'($fscanf(expected_fd, "%d %d", man[s], exponent[s]));
+        end
         for (int i = 0; i < 2 * N_SS_MAX; i++) void'($fscanf(expected_fd, "%f", x[i]));
         checks++;
         if (int'(eq_out.tag.ppdu) != ppdu || int'(eq_out.tag.kind) != kind
