@@ -234,11 +234,12 @@ Verification
      - Eight PPDUs at 512, 1024 and 2048 points, 1 to 4 streams, BPSK to
        4096-QAM, HDR and DATA symbols with a random prior, residual phase
        (+-pi) and residual slope (up to two samples of timing), and random
-       gaps. Six PPDUs have every stream near 38 dB. Two have unequal
-       streams (36, -3, 12 and -13 dB, and -2, 39, -1 dB), as past the
-       channel's rank, with a stream more than 15 octaves below the best and
-       three pilots of zero SINR per symbol. Every tone's SINR lies within
-       3 dB of its stream's level and matches its noise. The NumPy model
+       gaps. Six PPDUs have every stream near 38 dB. Two have data symbols
+       with unequal streams (36, -3, 12 and -13 dB, and -2, 39, -1 dB), as
+       past the channel's rank, where the weakest stream is often more than
+       15 octaves below the best and three pilots of stream 0 have zero SINR.
+       Every tone's SINR lies within 3 dB of its stream's level and matches
+       its noise. The NumPy model
        follows the specification's pilot-tracking steps in floating point,
        and every corrected tone must lie within 8 + 0.008 ``|x|`` of it.
        It takes about 8 seconds.
