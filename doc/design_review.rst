@@ -112,9 +112,10 @@ issues.
      - Measure simulation speed on the first top-level build, cache and
        reuse stimulus, budget the run.
      - simulation speed printed by every top-level test (testbench page).
-       ``test-top_throughput_short`` (5 PPDUs) runs in CI, and
-       ``make throughput`` ran the full 50-PPDU case once outside it
-       (25.9 million cycles in 809 s).
+       ``test-top_throughput`` runs the full 50-PPDU case in ``make test``
+       (25.9 million cycles in 996 s of simulation), with its stimulus kept
+       under the build folder by a key of the model and the case, beside
+       ``test-top_throughput_short`` (5 PPDUs).
    * - R10
      - After a decoder stall the reader limits recovery, and 64-beat framer
        FIFOs leave idle gaps after each pause.

@@ -102,6 +102,12 @@ bits that round to 0 out of the sure set. When a symbol has a wrong sign or
 a design 0 among its sure bits, the testbench prints both counts. The
 hard-decision count against the bits sent reads a 0 as bit 0.
 
+The same line marks the sure soft bits whose unsaturated value in the model
+is at least twice the limit (254). The design must put out +-127 there,
+because the specification saturates the rounded soft bit to +-127. The factor
+of two leaves room for the design's SINR and equalizer errors. A soft bit of
+-128 is outside the specification's range and is always an error.
+
 **Report reader.** ``i_rpt_tready`` is high in ``RPT_READY_PCT`` percent of
 the cycles. When the summary sets ``rpt_hold``, it stays low until the front
 end has played the file and the soft-bit stream is idle. Each report is
@@ -142,6 +148,12 @@ Checks and bounds
      - ``sure_mismatch_max`` of the summary, times ``repeat``
    * - Hard-decision errors against the bits sent
      - twice the model's errors plus the bound above
+   * - Soft bits at twice the limit in the model that the design does not
+       saturate, summed over the run
+     - ``sat_mismatch_max`` of the summary (one in a thousand), times
+       ``repeat``
+   * - DATA soft bits of -128
+     - none
    * - EVM of the DATA tones on the tap
      - ``evm_limit_db`` (the model's EVM plus 0.5 dB)
    * - The same EVM, when the summary gives ``evm_ideal_limit_db``
@@ -182,6 +194,15 @@ Checks and bounds
    * - Status and interrupt at the end
      - ``STATUS`` reads ARMED only, ``PPDU_DONE`` is set, ``o_irq`` is high,
        and both clear after a write of 1 to ``PPDU_DONE``
+   * - Overflow status at the end, when a PPDU ended in an overflow
+     - ``IRQ_STATUS`` has ``ABORT`` and ``OVERFLOW`` set. When the summary
+       gives ``irq_enable``, ``o_irq`` was high during the run and is high
+       at the end, and it falls after a write of 1 to both bits
+   * - Abort beats, when the summary gives ``abort_beats``
+     - exactly that many, times ``repeat``
+   * - Overlap, when the summary sets ``overlap``
+     - the first STF sample of every PPDU but the first (``T0 - 5N/4``) is
+       accepted in an earlier cycle than the TLAST of the PPDU before it
 
 The traffic flow ends when the front end has played the file, every report
 has arrived and the soft-bit stream has been idle for 64 cycles, or 150,000
@@ -216,7 +237,10 @@ Tests
 -----
 
 Each test first runs the stimulus generator into ``build/<test>`` and then
-the simulator.
+the simulator. The generator writes a key into ``stimulus.key``, the SHA-256
+of the model's sources and of the case as resolved, and keeps the files of an
+earlier run whose key matches. A change to the model or to the case
+therefore regenerates the stimulus, and a rerun does not.
 
 .. list-table::
    :header-rows: 1
@@ -296,8 +320,9 @@ the simulator.
 After reset, and again after the reset of ``test-top_reset``, the traffic
 flow reads ``ID`` in the first cycle, writes ``CARRIER`` from the summary,
 commits and waits for ``COMMIT`` to clear, then writes ``LLR_SHIFT``,
-``IRQ_ENABLE`` (``PPDU_DONE``) and ``CTRL`` (``ENABLE``, ``DBG_EN`` and
-``SMOOTH_OFF`` from the summary). The thresholds keep their reset values.
+``IRQ_ENABLE`` (``PPDU_DONE``, or ``irq_enable`` of the summary) and
+``CTRL`` (``ENABLE``, ``DBG_EN`` and ``SMOOTH_OFF`` from the summary). The
+thresholds keep their reset values.
 
 When the summary names a second carrier (``bw_next``), a second thread
 writes ``CARRIER`` and ``COMMIT`` once the front end has played
@@ -419,8 +444,14 @@ job it needs about 5 minutes on two cores.
 
 ``dv/known_issues.txt`` lists the failing tests, and none of these
 seventeen is among them now. Slang elaborates the testbench with the whole
-design without warnings. Not run yet: the remaining MIMO and corner cases
-of the model. The Verilator runs are in the next section.
+design without warnings. The model's corner and MIMO cases without a make
+target (``corner.dead_antenna``, ``corner.rank_deficient``,
+``corner.no_gap``, ``corner.spread_limit_80``, ``corner.cfo_wrap_pos``,
+``corner.cfo_wrap_neg``, ``mimo.qam4096_80``, ``mimo.qam4096_80_ppm``,
+``mimo.qam4096_320_ppm``, ``mimo.streams_2_3_160`` and
+``mimo.throughput_320``) have not been run.
+The closure tests below cover the same ground for three streams, weak
+channels and PPDUs with no gap. The Verilator runs are in the next section.
 
 Design review tests
 ~~~~~~~~~~~~~~~~~~~
@@ -648,6 +679,151 @@ unit's golden model both followed the former text. The drift cases then put
 74-tap channel the rule leaves up to about 24 late among 20 random draws in
 the model (1 and 9 in these two), since each tap holds only 1/74 of the
 power, and the ideal-timing bound is what limits the harm.
+
+Closure tests
+~~~~~~~~~~~~~
+
+The cases of ``dv/tests/cases/closure.py`` and the full throughput run are
+in ``dv/top/test_closure.mk``. Every PPDU runs on 4x4 i.i.d. Rayleigh taps
+with a 1 dB exponential profile, and every check of the tables above applies.
+The last column names what each test adds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Make target
+     - Case, seed
+     - Stimulus and checks
+   * - ``test-top_streams_3_80``
+     - ``closure.streams_3_80``, 81
+     - two 3-stream PPDUs at 80 MHz, 256-QAM and 1024-QAM, 40 dB, 16 taps,
+       so the inverter's three-stream case runs end to end
+   * - ``test-top_streams_2_320``
+     - ``closure.streams_2_320``, 82
+     - two 2-stream PPDUs at 320 MHz, 4096-QAM CP 1/16 and 64-QAM CP 1/4,
+       40 dB, 16 taps
+   * - ``test-top_dead_antenna_80``
+     - ``closure.dead_antenna_80``, 83
+     - antenna 1 carries noise only, input at -15 dBFS: a 3-stream 16-QAM
+       PPDU and a 4-stream QPSK PPDU, whose ``P`` has the noise term as its
+       smallest eigenvalue
+   * - ``test-top_dead_antenna_low_80``
+     - ``closure.dead_antenna_low_80``, 83
+     - the same at -30 dBFS, the lowest input level of the specification
+   * - ``test-top_rank_deficient_80``
+     - ``closure.rank_deficient_80``, 84
+     - transmit chains 2 and 3 repeat chains 0 and 1 turned by a quarter
+       turn (rank 2), input at -15 dBFS: 4, 3 and 2 streams
+   * - ``test-top_rank_deficient_high_80``
+     - ``closure.rank_deficient_high_80``, 84
+     - the same at -6 dBFS, the highest input level of the specification
+   * - ``test-top_overlap_80``
+     - ``closure.overlap_80``, 85
+     - three PPDUs with no gap (4, 2 and 4 streams), so each STF arrives
+       while the previous PPDU's last symbols are in the detector. The
+       testbench records the cycle of each STF's first sample and of each
+       TLAST and fails unless the STF came first (``overlap``)
+   * - ``test-top_overflow_80``
+     - ``closure.overflow_80``, 86
+     - a 2-stream 64-QAM PPDU of 60 symbols whose decoder is held for
+       150 us from data symbol 10, then a 16-QAM PPDU. The first must end
+       with an overflow (reason 4) and one abort beat, its soft bits before
+       the abort are compared with the model, ``CNT_OVERFLOW`` reads 1,
+       ``IRQ_STATUS`` has ``ABORT`` and ``OVERFLOW`` and ``o_irq`` rises with
+       only ``OVERFLOW`` enabled. The second must be received
+   * - ``test-top_commit_320_80``
+     - ``closure.commit_320_80``, 87
+     - a 2-stream PPDU at 320 MHz, then one at 80 MHz, with the commit from
+       2048 to 512 points written in the middle of the first PPDU
+   * - ``test-top_commit_80_320``
+     - ``closure.commit_80_320``, 88
+     - the same from 80 to 320 MHz
+   * - ``test-top_throughput``
+     - ``targets.throughput``, 26
+     - the sustained-throughput target: one PPDU of 200 symbols, 4x4
+       4096-QAM at 320 MHz, played 50 times with 16 us gaps, decoder always
+       ready, under ``+TARGETS +TARGETS_TIMING_REPORT``. No sample may be
+       dropped, and every soft bit of every PPDU must be delivered
+
+The table gives the run of ``make test BUILD=build/vclosure JOBS=2`` on a
+copy of the committed design and model, on the shared 8-core machine. Cycles
+and wall time come from each run's speed line.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Make target
+     - Cycles
+     - Wall time (s)
+     - Result
+   * - ``test-top_streams_3_80``
+     - 73,620
+     - 24.5
+     - pass, EVM -34.65 dB (model -34.68 dB)
+   * - ``test-top_streams_2_320``
+     - 71,751
+     - 20.6
+     - pass, EVM -40.03 dB (model -40.06 dB)
+   * - ``test-top_dead_antenna_80``
+     - 73,620
+     - 18.9
+     - pass, EVM -11.42 dB (model -11.41 dB)
+   * - ``test-top_dead_antenna_low_80``
+     - 73,620
+     - 14.7
+     - pass, EVM -11.30 dB (model -11.40 dB)
+   * - ``test-top_rank_deficient_80``
+     - 103,716
+     - 24.5
+     - pass, EVM -11.43 dB (model -11.42 dB)
+   * - ``test-top_rank_deficient_high_80``
+     - 103,716
+     - 19.6
+     - pass, 16 sure soft bits of the wrong sign (bound 31), EVM 0.93 dB
+       (model 0.92 dB)
+   * - ``test-top_overlap_80``
+     - 89,460
+     - 15.8
+     - pass, each STF entered 1,228 and 1,224 cycles before the previous
+       TLAST
+   * - ``test-top_overflow_80``
+     - 216,624
+     - 34.4
+     - pass, ``o_irq`` rose 25,675 cycles (71 us) after the stall began,
+       one abort beat, the next PPDU received
+   * - ``test-top_commit_320_80``
+     - 85,143
+     - 19.4
+     - pass, commit taken 17,418 cycles after it was written
+   * - ``test-top_commit_80_320``
+     - 85,284
+     - 16.2
+     - pass, commit taken 14,630 cycles after it was written
+   * - ``test-top_throughput``
+     - 25,863,837
+     - 995.6
+     - pass, 22,988,800 samples accepted and none dropped, every beat of
+       the 10,000 data symbols delivered, no sure soft bit of the wrong
+       sign, EVM -24.38 dB (model -24.42 dB)
+
+The whole ``make test`` took 33 minutes with ``JOBS=2`` (71 tests, every
+one passed), of which the throughput run took about 20 minutes: about 3 for
+its stimulus and 16.6 for the simulation. A rerun keeps the 70 MB of
+stimulus, whose key check takes 2 s.
+
+Three of these tests failed on their first runs, and the design or the
+model was changed after each failure. ``test-top_streams_2_320`` found
+PPDU 1 114 samples late, on the fine-timing rule before the present one.
+``test-top_dead_antenna_low_80`` lost its first PPDU after two false
+alarms, which also happened with every antenna live at -30 dBFS: a detection
+in the nearly silent gap took the fine-timing window, and the packet
+detector now qualifies only above a power floor. On the rank-2 channel at
+-6 dBFS the common phase of the PPDUs with more streams than the rank lay
+90 to 160 degrees from the model's, because the large pilots of the
+unresolvable streams led the fit. The tracker now weights each stream's
+pilots by its SINR, and the model follows the same steps. The saturation
+check, the overlap check and the overflow checks have not failed on the
+design so far.
 
 Verilator
 ---------

@@ -150,9 +150,9 @@ PPDU's sample rate. The testbench compares the other fields within the
 tolerances in ``summary.txt``.
 
 ``llr.txt`` holds one line per symbol and stream whose soft bits leave the
-block: ``index kind dsym stream n_bits tx sign sure``. The kind is 2 for the
+block: ``index kind dsym stream n_bits tx sign sure sat``. The kind is 2 for the
 HDR symbol (stream 0, soft bits on the header request port) and 7 for DATA.
-``tx``, ``sign`` and ``sure`` are hex numbers of ``n_bits`` bits, with soft
+``tx``, ``sign``, ``sure`` and ``sat`` are hex numbers of ``n_bits`` bits, with soft
 bit ``n`` of the symbol in bit ``n``, which is bit ``n mod 48`` of beat
 ``n / 48``. ``tx`` holds the bits sent (for HDR the whitened bits
 ``c[t]``), ``sign`` is 1 where the model's soft bit is negative, and ``sure``
@@ -162,7 +162,10 @@ boundary than ``sure_margin`` times the tone's noise per axis,
 the specification's, rounded and then saturated. A soft bit that rounds to 0
 says nothing about the bit (``LLR = ln(P(b = 0) / P(b = 1))`` is 0), so it
 is never sure. The testbench must find the sign of every sure soft bit equal
-to the model's, allowing ``sure_mismatch_max`` disagreements.
+to the model's, allowing ``sure_mismatch_max`` disagreements. ``sat`` is 1
+where a sure soft bit of the model is at least twice the saturation limit
+before rounding (zero for HDR), and the design must put out +-127 there,
+allowing ``sat_mismatch_max`` exceptions.
 
 ``eq.txt`` holds one line per data tone of every HDR and DATA symbol, in the
 debug tap's order: ``index kind dsym tone`` then the model's equalized tone
@@ -201,7 +204,7 @@ summary gives it, ``evm_ideal_limit_db``.
      - the reported ``T0`` may lie this many samples before and after the
        true first path (2 and 1, the specification's bound on a compact
        channel), only on cases with ``t0_truth_check``
-   * - sure_margin, sure_mismatch_max
+   * - sure_margin, sure_mismatch_max, sat_bits, sat_mismatch_max
      - as in ``llr.txt``
    * - t0_tol, cfo_tol, rssi_tol_qdb, snr_tol_qdb
      - allowed absolute differences from ``report.txt``
@@ -218,6 +221,11 @@ summary gives it, ``evm_ideal_limit_db``.
    * - smoothed
      - PPDUs whose channel estimate the model smoothed (not read by the
        testbench)
+   * - overlap
+     - 1 if every PPDU's STF must enter before the previous PPDU's TLAST
+   * - irq_enable, abort_beats
+     - ``IRQ_ENABLE`` for the run and the abort beats it must show (only
+       when the case gives them)
 
 Test cases
 ----------
