@@ -416,32 +416,33 @@ always ready.
      - 0
      - all delivered
      - passes, no sure soft bit of the wrong sign (bound 20,830)
-   * - ``make throughput``
+   * - ``test-top_throughput``
      - 50 x 200
-     - 25,863,836
-     - 809 s
-     - 32,000
+     - 25,863,837
+     - 996 s
+     - 25,979
      - 0
      - all delivered
-     - passes, 555,600 sure soft bits of the wrong sign against 678,000
+     - passes, no sure soft bit of the wrong sign (bound 677,300)
 
 Both runs meet the throughput target. No sample met ``o_s_tready`` low, and
-every data symbol of every PPDU delivered all its beats. The full run was
-run with ``make throughput``, and it passed every check of the testbench.
-The weight time (4493 cycles) and the worst latency (4605 cycles) were the
-same on all 50 PPDUs. That run used the model from before it took the
-estimation rules of the specification (reference model above) and has not
-been repeated since.
+every data symbol of every PPDU delivered all its beats. The full run is
+part of ``make test`` and passed every check of the testbench with the
+present model. Its tap EVM is -24.38 dB against the model's -24.42 dB. The
+weight time (4493 cycles) and the worst latency (4605 cycles) were the same
+on all 50 PPDUs.
 ``test-top_throughput_short`` was run with the present model. Its tap EVM is
 -25.82 dB against the model's -25.85 dB, and 2,380 of its 20.8 million sure
 soft bits came out as 0 from the design, which the sign check does not
 count.
 
-The simulator's speed, from the testbench's speed line, was 32,000 cycles
-per second on the full run and 9,570 to 24,300 cycles per second on the
-short run, while other simulations shared the machine. At those speeds the
-25.9 million cycles of the full run take 14 to 45 minutes, plus about a
-minute and a half for the stimulus, so the run stays outside ``make test``.
+The simulator's speed, from the testbench's speed line, was 20,000 to
+32,000 cycles per second on the full run and 9,570 to 24,300 cycles per
+second on the short run, while other simulations shared the machine. At
+those speeds the 25.9 million cycles of the full run take 14 to 45 minutes.
+Its stimulus takes about three minutes to generate and is kept under the
+build folder until the model or the case changes (testbench page), so a
+rerun starts the simulation at once.
 
 Model choices
 -------------
