@@ -479,3 +479,264 @@ Model self-test
 sequences against the examples of the air interface page, the header round
 trip through CRC and coding, zero bit errors in a noiseless loopback at every
 modulation and bandwidth, and an EVM near -40 dB at 40 dB SNR in genie mode.
+
+Formal proofs
+-------------
+
+``make formal`` runs five SymbiYosys proofs over the LLR framer, the symbol
+buffer, the weight ping-pong and the sequencer, and prints one verdict line
+per property. ``make formal-framer``, ``formal-symbuf``, ``formal-wstore`` and
+``formal-sequencer`` run one unit. A proof passes only when SymbiYosys
+reports PASS, so a failed, undecided or broken run fails the target.
+
+Each proof is a harness in ``dv/formal/`` that instantiates the unit, drives
+its inputs freely within the rules of the interface page and the unit page,
+and checks the properties with immediate assertions against a small
+reference model of its own (tone plan, bank order, context table, event
+queue). The same harness holds the invariants that tie the unit's state to
+that reference state, which makes the proofs inductive. These invariants are
+proved along with the properties. Every proof is unbounded: k-induction with
+the smtbmc engine, at the depth given in its ``.sby`` file. The harness reads
+the RTL with ``SYNTHESIS`` defined, so the simulation-only assertion sections
+stay out.
+
+We reduce sizes where a unit allows it and replace what a property does not
+depend on by a free stand-in (``dv/formal/stubs/``):
+
+* The RAM wrapper ``ane_ram_sp`` keeps no words. A read returns the address
+  it read and the symbol number carried by the last word written, so the
+  symbol buffer proof sees which bin and which symbol each tone came from.
+* The framer's stream and header FIFOs are free: any head, valid, ready and
+  level in every cycle. Two rules of the real FIFOs are assumed: no beat of
+  a PPDU follows that PPDU's TLAST, and a live PPDU open on the port has its
+  beats ahead of the next PPDU's. The order through a FIFO itself rests on
+  ``ane_fifo`` and its unit test, and it is not proved here.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 30 26 10 12
+
+   * - Property
+     - Unit and size
+     - Inputs assumed
+     - Depth
+     - Time
+   * - ``framer.order``: each stream's soft bits leave in order, none lost
+       or duplicated
+     - ``ane_llr_packer`` alone, symbols up to 6000 soft bits (the 80 MHz
+       symbol at 12 bits is 5568); then the output side of
+       ``ane_llr_framer`` with free FIFOs: every live head that leaves a
+       FIFO goes onto the port in that cycle, once, and nothing else does
+       but an abort beat
+     - 1 to 12 bits a tone, symbols of two tones or more, cut short at
+       will; each soft bit carries its position, so a lost, repeated or
+       misplaced bit shows as a wrong slot value
+     - 3, 3
+     - 184 s, 22 s
+   * - ``framer.abort``: at most one abort beat per PPDU
+     - ``ane_llr_framer``, free FIFOs
+     - context entries in turn, aborted bit sticky, entry freed two cycles
+       after the framer's done
+     - 3
+     - 22 s
+   * - ``framer.hold``: TVALID, TDATA, TKEEP, TUSER and TLAST hold while
+       TREADY is low
+     - ``ane_llr_framer``, both ports
+     - free TREADY
+     - 3
+     - 22 s
+   * - ``framer.done``: a PPDU is done once, after its TLAST is accepted
+       or, if aborted, with nothing of it on the port or open
+     - ``ane_llr_framer``, free FIFOs
+     - as ``framer.abort``
+     - 3
+     - 22 s
+   * - ``symbuf.order``: every tone of every symbol is read once and in
+       order, from its own bin and symbol
+     - ``ane_symbuf`` at 512 points (80 MHz), RAM stand-in
+     - free FFT writer, context, CFO verdicts (one per PPDU, after its LTF1
+       read), weight flags and pause
+     - 3
+     - 10 s
+   * - ``symbuf.bank``: a bank holding a symbol shows busy from its first
+       bin until its read has issued its last tone or dropped it, so no
+       write, a flush included, reaches a bank being read
+     - ``ane_symbuf`` at 512 points
+     - the writer opens a symbol only on a bank shown free (the feeder's
+       hold rule), and then delivers its bins at any pace
+     - 3
+     - 10 s
+   * - ``wstore.pingpong``: a weight bank is never read for one PPDU while
+       a pass writes it for another, and writes and reads come only from
+       live PPDUs
+     - ``ane_wform``, ``ane_wstore`` and ``ane_detector`` at full size;
+       the datapath has no observer and drops out
+     - context entries in turn, free weight records and tones
+     - 3
+     - 32 s
+   * - ``wstore.flags``: a pass flag rises only with the last record of its
+       pass and falls with a first record
+     - as ``wstore.pingpong``
+     - as above
+     - 3
+     - 32 s
+   * - ``sequencer.search``: after an abort of the newest PPDU or a false
+       alarm the detector is armed within the bound
+     - ``ane_sequencer`` with issuer and report side, header timeout cut
+       to 15 cycles or less
+     - ENABLE set, no commit, detections only while armed, every event
+       source pulsing at most once in 16 cycles
+     - 7
+     - 127 s
+   * - ``sequencer.context``: an entry is freed only after the framer's
+       done for its PPDU, numbers go in turn, the aborted bit sticks
+     - as ``sequencer.search``
+     - the framer's done only for PPDUs that hold an entry
+     - 7
+     - 127 s
+
+The times are wall-clock times of one ``make formal`` run with two proofs at
+a time, while one more proof ran on the machine. The whole target took
+3 minutes 11 seconds, and 2 minutes 40 seconds in an earlier run on a
+quieter machine.
+
+The search bound is the specification's (abort table): inside the sequencer
+an abort takes three cycles from its event pulse to the arm, plus one cycle
+for each event served ahead of it, at most five. The proof splits it in
+two. An event is queued in the cycle after its pulse and served within
+``e`` cycles, where ``e`` (0 to 5) is its source's place in the priority
+order. A served abort of the newest PPDU, or a false alarm, arms the
+detector two cycles later unless a new detection has started. That gives
+at most 1 + 5 + 2 = 8 cycles from the pulse, and a bad header adds its
+decode cycle. An abort of a PPDU that the framer has already ended is void,
+and its arming follows the last-sample rule instead. The sequencer's
+``context`` property and the framer's ``done`` property together give the
+specification's rule that an entry is freed only after the PPDU's last beat
+has been accepted.
+
+Each property also stands as a concurrent assertion in the unit's assertion
+section, so every simulation checks it:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Assertions
+   * - ``framer.order``
+     - ``a_beat_continues``, ``a_full_beat``, ``a_no_bit_lost`` (packer),
+       ``a_live_head_sent`` (framer)
+   * - ``framer.abort``
+     - ``a_abort_beat_once``, ``a_abort_beat_closes``
+   * - ``framer.hold``
+     - ``a_llr_stable``, ``a_llr_stable_valid``, ``a_hdr_stable``,
+       ``a_hdr_stable_valid``
+   * - ``framer.done``
+     - ``a_quiet_done_owes_nothing``
+   * - ``symbuf.order``
+     - ``a_tone_ascends``, ``a_data_after_pilots``, ``a_read_ends_at_edge``
+   * - ``symbuf.bank``
+     - ``a_no_overwrite``, ``a_release_full``, ``a_read_bank_busy``
+   * - ``wstore.pingpong``
+     - ``a_no_read_while_written``
+   * - ``wstore.flags``
+     - ``a_hdr_flag_rise``, ``a_mimo_flag_rise``, ``a_flag_clear``
+   * - ``sequencer.search``
+     - ``a_event_served``, ``a_rearm``
+   * - ``sequencer.context``
+     - ``a_free_after_done``, ``a_entries_distinct``
+
+``make test-framer``, ``test-symbuf``, ``test-mmse``, ``test-sequencer``,
+``test-top_bpsk_80``, ``test-top_three_ppdu`` and ``test-top_hdr_timeout``
+passed with these assertions in place. The four unit testbenches also passed
+when built by hand with Verilator 5.052 (``--binary --timing --assert``).
+
+Planted faults
+~~~~~~~~~~~~~~
+
+Every property was checked against a fault planted in a copy of the RTL
+(never in the project). A fault counts as caught when its proof no longer
+passes, and a bounded run of the same harness shows the counterexample
+where one is short enough to find.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 44 40
+
+   * - Property
+     - Fault planted in the copy
+     - Result
+   * - ``framer.order``
+     - packer drops the bits of a tone that run past slot 47
+       (``part_nxt = spill`` made ``'0``)
+     - proof fails, counterexample at step 6
+   * - ``framer.order``
+     - framer pops live heads of the streams it does not serve (liveness
+       term taken out of ``pop``)
+     - proof fails, counterexample at step 2
+   * - ``framer.abort``
+     - an abort beat leaves its PPDU open (``open_nxt`` keeps ``open_r``)
+     - proof fails, counterexample at step 4
+   * - ``framer.hold``
+     - output register reloads under backpressure (``out_free`` tied high)
+     - proof fails, counterexample at step 4
+   * - ``framer.done``
+     - a quiet done ignores a beat still on the port (port term taken out
+       of ``owed``)
+     - proof fails, counterexample at step 4
+   * - ``symbuf.order``
+     - LTF1 read steps by two tones
+     - proof fails, counterexample at step 4
+   * - ``symbuf.order``
+     - a data tone next to a pilot steps by three
+     - proof fails in the induction step. A data tone is first read
+       after an LTF1 read of 515 tones, which no bounded run reaches
+   * - ``symbuf.bank``
+     - a bank still filling is released when its PPDU drops (``rd_full``
+       taken out of ``release_bank``)
+     - proof fails, counterexample at step 2
+   * - ``symbuf.bank``
+     - a paused read releases its bank at the last tone before issuing it
+     - proof fails in the induction step. The shortest read is 480
+       tones, which no bounded run reaches
+   * - ``wstore.pingpong``
+     - detector reads weights for an aborted PPDU (``!ctx.aborted`` taken
+       out of ``keep``)
+     - proof fails, counterexample at step 4
+   * - ``wstore.pingpong``
+     - weight former writes records of dead PPDUs (``ctx_live`` taken out
+       of ``wwr_nxt.valid``)
+     - proof fails in the induction step. A bounded run to 22 steps did
+       not finish in 10 minutes (a record reaches the store 17 cycles after
+       it enters the former)
+   * - ``wstore.flags``
+     - a first MIMO record leaves ``mimo_done`` set
+     - proof fails in the induction step. A bounded run to 22 steps did
+       not finish in 10 minutes
+   * - ``sequencer.search``
+     - only a header abort of the newest PPDU returns it to search
+     - proof fails, counterexample at step 5
+   * - ``sequencer.context``
+     - an abort frees the entry instead of marking it aborted
+     - proof fails, counterexample at step 6
+   * - ``sequencer.context``
+     - a done event frees its slot without checking the PPDU number
+     - proof still passes: under the harness's rule that the framer ends
+       only PPDUs that hold an entry the fault cannot act, so the line
+       went on to the fault above
+
+The counterexample steps come from a bounded run of the faulty copy (24
+steps for the framer, 16 for the symbol buffer, 8 for the weight store and
+12 for the sequencer). A fault that the bounded run cannot reach
+still breaks the proof in the induction step, as the rows say.
+
+What the proofs leave out: bandwidths other than 80 MHz in the symbol
+buffer, carrier commits and ENABLE changes in the sequencer, the FIFO
+itself, and the feeder's side of the bank rule, which the symbol buffer
+proof assumes and the feeder's own assertion checks in simulation. The
+pass flags are kept per bank and not per PPDU, so a flag left set by the
+PPDU two back would open the HDR gate of a new PPDU early if its HDR symbol
+were complete before its own header pass began. By our reading of the
+feeder and estimator timing the header pass starts soon after the LTF2
+read, while the HDR symbol completes about one symbol period later, so this
+does not happen today. We did not measure that margin, and no proof covers
+it.
