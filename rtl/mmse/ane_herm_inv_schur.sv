@@ -19,13 +19,15 @@ module ane_herm_inv_schur
   localparam int unsigned E_FRAC = 8;
   localparam int unsigned AL_W = M_W + E_FRAC + 2;
   localparam int unsigned N_VAL = 4;
-  localparam int unsigned SUM_LAT = 2;
+  localparam int unsigned SUM_LAT = 3;
   localparam int unsigned SCALE_LAT = 2;
 
   // F = B^H C
   cmat2_t b_cn;
   inv_prod_t [1:0][3:0] f_diag_p_r;
   inv_cprod_t [1:0] f_off_p_r;
+  inv_sum_t [1:0][1:0] f_diag_half_r;
+  inv_csum_t [1:0] f_off_half_r;
   inv_sum_t [1:0] f_diag_r;
   inv_csum_t f_off_r;
   mexp_t c_exp_fs;
@@ -52,15 +54,26 @@ module ane_herm_inv_schur
   end
 
   // Re(conj(b) c) = rr + ii, Im(conj(b) c) = ri - ir
+  // The four terms are added in two stages, a pair each first, because one
+  // four-term sum of these widths missed the clock. The sums wrap alike, so
+  // the result is the same. F still arrives before the reciprocal.
   always_ff @(posedge i_clk) begin
     for (int j = 0; j < 2; j++) begin
-      f_diag_r[j] <= INV_SUM_W'(f_diag_p_r[j][0]) + INV_SUM_W'(f_diag_p_r[j][1])
-          + INV_SUM_W'(f_diag_p_r[j][2]) + INV_SUM_W'(f_diag_p_r[j][3]);
+      f_diag_half_r[j][0] <= INV_SUM_W'(f_diag_p_r[j][0]) + INV_SUM_W'(f_diag_p_r[j][1]);
+      f_diag_half_r[j][1] <= INV_SUM_W'(f_diag_p_r[j][2]) + INV_SUM_W'(f_diag_p_r[j][3]);
     end
-    f_off_r.re <= INV_SUM_W'(f_off_p_r[0].rr) + INV_SUM_W'(f_off_p_r[0].ii)
-        + INV_SUM_W'(f_off_p_r[1].rr) + INV_SUM_W'(f_off_p_r[1].ii);
-    f_off_r.im <= INV_SUM_W'(f_off_p_r[0].ri) - INV_SUM_W'(f_off_p_r[0].ir)
-        + INV_SUM_W'(f_off_p_r[1].ri) - INV_SUM_W'(f_off_p_r[1].ir);
+    for (int k = 0; k < 2; k++) begin
+      f_off_half_r[k].re <= INV_SUM_W'(f_off_p_r[k].rr) + INV_SUM_W'(f_off_p_r[k].ii);
+      f_off_half_r[k].im <= INV_SUM_W'(f_off_p_r[k].ri) - INV_SUM_W'(f_off_p_r[k].ir);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int j = 0; j < 2; j++) begin
+      f_diag_r[j] <= f_diag_half_r[j][0] + f_diag_half_r[j][1];
+    end
+    f_off_r.re <= f_off_half_r[0].re + f_off_half_r[1].re;
+    f_off_r.im <= f_off_half_r[0].im + f_off_half_r[1].im;
   end
 
   ane_delay #(

@@ -21,7 +21,7 @@ package ane_mmse_pkg;
 
   // Inverter schedule, in cycles after its input register
   localparam int unsigned INV_ST_CN = 2 + NORM_LAT;
-  localparam int unsigned INV_ST_FN = INV_ST_CN + 2 + NORM_LAT;
+  localparam int unsigned INV_ST_FN = INV_ST_CN + 3 + NORM_LAT;
   localparam int unsigned INV_ST_RA = INV_ST_CN + RECIP_LAT;
   localparam int unsigned INV_ST_Q = (INV_ST_FN > INV_ST_RA) ? INV_ST_FN : INV_ST_RA;
   localparam int unsigned INV_ST_EN = INV_ST_Q + 3 + NORM_LAT;
