@@ -595,10 +595,10 @@ depend on by a free stand-in (``dv/formal/stubs/``):
      - 7
      - 127 s
 
-The times are wall-clock times of one ``make formal`` run with two proofs at
-a time, while one more proof ran on the machine. The whole target took
-3 minutes 11 seconds, and 2 minutes 40 seconds in an earlier run on a
-quieter machine.
+The times are wall-clock times of the slowest of three ``make formal`` runs
+with two proofs at a time, made while another proof ran on the machine. The
+whole target took 3 minutes 11 seconds in that run and 1 minute 15 seconds
+in the last one, on a quieter machine.
 
 The search bound is the specification's (abort table): inside the sequencer
 an abort takes three cycles from its event pulse to the arm, plus one cycle
