@@ -15,9 +15,13 @@ SIM_RANDOM_STATE = --two-state=random:$(1) --two-state-module $(2)
 # $(call ELAB_RUN,filelist,top,macro model filelist): macro models are trusted, not judged
 ELAB_RUN = $(SYNTH) lint --top $(2) --rules chip --no-latches $(addprefix --ours ,$(shell cat $(3))) -f $(1)
 
-# Every tool the make targets call must be on PATH
+# Every tool the CI targets call must be on PATH: the team's simulator and
+# synthesis, then the open tools for lint, coverage and proofs
+CI_TOOLS := $(SIM) $(SYNTH) verilator verilator_coverage slang sby yosys yosys-smtbmc \
+	yices-smt2 bitwuzla
+
 .PHONY: check-tools
 check-tools:
-	@for tool in $(SIM) $(SYNTH) verilator slang; do \
+	@for tool in $(CI_TOOLS); do \
 	  command -v $$tool >/dev/null || { echo "missing tool: $$tool"; exit 1; }; \
 	done
