@@ -740,3 +740,221 @@ feeder and estimator timing the header pass starts soon after the LTF2
 read, while the HDR symbol completes about one symbol period later, so this
 does not happen today. We did not measure that margin, and no proof covers
 it.
+
+Coverage
+--------
+
+The simulator counts no line or branch coverage, so the unit and top-level
+testbenches also run under Verilator 5.052 for it. ``make coverage`` builds
+every unit testbench (each folder of ``dv/unit`` with a ``files.f``) and the
+top-level testbench with ``--coverage-line --coverage-user``, one binary per
+testbench in ``$(BUILD)/coverage/obj``. It then runs every test of
+``UNIT_TESTS`` and ``TOP_TESTS`` through its own make rule, with the seed,
+plusargs and stimulus of ``make test``, so a test added to either list is
+picked up without a change here. Each run writes its own data file.
+``verilator_coverage`` merges them and ``dv/coverage/check_coverage.py``
+counts the result.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - What it does
+   * - build
+     - one Verilator binary per testbench with the flags of
+       ``dv/top/verilator.mk`` and ``--prefix Vtop``. The main is
+       ``dv/coverage/ane_cov_main.cpp``, which exits 1 after an ``$error``
+       or a run that ends without ``$finish``. ``dv/coverage/coverage.vlt``
+       turns line and branch counting off in ``dv/``, which shortens the
+       runs. The covergroups still count.
+   * - run
+     - ``JOBS`` tests at a time, the top-level tests first. Stimulus that
+       ``make test`` left in ``$(BUILD)`` is copied in and kept when its key
+       still matches the model and the case.
+   * - verdicts
+     - ``dv/summarize.py`` against ``dv/known_issues.txt`` and
+       ``dv/coverage/known_issues.txt``, which lists the tests that fail
+       under Verilator alone
+   * - count
+     - every line and branch point of ``rtl/``, summed over instances and
+       testbenches, so a point counts as hit when any instance in any test
+       reaches it. The exclusions below are taken off, and
+       ``verilator_coverage --report summary`` recounts the remaining points
+       as a cross-check.
+   * - check
+     - at least 90 % of lines and 90 % of branches, and every required
+       cover bin hit. A missing data file, an unparsed line, an exclusion
+       that matches nothing and a required bin missing from the data all
+       fail the target.
+
+The report goes to ``$(BUILD)/coverage``: ``coverage.dat`` (every point),
+``coverage_rtl.dat`` (the counted points, for ``verilator_coverage
+--annotate``), ``uncovered.txt``, ``excluded.txt`` and ``cover_bins.txt``.
+``COV_KEEP=1`` reruns the binaries already built, whatever changed since.
+
+Two tests stay out of the run, each with its reason.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Reason
+   * - ``model``
+     - the reference model's self-test, which runs no RTL
+   * - ``top_throughput``
+     - 26 million cycles, about two hours under coverage. It plays the
+       PPDU of ``top_throughput_short`` (4x4 4096-QAM at 320 MHz, CP 1/16)
+       50 times with 200 symbols instead of 5 times with 60, on the same
+       flow. Longer PPDUs are covered by the 512-symbol drift tests. It was
+       not run under coverage, so that it adds no point is reasoned, not
+       measured.
+
+The unit tests that take ``SIM_RANDOM_STATE`` run from Verilator's zero
+start state here. Their random start states run under the simulator in
+``make test``.
+
+Five unit testbenches needed small changes to run under Verilator 5.052,
+with their checks unchanged. Inside a loop, ``$finish`` leaves the loop and
+runs the statements after it, which fired the watchdog of the demapper,
+detector, pilot tracker and symbol buffer testbenches after they had passed.
+Also, two non-blocking writes to one variable in one cycle, made by a loop in
+a suspended process, can keep the first write. The symbol buffer testbench
+lost the first word of a symbol that way, and the sync testbench lost the
+restart of its case 17. Both now write each driven variable once a cycle.
+
+Exclusions
+~~~~~~~~~~
+
+``dv/coverage/exclusions.txt`` lists each exclusion with its reason. No RTL
+line was excluded because no test reaches it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Points
+     - Reason
+   * - every point of ``rtl/macro_models/``
+     - simulation models of the PDK's RAM macros, which are not the product
+   * - line points of case items and if branches that return from a
+       function
+     - Verilator 5.052 places the line counter of such a branch after the
+       ``return``, so it reads 0 however often the branch runs. A small
+       example showed it: a case of returns read 0 on every item while the
+       same case with assignments counted. The branch points of the same
+       items count, and they stay in.
+
+Cover points
+~~~~~~~~~~~~
+
+``dv/top/ane_tb_cover.sv`` holds the covergroups of the test plan. They
+sample the ports of the block and what the testbench knows of the case, and
+compile under the simulator and Verilator alike. Verilator ignores
+``binsof``, so the crosses are plain, and its ``get_coverage()`` returns 0,
+so the bins are read from the data file. ``dv/coverage/cover_bins.txt``
+lists the required bins with the reason for each. The other bins are
+collected and listed in ``cover_bins.txt`` of the report.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Covergroup
+     - Sampled
+     - Bins
+     - Required
+   * - ``cg_mode``
+     - each report of a received PPDU, with the bandwidth, CP, stream count
+       and modulation of the case's PPDU
+     - each of the four fields, and the crosses bandwidth x CP, bandwidth x
+       streams, bandwidth x modulation, streams x modulation and all four
+     - every bin of the four fields, bandwidth x CP and bandwidth x streams
+   * - ``cg_end``
+     - each report
+     - reason 0 to 5, soft bits sent before the end, abort beat sent
+     - every reason, an abort beat
+   * - ``cg_stream``
+     - the end of each decoder stall (TVALID high, TREADY low)
+     - stall length 1, 2 to 15, 16 to 255 and 256 cycles or more, and the
+       beat it held (first of the PPDU, inside, TLAST, abort)
+     - lengths 1, 2 to 15 and 256 or more, each beat but the abort beat
+   * - ``cg_pause``
+     - the end of each gap in TVALID inside a PPDU while TREADY is high
+     - gap length as for stalls
+     - every length
+   * - ``cg_side``
+     - header request stalls, report stalls, a non-zero ``CNT_RPT_DROP``
+     - one bin each
+     - all
+   * - ``cg_bank``
+     - each header request
+     - the weight bank (low bit of the PPDU number), and whether the PPDU in
+       the other bank still delivers soft bits
+     - each bank with the other bank idle and busy
+   * - ``cg_commit``, ``cg_commit_state``, ``cg_live``
+     - APB writes of ``COMMIT``, reads of ``COMMIT`` and ``STATUS``, reads
+       of ``CARRIER_LIVE``
+     - bandwidth committed, commit while idle or while a PPDU is in flight,
+       commit seen pending and taken, each change of the live bandwidth
+     - every bandwidth, idle and busy, pending and taken
+
+Results
+~~~~~~~
+
+The figures below come from one ``make coverage BUILD=build/cov JOBS=2``
+on the shared 8-core machine, on the tree of the time, with 69 tests run
+(18 unit and 51 top-level).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Result
+     - Target
+   * - Lines of ``rtl/``
+     - 975 of 999, 97.6 %
+     - 90 %
+   * - Branches of ``rtl/``
+     - 1,077 of 1,102, 97.7 %
+     - 90 %
+   * - Points excluded
+     - 100
+     -
+   * - Cover bins hit
+     - 170 of 419
+     -
+   * - Required cover bins hit
+     - 64 of 69
+     - all
+   * - Tests passed
+     - 68 of 69 (``chest`` failed, below)
+     - all
+
+The lines and branches meet the target, and the target fails on five
+required bins that no test reaches yet:
+
+* ``cg_end.cp_reason.header_range``: no case has a header that passes its CRC
+  with a field out of range (report reason 2).
+* ``cg_mode.x_bw_streams``: 2 and 3 streams at 160 MHz, and 3 streams at
+  320 MHz, are never received.
+* ``cg_bank.x_bank.bank_0_x_other_busy``: bank 0 is never written while the
+  PPDU in bank 1 still delivers soft bits. Only the opposite order occurs,
+  in ``top_stall_80``.
+
+Each needs a top-level case. The ``chest`` unit test failed under Verilator
+in this run (noise exponents out of range on 9 records) while its RTL and
+testbench were being changed, and passed under the simulator a minute later.
+
+No top-level test reaches a point that the others miss. The unit tests add
+18 points of their own (common RAM 6, framer 5, sequencer 4, detector 2,
+channel estimator 1). ``uncovered.txt`` lists the 49 points that no test
+reaches. They have not been reviewed one by one. Among them are functions
+that build constant tables at elaboration, such as the pilot tracker's
+sequence tables, whose statements never run in simulation.
+
+The run took 26 min 53 s of wall time while other jobs kept the machine's
+load between 16 and 30. About 8 minutes of it went to the 18 builds. It used
+2,604 s of processor time, which puts it at about 22 minutes on two cores.
+The top-level tests are 7.7 million cycles, which ran at about 4,600 cycles
+per second and job. The two 512-symbol drift tests are a third of them and
+``top_throughput_short`` another tenth. When ``make test`` has left its
+stimulus in ``$(BUILD)``, the run skips the stimulus generation, which this
+measurement included.
