@@ -941,7 +941,8 @@ required bins that no test reaches yet:
 
 Each needs a top-level case. The ``chest`` unit test failed under Verilator
 in this run (noise exponents out of range on 9 records) while its RTL and
-testbench were being changed, and passed under the simulator a minute later.
+testbench were being changed, and passed under the simulator a minute later
+and under Verilator after a rebuild.
 
 No top-level test reaches a point that the others miss. The unit tests add
 18 points of their own (common RAM 6, framer 5, sequencer 4, detector 2,
