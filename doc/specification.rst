@@ -397,10 +397,9 @@ the order that the symbol buffer reads them, and works in these steps.
    sampling-offset slope per sample.
 4. **Header pass.** The LTF average ``H = (Y1 + Y2) L / 2`` per antenna,
    with the ramp removed and smoothed, goes to the weight pipeline as a
-   single-stream pass while LTF2 is read. Its noise variance comes from the
-   second difference across tones of ``(Y1 - Y2) L`` inside each half band,
-   the sum of ``|2 E|^2`` over the inner tones divided by
-   ``12 n_act (n_occ - 4)``.
+   single-stream pass while LTF2 is read. Its noise variance is the
+   ``sigma^2`` of step 6, so the pass's last tone, which carries it, waits
+   for the noise pass.
 5. **Smoothing.** ``H`` is smoothed over three tones with weights 1/4, 1/2,
    1/4 after the ramp has been removed, and the ramp is not put back. The
    end tones of each half band (``-k_max``, ``-2``, ``2``, ``k_max``) pass
@@ -410,7 +409,7 @@ the order that the symbol buffer reads them, and works in these steps.
 6. **Noise variance.** After LTF2, LTF2 is turned back by the measured
    common phase and slope, and ``|Y1 - Y2|^2`` is summed over the active
    antennas and the occupied tones. Divided by ``2 n_act n_occ`` it is the
-   ``sigma^2`` of the MIMO pass.
+   ``sigma^2`` of both weight passes.
 7. **MLTF derotation and despreading.** Each MLTF tone of the window at tag
    offset ``t`` is turned back by the phase predicted for that window,
    ``omega (t - N/2) + (eps (t - N/2) + ramp) k``, and multiplied by

@@ -23,7 +23,7 @@ are known.
 
 **LTF2.** LTF2 arrives with the bin offset already applied. Each tone meets
 its LTF1 copy, read back from RAM 0 at the tone plus 16 times the shift, and
-is written to RAM 1. Three things happen on the fly.
+is written to RAM 1. Two things happen on the fly.
 
 * The header pass. ``H = (Y1 + Y2) L / 2`` per antenna, turned back by the
   ramp and smoothed, goes out as a ``PASS_HDR`` record with ``h[rx][0]`` and
@@ -36,11 +36,6 @@ is written to RAM 1. Three things happen on the fly.
   channel's weights, which a plain ``sum Z[k]`` would not give. Two 1024-word
   RAMs hold the lower half of ``Z`` for these sums, which use ``Z`` rounded to
   2^-10 and saturated to 20 bits.
-* The header-pass noise. ``V = (Y1 - Y2) L`` is differenced twice across
-  tones, ``E = V[k] - (V[k-1] + V[k+1]) / 2``, inside each half band. A
-  linear phase between the copies cancels to first order, and the noise in
-  ``E`` is ``3 sigma^2`` per antenna, so the sum of ``|2 E|^2`` over the
-  ``n_occ - 4`` inner tones is divided by ``12 n_act (n_occ - 4)``.
 
 At the end of LTF2 two vectoring CORDICs take the angles, and ``o_prior``
 follows.
@@ -48,8 +43,9 @@ follows.
 **Noise pass.** The prior also starts a pass over RAM 0 and RAM 1, one tone
 per cycle, that turns Y2 back by the measured common phase and slope and
 sums ``|Y1 - Y2|^2`` over antennas and tones. It ends long before MLTF4 can
-arrive. Its result, divided by ``2 n_act n_occ``, is the MIMO pass's
-``sigma2``.
+arrive. Its result, divided by ``2 n_act n_occ``, is the ``sigma2`` of both
+passes. The header pass's last record is held in a register until then, so
+that it can carry it.
 
 **MLTF1 to MLTF4.** Each MLTF tone is turned back by the phase predicted for
 its window, ``omega (t - N/2) + (eps (t - N/2) + ramp) k``, with ``t`` the
@@ -213,7 +209,8 @@ Ports
      - tracker prior, one pulse per PPDU
 
 On the header pass ``sigma2`` is valid on the last record only and is zero on
-the others. On the MIMO pass every record carries it.
+the others. On the MIMO pass every record carries it. The header pass's last
+record leaves only when the noise pass has ended.
 
 Timing
 ------
@@ -234,13 +231,14 @@ Latencies are counted from the clock edge that takes the tone from
      - 34
    * - MIMO pass record of tone ``k``, from tone ``k`` of MLTF4
      - 31
-   * - MIMO noise variance ready, from the last LTF2 tone
+   * - Noise variance ready, and the header pass's last record, from the last
+       LTF2 tone
      - about ``n_occ + 65``
 
 A record leaves the smoother when the next tone arrives, so the latencies of
 the two passes hold while the tones come every cycle. A gap in the input
-delays the record before it by the same gap. The last record of a pass is
-flushed, so it keeps the latency in the table whatever the gaps.
+delays the record before it by the same gap. The last record of the MIMO
+pass is flushed, so it keeps the latency in the table whatever the gaps.
 
 The unit relies on the symbol order of the specification. MLTF1 must come
 after ``o_prior`` (the HDR read leaves thousands of cycles), and the next
@@ -278,13 +276,14 @@ average has the midpoint phase exactly and its magnitude is lower by
 band edge, so the loss is at most 0.2 %. A residual CFO of 5 kHz adds 0.2 rad
 at 80 MHz, which still costs only 0.5 %.
 
-Its noise variance comes from the second difference of the LTF difference,
-because the exact one needs the end of LTF2 and a second pass. It is
-unbiased while ``theta[k] H[k]`` is close to linear over three tones. A strong
-late echo breaks that. With an echo at 60 samples at 80 MHz, 20 ppm and
-1 kHz of residual CFO it reads about 2 dB high at 40 dB SNR. This only scales
-the header's soft bits, whose signs decide the header. The MIMO pass uses the
-noise pass instead, which removes the measured phase and slope exactly.
+Its noise variance is the noise pass's, which removes the measured phase
+and slope exactly. An estimate taken on the fly from the second difference
+across tones of ``(Y1 - Y2) L`` was tried first. It read 2.1 dB high on the
+two-path channel of PPDU 8 below, because a strong late echo makes
+``theta[k] H[k]`` far from linear over three tones. Waiting for the noise
+pass costs the header pass's last record about ``n_occ + 40`` cycles. The
+latencies that ``make test-top_targets_320`` measures at 2048 points, where
+the wait is longest, did not change.
 
 Verification
 ------------
@@ -312,9 +311,7 @@ each pass against the true channel.
    * - Each ``H`` entry against the model
      - 4 LSB plus the change that one angle step of the ramp, common phase
        or slope would make at that tone
-   * - Header-pass ``sigma2`` against the model
-     - exact
-   * - MIMO-pass ``sigma2`` against the model
+   * - ``sigma2`` of both passes against the model
      - 1 %
    * - NMSE of each pass against the true channel, with the ramp that the
        estimator removed (read back from the prior)
@@ -329,8 +326,7 @@ each pass against the true channel.
      - no output, and the next PPDU is estimated normally
 
 The model itself is checked against the truth by the generator before any
-vector is written: noise variance within 10 % on the MIMO pass (20 % on
-the header pass, exponential channels only), ``omega`` within 40 angle steps
+vector is written: noise variance within 10 %, ``omega`` within 40 angle steps
 and ``eps`` within 5 % plus four angle steps.
 
 .. list-table:: Results of ``make test-chest`` (SNR 40 dB unless noted)
@@ -340,67 +336,67 @@ and ``eps`` within 5 % plus four angle steps.
      - Case
      - Header NMSE (dB)
      - MIMO NMSE (dB)
-     - ``sigma2`` / true, header and MIMO
+     - ``sigma2`` / true
    * - 0
      - 80 MHz, 4 streams, shift 0, +20 ppm
      - -45.8
      - -47.2
-     - 1.005, 0.999
+     - 0.999
    * - 1
      - 80 MHz, 2 streams, shift +16, -20 ppm, 30 dB
      - -37.6
      - -39.5
-     - 1.003, 1.004
+     - 1.004
    * - 2
      - 160 MHz, 1 stream, shift -16, +10 ppm, 35 dB, smoothing off
      - -38.9
      - -41.7
-     - 0.989, 0.990
+     - 0.990
    * - 3
      - 320 MHz, 3 streams, shift 0, -20 ppm
      - -47.1
      - -50.2
-     - 0.993, 1.002
+     - 1.002
    * - 4
      - 80 MHz, 4 streams, two-path, 0 ppm, bypassed by coherence
      - -41.9
      - -45.5
-     - 0.997, 1.027
+     - 1.027
    * - 5
      - 80 MHz, 4 streams, shift +16, 15 ppm, 3 antennas, input gaps
      - -47.9
      - -49.3
-     - 1.048, 1.046
+     - 1.046
    * - 6
      - 160 MHz, 4 streams, shift -16, -20 ppm
      - -45.1
      - -49.4
-     - 0.987, 0.996
+     - 0.996
    * - 7
      - 80 MHz, 2 streams, aborted during MLTF2
      - -47.4
      - no pass
-     - 1.001, none
+     - 1.011
    * - 8
      - 80 MHz, 4 streams, shift -16, two-path, +20 ppm
      - -44.4
      - -47.0
-     - 1.642, 1.018
+     - 1.018
    * - 9
      - 160 MHz, 4 streams, shift +16, 20 ppm, 10 times the level (clipped)
      - -31.0
      - -12.0
-     - 0.986, 4.513
+     - 4.513
    * - 10
      - 320 MHz, 4 streams, -20 ppm, a fifth of the level
      - -45.7
      - -48.1
-     - 1.021, 1.011
+     - 1.011
 
 PPDU 9 drives the bins into saturation on purpose, so only its agreement
 with the model is checked, which covers the saturation of ``Z``, of the
 rotators and of the stored MLTF tones. The test makes about 337,000 checks
-and runs in about 20 seconds.
+and runs in about 8 seconds.
 
 The same testbench also passes under Verilator, with 90.8 % line and 91.9 %
 branch coverage over the testbench and the design. In the estimator's files
@@ -410,7 +406,10 @@ which Verilator reports as never run even where they run on every tone.
 
 The RTL is clean under ``verilator --lint-only -Wall`` and the synthesis
 tool's structural lint with latches refused. Synthesis of the unit alone at
-the slow corner (ASAP7 RVT, SS) gave 145,526 cells, 29,187 of them
-registers, and an area of 51,600 um^2, and estimated the 2.78 ns clock met
-with 3 ps to spare. The slowest path is the gain multiply inside the header
-pass's 18-bit rotating CORDIC.
+the slow corner (ASAP7 RVT, SS, ``make synth SYN_TOP=ane_chest``) gave
+139,641 cells, 27,594 of them registers, and an area of 50,684 um^2, and its
+layout estimate met the 2.78 ns clock with 3 ps to spare, on a path into the
+noise pass's squares. Static timing of the raw netlist, with no buffer trees,
+still misses the clock on the ``Z`` rounding, on the mirror RAMs' addresses
+and on the tone multiply of the MLTF derotator. It missed on the same paths,
+by a little more, before the header pass's noise moved to the noise pass.

@@ -3,7 +3,7 @@
 // While LTF2 streams in and is stored, the header pass averages the two
 // copies on the fly and the residual CFO and sampling-offset slope are
 // summed. A second pass over both stored copies then gives the noise
-// variance. MLTF1 to MLTF4 are derotated by the predicted phase and slope,
+// variance of both weight passes. MLTF1 to MLTF4 are derotated by the predicted phase and slope,
 // and the MIMO pass despreads them while MLTF4 streams in.
 module ane_chest
   import ane_pkg::*;
@@ -97,9 +97,6 @@ module ane_chest
   logic signed [   BIN_W-1:0] hdr_re               [  N_ANT];
   logic signed [   BIN_W-1:0] hdr_im               [  N_ANT];
   logic        [  PPDU_W-1:0] ltf2_ppdu_r;
-  logic                       hdr_sigma2_valid;
-  mfloat_t                    hdr_sigma2;
-  logic                       hdr_sigma2_ready_r;
   logic                       prior_ready_r;
   logic                       prior_done;
   logic signed [        15:0] prior_phase0;
@@ -255,25 +252,21 @@ module ane_chest
   );
 
   ane_chest_ltf u_ltf (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_valid       (ltf2_s1_r),
-      .i_first       (first_s1_r),
-      .i_last        (last_s1_r),
-      .i_tone        (tone_s1_r),
-      .i_y1          (y1_s1),
-      .i_y2          (y2_s1_r),
-      .i_neg         (lseq_neg),
-      .i_bw          (i_carrier.bw),
-      .i_n_act       (n_act),
-      .i_ramp        (ramp_r),
-      .o_sigma2_valid(hdr_sigma2_valid),
-      .o_sigma2      (hdr_sigma2),
-      .o_done        (prior_done),
-      .o_phase0      (prior_phase0),
-      .o_omega       (prior_omega),
-      .o_ramp        (prior_ramp),
-      .o_eps         (prior_eps)
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_valid (ltf2_s1_r),
+      .i_first (first_s1_r),
+      .i_last  (last_s1_r),
+      .i_tone  (tone_s1_r),
+      .i_y1    (y1_s1),
+      .i_y2    (y2_s1_r),
+      .i_bw    (i_carrier.bw),
+      .i_ramp  (ramp_r),
+      .o_done  (prior_done),
+      .o_phase0(prior_phase0),
+      .o_omega (prior_omega),
+      .o_ramp  (prior_ramp),
+      .o_eps   (prior_eps)
   );
 
   // Noise pass over both stored copies
@@ -379,13 +372,10 @@ module ane_chest
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      hdr_sigma2_ready_r <= 1'b0;
       prior_ready_r <= 1'b0;
     end else if (ltf2_valid && first_r) begin
-      hdr_sigma2_ready_r <= 1'b0;
       prior_ready_r <= 1'b0;
     end else begin
-      hdr_sigma2_ready_r <= hdr_sigma2_ready_r || hdr_sigma2_valid;
       prior_ready_r <= prior_ready_r || prior_done;
     end
   end
@@ -478,12 +468,50 @@ module ane_chest
       .o_rd_data(store_rd_data[2])
   );
 
+  // The header pass's last record carries sigma^2, so it waits for the noise
+  // pass. The HDR read waits for the whole pass, and the noise pass ends well
+  // before the HDR symbol is buffered.
+  logic  held_r;
+  // Only some fields of the record are used here
+  /* verilator lint_off UNUSEDSIGNAL */
+  hrec_t held_rec_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic  release_held;
+
+  assign release_held = held_r && mimo_sigma2_ready_r && !mimo_valid;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_r <= 1'b0;
+    end else if (hdr_valid && hdr_last) begin
+      held_r <= 1'b1;
+    end else if (release_held) begin
+      held_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (hdr_valid && hdr_last) begin
+      held_rec_r.pass <= PASS_HDR;
+      held_rec_r.first <= hdr_first;
+      held_rec_r.last <= 1'b1;
+      held_rec_r.ppdu <= ltf2_ppdu_r;
+      held_rec_r.n_ss_m1 <= '0;
+      held_rec_r.tone <= hdr_tone;
+      for (int unsigned a = 0; a < N_ANT; a++) begin
+        held_rec_r.h[a] <= '0;
+        held_rec_r.h[a][0].re <= hdr_re[a];
+        held_rec_r.h[a][0].im <= hdr_im[a];
+      end
+    end
+  end
+
   // Output records
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       hrec_r.valid <= 1'b0;
     end else begin
-      hrec_r.valid <= hdr_valid || mimo_valid;
+      hrec_r.valid <= (hdr_valid && !hdr_last) || mimo_valid || release_held;
     end
   end
 
@@ -497,6 +525,15 @@ module ane_chest
       hrec_r.tone <= mimo_tone;
       hrec_r.h <= mimo_h;
       hrec_r.sigma2 <= mimo_sigma2_r;
+    end else if (release_held) begin
+      hrec_r.pass <= held_rec_r.pass;
+      hrec_r.first <= held_rec_r.first;
+      hrec_r.last <= held_rec_r.last;
+      hrec_r.ppdu <= held_rec_r.ppdu;
+      hrec_r.n_ss_m1 <= held_rec_r.n_ss_m1;
+      hrec_r.tone <= held_rec_r.tone;
+      hrec_r.h <= held_rec_r.h;
+      hrec_r.sigma2 <= mimo_sigma2_r;
     end else begin
       hrec_r.pass <= PASS_HDR;
       hrec_r.first <= hdr_first;
@@ -509,7 +546,7 @@ module ane_chest
         hrec_r.h[a][0].re <= hdr_re[a];
         hrec_r.h[a][0].im <= hdr_im[a];
       end
-      hrec_r.sigma2 <= hdr_last ? hdr_sigma2 : '0;
+      hrec_r.sigma2 <= '0;
     end
   end
 
@@ -541,11 +578,12 @@ module ane_chest
   a_store0_one_reader :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(ltf2_valid && store_rd_en));
 
+  a_held_before_next_header :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) held_r |-> !hdr_valid);
+
   a_passes_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(hdr_valid && mimo_valid));
 
-  a_sigma2_before_last :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) hdr_valid && hdr_last |-> hdr_sigma2_ready_r);
 
   // MLTF derotation needs the LTF estimates, which the HDR read leaves ample time for
   a_mltf_after_prior :

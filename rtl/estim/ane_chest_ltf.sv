@@ -2,9 +2,8 @@
 // in, we form Z[k] = Y2[k] Y1*[k] summed over antennas, which carries no
 // channel phase. Z[k] Z[-k] gives twice the common phase free of the slope,
 // and Z[k] Z*[k-D] with D = k_max + 2 gives D times the sampling-offset
-// slope, whatever the channel's weights. The power of the second difference
-// across tones of (Y1 - Y2) L gives the header pass's noise. At the end we
-// take both angles and form the prior.
+// slope, whatever the channel's weights. At the end we take both angles and
+// form the prior.
 module ane_chest_ltf
   import ane_pkg::*;
   import ane_chest_pkg::*;
@@ -17,12 +16,8 @@ module ane_chest_ltf
     input  logic signed [TONE_W-1:0] i_tone,
     input  ant16_t                   i_y1,
     input  ant16_t                   i_y2,
-    input  logic                     i_neg,
     input  bw_e                      i_bw,
-    input  logic        [       2:0] i_n_act,
     input  logic signed [      15:0] i_ramp,
-    output logic                     o_sigma2_valid,
-    output mfloat_t                  o_sigma2,
     output logic                     o_done,
     output logic signed [      15:0] o_phase0,
     output logic signed [      31:0] o_omega,
@@ -30,10 +25,6 @@ module ane_chest_ltf
     output logic signed [      23:0] o_eps
 );
   localparam int unsigned TERM_W = PROD_W + 2;
-  localparam int unsigned DIFF_W = BIN_W + 1;
-  localparam int unsigned SECOND_W = DIFF_W + 2;
-  localparam int unsigned SQUARE_W = 2 * SECOND_W;
-  localparam int unsigned NOISE_TERM_W = SQUARE_W + 3;
   localparam int unsigned PAIR_W = 2 * Z_W;
   localparam int unsigned EPS_W = 24;
   localparam int unsigned EPS_FRAC = 16;
@@ -57,102 +48,77 @@ module ane_chest_ltf
   endfunction
 
   // Cross products
-  logic signed  [      PROD_W-1:0] cross_re           [N_ANT];
-  logic signed  [      PROD_W-1:0] cross_im           [N_ANT];
-  logic                            valid_s1_r;
-  logic                            valid_s2_r;
-  logic                            valid_s3_r;
-  logic                            valid_s4_r;
-  logic                            first_s1_r;
-  logic                            first_s2_r;
-  logic                            first_s3_r;
-  logic                            first_s4_r;
-  logic                            last_s1_r;
-  logic                            last_s2_r;
-  logic                            last_s3_r;
-  logic                            last_s4_r;
-  logic signed  [      TONE_W-1:0] tone_s1_r;
-  logic signed  [      TONE_W-1:0] tone_s2_r;
-  logic signed  [      TONE_W-1:0] tone_s3_r;
-  logic         [            10:0] k_max;
-  logic signed  [      TERM_W-1:0] z_re_r;
-  logic signed  [      TERM_W-1:0] z_im_r;
-  logic                            valid_s5_r;
-  logic                            valid_s6_r;
-  logic                            first_s5_r;
-  logic                            first_s6_r;
-  logic                            last_s5_r;
-  logic                            last_s6_r;
-  logic         [      PAIR_W-1:0] z_below;
-  logic         [   MIRROR_AW-1:0] slope_rd_addr;
-  logic signed  [         Z_W-1:0] z_now_re_r;
-  logic signed  [         Z_W-1:0] z_now_im_r;
-  logic signed  [      PAIR_W-1:0] slope_term_re;
-  logic signed  [      PAIR_W-1:0] slope_term_im;
-  logic         [   MIRROR_AW-1:0] mirror_wr_addr;
-  logic         [   MIRROR_AW-1:0] mirror_rd_addr;
-  logic                            lower_s3_r;
-  logic                            upper_s3_r;
-  logic                            upper_s4_r;
-  logic                            upper_s5_r;
-  logic                            upper_s6_r;
-  logic         [      PAIR_W-1:0] z_mirror;
-  logic signed  [      PAIR_W-1:0] mirror_re;
-  logic signed  [      PAIR_W-1:0] mirror_im;
-  logic signed  [  PAIR_ACC_W-1:0] phase_re_r;
-  logic signed  [  PAIR_ACC_W-1:0] phase_im_r;
-  logic signed  [  PAIR_ACC_W-1:0] slope_re_r;
-  logic signed  [  PAIR_ACC_W-1:0] slope_im_r;
-
-  // Noise
-  logic signed  [      DIFF_W-1:0] diff_re_r          [N_ANT];
-  logic signed  [      DIFF_W-1:0] diff_im_r          [N_ANT];
-  logic signed  [      DIFF_W-1:0] diff_prev_re_r     [N_ANT];
-  logic signed  [      DIFF_W-1:0] diff_prev_im_r     [N_ANT];
-  logic signed  [      DIFF_W-1:0] diff_prev2_re_r    [N_ANT];
-  logic signed  [      DIFF_W-1:0] diff_prev2_im_r    [N_ANT];
-  logic signed  [      TONE_W-1:0] last_tone_r;
-  logic signed  [      TONE_W-1:0] centre_tone_r;
-  logic                            noise_ok_s2_r;
-  logic                            noise_ok_s3_r;
-  logic                            noise_ok_s4_r;
-  logic signed  [    SECOND_W-1:0] second_re_r        [N_ANT];
-  logic signed  [    SECOND_W-1:0] second_im_r        [N_ANT];
-  logic         [    SQUARE_W-1:0] second_sq_re_r     [N_ANT];
-  logic         [    SQUARE_W-1:0] second_sq_im_r     [N_ANT];
-  logic         [NOISE_TERM_W-1:0] noise_term_r;
-  logic         [ NOISE_ACC_W-1:0] noise_acc_r;
-  logic                            noise_done_r;
+  logic signed [    PROD_W-1:0] cross_re           [N_ANT];
+  logic signed [    PROD_W-1:0] cross_im           [N_ANT];
+  logic                         valid_s1_r;
+  logic                         valid_s2_r;
+  logic                         valid_s3_r;
+  logic                         valid_s4_r;
+  logic                         first_s1_r;
+  logic                         first_s2_r;
+  logic                         first_s3_r;
+  logic                         first_s4_r;
+  logic                         last_s1_r;
+  logic                         last_s2_r;
+  logic                         last_s3_r;
+  logic                         last_s4_r;
+  logic signed [    TONE_W-1:0] tone_s1_r;
+  logic signed [    TONE_W-1:0] tone_s2_r;
+  logic signed [    TONE_W-1:0] tone_s3_r;
+  logic        [          10:0] k_max;
+  logic signed [    TERM_W-1:0] z_re_r;
+  logic signed [    TERM_W-1:0] z_im_r;
+  logic                         valid_s5_r;
+  logic                         valid_s6_r;
+  logic                         first_s5_r;
+  logic                         first_s6_r;
+  logic                         last_s5_r;
+  logic                         last_s6_r;
+  logic        [    PAIR_W-1:0] z_below;
+  logic        [ MIRROR_AW-1:0] slope_rd_addr;
+  logic signed [       Z_W-1:0] z_now_re_r;
+  logic signed [       Z_W-1:0] z_now_im_r;
+  logic signed [    PAIR_W-1:0] slope_term_re;
+  logic signed [    PAIR_W-1:0] slope_term_im;
+  logic        [ MIRROR_AW-1:0] mirror_wr_addr;
+  logic        [ MIRROR_AW-1:0] mirror_rd_addr;
+  logic                         lower_s3_r;
+  logic                         upper_s3_r;
+  logic                         upper_s4_r;
+  logic                         upper_s5_r;
+  logic                         upper_s6_r;
+  logic        [    PAIR_W-1:0] z_mirror;
+  logic signed [    PAIR_W-1:0] mirror_re;
+  logic signed [    PAIR_W-1:0] mirror_im;
+  logic signed [PAIR_ACC_W-1:0] phase_re_r;
+  logic signed [PAIR_ACC_W-1:0] phase_im_r;
+  logic signed [PAIR_ACC_W-1:0] slope_re_r;
+  logic signed [PAIR_ACC_W-1:0] slope_im_r;
 
   // End of symbol
-  logic                            angles_start_r;
-  logic                            phase_valid;
-  logic signed  [            15:0] phase_angle;
-  logic                            slope_valid;
-  logic signed  [            15:0] slope_angle;
-  logic         [    PAIR_ACC_W:0] phase_bound_r;
-  logic                            bounds_valid_r;
-  logic         [    PAIR_ACC_W:0] slope_bound_r;
-  logic         [        NORM_W:0] phase_mag_unused;
-  logic         [      NORM_W-1:0] phase_bound_unused;
-  logic         [        NORM_W:0] slope_mag_unused;
-  logic         [      NORM_W-1:0] slope_bound_unused;
-  logic                            prior_valid_r;
-  logic signed  [            15:0] phase_angle_r;
-  logic signed  [            15:0] slope_angle_r;
-  logic                            done_r;
-  logic                            eps_valid_r;
-  logic signed  [  EPS_WIDE_W-1:0] eps_wide_r;
-  logic signed  [            15:0] phase0_r;
-  logic signed  [            31:0] omega_r;
-  logic signed  [            15:0] ramp_r;
-  logic signed  [       EPS_W-1:0] eps_r;
-  logic         [             3:0] log2_n;
-  noise_scale_t                    scale;
-  logic                            sigma2_valid;
-  mfloat_t                         sigma2;
-  mfloat_t                         sigma2_r;
-  logic                            sigma2_valid_r;
+  logic                         angles_start_r;
+  logic                         phase_valid;
+  logic signed [          15:0] phase_angle;
+  logic                         slope_valid;
+  logic signed [          15:0] slope_angle;
+  logic        [  PAIR_ACC_W:0] phase_bound_r;
+  logic                         bounds_valid_r;
+  logic        [  PAIR_ACC_W:0] slope_bound_r;
+  logic        [      NORM_W:0] phase_mag_unused;
+  logic        [    NORM_W-1:0] phase_bound_unused;
+  logic        [      NORM_W:0] slope_mag_unused;
+  logic        [    NORM_W-1:0] slope_bound_unused;
+  logic                         prior_valid_r;
+  logic signed [          15:0] phase_angle_r;
+  logic signed [          15:0] slope_angle_r;
+  logic                         done_r;
+  logic                         eps_valid_r;
+  logic signed [EPS_WIDE_W-1:0] eps_wide_r;
+  logic signed [          15:0] phase0_r;
+  logic signed [          31:0] omega_r;
+  logic signed [          15:0] ramp_r;
+  logic signed [     EPS_W-1:0] eps_r;
+  logic        [           3:0] log2_n;
 
   assign k_max  = tone_max(i_bw);
   assign log2_n = fft_log2(i_bw);
@@ -306,53 +272,6 @@ module ane_chest_ltf
     end
   end
 
-  // LTF difference times L, and its second difference across tones
-  always_ff @(posedge i_clk) begin
-    if (i_valid) begin
-      for (int unsigned a = 0; a < N_ANT; a++) begin
-        logic signed [DIFF_W-1:0] diff_re;
-        logic signed [DIFF_W-1:0] diff_im;
-        diff_re = DIFF_W'(i_y1[a].re) - DIFF_W'(i_y2[a].re);
-        diff_im = DIFF_W'(i_y1[a].im) - DIFF_W'(i_y2[a].im);
-        diff_re_r[a] <= i_neg ? -diff_re : diff_re;
-        diff_im_r[a] <= i_neg ? -diff_im : diff_im;
-        diff_prev_re_r[a] <= diff_re_r[a];
-        diff_prev_im_r[a] <= diff_im_r[a];
-        diff_prev2_re_r[a] <= diff_prev_re_r[a];
-        diff_prev2_im_r[a] <= diff_prev_im_r[a];
-      end
-      last_tone_r   <= i_tone;
-      centre_tone_r <= last_tone_r;
-    end
-  end
-
-  // The window centre is the previous tone, and segment ends are skipped
-  always_ff @(posedge i_clk) begin
-    for (int unsigned a = 0; a < N_ANT; a++) begin
-      second_re_r[a] <= (SECOND_W'(diff_prev_re_r[a]) <<< 1) - SECOND_W'(diff_prev2_re_r[a]) -
-          SECOND_W'(diff_re_r[a]);
-      second_im_r[a] <= (SECOND_W'(diff_prev_im_r[a]) <<< 1) - SECOND_W'(diff_prev2_im_r[a]) -
-          SECOND_W'(diff_im_r[a]);
-      second_sq_re_r[a] <= unsigned'(SQUARE_W'(second_re_r[a] * second_re_r[a]));
-      second_sq_im_r[a] <= unsigned'(SQUARE_W'(second_im_r[a] * second_im_r[a]));
-    end
-    noise_ok_s2_r <= valid_s1_r && !first_s1_r && !is_band_edge(centre_tone_r, k_max);
-    noise_ok_s3_r <= noise_ok_s2_r;
-    noise_ok_s4_r <= noise_ok_s3_r;
-    noise_term_r <= NOISE_TERM_W'(second_sq_re_r[0]) + NOISE_TERM_W'(second_sq_im_r[0]) +
-        NOISE_TERM_W'(second_sq_re_r[1]) + NOISE_TERM_W'(second_sq_im_r[1]) +
-        NOISE_TERM_W'(second_sq_re_r[2]) + NOISE_TERM_W'(second_sq_im_r[2]) +
-        NOISE_TERM_W'(second_sq_re_r[3]) + NOISE_TERM_W'(second_sq_im_r[3]);
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (valid_s4_r && first_s4_r) begin
-      noise_acc_r <= '0;
-    end else if (noise_ok_s4_r) begin
-      noise_acc_r <= noise_acc_r + NOISE_ACC_W'(noise_term_r);
-    end
-  end
-
   // Control
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -362,7 +281,6 @@ module ane_chest_ltf
       valid_s4_r <= 1'b0;
       valid_s5_r <= 1'b0;
       valid_s6_r <= 1'b0;
-      noise_done_r <= 1'b0;
       angles_start_r <= 1'b0;
       bounds_valid_r <= 1'b0;
     end else begin
@@ -372,37 +290,8 @@ module ane_chest_ltf
       valid_s4_r <= valid_s3_r;
       valid_s5_r <= valid_s4_r;
       valid_s6_r <= valid_s5_r;
-      noise_done_r <= valid_s5_r && last_s5_r;
       angles_start_r <= valid_s6_r && last_s6_r;
       bounds_valid_r <= angles_start_r;
-    end
-  end
-
-  // Noise variance
-  assign scale = noise_scale(i_bw, i_n_act);
-
-  ane_chest_mfloat #(
-      .IN_W(NOISE_ACC_W)
-  ) u_sigma2 (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_valid    (noise_done_r),
-      .i_sum      (noise_acc_r),
-      .i_scale_man(scale.man),
-      .i_scale_exp(scale.exp),
-      .o_valid    (sigma2_valid),
-      .o_value    (sigma2)
-  );
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      sigma2_valid_r <= 1'b0;
-      sigma2_r <= '0;
-    end else begin
-      sigma2_valid_r <= sigma2_valid;
-      if (sigma2_valid) begin
-        sigma2_r <= sigma2;
-      end
     end
   end
 
@@ -488,8 +377,6 @@ module ane_chest_ltf
     end
   end
 
-  assign o_sigma2_valid = sigma2_valid_r;
-  assign o_sigma2 = sigma2_r;
   assign o_done = done_r;
   assign o_phase0 = phase0_r;
   assign o_omega = omega_r;

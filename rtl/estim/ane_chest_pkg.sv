@@ -23,42 +23,7 @@ package ane_chest_pkg;
     logic signed [7:0]  exp;
   } noise_scale_t;
 
-  // Noise scale 1 / (12 n_act (n_occ - 4)) as man * 2^(-15 - exp). The sum
-  // it scales is of |2E|^2, E being the second difference of the LTF
-  // difference, whose noise variance is 3 sigma^2 per antenna.
-  function automatic noise_scale_t noise_scale(input bw_e bw, input logic [2:0] n_act);
-    noise_scale_t scale;
-    scale = '{man: 16'd46995, exp: 8'sd15};
-    case (bw)
-      BW_80: begin
-        case (n_act)
-          3'd1: scale = '{man: 16'd46995, exp: 8'sd13};
-          3'd2: scale = '{man: 16'd46995, exp: 8'sd14};
-          3'd3: scale = '{man: 16'd62660, exp: 8'sd15};
-          default: scale = '{man: 16'd46995, exp: 8'sd15};
-        endcase
-      end
-      BW_160: begin
-        case (n_act)
-          3'd1: scale = '{man: 16'd46798, exp: 8'sd14};
-          3'd2: scale = '{man: 16'd46798, exp: 8'sd15};
-          3'd3: scale = '{man: 16'd62398, exp: 8'sd16};
-          default: scale = '{man: 16'd46798, exp: 8'sd16};
-        endcase
-      end
-      default: begin
-        case (n_act)
-          3'd1: scale = '{man: 16'd46701, exp: 8'sd15};
-          3'd2: scale = '{man: 16'd46701, exp: 8'sd16};
-          3'd3: scale = '{man: 16'd62268, exp: 8'sd17};
-          default: scale = '{man: 16'd46701, exp: 8'sd17};
-        endcase
-      end
-    endcase
-    return scale;
-  endfunction
-
-  // Noise scale 1 / (2 n_act n_occ) for the LTF difference, in the same form
+  // Noise scale 1 / (2 n_act n_occ) for the LTF difference, as man * 2^(-15 - exp)
   function automatic noise_scale_t ltf_noise_scale(input bw_e bw, input logic [2:0] n_act);
     noise_scale_t scale;
     logic signed [7:0] bw_exp;

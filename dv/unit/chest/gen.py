@@ -20,13 +20,7 @@ EPS_W = 24
 TURN = 65536
 TOL_BASE = 4
 
-# Noise scales as (man, exp), man * 2^(-15 - exp): 1 / (12 n_act (n_occ - 4))
-# for the header pass and 1 / (2 n_act n_occ) for the MIMO pass
-NOISE_SCALE = {
-    (0, 1): (46995, 13), (0, 2): (46995, 14), (0, 3): (62660, 15), (0, 4): (46995, 15),
-    (1, 1): (46798, 14), (1, 2): (46798, 15), (1, 3): (62398, 16), (1, 4): (46798, 16),
-    (2, 1): (46701, 15), (2, 2): (46701, 16), (2, 3): (62268, 17), (2, 4): (46701, 17),
-}
+# Noise scale 1 / (2 n_act n_occ) as (man, exp), man * 2^(-15 - exp), before the bandwidth
 LTF_NOISE_SCALE = {1: (34953, 10), 2: (34953, 11), 3: (46603, 12), 4: (34953, 12)}
 
 
@@ -267,18 +261,6 @@ class Ppdu:
         self.phase_angle = angle16(mirror) >> 1
         self.slope_angle = angle16(b)
 
-        # Noise from the second difference of (Y1 - Y2) L inside each half band
-        d = (y1 - y2) * self.ltf
-        total = 0
-        edges = {-self.k_max, -2, 2, self.k_max}
-        for i, k in enumerate(tones):
-            if k in edges:
-                continue
-            second = 2 * d[:, i] - d[:, i - 1] - d[:, i + 1]
-            total += sum(int(v.real) ** 2 + int(v.imag) ** 2 for v in second)
-        man_scale, exp_scale = NOISE_SCALE[(BW_CODE[self.case.bw], max(self.n_act, 1))]
-        self.sigma2 = mfloat(total, man_scale, exp_scale)
-
         # Header pass, 2 H before the last rounding
         hsum = (y1 + y2) * self.ltf
         turns = np.array([wrap(-ramp * int(k), 16) for k in tones]) / TURN
@@ -368,14 +350,12 @@ def write_vectors(out):
         truth = p.truth()
         hdr_nmse = nmse_db(p.h_hdr[:, 0, :], truth[:, 0, :])
         mimo_nmse = nmse_db(p.h_mimo[:, :case.n_ss, :], truth[:, :case.n_ss, :])
-        sigma2_ratio = mfloat_value(*p.sigma2) / p.noise_var
         mimo_ratio = mfloat_value(*p.sigma2_mimo) / p.noise_var
         phase0, omega, ramp_prior, eps = p.prior_fields
         omega_true = p.omega * 2 ** 32
         eps_true = p.delta / p.n_fft * 2 ** 40
         summary.append((ppdu, case.bw, case.n_ss, p.shift, round(p.coherence, 4), int(p.smooth),
-                        round(hdr_nmse, 1), round(mimo_nmse, 1), round(sigma2_ratio, 3),
-                        round(mimo_ratio, 3),
+                        round(hdr_nmse, 1), round(mimo_nmse, 1), round(mimo_ratio, 3),
                         omega, round(omega_true), eps, round(eps_true)))
 
         # Model against the truth, with the bounds the test promises
@@ -391,7 +371,6 @@ def write_vectors(out):
         if case.level <= 1.0:
             assert 0.9 < mimo_ratio < 1.1, f"case {ppdu}: MIMO sigma2 ratio {mimo_ratio:.3f}"
         if case.taps != "two_path" and case.level <= 1.0:
-            assert 0.8 < sigma2_ratio < 1.25, f"case {ppdu}: sigma2 ratio {sigma2_ratio:.3f}"
             assert abs(eps - eps_true) < 0.05 * abs(eps_true) + (EPS_SCALE[case.bw] >> 16) * 4, \
                 f"case {ppdu}: eps {eps} against {eps_true:.0f}"
             assert abs(omega - omega_true) < 2 ** (16 - p.log2_n) * 40, f"case {ppdu}: omega"
@@ -430,7 +409,8 @@ def write_vectors(out):
         if not case.abort:
             passes.append((1, p.h_mimo, p.mimo_tol, case.n_ss, bound))
         for pass_id, h, tol, n_ss, nmse_bound in passes:
-            sig_exp, sig_man = p.sigma2_mimo if pass_id == 1 else p.sigma2
+            # Both passes carry the noise pass's sigma^2, the header pass on its last record
+            sig_exp, sig_man = p.sigma2_mimo
             for i, k in enumerate(p.tones):
                 last = i == len(p.tones) - 1
                 with_sigma = pass_id == 1 or last
@@ -449,8 +429,8 @@ def write_vectors(out):
     for handle in (stim, icfo_file, hrec_file, prior_file):
         handle.close()
     with open(os.path.join(out, "model_summary.txt"), "w") as handle:
-        handle.write("ppdu bw n_ss shift coherence smooth hdr_nmse_db mimo_nmse_db hdr_sigma2_ratio "
-                     "mimo_sigma2_ratio omega omega_true eps eps_true\n")
+        handle.write("ppdu bw n_ss shift coherence smooth hdr_nmse_db mimo_nmse_db sigma2_ratio "
+                     "omega omega_true eps eps_true\n")
         for row in summary:
             handle.write(" ".join(str(v) for v in row) + "\n")
     return summary
