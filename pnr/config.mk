@@ -33,7 +33,17 @@ export CORE_UTILIZATION = 30
 export PLACE_DENSITY = 0.45
 endif
 
-export HOLD_SLACK_MARGIN ?= 10
+# The register-file macro has all its pins on M4 along one edge, one per
+# track, so at a 2 um halo the router finds no M4 track past the next macro
+# (thousands of M4 spacing faults in the FFT and the channel estimator)
+ifneq ($(filter fakeregfile_%,$(PNR_MACROS)),)
+export MACRO_PLACE_HALO = 10 10
+endif
+ifeq ($(DESIGN_NAME),ane_chest)
+export CORE_UTILIZATION = 35
+endif
+
+export HOLD_SLACK_MARGIN ?= 30
 export SETUP_SLACK_MARGIN ?= 0
 
 # Slack per corner, open nets and constraint gaps, for check_layout.py
