@@ -37,9 +37,9 @@ fine timing by the 256-sample quadrant reference and the energy rule for
 before ``T0``, and then the nine steps of the channel estimation in floating
 point. The delay ramp and its coherence come
 from LTF1, the residual CFO and slope from ``sum Z[k] Z[-k]`` and
-``sum Z[k] Z*[k - D]``, the header pass from the plain average of the copies
-with its second-difference noise, and the MIMO pass from the noise pass and
-the derotated, despread MLTF. Both passes are smoothed with weights 1/4, 1/2,
+``sum Z[k] Z*[k - D]``, the header pass from the plain average of the copies,
+the MIMO pass from the derotated, despread MLTF, and the noise variance of
+both from the noise pass. Both passes are smoothed with weights 1/4, 1/2,
 1/4 and end tones left alone. They keep the ramp removed, so the predicted
 phase of each window takes it off the equalized tones together with the
 residual CFO and slope. MMSE weights with unbiasing and

@@ -43,8 +43,7 @@ class RxPpdu:
     reason: int
     hdr_bits: np.ndarray
     fields: dict
-    sigma2: float = 0.0         # noise variance of the MIMO pass
-    hdr_sigma2: float = 0.0     # noise variance of the header pass
+    sigma2: float = 0.0         # noise variance of both weight passes
     hdr_x: np.ndarray = None    # (n_data,) equalized HDR data tones
     hdr_soft: np.ndarray = None
     hdr_sinr: np.ndarray = None
@@ -310,15 +309,6 @@ def ltf_phase_slope(y1, y2, num):
     return np.angle(mirror) / 2.0, np.angle(shifted) / distance
 
 
-def second_difference_noise(y1, y2, ltf, num):
-    """Header-pass noise variance from the second difference of (Y1 - Y2) L per half band."""
-    occ = num.occupied
-    v = (y1 - y2) * ltf[None, :]
-    inner = np.flatnonzero(~np.isin(occ, end_tones(num)))
-    e = v[:, inner] - 0.5 * (v[:, inner - 1] + v[:, inner + 1])
-    return np.sum(np.abs(2.0 * e) ** 2) / (12.0 * y1.shape[0] * len(inner))
-
-
 def end_tones(num):
     return [-num.k_max, -2, 2, num.k_max]
 
@@ -442,7 +432,6 @@ def receive_ppdu(samples, num, t0, cfo, options, known=None):
     # Header pass: plain average of the copies, which lands on their midpoint
     h_ltf = np.zeros((4, len(occ)), complex)
     h_ltf[ants] = smooth(0.5 * (y1 + y2) * ltf[None, :] * unramp, num, smoothing)
-    hdr_sigma2 = second_difference_noise(y1, y2, ltf, num)
 
     # Noise pass: LTF2 turned back by the measured phase and slope
     turned = y2 * np.exp(-1j * (common + slope * occ))[None, :]
@@ -458,7 +447,7 @@ def receive_ppdu(samples, num, t0, cfo, options, known=None):
     gain = np.sum(np.abs(h0) ** 2, axis=0)
     x_hdr = np.sum(np.conj(h0) * y_hdr, axis=0) / gain
     x_hdr *= np.exp(-1j * predicted_phase(prior, num.hdr_start(), occ, n_fft))
-    hdr_sinr = gain / max(hdr_sigma2, 1e-30)
+    hdr_sinr = gain / max(sigma2, 1e-30)
     correction = track(x_hdr[None, pilot_index], pilot_tones,
                        air.pilot_values(num.bw_mhz, 0, 0)[None, :], occ,
                        hdr_sinr[None, pilot_index])
@@ -472,7 +461,7 @@ def receive_ppdu(samples, num, t0, cfo, options, known=None):
         fields = dict(known, crc_ok=fields["crc_ok"])
 
     result = RxPpdu(t0=t0, cfo=windows.cfo, icfo=shift, rssi_qdb=rssi, reason=REASON_OK,
-                    hdr_bits=hdr_bits, fields=fields, sigma2=sigma2, hdr_sigma2=hdr_sigma2,
+                    hdr_bits=hdr_bits, fields=fields, sigma2=sigma2,
                     hdr_x=x_hdr[data_index], hdr_soft=hdr_soft,
                     hdr_sinr=hdr_sinr[data_index])
     result.info.update(common=common, slope=slope, ramp=ramp, coherence=coherence,
