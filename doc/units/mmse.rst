@@ -110,9 +110,9 @@ Ports
      - ``hrec_t``, ``herm_t``, ``ctx_table_t``, ``wwr_t``, ``sinr_rpt_t``
      - ``i_hrec`` is the same record that feeds the Gram unit
    * - ``ane_wstore``
-     - ``i_wwr``, ``i_wrd``, ``o_wrec``, ``o_wflag``
-     - ``wwr_t``, ``wrd_t``, ``wrec_t``, ``wflag_t``
-     -
+     - ``i_ctx``, ``i_wwr``, ``i_wrd``, ``o_wrec``, ``o_wflag``
+     - ``ctx_table_t``, ``wwr_t``, ``wrd_t``, ``wrec_t``, ``wflag_t``
+     - ``i_ctx`` only clears the flags, ``wwr.ppdu`` only feeds an assertion
 
 Conventions at the outputs
 --------------------------
@@ -134,7 +134,11 @@ Conventions at the outputs
 * Flags: a first record of a pass on bank ``b`` clears ``mimo_done[b]``, and
   a header pass also clears ``hdr_done[b]``. The last record sets the pass's
   flag. A flag is set in the same cycle that the last tone is written, so a
-  read started on the next cycle sees every tone of the pass.
+  read started on the next cycle sees every tone of the pass. Both flags of
+  bank ``b`` are also cleared in the cycle after context entry ``b`` is given
+  to a new PPDU (valid rises or its PPDU number changes). The flags therefore
+  never belong to the PPDU two back, whatever the timing of the new PPDU's
+  passes, and ``a_flags_cleared_on_reassign`` checks it.
 * Records whose context entry is not valid, holds another PPDU or is aborted
   are dropped before the store, so an aborted pass leaves its flag clear.
 

@@ -39,6 +39,7 @@ module ane_wstore_formal
   ane_wstore u_wstore (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_ctx  (ctx_r),
       .i_wwr  (wwr),
       .i_wrd  (wrd),
       .o_wrec (wrec),

@@ -100,6 +100,7 @@ package ane_mmse_pkg;
     logic first;
     logic last;
     logic bank;
+    logic [PPDU_W-1:0] ppdu;
     logic signed [TONE_W-1:0] tone;
     wrec_t w;
     mfloat_t sinr_scale;

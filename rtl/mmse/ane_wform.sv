@@ -551,6 +551,7 @@ module ane_wform
     wwr_nxt.first = side.first;
     wwr_nxt.last = side.last;
     wwr_nxt.bank = side.ppdu[0];
+    wwr_nxt.ppdu = side.ppdu;
     wwr_nxt.tone = side.tone;
     wwr_nxt.sinr_scale = (side.pass == PASS_HDR) ? sinr_scale_out : MFLOAT_ONE;
     for (int i = 0; i < N_SS_MAX; i++) begin

@@ -1,16 +1,22 @@
 // Weight store: two banks of 1920 tones, bank = ppdu[0], written by the weight
 // former and read by the detector WSTORE_RD_LAT cycles after the request.
 // Each bank keeps an SINR scale that multiplies the SINR at read, which is
-// 1 / sigma^2 after a header pass and one after a MIMO pass.
+// 1 / sigma^2 after a header pass and one after a MIMO pass. Both pass flags
+// of a bank are cleared when its context entry is given to a new PPDU, so a
+// flag left by the PPDU two back never opens a read gate.
 module ane_wstore
   import ane_pkg::*;
   import ane_mmse_pkg::*;
 (
-    input  logic   i_clk,
-    input  logic   i_rst_n,
-    input  wwr_t   i_wwr,
-    input  wrd_t   i_wrd,
-    output wrec_t  o_wrec,
+    input logic i_clk,
+    input logic i_rst_n,
+    // Only the entries' valid bits and PPDU numbers are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input ctx_table_t i_ctx,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wwr_t i_wwr,
+    input wrd_t i_wrd,
+    output wrec_t o_wrec,
     output wflag_t o_wflag
 );
 
@@ -71,11 +77,44 @@ module ane_wstore
   mfloat_t [1:0] scale_r;
   logic [1:0] writing_nxt;
   logic [1:0] writing_r;
+  logic [1:0][PPDU_W-1:0] pass_ppdu_r;
+  logic [1:0][PPDU_W-1:0] entry_ppdu_r;
+  logic [1:0] entry_valid_r;
+  logic [1:0] reassigned;
+
+  // An entry given to a new PPDU
+  always_comb begin
+    for (int b = 0; b < 2; b++) begin
+      reassigned[b] = i_ctx[b].valid && (!entry_valid_r[b] || entry_ppdu_r[b] != i_ctx[b].ppdu);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      entry_valid_r <= '0;
+    end else begin
+      for (int b = 0; b < 2; b++) begin
+        entry_valid_r[b] <= i_ctx[b].valid;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int b = 0; b < 2; b++) begin
+      entry_ppdu_r[b] <= i_ctx[b].ppdu;
+    end
+  end
 
   always_comb begin
     flag_nxt = flag_r;
     scale_nxt = scale_r;
     writing_nxt = writing_r;
+    for (int b = 0; b < 2; b++) begin
+      if (reassigned[b]) begin
+        flag_nxt.hdr_done[b]  = 1'b0;
+        flag_nxt.mimo_done[b] = 1'b0;
+      end
+    end
     if (i_wwr.valid) begin
       if (i_wwr.first) begin
         writing_nxt[i_wwr.bank] = 1'b1;
@@ -107,6 +146,12 @@ module ane_wstore
       flag_r <= flag_nxt;
       scale_r <= scale_nxt;
       writing_r <= writing_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_wwr.valid && i_wwr.first) begin
+      pass_ppdu_r[i_wwr.bank] <= i_wwr.ppdu;
     end
   end
 
@@ -183,6 +228,28 @@ module ane_wstore
       && (i_wrd.tone > 1 || i_wrd.tone < -1))
   else $error("ane_wstore: read of tone %0d outside the occupied range", i_wrd.tone);
 
+  a_pass_one_ppdu :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_wwr.valid && !i_wwr.first |-> i_wwr.ppdu == pass_ppdu_r[i_wwr.bank])
+  else
+    $error(
+        "ane_wstore: write of PPDU %0d inside a pass of PPDU %0d",
+        i_wwr.ppdu,
+        pass_ppdu_r[i_wwr.bank]
+    );
+
+  a_pass_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_wwr.valid |-> i_wwr.bank == i_wwr.ppdu[0]);
+
+  a_flags_cleared_on_reassign :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      reassigned != '0 |=> (o_wflag.hdr_done & $past(
+      reassigned
+  )) == '0 && (o_wflag.mimo_done & $past(
+      reassigned
+  )) == '0);
+
   a_pass_framing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_wwr.valid && !i_wwr.first |-> writing_r[i_wwr.bank])
@@ -191,15 +258,17 @@ module ane_wstore
   // Pass flags rise only with their pass's last record and fall with a first one
   for (genvar b = 0; b < 2; b++) begin : g_flag_check
     a_hdr_flag_rise :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        $rose(flag_r.hdr_done[b]) |-> $past(
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
+        flag_r.hdr_done[b]
+    ) |-> $past(
         i_wwr.valid && i_wwr.bank == 1'(b) && i_wwr.last && i_wwr.pass == PASS_HDR
     ))
     else $error("ane_wstore: header flag of bank %0d rose without a pass end", b);
 
     a_mimo_flag_rise :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        $rose(flag_r.mimo_done[b]) |-> $past(
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
+        flag_r.mimo_done[b]
+    ) |-> $past(
         i_wwr.valid && i_wwr.bank == 1'(b) && i_wwr.last && i_wwr.pass == PASS_MIMO
     ))
     else $error("ane_wstore: MIMO flag of bank %0d rose without a pass end", b);
@@ -207,7 +276,9 @@ module ane_wstore
     a_flag_clear :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_wwr.valid && i_wwr.bank == 1'(b) && i_wwr.first && !i_wwr.last |=> !flag_r.mimo_done[b]
-        && ($past(i_wwr.pass) == PASS_MIMO || !flag_r.hdr_done[b]))
+        && ($past(
+        i_wwr.pass
+    ) == PASS_MIMO || !flag_r.hdr_done[b]))
     else $error("ane_wstore: flag of bank %0d still set after a pass began", b);
   end
 `endif

@@ -278,6 +278,7 @@ module ane_ofdmrx
   ane_wstore u_wstore (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_ctx  (ctx),
       .i_wwr  (wwr),
       .i_wrd  (wrd),
       .o_wrec (wrec),

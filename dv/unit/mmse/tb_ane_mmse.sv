@@ -58,6 +58,7 @@ module tb_ane_mmse;
   ane_wstore u_store (
       .i_clk  (clk),
       .i_rst_n(rst_n),
+      .i_ctx  (ctx),
       .i_wwr  (wwr),
       .i_wrd  (wrd),
       .o_wrec (wrec),
