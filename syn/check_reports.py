@@ -33,7 +33,7 @@ def parse_log(path):
     """Synthesis log: the notes on cells, area and the estimated slack."""
     figures = {}
     known = re.compile(
-        r"^(generated-by: |Note: \[(BASE-0(08|09|10)|FLOW-0(41|42|50|51)|PROOF-001)\] )")
+        r"^(generated-by: |Note: \[(BASE-0(08|09|10)|FLOW-0(41|42|44|50|51)|PROOF-001)\] )")
     for number, line in enumerate(read_lines(path), 1):
         if match := re.match(
                 r"^Note: \[FLOW-040\] (\d+) cells, (\d+) of them registers, area ([\d.]+); "
