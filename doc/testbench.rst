@@ -177,15 +177,16 @@ Checks and bounds
        PPDUs end)
    * - Report flags and ``hdr_info``
      - aborted bit set exactly when the reason is not 0, both header bits
-       set when received and clear after a CRC failure or a timeout, CRC bit
-       and info equal to the decoder's on-time answer, info zero after a
-       timeout
+       set when received and clear after a CRC failure or a timeout, only
+       the CRC bit set after a header out of range, CRC bit and info equal
+       to the decoder's on-time answer, info zero after a timeout
    * - Reports and PPDUs closed at the end
      - every PPDU sent has a report (the first four only when the reader is
-       held), every received PPDU its TLAST, and no PPDU whose beats have
-       started is left open
+       held), every received PPDU its TLAST, no PPDU whose beats have
+       started is left open, and a PPDU whose header is out of range has no
+       beat
    * - Counters at the end
-     - ``CNT_PPDU_OK``, ``CNT_HDR_CRC``, ``CNT_SIG_LOSS``,
+     - ``CNT_PPDU_OK``, ``CNT_HDR_CRC``, ``CNT_HDR_RANGE``, ``CNT_SIG_LOSS``,
        ``CNT_HDR_TIMEOUT`` and ``CNT_OVERFLOW`` equal the PPDUs of each
        reason, ``CNT_HDR_STALE`` the late answers handed over,
        ``CNT_RPT_DROP`` the reports not delivered (and ``IRQ_STATUS.RPT_DROP``
@@ -824,6 +825,86 @@ unresolvable streams led the fit. The tracker now weights each stream's
 pilots by its SINR, and the model follows the same steps. The saturation
 check, the overlap check and the overflow checks have not failed on the
 design so far.
+
+Cover tests
+~~~~~~~~~~~
+
+The cases of ``dv/tests/cases/cover.py`` are in ``dv/top/test_cover.mk``.
+They reach cover bins that the tests above leave empty (see the coverage
+section of the verification page), with 8 Rayleigh taps, 2 or 3 data
+symbols a PPDU and every check of the tables above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Make target
+     - Case, seed
+     - Stimulus and checks
+   * - ``test-top_header_range_80``
+     - ``cover.header_range_80``, 91
+     - five 2-stream PPDUs at 80 MHz. The headers of PPDUs 1 to 3 pass
+       their CRC but carry modulation 7, 600 symbols and 0 symbols. Each of
+       these must end with reason 2 and no beat, ``CNT_HDR_RANGE`` must read
+       3, and PPDUs 0 and 4 must be received
+   * - ``test-top_header_streams_80``
+     - ``cover.header_streams_80``, 92
+     - antennas 0 to 2 active (``ant_mask`` 7): a 2-stream PPDU, one whose
+       header asks for four streams (reason 2), then a 3-stream PPDU
+   * - ``test-top_streams_2_3_160``
+     - ``cover.streams_2_3_160``, 93
+     - a 2-stream 256-QAM PPDU and a 3-stream 64-QAM PPDU at 160 MHz
+   * - ``test-top_streams_3_320``
+     - ``cover.streams_3_320``, 94
+     - one 3-stream 256-QAM PPDU at 320 MHz
+   * - ``test-top_bank_overlap_80``
+     - ``cover.bank_overlap_80``, 95
+     - three PPDUs with no gap (2, 4 and 2 streams) under
+       ``+LLR_READY_PCT=5``. The slow decoder backs up the pipeline, so PPDU
+       2's header request (bank 0) leaves while PPDU 1 (bank 1) still
+       delivers soft bits. The overlap check applies
+
+The table gives the run of ``make test-<name> BUILD=build/vcover JOBS=1``
+on a copy of the committed design with these cases and testbench checks
+added. Cycles and wall time come from each run's speed line.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Make target
+     - Cycles
+     - Wall time (s)
+     - Result
+   * - ``test-top_header_range_80``
+     - 168,518
+     - 15.1
+     - pass, reports of PPDUs 1 to 3 with reason 2 and flags 05
+   * - ``test-top_header_streams_80``
+     - 103,718
+     - 15.6
+     - pass, PPDU 1 with reason 2
+   * - ``test-top_streams_2_3_160``
+     - 71,176
+     - 12.9
+     - pass
+   * - ``test-top_streams_3_320``
+     - 38,345
+     - 7.8
+     - pass
+   * - ``test-top_bank_overlap_80``
+     - 89,462
+     - 10.4
+     - pass, PPDU 1's TLAST left 13,625 cycles after PPDU 2's STF entered
+       and about 2,450 cycles after PPDU 2's header request
+
+Each test was also run once under Verilator with ``make cov-test-<name>``.
+Merged with the data of the full coverage run, every required cover bin of
+``dv/coverage/cover_bins.txt`` is hit (69 of 69). The five tests alone hit
+``cg_end.cp_reason.header_range`` (4 times), the 160 MHz crosses with 2
+and 3 streams, the 320 MHz cross with 3 streams, and
+``cg_bank.x_bank.bank_0_x_other_busy`` (once). The last one depends on
+timing, because PPDU 2's header symbol waits behind PPDU 1's data symbols.
+At 10 % decoder readiness PPDU 1's TLAST left before the request, and the
+bin was missed.
 
 Verilator
 ---------

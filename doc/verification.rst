@@ -79,6 +79,10 @@ what the testbench does around them:
    * - ``hdr_answer`` (per PPDU)
      - ``on_time``, ``late`` (after the timeout, inside the next PPDU's
        request) or ``none``; the last two expect reason 3
+   * - ``hdr_fields`` (per PPDU)
+     - header fields sent in place of the PPDU's own (``n_ss``,
+       ``modulation``, ``cp``, ``n_sym``) over the same waveform. A field out
+       of range expects reason 2
    * - ``may_overflow`` (per PPDU)
      - an overflow (reason 4) is allowed in place of the expected reason
    * - ``profile``, ``fading``

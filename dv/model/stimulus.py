@@ -43,7 +43,7 @@ DEFAULTS = {
 }
 PPDU_DEFAULTS = {"n_ss": 1, "modulation": "bpsk", "cp": 2, "n_sym": 4, "ldpc": 0,
                  "bad_crc": False, "keep_symbols": None, "hdr_answer": "on_time",
-                 "may_overflow": False, "must_overflow": False}
+                 "may_overflow": False, "must_overflow": False, "hdr_fields": None}
 CP_CODES = {"1/16": 0, "1/8": 1, "1/4": 2}
 NO_ANSWER = -1
 HDR_TIMEOUT_CYCLES = 1440
@@ -96,7 +96,7 @@ def generate(case):
     for index, spec in enumerate(case["ppdus"]):
         modulation = code(spec["modulation"], air.MOD_NAMES)
         cp = code(spec["cp"], CP_CODES)
-        hdr = air.header_bits(spec["n_ss"], modulation, cp, spec["n_sym"], spec["ldpc"])
+        hdr = air.header_bits(**header_fields(spec, modulation, cp))
         if spec["bad_crc"]:
             hdr[40] ^= 1
         ppdu = tx.build(bw, spec["n_ss"], modulation, cp, spec["n_sym"], spec["ldpc"],
@@ -135,13 +135,32 @@ def ideal_check(case):
             and all(spec["n_ss"] == 4 for spec in case["ppdus"]))
 
 
-def expected_reason(spec):
+def header_fields(spec, modulation, cp):
+    """Header fields sent, where hdr_fields replaces the PPDU's own over the same waveform."""
+    fields = {"n_ss": spec["n_ss"], "modulation": modulation, "cp": cp, "n_sym": spec["n_sym"],
+              "ldpc": spec["ldpc"]}
+    if spec["hdr_fields"] is not None:
+        fields.update(spec["hdr_fields"])
+        fields["modulation"] = code(fields["modulation"], air.MOD_NAMES)
+        fields["cp"] = code(fields["cp"], CP_CODES)
+    return fields
+
+
+def header_in_range(fields, ant_mask):
+    return (fields["n_ss"] <= bin(ant_mask & 0xF).count("1") and fields["modulation"] != 7
+            and fields["cp"] != 3 and 1 <= fields["n_sym"] <= 512)
+
+
+def expected_reason(spec, ant_mask=0xF):
     if spec["must_overflow"]:
         return rx.REASON_OVERFLOW
     if spec["hdr_answer"] != "on_time":
         return rx.REASON_TIMEOUT
     if spec["bad_crc"]:
         return rx.REASON_CRC
+    fields = header_fields(spec, code(spec["modulation"], air.MOD_NAMES), code(spec["cp"], CP_CODES))
+    if not header_in_range(fields, ant_mask):
+        return rx.REASON_RANGE
     if spec["keep_symbols"] is not None:
         return rx.REASON_SIG_LOSS
     return rx.REASON_OK
@@ -242,7 +261,7 @@ def write(case, out):
 
         for local, (ppdu, truth, result, spec) in enumerate(zip(ppdus, truths, paired,
                                                                 carrier["ppdus"])):
-            reason = expected_reason(spec)
+            reason = expected_reason(spec, carrier["ant_mask"])
             alternative = rx.REASON_OVERFLOW if spec["may_overflow"] else -1
             fields = air.header_fields(ppdu.hdr_bits)
             ppdu_lines.append(f"{index} {air.bits_to_hex(ppdu.hdr_bits)} {fields['n_ss']} "

@@ -121,6 +121,8 @@ module ane_tb_llr_sink
     position = 0;
     compare = reason_allowed(index, REASON_OK) || expected.reason == REASON_OVERFLOW;
     in_ppdu = 1'b1;
+    check(expected.reason != REASON_RANGE,
+          $sformatf("soft bits for PPDU %0d, whose header is out of range", ppdu));
     check(user.first_sym && user.dsym == 0,
           $sformatf("PPDU %0d starts with symbol %0d, first_sym %0d", ppdu, user.dsym,
                     user.first_sym));

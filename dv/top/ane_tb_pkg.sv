@@ -13,6 +13,7 @@ package ane_tb_pkg;
   // Report reasons
   localparam int REASON_OK = 0;
   localparam int REASON_CRC = 1;
+  localparam int REASON_RANGE = 2;
   localparam int REASON_TIMEOUT = 3;
   localparam int REASON_OVERFLOW = 4;
   localparam int REASON_SIG_LOSS = 5;

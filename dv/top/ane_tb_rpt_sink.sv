@@ -63,6 +63,10 @@ module ane_tb_rpt_sink
       check(report.flags[1:0] == 2'b00,
             $sformatf("report of PPDU %0d: flags %h after reason %0d", ppdu, report.flags,
                       expected_reason));
+    if (expected_reason == REASON_RANGE)
+      check(report.flags[1:0] == 2'b01,
+            $sformatf("report of PPDU %0d: flags %h after a header out of range", ppdu,
+                      report.flags));
     if (expected_reason == REASON_TIMEOUT)
       check(report.hdr_info == '0,
             $sformatf("report of PPDU %0d: info %h after a header timeout", ppdu,

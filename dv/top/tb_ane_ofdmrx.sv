@@ -568,6 +568,7 @@ module tb_ane_ofdmrx;
     apb_write(ADDR_CNT_PPDU_OK, 32'h0);
     apb_expect(ADDR_CNT_PPDU_OK, 0);
     apb_expect(ADDR_CNT_HDR_CRC, expected_with_reason(REASON_CRC));
+    apb_expect(ADDR_CNT_HDR_RANGE, expected_with_reason(REASON_RANGE));
     apb_expect(ADDR_CNT_SIG_LOSS, expected_with_reason(REASON_SIG_LOSS));
     apb_expect(ADDR_CNT_HDR_TIMEOUT, expected_with_reason(REASON_TIMEOUT));
     apb_expect(ADDR_CNT_OVERFLOW, expected_with_reason(REASON_OVERFLOW));
