@@ -62,10 +62,10 @@ clock, aimed at ASAP7.
 
 ```
 make check-tools
-make lint test elab mutants
+make lint test elab coverage formal mutants
 ```
 
-`make lint test elab mutants` is the test command, and CI runs both lines
+`make lint test elab coverage formal mutants` is the test command, and CI runs both lines
 through `.ci/run`. `make test` runs every unit and top-level test and prints
 a closing line of passed and failed tests. Tests listed in
 `dv/known_issues.txt` are reported as known issues and do not fail the run.
