@@ -105,7 +105,8 @@ that step on its own, either in the model run above or on the unit named.
      - 0.10
      - the tracker's algorithm run in the model on the cases of
        ``test-top_bpsk_80``, ``test-top_mixed_80`` and ``test-top_mixed_160``
-       (0.10, 0.02 and 0.02 dB, backend page)
+       (0.10, 0.02 and 0.02 dB, backend page), measured before the streams
+       were weighted by their SINR and not repeated since
    * - Total
      -
      - 0.27
