@@ -42,8 +42,9 @@ issues.
        a 16-tap channel), ``test-top_smooth_on_80`` and
        ``test-top_smooth_off_80`` (one 16-tap channel smoothed and with
        ``CTRL.SMOOTH_OFF``, -26.58 and -25.29 dB, both within 0.02 dB of
-       the model), ``test-top_spread_limit_80`` (EVM within 0.2 dB of the
-       model, fails its 2-sample ``T0`` tolerance by 2, known issues)
+       the model), ``test-top_spread_limit_80`` (uniform channel at the
+       limit, tap EVM within 0.1 dB of the model and of the ideal-timing
+       model)
    * - R3
      - At 2048 points the HDR read, and the DATA 1 read of a one-symbol
        PPDU, start before the weight pass has written the top tones, so the
@@ -85,7 +86,8 @@ issues.
        symbol is read with that bin offset, which is exact because all
        window starts differ by multiples of N/16 samples.
      - ``test-sync`` (CFO across the range), ``test-chest`` (shift
-       verdict), ``test-top_cfo_wrap`` (fails on ``T0``, known issues)
+       verdict), ``test-top_cfo_wrap`` (six PPDUs at the wrap, every
+       ``T0`` equal to the model's)
    * - R7
      - A register soft reset would drop TVALID mid-handshake and could hang
        APB.
@@ -101,10 +103,11 @@ issues.
      - major
      - The delay-spread limit is CP less backoff less worst drift, per CP
        and bandwidth (specification, operating limits).
-     - ``test-top_long_fast_80`` and ``test-top_long_slow_80`` (64 symbols
-       at 512 points and -20 and +20 ppm on a uniform channel at the limit,
-       so 0.7 samples of drift instead of 6), both pass. The 512-symbol
-       PPDU *not run*.
+     - ``test-top_drift_fast_320`` and ``test-top_drift_slow_320`` (512
+       data symbols at 2048 points, +20 and -20 ppm, on a uniform 74-tap
+       channel at the CP 1/16 limit, tap EVM within 0.04 dB of the model and
+       of the ideal-timing model), ``test-top_long_fast_80`` and
+       ``test-top_long_slow_80`` (64 symbols at 512 points)
    * - R9
      - The 50-PPDU throughput run is about 26 million cycles and cannot
        fit a ten-minute CI at a likely 10k to 50k cycles a second.
@@ -138,13 +141,19 @@ issues.
        every window starts 28 samples late for the early path, about
        -20 dB of interference, and a model with the same rule hides it.
      - major
-     - Partly fixed, still open. A long back search lands on correlator
-       sidelobes, so fine timing uses a 64-sample CFO-turned reference and
-       takes the earliest sample within N/32 before the peak that reaches
-       three quarters of it. A weaker or earlier path is not followed.
-     - ``test-sync_earliest`` (passes), ``test-top_long_fast_80`` and
-       ``_slow_80`` (pass), ``test-top_spread_limit_80`` (4 samples late,
-       listed)
+     - ``T0`` is placed by the energy of the timing metric on the second
+       LTF copy, not by one peak: the latest window start of W samples that
+       holds at least 15/16 of the largest clipped energy. A 256-sample
+       reference keeps the correlator's sidelobes below the clip level. The
+       rule's error is in the backoff budget. Paths more than W - 1 samples
+       ahead of the window of most energy, which only CP 1/8 and 1/4 allow,
+       are still not followed (known issues).
+     - ``test-top_two_path_320`` (the review's case, ``T0`` on the first
+       path, tap EVM within 0.04 dB of the ideal-timing model),
+       ``test-sync`` (two-path and limit cases), ``test-top_spread_limit_80``,
+       ``test-top_sidelobe_320``, ``test-top_drift_fast_320`` and
+       ``_slow_320``; the accuracy cases are also held to a model with ideal
+       timing
    * - S2
      - Three PPDUs in flight. With the decoder stalled, PPDU 2 reuses PPDU
        0's context entry while PPDU 0 still waits in the framer FIFOs, and

@@ -1,25 +1,11 @@
 Known issues
 ============
 
-The receiver runs every feature of the specification end to end, and the
-tests below fail or stay unmeasured for the reasons given. ``make test``
-reads the failing tests from ``dv/known_issues.txt`` and reports them as
-known.
-
-Failing tests
--------------
-
-.. list-table::
-   :header-rows: 1
-
-   * - Make target
-     - Reason
-   * - ``test-top_spread_limit_80``
-     - On a uniform 19-tap channel at the delay-spread limit (80 MHz, CP
-       1/16) ``T0`` lands 4 samples after the first path, whose taps stay
-       below three quarters of the peak. That is inside the 8-sample
-       backoff, and the EVM is within 0.2 dB of the model, but it misses the
-       test's 2-sample tolerance.
+The receiver runs every feature of the specification end to end, and every
+test of ``make test`` passes. The items below are targets that are missed,
+weaknesses found by tests, proofs or reasoning, and work that was not run.
+``make test`` reads failing tests from ``dv/known_issues.txt``, which holds
+none at present.
 
 Targets
 -------
@@ -36,24 +22,19 @@ Targets
        leaves the SDF FFT only as the DATA 0 window pushes it out and the
        1920-tone pass follows. ``test-top_targets_320`` measures 4493, 4637
        and 4925 cycles at CP 1/16, 1/8 and 1/4 against 2448, 2592 and 2880.
-   * - Sustained throughput (50 PPDUs of 200 symbols, 4x4 4096-QAM at
-       320 MHz, 16 us gaps)
-     - Met in one run of ``make throughput`` (no sample dropped, every soft
-       bit delivered, 25.9 million cycles in 809 s). That run is outside
-       ``make test`` because of its length, and it used stimulus generated
-       before the last change of the reference model's estimator. CI runs
-       the five-PPDU ``test-top_throughput_short`` instead.
-   * - Latency from a data symbol's last sample to its last soft bit
-     - Met at every bandwidth and CP (worst 4602, 4746 and 5034 cycles at
-       320 MHz against 5256, 5544 and 6120, ``test-top_targets_320``).
-   * - EVM within 0.5 dB of the model on 4x4 16-tap channels at 40 dB SNR
-     - Met on ``test-top_mimo_4x4``, ``test-top_throughput_short``, the
-       +-20 ppm cases at 512 and 2048 points (``test-top_ppm_fast_80``,
-       ``_slow_80``, ``_fast_320``, ``_slow_320``) and with smoothing on and
-       off (``test-top_smooth_on_80``, ``_off_80``), and on the long PPDUs
-       at +-20 ppm (``test-top_long_fast_80``, ``_slow_80``). At the
-       delay-spread limit the EVM is 0.18 dB behind the model, and only the
-       ``T0`` tolerance fails (above).
+   * - 360 MHz at the slow and fast corners in synthesis
+     - Missed after two attempts at the clock. ``make synth`` on the whole
+       block gives a setup slack of -42 ps in the synthesis estimate
+       (``u_chest.u_noise``, the gain multiply of a CORDIC rotator), and the
+       static timing of the netlist before layout gives -871.8 ps at SS
+       (``u_chest.u_ltf``, with 15,114 pins over the libraries' slew limit,
+       whose buffer trees synthesis leaves to layout) and -4.9 ps of hold at
+       FF (data pins of the ``fakeregfile`` macros in ``u_wform.u_h_delay``,
+       whose library gives a flat 50 ps hold time). The estimate moved by
+       60 ps between runs of unchanged paths. The figures and paths are in
+       the implementation page.
+   * - Layout at 360 MHz
+     - LAYOUT_STATUS
 
 Weaknesses
 ----------
@@ -64,28 +45,37 @@ Weaknesses
    * - Unit
      - Weakness and reason
    * - Fine timing
-     - An early path below three quarters of the peak, or more than N/32
-       samples ahead of it, is not followed, because a lower threshold or a
-       longer back search lands on correlator sidelobes.
+     - On channels longer than the CP 1/16 delay-spread limit, which CP 1/8
+       and 1/4 allow, a path more than W - 1 samples (18, 36, 73) ahead of
+       the window of most energy is not followed, whatever its share. With
+       Rayleigh paths of 0.3, 1 and 0.3 at 0, 40 and 112 samples at 512
+       points, ``T0`` sat a median of 40 samples late and the worst leak
+       into a CP 1/4 PPDU was -5.9 dB (``make study-sync``). A longer energy
+       window failed at 2048 points on far sidelobes of the correlator.
    * - Fine timing
-     - The search starts 3N/32 samples after the detector's STF run ends.
-       A channel whose delay spread keeps the run going more than 3N/32
-       past the STF would start the search after the first LTF path. On the
-       model's top-level cases the run ended at least 54, 127 and 247
-       samples before ``T0`` at 80, 160 and 320 MHz.
+     - On uniform Rayleigh channels at the CP 1/16 limit at 2048 points the
+       rule put ``T0`` 1 to 24 samples late in 20 model draws (1 and 9 in
+       ``test-top_drift_fast_320`` and ``_slow_320``). Only the energy share
+       bounds it there, not a sample count.
    * - Fine timing
-     - One PPDU of ``review.snr_320_slow`` run with seed 302 (not a make
-       target) gave ``T0`` 64 samples early in the golden model, with and
-       without the search start. The cause has not been found.
-   * - Packet detector and fine timing
-     - Synthesis was run by hand before the CFO-turned reference, the
-       second CFO hypothesis and the search start were added, and has not
-       been repeated.
-   * - Channel estimator
-     - The header pass's noise variance reads about 2 dB high with a strong
-       late echo, because its second difference assumes a phase that is
-       near linear over three tones. Only the header's soft-bit scale
-       suffers.
+     - The search starts 3N/32 samples after the detector's STF run ends. A
+       channel whose delay spread keeps the run going more than 3N/32 past
+       the STF would start the search after the first LTF path.
+   * - Fine timing
+     - The 256-sample reference makes the unit about four times the cells
+       of the 64-sample version (370,949 cells and 64,669 registers by
+       ``make synth SYN_TOP=ane_fine_timing``), and its 512 shared sign bits
+       drive nets of about 128 readers, which synthesis leaves over the slew
+       limit for layout to buffer.
+   * - Pilot tracker
+     - The stream weights are relative within each pilot, so a pilot at
+       which every stream has faded still counts fully in the phase and
+       slope fit.
+   * - Pilot tracker
+     - ``make synth SYN_TOP=ane_pilot_track`` stops in its report check on
+       a synthesis note that ``o_eq`` carries x from ``data_phase_r`` before
+       the first data tone after reset. The value is never valid then, and
+       the register is data, so it has no reset.
    * - Channel estimator
      - The reset value of ``SMOOTH_THRESH`` keeps smoothing on up to about
        50 samples of rms delay spread at 512 points, where the three-tone
@@ -93,14 +83,65 @@ Weaknesses
        lower value.
    * - Symbol buffer
      - The reader does not start the next symbol's pilots while the current
-       data tones finish, so recovery after a decoder stall is slower than
-       the design review assumed.
+       data tones finish, so after a 45 us decoder stall the soft-bit stream
+       runs back to back for 1280 cycles and then at about 70 % until the
+       backlog is gone (``test-top_stall_recovery_80``).
    * - Feeder and FFT
      - The FFT processes all four lanes whatever the antenna mask, so a
        masked antenna still costs power.
-   * - Weight store
-     - Only the 80 MHz tone range is tested. The 1920-tone address map is
-       checked by range assertions only.
+   * - Interface
+     - The readies come from flops, so a transfer at the clock edge that
+       first samples reset low is accepted and lost with the rest of the
+       state (interface page, section Reset).
+
+Verification limits
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Limit and reason
+   * - ``test-top_rank_deficient_high_80``
+     - The sign check is weak on PPDUs with more streams than the channel's
+       rank. The model calls many soft bits sure from its SINR while its own
+       EVM on those streams is about +15 dB. The test passes with 16
+       wrong-sign sure soft bits against a bound of 31.
+   * - Saturation check on aborted PPDUs
+     - The bound counts the whole PPDU even when it is aborted early, so it
+       is loose in ``test-top_overflow_80``.
+   * - Header-pass noise variance
+     - The top-level tests use the header's SINR only to choose the sure
+       soft bits, so they cannot tell the present estimate from the former
+       one (at most 0.13 dB apart on the cases run). ``test-chest`` checks
+       it against the true value.
+   * - ``cg_bank.x_bank.bank_0_x_other_busy``
+     - Hit once, by ``test-top_bank_overlap_80`` with the decoder ready on
+       5 % of cycles. A change of latency could lose it, and
+       ``make coverage`` would then fail.
+   * - Formal proofs
+     - The framer's order is proved for the packer and for the output side
+       with free stand-in FIFOs, so order through ``ane_fifo`` rests on
+       ``test-common_fifo``. The symbol buffer is proved at 512 points only
+       and assumes the feeder's bank-release rule. The sequencer is proved
+       with ENABLE set, no carrier commits, and each event source pulsing at
+       most once in 16 cycles. Four planted faults break their proofs only
+       in the induction step, with no concrete trace.
+   * - Coverage
+     - ``test-top_throughput`` (26 million cycles) and the model's self-test
+       are left out of ``make coverage``. That the throughput run adds no
+       point is reasoned from its PPDU, which ``test-top_throughput_short``
+       also runs, not measured. Verilator 5.052 never counts the line
+       points of branches that return from a function, so those line points
+       are excluded and their branch points are kept.
+   * - Gate-level simulation
+     - ``make gatesim`` decodes one PPDU with the netlist but does not
+       measure the requirement targets, because the wrapper ties the
+       internal weight-pass flag that the testbench reads to zero. Only the
+       netlist of one earlier commit was simulated.
+   * - Pilot tracker budget
+     - The accuracy page's tracker row was measured before the SINR
+       weighting and has not been repeated.
 
 Not built or not run
 --------------------
@@ -110,23 +151,12 @@ Not built or not run
 
    * - Item
      - Reason
-   * - Formal proofs of the framer, the symbol buffer, the weight-bank
-       ping-pong and the return to search
-     - Not written yet.
-   * - Top-level cases of the model for a dead antenna, a rank-deficient
-       channel and back-to-back PPDUs with no gap
-     - The model generates them, but they have no make target yet.
-   * - The drift case of the design review at full length (512 data
-       symbols at +-20 ppm)
-     - ``test-top_long_fast_80`` and ``_slow_80`` run 64 symbols, which
-       gives 0.7 samples of drift instead of 6.
-   * - Synthesis, layout and equivalence of the whole block
-     - Not part of this release's make targets. Units were synthesized by
-       hand during design, with no script committed, and no figure from
-       those runs is claimed.
-   * - Decoder-stall recovery
-     - Measured by ``test-top_stall_recovery_80``: after a 45 us stall the
-       stream runs back to back for 1280 cycles and then at about 70 % until
-       the backlog is gone (3248 beats in 3487 cycles). It never returns to
-       full rate before that, because the reader does not overlap the next
-       symbol's pilots with the current data.
+   * - Model cases ``corner.dead_antenna``, ``corner.rank_deficient``,
+       ``corner.no_gap``, ``corner.spread_limit_80``, ``corner.cfo_wrap_pos``,
+       ``corner.cfo_wrap_neg``, ``mimo.qam4096_80``, ``mimo.qam4096_80_ppm``,
+       ``mimo.qam4096_320_ppm`` and ``mimo.throughput_320``
+     - No make target runs them. The top-level targets of the same kind
+       (``test-top_dead_antenna_80``, ``test-top_rank_deficient_80``,
+       ``test-top_overlap_80``, ``test-top_spread_limit_80``,
+       ``test-top_cfo_wrap``, ``test-top_accuracy_*_320``,
+       ``test-top_throughput``) use their own cases.
