@@ -162,3 +162,314 @@ netlists of later commits were not simulated). The reset
 check takes under a minute. The PPDU case runs 28,692 cycles at 44 cycles a
 second, and the whole ``make gatesim`` took 11 minutes on a shared machine
 (the same case takes 10 seconds on the RTL).
+
+Layout
+------
+
+The block is laid out unit by unit. Its 17 units come to about 1.48 million
+cells after synthesis (the sum of the table below), far past the 40,000
+cells up to which the requirements expect a layout of the whole block, so
+each unit that the top instantiates is laid out as its own top. The flow
+here takes every unit at its full size (up to 372,000 cells in
+``ane_fine_timing``), so no unit was reduced or split. All units share one
+flow configuration (``pnr/config.mk``) and the block's one SDC
+(``syn/ane_ofdmrx.sdc``), which finds its ports by ``all_inputs`` and
+``all_outputs`` and so serves a unit as well as the block. The top's own
+debug-tap register and the wiring between the units are not laid out.
+
+``make pnr`` runs these steps for each unit:
+
+#. the netlist step of synthesis (``make synth-netlist SYN_TOP=<unit>``),
+   which also writes the inner stages of the run,
+#. the stock OpenROAD-flow-scripts flow on the router, from floorplan to GDS,
+#. two equivalence proofs: the RTL against the synthesis netlist, with the
+   stages of that run as hints and the fakeram macros compared at their
+   pins, then the synthesis netlist against the routed netlist, flop for
+   flop,
+#. ``pnr/check_layout.py`` on the flow's reports and the two verdicts.
+
+``make pnr PNR_UNIT=ane_gram`` runs one unit, and ``make pnr-equiv-<unit>``
+repeats the proofs of a unit that is already laid out. Two units run at once
+(``PNR_JOBS``), each on four cores, largest first. The target is not part of
+CI. Layout resizes cells and adds buffers but keeps every register, so the
+second proof pairs the flops one to one and takes seconds, while the first
+carries the weight (11 minutes for ``ane_herm_inv``).
+
+.. list-table:: Flow settings
+   :header-rows: 1
+
+   * - Setting
+     - Value
+   * - Cells
+     - ASAP7 RVT
+   * - Corners
+     - WC (SS, 0.63 V, 100 C) for optimization and setup, BC (FF, 0.77 V,
+       25 C) for hold
+   * - Clock and ports
+     - as in the SDC, every port with a minimum and a maximum delay
+   * - Core utilization, placement density
+     - 45 % and 0.62 (``ane_wform`` 30 % and 0.45, ``ane_chest`` 35 %, neither
+       run at these settings yet)
+   * - Macro halo
+     - 2 um, and 10 um in units with register-file macros
+   * - Hold margin of the repair
+     - 30 ps
+
+A unit passes when all of these hold. A missing report or section, or a line
+of ``6_checks.rpt`` that the script does not know, fails the unit as well.
+
+.. list-table:: Pass criteria
+   :header-rows: 1
+
+   * - Criterion
+     - Read from
+   * - every signal net has a wire
+     - ``6_checks.rpt``, written by the hook ``pnr/final_checks.tcl``
+   * - no router DRC violation and no antenna violation
+     - ``5_2_route.json`` and ``5_route_drc.rpt``
+   * - no negative setup slack at WC and no negative hold slack at BC, on
+       the parasitics extracted from the routed layout
+     - ``6_checks.rpt``
+   * - every port but the clock has a minimum and a maximum delay, and no
+       endpoint is unconstrained
+     - ``6_final.sdc`` against the ports of ``6_final.v``, and
+       ``check_setup`` in ``6_checks.rpt``
+   * - both proofs end with exit code 0 (no answer is a failure)
+     - ``equiv/rtl/exit_code`` and ``equiv/layout/exit_code``
+
+Results
+~~~~~~~
+
+Every figure below was measured by ``make pnr`` on a shared machine, with
+the RTL of the working tree at the time of each run. Area counts standard
+cells and macros, and the cell count leaves out fill and tap cells. The
+whole set took about two hours with two units at a time.
+
+.. list-table:: Layout results (``make pnr``)
+   :header-rows: 1
+
+   * - Unit
+     - Cells after synthesis
+     - Area (um2)
+     - Utilization
+     - Cells after layout
+     - Macros
+     - Setup WC (ps)
+     - Hold BC (ps)
+     - Router DRC
+     - Equivalence
+     - Result
+   * - ane_ingress
+     - 7,939
+     - 18,483
+     - 46 %
+     - 10,436
+     - 5
+     - 567.5
+     - -7.0
+     - 0
+     - equivalent
+     - fail: hold slack -7.01 ps at BC
+   * - ane_pkt_det
+     - 19,247
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - 399
+     - not run
+     - fail: router gave up (4 register-file macros)
+   * - ane_fine_timing
+     - 371,959
+     - 51,401
+     - 47 %
+     - 391,336
+     - 0
+     - 330.7
+     - 21.3
+     - 0
+     - equivalent
+     - pass
+   * - ane_feeder
+     - 25,449
+     - 4,360
+     - 49 %
+     - 29,267
+     - 0
+     - 487.0
+     - 14.9
+     - 0
+     - equivalent
+     - pass
+   * - ane_fft
+     - 97,220
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - 5,017
+     - not run
+     - fail: router gave up, 5,235 faults at the second try, most of them M4 spacing at the pins of its 51 register-file macros
+   * - ane_symbuf
+     - 1,645
+     - 27,895
+     - 46 %
+     - 5,569
+     - 8
+     - 1017.1
+     - 31.4
+     - 0
+     - equivalent
+     - pass
+   * - ane_chest
+     - 145,803
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - about 9,000
+     - not run
+     - fail: router stopped near 9,000 M4 spacing faults by its 112 register-file macros (first try, 2 um halo)
+   * - ane_gram
+     - 70,203
+     - 10,051
+     - 49 %
+     - 77,698
+     - 0
+     - 355.2
+     - 12.2
+     - 0
+     - equivalent
+     - pass
+   * - ane_herm_inv
+     - 194,001
+     - 28,582
+     - 48 %
+     - 213,656
+     - 0
+     - 205.5
+     - 16.6
+     - 0
+     - equivalent
+     - pass
+   * - ane_wform
+     - 308,288
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - not run
+     - fail: stopped in clock-tree hold repair at -286 ps of hold after 42,707 hold buffers
+   * - ane_wstore
+     - 4,689
+     - 111,004
+     - 46 %
+     - 18,800
+     - 32
+     - 932.4
+     - 24.8
+     - 0
+     - equivalent
+     - pass
+   * - ane_detector
+     - 42,918
+     - 6,446
+     - 49 %
+     - 48,101
+     - 0
+     - 475.6
+     - 14.6
+     - 0
+     - equivalent
+     - pass
+   * - ane_pilot_track
+     - 65,720
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - 791
+     - not run
+     - fail: router gave up (10 register-file macros)
+   * - ane_demapper
+     - 79,896
+     - 10,528
+     - 48 %
+     - 87,494
+     - 0
+     - 344.9
+     - 10.2
+     - 0
+     - equivalent
+     - pass
+   * - ane_llr_framer
+     - 35,660
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - 2,555
+     - not run
+     - fail: router gave up (35 register-file macros)
+   * - ane_sequencer
+     - 7,726
+     - 1,480
+     - 63 %
+     - 12,922
+     - 0
+     - 974.1
+     - 22.1
+     - 0
+     - equivalent
+     - pass
+   * - ane_csr
+     - 2,050
+     - 327
+     - 62 %
+     - 3,049
+     - 0
+     - 1047.7
+     - 25.9
+     - 0
+     - equivalent
+     - pass
+
+
+``ane_herm_inv`` and ``ane_fine_timing`` were laid out with the constraints as
+they stood before the port delays moved to the virtual clock ``clk_io``, and
+were not run again. ``ane_demapper`` and ``ane_gram`` missed hold at BC by
+4 and 6 ps at a 10 ps repair margin and pass at the 30 ps margin above.
+
+Three problems remain open. Every unit with the platform's register-file
+macro (``fakeregfile_128x64``) failed to route clean: ``ane_fft``,
+``ane_chest``, ``ane_llr_framer``, ``ane_pilot_track`` and ``ane_pkt_det``,
+and ``ane_wform`` has it too. The macro has all its pins on M4 along one edge,
+one per track, and its M4 obstruction starts 0.1 um from them. At a 2 um halo
+the router left M4 spacing faults at its pins, and a 10 um halo did not help:
+the FFT still had 4,014 of them, and the smaller units stopped on spacing and
+end-of-line faults beside the macros. The router gives up after a few rounds
+when the count stops falling. Every unit without that macro passed, apart
+from one output hold miss.
+
+The second problem is hold at the output ports. The virtual clock ``clk_io``
+carries the same 200 ps of latency at both corners, while a unit's own clock
+tree is about 100 ps at BC, so every flop-to-output path needs about 120 ps of
+added delay at BC, and ``ane_ingress`` stays 7 ps short on one output
+(``rd_data_r[8]`` to ``o_rd_data[8]``).
+
+The third is ``ane_wform``. Its first run, under the older constraints, was
+stopped in the clock-tree hold repair with 42,707 hold buffers and -286 ps of
+hold, at a clock-tree skew of 314 ps. It was not run again in the time.

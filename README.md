@@ -72,6 +72,12 @@ a closing line of passed and failed tests. Tests listed in
 The reference model needs Python 3.11 with NumPy and SciPy. The tools and
 their versions are in tools/README.rst.
 
+`make pnr` (outside CI) lays the block out unit by unit, each of the 17 units
+of the top at its full size, and proves each routed unit equal to its RTL.
+The units alone come to about 1.48 million cells after its synthesis step,
+far past the 40,000 cells up to which the requirements expect one layout of
+the whole block. doc/implementation.rst gives the settings and results.
+
 ## Measured results
 
 Every figure below was measured by the make target named with it. The
