@@ -450,7 +450,8 @@ whole set took about two hours with two units at a time.
 
 ``ane_herm_inv`` and ``ane_fine_timing`` were laid out with the constraints as
 they stood before the port delays moved to the virtual clock ``clk_io``, and
-were not run again. ``ane_demapper`` and ``ane_gram`` missed hold at BC by
+were not run again. ``ane_herm_inv`` was also laid out before its Schur stage
+took its four product terms in two stages, so its row is of the older RTL. ``ane_demapper`` and ``ane_gram`` missed hold at BC by
 4 and 6 ps at a 10 ps repair margin and pass at the 30 ps margin above.
 
 Three problems remain open. Every unit with the platform's register-file
