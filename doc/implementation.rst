@@ -463,7 +463,10 @@ the router left M4 spacing faults at its pins, and a 10 um halo did not help:
 the FFT still had 4,014 of them, and the smaller units stopped on spacing and
 end-of-line faults beside the macros. The router gives up after a few rounds
 when the count stops falling. Every unit without that macro passed, apart
-from one output hold miss.
+from one output hold miss. A trial of ``ane_pkt_det`` at 30 % utilization and
+0.45 density, run by hand with the same flow and netlist but outside
+``make pnr``, left 3 faults instead of 399, so a lower density for the units
+with this macro is the next step.
 
 The second problem is hold at the output ports. The virtual clock ``clk_io``
 carries the same 200 ps of latency at both corners, while a unit's own clock
