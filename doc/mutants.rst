@@ -132,10 +132,13 @@ the move. If no line or more than one line holds it, the row reports
 ``<id>.unit.log``, and the results as ``build/mutants/results.tsv``.
 
 The runner prints a table and the counts, and it fails when a mutant of a unit
-in CI survives without a waiver. At most two waivers are allowed. The make
-variables ``MUTANT_JOBS`` (default half the cores) and ``MUTANT_TIMEOUT``
-(default 300 seconds per mutant) set the parallel runs and the wall-clock
-limit. A single run of all 30 mutants took about 35 seconds with four jobs.
+in CI survives without a waiver or runs past the wall-clock limit, because a
+time-out is no kill. At most two waivers are allowed. The make variables
+``MUTANT_JOBS`` (default half the cores) and ``MUTANT_TIMEOUT`` (default 900
+seconds per mutant, room for a loaded two-core machine) set the parallel runs
+and the wall-clock limit. When edits leave the old text on several lines, the
+row's line number is moved to the line that holds the original statement, so
+rows 2 and 14 now name lines 459 and 218. A single run of all 30 mutants took about 35 seconds with four jobs.
 
 Results
 -------

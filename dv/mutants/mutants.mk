@@ -1,6 +1,6 @@
 # Planted one-line faults, each run against its unit test
 MUTANT_JOBS ?= $(shell $(PYTHON) -c 'import os; print(max(1, os.cpu_count() // 2))')
-MUTANT_TIMEOUT ?= 300
+MUTANT_TIMEOUT ?= 900
 
 .PHONY: mutants
 mutants:

@@ -135,7 +135,8 @@ def main():
                 result, note, seconds = results[row["id"]]
             if result == "survived" and row["id"] in waivers:
                 result = "waived"
-            if result == "survived" and row["unit"] in in_ci:
+            # A time-out is no kill, and no verdict either, so it fails the run
+            if result in ("survived", "timeout") and row["unit"] in in_ci:
                 failing.append(row["id"])
             out.write(f"{row['id']}\t{row['unit']}\t{row['kind']}\t{result}\t{seconds:.0f}\t{note}\n")
             where = f"{row['file']}:{row['line']}" + (f" ({note})" if note else "")
@@ -147,7 +148,7 @@ def main():
           f"({waived} waived), {verdicts.count('build error')} build errors, "
           f"{verdicts.count('timeout')} timeouts, {verdicts.count('line gone')} lines gone")
     if failing:
-        print("survivors in CI: " + " ".join(failing))
+        print("survivors or time-outs in CI: " + " ".join(failing))
     return 1 if failing else 0
 
 
