@@ -903,9 +903,9 @@ collected and listed in ``cover_bins.txt`` of the report.
 Results
 ~~~~~~~
 
-The figures below come from one ``make coverage BUILD=build/cov JOBS=2``
-on the shared 8-core machine, on the tree of the time, with 69 tests run
-(18 unit and 51 top-level).
+The figures below come from one ``make coverage`` in a clean clone, as CI
+runs it after ``make test``, with eight jobs on the shared 8-core machine
+and 74 tests (18 unit and 56 top-level, all but the two left out above).
 
 .. list-table::
    :header-rows: 1
@@ -914,49 +914,40 @@ on the shared 8-core machine, on the tree of the time, with 69 tests run
      - Result
      - Target
    * - Lines of ``rtl/``
-     - 975 of 999, 97.6 %
+     - 987 of 1,010, 97.7 %
      - 90 %
    * - Branches of ``rtl/``
-     - 1,077 of 1,102, 97.7 %
+     - 1,071 of 1,096, 97.7 %
      - 90 %
    * - Points excluded
-     - 100
+     - 101
      -
    * - Cover bins hit
-     - 170 of 419
+     - 186 of 419
      -
    * - Required cover bins hit
-     - 64 of 69
+     - 69 of 69
      - all
    * - Tests passed
-     - 68 of 69 (``chest`` failed, below)
+     - 74 of 74
      - all
 
-The lines and branches meet the target, and the target fails on five
-required bins that no test reaches yet:
+The required bins that the first run missed (a header field out of range,
+2 and 3 streams at 160 MHz, 3 streams at 320 MHz, and bank 0 written while
+bank 1 still delivers soft bits) are hit by the cover tests of the testbench
+page. The bank bin is hit once, by ``test-top_bank_overlap_80`` with a slow
+decoder, so a change of latency could lose it.
 
-* ``cg_end.cp_reason.header_range``: no case has a header that passes its CRC
-  with a field out of range (report reason 2).
-* ``cg_mode.x_bw_streams``: 2 and 3 streams at 160 MHz, and 3 streams at
-  320 MHz, are never received.
-* ``cg_bank.x_bank.bank_0_x_other_busy``: bank 0 is never written while the
-  PPDU in bank 1 still delivers soft bits. Only the opposite order occurs,
-  in ``top_stall_80``.
-
-Each needs a top-level case. The ``chest`` unit test failed under Verilator
-in this run (noise exponents out of range on 9 records) while its RTL and
-testbench were being changed, and passed under the simulator a minute later
-and under Verilator after a rebuild.
-
-No top-level test reaches a point that the others miss. The unit tests add
-18 points of their own (common RAM 6, framer 5, sequencer 4, detector 2,
-channel estimator 1). ``uncovered.txt`` lists the 49 points that no test
-reaches. They have not been reviewed one by one. Among them are functions
+In the first run, on an earlier tree, no top-level test reached a point
+that the others missed, and the unit tests added 18 points of their own
+(common RAM 6, framer 5, sequencer 4, detector 2, channel estimator 1).
+``uncovered.txt`` lists the points that no test reaches (48 in the run
+above). They have not been reviewed one by one. Among them are functions
 that build constant tables at elaboration, such as the pilot tracker's
 sequence tables, whose statements never run in simulation.
 
-The run took 26 min 53 s of wall time while other jobs kept the machine's
-load between 16 and 30. About 8 minutes of it went to the 18 builds. It used
+The first run took 26 min 53 s of wall time while other jobs kept the
+machine's load between 16 and 30. About 8 minutes of it went to the 18 builds. It used
 2,604 s of processor time, which puts it at about 22 minutes on two cores.
 The top-level tests are 7.7 million cycles, which ran at about 4,600 cycles
 per second and job. The two 512-symbol drift tests are a third of them and
