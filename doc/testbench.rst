@@ -998,24 +998,7 @@ machine had a load average of about 4, a busy one 9 to 28.
      - 84,131
      - 3,628 to 4,939
 
-Line and branch coverage of ``rtl/`` from ``make verilate-coverage-top``,
-as ``verilator_coverage --report summary`` counts its points. The runs of
-the 22 top-level tests are merged, and the points of the testbench are left
-out.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Metric
-     - Points hit
-     - Coverage
-   * - Line
-     - 1,427 of 1,604
-     - 89.0 %
-   * - Branch
-     - 1,455 of 1,538
-     - 94.6 %
-
-These figures come from the top-level tests alone. The points that no test
-reaches have not been reviewed yet. ``verilator_coverage --annotate`` on
-``build/verilator_top/coverage_rtl.dat`` marks them in the sources.
+``make verilate-coverage-top`` measured 89.0 % of lines and 94.6 % of
+branches over 22 top-level tests before ``make coverage`` existed. The
+coverage figures of the project are now those of ``make coverage``, over
+the unit and top-level tests together, in the verification page.
