@@ -454,26 +454,73 @@ were not run again. ``ane_herm_inv`` was also laid out before its Schur stage
 took its four product terms in two stages, so its row is of the older RTL. ``ane_demapper`` and ``ane_gram`` missed hold at BC by
 4 and 6 ps at a 10 ps repair margin and pass at the 30 ps margin above.
 
-Three problems remain open. Every unit with the platform's register-file
-macro (``fakeregfile_128x64``) failed to route clean: ``ane_fft``,
-``ane_chest``, ``ane_llr_framer``, ``ane_pilot_track`` and ``ane_pkt_det``,
-and ``ane_wform`` has it too. The macro has all its pins on M4 along one edge,
-one per track, and its M4 obstruction starts 0.1 um from them. At a 2 um halo
-the router left M4 spacing faults at its pins, and a 10 um halo did not help:
-the FFT still had 4,014 of them, and the smaller units stopped on spacing and
-end-of-line faults beside the macros. The router gives up after a few rounds
-when the count stops falling. Every unit without that macro passed, apart
-from one output hold miss. A trial of ``ane_pkt_det`` at 30 % utilization and
-0.45 density, run by hand with the same flow and netlist but outside
-``make pnr``, left 3 faults instead of 399, so a lower density for the units
-with this macro is the next step.
+Three problems remain open after two attempts at each failing unit. Every
+unit with the platform's register-file macro (``fakeregfile_128x64``) failed
+to route clean: ``ane_fft``, ``ane_chest``, ``ane_llr_framer``,
+``ane_pilot_track``, ``ane_pkt_det`` and ``ane_wform``. The macro has all its
+pins on M4 along one edge, one per track, and its M4 obstruction starts
+0.1 um from them. At a 2 um halo the router left M4 spacing faults at its
+pins, and a 10 um halo did not help: the FFT still had 4,014 of them, and the
+smaller units stopped on spacing and end-of-line faults beside the macros.
+The router gives up after a few rounds when the count stops falling. Every
+unit without that macro passed, apart from one output hold miss.
+
+The second attempt gave every unit with the macro 30 % utilization and 0.45
+placement density (``pnr/config.mk``), which helped the small units and not
+the large ones. The table gives the router faults left at each attempt, as
+``make pnr BUILD=build/pnr2`` counted them for the second.
+
+.. list-table:: Router faults left in the units with register-file macros
+   :header-rows: 1
+
+   * - Unit
+     - Register-file macros
+     - First attempt
+     - Second attempt
+   * - ``ane_pkt_det``
+     - 4
+     - 399
+     - 3
+   * - ``ane_pilot_track``
+     - 10
+     - 791
+     - 661
+   * - ``ane_llr_framer``
+     - 35
+     - 2,555
+     - 3,786
+   * - ``ane_fft``
+     - 51
+     - 5,235
+     - 5,487
+   * - ``ane_chest``
+     - 112
+     - about 9,000 (stopped)
+     - 11,299
+   * - ``ane_wform``
+     - yes
+     - not routed (stopped in hold repair)
+     - 1,278
+
+A clean route of these units needs room at the macro's pin edge that the
+floorplan does not give today, for example macros placed with their pin
+edges apart and a channel kept free of standard cells in front of the pins,
+or a memory wrapper that uses the one-port macros, which route clean in the
+symbol buffer and the weight store.
 
 The second problem is hold at the output ports. The virtual clock ``clk_io``
 carries the same 200 ps of latency at both corners, while a unit's own clock
 tree is about 100 ps at BC, so every flop-to-output path needs about 120 ps of
 added delay at BC, and ``ane_ingress`` stays 7 ps short on one output
-(``rd_data_r[8]`` to ``o_rd_data[8]``).
+(``rd_data_r[8]`` to ``o_rd_data[8]``) at both attempts.
 
 The third is ``ane_wform``. Its first run, under the older constraints, was
 stopped in the clock-tree hold repair with 42,707 hold buffers and -286 ps of
-hold, at a clock-tree skew of 314 ps. It was not run again in the time.
+hold, at a clock-tree skew of 314 ps. The second run, under the present
+constraints and the lower density, passed hold repair and stopped in
+detailed routing with 1,278 faults at its register-file macros.
+
+``ane_herm_inv`` was laid out again in the second run with the present
+constraints and the RTL with the two-stage Schur sum, and passes: 215,289
+cells after layout, 28,669 um2, 48 % utilization, setup +192.2 ps at WC,
+hold +4.1 ps at BC, no router fault, equivalent to its RTL.

@@ -36,11 +36,12 @@ endif
 # The register-file macro has all its pins on M4 along one edge, one per
 # track, so at a 2 um halo the router finds no M4 track past the next macro
 # (thousands of M4 spacing faults in the FFT and the channel estimator)
+# A lower density keeps room for the M4 detours around them: the packet
+# detector went from 399 routing faults at 45 % and 0.62 to 3 at 30 % and 0.45.
 ifneq ($(filter fakeregfile_%,$(PNR_MACROS)),)
 export MACRO_PLACE_HALO = 10 10
-endif
-ifeq ($(DESIGN_NAME),ane_chest)
-export CORE_UTILIZATION = 35
+export CORE_UTILIZATION = 30
+export PLACE_DENSITY = 0.45
 endif
 
 export HOLD_SLACK_MARGIN ?= 30
