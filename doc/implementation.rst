@@ -448,10 +448,11 @@ whole set took about two hours with two units at a time.
      - pass
 
 
-``ane_herm_inv`` and ``ane_fine_timing`` were laid out with the constraints as
-they stood before the port delays moved to the virtual clock ``clk_io``, and
-were not run again. ``ane_herm_inv`` was also laid out before its Schur stage
-took its four product terms in two stages, so its row is of the older RTL. ``ane_demapper`` and ``ane_gram`` missed hold at BC by
+``ane_fine_timing`` was laid out with the constraints as they stood before
+the port delays moved to the virtual clock ``clk_io``, and was not run again.
+The row of ``ane_herm_inv`` is of its first run, before that change and
+before its Schur stage took its four product terms in two stages; its second
+run, on the present constraints and RTL, is given below. ``ane_demapper`` and ``ane_gram`` missed hold at BC by
 4 and 6 ps at a 10 ps repair margin and pass at the 30 ps margin above.
 
 Three problems remain open after two attempts at each failing unit. Every
