@@ -34,7 +34,17 @@ Targets
        60 ps between runs of unchanged paths. The figures and paths are in
        the implementation page.
    * - Layout at 360 MHz
-     - LAYOUT_STATUS
+     - Missed after two attempts at each failing unit. ``make pnr`` lays
+       the 17 units out one by one at full size, and 10 pass. ``ane_ingress``
+       misses hold at BC by 7.0 ps on one output, because the virtual clock
+       of the port budgets carries the same 200 ps of latency at both
+       corners. The six units with the platform's register-file macro
+       (``ane_pkt_det``, ``ane_pilot_track``, ``ane_llr_framer``,
+       ``ane_fft``, ``ane_chest``, ``ane_wform``) keep router faults at the
+       macro's M4 pin edge (best 3, 661, 2,555, 5,017, about 9,000 and
+       1,278). ``ane_fine_timing`` passed under the constraints before the
+       virtual clock and was not laid out again. The implementation page
+       gives every figure.
 
 Weaknesses
 ----------

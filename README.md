@@ -27,8 +27,9 @@ clock, aimed at ASAP7.
 - One to four spatial streams, BPSK to 4096-QAM, data CP of 1/16, 1/8 or 1/4,
   all per PPDU from the header.
 - Delay-and-correlate packet detection over the active antennas, fine timing
-  by sliding correlation with CORDIC magnitude, CFO up to +-1.25 MHz with the
-  16-tone wrap resolved, 32-bit NCO derotation.
+  by sliding correlation with CORDIC magnitude and a window placed by the
+  energy of the timing metric, CFO up to +-1.25 MHz with the 16-tone wrap
+  resolved, 32-bit NCO derotation.
 - Four run-time sized radix-2^2 SDF FFTs fed as the samples arrive.
 - Channel estimation with integer CFO check, residual CFO and sampling-offset
   removal, noise variance, delay-ramp removal, three-tone smoothing and
@@ -36,8 +37,9 @@ clock, aimed at ASAP7.
 - MMSE weights per tone at one tone per cycle: Gram matrix with noise
   regularization, 4x4 Hermitian inversion by 2x2 blocks, block floating point,
   unbiased per-stream SINR, ping-pong weight banks.
-- Pilot tracking of common phase and sampling-offset slope per symbol, exact
-  max-log soft demapping scaled by SINR, 8-bit saturating soft bits.
+- Pilot tracking of common phase and sampling-offset slope per symbol, with
+  each stream's pilots weighted by its SINR.
+- Exact max-log soft demapping scaled by SINR, 8-bit saturating soft bits.
 - 384-bit soft-bit stream with TKEEP, TUSER and TLAST, header request and
   response port with timeout, per-PPDU report stream, APB4 registers,
   statistics and one interrupt.
@@ -54,7 +56,8 @@ clock, aimed at ASAP7.
 | doc/design_review.rst | review findings and the tests that cover them |
 | doc/verification.rst, doc/testbench.rst | reference model, testbench and results |
 | doc/mutants.rst | planted faults and their results |
-| doc/known_issues.rst | failing tests, missed targets, what was not run |
+| doc/implementation.rst | synthesis, gate-level simulation and layout |
+| doc/known_issues.rst | missed targets, weaknesses, what was not run |
 | sw/ane_ofdmrx_regs.h | register header for software |
 | tools/README.rst | the tools behind each make target |
 
@@ -65,41 +68,63 @@ make check-tools
 make lint test elab coverage formal mutants
 ```
 
-`make lint test elab coverage formal mutants` is the test command, and CI runs both lines
-through `.ci/run`. `make test` runs every unit and top-level test and prints
-a closing line of passed and failed tests. Tests listed in
-`dv/known_issues.txt` are reported as known issues and do not fail the run.
-The reference model needs Python 3.11 with NumPy and SciPy. The tools and
-their versions are in tools/README.rst.
+`make lint test elab coverage formal mutants` is the test command, and CI
+runs both lines through `.ci/run` with one test job per core (`JOBS`).
+`make test` runs every unit and top-level test and prints a closing line of
+passed and failed tests. Tests listed in `dv/known_issues.txt` are reported
+as known issues and do not fail the run (the list is empty at present).
+`make coverage` reruns the tests under Verilator for line, branch and
+cover-bin figures, and `make formal` runs the proofs. The reference model
+needs Python 3.11 with NumPy and SciPy. The tools, their versions and which
+one runs each step are in tools/README.rst.
 
-`make pnr` (outside CI) lays the block out unit by unit, each of the 17 units
-of the top at its full size, and proves each routed unit equal to its RTL.
-The units alone come to about 1.48 million cells after its synthesis step,
+`make synth` synthesizes the whole block and times it at the slow and fast
+corners, `make gatesim` runs its netlist in the simulator, and `make pnr`
+lays the block out unit by unit. None of the three is part of CI.
+The 17 units of the top come to about 1.48 million cells after synthesis,
 far past the 40,000 cells up to which the requirements expect one layout of
-the whole block. doc/implementation.rst gives the settings and results.
+the whole block, so each unit is laid out at its full size as its own top,
+from the one flow configuration `pnr/config.mk` and the block's one SDC
+`syn/ane_ofdmrx.sdc`, and each routed unit is proved equal to its RTL.
+doc/implementation.rst gives the settings and results.
+
+## Release status
+
+This is not release 1.0. Every feature of the requirements is in the RTL
+and tested at the top level, and lint, test, elab, coverage, formal and
+mutants pass. Synthesis misses 360 MHz and seven of the 17 units do not pass
+layout, as listed below and in doc/known_issues.rst, so the release criteria
+of synthesis and layout are not met. No data corruption or hang is known.
 
 ## Measured results
 
-Every figure below was measured by the make target named with it. The
-whole of `make lint test elab mutants` took 5 minutes on this machine with
-two simulation jobs.
+Every figure below was measured by the make target named with it, on this
+machine (eight cores, shared with other jobs). The whole of
+`.ci/run` took 33 minutes in a clean clone with eight test jobs, while layout runs shared the machine. It used 86 minutes of processor time, so a two-core machine needs about 45 minutes with eight test jobs.
 
 | Result | Figure | Make target |
 | --- | --- | --- |
-| Unit and top-level tests | 53 pass, 1 known failing (`top_spread_limit_80`) | `make test` |
+| Unit and top-level tests | 76 pass, 0 fail | `make test` |
 | Lint, both linters | clean | `make lint` |
 | Structural check (latches, loops, drivers) | clean | `make elab` |
-| Planted faults | 29 of 30 killed, 1 equivalent and waived | `make mutants` |
-| FFT SQNR, Gaussian input at -12 dBFS | 74.0, 76.9, 74.1 dB at 512, 1024, 2048 points (bound 55 dB) | `make test-fft` |
-| Tap EVM, 1 stream, 80 / 160 / 320 MHz | -38.29 / -38.65 / -44.47 dB (model -38.45 / -38.70 / -44.53) | `make test-top_mixed_80`, `_160`, `_320` |
-| Tap EVM, 4x4 4096-QAM, 16 taps, 40 dB, 80 MHz | -25.08 dB (model -25.08, limit -24.58) | `make test-top_mimo_4x4` |
+| Line and branch coverage of `rtl/`, unit and top-level tests | 97.7 % of lines and 97.7 % of branches (limit 90 %), 69 of 69 required cover bins | `make coverage` |
+| Formal proofs (framer, symbol buffer, weight ping-pong, sequencer) | 11 properties in 5 proofs, all unbounded (k-induction) | `make formal` |
+| Planted faults | 29 of 30 killed, 1 proved equivalent by the equivalence checker and waived | `make mutants`, `make mutant-equiv` |
+| FFT SQNR, worst of Gaussian input at -12 dBFS and full scale | 74.0, 74.0, 72.0 dB at 512, 1024, 2048 points (bound 55 dB) | `make test-fft` |
+| Tap EVM, 1 stream, 80 / 160 / 320 MHz | -38.40 / -38.71 / -44.44 dB (model -38.41 / -38.72 / -44.47) | `make test-top_mixed_80`, `_160`, `_320` |
+| Tap EVM, 4x4 4096-QAM, 16 taps, 40 dB, 80 MHz | -25.02 dB (model and ideal-timing model -25.09, limit -24.59) | `make test-top_mimo_4x4` |
+| Tap EVM, 4x4 4096-QAM, 16 taps, 40 dB, 320 MHz, +20 ppm | -25.42 dB (model -25.44, limit -24.94) | `make test-top_accuracy_fast_320` |
+| Tap EVM, two paths 60 samples apart, 2048 points | -33.57 dB (ideal-timing model -33.60), `T0` on the first path | `make test-top_two_path_320` |
+| Tap EVM, 512 data symbols at +-20 ppm, 2048 points, delay-spread limit | -32.08 and -32.06 dB (model -32.13 and -32.08) | `make test-top_drift_fast_320`, `_slow_320` |
 | Weight time after the last MLTF sample | 1119 and 2112 cycles at 512 and 1024 points (limit 2448 to 2880) | `make test-top_targets_80`, `_160` |
 | Weight time at 2048 points, CP 1/16, 1/8, 1/4 | 4493, 4637, 4925 cycles (limit 2448, 2592, 2880), missed | `make test-top_targets_320` |
 | Latency, last sample of a data symbol to its last soft bit, 320 MHz | 4602, 4746, 5034 cycles (limit 5256, 5544, 6120) | `make test-top_targets_320` |
-| Sustained throughput, 50 PPDUs of 200 symbols, 4x4 4096-QAM, 320 MHz | no sample dropped, every soft bit delivered, 25.9 million cycles | `make throughput` (run once, outside CI) |
-| Line and branch coverage of the RTL by the top-level tests | 89.0 % of lines, 94.6 % of branches | `make verilate-coverage-top` (outside CI) |
-| Simulation speed of the whole block | 850 to 25,000 cycles per second, depending on load | every top-level test |
+| Sustained throughput, 50 PPDUs of 200 symbols, 4x4 4096-QAM, 320 MHz, 16 us gaps | no sample dropped, every soft bit delivered, 25.9 million cycles in 762 s | `make test-top_throughput` |
+| Simulation speed of the whole block | 2,000 to 34,000 cycles per second, depending on the case and load | every top-level test |
+| Synthesis, whole block | 1,548,191 cells (241,119 registers), 418,756 um2 with macros, 266 macros (45 `fakeram7_2048x39`, 221 `fakeregfile_128x64`) holding 5,404,672 bits | `make synth` |
+| Setup slack at the slow corner | -42 ps in the synthesis estimate (`u_chest.u_noise`), -871.8 ps by static timing before layout (`u_chest.u_ltf`), missed | `make synth` |
+| Hold slack at the fast corner | -4.9 ps before layout (`fakeregfile` data pins in `u_wform`), missed | `make synth` |
+| Gate-level simulation of the synthesized block | reset from x leaves every control output known; one 80 MHz PPDU decoded | `make gatesim` |
+| Layout, unit by unit | 10 of 17 units pass (every net routed, no router fault, setup and hold met at both corners, routed netlist proved equal to its RTL). `ane_ingress` misses hold at the fast corner by 7.0 ps, and the six units with register-file macros keep 3 to 11,299 router faults after two attempts | `make pnr` |
 
-Synthesis, layout and timing closure of the whole block have not been run
-as make targets, so no area or timing figure is claimed. The open items are
-in doc/known_issues.rst.
+The open items are in doc/known_issues.rst.
