@@ -99,8 +99,11 @@ of synthesis and layout are not met. No data corruption or hang is known.
 ## Measured results
 
 Every figure below was measured by the make target named with it, on this
-machine (eight cores, shared with other jobs). The whole of
-`.ci/run` took 33 minutes in a clean clone with eight test jobs, while layout runs shared the machine. It used 86 minutes of processor time, so a two-core machine needs about 45 minutes with eight test jobs.
+machine (eight cores, shared with other jobs). The whole of `.ci/run` took
+33 minutes in a clean clone with eight test jobs, while layout runs shared
+the machine. It used 86 minutes of processor time, so a two-core machine
+needs about 45 minutes. `test-top_throughput` alone simulates for about
+13 minutes, after 3 minutes of stimulus that later runs take from the cache.
 
 | Result | Figure | Make target |
 | --- | --- | --- |
