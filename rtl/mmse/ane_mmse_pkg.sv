@@ -106,6 +106,9 @@ package ane_mmse_pkg;
     mfloat_t sinr_scale;
   } wwr_t;
 
+  typedef wwr_t [N_LANES-1:0] wwr_lanes_t;
+  typedef herm_t [N_LANES-1:0] herm_lanes_t;
+
   localparam mfloat_t MFLOAT_ONE = '{exp: '0, man: MAN_W'(1) << (MAN_W - 1)};
 
   // Four partial products of a complex multiply

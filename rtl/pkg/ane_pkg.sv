@@ -11,6 +11,8 @@ package ane_pkg;
   localparam int unsigned BIN_W = 16;
   localparam int unsigned TONE_W = 12;
   localparam int unsigned BIN_IDX_W = 11;
+  localparam int unsigned PAIR_IDX_W = BIN_IDX_W - 1;
+  localparam int unsigned N_LANES = 2;
   localparam int unsigned SCNT_W = 32;
   localparam int unsigned PPDU_W = 8;
   localparam int unsigned DSYM_W = 9;
@@ -110,6 +112,10 @@ package ane_pkg;
   typedef cs12_t [N_ANT-1:0] ant12_t;
   typedef cs16_t [N_ANT-1:0] ant16_t;
 
+  // Two samples or bins per antenna: [0] first, [1] second of the pair
+  typedef ant12_t [1:0] ant12_pair_t;
+  typedef ant16_t [1:0] ant16_pair_t;
+
   // Unsigned mini-float: man * 2^(exp - MAN_W + 1), man normalized unless zero
   typedef struct packed {
     logic signed [EXP_W-1:0] exp;
@@ -197,22 +203,23 @@ package ane_pkg;
     tag_t tag;
   } desc_t;
 
-  // Feeder to FFT
+  // Feeder to FFT, window samples n and n + N/2 in s[0] and s[1]
   typedef struct packed {
     logic valid;
     logic first;
     logic last;
     logic dummy;
-    ant16_t s;
+    ant16_pair_t s;
     tag_t tag;
   } fft_in_t;
 
-  // FFT to symbol buffer, bins in bit-reversed order
+  // FFT to symbol buffer, bins 2k and 2k + 1 in y[0] and y[1], k in
+  // bit-reversed order
   typedef struct packed {
     logic valid;
-    logic [BIN_IDX_W-1:0] bin;
+    logic [PAIR_IDX_W-1:0] pair;
     logic last;
-    ant16_t y;
+    ant16_pair_t y;
     tag_t tag;
   } fft_out_t;
 
@@ -223,13 +230,14 @@ package ane_pkg;
     logic signed [1:0] shift;
   } icfo_t;
 
-  // Training tones to the estimator
+  // Training tones to the estimator, two adjacent tones per cycle:
+  // y[0] at tone and y[1] at tone + 1
   typedef struct packed {
     logic valid;
     logic first;
     logic last;
     logic signed [TONE_W-1:0] tone;
-    ant16_t y;
+    ant16_pair_t y;
     tag_t tag;
   } train_t;
 
@@ -264,6 +272,9 @@ package ane_pkg;
     hrow_t [N_ANT-1:0] h;
     mfloat_t sigma2;
   } hrec_t;
+
+  // One record per MMSE lane: lane 0 takes the even tone, lane 1 the odd one
+  typedef hrec_t [N_LANES-1:0] hrec_lanes_t;
 
   // Phase and slope prior for the pilot tracker
   typedef struct packed {

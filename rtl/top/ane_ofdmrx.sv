@@ -78,7 +78,7 @@ module ane_ofdmrx
   logic [SCNT_W-1:0] rd_cnt;
   logic rd_ready;
   logic rd_data_valid;
-  ant12_t rd_data;
+  ant12_pair_t rd_data;
   logic keep_valid;
   logic [SCNT_W-1:0] keep_cnt;
   logic wait_valid;
@@ -105,19 +105,19 @@ module ane_ofdmrx
   fft_out_t fft_out;
 
   // Symbol buffer and estimation
-  logic [1:0] bank_busy;
+  logic [1:0] bank_release;
   train_t train;
   ytone_t ytone;
   icfo_t icfo;
-  hrec_t hrec;
+  hrec_lanes_t hrec;
   prior_t prior;
   wrd_t wrd;
   wrec_t wrec;
   wflag_t wflag;
   sinr_rpt_t sinr_rpt;
-  herm_t gram;
-  herm_t pinv;
-  wwr_t wwr;
+  herm_lanes_t gram;
+  herm_lanes_t pinv;
+  wwr_lanes_t wwr;
 
   // Back end
   eq_t eq_det;
@@ -207,7 +207,7 @@ module ane_ofdmrx
       .i_rd_data      (rd_data),
       .o_keep_valid   (keep_valid),
       .o_keep_cnt     (keep_cnt),
-      .i_bank_busy    (bank_busy),
+      .i_bank_release (bank_release),
       .i_ctx          (ctx),
       .o_fft          (fft_in),
       .o_idle         (feeder_idle)
@@ -227,7 +227,7 @@ module ane_ofdmrx
       .i_rst_n    (i_rst_n),
       .i_carrier  (carrier),
       .i_fft      (fft_out),
-      .o_bank_busy(bank_busy),
+      .o_bank_release(bank_release),
       .i_ctx      (ctx),
       .i_icfo     (icfo),
       .i_wflag    (wflag),
@@ -250,28 +250,37 @@ module ane_ofdmrx
       .o_prior        (prior)
   );
 
-  // MMSE weights
-  ane_gram u_gram (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_hrec (hrec),
-      .o_p    (gram)
-  );
+  // MMSE weights, lane 0 for even tones and lane 1 for odd tones
+  for (genvar lane = 0; lane < N_LANES; lane++) begin : g_lane
+    ane_gram u_gram (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_hrec (hrec[lane]),
+        .o_p    (gram[lane])
+    );
 
-  ane_herm_inv u_herm_inv (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_p    (gram),
-      .o_pinv (pinv)
-  );
+    ane_herm_inv u_herm_inv (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_p    (gram[lane]),
+        .o_pinv (pinv[lane])
+    );
 
-  ane_wform u_wform (
+    ane_wform u_wform (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_hrec (hrec[lane]),
+        .i_pinv (pinv[lane]),
+        .i_ctx  (ctx),
+        .o_wwr  (wwr[lane])
+    );
+  end
+
+  ane_wform_rpt u_wform_rpt (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
-      .i_hrec    (hrec),
-      .i_pinv    (pinv),
+      .i_wwr     (wwr),
       .i_ctx     (ctx),
-      .o_wwr     (wwr),
       .o_sinr_rpt(sinr_rpt)
   );
 
