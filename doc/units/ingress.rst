@@ -3,7 +3,7 @@ Ingress buffer
 
 The ingress buffer takes the four-antenna sample stream, counts every
 sample from reset, and keeps the last 4096 samples in a circular buffer for
-the feeder. It also passes each sample on to the sync units as a live
+the feeder, which reads them two at a time, x[n] and x[n + N/2] of a window. It also passes each sample on to the sync units as a live
 sample, warns when the feeder falls so far behind that a sample it needs is
 about to be overwritten, and measures the input power for the RSSI and for
 signal-loss detection. The RTL is ``rtl/ingress/ane_ingress.sv`` and
@@ -27,7 +27,7 @@ Ports
    * - ``i_s_tvalid``, ``i_s_tdata``, ``o_s_tready``
      - logic, 96 bits, logic
      - sample input, antenna ``a`` at ``[24a +: 24]`` with I in the upper
-       12 bits; ``o_s_tready`` is ``i_rst_n``
+       12 bits, ``o_s_tready`` low in reset and in the first cycle after it
    * - ``o_live``
      - ``live_t``
      - every accepted sample with its count, one cycle after acceptance
@@ -36,10 +36,12 @@ Ports
      - count of the first sample not yet readable
    * - ``i_rd_valid``, ``i_rd_cnt``, ``o_rd_ready``
      - logic, 32 bits, logic
-     - feeder read request
+     - pair read request for the samples at ``i_rd_cnt`` and
+       ``i_rd_cnt + N/2``, ``o_rd_ready`` high outside reset
    * - ``o_rd_data_valid``, ``o_rd_data``
-     - logic, ``ant12_t``
-     - read data, ``INGRESS_RD_LAT`` (3) cycles after the request was
+     - logic, ``ant12_pair_t``
+     - read data, ``[0]`` the sample at ``i_rd_cnt`` and ``[1]`` the one
+       N/2 later, ``INGRESS_RD_LAT`` (3) cycles after the request was
        accepted, in order
    * - ``i_keep_valid``, ``i_keep_cnt``
      - logic, 32 bits
@@ -63,37 +65,40 @@ two counts uses their difference as a signed 32-bit number.
 Storage and write path
 ----------------------
 
-The buffer holds two samples in each 192-bit word, the even count in the
-lower half, so it is a 2048 x 192 ``ane_ram_sp`` (five
-``fakeram7_2048x39``). An even sample waits in a register for its odd
-partner, and the pair then goes to a four-word write queue. A write takes
-the RAM port in any cycle without a read, and ``o_wr_cnt`` advances by two
-with each write. It is therefore always even and trails the count of
-accepted samples by the unpaired sample and the queued words, by at most
-10 samples. Because the input never stops while the receiver runs, the
-unpaired sample always finds its partner.
+The buffer is split into two halves of 2048 x 96 bits, each an
+``ane_ram_1r1w`` (32 ``fakeregfile_128x64`` macros). Bit log2(N/2) of a
+sample's 12-bit slot (bit 8, 9 or 10 at 512, 1024 or 2048 points) picks the
+half, and the other 11 bits are the address in it. Adding N/2 to a count
+always flips that bit, so the two samples of a pair sit in different
+halves, and each half sees at most one read and one write per cycle. For
+example at 512 points sample 300 goes to half 1 at address 44 and its
+partner 556 to half 0 at address 300.
+
+A sample is written one cycle after it is accepted, from the register that
+also drives ``o_live``, and ``o_wr_cnt`` counts the writes. It therefore
+trails the count of accepted samples by at most one.
+
+The split follows the live N, so a change of ``i_carrier`` scrambles the
+samples already in the buffer. This is harmless because carrier settings
+are committed only with no PPDU in flight or waiting, and the packet
+detector restarts its averages then, so no window reaches back before the
+change.
 
 Read path
 ---------
 
-A read is accepted when ``i_rd_valid`` and ``o_rd_ready`` are both high.
-In the next cycle the word of ``i_rd_cnt`` is read from the RAM, unless it
-is the word of the previous request, which is then taken from a holding
-register. One cycle later the half is selected, and the sample leaves on
-``o_rd_data`` in the third cycle after acceptance. Consecutive counts
-therefore need the RAM every other cycle, and the cycles in between are
-free for writes. Only a window that starts on an odd count reads two words
-back to back.
+A pair read is accepted when ``i_rd_valid`` is high, because ``o_rd_ready``
+is high in every cycle outside reset. It comes from a flop, so it is low in
+reset and in the first cycle after it. In the next cycle the slot of the
+second sample is formed by a 12-bit add of N/2, both halves are read, one
+sample each, and one cycle later the two words are put back into pair
+order. The pair leaves on ``o_rd_data`` in the third cycle after
+acceptance, so the feeder can take one pair per cycle while the input
+writes on 8 cycles of 9.
 
-``o_rd_ready`` is registered. It is low in the cycle after one in which
-the write queue ends up holding two or more words, which gives the queue a
-free RAM cycle before it can fill. With the input at 8/9 and the feeder
-reading windows of 512 samples with skips of 32 or 33, 99.9 % of the read
-requests were accepted in the first cycle. With windows of only three
-samples, each starting on either half of a word, the share fell to 93 %.
-
-A read is legal when ``1 <= o_wr_cnt - i_rd_cnt <= 4094`` in the cycle of
-acceptance. Anything else is a feeder error, which an assertion reports.
+A read is legal when ``1 <= o_wr_cnt - (i_rd_cnt + N/2)`` and
+``o_wr_cnt - i_rd_cnt <= 4094`` in the cycle of acceptance. Anything else
+is a feeder error, which an assertion reports.
 
 Overflow
 --------
@@ -106,7 +111,8 @@ cycle, two cycles after the first cycle in which ``D >= 4080`` holds while
 ``o_overflow_wait`` follows the same rule with ``i_wait_valid`` and
 ``i_wait_cnt``. The 16 samples of margin cover the two cycles of the check
 and reads in flight, because the kept sample is overwritten only when
-sample ``i_keep_cnt + 4096`` or its partner has been written.
+sample ``i_keep_cnt + 4096`` has been written. The feeder keeps the first
+sample of its next pair, which is the oldest sample it still needs.
 
 Power
 -----
@@ -160,15 +166,22 @@ started from a random register state. Two runs keep the carrier at 80 MHz
 160 MHz and from 320 to 80 MHz before sample 7000, while samples arrive at
 8/9, so the first RSSI is taken under the old carrier and the second
 RSSI and the signal loss under the new one. For each run ``gen.py`` writes
-28,000 samples with antennas 0, 2 and 3 active. They hold noise, a packet 26 dB stronger from sample 6000 to
-16000, and noise again. The
-masked antenna carries a strong signal throughout, so a masking fault
-shows in the power. The NumPy model gives the RSSI at two latch points and
-the sub-block boundary where the signal loss must fire. The testbench
-sends samples at 4/9, 8/9, 2/9 and again 8/9 of the cycles, in random
-positions within each frame of nine. A feeder starts 3500 samples behind
-the input and reads windows of 512 samples with skips of 32 or 33, with
-random idle cycles in the slow segment.
+28,000 samples with antennas 0, 2 and 3 active. They hold noise, a packet
+26 dB stronger from sample 6000 to 16000, and noise again. The masked
+antenna carries a strong signal throughout, so a masking fault shows in the
+power. The NumPy model gives the RSSI at two latch points and the sub-block
+boundary where the signal loss must fire. The testbench sends samples at
+4/9, 8/9, 2/9 and again 8/9 of the cycles, in random positions within each
+frame of nine.
+
+A feeder model reads windows of N samples as N/2 pairs, with skips of 32 or
+33 samples between windows, and issues each pair as soon as its second
+sample is written, with random idle cycles in the slow segment. It starts
+3500 samples behind the input, or in the runs with a carrier change 3000
+samples behind the first sample under the new carrier, so that it reads one
+pair per cycle from a full buffer while the input writes, and catches up
+with the input later. The runs cover pair reads at 512, 1024 and
+2048 points.
 
 .. list-table::
    :header-rows: 1
@@ -178,12 +191,13 @@ random idle cycles in the slow segment.
    * - live samples
      - every sample in order with its count and data
    * - ``o_wr_cnt``
-     - even, never decreasing, at most 10 behind the accepted count
+     - never decreasing, at most 1 behind the accepted count
    * - reads
-     - data of every read equals the sample sent, exactly 3 cycles after
-       acceptance
+     - both samples of every pair equal the samples sent at ``i_rd_cnt``
+       and ``i_rd_cnt + N/2``, exactly 3 cycles after acceptance
    * - read rate
-     - at least 99 % of requests accepted while the input runs at 8/9
+     - ``o_rd_ready`` high in every cycle outside reset, so every pair
+       request is accepted at once, also while the feeder is behind
    * - RSSI
      - equal to the golden value at both latches
    * - signal loss
@@ -195,15 +209,29 @@ random idle cycles in the slow segment.
 .. list-table:: Results
    :header-rows: 1
 
-   * - Target or run
-     - Result
-   * - ``make test-ingress``
-     - PASS, 45,413 checks in each of the four runs, 99.9 % of reads
-       accepted at 8/9 input
-   * - the same testbench under Verilator 5.052 (80 MHz)
-     - PASS, every line of both modules covered
-   * - lint (Verilator ``-Wall``, slang ``-Weverything``)
-     - clean apart from the package's unused parameters
-   * - synthesis at the ASAP7 slow corner, RVT, 2778 ps
-     - met by the layout estimate, 7,912 cells, the five RAM macros
-       included
+   * - Run (``make test-ingress``)
+     - Checks
+     - Pairs read
+     - Cycles with a pair read and a write
+   * - 80 MHz
+     - 36,709
+     - 8,704
+     - 5,590
+   * - 320 MHz
+     - 37,027
+     - 9,022
+     - 5,841
+   * - 80 to 160 MHz
+     - 35,173
+     - 7,168
+     - 4,086
+   * - 320 to 80 MHz
+     - 34,963
+     - 6,958
+     - 4,049
+
+Every run passes, under the simulator and under Verilator 5.052, where the
+four runs cover every branch of ``ane_ingress``. Lint (Verilator ``-Wall``, slang ``-Weverything``) is
+clean apart from the packages' unused parameters. The two-half buffer has
+not been synthesized yet. The earlier one-port buffer met the clock at
+7,912 cells with its five RAM macros.

@@ -1,32 +1,33 @@
 // The feeder cuts each descriptor's window out of the ingress buffer,
-// derotates it and pushes it into the FFT. A descriptor waits in a one-entry
-// slot while we compute its start phase and watch its window fill. At each
-// symbol boundary we start that window, drop it, or flush the FFT with a dummy
-// window. A window streams: it starts once its first sample is written and
-// every read waits for its sample, so its feed ends just after its last sample.
-// The last sample of a real window also waits for the window's bank.
+// derotates it and pushes it into the FFT as pairs x[n], x[n + N/2]. A
+// descriptor waits in a one-entry slot while we compute its start phases and
+// watch its window fill. At each symbol boundary we start that window, drop
+// it, or push the symbol in the FFT out with N/2 dummy pairs. A window streams:
+// it starts once its sample N/2 is written and every pair waits for its
+// second sample, so its feed ends just after its last sample. A real window
+// starts only with the credit of its symbol-buffer bank.
 module ane_feeder
   import ane_pkg::*;
   import ane_fft_pkg::*;
 (
-    input  logic                    i_clk,
-    input  logic                    i_rst_n,
-    input  carrier_t                i_carrier,
-    input  logic                    i_desc_valid,
-    input  desc_t                   i_desc,
-    output logic                    o_desc_ready,
-    input  logic       [SCNT_W-1:0] i_wr_cnt,
-    output logic                    o_rd_valid,
-    output logic       [SCNT_W-1:0] o_rd_cnt,
-    input  logic                    i_rd_ready,
-    input  logic                    i_rd_data_valid,
-    input  ant12_t                  i_rd_data,
-    output logic                    o_keep_valid,
-    output logic       [SCNT_W-1:0] o_keep_cnt,
-    input  logic       [       1:0] i_bank_busy,
-    input  ctx_table_t              i_ctx,
-    output fft_in_t                 o_fft,
-    output logic                    o_idle
+    input  logic                     i_clk,
+    input  logic                     i_rst_n,
+    input  carrier_t                 i_carrier,
+    input  logic                     i_desc_valid,
+    input  desc_t                    i_desc,
+    output logic                     o_desc_ready,
+    input  logic        [SCNT_W-1:0] i_wr_cnt,
+    output logic                     o_rd_valid,
+    output logic        [SCNT_W-1:0] o_rd_cnt,
+    input  logic                     i_rd_ready,
+    input  logic                     i_rd_data_valid,
+    input  ant12_pair_t              i_rd_data,
+    output logic                     o_keep_valid,
+    output logic        [SCNT_W-1:0] o_keep_cnt,
+    input  logic        [       1:0] i_bank_release,
+    input  ctx_table_t               i_ctx,
+    output fft_in_t                  o_fft,
+    output logic                     o_idle
 );
 
   localparam int unsigned SAMPLE_DEPTH = 16;
@@ -36,16 +37,15 @@ module ane_feeder
   localparam int unsigned NCO_CYCLES = 2 + NCO_ITER + 3;
   localparam int unsigned DRAIN_CYCLES = NCO_CYCLES + FFT_PIPE_CYCLES + 4;
   localparam int unsigned QUIET_W = $clog2(DRAIN_CYCLES + 1);
-  localparam int unsigned IDX_W = FFT_LOG2_MAX + 1;
+  localparam int unsigned IDX_W = PAIR_IDX_W;
   localparam int unsigned RESERVE_W = $clog2(SAMPLE_DEPTH + 1);
   localparam int unsigned LEVEL_W = $clog2(SAMPLE_DEPTH + 1);
   localparam int unsigned K_W = OFFSET_W + 2;
   localparam int unsigned K_LO_W = 12;
   localparam int unsigned HI_PROD_W = NCO_W - K_LO_W;
   localparam int unsigned BACKOFF_SHIFT = 6;
-  localparam int unsigned PHASE_CYCLES = 3;
+  localparam int unsigned PHASE_CYCLES = 4;
   localparam int unsigned LASTS_W = 2;
-  localparam logic [FFT_LOG2_W-1:0] LOG2N_2048 = FFT_LOG2_W'(FFT_LOG2_MAX);
 
   typedef enum logic [1:0] {
     ST_BOUNDARY,
@@ -55,15 +55,16 @@ module ane_feeder
 
   typedef struct packed {
     logic [NCO_W-1:0] phase0;
+    logic [NCO_W-1:0] phase_half;
     logic [NCO_W-1:0] cfo;
     tag_t             tag;
   } info_t;
 
   typedef struct packed {
-    logic   first;
-    logic   last;
-    logic   dummy;
-    ant12_t s;
+    logic        first;
+    logic        last;
+    logic        dummy;
+    ant12_pair_t s;
   } entry_t;
 
   typedef struct packed {
@@ -86,12 +87,18 @@ module ane_feeder
 
   // Size
   logic [FFT_LOG2_W-1:0] log2n_r;
-  logic [IDX_W-1:0] size_r;
+  logic [    SCNT_W-1:0] size_r;
+  logic [    SCNT_W-1:0] half_r;
+  logic [    SCNT_W-1:0] half_inc_r;
+  logic [     IDX_W-1:0] last_pair_r;
 
   // The size follows the carrier through reset, so it is right from the first cycle after it.
   always_ff @(posedge i_clk) begin
     log2n_r <= fft_log2(i_carrier.bw);
-    size_r  <= fft_size(i_carrier.bw);
+    size_r <= SCNT_W'(fft_size(i_carrier.bw));
+    half_r <= SCNT_W'(fft_size(i_carrier.bw) >> 1);
+    half_inc_r <= SCNT_W'(fft_size(i_carrier.bw) >> 1) + 1'b1;
+    last_pair_r <= IDX_W'((fft_size(i_carrier.bw) >> 1) - 1'b1);
   end
 
   // Descriptor slot
@@ -101,17 +108,21 @@ module ane_feeder
   logic                           next_valid_nxt;
   desc_t                          next_r;
   logic                           next_complete_r;
-  logic                           next_begun_r;
+  logic                           next_half_r;
   logic                           next_live;
   logic        [      SCNT_W-1:0] window_end_r;
+  logic        [      SCNT_W-1:0] half_start_r;
+  logic        [      SCNT_W-1:0] half_start_inc_r;
   logic        [      SCNT_W-1:0] fill_margin;
-  logic        [      SCNT_W-1:0] begin_margin;
+  logic        [      SCNT_W-1:0] half_margin;
   logic        [PHASE_CYCLES-1:0] phase_pipe_r;
   logic                           phase_done_r;
   logic signed [         K_W-1:0] k_r;
   logic        [       NCO_W-1:0] prod_lo_r;
   logic        [   HI_PROD_W-1:0] prod_hi_r;
+  logic        [       NCO_W-1:0] half_step_r;
   logic        [       NCO_W-1:0] phase0_r;
+  logic        [       NCO_W-1:0] phase_half_r;
   logic                           leave_slot;
 
   assign o_desc_ready = desc_ready_r;
@@ -132,30 +143,34 @@ module ane_feeder
   always_ff @(posedge i_clk) begin
     if (take) begin
       next_r <= i_desc;
-      window_end_r <= i_desc.start_cnt + SCNT_W'(size_r);
+      window_end_r <= i_desc.start_cnt + size_r;
+      half_start_r <= i_desc.start_cnt + half_r;
+      half_start_inc_r <= i_desc.start_cnt + half_inc_r;
       k_r <= signed'(K_W'(i_desc.tag.offset)) - signed'(K_W'(size_r >> BACKOFF_SHIFT));
     end
   end
 
-  // Window begun once its first sample is written, complete once all N are
-  assign begin_margin = next_r.start_cnt - i_wr_cnt;
-  assign fill_margin  = i_wr_cnt - window_end_r;
+  // Window may start once its sample N/2 is written, complete once all N are
+  assign half_margin = half_start_r - i_wr_cnt;
+  assign fill_margin = i_wr_cnt - window_end_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      next_begun_r <= 1'b0;
+      next_half_r <= 1'b0;
       next_complete_r <= 1'b0;
     end else begin
-      next_begun_r <= next_valid_r && !take && begin_margin[SCNT_W-1];
+      next_half_r <= next_valid_r && !take && half_margin[SCNT_W-1];
       next_complete_r <= next_valid_r && !take && !fill_margin[SCNT_W-1];
     end
   end
 
-  // Start phase cfo * (offset - N/64), one multiply per stage
+  // Start phases cfo * (offset - N/64) and N/2 samples on, one multiply per stage
   always_ff @(posedge i_clk) begin
     prod_lo_r <= next_r.cfo * NCO_W'(unsigned'(k_r[K_LO_W-1:0]));
     prod_hi_r <= next_r.cfo[HI_PROD_W-1:0] * unsigned'(HI_PROD_W'(signed'(k_r[K_W-1:K_LO_W])));
-    phase0_r  <= prod_lo_r + {prod_hi_r, K_LO_W'(0)};
+    half_step_r <= next_r.cfo << (log2n_r - 1'b1);
+    phase0_r <= prod_lo_r + {prod_hi_r, K_LO_W'(0)};
+    phase_half_r <= phase0_r + half_step_r;
   end
 
   always_ff @(posedge i_clk) begin
@@ -172,53 +187,60 @@ module ane_feeder
     end
   end
 
+  // Bank credits
+  // A credit returns with the release of its bank and goes with the start of
+  // a real window. Real windows take banks 0, 1, 0, 1 from reset, as the
+  // symbol buffer writes them.
+  logic [1:0] credit_r;
+  logic       real_bank_r;
+  logic       start_window;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      credit_r <= '1;
+      real_bank_r <= 1'b0;
+    end else begin
+      for (int bank = 0; bank < 2; bank++) begin
+        if (i_bank_release[bank]) begin
+          credit_r[bank] <= 1'b1;
+        end else if (start_window && (int'(real_bank_r) == bank)) begin
+          credit_r[bank] <= 1'b0;
+        end
+      end
+      if (start_window) begin
+        real_bank_r <= !real_bank_r;
+      end
+    end
+  end
+
   // Symbol boundary decision
-  state_e              state_r;
-  logic                at_boundary;
-  logic                hold_real_r;
-  logic                hold_bank_r;
-  logic                hold_last_r;
-  logic   [PPDU_W-1:0] hold_ppdu_r;
-  logic                hold_live;
-  logic                real_bank_r;
-  logic                next_settling;
-  logic                next_ready;
-  logic                drop;
-  logic                flush_want;
-  logic                start_window;
-  logic                start_flush;
-  logic                info_ready;
+  state_e state_r;
+  logic   at_boundary;
+  logic   hold_real_r;
+  logic   next_settling;
+  logic   next_ready;
+  logic   drop;
+  logic   start_flush;
+  logic   info_ready;
 
   assign at_boundary = (state_r == ST_BOUNDARY);
-  assign hold_live = ctx_live(i_ctx, hold_ppdu_r);
   assign next_settling = next_valid_r ? !phase_done_r : i_desc_valid;
   assign drop = at_boundary && next_valid_r && !next_live;
 
-  // At 2048 points a symbol is flushed only when nothing of its PPDU follows.
-  assign flush_want = hold_real_r && ((log2n_r != LOG2N_2048) || hold_last_r || !hold_live);
-
-  // A window that would push a symbol out ahead of a wanted flush must be
-  // complete, so it goes in at full rate. Any other window streams.
-  assign next_ready = next_valid_r && phase_done_r && next_live
-      && (next_complete_r || (next_begun_r && !flush_want));
+  // A window that would push a symbol out must be complete, so it goes in at
+  // full rate. Any other window streams from its sample N/2.
+  assign next_ready = next_valid_r && phase_done_r && next_live && credit_r[real_bank_r]
+      && (hold_real_r ? next_complete_r : next_half_r);
 
   assign start_window = at_boundary && next_ready && info_ready;
-  assign start_flush = at_boundary && !next_settling && !drop && !next_ready && flush_want;
+  assign start_flush = at_boundary && hold_real_r && !next_settling && !drop && !next_ready;
   assign leave_slot = drop || start_window;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       hold_real_r <= 1'b0;
-      hold_bank_r <= 1'b0;
-      hold_last_r <= 1'b0;
-      hold_ppdu_r <= '0;
-      real_bank_r <= 1'b0;
     end else if (start_window) begin
       hold_real_r <= 1'b1;
-      hold_bank_r <= real_bank_r;
-      hold_last_r <= next_r.tag.last;
-      hold_ppdu_r <= next_r.tag.ppdu;
-      real_bank_r <= !real_bank_r;
     end else if (start_flush) begin
       hold_real_r <= 1'b0;
     end
@@ -227,27 +249,23 @@ module ane_feeder
   // Request issue
   logic  [    IDX_W-1:0] idx_r;
   logic  [   SCNT_W-1:0] rd_cnt_r;
-  logic  [   SCNT_W-1:0] rd_cnt_inc_r;
+  logic  [   SCNT_W-1:0] rd_high_r;
+  logic  [   SCNT_W-1:0] rd_high_inc_r;
   logic  [   SCNT_W-1:0] stay_margin;
   logic  [   SCNT_W-1:0] step_margin;
   logic                  written_r;
   logic  [RESERVE_W-1:0] reserved_r;
   logic                  can_issue;
   logic                  last_idx;
-  logic                  bank_free;
   logic                  read_open;
   logic                  issue;
   logic                  window_done;
   mark_t                 issue_mark;
   logic                  pop;
 
-  // The SDF core puts out bin 0 of a symbol right after the symbol's last sample,
-  // so that sample, not the next window, is the first push into the symbol's
-  // bank. It is held until the reader has released the bank.
   assign can_issue = (reserved_r < RESERVE_W'(SAMPLE_DEPTH));
-  assign last_idx = (idx_r == size_r - 1'b1);
-  assign bank_free = !i_bank_busy[hold_bank_r];
-  assign read_open = (state_r == ST_READ) && can_issue && written_r && (bank_free || !last_idx);
+  assign last_idx = (idx_r == last_pair_r);
+  assign read_open = (state_r == ST_READ) && can_issue && written_r;
   assign o_rd_valid = read_open;
   assign o_rd_cnt = rd_cnt_r;
   assign issue = (can_issue && (state_r == ST_FLUSH)) || (read_open && i_rd_ready);
@@ -259,30 +277,34 @@ module ane_feeder
       state_r <= ST_BOUNDARY;
       idx_r <= '0;
       rd_cnt_r <= '0;
-      rd_cnt_inc_r <= SCNT_W'(1);
+      rd_high_r <= '0;
+      rd_high_inc_r <= SCNT_W'(1);
     end else if (start_window) begin
       state_r <= ST_READ;
       idx_r <= '0;
       rd_cnt_r <= next_r.start_cnt;
-      rd_cnt_inc_r <= next_r.start_cnt + 1'b1;
+      rd_high_r <= half_start_r;
+      rd_high_inc_r <= half_start_inc_r;
     end else if (start_flush) begin
       state_r <= ST_FLUSH;
       idx_r   <= '0;
     end else if (issue) begin
       idx_r <= idx_r + 1'b1;
-      rd_cnt_r <= rd_cnt_inc_r;
-      rd_cnt_inc_r <= rd_cnt_inc_r + 1'b1;
+      rd_cnt_r <= rd_cnt_r + 1'b1;
+      rd_high_r <= rd_high_inc_r;
+      rd_high_inc_r <= rd_high_inc_r + 1'b1;
       if (window_done) begin
         state_r <= ST_BOUNDARY;
       end
     end
   end
 
-  // Sample at rd_cnt_r written, from the write count of one cycle earlier.
-  // The next count has its own register, so one subtractor sits in front of
-  // written_r instead of an increment followed by a subtract.
-  assign stay_margin = rd_cnt_r - i_wr_cnt;
-  assign step_margin = rd_cnt_inc_r - i_wr_cnt;
+  // Second sample of the pair at rd_high_r written, from the write count of
+  // one cycle earlier. The next count has its own register, so one
+  // subtractor sits in front of written_r instead of an increment followed by
+  // a subtract.
+  assign stay_margin = rd_high_r - i_wr_cnt;
+  assign step_margin = rd_high_inc_r - i_wr_cnt;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -332,10 +354,10 @@ module ane_feeder
           first: ret_mark.first,
           last: ret_mark.last,
           dummy: ret_mark.dummy,
-          s: ret_mark.dummy ? ant12_t'('0) : i_rd_data
+          s: ret_mark.dummy ? ant12_pair_t'('0) : i_rd_data
       };
 
-  // Sample and window FIFOs
+  // Pair and window FIFOs
   logic                 sample_ready;
   logic                 sample_valid;
   entry_t               head;
@@ -363,9 +385,14 @@ module ane_feeder
       .o_level(sample_level)
   );
 
-  assign info_push  = start_window;
-  assign info_entry = '{phase0: phase0_r, cfo: next_r.cfo, tag: next_r.tag};
-  assign info_pop   = pop && head.first && !head.dummy;
+  assign info_push = start_window;
+  assign info_entry = '{
+          phase0: phase0_r,
+          phase_half: phase_half_r,
+          cfo: next_r.cfo,
+          tag: next_r.tag
+      };
+  assign info_pop = pop && head.first && !head.dummy;
 
   ane_fifo #(
       .WIDTH($bits(info_t)),
@@ -382,7 +409,7 @@ module ane_feeder
       .o_level(info_level)
   );
 
-  // Each window starts once PREFILL samples wait, then runs one per cycle.
+  // Each window starts once PREFILL pairs wait, then runs one per cycle.
   assign pop = sample_valid && (run_r || (sample_level >= LEVEL_W'(PREFILL)) || (lasts_r != '0));
 
   always_ff @(posedge i_clk) begin
@@ -398,11 +425,11 @@ module ane_feeder
   end
 
   // Derotation
-  tag_t       cur_tag_r;
-  feed_side_t nco_side_in;
-  logic       nco_valid;
-  ant16_t     nco_data;
-  feed_side_t nco_side;
+  tag_t        cur_tag_r;
+  feed_side_t  nco_side_in;
+  logic        nco_valid;
+  ant16_pair_t nco_data;
+  feed_side_t  nco_side;
 
   always_ff @(posedge i_clk) begin
     if (info_pop) begin
@@ -420,17 +447,18 @@ module ane_feeder
   ane_nco #(
       .ITER(NCO_ITER)
   ) u_nco (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .i_valid (pop),
-      .i_load  (info_pop),
-      .i_phase0(info_head.phase0),
-      .i_step  (info_head.cfo),
-      .i_data  (head.s),
-      .i_side  (nco_side_in),
-      .o_valid (nco_valid),
-      .o_data  (nco_data),
-      .o_side  (nco_side)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_valid     (pop),
+      .i_load      (info_pop),
+      .i_phase0    (info_head.phase0),
+      .i_phase_half(info_head.phase_half),
+      .i_step      (info_head.cfo),
+      .i_data      (head.s),
+      .i_side      (nco_side_in),
+      .o_valid     (nco_valid),
+      .o_data      (nco_data),
+      .o_side      (nco_side)
   );
 
   // Outputs
@@ -504,28 +532,36 @@ module ane_feeder
   assert property (@(posedge i_clk) disable iff (!i_rst_n) info_pop |-> info_valid)
   else $error("ane_feeder: window started with no window record");
 
-  a_bank_released :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (issue && (state_r == ST_READ) && last_idx) |-> !i_bank_busy[hold_bank_r])
-  else $error("ane_feeder: last sample of a window sent towards a busy bank");
+  a_bank_credit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) start_window |-> credit_r[real_bank_r])
+  else $error("ane_feeder: window started into bank %0d without its credit", real_bank_r);
 
-  a_window_begun :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) start_window |-> begin_margin[SCNT_W-1])
-  else $error("ane_feeder: window started before its first sample was written");
+  for (genvar bank = 0; bank < 2; bank++) begin : g_release_check
+    a_release_owed :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_bank_release[bank] |-> !credit_r[bank])
+    else $error("ane_feeder: release of bank %0d, which holds its credit", bank);
+  end
+
+  a_window_half :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) start_window |-> half_margin[SCNT_W-1])
+  else $error("ane_feeder: window started before its sample N/2 was written");
 
   a_push_complete :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (start_window && flush_want) |-> !fill_margin[SCNT_W-1])
-  else $error("ane_feeder: incomplete window pushed out a symbol that wanted a flush");
+      (start_window && hold_real_r) |-> !fill_margin[SCNT_W-1])
+  else $error("ane_feeder: incomplete window pushed out a symbol");
 
   a_read_written :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_rd_valid |-> (signed'(i_wr_cnt - o_rd_cnt) > 0))
-  else $error("ane_feeder: read of sample %0d passes the write count %0d", o_rd_cnt, i_wr_cnt);
+      o_rd_valid |-> (signed'(i_wr_cnt - rd_high_r) > 0))
+  else $error("ane_feeder: read of pair %0d passes the write count %0d", o_rd_cnt, i_wr_cnt);
 
   a_next_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_cnt_inc_r == rd_cnt_r + 1'b1)
-  else $error("ane_feeder: next read count out of step");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (rd_high_inc_r == rd_high_r + 1'b1)
+      && ((state_r != ST_READ) || (rd_high_r == rd_cnt_r + half_r)))
+  else $error("ane_feeder: pair read counts out of step");
 
   a_size_steady :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_idle |=> $stable(log2n_r))

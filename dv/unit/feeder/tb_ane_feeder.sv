@@ -1,4 +1,4 @@
-// Feeder testbench with a behavioral ingress buffer and symbol buffer banks
+// Feeder testbench with a behavioral ingress buffer and symbol buffer bank credits
 module tb_ane_feeder;
   import ane_pkg::*;
 
@@ -7,9 +7,10 @@ module tb_ane_feeder;
   localparam int unsigned N_MAX = FFT_N_MAX;
   localparam int unsigned EXP_FRAC = 16;
   localparam int unsigned DECISION_LAG = 64;
-  localparam int unsigned RELEASE_LAG = 32;
+  localparam int unsigned CREDIT_LAG = 30;
   localparam int unsigned FEED_LAG = 40;
   localparam int unsigned START_LAG = 48;
+  localparam int unsigned PUSH_SLACK = 24;
   localparam int unsigned PREFILL = 8;
   localparam int unsigned WATCHDOG_CYCLES = 3_000_000;
   localparam real SAMPLE_TOL = 3.0;
@@ -26,10 +27,10 @@ module tb_ane_feeder;
   logic [SCNT_W-1:0] rd_cnt;
   logic rd_ready;
   logic rd_data_valid;
-  ant12_t rd_data;
+  ant12_pair_t rd_data;
   logic keep_valid;
   logic [SCNT_W-1:0] keep_cnt;
-  logic [1:0] bank_busy;
+  logic [1:0] bank_release;
   ctx_table_t ctx;
   fft_in_t fft_in;
   logic idle;
@@ -51,7 +52,7 @@ module tb_ane_feeder;
       .i_rd_data      (rd_data),
       .o_keep_valid   (keep_valid),
       .o_keep_cnt     (keep_cnt),
-      .i_bank_busy    (bank_busy),
+      .i_bank_release (bank_release),
       .i_ctx          (ctx),
       .o_fft          (fft_in),
       .o_idle         (idle)
@@ -133,7 +134,8 @@ module tb_ane_feeder;
     end
   endtask
 
-  // Ingress buffer model, which publishes its write count in pairs of samples
+  // Ingress buffer model, which returns the pair at the read count and N/2
+  // samples on
   longint wr_acc;
   logic [SCNT_W-1:0] accepted_cnt;
   logic [INGRESS_RD_LAT-1:0] ret_valid;
@@ -149,8 +151,9 @@ module tb_ane_feeder;
       for (int i = 1; i < INGRESS_RD_LAT; i++) ret_cnt[i] <= ret_cnt[i-1];
       if (rd_valid && rd_ready) begin
         accepted_reads++;
-        if ($signed(rd_cnt - wr_cnt) >= 0) begin
-          $error("read of sample %0d before it was written (%0d written)", rd_cnt, wr_cnt);
+        if ($signed(rd_cnt + size / 2 - wr_cnt) >= 0) begin
+          $error("read of pair %0d before sample %0d was written (%0d written)", rd_cnt,
+                 rd_cnt + size / 2, wr_cnt);
           errors++;
         end
         if (!keep_valid || $signed(rd_cnt - keep_cnt) < 0) begin
@@ -164,9 +167,13 @@ module tb_ane_feeder;
 
   always_comb begin
     rd_data_valid = ret_valid[INGRESS_RD_LAT-1];
-    for (int a = 0; a < N_ANT; a++) begin
-      rd_data[a].re = SAMPLE_W'(hash_sample(ret_cnt[INGRESS_RD_LAT-1], a, 1'b0));
-      rd_data[a].im = SAMPLE_W'(hash_sample(ret_cnt[INGRESS_RD_LAT-1], a, 1'b1));
+    for (int p = 0; p < 2; p++) begin
+      for (int a = 0; a < N_ANT; a++) begin
+        rd_data[p][a].re =
+            SAMPLE_W'(hash_sample(ret_cnt[INGRESS_RD_LAT-1] + p * size / 2, a, 1'b0));
+        rd_data[p][a].im =
+            SAMPLE_W'(hash_sample(ret_cnt[INGRESS_RD_LAT-1] + p * size / 2, a, 1'b1));
+      end
     end
   end
 
@@ -179,7 +186,7 @@ module tb_ane_feeder;
         if (wr_acc >= 9) begin
           wr_acc -= 9;
           accepted_cnt = accepted_cnt + 1;
-          wr_cnt <= accepted_cnt & ~SCNT_W'(1);
+          wr_cnt <= accepted_cnt;
         end
       end
       if (drop_left > 0) begin
@@ -230,19 +237,26 @@ module tb_ane_feeder;
     end
   end
 
-  // Symbol buffer banks
+  // Symbol buffer banks: real window k is written into bank k mod 2 while the
+  // next N/2 pairs push it out, then read, and the bank is released a random
+  // time later with a one-cycle pulse
+  bit bank_full[2];
   int bank_timer[2];
   longint bank_release_cycle[2];
-  bit filling;
-  int filling_bank;
+  int held_bank;
+  int push_bank;
+  int releases;
 
   always @(negedge i_clk) begin
+    bank_release <= '0;
     for (int b = 0; b < 2; b++) begin
       if (bank_timer[b] > 0) begin
         bank_timer[b]--;
         if (bank_timer[b] == 0) begin
-          bank_busy[b] <= 1'b0;
+          bank_release[b] <= 1'b1;
+          bank_full[b] = 1'b0;
           bank_release_cycle[b] = cycle;
+          releases++;
         end
       end
     end
@@ -255,22 +269,24 @@ module tb_ane_feeder;
   bit window_dummy;
   bit held_real;
   int held_desc;
-  int held_bank;
   int real_windows;
   int dummy_windows;
   int gaps;
-  int bank_waits;
+  int credit_waits;
   int streamed;
+  int pushed;
   int stalls;
+  bit pushing;
+  int push_pairs;
+  int max_push_cycles;
   longint window_end_cycle;
+  longint any_end_cycle;
   longint min_window_gap = 1000000;
-  int max_gap_run;
+  longint min_credit_lag = 1000000;
   longint decision_cycle;
   longint wr_at_decision;
-  longint sample_cycle;
   longint wr_history[longint];
   real window_err;
-  int next_fed_desc;
 
   always @(posedge i_clk) if (running) wr_history[cycle] = wr_cnt;
 
@@ -285,54 +301,75 @@ module tb_ane_feeder;
     return $signed(32'(wr_history[cycle-lag]) - 32'(sample)) > 0;
   endfunction
 
-  // The FFT may take the next fed window at once: nothing real is held in it,
-  // or at 2048 points the held symbol is followed by one of its own PPDU
-  function automatic bit fft_free();
-    if (!held_real) return 1'b1;
-    return log2n == 11 && d_last[held_desc] == 0 && !ctx_dead(d_ppdu[held_desc]);
+  // Bank of the next real window free for at least lag cycles
+  function automatic bit credit_before(input longint lag);
+    int b;
+    b = real_windows % 2;
+    return !bank_full[b] && cycle - bank_release_cycle[b] >= lag;
   endfunction
 
   always @(posedge i_clk) begin
-    // Inside a window, the feed waits only for writes, and the last sample also for its bank
+    // Inside a window, the feed waits only for the second sample of each pair
     if (running && in_window && !fft_in.valid && !window_dummy) begin
       int i;
       int wait_for;
       i = fed_desc[out_window];
       wait_for = (out_sample < PREFILL - 1) ? PREFILL - 1 : out_sample;
-      if (out_sample != size - 1) gaps++;
-      else if (bank_busy[held_bank]) bank_waits++;
-      if (drops == 0 && out_sample != size - 1 && written_before(
-              FEED_LAG, d_start[i] + wait_for
-          )) begin
+      gaps++;
+      if (drops == 0 && written_before(FEED_LAG, d_start[i] + size / 2 + wait_for)) begin
         if (stalls < 5) begin
-          $error("window %0d stalls at sample %0d although it was written", out_window, out_sample);
+          $error("window %0d stalls at pair %0d although it was written", out_window, out_sample);
         end
         stalls++;
         errors++;
       end
     end
 
-    // A streaming window starts once its first samples are written and the FFT is free
-    if (running && !in_window && drops == 0 && out_window < fed_count && fft_free()) begin
+    // A window with nothing to push out starts once its sample N/2 is written
+    // and its bank is free
+    if (running && !in_window && !held_real && out_window < fed_count) begin
       int i;
       i = fed_desc[out_window];
-      if (next_desc > i && cycle - take_cycle[i] > START_LAG && cycle - window_end_cycle > START_LAG
+      if (next_desc > i && cycle - take_cycle[i] > START_LAG && cycle - any_end_cycle > START_LAG
           && written_before(
-              START_LAG, d_start[i] + PREFILL - 1
+              START_LAG, d_start[i] + size / 2 + PREFILL - 1
           )) begin
-        if (stalls < 5)
-          $error("window %0d waits although its first samples are written", out_window);
-        stalls++;
-        errors++;
+        if (!credit_before(START_LAG)) begin
+          credit_waits++;
+        end else if (drops == 0) begin
+          if (stalls < 5) $error("window %0d waits although it may start", out_window);
+          stalls++;
+          errors++;
+        end
       end
     end
+
     if (running && fft_in.valid) begin
+      // Push-out of a real symbol, by a flush or a complete window at full rate
+      if (pushing) begin
+        push_pairs++;
+        if (push_pairs == size / 2) begin
+          pushing = 1'b0;
+          if (drops == 0 && cycle - window_end_cycle > size / 2 + PUSH_SLACK) begin
+            $error("window %0d pushed out %0d cycles after its last pair", out_window - 1,
+                   cycle - window_end_cycle);
+            errors++;
+          end
+          if (cycle - window_end_cycle > max_push_cycles)
+            max_push_cycles = cycle - window_end_cycle;
+
+          // The symbol buffer reads it now and releases the bank later
+          bank_timer[push_bank] = (bank_hold == 0) ? 1 : $urandom_range(bank_hold, 1);
+          checks++;
+        end
+      end
+
       if (fft_in.first) begin
-        if (window_end_cycle > 0 && cycle - window_end_cycle - 1 < min_window_gap) begin
-          min_window_gap = cycle - window_end_cycle - 1;
+        if (any_end_cycle > 0 && cycle - any_end_cycle - 1 < min_window_gap) begin
+          min_window_gap = cycle - any_end_cycle - 1;
         end
         if (in_window) begin
-          $error("first sample inside a window");
+          $error("first pair inside a window");
           errors++;
         end
         in_window = 1'b1;
@@ -345,20 +382,20 @@ module tb_ane_feeder;
           if (!held_real) begin
             $error("dummy window with no real symbol in the FFT");
             errors++;
-          end else if (log2n == 11 && d_last[held_desc] == 0 && !ctx_dead(d_ppdu[held_desc])) begin
-            $error("2048-point flush after a symbol that has a successor");
-            errors++;
-          end else if (log2n != 11) begin
+          end else begin
             int n;
             longint seen;
             n = next_offered_after(held_desc);
             seen = decision_cycle - DECISION_LAG;
-            if (n >= 0 && d_withhold[n] == 0 && wr_history.exists(
+            if (n >= 0 && d_withhold[n] == 0 && next_desc > n && take_cycle[n] < seen && !ctx_dead(
+                    d_ppdu[n]
+                ) && !bank_full[real_windows%2] && cycle - bank_release_cycle[real_windows%2] >
+                    2 * DECISION_LAG && wr_history.exists(
                     seen
                 ) && $signed(
                     32'(wr_history[seen]) - (d_start[n] + size)
                 ) >= 0) begin
-              $error("flush although window %0d was complete", n);
+              $error("flush although window %0d was complete with its bank free", n);
               errors++;
             end
           end
@@ -366,98 +403,87 @@ module tb_ane_feeder;
           held_real = 1'b0;
         end else begin
           int i;
-          real_windows++;
+          int bank;
           if (out_window >= fed_count) begin
             $error("unexpected window %0d", out_window);
             errors++;
           end else begin
             i = fed_desc[out_window];
+            bank = real_windows % 2;
             if (fft_in.tag.ppdu != PPDU_W'(d_ppdu[i]) || fft_in.tag.kind != kind_e'(d_kind[i])
                 || fft_in.tag.dsym != DSYM_W'(d_dsym[i]) || fft_in.tag.offset != OFFSET_W'(d_offset[i])
                 || fft_in.tag.last != (d_last[i] != 0)) begin
               $error("window %0d carries the wrong tag", out_window);
               errors++;
             end
-            if (held_real && log2n != 11 && $signed(
-                    32'(wr_at_decision) + 2 - (d_start[i] + size)
-                ) < 0) begin
-              $error("window %0d pushed a symbol out without a flush while incomplete", out_window);
+
+            // Bank credit: the window's bank was released before the feeder
+            // could have decided to start it
+            if (bank_full[bank] || cycle - bank_release_cycle[bank] < CREDIT_LAG) begin
+              $error("window %0d started into bank %0d without its credit", out_window, bank);
               errors++;
             end
-            if (held_real && log2n == 11 && d_last[held_desc] != 0) begin
-              $error("2048-point last symbol not flushed");
-              errors++;
+            if (bank_release_cycle[bank] > 0 && cycle - bank_release_cycle[bank] < min_credit_lag)
+              min_credit_lag = cycle - bank_release_cycle[bank];
+            bank_full[bank] = 1'b1;
+            held_bank = bank;
+
+            if (held_real) begin
+              pushed++;
+              if ($signed(32'(wr_at_decision) + 2 - (d_start[i] + size)) < 0) begin
+                $error("window %0d pushed a symbol out while incomplete", out_window);
+                errors++;
+              end
             end
             if ($signed(wr_cnt - (d_start[i] + size)) < 0) streamed++;
-            checks++;
+            checks += 2;
             if (d_abort[i] != 0) ctx[d_ppdu[i]%2].aborted <= 1'b1;
-            held_real = 1'b1;
             held_desc = i;
-            held_bank = (real_windows - 1) % 2;
           end
+          real_windows++;
+          held_real = 1'b1;
         end
       end
 
       if (!window_dummy && out_window < fed_count) begin
-        for (int a = 0; a < N_ANT; a++) begin
-          real er, ei, dr, di;
-          er = real'(exp_re[out_window][out_sample][a]) / EXP_FRAC;
-          ei = real'(exp_im[out_window][out_sample][a]) / EXP_FRAC;
-          dr = real'(fft_in.s[a].re) - er;
-          di = real'(fft_in.s[a].im) - ei;
-          window_err += dr * dr + di * di;
-          if (dr > SAMPLE_TOL || dr < -SAMPLE_TOL || di > SAMPLE_TOL || di < -SAMPLE_TOL) begin
-            $error("window %0d sample %0d antenna %0d: %0d %0d, expected %0.2f %0.2f", out_window,
-                   out_sample, a, fft_in.s[a].re, fft_in.s[a].im, er, ei);
-            errors++;
+        for (int p = 0; p < 2; p++) begin
+          for (int a = 0; a < N_ANT; a++) begin
+            real er, ei, dr, di;
+            int n;
+            n  = out_sample + p * size / 2;
+            er = real'(exp_re[out_window][n][a]) / EXP_FRAC;
+            ei = real'(exp_im[out_window][n][a]) / EXP_FRAC;
+            dr = real'(fft_in.s[p][a].re) - er;
+            di = real'(fft_in.s[p][a].im) - ei;
+            window_err += dr * dr + di * di;
+            if (dr > SAMPLE_TOL || dr < -SAMPLE_TOL || di > SAMPLE_TOL || di < -SAMPLE_TOL) begin
+              $error("window %0d sample %0d antenna %0d: %0d %0d, expected %0.2f %0.2f",
+                     out_window, n, a, fft_in.s[p][a].re, fft_in.s[p][a].im, er, ei);
+              errors++;
+            end
           end
         end
         checks++;
       end else if (window_dummy && fft_in.s != '0) begin
-        $error("dummy sample is not zero");
+        $error("dummy pair is not zero");
         errors++;
       end
 
-      // The symbol buffer reads a symbol only once the next window has pushed
-      // out its last bin
-      if (filling && out_sample == size - 2) begin
-        filling = 1'b0;
-        bank_timer[filling_bank] = (bank_hold == 0) ? 1 : $urandom_range(bank_hold, 1);
-      end
-
-      if (fft_in.last != (out_sample == size - 1)) begin
-        $error("last flag at sample %0d", out_sample);
+      if (fft_in.last != (out_sample == size / 2 - 1)) begin
+        $error("last flag at pair %0d", out_sample);
         errors++;
       end
       if (fft_in.last) begin
         in_window = 1'b0;
-        window_end_cycle = cycle;
-        decision_cycle = cycle;
-        wr_at_decision = wr_cnt;
+        any_end_cycle = cycle;
         if (!window_dummy) begin
           real rms;
-
-          // Bank rule: bin 0 leaves the FFT right after the last sample, so
-          // that sample must find the symbol's bank released, and it must not
-          // wait longer than the path from the read to the FFT input
-          if (bank_busy[held_bank]) begin
-            $error("window %0d: last sample sent towards busy bank %0d", out_window, held_bank);
-            errors++;
-          end
-          if (drops == 0 && cycle - sample_cycle > 1
-              && cycle - bank_release_cycle[held_bank] > RELEASE_LAG
-              && written_before(
-                  FEED_LAG, d_start[fed_desc[out_window]] + size - 1
-              )) begin
-            $error("window %0d: last sample held %0d cycles with bank %0d free", out_window,
-                   cycle - sample_cycle - 1, held_bank);
-            errors++;
-          end
-          bank_busy[held_bank] <= 1'b1;
-          filling = 1'b1;
-          filling_bank = held_bank;
-          checks++;
-
+          window_end_cycle = cycle;
+          decision_cycle = cycle;
+          pushing = 1'b1;
+          push_pairs = 0;
+          push_bank = held_bank;
+          wr_at_decision = wr_cnt;
           rms = $sqrt(window_err / (2.0 * N_ANT * size));
           if (rms > WINDOW_RMS_TOL) begin
             $error("window %0d: rms error %0.2f", out_window, rms);
@@ -468,7 +494,6 @@ module tb_ane_feeder;
         end
       end
       out_sample++;
-      sample_cycle = cycle;
     end
   end
 
@@ -498,7 +523,7 @@ module tb_ane_feeder;
     desc_valid = 1'b0;
     desc = '0;
     ctx = '0;
-    bank_busy = '0;
+    bank_release = '0;
     rd_ready = 1'b1;
     wr_cnt = '0;
 
@@ -517,23 +542,28 @@ module tb_ane_feeder;
       accepted_cnt = wr_cnt;
       drop_left = 0;
       ctx = '0;
-      bank_busy = '0;
-      bank_timer[0] = 0;
-      bank_timer[1] = 0;
-      bank_release_cycle[0] = 0;
-      bank_release_cycle[1] = 0;
-      filling = 1'b0;
+      for (int b = 0; b < 2; b++) begin
+        bank_full[b] = 1'b0;
+        bank_timer[b] = 0;
+        bank_release_cycle[b] = 0;
+      end
+      releases = 0;
       next_desc = 0;
       out_window = 0;
       in_window = 1'b0;
       held_real = 1'b0;
+      pushing = 1'b0;
+      push_pairs = 0;
       real_windows = 0;
       dummy_windows = 0;
       gaps = 0;
       streamed = 0;
+      pushed = 0;
       stalls = 0;
       window_end_cycle = 0;
-      bank_waits = 0;
+      any_end_cycle = 0;
+      max_push_cycles = 0;
+      credit_waits = 0;
       accepted_reads = 0;
       wr_history.delete();
       repeat (4) @(negedge i_clk);
@@ -556,9 +586,9 @@ module tb_ane_feeder;
         $error("case %0d: no window started before it was complete", case_index);
         errors++;
       end
-      if (backlog != 0 && (streamed != 0 || (drops == 0 && gaps != 0))) begin
-        $error("case %0d: %0d windows streamed, %0d gap cycles with everything written",
-               case_index, streamed, gaps);
+      if (backlog != 0 && (streamed != 0 || (drops == 0 && gaps != 0) || pushed == 0)) begin
+        $error("case %0d: %0d windows streamed, %0d pushed, %0d gap cycles with everything written",
+               case_index, streamed, pushed, gaps);
         errors++;
       end
       if (accepted_reads == 0) begin
@@ -567,12 +597,13 @@ module tb_ane_feeder;
       end
       checks++;
       $display(
-          "case %0d size %0d: %0d windows (%0d streamed), %0d dummies, %0d gap cycles, %0d bank waits, %0d cycles",
-          case_index, size, real_windows, streamed, dummy_windows, gaps, bank_waits,
-          cycle - start_cycle);
+          "case %0d size %0d: %0d windows (%0d streamed, %0d pushed out by the next), %0d dummies, %0d gap cycles, %0d credit wait cycles, push-out within %0d cycles, %0d cycles",
+          case_index, size, real_windows, streamed, pushed, dummy_windows, gaps, credit_waits,
+          max_push_cycles, cycle - start_cycle);
     end
 
-    $display("shortest gap between two windows: %0d cycles", min_window_gap);
+    $display("shortest gap between two windows: %0d cycles, shortest release to window: %0d cycles",
+             min_window_gap, min_credit_lag);
     if (checks == 0) $error("no checks ran");
     if (errors == 0 && checks > 0) $display("PASS tb_ane_feeder: %0d checks", checks);
     else $error("FAIL tb_ane_feeder: %0d errors in %0d checks", errors, checks);

@@ -1,60 +1,60 @@
 // Ingress buffer testbench: sample stream at 4/9, 8/9 and 2/9, a feeder
-// reading windows with CP skips, RSSI latches, signal loss, overflow and,
-// where the vectors ask for it, a carrier change while samples flow
+// reading windows as pairs with CP skips, RSSI latches, signal loss, overflow
+// and, where the vectors ask for it, a carrier change while samples flow
 module tb_ane_ingress;
   import ane_pkg::*;
 
   localparam int unsigned MAX_SAMPLES = 32768;
   localparam int unsigned N_EVENTS = 11;
   localparam int unsigned WATCHDOG_CYCLES = 200000;
-  localparam int WINDOW_LEN = 512;
   localparam int CP_SKIP = 32;
   localparam int FIRST_WINDOW = 3501;
   localparam int FEED_START = 7000;
+  localparam int SWITCH_FEED_LAG = 3000;
   localparam int OVERFLOW_PHASE = 22000;
   localparam int OVERFLOW_LIMIT = INGRESS_DEPTH - 16;
   localparam int WAIT_OFFSET = 500;
   localparam int LATCH_PAUSE = 12;
   localparam int LOSS_SLACK = 16;
-  localparam int WR_CNT_LAG_MAX = 10;
+  localparam int WR_CNT_LAG_MAX = 1;
 
-  logic                            clk;
-  logic                            rst_n;
-  carrier_t                        carrier;
-  logic                            s_tvalid;
-  logic     [N_ANT*2*SAMPLE_W-1:0] s_tdata;
-  logic                            s_tready;
-  live_t                           live;
-  logic     [          SCNT_W-1:0] wr_cnt;
-  logic                            rd_valid;
-  logic     [          SCNT_W-1:0] rd_cnt;
-  logic                            rd_ready;
-  logic                            rd_data_valid;
-  ant12_t                          rd_data;
-  logic                            keep_valid;
-  logic     [          SCNT_W-1:0] keep_cnt;
-  logic                            wait_valid;
-  logic     [          SCNT_W-1:0] wait_cnt;
-  logic                            overflow;
-  logic                            overflow_wait;
-  logic                            rssi_latch;
-  logic                            rssi_valid;
-  logic     [                31:0] rssi;
-  logic                            loss_arm;
-  logic     [                 3:0] loss_shift;
-  logic                            sig_loss;
+  logic                               clk;
+  logic                               rst_n;
+  carrier_t                           carrier;
+  logic                               s_tvalid;
+  logic        [N_ANT*2*SAMPLE_W-1:0] s_tdata;
+  logic                               s_tready;
+  live_t                              live;
+  logic        [          SCNT_W-1:0] wr_cnt;
+  logic                               rd_valid;
+  logic        [          SCNT_W-1:0] rd_cnt;
+  logic                               rd_ready;
+  logic                               rd_data_valid;
+  ant12_pair_t                        rd_data;
+  logic                               keep_valid;
+  logic        [          SCNT_W-1:0] keep_cnt;
+  logic                               wait_valid;
+  logic        [          SCNT_W-1:0] wait_cnt;
+  logic                               overflow;
+  logic                               overflow_wait;
+  logic                               rssi_latch;
+  logic                               rssi_valid;
+  logic        [                31:0] rssi;
+  logic                               loss_arm;
+  logic        [                 3:0] loss_shift;
+  logic                               sig_loss;
 
-  logic     [N_ANT*2*SAMPLE_W-1:0] samples        [MAX_SAMPLES];
-  logic     [                31:0] events         [   N_EVENTS];
-  int                              n_samples;
-  int                              sent;
-  int                              cycle;
-  int                              checks;
-  int                              errors;
-  bit                              input_done;
-  bit                              feeder_stop;
-  bit                              overflow_phase;
-  int                              keep_base;
+  logic        [N_ANT*2*SAMPLE_W-1:0] samples        [MAX_SAMPLES];
+  logic        [                31:0] events         [   N_EVENTS];
+  int                                 n_samples;
+  int                                 sent;
+  int                                 cycle;
+  int                                 checks;
+  int                                 errors;
+  bit                                 input_done;
+  bit                                 feeder_stop;
+  bit                                 overflow_phase;
+  int                                 keep_base;
 
   ane_ingress u_dut (
       .i_clk          (clk),
@@ -222,45 +222,68 @@ module tb_ane_ingress;
   end
 
   //--------------------------------------------------------------------------
-  // Feeder: windows of consecutive counts with a CP skip between them
+  // Feeder: windows of N consecutive counts with a CP skip between them, read
+  // as pairs n and n + N/2, each pair once its second sample is written. After
+  // a carrier change the buffer is read only from the change on, because the
+  // halves are chosen by the new N.
   int window_start;
   int next_cnt;
   int pending_cnt[$];
+  int pending_half[$];
   int pending_cycle[$];
   int wanted_cycles;
   int granted_cycles;
+  int pair_cycles;
+  int pair_write_cycles;
 
   assign keep_valid = 1'b1;
-  assign keep_cnt   = overflow_phase ? SCNT_W'(keep_base) : SCNT_W'(window_start);
+  assign keep_cnt   = overflow_phase ? SCNT_W'(keep_base) : SCNT_W'(next_cnt);
+
+  function automatic int half_size();
+    return int'(fft_size(carrier.bw)) / 2;
+  endfunction
 
   initial begin
     bit behind;
+    int feed_start;
     feeder_stop = 1'b0;
     rd_valid = 1'b0;
     rd_cnt = '0;
     window_start = FIRST_WINDOW;
-    next_cnt = FIRST_WINDOW;
+    feed_start = FEED_START;
     wanted_cycles = 0;
     granted_cycles = 0;
-    @(posedge clk iff (rst_n && int'(wr_cnt) >= FEED_START));
+    pair_cycles = 0;
+    pair_write_cycles = 0;
+    @(posedge clk iff rst_n);
+    #1;
+    if (int'(events[9]) < n_samples) begin
+      window_start = int'(events[9]) + 1;
+      feed_start   = window_start + SWITCH_FEED_LAG;
+    end
+    next_cnt = window_start;
+    @(posedge clk iff (int'(wr_cnt) >= feed_start));
     #1;
     while (!feeder_stop) begin
       // Idle now and then in the slow segment
-      rd_valid = (next_cnt < int'(wr_cnt)) && !(sent >= 16000 && $urandom_range(9) == 0);
-      rd_cnt   = SCNT_W'(next_cnt);
-      behind   = int'(wr_cnt) - next_cnt > 64;
+      rd_valid = (next_cnt + half_size() < int'(wr_cnt)) &&
+          !(sent >= 16000 && $urandom_range(9) == 0);
+      rd_cnt = SCNT_W'(next_cnt);
+      behind = int'(wr_cnt) - next_cnt > 2 * half_size() + 64;
       @(posedge clk);
-      if (behind && rd_valid && sent >= 6000 && sent < 16000) begin
+      if (behind && rd_valid) begin
         wanted_cycles++;
         granted_cycles += int'(rd_ready);
       end
       if (rd_valid && rd_ready) begin
         pending_cnt.push_back(next_cnt);
+        pending_half.push_back(half_size());
         pending_cycle.push_back(cycle - 1);
+        pair_cycles++;
         next_cnt++;
-        if (next_cnt == window_start + WINDOW_LEN) begin
+        if (next_cnt == window_start + half_size()) begin
           // Odd skips now and then, so that windows start on either half of a word
-          window_start += WINDOW_LEN + CP_SKIP + int'($urandom_range(1));
+          window_start += 2 * half_size() + CP_SKIP + int'($urandom_range(1));
           next_cnt = window_start;
         end
       end
@@ -280,6 +303,7 @@ module tb_ane_ingress;
 
   initial begin
     int cnt;
+    int half;
     int accepted;
     live_expected = 0;
     last_wr_cnt = 0;
@@ -291,8 +315,13 @@ module tb_ane_ingress;
     forever begin
       @(posedge clk);
       #0.5;
-      if (!s_tready) begin
-        fail("tready low outside reset");
+      if (!s_tready || !rd_ready) begin
+        fail("tready or read ready low outside reset");
+      end
+
+      // Both halves read while the input writes one of them
+      if (u_dut.s1_valid_r && u_dut.live_valid_r) begin
+        pair_write_cycles++;
       end
 
       // Live samples in order
@@ -310,8 +339,8 @@ module tb_ane_ingress;
         checks++;
       end
 
-      // Written count: even, monotonic, close behind the input
-      if (wr_cnt[0] || int'(wr_cnt) < last_wr_cnt || int'(wr_cnt) > sent
+      // Written count: monotonic, close behind the input
+      if (int'(wr_cnt) < last_wr_cnt || int'(wr_cnt) > sent
           || sent - int'(wr_cnt) > WR_CNT_LAG_MAX) begin
         fail($sformatf("wr_cnt %0d with %0d samples accepted", wr_cnt, sent));
       end
@@ -323,12 +352,21 @@ module tb_ane_ingress;
           fail("read data with no request");
         end else begin
           cnt = pending_cnt.pop_front();
+          half = pending_half.pop_front();
           accepted = pending_cycle.pop_front();
           if (cycle - accepted != int'(INGRESS_RD_LAT)) begin
             fail($sformatf("read of %0d took %0d cycles", cnt, cycle - accepted));
           end
-          if (rd_data !== samples[cnt]) begin
-            fail($sformatf("read of %0d gave %h, expected %h", cnt, rd_data, samples[cnt]));
+          if (rd_data[0] !== samples[cnt] || rd_data[1] !== samples[cnt+half]) begin
+            fail($sformatf(
+                 "read of pair %0d, %0d gave %h %h, expected %h %h",
+                 cnt,
+                 cnt + half,
+                 rd_data[0],
+                 rd_data[1],
+                 samples[cnt],
+                 samples[cnt+half]
+                 ));
           end
           reads_checked++;
           checks++;
@@ -384,10 +422,14 @@ module tb_ane_ingress;
            ));
     end
     read_rate = (wanted_cycles == 0) ? 0.0 : real'(granted_cycles) / real'(wanted_cycles);
-    $display("feeder: %0d reads checked, %0d of %0d requests granted at 8/9 input (%0.4f)",
-             reads_checked, granted_cycles, wanted_cycles, read_rate);
-    if (wanted_cycles < 2000 || read_rate < 0.99) begin
-      fail("read rate at 8/9 input below 0.99");
+    $display(
+        "feeder: %0d pairs checked, %0d of %0d requests granted while behind (%0.4f), %0d reads in write cycles",
+        reads_checked, granted_cycles, wanted_cycles, read_rate, pair_write_cycles);
+    if (wanted_cycles < 2000 || granted_cycles != wanted_cycles) begin
+      fail("a pair read was held off while the feeder was behind");
+    end
+    if (pair_write_cycles < 1000) begin
+      fail("too few pair reads in cycles with a write");
     end
     if (checks == 0 || reads_checked == 0) begin
       $error("no checks ran");
