@@ -1,7 +1,9 @@
 rtl/fft/ane_fft_pkg.sv
 rtl/fft/ane_fft_twiddle_pkg.sv
+rtl/fft/ane_fft_twiddle_lut.sv
 rtl/fft/ane_fft_bfly.sv
 rtl/fft/ane_fft_twiddle.sv
+rtl/fft/ane_fft_split.sv
 rtl/fft/ane_fft_sdf.sv
 rtl/fft/ane_fft.sv
 rtl/fft/ane_nco.sv

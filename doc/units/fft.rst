@@ -2,120 +2,91 @@ Feeder and FFT
 ==============
 
 The feeder cuts each symbol's window out of the ingress buffer, turns it back
-by the PPDU's CFO and pushes it into the FFT. The FFT is four radix-2^2
-single-delay-feedback cores, one per antenna, that share one control and one
-set of delay-line memories. It runs at 512, 1024 or 2048 points, takes one
-sample per cycle per antenna and puts the bins out in bit-reversed order.
+by the PPDU's CFO and pushes it into the FFT. The FFT takes two samples
+of the window per cycle and antenna and puts out two bins, an even one and
+the odd one above it, in bit-reversed order of the pair. It runs at 512, 1024
+or 2048 points.
 The RTL is in ``rtl/fft/`` and ``rtl/fft.f`` lists it after the common blocks.
 
 Feeder
 ------
 
-The feeder streams. A window is fed while its samples arrive in the ingress
-buffer, so its feed ends a few cycles after its last sample is written, and
-the gaps between samples go through the derotator and the FFT as gaps in
-valid.
+The feeder streams pairs. Pair n of a window is its samples x[n] and
+x[n + N/2], for n = 0 to N/2 - 1, and each pair is read once its second
+sample is in the ingress buffer. The first half of a window is therefore
+already there when the second half arrives, so a window's feed starts when
+its sample N/2 arrives, runs at the arrival rate and ends a few cycles
+after its last sample. The gaps between pairs go through the derotator and
+the FFT as gaps in valid.
 
-The feeder holds one descriptor in a slot. While the descriptor waits there,
-we compute its start phase and watch ``i_wr_cnt`` for the first and for the
-last sample of its window. At every symbol boundary the feeder does one of
-three things:
+The feeder holds one descriptor in a slot. While the descriptor waits
+there, we compute its two start phases and watch ``i_wr_cnt`` for sample
+N/2 and for the last sample of its window. At every symbol boundary the
+feeder does one of three things:
 
-* It starts the window in the slot, if its context is live and the window may
-  start under the flush rule below. A window may start once its first sample
-  is written, except where it would push out a symbol that wants a flush. It
-  must then be complete.
-* It drops the descriptor, if its context is aborted, invalid or holds another
-  PPDU. Nothing is pushed for it.
-* It flushes the FFT with N dummy samples (``dummy`` set, samples zero), as
-  the flush rule below asks.
+* It starts the window in the slot, if its context is live, its bank
+  credit is there and the push-out rule below allows it.
+* It drops the descriptor, if its context is aborted, invalid or holds
+  another PPDU. Nothing is pushed for it and it takes no bank.
+* It pushes the symbol in the FFT out with N/2 dummy pairs (``dummy`` set,
+  samples zero), when the rule below asks for it.
 
-A window is read with one request per cycle on the ingress read port, and
-each request waits until its sample is written. A registered flag tells
-whether the sample at the read count is below ``i_wr_cnt``, computed from the
-write count of the cycle before, so the request path has no 32-bit compare.
-The ingress publishes its write count in pairs and up to 10 samples behind
-what it accepted, which only delays a read. The data comes back
-``INGRESS_RD_LAT`` cycles later into a 16-entry sample FIFO, and dummy
-samples take the same path without a read, so they stay in order. A window
-leaves the FIFO once 8 of its samples are waiting, and from then on as fast
-as its samples come back. For a complete window that is one sample per
-cycle, and short drops of ``i_rd_ready`` are absorbed by those 8 samples. A
-longer stall, or a streaming window, shows up as gaps in ``o_fft.valid``,
-which the FFT tolerates. The next window's reads start as soon as the last read of the
-current one is issued.
+A window is read with one pair request per cycle on the ingress read port.
+A registered flag tells whether the second sample of the pair at the read
+count is below ``i_wr_cnt``, computed from the write count of the cycle
+before, so the request path has no 32-bit compare. The data comes back
+``INGRESS_RD_LAT`` cycles later into a 16-entry pair FIFO, and dummy pairs
+take the same path without a read, so they stay in order. A window leaves
+the FIFO once 8 of its pairs are waiting, and from then on as fast as its
+pairs come back. For a complete window that is one pair per cycle. The
+next window's reads start as soon as the last read of the current one is
+issued.
 
-Flush rule
-~~~~~~~~~~
+Push-out rule
+~~~~~~~~~~~~~
 
-An SDF core puts a symbol out while the next one goes in, so the symbol in
-the FFT leaves only when the next window or a dummy window pushes it. The
-table gives what the feeder does at a boundary while the FFT holds a real
-symbol.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Size
-     - Next window complete
-     - Next window not complete, or no descriptor
-   * - 512, 1024
-     - start it at one sample per cycle
-     - flush at once, then stream the next window
-   * - 2048
-     - start it at one sample per cycle
-     - stream the next window once its first sample is written, or flush if
-       the symbol has ``tag.last`` set or its context is no longer live
+The FFT puts a window out while the N/2 pairs behind it go in, so the
+symbol in the FFT leaves only when something pushes it. At the boundary
+after a real window the feeder starts the next window at once only if that
+window is complete in the ingress buffer, its context is live and its bank
+credit is there. It then goes in at one pair per cycle and pushes the
+symbol out as fast as a flush would. In every other case the feeder
+flushes with N/2 dummy pairs at one per cycle, so every real symbol leaves
+the FFT within N/2 cycles (plus the pipelines) of its last pair. A
+descriptor that is still being loaded into the slot (its phases take four
+cycles) is waited for before a flush is chosen.
 
 When the FFT holds no real symbol (after a flush or from reset), the next
-window streams as soon as its first sample is written. At 512 and 1024 points
-a symbol therefore leaves about N cycles after its last sample, and the next
-window, which the flush has left partly written, then catches up with the
-writes. At 2048 points a symbol leaves as the next window streams in, about
-one symbol period after its last sample.
+window starts as soon as its sample N/2 is written and its credit is there,
+and streams. The flush never delays a symbol, because the next window's
+sample N/2 arrives N/2 samples after the last sample of the window before
+it when LTF2 follows LTF1, and at least N/16 + N/2 samples after it
+otherwise. At 2048 points that is 1152 or 1296 cycles against about
+1085 cycles from the last sample to the end of the flush.
 
-At 2048 points this covers every way a PPDU can end. A PPDU that finishes
-sends its last DATA symbol with ``tag.last``, and one that is aborted for any
-reason (header CRC, header timeout, overflow, signal loss) has its context
-marked aborted. In normal operation the feeder therefore never waits at 2048
-points for a descriptor that will not come. For example MLTF3 stays in the
-FFT while the sequencer withholds MLTF4 for the header verdict, and MLTF4
-pushes it out. If the header fails, the abort marks the context and MLTF3 is
-flushed.
+A window that has started is fed to its end even if its context is aborted
+meanwhile, because the ingress buffer keeps writing, and the boundary after
+it then flushes.
 
-The decision is taken when the feeder reaches the boundary. A descriptor
-that is still being loaded into the slot (its phase takes three cycles) is
-waited for before a flush is chosen. A window that has started is fed to its
-end even if its context is aborted meanwhile, because the ingress buffer
-keeps writing, and the abort then turns the boundary after it into a flush.
+Bank credits
+~~~~~~~~~~~~
 
-Bank rule
-~~~~~~~~~
+The FFT writes a window into its symbol-buffer bank while the window is
+pushed out, so the window must not start before its bank is free. The
+feeder keeps one credit per bank, both set by reset. Real windows take
+banks 0, 1, 0, 1 and so on from reset, counted when they start, whether or
+not their PPDU is aborted later, and dummy windows take no bank. A real
+window starts only with the credit of its bank, and starting it clears the
+credit. The symbol buffer's one-cycle pulse on ``i_bank_release[b]``, sent
+when the reader has finished or dropped the symbol in bank b, sets it
+again. Window k therefore starts only after the reader of window k - 2 has
+released bank k mod 2.
 
-Real windows are given symbol-buffer banks 0, 1, 0, 1 and so on from reset,
-counted when they start, whether or not their PPDU is aborted later. Dummy
-windows get no bank.
-
-The SDF core puts out bin 0 of a symbol 27 to 33 cycles after the symbol's
-last sample (see the FFT output timing below), and the other bins as the
-next window goes in. The first write into a symbol's bank is therefore
-caused by the symbol's own last sample, not by the next window. The feeder
-holds the read request of that last sample until ``i_bank_busy`` is clear
-for the window's bank, that is until the reader has released the symbol two
-back. Once clear, the bit stays clear until this symbol's bin 0 arrives,
-because no other symbol is written into that bank in between. The next
-window or a flush then needs no check of its own, and the feeder never
-waits at the boundary for a bank.
-
-Seen at the FFT output, the hold falls exactly between two symbols. The
-previous symbol's last bin has left with the current window's sample
-N - 2, and nothing of the current symbol has left yet.
-
-Note that a bank check at the boundary after the window would come one
-sample too late. Bin 0 has turned the bank busy by then, and at 2048 points
-the feeder would wait for a release that needs the next window to push the
-symbol out. That deadlock
-ends only in an ingress overflow.
+The credit is checked once, at the start. At 2048 points and CP 1/16 the
+release of symbol k - 2 comes about 540 cycles before sample N/2 of
+symbol k, so in normal operation no window waits for a credit. A window
+that does wait lets the symbol in the FFT go out by a flush, which needs
+no bank of its own.
 
 Derotation
 ~~~~~~~~~~
@@ -124,11 +95,15 @@ The NCO phase of window sample ``i`` is
 ``cfo * (tag.offset - N/64 + i) mod 2^32``, which is ``cfo * (n - T0)`` for
 absolute sample ``n``, because the window starts at ``T0 - N/64 + offset``.
 The start phase is one 32 x 23-bit product taken in two parts (32 x 12 and
-20 x 11 bits, low bits only), one multiply per pipeline stage. Inside the
-window the accumulator adds ``cfo`` per sample, so the phase is exact across
-windows and CP skips. The top 16 bits of the phase, rounded, drive one
-``ane_cordic_rot`` per antenna (16 iterations) with the negated angle. Each
-12-bit sample enters the CORDIC multiplied by 8, so even a full-scale corner
+20 x 11 bits, low bits only), one multiply per pipeline stage. The start
+phase of sample N/2 adds ``cfo << (log2 N - 1)`` to it in the next stage,
+so the two phases of a pair are exactly N/2 samples of CFO apart. The
+derotator ``ane_nco`` keeps one 32-bit accumulator per sample of the pair,
+loads both start phases with the first pair and adds ``cfo`` with every
+later pair, so the phase is exact across windows and CP skips. The top
+16 bits of each phase, rounded, drive one ``ane_cordic_rot`` per sample and
+antenna (eight in all, 16 iterations) with the negated angle. Each 12-bit
+sample enters the CORDIC multiplied by 8, so even a full-scale corner
 sample (magnitude 23,171) never clips in 16 bits, whatever the angle.
 
 Feeder ports
@@ -161,136 +136,187 @@ Feeder ports
    * - ``o_rd_valid``, ``o_rd_cnt``, ``i_rd_ready``
      - out, out, in
      - 32 bits
-     - sample read request, held until taken
+     - pair read request for the samples at ``o_rd_cnt`` and
+       ``o_rd_cnt + N/2``, held until taken
    * - ``i_rd_data_valid``, ``i_rd_data``
      - in
-     - ``ant12_t``
+     - ``ant12_pair_t``
      - read data, ``INGRESS_RD_LAT`` cycles after each taken request
    * - ``o_keep_valid``, ``o_keep_cnt``
      - out
      - 32 bits
-     - oldest sample still needed, the next read of the window being read or
-       else the start of the window in the slot
-   * - ``i_bank_busy``
+     - oldest sample still needed, the first sample of the next pair of the
+       window being read or else the start of the window in the slot
+   * - ``i_bank_release``
      - in
      - 2 bits
-     - symbol-buffer bank holds an unreleased symbol
+     - one-cycle pulse per symbol-buffer bank when its reader releases it
    * - ``i_ctx``
      - in
      - ``ctx_table_t``
-     - context table, for drops and the 2048-point flush
+     - context table, for drops
    * - ``o_fft``
      - out
      - ``fft_in_t``
-     - registered feed with ``first``, ``last``, ``dummy`` and ``tag``
+     - registered pairs with ``first``, ``last``, ``dummy`` and ``tag``
    * - ``o_idle``
      - out
      - logic
-     - no descriptor, read, sample or real symbol in the feeder or the FFT
+     - no descriptor, read, pair or real symbol in the feeder or the FFT
 
 ``o_idle`` is set when the feeder is at a boundary with an empty slot, no
-real symbol is left in the FFT and 58 cycles have passed since the last
-sample left the FIFO, which covers the derotator and the FFT pipeline.
+real symbol is left in the FFT and, since the last pair left the FIFO,
+enough cycles have passed to cover the derotator and the FFT pipeline
+(``FFT_PIPE_CYCLES`` + 25).
 
 Feeder timing
 ~~~~~~~~~~~~~
 
-A sample reaches ``o_fft`` 22 cycles after it leaves the sample FIFO (phase,
-angle, 19 CORDIC cycles and the output register). A streaming window's
-samples reach the FFT input within 40 cycles of being written, which the
-unit test checks. Because the next window's reads overlap the end of the
-current one, two complete windows reach the FFT one idle cycle apart
-(measured in the backlog cases), so a window that catches up costs N + 1
-cycles. A bank release reaches the FFT input as the held last sample 26
-cycles later.
+A pair reaches ``o_fft`` 22 cycles after it leaves the pair FIFO (phase,
+angle, 19 CORDIC cycles and the output register). With the read port ready
+in every cycle, a streaming window's pairs reach the FFT within 40 cycles
+of their second sample being written, and the last pair of a real symbol
+is followed by its N/2 push-out pairs within N/2 + 9 cycles. A window
+reaches the FFT at least 35 cycles after the release of its bank. All
+three figures are from the unit test below.
 
-The feeder's lag is the distance from the ingress write count to
-``o_keep_cnt``, and the ingress buffer flags an overflow at 4080 samples.
-The table gives the lag measured in the top-level cases with a probe on the
-two counts (seed 1 at 160 MHz, seed 3 at 320 MHz, four PPDUs and 38 windows
-each). The last column is the closest a taken read came to the write count.
+The derived bounds that depend on this timing are given per symbol at
+2048 points, where they are tightest. A symbol is completely in the symbol
+buffer about 40 + 1024 + 10 cycles after its last sample, plus the FFT
+pipeline (under 100 cycles), so within about 1170 cycles. In the earlier
+single-path design a symbol waited one symbol period (up to 2880 cycles)
+for the next window to push it out.
 
-.. list-table:: Feeder lag in the top-level cases, in samples
+.. list-table:: Bounds at 2048 points that follow from the feed timing
    :header-rows: 1
 
-   * - Case
-     - At the LTF1 start
-     - At later window starts
-     - Highest
-     - Closest read
-     - Bank wait cycles
-   * - ``one_stream.mixed_160``
-     - 1130 to 1132
-     - 200 to 1020
-     - 1134
-     - 1
-     - 0
-   * - ``one_stream.mixed_320``
-     - 2196 to 2198
-     - 1 to 1970
-     - 2200
-     - 1
-     - 0
+   * - Bound
+     - Derivation
+     - Value
+   * - Header request's last beat, after the HDR's last sample
+     - 1170 (HDR in the symbol buffer) + 64 pilots + ~200 tracker +
+       1856 tones + ~150 to the framer, decoder always ready
+     - about 3450 cycles
+   * - Latest header verdict that costs nothing
+     - MLTF4's sample N/2 arrives 4.5 N samples (10,368 cycles) after the
+       HDR's last sample, less 3450, less about 10 cycles of decode,
+       descriptor issue and start phases
+     - about 6900 cycles after the request's last beat
+   * - Latest header timeout ahead of an ingress overflow
+     - while MLTF4 is withheld nothing keeps its samples, and its first
+       sample reaches the 4080-sample lag 4 N + 4081 samples (13,807 cycles)
+       after the HDR's last sample, less 3450, less 14 cycles of the
+       timeout and abort
+     - about 10,300 cycles of ``HDR_TIMEOUT``
+   * - Return to search after a header timeout
+     - 3450 + ``HDR_TIMEOUT`` + 4, 4894 cycles with the reset value 1440
+     - about 13.6 us after the HDR's last sample
 
-The LTF1 descriptor reaches the feeder about 1130 samples (160 MHz) or 2200
-samples (320 MHz) after the LTF1 window's first sample, which sets the
-highest lag. The following windows catch up with the writes. At 160 MHz
-every window from MLTF2 on starts 200 or 392 samples behind, which is what
-its flush lets arrive, and at 320 MHz from MLTF2 on every window starts one
-or two samples behind and the 38 windows need 4 flushes, one per PPDU. The
-header verdict gate at MLTF4 cost no cycles in these cases.
+At 512 and 1024 points the same windows are 10,368 and 13,807 or more
+cycles long, while the header request ends earlier (fewer tones, a
+shorter flush), so the 2048-point figures bound every size. The reset
+value of ``HDR_TIMEOUT`` (1440 cycles, 4 us) leaves about 5,400 cycles of
+margin against the verdict that costs nothing.
 
 FFT
 ---
 
-The pipeline has eleven butterflies with delays 1024 down to 1. A twiddle
-multiplier follows the butterflies of delay 1024, 256, 64, 16 and 4, and the
-butterflies of delay 256, 64, 16, 4 and 1 also multiply the last quarter of
-their block by -j, which is the trivial twiddle of a radix-2^2 pair. A
-smaller size enters further down the chain. 1024 points skips the first
-butterfly and its twiddle, and 512 points also skips the second butterfly.
+Each antenna's FFT has two paths. The window comes in as pairs, ``x[n]`` and
+``x[n + N/2]`` for n = 0 to N/2 - 1 in order. A radix-2 stage
+(``ane_fft_split``) forms their sum ``a[n] = x[n] + x[n + N/2]`` and their
+turned difference ``b[n] = (x[n] - x[n + N/2]) W(N)^n``. Bin 2k of the
+window is bin k of ``a`` and bin 2k + 1 is bin k of ``b``, so two SDF cores
+of N/2 points (256, 512 or 1024) give the even and the odd bins. For example
+at 2048 points pair k = 3 carries bins 6 and 7, and pair k = 1023 carries
+bins 2046 and 2047, which are tones -2 and -1.
 
-Every sample carries its position in the symbol, counted at the input. Each
+Both cores are instances of ``ane_fft_sdf``, four antenna lanes wide. They
+get the same valid, position, size and scaling, so they move in step, and
+the output takes its position from the even core. An assertion checks that
+the two agree.
+
+The radix-2 stage keeps every bit, because the sum and the difference of two
+18-bit inputs fit the 22-bit word. The twiddle ``W(N)^n`` is read as
+``W(2048)^(n 2048 / N)`` from the same table as the cores' twiddles. Its
+multiplier has two pipeline stages (the products, then the sums with
+rounding), and the sum waits beside it, so the stage takes four cycles.
+
+A core has ten butterflies with delays 512 down to 1. A twiddle multiplier
+follows the butterflies of delay 256, 64, 16 and 4, and the butterflies of
+delay 256, 64, 16, 4 and 1 also multiply the last quarter of their block by
+-j, which is the trivial twiddle of a radix-2^2 pair. A smaller size enters
+further down the chain. Cores of 1024 points (2048-point FFT) start at the
+butterfly of delay 512, cores of 512 points at delay 256 and cores of 256
+points at delay 128.
+
+Every pair carries its position in the window, counted at the input. Each
 butterfly derives its half, its -j quarter and its output position from that
 count, and each twiddle site derives its exponent from it, so the pipeline
 advances only on valid and gaps cost nothing but time. The twiddle after the
 butterfly of delay D multiplies sample ``q`` by ``W(4D)^(m (k0 + 2 k1))``,
 where ``m`` is ``q mod D``, ``k1`` is bit ``log2 D`` of ``q`` and ``k0`` the
-bit above it, cut to the FFT size. The same formula gives the radix-2
-twiddles of 512 points at the delay-256 site and of 2048 points at the
-delay-1024 site, because ``k0`` is then always zero. The twiddles come from a
-generated table of one octant of the 2048-point circle (257 entries of
-cos and sin in Q1.14) in ``ane_fft_twiddle_pkg.sv``, which
-``python3 rtl/fft/ane_fft_twiddle_gen.py`` writes.
+bit above it, cut to the core size. The same formula gives the radix-2
+twiddle of a 512-point core at the delay-256 site, because ``k0`` is then
+always zero. Every twiddle comes from a generated table of one octant of the
+2048-point circle (257 entries of cos and sin in Q1.14) in
+``ane_fft_twiddle_pkg.sv``, which ``python3 rtl/fft/ane_fft_twiddle_gen.py``
+writes. ``ane_fft_twiddle_lut`` folds an angle onto the octant, and the
+radix-2 stage and every twiddle site have their own copy.
 
 Delay lines of 16 and more are circular buffers in ``ane_ram_1r1w``, read one
 entry ahead so the head is ready when the next sample arrives. Lines of 32
-and more exceed 4,096 bits and map to macros, the others are flops.
+and more exceed 4,096 bits and map to macros, the others are flops. Each word
+is one complex 22-bit sample for each of the four antennas.
+
+.. list-table:: Delay-line memory
+   :header-rows: 1
+
+   * - Size
+     - Words per core and antenna
+     - Words per antenna
+   * - 512
+     - 255
+     - 510
+   * - 1024
+     - 511
+     - 1022
+   * - 2048
+     - 1023
+     - 2046
+
+The memories are sized for 2048 points, 2046 words of 44 bits per antenna or
+360,096 bits in all. The lines of 32 to 512 take 27 ``fakeregfile_128x64``
+tiles per core, 54 in all, where the single-path FFT had 2047 words per
+antenna in 51 tiles. The short lines fill only part of their tile.
 
 Output
 ~~~~~~
 
-Bins leave in bit-reversed order. ``o_out.bin`` is the natural bin index
-(``0`` to ``N - 1``) of each output, ``o_out.last`` marks the last output of a
-symbol and ``o_out.tag`` is the tag of the symbol. A symbol's tag waits in a
-four-entry FIFO from its first sample to its first bin. Dummy symbols go
-through the pipeline like any other, but their bins are not put out.
+Pairs leave in bit-reversed order of k over log2(N/2) bits. ``o_out.pair``
+is the natural k (0 to N/2 - 1), ``y[0]`` is bin 2k and ``y[1]`` is bin
+2k + 1, in natural DFT numbering (bin b is tone b below N/2 and tone b - N
+from N/2 up). ``o_out.last`` marks the last pair of a symbol and
+``o_out.tag`` is the tag of the symbol. A symbol's tag waits in a four-entry
+FIFO from its first pair in to its first pair out. Dummy symbols go through
+the pipeline like any other, but their bins are not put out.
 
-The first bin of a symbol leaves a fixed number of cycles after the symbol's
-last sample goes in, and the remaining N - 1 bins follow as the next window's
-samples (real or dummy) go in, one for each input sample.
+The first pair of a symbol leaves a fixed number of cycles after the
+symbol's last pair goes in, and the remaining N/2 - 1 pairs follow as the
+next window's pairs (real or dummy) go in, one for each input pair. When the
+feeder flushes with N/2 dummy pairs at one per cycle, a symbol's last pair
+therefore leaves N/2 - 1 cycles after its first.
 
-.. list-table::
+.. list-table:: Latency, ``make test-fft``
    :header-rows: 1
 
    * - Size
-     - Last sample in to first bin out (cycles)
+     - Last pair in to first pair out (cycles)
    * - 512
-     - 27
+     - 26
    * - 1024
-     - 28
+     - 31
    * - 2048
-     - 33
+     - 32
 
 The size follows ``i_carrier.bw`` and may change only while the feeder is
 idle. A change clears the position count and the tag FIFO.
@@ -307,7 +333,7 @@ below the input LSB, and twiddles have 16 bits (Q1.14). The bins leave as
 
    * - Size
      - S
-     - Butterflies that halve
+     - Core butterflies that halve
    * - 512
      - 6
      - delay 32 down to 1
@@ -318,16 +344,17 @@ below the input LSB, and twiddles have 16 bits (Q1.14). The bins leave as
      - 7
      - delay 64 down to 1
 
-The first butterflies keep every bit, so a small signal does not lose
-precision early, and the last S butterflies halve with rounding half up.
-Every butterfly and every twiddle product saturates at 22 bits, so an input
-past the expected range clips instead of wrapping. The highest input level of
-the specification (-6 dBFS of 12 bits) reaches the FFT at -12 dBFS after the
-feeder's gain of 8. With S as in the table, the mean bin power is then
--21 dBFS at 512 and 2048 points and -18 dBFS at 1024 points, which leaves
-room for tones that the channel lifts well above the mean. The lowest input
-level (-30 dBFS) puts the bins 24 dB lower, where the rounding of the 16-bit
-bins sets the SQNR (see the tests below).
+The radix-2 stage and the first butterflies of the cores keep every bit, so a
+small signal does not lose precision early, and the last S butterflies halve
+with rounding half up. Every core butterfly and every twiddle product
+saturates at 22 bits, so an input past the expected range clips instead of
+wrapping. The highest input level of the specification (-6 dBFS of 12 bits)
+reaches the FFT at -12 dBFS after the feeder's gain of 8. With S as in the
+table, the mean bin power is then -21 dBFS at 512 and 2048 points and
+-18 dBFS at 1024 points, which leaves room for tones that the channel lifts
+well above the mean. The lowest input level (-30 dBFS) puts the bins 24 dB
+lower, where the rounding of the 16-bit bins sets the SQNR (see the tests
+below).
 
 FFT ports
 ~~~~~~~~~
@@ -350,68 +377,95 @@ FFT ports
    * - ``i_in``
      - in
      - ``fft_in_t``
-     - one sample per valid, ``first`` at sample 0 and ``last`` at N - 1
+     - one pair per valid, ``x[n]`` in ``s[0]`` and ``x[n + N/2]`` in
+       ``s[1]``, ``first`` at n = 0 and ``last`` at n = N/2 - 1
    * - ``o_out``
      - out
      - ``fft_out_t``
-     - registered bins in bit-reversed order with natural ``bin``
+     - registered bins 2k and 2k + 1, k in bit-reversed order with natural
+       ``pair``
 
 Tests
 -----
 
-``make test-fft`` runs ``dv/unit/fft/``. For each size it sends seven symbols
-back to back (three Gaussian at -12 dBFS, one of full-scale 12-bit uniform
-samples times 8 as the feeder makes them, one tone per antenna at 0.9 of
-full scale after scaling, one Gaussian at -30 dBFS and one at -36 dBFS) and
-then two Gaussian symbols with 30 % of the input cycles idle. Each run ends
-with a dummy window that pushes the last symbol out. The levels are relative
-to the 16-bit FFT input (complex RMS over 32,768), so -12 and -36 dBFS are
-the top and the bottom of the specification's input range after the feeder's
-gain of 8.
+``make test-fft`` runs ``dv/unit/fft/``. It runs three cases at each size.
+The first sends seven windows back to back (three Gaussian at -12 dBFS, one
+of full-scale 12-bit uniform samples times 8 as the feeder makes them, one
+tone per antenna at 0.9 of full scale after scaling, one Gaussian at
+-30 dBFS and one at -36 dBFS) and a dummy window that pushes the last one
+out. The second sends a Gaussian, a full-scale and a Gaussian window with
+30 % of the input cycles idle, each flushed by N/2 dummy pairs at one per
+cycle as the feeder flushes. The third sends two Gaussian windows back to
+back with 30 % idle cycles, the closing dummy window included. The levels
+are relative to the 16-bit FFT input (complex RMS over 32,768), so -12 and
+-36 dBFS are the top and the bottom of the specification's input range
+after the feeder's gain of 8.
 
-The bench checks every bin against the NumPy FFT divided by ``2^S``, the
-bit-reversed order, the ``last`` flag, the tag, that every bin comes out once,
-a fixed latency, and that back-to-back symbols leave with no idle cycle, which
-is the one sample per cycle throughput at 2048 points. It runs the sizes in
-the order 512, 1024, 2048 without reset, and the FFT starts from a random
-register state.
+The bench feeds each window as pairs and checks every output against the
+NumPy FFT divided by ``2^S``:
 
-The bench requires an SQNR of 55 dB on the first three symbol types and
-less on the two low levels. The bounds and the measured SQNR per size are
-on the accuracy page.
+* ``y[0]`` against bin 2k and ``y[1]`` against bin 2k + 1 of the pair's k,
+  each within 6 LSB (a bin taken from the wrong place is off by about its
+  own size),
+* the bit-reversed order of k, the ``last`` flag and the tag, that every
+  pair comes out once and that no dummy window comes out,
+* a fixed latency from the last pair in to the first pair out,
+* that a symbol leaves in N/2 cycles when the pairs behind it come one per
+  cycle, and that back-to-back symbols leave with no idle cycle.
+
+It runs the sizes in the order 512, 1024, 2048 without reset, and the FFT
+starts from a random register state.
+
+The bench requires an SQNR of 55 dB on the first three symbol types, 50 dB
+at -30 dBFS and 45 dB at -36 dBFS. The measured SQNR per size is on the
+accuracy page. The worst bin error seen is 1.6 LSB.
+
+In a standalone synthesis (``make synth SYN_TOP=ane_fft``) the two-path FFT
+has 170,244 cells and 54 register-file tiles, against 97,220 cells and 51
+tiles for the single-path FFT it replaces. The synthesis estimate meets the
+360 MHz clock with 1 ps to spare on a twiddle product. Timed at the slow
+corner, the netlist misses it by 352 ps on the read address of the delay-512
+line, an unbuffered net into 12 macros that the layout buffers (the
+single-path FFT missed by 395 ps on the same kind of net). The radix-2 stage
+alone (``SYN_TOP=ane_fft_split``) meets the clock at the slow corner with
+370 ps of slack.
 
 ``make test-feeder`` runs ``dv/unit/feeder/``. A behavioral ingress buffer
 holds a sample hash that the NumPy model computes too, writes 2, 4 or 8
-samples per 9 cycles and publishes its write count in pairs, as the ingress
-does (or has everything written at the start, to build a backlog), returns reads after ``INGRESS_RD_LAT`` cycles and drops its ready
-for 1 to 4 cycles at random. Descriptor streams follow the air interface for
-one or two PPDUs per case, with aborts at LTF2, MLTF2 and MLTF3. The MLTF4
-descriptor is held back until 200 samples after its window is complete, as
-the header verdict would hold it. A symbol-buffer model sets a bank busy
-when the last sample of a real window goes in, starts its read once the next
-window or a flush has pushed N - 1 more samples, and releases it after a
-random time of up to 9,000 cycles after that. The bench checks:
+samples per 9 cycles (or has everything written at the start, to build a
+backlog), returns each pair ``INGRESS_RD_LAT`` cycles after its request and
+in some cases drops its ready for 1 to 4 cycles at random. Descriptor
+streams follow the air interface for one or two PPDUs per case, with aborts
+at LTF2, MLTF2 and MLTF3. The MLTF4 descriptor is held back until 200
+samples after its window is complete, as the header verdict would hold it.
+A symbol-buffer model counts real windows as they reach the FFT, gives
+window k bank k mod 2, reads it once N/2 more pairs have pushed it out and
+releases the bank with a one-cycle pulse a random time of up to 9,000
+cycles later. The bench checks:
 
-* every sample of every fed window against the derotated NumPy window (3 LSB
-  per sample and 1 LSB rms per window), which checks the window cut and the
-  NCO phase across windows and CP skips,
+* both samples of every pair of every fed window against the derotated
+  NumPy window (3 LSB per sample and 1 LSB rms per window), which checks
+  the pairing, the window cut and both NCO phases across windows and CP
+  skips,
 * the tags, the window order, and that dropped windows never appear,
-* that a dummy window only follows a real symbol, at 2048 points only a last
-  or aborted one, and at 512 and 1024 points only when the next window was
-  not complete,
-* that a real window follows a real symbol directly at 512 and 1024 points
-  only when it was complete, and at 2048 points never after a last symbol,
-* that the last sample of every real window finds its bank released, and
-  that it follows the release within 32 cycles when the ready never drops,
-* that reads never pass the write count and never fall below the keep
-  count,
-* that windows start before they are complete in every case with live
-  writes, and that in the backlog cases no window streams and, when the
-  ready never drops, no window has gaps,
-* when the ready never drops, that a window never stalls for a sample that
-  was written 40 cycles earlier, and that a window the FFT can take starts
-  within 48 cycles once its descriptor is in and its first 8 samples are
-  written,
+* that no pair is read before its second sample is written and no read
+  falls below the keep count, so no window starts before its sample N/2,
+* that a dummy window only follows a real symbol, and never when the next
+  window was complete, live and had its bank free well before the
+  boundary,
+* that a real window pushes a real symbol out only when it was complete,
+  and that every real symbol is pushed out by N/2 pairs within N/2 + 24
+  cycles of its last pair when the ready never drops,
+* that every real window reaches the FFT with its bank released at least
+  30 cycles earlier, so no window starts without its credit,
+* when the ready never drops, that a window never stalls for a pair whose
+  second sample was written 40 cycles earlier, and that a window with
+  nothing to push out starts within 48 cycles once its descriptor is in, the
+  second sample of its pair 7 is written and its bank is free, which also shows that both
+  credits are there from reset,
+* that windows stream in every case with live writes, that in the backlog
+  cases no window streams, some push the symbol before them out, and with
+  the ready never dropping no window has gaps,
 * that no real symbol is left in the FFT at the end.
 
 .. list-table:: Feeder cases, seed 1
@@ -420,55 +474,66 @@ random time of up to 9,000 cycles after that. The bench checks:
    * - Size
      - Windows
      - Streamed
+     - Pushed out by the next
      - Dummy windows
-     - Bank wait cycles
+     - Credit wait cycles
      - Notes
    * - 512
      - 14
      - 13
+     - 0
      - 14
      - 0
      - abort at MLTF2
    * - 512
      - 10
-     - 7
-     - 8
-     - 13370
+     - 3
+     - 1
+     - 9
+     - 16,951
      - long bank holds
    * - 1024
      - 11
-     - 3
-     - 5
-     - 15651
+     - 2
+     - 2
+     - 9
+     - 19,060
      - abort at LTF2, ready drops
    * - 2048
      - 15
-     - 12
-     - 2
+     - 14
+     - 0
+     - 15
      - 0
      - abort at MLTF3, ready drops
    * - 2048
      - 9
-     - 8
-     - 1
-     - 6446
+     - 7
+     - 0
+     - 9
+     - 6,180
      - long bank holds, CFO 1.25 MHz
    * - 1024
      - 10
      - 0
-     - 1
-     - 6420
+     - 3
+     - 7
+     - 6,976
      - backlog, ready drops
    * - 2048
      - 9
      - 0
-     - 1
+     - 4
+     - 5
      - 0
      - backlog
 
-A window counts as streamed when its first sample reaches the FFT before its
-last sample is written. With long bank holds most windows are complete by
-the time their bank is free, so they go in at full rate.
+A window counts as streamed when its first pair reaches the FFT before its
+last sample is written. Credit wait cycles are cycles in which a window
+could have started but for its bank. In the backlog cases only every
+other window can push the one before it out, because window k + 2 needs
+the release of window k, which its reader can only give after window k + 1
+has pushed it out.
 
 Both benches also run under Verilator 5.052. In a standalone synthesis with
 the slow-corner RVT cells, the feeder, a butterfly and a twiddle site each

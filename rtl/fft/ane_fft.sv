@@ -1,8 +1,10 @@
-// Four-antenna FFT of 512, 1024 or 2048 points. Samples enter in natural
-// order, get a position count and run through one shared SDF pipeline, and the
-// bins leave in bit-reversed order as DFT(x) / 2^S. Each symbol's tag waits in
-// a small FIFO until its first bin comes out, which is also where dummy
-// symbols are dropped.
+// Four-antenna two-path FFT of 512, 1024 or 2048 points. Each cycle takes the
+// window samples x[n] and x[n + N/2], which a radix-2 stage splits into a sum
+// and a turned difference. Two SDF cores of N/2 points, instances of one
+// module driven by one position count, turn them into the even and the odd
+// bins, so bins 2k and 2k + 1 leave together with k in bit-reversed order, as
+// DFT(x) / 2^S. Each symbol's tag waits in a small FIFO until its first pair
+// comes out, which is also where dummy symbols are dropped.
 module ane_fft
   import ane_pkg::*;
   import ane_fft_pkg::*;
@@ -28,14 +30,21 @@ module ane_fft
   bw_e                                  bw_r;
   logic                                 size_change_r;
   logic       [         FFT_LOG2_W-1:0] log2n_r;
+  logic       [         FFT_LOG2_W-1:0] core_log2n_r;
   logic       [         FFT_LOG2_W-1:0] scale_log2_r;
   logic       [          FFT_POS_W-1:0] size_mask_r;
   fft_in_t                              in_r;
   logic       [          FFT_POS_W-1:0] in_pos_r;
-  fft_lanes_t                           in_lanes;
+  fft_lanes_t                           in_lower;
+  fft_lanes_t                           in_upper;
+  logic                                 split_valid;
+  logic       [          FFT_POS_W-1:0] split_pos;
+  fft_lanes_t                           split_data     [2];
+  logic                                 core_valid     [2];
+  logic       [          FFT_POS_W-1:0] core_pos       [2];
+  fft_lanes_t                           core_data      [2];
   logic                                 sdf_valid;
   logic       [          FFT_POS_W-1:0] sdf_pos;
-  fft_lanes_t                           sdf_data;
   logic                                 tag_rst_n;
   logic                                 tag_push;
   logic                                 tag_push_ready;
@@ -49,7 +58,7 @@ module ane_fft
   logic                                 frame_real;
   tag_t                                 frame_tag_r;
   tag_t                                 frame_tag;
-  logic       [          FFT_POS_W-1:0] bin_rev;
+  logic       [          FFT_POS_W-1:0] pair_rev;
   fft_out_t                             out_r;
 
   // Bins drop the fraction bits with rounding half up, then saturate to 16 bits
@@ -69,7 +78,7 @@ module ane_fft
   // All four lanes run whatever the antenna mask
   wire unused_mask;
 
-  assign unused_mask = ^{i_carrier.ant_mask, tag_level};
+  assign unused_mask = ^{i_carrier.ant_mask, tag_level, core_valid[1], core_pos[1]};
 
   // Size, changed only while idle
   always_ff @(posedge i_clk) begin
@@ -77,18 +86,20 @@ module ane_fft
       bw_r <= BW_80;
       size_change_r <= 1'b1;
       log2n_r <= fft_log2(BW_80);
+      core_log2n_r <= fft_log2(BW_80) - 1'b1;
       scale_log2_r <= fft_scale(BW_80);
-      size_mask_r <= FFT_POS_W'(fft_size(BW_80) - 1);
+      size_mask_r <= FFT_POS_W'((fft_size(BW_80) >> 1) - 1'b1);
     end else begin
       bw_r <= i_carrier.bw;
       size_change_r <= (i_carrier.bw != bw_r);
       log2n_r <= fft_log2(i_carrier.bw);
+      core_log2n_r <= fft_log2(i_carrier.bw) - 1'b1;
       scale_log2_r <= fft_scale(i_carrier.bw);
-      size_mask_r <= FFT_POS_W'(fft_size(i_carrier.bw) - 1);
+      size_mask_r <= FFT_POS_W'((fft_size(i_carrier.bw) >> 1) - 1'b1);
     end
   end
 
-  // Input register and position
+  // Input register and pair position
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       in_r.valid <= 1'b0;
@@ -116,24 +127,46 @@ module ane_fft
   end
 
   for (genvar lane = 0; lane < N_ANT; lane++) begin : g_in_lane
-    assign in_lanes[lane].re = FFT_DATA_W'(in_r.s[lane].re) <<< FFT_FRAC_W;
-    assign in_lanes[lane].im = FFT_DATA_W'(in_r.s[lane].im) <<< FFT_FRAC_W;
+    assign in_lower[lane].re = FFT_DATA_W'(in_r.s[0][lane].re) <<< FFT_FRAC_W;
+    assign in_lower[lane].im = FFT_DATA_W'(in_r.s[0][lane].im) <<< FFT_FRAC_W;
+    assign in_upper[lane].re = FFT_DATA_W'(in_r.s[1][lane].re) <<< FFT_FRAC_W;
+    assign in_upper[lane].im = FFT_DATA_W'(in_r.s[1][lane].im) <<< FFT_FRAC_W;
   end
 
-  // Pipeline
-  ane_fft_sdf u_sdf (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_log2n     (log2n_r),
-      .i_scale_log2(scale_log2_r),
-      .i_size_mask (size_mask_r),
-      .i_valid     (in_r.valid),
-      .i_pos       (in_pos_r),
-      .i_data      (in_lanes),
-      .o_valid     (sdf_valid),
-      .o_pos       (sdf_pos),
-      .o_data      (sdf_data)
+  // Radix-2 split
+  ane_fft_split u_split (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_log2n(log2n_r),
+      .i_valid(in_r.valid),
+      .i_pos  (in_pos_r),
+      .i_lower(in_lower),
+      .i_upper(in_upper),
+      .o_valid(split_valid),
+      .o_pos  (split_pos),
+      .o_sum  (split_data[0]),
+      .o_diff (split_data[1])
   );
+
+  // Even-bin and odd-bin cores, in step because they share every control input
+  for (genvar core = 0; core < 2; core++) begin : g_core
+    ane_fft_sdf u_sdf (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_log2n     (core_log2n_r),
+        .i_scale_log2(scale_log2_r),
+        .i_size_mask (size_mask_r),
+        .i_valid     (split_valid),
+        .i_pos       (split_pos),
+        .i_data      (split_data[core]),
+        .o_valid     (core_valid[core]),
+        .o_pos       (core_pos[core]),
+        .o_data      (core_data[core])
+    );
+  end
+
+  assign sdf_valid = core_valid[0];
+  assign sdf_pos = core_pos[0];
 
   // Tags of the symbols in flight
   assign tag_rst_n = i_rst_n && !size_change_r;
@@ -177,10 +210,10 @@ module ane_fft
     end
   end
 
-  // Natural bin of a bit-reversed position
+  // Natural pair index of a bit-reversed position
   always_comb begin
     for (int unsigned i = 0; i < FFT_POS_W; i++) begin
-      bin_rev[i] = sdf_pos[FFT_POS_W-1-i];
+      pair_rev[i] = sdf_pos[FFT_POS_W-1-i];
     end
   end
 
@@ -195,12 +228,14 @@ module ane_fft
 
   always_ff @(posedge i_clk) begin
     if (sdf_valid) begin
-      out_r.bin  <= bin_rev >> (FFT_LOG2_W'(FFT_LOG2_MAX) - log2n_r);
+      out_r.pair <= pair_rev >> (FFT_LOG2_W'(FFT_CORE_LOG2_MAX) - core_log2n_r);
       out_r.last <= (sdf_pos == size_mask_r);
       out_r.tag  <= frame_tag;
-      for (int unsigned lane = 0; lane < N_ANT; lane++) begin
-        out_r.y[lane].re <= saturate(sdf_data[lane].re);
-        out_r.y[lane].im <= saturate(sdf_data[lane].im);
+      for (int unsigned core = 0; core < 2; core++) begin
+        for (int unsigned lane = 0; lane < N_ANT; lane++) begin
+          out_r.y[core][lane].re <= saturate(core_data[core][lane].re);
+          out_r.y[core][lane].im <= saturate(core_data[core][lane].im);
+        end
       end
     end
   end
@@ -212,16 +247,21 @@ module ane_fft
   a_first_at_position_zero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       in_r.valid |-> (in_r.first == (in_pos_r == '0)))
-  else $error("ane_fft: first flag at position %0d", in_pos_r);
+  else $error("ane_fft: first flag at pair %0d", in_pos_r);
 
   a_last_at_end :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       in_r.valid |-> (in_r.last == (in_pos_r == size_mask_r)))
-  else $error("ane_fft: last flag at position %0d", in_pos_r);
+  else $error("ane_fft: last flag at pair %0d", in_pos_r);
 
   a_tag_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) tag_push |-> tag_push_ready)
   else $error("ane_fft: tag FIFO full");
+
+  a_cores_in_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (core_valid[0] == core_valid[1]) && (!core_valid[0] || core_pos[0] == core_pos[1]))
+  else $error("ane_fft: the two cores left step");
 
   a_size_change_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

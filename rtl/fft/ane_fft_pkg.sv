@@ -5,8 +5,11 @@ package ane_fft_pkg;
   // Word lengths
   localparam int unsigned FFT_FRAC_W = 2;
   localparam int unsigned FFT_DATA_W = 22;
-  localparam int unsigned FFT_POS_W = FFT_LOG2_MAX;
   localparam int unsigned FFT_LOG2_W = 4;
+
+  // Each SDF core transforms one half of the window, so positions count pairs
+  localparam int unsigned FFT_CORE_LOG2_MAX = FFT_LOG2_MAX - 1;
+  localparam int unsigned FFT_POS_W = FFT_CORE_LOG2_MAX;
 
   // Internal sample, one per antenna lane
   typedef struct packed {
@@ -16,12 +19,13 @@ package ane_fft_pkg;
 
   typedef fft_word_t [N_ANT-1:0] fft_lanes_t;
 
-  // Pipeline depth in cycles
+  // Pipeline depth in cycles, input and output registers included
+  localparam int unsigned FFT_SPLIT_CYCLES = 4;
   localparam int unsigned FFT_BFLY_CYCLES = 1;
   localparam int unsigned FFT_TWIDDLE_CYCLES = 4;
-  localparam int unsigned FFT_BFLY_STAGES = FFT_LOG2_MAX;
-  localparam int unsigned FFT_TWIDDLE_SITES = 5;
-  localparam int unsigned FFT_PIPE_CYCLES = 2 + FFT_BFLY_STAGES * FFT_BFLY_CYCLES
+  localparam int unsigned FFT_BFLY_STAGES = FFT_CORE_LOG2_MAX;
+  localparam int unsigned FFT_TWIDDLE_SITES = FFT_CORE_LOG2_MAX / 2 - 1;
+  localparam int unsigned FFT_PIPE_CYCLES = 2 + FFT_SPLIT_CYCLES + FFT_BFLY_STAGES * FFT_BFLY_CYCLES
       + FFT_TWIDDLE_SITES * FFT_TWIDDLE_CYCLES;
 
   // Bins leave as DFT(x) / 2^S

@@ -1,8 +1,7 @@
 // Twiddle multiplier after the radix-2^2 pair that ends in the butterfly of
 // delay DELAY. Output sample q of that butterfly is multiplied by
 // W(4*DELAY)^(m * (k0 + 2*k1)), with m the low bits of q, k1 the next bit and
-// k0 the bit above. Every site reads its own copy of a one-octant table of the
-// 2048-point circle. Latency is four cycles.
+// k0 the bit above. Latency is four cycles.
 module ane_fft_twiddle
   import ane_fft_pkg::*;
   import ane_fft_twiddle_pkg::*;
@@ -22,9 +21,6 @@ module ane_fft_twiddle
   localparam int unsigned LOG_DELAY = $clog2(DELAY);
   localparam int unsigned EXP_W = LOG_DELAY + 2;
   localparam int unsigned CIRCLE_W = 11;
-  localparam int unsigned OCTANT_W = 8;
-  localparam int unsigned INDEX_W = OCTANT_W + 1;
-  localparam int unsigned OCTANT_SEL_W = CIRCLE_W - OCTANT_W;
   localparam int unsigned TABLE_CYCLES = 2;
   localparam int unsigned CMUL_CYCLES = 2;
 
@@ -33,19 +29,11 @@ module ane_fft_twiddle
   logic                           k1;
   logic        [       EXP_W-1:0] exponent;
   logic        [    CIRCLE_W-1:0] angle;
-  logic        [OCTANT_SEL_W-1:0] octant;
-  logic        [     INDEX_W-1:0] index;
-  logic        [OCTANT_SEL_W-1:0] octant_r;
-  logic signed [   TWIDDLE_W-1:0] table_cos_r;
-  logic signed [   TWIDDLE_W-1:0] table_sin_r;
-  logic signed [   TWIDDLE_W-1:0] cos_val;
-  logic signed [   TWIDDLE_W-1:0] sin_val;
-  logic signed [   TWIDDLE_W-1:0] tw_re_r;
-  logic signed [   TWIDDLE_W-1:0] tw_im_r;
+  logic signed [   TWIDDLE_W-1:0] tw_re;
+  logic signed [   TWIDDLE_W-1:0] tw_im;
   logic        [TABLE_CYCLES-1:0] valid_r;
   logic        [   FFT_POS_W-1:0] pos_r        [TABLE_CYCLES];
   fft_lanes_t                     data_r       [TABLE_CYCLES];
-  logic                           cmul_valid;
   logic        [ CMUL_CYCLES-1:0] cmul_valid_r;
 
   // Exponent in units of W(4*DELAY), then of W(2048)
@@ -58,45 +46,16 @@ module ane_fft_twiddle
   end
 
   assign exponent = (k0 ? EXP_W'(m) : '0) + (k1 ? EXP_W'({m, 1'b0}) : '0);
+  assign angle = {exponent, (CIRCLE_W - EXP_W)'(0)};
 
-  // At DELAY 1024 the exponent is always even, so halving it loses nothing.
-  if (EXP_W > CIRCLE_W) begin : g_coarse
-    assign angle = exponent[EXP_W-1:EXP_W-CIRCLE_W];
-  end else begin : g_fine
-    assign angle = {exponent, (CIRCLE_W - EXP_W)'(0)};
-  end
-
-  // Octant fold
-  assign octant = angle[CIRCLE_W-1:OCTANT_W];
-  assign index = octant[0] ? INDEX_W'(TWIDDLE_OCTANT) - INDEX_W'(angle[OCTANT_W-1:0])
-                           : INDEX_W'(angle[OCTANT_W-1:0]);
-
-  // Table read
-  always_ff @(posedge i_clk) begin
-    octant_r <= octant;
-    {table_cos_r, table_sin_r} <= index[OCTANT_W] ? TWIDDLE_TABLE[TWIDDLE_OCTANT]
-                                                   : TWIDDLE_TABLE[INDEX_W'(index[OCTANT_W-1:0])];
-  end
-
-  // cos and sin of the full angle
-  always_comb begin
-    case (octant_r)
-      3'd0: {cos_val, sin_val} = {table_cos_r, table_sin_r};
-      3'd1: {cos_val, sin_val} = {table_sin_r, table_cos_r};
-      3'd2: {cos_val, sin_val} = {-table_sin_r, table_cos_r};
-      3'd3: {cos_val, sin_val} = {-table_cos_r, table_sin_r};
-      3'd4: {cos_val, sin_val} = {-table_cos_r, -table_sin_r};
-      3'd5: {cos_val, sin_val} = {-table_sin_r, -table_cos_r};
-      3'd6: {cos_val, sin_val} = {table_sin_r, -table_cos_r};
-      default: {cos_val, sin_val} = {table_cos_r, -table_sin_r};
-    endcase
-  end
-
-  // Twiddle is cos - j sin
-  always_ff @(posedge i_clk) begin
-    tw_re_r <= cos_val;
-    tw_im_r <= -sin_val;
-  end
+  ane_fft_twiddle_lut #(
+      .CIRCLE_W(CIRCLE_W)
+  ) u_lut (
+      .i_clk  (i_clk),
+      .i_angle(angle),
+      .o_re   (tw_re),
+      .o_im   (tw_im)
+  );
 
   // Data waits for the twiddle
   always_ff @(posedge i_clk) begin
@@ -125,8 +84,8 @@ module ane_fft_twiddle
         .i_clk (i_clk),
         .i_a_re(data_r[1][lane].re),
         .i_a_im(data_r[1][lane].im),
-        .i_b_re(tw_re_r),
-        .i_b_im(tw_im_r),
+        .i_b_re(tw_re),
+        .i_b_im(tw_im),
         .o_p_re(o_data[lane].re),
         .o_p_im(o_data[lane].im)
     );
@@ -141,8 +100,6 @@ module ane_fft_twiddle
     end
   end
 
-  assign cmul_valid = cmul_valid_r[CMUL_CYCLES-1];
-
   ane_delay #(
       .WIDTH(FFT_POS_W),
       .DELAY(CMUL_CYCLES)
@@ -152,19 +109,19 @@ module ane_fft_twiddle
       .o_q  (o_pos)
   );
 
-  assign o_valid = cmul_valid;
+  assign o_valid = cmul_valid_r[CMUL_CYCLES-1];
 
   // Assertions
 `ifndef SYNTHESIS
-  a_even_exponent :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_valid && EXP_W > CIRCLE_W) |-> !exponent[0])
-  else $error("ane_fft_twiddle: odd exponent at the 2048-point site");
+  initial begin
+    assert (EXP_W <= CIRCLE_W)
+    else $fatal(1, "ane_fft_twiddle: delay %0d needs a finer table", DELAY);
+  end
 
-  a_index_range :
+  a_exponent_in_circle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_valid |-> (32'(index) <= TWIDDLE_OCTANT))
-  else $error("ane_fft_twiddle: table index %0d out of range", index);
+      i_valid |-> (32'(exponent) <= 3 * (DELAY - 1)))
+  else $error("ane_fft_twiddle: exponent %0d past the last twiddle", exponent);
 `endif
 
 endmodule

@@ -11,6 +11,7 @@ SCALE = {9: 6, 10: 6, 11: 7}
 EXP_FRAC = 16
 # Minimum SQNR in dB per frame kind; the -12 dBFS figures are the specification's bound
 MIN_SQNR = {"gaussian": 55, "full_scale": 55, "tone": 55, "gaussian_low": 50, "gaussian_floor": 45}
+KINDS = list(MIN_SQNR)
 
 
 def gaussian(rng, n, dbfs):
@@ -46,10 +47,10 @@ def frames_for(rng, log2n):
     return [(kind, quantize(x)) for kind, x in frames]
 
 
-def write_case(out, log2n, gap_pct, frames):
+def write_case(out, log2n, gap_pct, flush, frames):
     n = 1 << log2n
-    out.append(f"{log2n} {gap_pct} {len(frames)}")
-    out.append(" ".join(str(MIN_SQNR[kind]) for kind, _ in frames))
+    out.append(f"{log2n} {gap_pct} {flush} {len(frames)}")
+    out.append(" ".join(f"{KINDS.index(kind)} {MIN_SQNR[kind]}" for kind, _ in frames))
     for _, x in frames:
         for row in x:
             out.append(" ".join(f"{int(v.real)} {int(v.imag)}" for v in row))
@@ -68,14 +69,18 @@ def main():
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)
 
+    # Per size: back to back, then gaps with a flush after every window, then
+    # gaps with the windows back to back
     cases = []
     for log2n in (9, 10, 11):
-        cases.append((log2n, 0, frames_for(rng, log2n)))
-        cases.append((log2n, 30, frames_for(rng, log2n)[:2]))
+        cases.append((log2n, 0, 0, frames_for(rng, log2n)))
+        frames = frames_for(rng, log2n)
+        cases.append((log2n, 30, 1, [frames[0], frames[3], frames[1]]))
+        cases.append((log2n, 30, 0, frames_for(rng, log2n)[:2]))
 
     lines = [str(len(cases))]
-    for log2n, gap_pct, frames in cases:
-        write_case(lines, log2n, gap_pct, frames)
+    for log2n, gap_pct, flush, frames in cases:
+        write_case(lines, log2n, gap_pct, flush, frames)
     out_dir = Path(args.out)
     out_dir.mkdir(parents=True, exist_ok=True)
     (out_dir / "fft_cases.txt").write_text("\n".join(lines) + "\n")
