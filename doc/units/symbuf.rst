@@ -2,15 +2,18 @@ Symbol buffer
 =============
 
 The symbol buffer holds two FFT symbols, one per bank, and reads each of
-them out in tone order once the FFT has written all of its bins. The FFT
-writes in bit-reversed order with the natural bin index attached, so this
-memory also acts as the FFT's reorder buffer. Symbols go to the banks
-alternately (0, 1, 0, 1 from reset), counting only symbols that the FFT
-actually writes, which is how the feeder counts them too.
+them out in tone order once the FFT has written all of its bins. Each bank
+is split into an even-bin half and an odd-bin half. The FFT delivers bins
+``2k`` and ``2k + 1`` together, with ``k`` in bit-reversed order, and both go
+to word ``k`` of their halves in the same cycle, so this memory also acts as
+the FFT's reorder buffer. Symbols go to the banks alternately (0, 1, 0, 1
+from reset), counting only symbols that the FFT actually writes, which is
+how the feeder counts them too.
 
-Each bank is an ``ane_ram_sp`` of 2048 words of 128 bits (four antennas of
-16-bit I and Q). A bank is written only while it is free or filling and read
-only once it is full, so one port per bank is enough.
+Each half is an ``ane_ram_sp`` of 1024 words of 128 bits (four antennas of
+16-bit I and Q), so the buffer has four of them. A bank is written only while
+it is free or filling and read only once it is full, so one port per half is
+enough.
 
 Bank life cycle
 ---------------
@@ -20,22 +23,26 @@ Bank life cycle
 
    * - State
      - Entered when
-     - ``o_bank_busy``
    * - Free
-     - reset, or the bank is released
-     - 0
+     - reset, or the reader releases the bank
    * - Filling
-     - the first bin of a symbol is written
-     - 1
+     - the first pair of a symbol is written
    * - Full
-     - the bin marked ``last`` is written
-     - 1
+     - the pair marked ``last`` is written
 
 The reader takes the banks in the same alternating order. A full bank is
-released in the cycle that its last tone is read. It is released at once,
-unread or part read, when its symbol is dropped: the context entry of the
-symbol's PPDU is not valid, holds another PPDU number or is aborted. The
-check runs while the symbol waits and on every tone of the read.
+released in the cycle that its last tone or pair is issued. It is released
+at once, unread or part read, when its symbol is dropped: the context entry
+of the symbol's PPDU is not valid, holds another PPDU number or is aborted.
+The check runs while the symbol waits and on every read.
+
+A release raises ``o_bank_release[b]`` for one cycle, in the cycle after
+the release, when the bank already shows free. The buffer itself does not
+stall the FFT. The feeder keeps one credit per bank, set by reset and by
+that pulse, and starts the feed of a window into bank ``b`` only with
+``b``'s credit, which it then clears. So symbol ``k`` is fed only after the
+reader of symbol ``k - 2`` has let its bank go, and the window that the FFT
+writes while it is flushed never lands on a symbol that is still being read.
 
 Read order
 ----------
@@ -44,22 +51,24 @@ Read order
    :header-rows: 1
 
    * - Kind
-     - Tones, in output order
-     - Bin
+     - Reads, in output order
+     - Bins
      - Waits for
      - Output
    * - LTF1
-     - ``-k_max - 16`` to ``k_max + 16``, DC included
-     - ``k mod N``
+     - pairs ``(k, k + 1)`` for ``k = -k_max - 16, -k_max - 14, ..., k_max + 16``,
+       DC included
+     - ``k mod N`` and ``(k + 1) mod N``
      - nothing
      - ``o_train``
    * - LTF2, MLTF1 to MLTF4
-     - occupied tones ascending
-     - ``(k + 16 shift) mod N``
+     - occupied pairs ascending, ``(-k_max, -k_max + 1)`` to ``(-3, -2)``, then
+       ``(2, 3)`` to ``(k_max - 1, k_max)``
+     - ``(k + 16 shift) mod N`` and the next bin
      - the CFO verdict of the PPDU
      - ``o_train``
    * - HDR
-     - pilots ascending, then data tones ascending
+     - one tone a cycle, pilots ascending, then data tones ascending
      - ``(k + 16 shift) mod N``
      - the verdict and ``hdr_done`` of the bank ``ppdu[0]``
      - ``o_ytone``
@@ -75,14 +84,26 @@ Read order
      - ``o_ytone``
 
 The CFO verdict (``i_icfo``) is kept per context entry with its PPDU number,
-and ``shift`` is its value (-1, 0 or +1). On ``o_train`` the first and last
-tones of a read carry ``first`` and ``last``. On ``o_ytone`` the first pilot
-carries ``first``, every pilot carries ``pilot`` and its index ``pidx``, and
-the last data tone carries ``last``, so the pilots end where ``pilot`` falls.
+and ``shift`` is its value (-1, 0 or +1). On ``o_train`` the read's lower
+tone is in ``tone``, with its bin in ``y[0]`` and the next tone's bin in
+``y[1]``, and the first and last pairs carry ``first`` and ``last``. The top
+tone of the last LTF1 pair, ``k_max + 17``, only completes the pair. On
+``o_ytone`` the first pilot carries ``first``, every pilot carries ``pilot``
+and its index ``pidx``, and the last data tone carries ``last``, so the
+pilots end where ``pilot`` falls.
+
+Because the bin offset is a multiple of 16, a pair keeps the parity of its
+tones. On the positive side the lower bin of a pair is even and both bins
+sit in word ``b / 2`` of the two halves. On the negative side the lower bin
+is odd, and the upper bin comes from the next word of the even half, which
+wraps to word 0 at the top of the FFT. For example, at 512 points the LTF1
+pair ``(-1, 0)`` is bins 511 and 0, word 255 of the odd half and word 0 of
+the even half. A one-tone read enables only the half that holds its bin.
 
 The data tones step over pilots and the DC gap without a bubble, so a read
-issues one tone per cycle. While ``i_pause`` is high no tone is issued. The
-pause acts between tones, and tones already issued still come out.
+issues one pair or one tone per cycle. While ``i_pause`` is high nothing is
+issued. The pause acts between reads, and reads already issued still come
+out.
 
 Ports
 -----
@@ -105,11 +126,12 @@ Ports
    * - ``i_fft``
      - in
      - ``fft_out_t``
-     - bins in bit-reversed order, at most one per cycle
-   * - ``o_bank_busy``
+     - bins ``2k`` and ``2k + 1``, ``k`` in bit-reversed order, at most one
+       pair per cycle
+   * - ``o_bank_release``
      - out
      - 2 bits
-     - bank filling or holding an unreleased symbol
+     - one-cycle pulse per bank when its symbol is read out or dropped
    * - ``i_ctx``
      - in
      - ``ctx_table_t``
@@ -129,7 +151,7 @@ Ports
    * - ``o_train``
      - out
      - ``train_t``
-     - LTF1, LTF2 and MLTF tones to the estimator
+     - LTF1, LTF2 and MLTF pairs to the estimator
    * - ``o_ytone``
      - out
      - ``ytone_t``
@@ -138,32 +160,71 @@ Ports
 Timing
 ------
 
-A tone appears on the output two cycles after it is issued (RAM read, then
-output register). A read starts in the cycle after its bank is full and its
-gate is open, and issues its first tone one cycle later. The reader does not
-yet start the next symbol's pilots while the current data tones finish, so
-two reads never overlap.
+A pair or tone appears on the output two cycles after it is issued (RAM
+read, then output register). A read starts in the cycle after its bank is
+full and its gate is open, and issues its first pair or tone one cycle
+later. The release pulse comes one cycle after the last issue.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Read
+     - 512 points
+     - 1024 points
+     - 2048 points
+   * - LTF1 (cycles)
+     - 258
+     - 498
+     - 978
+   * - LTF2 and MLTF (cycles)
+     - 240
+     - 480
+     - 960
+   * - HDR and DATA (cycles)
+     - 480
+     - 960
+     - 1920
+
+These are the read lengths without pauses. The reader does not yet start
+the next symbol's pilots while the current data tones finish, so two reads
+never overlap.
 
 Assertions
 ----------
 
-``a_no_overwrite`` fires when a bin is written into a full bank, which is
-the never-overwrite rule. Further assertions check that only a full bank is
-read, that no bank is written and read in one cycle, that bins lie inside
-the FFT size, and that no tone is issued during a pause.
+``a_no_overwrite`` fires when a pair is written into a full bank, which is
+the never-overwrite rule. For each bank, ``a_open_with_credit`` keeps a copy
+of the feeder's credit and fires when a symbol opens the bank without it,
+``a_release_pulse`` checks that a pulse leaves the bank free and is the
+symbol's only one, ``a_credit_free`` that a bank with its credit holds no
+symbol, and ``a_read_bank_held`` that a bank under read shows no release.
+Further assertions check that only a full bank is read, that no bank is
+written and read in one cycle, that pair indices lie inside the FFT size,
+that a training pair keeps its parity, that reads step up in the order
+above, and that nothing is issued during a pause.
 
 Verification
 ------------
 
-``make test-symbuf`` runs ``tb_ane_symbuf`` with a behavioral FFT writer that
-writes each symbol in bit-reversed order with random gaps, waiting for the
-bank to be free as the feeder does. Models of the estimator and the weight
-former give the CFO verdict after each LTF1 read and the weight flags after
-the LTF2 and MLTF4 reads, each after a random delay, and ``i_pause`` toggles
-at random. The run covers nine PPDUs at 512, 1024 and 2048 points with
-shifts of -1, 0 and +1, two of them aborted part way. The NumPy script
-writes the expected read order from the specification, and the testbench
-checks every tone's order, flags and data (each bin carries a hash of its
-symbol and bin), that no symbol is read before its gate opens, and that the
-aborted PPDUs only lose tones. The last run read 67875 tones with 407250
-checks and passed, with the never-overwrite assertion active throughout.
+``make test-symbuf`` runs ``tb_ane_symbuf``. A behavioral FFT writer writes
+each symbol as pairs in bit-reversed order with random gaps, and keeps the
+feeder's credits from ``o_bank_release``. Models of the estimator and the
+weight former give the CFO verdict after each LTF1 read and the weight flags
+after the LTF2 and MLTF4 reads, each after a random delay. ``i_pause``
+toggles at random, with an occasional stall of 500 to 3000 cycles, so the
+writer often waits for a release. The run covers thirteen PPDUs at 512, 1024
+and 2048 points, every shift at every size and a return from 2048 to 512
+points, three of them aborted part way. The NumPy script writes the expected
+reads (tone, bins, flags) from the specification, and the testbench checks
+every read's order, flags and data (each bin carries a hash of its symbol
+and bin), that every symbol is released once, in order and from its own
+bank, that no tone of a symbol comes out more than a cycle after its
+release, that no bubble appears inside a read except behind a pause, that
+no symbol is read before its gate opens, and that the aborted PPDUs only
+lose reads. The testbench fails if the writer never had to wait for a
+release. The last run made 68221 reads with 766335 checks and passed, with
+every assertion active.
+
+The proof ``symbuf`` (``make formal-symbuf``, at 512 points) covers the read
+order, the bins and halves of every pair and tone, and the bank rule with a
+free writer that keeps the credit rule.

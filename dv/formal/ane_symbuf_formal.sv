@@ -1,5 +1,5 @@
 // Formal harness of the symbol buffer at 512 points. The FFT writer is free
-// but keeps the feeder's bank rule, and context, CFO verdicts, flags and
+// but keeps the feeder's credit rule, and context, CFO verdicts, flags and
 // pause are free within the rules of the interface page.
 module ane_symbuf_formal
   import ane_pkg::*;
@@ -13,12 +13,14 @@ module ane_symbuf_formal
     input logic       i_pause
 );
 
-  localparam int unsigned SEQ_W = 4;
+  localparam int unsigned SEQ_W = 3;
   localparam int unsigned N_PILOT = 16;
   localparam int signed K_MAX = 241;
   localparam int signed PILOT_TOP = 17 + 30 * (N_PILOT / 2 - 1);
   localparam logic [BIN_IDX_W-1:0] BIN_MASK = 11'd511;
+  localparam logic [PAIR_IDX_W-1:0] PAIR_MASK = 10'd255;
   localparam int unsigned WORD_W = $bits(ant16_t);
+  localparam int unsigned RAM_SEQ_W = 4;
 
   // Read regions, in the order a read walks them
   localparam logic [1:0] R_EXT = 2'd0;
@@ -33,7 +35,7 @@ module ane_symbuf_formal
   typedef logic signed [TONE_W-1:0] tone_t;
 
   carrier_t carrier;
-  logic [1:0] bank_busy;
+  logic [1:0] bank_release;
   train_t train;
   ytone_t ytone;
 
@@ -41,17 +43,17 @@ module ane_symbuf_formal
   assign carrier.ant_mask = '1;
 
   ane_symbuf u_dut (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_carrier  (carrier),
-      .i_fft      (i_fft),
-      .o_bank_busy(bank_busy),
-      .i_ctx      (i_ctx),
-      .i_icfo     (i_icfo),
-      .i_wflag    (i_wflag),
-      .i_pause    (i_pause),
-      .o_train    (train),
-      .o_ytone    (ytone)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_carrier     (carrier),
+      .i_fft         (i_fft),
+      .o_bank_release(bank_release),
+      .i_ctx         (i_ctx),
+      .i_icfo        (i_icfo),
+      .i_wflag       (i_wflag),
+      .i_pause       (i_pause),
+      .o_train       (train),
+      .o_ytone       (ytone)
   );
 
   // Reset in the first cycle only
@@ -108,7 +110,8 @@ module ane_symbuf_formal
 
   function automatic logic is_last(input logic [1:0] region, input tone_t k);
     case (region)
-      R_EXT: return k == tone_t'(K_MAX + 16);
+      R_EXT:   return k == tone_t'(K_MAX + 16);
+      R_OCC:   return k == tone_t'(K_MAX - 1);
       R_PILOT: return 1'b0;
       default: return k == tone_t'(K_MAX);
     endcase
@@ -120,8 +123,8 @@ module ane_symbuf_formal
 
   function automatic tone_t next_tone(input logic [1:0] region, input tone_t k);
     case (region)
-      R_EXT: return k + tone_t'(1);
-      R_OCC: return (k == -tone_t'(2)) ? tone_t'(2) : k + tone_t'(1);
+      R_EXT: return k + tone_t'(2);
+      R_OCC: return (k == -tone_t'(3)) ? tone_t'(2) : k + tone_t'(2);
       R_PILOT: begin
         if (k == tone_t'(PILOT_TOP)) return -tone_t'(K_MAX);
         return (k == -tone_t'(17)) ? tone_t'(17) : k + tone_t'(30);
@@ -139,33 +142,48 @@ module ane_symbuf_formal
     return ctx[ppdu[0]].valid && ctx[ppdu[0]].ppdu == ppdu && !ctx[ppdu[0]].aborted;
   endfunction
 
+  function automatic logic [BIN_IDX_W-1:0] bin_of(input tone_t k, input logic signed [1:0] shift);
+    return BIN_IDX_W'(k + tone_t'(16) * tone_t'(shift)) & BIN_MASK;
+  endfunction
+
+  // Word that the RAM stand-in hands back for a bin of a symbol: the address
+  // in the half, the half, and the symbol number
+  function automatic logic [PAIR_IDX_W+RAM_SEQ_W-1:0] word_of(input logic [BIN_IDX_W-1:0] bin,
+                                                              input logic [SEQ_W-1:0] seq);
+    return {seq, bin[0], bin[BIN_IDX_W-1:1]};
+  endfunction
+
   //--------------------------------------------------------------------------
-  // Writer: symbols go to the banks in turn and each opens only on a bank
-  // that the buffer shows free, as the feeder holds a window's last sample
-  // until then. Its bins may then come at any pace, as a flush delivers
-  // them. Every word carries the symbol number, which the RAM stand-in
-  // hands back on each read.
+  // Writer: symbols go to the banks in turn and each opens only with the
+  // bank's credit, which reset and a release pulse set and an opening takes,
+  // as the feeder starts a window's feed. Its pairs may then come at any
+  // pace, as a flush delivers them. Every word carries the symbol number and
+  // its half, which the RAM stand-in hands back on each read.
   //--------------------------------------------------------------------------
   logic [1:0] bank_r[2];
+  logic [1:0] credit_r;
+  logic [1:0] release_r;
   tag_t bank_tag_r[2];
   logic wr_bank_r;
   logic [SEQ_W-1:0] wr_seq_r;
   logic [PPDU_W-1:0] wr_ppdu_r;
   logic [SEQ_W-1:0] fft_seq;
   logic symbol_opens;
-  logic [WORD_W-1:0] fft_word;
+  logic [WORD_W-1:0] fft_word[2];
 
-  assign fft_word = i_fft.y;
+  assign fft_word[0] = i_fft.y[0];
+  assign fft_word[1] = i_fft.y[1];
   assign symbol_opens = i_fft.valid && bank_r[wr_bank_r] != B_FILL;
   assign fft_seq = symbol_opens ? wr_seq_r + 1'b1 : wr_seq_r;
 
   always_comb begin
     if (i_rst_n && i_fft.valid) begin
-      assume ((i_fft.bin & ~BIN_MASK) == '0);
-      assume (fft_word[SEQ_W-1:0] == fft_seq);
+      assume ((i_fft.pair & ~PAIR_MASK) == '0);
+      assume (fft_word[0][RAM_SEQ_W-1:0] == {fft_seq, 1'b0});
+      assume (fft_word[1][RAM_SEQ_W-1:0] == {fft_seq, 1'b1});
       assume (i_fft.tag.offset == OFFSET_W'(fft_seq));
       if (symbol_opens) begin
-        assume (!bank_busy[wr_bank_r]);
+        assume (credit_r[wr_bank_r]);
         assume (i_fft.tag.ppdu == wr_ppdu_r || i_fft.tag.ppdu == wr_ppdu_r + 1'b1);
       end else begin
         assume (i_fft.tag == bank_tag_r[wr_bank_r]);
@@ -229,11 +247,18 @@ module ane_symbuf_formal
   logic rd_end;
 
   logic issue;
+  logic issue_pair;
   logic [1:0] issue_region;
   tone_t issue_tone;
   logic [PILOT_IDX_W-1:0] issue_pidx;
   logic issue_first;
   logic issue_last;
+  logic [BIN_IDX_W-1:0] issue_bin0;
+  logic [BIN_IDX_W-1:0] issue_bin1;
+  logic [BIN_IDX_W-1:0] issue_even;
+  logic [BIN_IDX_W-1:0] issue_odd;
+  logic [1:0] half_en[2];
+  logic [PAIR_IDX_W-1:0] half_addr[2][2];
   logic [1:0] read_en;
 
   assign rd_tag = bank_tag_r[rd_bank_r];
@@ -243,10 +268,23 @@ module ane_symbuf_formal
   assign rd_shift = (rd_tag.kind == KIND_LTF1) ? 2'sd0 : icfo_shift_r[rd_tag.ppdu[0]];
 
   // The bank RAM ports show every read the buffer issues
-  assign read_en[0] = u_dut.g_bank[0].u_ram.i_en && !u_dut.g_bank[0].u_ram.i_we;
-  assign read_en[1] = u_dut.g_bank[1].u_ram.i_en && !u_dut.g_bank[1].u_ram.i_we;
+  assign half_en[0][0] = u_dut.g_bank[0].g_half[0].u_ram.i_en && !u_dut.g_bank[0].g_half[0].u_ram.i_we;
+  assign half_en[0][1] = u_dut.g_bank[0].g_half[1].u_ram.i_en && !u_dut.g_bank[0].g_half[1].u_ram.i_we;
+  assign half_en[1][0] = u_dut.g_bank[1].g_half[0].u_ram.i_en && !u_dut.g_bank[1].g_half[0].u_ram.i_we;
+  assign half_en[1][1] = u_dut.g_bank[1].g_half[1].u_ram.i_en && !u_dut.g_bank[1].g_half[1].u_ram.i_we;
+  assign half_addr[0][0] = u_dut.g_bank[0].g_half[0].u_ram.i_addr;
+  assign half_addr[0][1] = u_dut.g_bank[0].g_half[1].u_ram.i_addr;
+  assign half_addr[1][0] = u_dut.g_bank[1].g_half[0].u_ram.i_addr;
+  assign half_addr[1][1] = u_dut.g_bank[1].g_half[1].u_ram.i_addr;
+  assign read_en[0] = |half_en[0];
+  assign read_en[1] = |half_en[1];
   assign issue = |read_en;
   assign issue_region = 2'(u_dut.seq_r);
+  assign issue_pair = issue_region == R_EXT || issue_region == R_OCC;
+  assign issue_bin0 = bin_of(issue_tone, rd_shift);
+  assign issue_bin1 = bin_of(issue_tone + tone_t'(1), rd_shift);
+  assign issue_even = issue_bin0[0] ? issue_bin1 : issue_bin0;
+  assign issue_odd = issue_bin0[0] ? issue_bin0 : issue_bin1;
   assign issue_tone = u_dut.tone_r;
   assign issue_pidx = u_dut.pidx_r;
   assign issue_first = !rd_open_r;
@@ -257,12 +295,22 @@ module ane_symbuf_formal
     if (!i_rst_n) begin
       bank_r[0] <= B_FREE;
       bank_r[1] <= B_FREE;
+      credit_r  <= 2'b11;
+      release_r <= 2'b00;
       wr_bank_r <= 1'b0;
-      wr_seq_r <= '0;
+      wr_seq_r  <= '0;
       wr_ppdu_r <= '0;
       rd_bank_r <= 1'b0;
       rd_open_r <= 1'b0;
     end else begin
+      for (int b = 0; b < 2; b++) begin
+        release_r[b] <= rd_end && rd_bank_r == 1'(b);
+        if (release_r[b]) begin
+          credit_r[b] <= 1'b1;
+        end else if (symbol_opens && wr_bank_r == 1'(b)) begin
+          credit_r[b] <= 1'b0;
+        end
+      end
       if (rd_end) begin
         bank_r[rd_bank_r] <= B_FREE;
         rd_bank_r <= !rd_bank_r;
@@ -285,8 +333,8 @@ module ane_symbuf_formal
   always_ff @(posedge i_clk) begin
     if (issue) begin
       rd_region_r <= issue_region;
-      rd_tone_r <= issue_tone;
-      rd_pidx_r <= issue_pidx;
+      rd_tone_r   <= issue_tone;
+      rd_pidx_r   <= issue_pidx;
     end
   end
 
@@ -297,12 +345,16 @@ module ane_symbuf_formal
 
   assign check = i_rst_n && started_r;
 
-  // A bank holding a symbol shows busy until the symbol's read is over, so
-  // the writer never reaches it (the flush case included)
+  // A bank is released by one pulse per symbol, in the cycle after its read
+  // ends or its symbol is found dead, so a writer that keeps the credit rule
+  // never reaches a bank that holds a symbol (the flush case included)
   always_comb begin
     if (check) begin
-      assert (bank_busy[0] == (bank_r[0] != B_FREE));
-      assert (bank_busy[1] == (bank_r[1] != B_FREE));
+      assert (bank_release == release_r);
+      if (i_fft.valid) begin
+        assert (bank_r[wr_bank_r] != B_FULL);
+        assert (bank_r[wr_bank_r] == B_FILL || bank_r[wr_bank_r] == B_FREE);
+      end
     end
   end
 
@@ -325,9 +377,13 @@ module ane_symbuf_formal
       if (rd_tag.kind != KIND_LTF1) begin
         assert (icfo_known_r[rd_tag.ppdu[0]] && icfo_ppdu_r[rd_tag.ppdu[0]] == rd_tag.ppdu);
       end
-      if (read_en[rd_bank_r]) begin
-        assert ((rd_bank_r ? u_dut.g_bank[1].u_ram.i_addr : u_dut.g_bank[0].u_ram.i_addr)
-            == (BIN_IDX_W'(issue_tone + tone_t'(16) * tone_t'(rd_shift)) & BIN_MASK));
+      if (issue_pair) begin
+        assert (half_en[rd_bank_r] == 2'b11);
+        assert (half_addr[rd_bank_r][0] == issue_even[BIN_IDX_W-1:1]);
+        assert (half_addr[rd_bank_r][1] == issue_odd[BIN_IDX_W-1:1]);
+      end else begin
+        assert (half_en[rd_bank_r] == (issue_bin0[0] ? 2'b10 : 2'b01));
+        assert (half_addr[rd_bank_r][issue_bin0[0]] == issue_bin0[BIN_IDX_W-1:1]);
       end
     end
   end
@@ -341,8 +397,10 @@ module ane_symbuf_formal
   tone_t out_tone_r[2];
   tag_t out_tag_r[2];
   logic [SEQ_W-1:0] out_seq_r[2];
-  logic [BIN_IDX_W-1:0] out_bin_r[2];
+  logic [BIN_IDX_W-1:0] out_bin0_r[2];
+  logic [BIN_IDX_W-1:0] out_bin1_r[2];
   logic [WORD_W-1:0] out_word;
+  logic [WORD_W-1:0] out_word1;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -352,16 +410,17 @@ module ane_symbuf_formal
     end
     out_train_r <= {out_train_r[0], issue_region == R_EXT || issue_region == R_OCC};
     out_first_r <= {out_first_r[0], issue_first};
-    out_last_r <= {out_last_r[0], issue_last};
+    out_last_r  <= {out_last_r[0], issue_last};
     out_pilot_r <= {out_pilot_r[0], issue_region == R_PILOT};
-    out_tone_r <= '{issue_tone, out_tone_r[0]};
-    out_tag_r <= '{rd_tag, out_tag_r[0]};
-    out_seq_r <= '{rd_seq, out_seq_r[0]};
-    out_bin_r <= '{BIN_IDX_W'(issue_tone + tone_t'(16) * tone_t'(rd_shift)) & BIN_MASK,
-                  out_bin_r[0]};
+    out_tone_r  <= '{issue_tone, out_tone_r[0]};
+    out_tag_r   <= '{rd_tag, out_tag_r[0]};
+    out_seq_r   <= '{rd_seq, out_seq_r[0]};
+    out_bin0_r  <= '{issue_bin0, out_bin0_r[0]};
+    out_bin1_r  <= '{issue_bin1, out_bin1_r[0]};
   end
 
-  assign out_word = train.valid ? train.y : ytone.y;
+  assign out_word  = train.valid ? train.y[0] : ytone.y;
+  assign out_word1 = train.y[1];
 
   always_comb begin
     if (check) begin
@@ -372,8 +431,10 @@ module ane_symbuf_formal
         assert ((train.valid ? train.first : ytone.first) == out_first_r[1]);
         assert ((train.valid ? train.last : ytone.last) == out_last_r[1]);
         assert ((train.valid ? train.tag : ytone.tag) == out_tag_r[1]);
-        assert (out_word[BIN_IDX_W-1:0] == out_bin_r[1]);
-        assert (out_word[BIN_IDX_W+:SEQ_W] == out_seq_r[1]);
+        assert (out_word[PAIR_IDX_W+RAM_SEQ_W-1:0] == word_of(out_bin0_r[1], out_seq_r[1]));
+      end
+      if (train.valid) begin
+        assert (out_word1[PAIR_IDX_W+RAM_SEQ_W-1:0] == word_of(out_bin1_r[1], out_seq_r[1]));
       end
       if (ytone.valid) begin
         assert (ytone.pilot == out_pilot_r[1]);
@@ -384,6 +445,13 @@ module ane_symbuf_formal
   //--------------------------------------------------------------------------
   // Invariants that make the proof inductive
   //--------------------------------------------------------------------------
+  logic [PAIR_IDX_W+RAM_SEQ_W-1:0] ram_word[2][2];
+
+  assign ram_word[0][0] = u_dut.g_bank[0].g_half[0].u_ram.rdata_r[PAIR_IDX_W+RAM_SEQ_W-1:0];
+  assign ram_word[0][1] = u_dut.g_bank[0].g_half[1].u_ram.rdata_r[PAIR_IDX_W+RAM_SEQ_W-1:0];
+  assign ram_word[1][0] = u_dut.g_bank[1].g_half[0].u_ram.rdata_r[PAIR_IDX_W+RAM_SEQ_W-1:0];
+  assign ram_word[1][1] = u_dut.g_bank[1].g_half[1].u_ram.rdata_r[PAIR_IDX_W+RAM_SEQ_W-1:0];
+
   always_comb begin
     if (check) begin
       assert (u_dut.wr_bank_r == wr_bank_r && u_dut.rd_bank_r == rd_bank_r);
@@ -399,8 +467,20 @@ module ane_symbuf_formal
           assert (u_dut.bank_tag_r[b] == bank_tag_r[b]);
         end
       end
-      assert (u_dut.g_bank[0].u_ram.seq_r == SEQ_W'(bank_tag_r[0].offset) || bank_r[0] == B_FREE);
-      assert (u_dut.g_bank[1].u_ram.seq_r == SEQ_W'(bank_tag_r[1].offset) || bank_r[1] == B_FREE);
+      assert (u_dut.g_bank[0].g_half[0].u_ram.seq_r == {SEQ_W'(bank_tag_r[0].offset), 1'b0}
+          || bank_r[0] == B_FREE);
+      assert (u_dut.g_bank[0].g_half[1].u_ram.seq_r == {SEQ_W'(bank_tag_r[0].offset), 1'b1}
+          || bank_r[0] == B_FREE);
+      assert (u_dut.g_bank[1].g_half[0].u_ram.seq_r == {SEQ_W'(bank_tag_r[1].offset), 1'b0}
+          || bank_r[1] == B_FREE);
+      assert (u_dut.g_bank[1].g_half[1].u_ram.seq_r == {SEQ_W'(bank_tag_r[1].offset), 1'b1}
+          || bank_r[1] == B_FREE);
+      for (int b = 0; b < 2; b++) begin
+        assert (u_dut.o_bank_release[b] == release_r[b]);
+        assert (!credit_r[b] || (bank_r[b] == B_FREE && !release_r[b]));
+        assert (bank_r[b] != B_FREE || credit_r[b] || release_r[b]);
+        assert (!release_r[b] || bank_r[b] == B_FREE);
+      end
       assert (bank_r[wr_bank_r] != B_FILL || SEQ_W'(bank_tag_r[wr_bank_r].offset) == wr_seq_r);
       assert (bank_r[!wr_bank_r] != B_FILL);
       assert (bank_r[0] != 2'd3 && bank_r[1] != 2'd3);
@@ -419,7 +499,7 @@ module ane_symbuf_formal
       if (u_dut.read_state_r == 1) begin
         assert (rd_full);
         assert (u_dut.first_r == !rd_open_r);
-        assert (u_dut.shift_r == rd_shift);
+        assert (u_dut.offset_r == tone_t'(16) * tone_t'(rd_shift));
         assert (rd_tag.kind == KIND_LTF1
             || (icfo_known_r[rd_tag.ppdu[0]] && icfo_ppdu_r[rd_tag.ppdu[0]] == rd_tag.ppdu));
         if (u_dut.first_r) begin
@@ -432,12 +512,21 @@ module ane_symbuf_formal
           assert (issue_tone == next_tone(rd_region_r, rd_tone_r));
           assert (!is_last(rd_region_r, rd_tone_r));
           assert (rd_region_r != R_PILOT || u_dut.pidx_r == rd_pidx_r + 1'b1);
-          assert (rd_region_r == first_region(rd_tag.kind)
-              || (rd_region_r == R_DATA && first_region(rd_tag.kind) == R_PILOT));
+          assert (rd_region_r == first_region(
+              rd_tag.kind
+          ) || (rd_region_r == R_DATA && first_region(
+              rd_tag.kind
+          ) == R_PILOT));
         end
         case (issue_region)
-          R_EXT: assert (issue_tone >= -tone_t'(K_MAX + 16) && issue_tone <= tone_t'(K_MAX + 16));
-          R_OCC: assert (is_occupied(issue_tone));
+          R_EXT: begin
+            assert (issue_tone >= -tone_t'(K_MAX + 16) && issue_tone <= tone_t'(K_MAX + 16));
+            assert (issue_tone[0]);
+          end
+          R_OCC: begin
+            assert (is_occupied(issue_tone) && is_occupied(issue_tone + tone_t'(1)));
+            assert (issue_tone[0] == (issue_tone < 0));
+          end
           R_PILOT: begin
             assert (u_dut.pidx_r < PILOT_IDX_W'(N_PILOT));
             assert (issue_tone == pilot_tone(u_dut.pidx_r));
@@ -462,12 +551,13 @@ module ane_symbuf_formal
         assert (u_dut.issued_last_r == out_last_r[0]);
         assert (u_dut.issued_train_r == out_train_r[0]);
         assert (u_dut.issued_pilot_r == out_pilot_r[0]);
-        if (u_dut.issued_bank_r) begin
-          assert (u_dut.g_bank[1].u_ram.rdata_r[BIN_IDX_W-1:0] == out_bin_r[0]);
-          assert (u_dut.g_bank[1].u_ram.rdata_r[BIN_IDX_W+:SEQ_W] == out_seq_r[0]);
-        end else begin
-          assert (u_dut.g_bank[0].u_ram.rdata_r[BIN_IDX_W-1:0] == out_bin_r[0]);
-          assert (u_dut.g_bank[0].u_ram.rdata_r[BIN_IDX_W+:SEQ_W] == out_seq_r[0]);
+        assert (u_dut.issued_odd_r == out_bin0_r[0][0]);
+        assert (ram_word[u_dut.issued_bank_r][out_bin0_r[0][0]] == word_of(
+            out_bin0_r[0], out_seq_r[0]
+        ));
+        if (u_dut.issued_train_r) begin
+          assert (ram_word[u_dut.issued_bank_r][out_bin1_r[0][0]] ==
+                  word_of(out_bin1_r[0], out_seq_r[0]));
         end
       end
     end

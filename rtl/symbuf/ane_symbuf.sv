@@ -1,9 +1,10 @@
-// Symbol buffer: two banks of one symbol, written by the FFT in bit-reversed
-// order and read in tone order once complete, so it also serves as the FFT's
-// reorder buffer. Training symbols go to the estimator and HDR and DATA
-// symbols, pilots first, to the detector, with the PPDU's integer CFO added
-// to the bin. The reader waits for the CFO verdict and weight flags, pauses
-// between tones on request and releases a bank when its read ends or drops.
+// Symbol buffer: two banks of one symbol, each split into an even-bin and an
+// odd-bin half, so the FFT writes a pair of bins per cycle in bit-reversed
+// order and the reader takes either an ascending pair of tones (training
+// symbols, to the estimator) or one tone (HDR and DATA, pilots first, to the
+// detector). The PPDU's integer CFO is added to the bin, the reader waits for
+// the CFO verdict and the weight flags, pauses between reads on request, and
+// pulses o_bank_release when a bank's read ends or its symbol is dropped.
 module ane_symbuf
   import ane_pkg::*;
 (
@@ -14,7 +15,7 @@ module ane_symbuf
     input  carrier_t         i_carrier,
     /* verilator lint_on UNUSEDSIGNAL */
     input  fft_out_t         i_fft,
-    output logic       [1:0] o_bank_busy,
+    output logic       [1:0] o_bank_release,
     input  ctx_table_t       i_ctx,
     input  icfo_t            i_icfo,
     input  wflag_t           i_wflag,
@@ -24,7 +25,9 @@ module ane_symbuf
 );
 
   localparam int unsigned N_BANKS = 2;
+  localparam int unsigned N_HALVES = 2;
   localparam int unsigned N_CTX = $bits(ctx_table_t) / $bits(ctx_t);
+  localparam int unsigned HALF_DEPTH = FFT_N_MAX / 2;
   localparam int unsigned PILOTS_W = 7;
   localparam int unsigned SHIFT_W = 2;
   localparam int unsigned WORD_W = $bits(ant16_t);
@@ -32,6 +35,7 @@ module ane_symbuf
   localparam int unsigned GUARD_TONES = ICFO_TONES;
   localparam int signed DC_LOW = -2;
   localparam int signed DC_HIGH = 2;
+  localparam int signed PAIR_DC_LOW = -3;
   localparam int signed PILOT_GAP = PILOT_STEP;
   localparam int signed PILOT_DC_GAP = 2 * PILOT_FIRST;
 
@@ -61,6 +65,7 @@ module ane_symbuf
   logic [PILOT_IDX_W-1:0] pilot_last;
   logic [PILOT_IDX_W-1:0] pilot_mid;
   logic [BIN_IDX_W-1:0] bin_mask;
+  logic [PAIR_IDX_W-1:0] pair_mask;
 
   always_comb begin
     logic [PILOTS_W-1:0] pilots;
@@ -70,6 +75,7 @@ module ane_symbuf
     pilot_last = PILOT_IDX_W'(pilots - 1'b1);
     pilot_mid = PILOT_IDX_W'((pilots >> 1) - 1'b1);
     bin_mask = BIN_IDX_W'(fft_size(i_carrier.bw) - 1'b1);
+    pair_mask = PAIR_IDX_W'(bin_mask >> 1);
   end
 
   // Bank states
@@ -109,7 +115,13 @@ module ane_symbuf
       end
     end
 
-    assign o_bank_busy[b] = bank_state_r[b] != BANK_FREE;
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        o_bank_release[b] <= 1'b0;
+      end else begin
+        o_bank_release[b] <= release_bank && rd_bank_r == 1'(b);
+      end
+    end
   end
 
   // Integer CFO verdict per context entry
@@ -159,24 +171,27 @@ module ane_symbuf
     endcase
   end
 
-  // Tone sequencer
+  // Tone sequencer. Training reads step by pairs, so tone_r is the lower tone.
   read_state_e read_state_r;
   seq_e seq_r;
   tone_t tone_r;
   tone_t next_pilot_r;
+  tone_t offset_r;
   logic [PILOT_IDX_W-1:0] pidx_r;
   logic first_r;
-  logic signed [SHIFT_W-1:0] shift_r;
   logic issue;
   logic issue_last;
+  logic issue_pair;
   logic start;
 
   assign start = read_state_r == READ_WAIT && rd_full && !rd_drop && gate_open;
   assign issue = read_state_r == READ_RUN && !rd_drop && !i_pause;
+  assign issue_pair = seq_r == SEQ_EXTENDED || seq_r == SEQ_OCCUPIED;
 
   always_comb begin
     case (seq_r)
       SEQ_EXTENDED: issue_last = tone_r == k_max + tone_t'(GUARD_TONES);
+      SEQ_OCCUPIED: issue_last = tone_r == k_max - tone_t'(1);
       SEQ_PILOTS: issue_last = 1'b0;
       default: issue_last = tone_r == k_max;
     endcase
@@ -192,9 +207,9 @@ module ane_symbuf
       seq_r <= SEQ_EXTENDED;
       tone_r <= '0;
       next_pilot_r <= '0;
+      offset_r <= '0;
       pidx_r <= '0;
       first_r <= 1'b0;
-      shift_r <= '0;
     end else if (release_bank) begin
       read_state_r <= READ_WAIT;
       rd_bank_r <= !rd_bank_r;
@@ -203,7 +218,8 @@ module ane_symbuf
       first_r <= 1'b1;
       pidx_r <= '0;
       next_pilot_r <= pilot_low;
-      shift_r <= rd_tag.kind == KIND_LTF1 ? '0 : icfo_shift_r[rd_entry];
+      offset_r <= rd_tag.kind == KIND_LTF1 ? '0
+          : tone_t'(CFO_STEP) * tone_t'(icfo_shift_r[rd_entry]);
       case (rd_tag.kind)
         KIND_LTF1: begin
           seq_r  <= SEQ_EXTENDED;
@@ -222,10 +238,10 @@ module ane_symbuf
       first_r <= 1'b0;
       case (seq_r)
         SEQ_EXTENDED: begin
-          tone_r <= tone_r + tone_t'(1);
+          tone_r <= tone_r + tone_t'(2);
         end
         SEQ_OCCUPIED: begin
-          tone_r <= tone_r == tone_t'(DC_LOW) ? tone_t'(DC_HIGH) : tone_r + tone_t'(1);
+          tone_r <= tone_r == tone_t'(PAIR_DC_LOW) ? tone_t'(DC_HIGH) : tone_r + tone_t'(2);
         end
         SEQ_PILOTS: begin
           pidx_r <= pidx_r + 1'b1;
@@ -252,41 +268,60 @@ module ane_symbuf
     end
   end
 
-  // Bank RAMs
+  // Half addresses. The offset is a multiple of 16, so a pair keeps its
+  // parity: an odd lower bin takes its upper bin from the next even word,
+  // which wraps to word 0 at the top of the FFT.
   logic [BIN_IDX_W-1:0] rd_bin;
-  logic [WORD_W-1:0] rdata[N_BANKS];
+  logic rd_odd;
+  logic [PAIR_IDX_W-1:0] rd_addr[N_HALVES];
+  logic [N_HALVES-1:0] rd_half;
 
-  assign rd_bin = BIN_IDX_W'(tone_r + tone_t'(CFO_STEP) * tone_t'(shift_r)) & bin_mask;
+  always_comb begin
+    rd_bin = BIN_IDX_W'(tone_r + offset_r) & bin_mask;
+    rd_odd = rd_bin[0];
+    rd_addr[1] = rd_bin[BIN_IDX_W-1:1];
+    rd_addr[0] = (rd_bin[BIN_IDX_W-1:1] + PAIR_IDX_W'(rd_odd)) & pair_mask;
+    rd_half = issue_pair ? 2'b11 : {rd_odd, !rd_odd};
+  end
+
+  // Bank RAMs, even bins in half 0 and odd bins in half 1
+  logic [WORD_W-1:0] rdata[N_BANKS][N_HALVES];
 
   for (genvar b = 0; b < N_BANKS; b++) begin : g_bank
     logic write_here;
-    logic read_here;
     assign write_here = i_fft.valid && wr_bank_r == 1'(b);
-    assign read_here  = issue && rd_bank_r == 1'(b);
 
-    ane_ram_sp #(
-        .DEPTH(FFT_N_MAX),
-        .WIDTH(WORD_W)
-    ) u_ram (
-        .i_clk  (i_clk),
-        .i_en   (write_here || read_here),
-        .i_we   (write_here),
-        .i_addr (write_here ? i_fft.bin : rd_bin),
-        .i_wdata(i_fft.y),
-        .o_rdata(rdata[b])
-    );
+    for (genvar h = 0; h < N_HALVES; h++) begin : g_half
+      logic read_here;
+      assign read_here = issue && rd_bank_r == 1'(b) && rd_half[h];
+
+      ane_ram_sp #(
+          .DEPTH(HALF_DEPTH),
+          .WIDTH(WORD_W)
+      ) u_ram (
+          .i_clk  (i_clk),
+          .i_en   (write_here || read_here),
+          .i_we   (write_here),
+          .i_addr (write_here ? i_fft.pair : rd_addr[h]),
+          .i_wdata(i_fft.y[h]),
+          .o_rdata(rdata[b][h])
+      );
+    end
   end
 
   // Read pipeline: RAM cycle, then output register
   logic issued_valid_r;
   logic issued_train_r;
   logic issued_bank_r;
+  logic issued_odd_r;
   logic issued_first_r;
   logic issued_last_r;
   logic issued_pilot_r;
   logic [PILOT_IDX_W-1:0] issued_pidx_r;
   tone_t issued_tone_r;
   tag_t issued_tag_r;
+  logic [WORD_W-1:0] word_even;
+  logic [WORD_W-1:0] word_odd;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -297,8 +332,9 @@ module ane_symbuf
   end
 
   always_ff @(posedge i_clk) begin
-    issued_train_r <= seq_r == SEQ_EXTENDED || seq_r == SEQ_OCCUPIED;
+    issued_train_r <= issue_pair;
     issued_bank_r  <= rd_bank_r;
+    issued_odd_r   <= rd_odd;
     issued_first_r <= first_r;
     issued_last_r  <= issue_last;
     issued_pilot_r <= seq_r == SEQ_PILOTS;
@@ -306,6 +342,9 @@ module ane_symbuf
     issued_tone_r  <= tone_r;
     issued_tag_r   <= rd_tag;
   end
+
+  assign word_even = rdata[issued_bank_r][0];
+  assign word_odd  = rdata[issued_bank_r][1];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -321,14 +360,15 @@ module ane_symbuf
     o_train.first <= issued_first_r;
     o_train.last <= issued_last_r;
     o_train.tone <= issued_tone_r;
-    o_train.y <= rdata[issued_bank_r];
+    o_train.y[0] <= issued_odd_r ? word_odd : word_even;
+    o_train.y[1] <= issued_odd_r ? word_even : word_odd;
     o_train.tag <= issued_tag_r;
     o_ytone.first <= issued_first_r;
     o_ytone.last <= issued_last_r;
     o_ytone.pilot <= issued_pilot_r;
     o_ytone.pidx <= issued_pidx_r;
     o_ytone.tone <= issued_tone_r;
-    o_ytone.y <= rdata[issued_bank_r];
+    o_ytone.y <= issued_odd_r ? word_odd : word_even;
     o_ytone.tag <= issued_tag_r;
   end
 
@@ -349,30 +389,42 @@ module ane_symbuf
     i_fft.valid && issue |-> wr_bank_r != rd_bank_r)
   else $error("ane_symbuf: write and read on the same bank");
 
-  a_bin_in_range :
+  a_pair_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_fft.valid |-> (i_fft.bin & ~bin_mask) == '0)
-  else $error("ane_symbuf: bin %0d outside the FFT size", i_fft.bin);
+    i_fft.valid |-> (i_fft.pair & ~pair_mask) == '0)
+  else $error("ane_symbuf: pair %0d outside the FFT size", i_fft.pair);
 
   a_pause_holds :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     read_state_r == READ_RUN && i_pause |-> !issue)
   else $error("ane_symbuf: tone issued during a pause");
 
-  // Read order: each tone steps up from the one before, within a region
+  a_pair_parity :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    issue && issue_pair |-> rd_odd == tone_r[0])
+  else $error("ane_symbuf: pair at tone %0d lost its bin parity", tone_r);
+
+  // Read order: each read steps up from the one before, within a region
   tone_t sva_prev_tone_r;
-  seq_e sva_prev_seq_r;
+  seq_e  sva_prev_seq_r;
 
   always_ff @(posedge i_clk) begin
     if (issue) begin
       sva_prev_tone_r <= tone_r;
-      sva_prev_seq_r <= seq_r;
+      sva_prev_seq_r  <= seq_r;
     end
   end
 
+  a_pair_ascends :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    issue && !first_r && issue_pair |-> seq_r == sva_prev_seq_r
+    && (tone_r == sva_prev_tone_r + tone_t'(2) || (seq_r == SEQ_OCCUPIED
+    && sva_prev_tone_r == tone_t'(PAIR_DC_LOW) && tone_r == tone_t'(DC_HIGH))))
+  else $error("ane_symbuf: pair %0d does not follow %0d", tone_r, sva_prev_tone_r);
+
   a_tone_ascends :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    issue && !first_r && seq_r == sva_prev_seq_r |-> tone_r > sva_prev_tone_r
+    issue && !first_r && !issue_pair && seq_r == sva_prev_seq_r |-> tone_r > sva_prev_tone_r
     && tone_r - sva_prev_tone_r <= (seq_r == SEQ_PILOTS ? tone_t'(PILOT_DC_GAP) : tone_t'(4)))
   else $error("ane_symbuf: tone %0d does not follow %0d", tone_r, sva_prev_tone_r);
 
@@ -384,19 +436,53 @@ module ane_symbuf
 
   a_read_ends_at_edge :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    issue && issue_last |-> tone_r == k_max + (seq_r == SEQ_EXTENDED ? tone_t'(GUARD_TONES) : tone_t'(0)))
+    issue && issue_last |-> tone_r == k_max + (seq_r == SEQ_EXTENDED ? tone_t'(GUARD_TONES)
+    : seq_r == SEQ_OCCUPIED ? -tone_t'(1) : tone_t'(0)))
   else $error("ane_symbuf: read ended at tone %0d", tone_r);
 
-  // A symbol is read once: only a full bank is released, and a bank in use shows busy
-  a_release_full :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    release_bank |-> bank_state_r[rd_bank_r] == BANK_FULL)
-  else $error("ane_symbuf: release of a bank that holds no symbol");
+  // Bank rule: a bank is released once per symbol, only when full, and the
+  // feeder's credit (set by reset and by a release, taken by the first write
+  // of a symbol) never lets a symbol into a bank that holds one
+  logic [N_BANKS-1:0] sva_credit_r;
 
-  a_read_bank_busy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    read_state_r == READ_RUN |-> o_bank_busy[rd_bank_r])
-  else $error("ane_symbuf: bank under read shows free");
+  for (genvar b = 0; b < N_BANKS; b++) begin : g_bank_check
+    logic opens;
+    assign opens = i_fft.valid && wr_bank_r == 1'(b) && bank_state_r[b] == BANK_FREE;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        sva_credit_r[b] <= 1'b1;
+      end else if (o_bank_release[b]) begin
+        sva_credit_r[b] <= 1'b1;
+      end else if (opens) begin
+        sva_credit_r[b] <= 1'b0;
+      end
+    end
+
+    a_open_with_credit :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) opens |-> sva_credit_r[b])
+    else $error("ane_symbuf: symbol written into bank %0d before its release", b);
+
+    a_release_full :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      release_bank && rd_bank_r == 1'(b) |-> bank_state_r[b] == BANK_FULL)
+    else $error("ane_symbuf: release of bank %0d, which holds no symbol", b);
+
+    a_release_pulse :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_bank_release[b] |-> bank_state_r[b] == BANK_FREE && !sva_credit_r[b])
+    else $error("ane_symbuf: release pulse of bank %0d is not the symbol's only one", b);
+
+    a_credit_free :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      sva_credit_r[b] |-> bank_state_r[b] == BANK_FREE)
+    else $error("ane_symbuf: bank %0d holds a symbol while the feeder has its credit", b);
+
+    a_read_bank_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      read_state_r == READ_RUN && rd_bank_r == 1'(b) |-> !sva_credit_r[b] && !o_bank_release[b])
+    else $error("ane_symbuf: bank %0d under read shows released", b);
+  end
 `endif
 
 endmodule

@@ -1,16 +1,18 @@
-// Symbol buffer testbench: behavioral FFT writer, CFO and weight-flag models,
-// random pauses and aborts, read order checked against the NumPy list
+// Symbol buffer testbench: two-bin FFT writer under the feeder's credit rule,
+// CFO and weight-flag models, random pauses and aborts, reads checked against
+// the NumPy list
 module tb_ane_symbuf;
   import ane_pkg::*;
 
-  localparam int unsigned WATCHDOG_CYCLES = 2000000;
-  localparam int unsigned MAX_TONES = 200000;
+  localparam int unsigned WATCHDOG_CYCLES = 3000000;
+  localparam int unsigned MAX_READS = 200000;
+  localparam int unsigned MAX_SYMBOLS = 512;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   carrier_t carrier;
   fft_out_t fft;
-  logic [1:0] bank_busy;
+  logic [1:0] bank_release;
   ctx_table_t ctx;
   icfo_t icfo;
   wflag_t wflag;
@@ -21,17 +23,17 @@ module tb_ane_symbuf;
   always #1 clk = ~clk;
 
   ane_symbuf u_dut (
-      .i_clk      (clk),
-      .i_rst_n    (rst_n),
-      .i_carrier  (carrier),
-      .i_fft      (fft),
-      .o_bank_busy(bank_busy),
-      .i_ctx      (ctx),
-      .i_icfo     (icfo),
-      .i_wflag    (wflag),
-      .i_pause    (pause),
-      .o_train    (train),
-      .o_ytone    (ytone)
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_carrier     (carrier),
+      .i_fft         (fft),
+      .o_bank_release(bank_release),
+      .i_ctx         (ctx),
+      .i_icfo        (icfo),
+      .i_wflag       (wflag),
+      .i_pause       (pause),
+      .o_train       (train),
+      .o_ytone       (ytone)
   );
 
   function automatic cs16_t bin_word(int ppdu, int kind, int dsym, int bin, int ant);
@@ -47,10 +49,10 @@ module tb_ane_symbuf;
     return result;
   endfunction
 
-  // Expected read order
-  int exp_ppdu[MAX_TONES], exp_kind[MAX_TONES], exp_dsym[MAX_TONES], exp_tone[MAX_TONES];
-  int exp_bin[MAX_TONES], exp_pilot[MAX_TONES], exp_pidx[MAX_TONES];
-  int exp_first[MAX_TONES], exp_last[MAX_TONES], exp_aborted[MAX_TONES];
+  // Expected reads
+  int exp_ppdu[MAX_READS], exp_kind[MAX_READS], exp_dsym[MAX_READS], exp_tone[MAX_READS];
+  int exp_bin0[MAX_READS], exp_bin1[MAX_READS], exp_pilot[MAX_READS], exp_pidx[MAX_READS];
+  int exp_first[MAX_READS], exp_last[MAX_READS], exp_aborted[MAX_READS];
   int n_expected = 0;
   int ptr = 0;
   int shift_of[256];
@@ -58,8 +60,10 @@ module tb_ane_symbuf;
 
   int checks = 0;
   int errors = 0;
-  int tones_out = 0;
+  int reads_out = 0;
   int skipped = 0;
+  int credit_waits = 0;
+  int long_stalls = 0;
   bit writer_done = 1'b0;
 
   task automatic fail(string msg);
@@ -67,30 +71,52 @@ module tb_ane_symbuf;
     errors++;
   endtask
 
+  // Feeder credits: set by reset and by a release, taken by a symbol's first pair
+  logic [1:0] credit = 2'b11;
+  logic [1:0] take = 2'b00;
+
+  always @(posedge clk) begin
+    for (int b = 0; b < 2; b++) begin
+      if (!rst_n) credit[b] <= 1'b1;
+      else if (bank_release[b]) credit[b] <= 1'b1;
+      else if (take[b]) credit[b] <= 1'b0;
+    end
+  end
+
+  // Symbols by write order: bank, PPDU and symbol key of each, and their release
+  int n_written = 0;
+  int sym_bank[MAX_SYMBOLS], sym_ppdu[MAX_SYMBOLS], sym_kind[MAX_SYMBOLS], sym_dsym[MAX_SYMBOLS];
+  longint sym_release[MAX_SYMBOLS];
+  int n_released = 0;
+  longint cycle = 0;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
   // Writer
   initial begin
     string dir;
     int fd;
     int ppdu, kind, dsym, last, bw, shift, abort_here;
-    int n, bits, gap;
+    int pairs, bits, gap;
     logic wr_bank;
     if (!$value$plusargs("VEC_DIR=%s", dir)) $fatal(1, "VEC_DIR not given");
     fd = $fopen({dir, "/expected.txt"}, "r");
     if (fd == 0) $fatal(1, "vectors missing in %s", dir);
     while ($fscanf(
         fd,
-        "%d %d %d %d %d %d %d %d %d %d",
+        "%d %d %d %d %d %d %d %d %d %d %d",
         exp_ppdu[n_expected],
         exp_kind[n_expected],
         exp_dsym[n_expected],
         exp_tone[n_expected],
-        exp_bin[n_expected],
+        exp_bin0[n_expected],
+        exp_bin1[n_expected],
         exp_pilot[n_expected],
         exp_pidx[n_expected],
         exp_first[n_expected],
         exp_last[n_expected],
         exp_aborted[n_expected]
-    ) == 10)
+    ) == 11)
     n_expected++;
     $fclose(fd);
     fd = $fopen({dir, "/symbols.txt"}, "r");
@@ -111,7 +137,8 @@ module tb_ane_symbuf;
       shift_of[ppdu] = shift;
       if (bw_e'(bw) != carrier.bw) begin
         fft.valid <= 1'b0;
-        while (bank_busy != 2'b00) @(posedge clk);
+        take <= 2'b00;
+        while (credit != 2'b11) @(posedge clk);
         repeat (10) @(posedge clk);
         carrier.bw <= bw_e'(bw);
         @(posedge clk);
@@ -121,36 +148,74 @@ module tb_ane_symbuf;
         ctx[ppdu%2].ppdu <= PPDU_W'(ppdu);
         ctx[ppdu%2].aborted <= 1'b0;
       end
-      while (bank_busy[wr_bank]) begin
+      while (!credit[wr_bank]) begin
         fft.valid <= 1'b0;
+        take <= 2'b00;
+        credit_waits++;
         @(posedge clk);
       end
-      n = int'(fft_size(bw_e'(bw)));
-      bits = int'(fft_log2(bw_e'(bw)));
-      for (int i = 0; i < n; i++) begin
+      sym_bank[n_written] = int'(wr_bank);
+      sym_ppdu[n_written] = ppdu;
+      sym_kind[n_written] = kind;
+      sym_dsym[n_written] = dsym;
+      sym_release[n_written] = -1;
+      n_written++;
+      pairs = int'(fft_size(bw_e'(bw))) / 2;
+      bits  = int'(fft_log2(bw_e'(bw))) - 1;
+      for (int i = 0; i < pairs; i++) begin
         fft_out_t word;
+        int k;
         gap = ($urandom_range(0, 9) == 0) ? $urandom_range(1, 3) : 0;
         repeat (gap) begin
           fft.valid <= 1'b0;
+          take <= 2'b00;
           @(posedge clk);
         end
+        k = bit_reverse(i, bits);
         word = '0;
         word.valid = 1'b1;
-        word.bin = BIN_IDX_W'(bit_reverse(i, bits));
-        word.last = i == n - 1;
+        word.pair = PAIR_IDX_W'(k);
+        word.last = i == pairs - 1;
         word.tag.ppdu = PPDU_W'(ppdu);
         word.tag.kind = kind_e'(kind);
         word.tag.dsym = DSYM_W'(dsym);
         word.tag.last = last[0];
-        for (int a = 0; a < N_ANT; a++) word.y[a] = bin_word(ppdu, kind, dsym, int'(word.bin), a);
-        fft <= word;
-        if (abort_here != 0 && i == n / 2) ctx[ppdu%2].aborted <= 1'b1;
+        for (int a = 0; a < N_ANT; a++) begin
+          word.y[0][a] = bin_word(ppdu, kind, dsym, 2 * k, a);
+          word.y[1][a] = bin_word(ppdu, kind, dsym, 2 * k + 1, a);
+        end
+        fft  <= word;
+        take <= (i == 0) ? (wr_bank ? 2'b10 : 2'b01) : 2'b00;
+        if (abort_here != 0 && i == pairs / 2) ctx[ppdu%2].aborted <= 1'b1;
         @(posedge clk);
       end
       wr_bank = !wr_bank;
     end
     fft.valid <= 1'b0;
+    take <= 2'b00;
     writer_done = 1'b1;
+  end
+
+  // Releases come in write order, one per symbol, from the symbol's own bank
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (bank_release == 2'b11) fail("both banks released in one cycle");
+      if (bank_release != 2'b00) begin
+        checks++;
+        if (n_released >= n_written) begin
+          fail("release of a bank that holds no symbol");
+        end else if (!bank_release[sym_bank[n_released]]) begin
+          fail($sformatf(
+               "symbol %0d of bank %0d: release pulse on the other bank",
+               n_released,
+               sym_bank[n_released]
+               ));
+        end else begin
+          sym_release[n_released] = cycle;
+          n_released++;
+        end
+      end
+    end
   end
 
   // Estimator and weight-former models: CFO verdict after LTF1, flags after LTF2 and MLTF4
@@ -193,19 +258,54 @@ module tb_ane_symbuf;
     end
   end
 
-  // Framer back-pressure model
+  // Framer back-pressure model: short toggles, and now and then a long stall
+  // that lets the writer run into the credit rule
+  int stall = 0;
+
   always @(posedge clk) begin
-    if (!rst_n) pause <= 1'b0;
-    else if ($urandom_range(0, 99) < 8) pause <= !pause;
+    if (!rst_n) begin
+      pause <= 1'b0;
+    end else if (stall > 0) begin
+      stall--;
+      pause <= stall != 0;
+    end else if ($urandom_range(0, 4999) == 0) begin
+      stall = $urandom_range(500, 3000);
+      long_stalls++;
+      pause <= 1'b1;
+    end else if ($urandom_range(0, 99) < 8) begin
+      pause <= !pause;
+    end
+  end
+
+  // A read is issued in the cycle after the pause is sampled low and comes
+  // out two cycles later, so a gap inside a symbol must line up with a pause
+  // (a dropped symbol may stop anywhere)
+  logic [2:0] pause_d = '0;
+  bit in_symbol = 1'b0;
+  int symbol_ppdu = 0;
+
+  always @(posedge clk) begin
+    pause_d <= {pause_d[1:0], pause};
+    if (in_symbol && ctx[symbol_ppdu%2].aborted) in_symbol = 1'b0;
+    if (rst_n && in_symbol && !train.valid && !ytone.valid) begin
+      checks++;
+      if (!pause_d[1]) fail("bubble inside a symbol read without a pause");
+    end
+    if (train.valid || ytone.valid) begin
+      in_symbol   = !(train.valid ? train.last : ytone.last);
+      symbol_ppdu = int'(train.valid ? train.tag.ppdu : ytone.tag.ppdu);
+    end
   end
 
   // Checker
+  int sym_ptr = 0;
+
   always @(posedge clk) begin
     if (rst_n && (train.valid || ytone.valid)) begin
       tag_t tag;
-      int tone, first, last, pilot, pidx, bin;
+      int tone, first, last, pilot, pidx;
       bit matched;
-      tones_out++;
+      reads_out++;
       checks++;
       if (train.valid && ytone.valid) fail("both outputs valid in one cycle");
       tag   = train.valid ? train.tag : ytone.tag;
@@ -244,7 +344,6 @@ module tb_ane_symbuf;
              ));
         $finish;
       end
-      bin = exp_bin[ptr];
       if (first != exp_first[ptr] || last != exp_last[ptr] || pilot != exp_pilot[ptr]
           || pidx != exp_pidx[ptr])
         fail($sformatf(
@@ -257,20 +356,50 @@ module tb_ane_symbuf;
              pilot,
              pidx
              ));
+      if (train.valid == (exp_bin1[ptr] < 0))
+        fail($sformatf(
+             "tone %0d of ppdu %0d kind %0d read as the wrong width", tone, tag.ppdu, tag.kind));
       for (int a = 0; a < N_ANT; a++) begin
         cs16_t got;
-        got = train.valid ? train.y[a] : ytone.y[a];
+        got = train.valid ? train.y[0][a] : ytone.y[a];
         checks++;
-        if (got != bin_word(int'(tag.ppdu), int'(tag.kind), int'(tag.dsym), bin, a))
+        if (got !== bin_word(int'(tag.ppdu), int'(tag.kind), int'(tag.dsym), exp_bin0[ptr], a))
           fail($sformatf(
                "data of tone %0d antenna %0d ppdu %0d kind %0d: not bin %0d",
                tone,
                a,
                tag.ppdu,
                tag.kind,
-               bin
+               exp_bin0[ptr]
                ));
+        if (train.valid) begin
+          checks++;
+          if (train.y[1][a] !== bin_word(
+                  int'(tag.ppdu), int'(tag.kind), int'(tag.dsym), exp_bin1[ptr], a
+              ))
+            fail($sformatf(
+                 "data of tone %0d antenna %0d ppdu %0d kind %0d: not bin %0d",
+                 tone + 1,
+                 a,
+                 tag.ppdu,
+                 tag.kind,
+                 exp_bin1[ptr]
+                 ));
+        end
       end
+      // The symbol's bank is still held: its release is at most one cycle old
+      while (sym_ptr < n_written && !(sym_ppdu[sym_ptr] == int'(tag.ppdu)
+             && sym_kind[sym_ptr] == int'(tag.kind) && sym_dsym[sym_ptr] == int'(tag.dsym)))
+      sym_ptr++;
+      checks++;
+      if (sym_ptr >= n_written) fail("read of a symbol that was never written");
+      else if (sym_release[sym_ptr] >= 0 && cycle > sym_release[sym_ptr] + 1)
+        fail($sformatf(
+             "tone %0d of ppdu %0d kind %0d read after its bank was released",
+             tone,
+             tag.ppdu,
+             tag.kind
+             ));
       checks++;
       if (tag.kind != KIND_LTF1 && !icfo_sent[tag.ppdu])
         fail($sformatf("ppdu %0d kind %0d read before its CFO verdict", tag.ppdu, tag.kind));
@@ -286,20 +415,23 @@ module tb_ane_symbuf;
   // statements after it, so the flag is set first to skip the watchdog.
   initial begin
     static bit ended = 1'b0;
-    for (int cycle = 0; cycle < WATCHDOG_CYCLES; cycle++) begin
+    for (int c = 0; c < WATCHDOG_CYCLES; c++) begin
       @(posedge clk);
-      if (writer_done && bank_busy == 2'b00) begin
+      if (writer_done && credit == 2'b11) begin
         repeat (20) @(posedge clk);
         while (ptr < n_expected && exp_aborted[ptr] != 0) begin
           ptr++;
           skipped++;
         end
-        if (ptr != n_expected) fail($sformatf("%0d expected tones never read", n_expected - ptr));
+        if (ptr != n_expected) fail($sformatf("%0d expected reads never came", n_expected - ptr));
+        if (n_released != n_written)
+          fail($sformatf("%0d symbols written, %0d released", n_written, n_released));
         if (checks == 0) fail("no checks ran");
+        if (credit_waits == 0 || long_stalls == 0) fail("the writer never waited for a release");
         if (errors == 0) begin
           $display(
-              "PASS tb_ane_symbuf: %0d tones read, %0d checks, %0d tones of aborted PPDUs skipped",
-              tones_out, checks, skipped);
+              "PASS tb_ane_symbuf: %0d reads, %0d symbols released, %0d checks, %0d reads of aborted PPDUs skipped, %0d cycles waiting for a release, %0d long stalls",
+              reads_out, n_released, checks, skipped, credit_waits, long_stalls);
         end else begin
           $error("FAIL tb_ane_symbuf: %0d errors in %0d checks", errors, checks);
         end
@@ -309,7 +441,7 @@ module tb_ane_symbuf;
       end
     end
     if (!ended) begin
-      $error("watchdog: no end after %0d cycles (%0d of %0d tones read)", WATCHDOG_CYCLES, ptr,
+      $error("watchdog: no end after %0d cycles (%0d of %0d reads)", WATCHDOG_CYCLES, ptr,
              n_expected);
       $finish;
     end
