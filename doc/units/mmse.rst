@@ -2,14 +2,17 @@ MMSE weights
 ============
 
 The weight pipeline turns the estimator's channel records into equalizer
-weights and SINR per tone, one tone per cycle with a fixed latency and no
-stall input. It has four parts: the Gram unit (``ane_gram``) forms
+weights and SINR per tone, one tone per cycle and lane with a fixed latency
+and no stall input. It has four parts: the Gram unit (``ane_gram``) forms
 ``P = H^H H + sigma^2 I``, the Hermitian inverter (``ane_herm_inv``) inverts
 it by 2x2 blocks, the weight former (``ane_wform``) builds the unbiased
 weights on the Q8 grid, and the weight store (``ane_wstore``) keeps them in
-two banks for the detector. Each tone carries its own block exponent from
-the Gram unit to the store, so a channel at any level from a few LSB to full
-scale is handled alike.
+two banks for the detector. The Gram unit, the inverter and the weight
+former make up one lane, and there are two identical lanes, lane 0 for the
+even tones and lane 1 for the odd tones of each pair that the estimator puts
+out. The store and the SINR report (``ane_wform_rpt``) take both lanes. Each
+tone carries its own block exponent from the Gram unit to the store, so a
+channel at any level from a few LSB to full scale is handled alike.
 
 The structure follows the fully pipelined MMSE detector of *Design of Over
 Giga-bit Wireless LSI Systems* (slides "MMSE Detection", "Circuit Structure
@@ -58,10 +61,21 @@ it gives ``256 h^H / |h|^2`` and ``|h|^2``. The header pass's noise variance
 arrives only on its last record, so we send ``1 / sigma^2`` with that record
 and the store multiplies the SINR by it at every read of the bank.
 
-**Store.** Each bank is a one-port RAM of 1920 words of ``wrec_t``. Tone
-``k`` is at address ``k + 961`` for negative tones and ``k + 958`` for
-positive ones. A write has priority over a read of the same bank, which
-never happens in normal operation (see below).
+**Store.** Each bank has an even-tone half and an odd-tone half, each a
+one-port RAM of 960 words of ``wrec_t``, so both lanes write in the same
+cycle and the detector reads the half given by its tone's parity. Counting
+the tones from ``-961`` up, with the DC gap left out (``c = k + 961`` for
+negative tones and ``c = k + 958`` for positive ones), tone ``k`` is at word
+``c / 2`` (rounded down) of its half. The pair ``(-961, -960)`` is at word 0
+and the pair ``(2, 3)`` at word 480. A write has priority over a read of the
+same half, which never happens in normal operation (see below).
+
+**Report.** ``ane_wform_rpt`` puts the SINR of every MIMO-pass tone of both
+lanes on a fixed grid with 8 fraction bits, adds the two lanes, and sums the
+pairs with a tone count. At the last pair it multiplies the sums by the
+reciprocal of the count, which gives exactly the mean that one lane over
+all tones would give. The streams above ``n_ss`` of the PPDU's context entry
+read as zero.
 
 Records
 -------
@@ -83,9 +97,12 @@ The records between the four modules are in ``ane_mmse_pkg``.
        order 01, 02, 03, 12, 13, 23. Gram to inverter it is ``P`` in units of
        LSB^2 of ``H``, inverter to weight former ``P^-1``
    * - ``wwr_t``
-     - valid, pass, first, last, bank, tone, w (``wrec_t``), sinr_scale
+     - valid, pass, first, last, bank, ppdu, tone, w (``wrec_t``), sinr_scale
      - weight write, sinr_scale is ``1 / sigma^2`` on the header pass's last
        record and one otherwise
+   * - ``wwr_lanes_t``
+     - ``wwr_t`` per lane
+     - both lanes' writes of one pair, in the same cycle
 
 Ports
 -----
@@ -106,13 +123,17 @@ Ports
      - ``herm_t``, ``herm_t``
      -
    * - ``ane_wform``
-     - ``i_hrec``, ``i_pinv``, ``i_ctx``, ``o_wwr``, ``o_sinr_rpt``
-     - ``hrec_t``, ``herm_t``, ``ctx_table_t``, ``wwr_t``, ``sinr_rpt_t``
+     - ``i_hrec``, ``i_pinv``, ``i_ctx``, ``o_wwr``
+     - ``hrec_t``, ``herm_t``, ``ctx_table_t``, ``wwr_t``
      - ``i_hrec`` is the same record that feeds the Gram unit
    * - ``ane_wstore``
      - ``i_ctx``, ``i_wwr``, ``i_wrd``, ``o_wrec``, ``o_wflag``
-     - ``ctx_table_t``, ``wwr_t``, ``wrd_t``, ``wrec_t``, ``wflag_t``
+     - ``ctx_table_t``, ``wwr_lanes_t``, ``wrd_t``, ``wrec_t``, ``wflag_t``
      - ``i_ctx`` only clears the flags, ``wwr.ppdu`` only feeds an assertion
+   * - ``ane_wform_rpt``
+     - ``i_wwr``, ``i_ctx``, ``o_sinr_rpt``
+     - ``wwr_lanes_t``, ``ctx_table_t``, ``sinr_rpt_t``
+     - one instance at the top, ``i_ctx`` gives ``n_ss``
 
 Conventions at the outputs
 --------------------------
@@ -128,13 +149,15 @@ Conventions at the outputs
   written as zero.
 * SINR is linear, in the specification's mini-float. Values past the format
   saturate to the largest value, and values below it read as zero.
-* ``o_sinr_rpt`` pulses once per MIMO pass, about ten cycles after the last tone is
-  written, with the plain mean of the per-tone SINR over the pass for each
-  active stream.
+* ``o_sinr_rpt`` pulses once per MIMO pass, 13 cycles after the last pair is
+  written, with the plain mean of the per-tone SINR over all tones of the
+  pass for each active stream.
 * Flags: a first record of a pass on bank ``b`` clears ``mimo_done[b]``, and
-  a header pass also clears ``hdr_done[b]``. The last record sets the pass's
-  flag. A flag is set in the same cycle that the last tone is written, so a
-  read started on the next cycle sees every tone of the pass. Both flags of
+  a header pass also clears ``hdr_done[b]``. A last record sets the pass's
+  flag once both lanes have written their last record since the bank's
+  latest first record. The lanes run in step, so both last records come in
+  one cycle. A flag is set in the same cycle that the last pair is written,
+  so a read started on the next cycle sees every tone of the pass. Both flags of
   bank ``b`` are also cleared in the cycle after context entry ``b`` is given
   to a new PPDU (valid rises or its PPDU number changes). The flags therefore
   never belong to the PPDU two back, whatever the timing of the new PPDU's
@@ -171,10 +194,13 @@ more than four operands.
 Assertions
 ----------
 
-The store asserts that a bank is never read while a pass is writing it,
-which is the form of "never written for one PPDU while read for another"
-that its ports can see, and that writes and reads stay within the occupied
-tones. The weight former asserts that the delayed ``H`` carries the tone of
+The store asserts that a bank is never read while a pass of either lane is
+writing it, which is the form of "never written for one PPDU while read for
+another" that its ports can see, that writes and reads stay within the
+occupied tones, that lane 0 writes only even tones and lane 1 only odd ones,
+that the two lanes run in step, and that a flag rises only once both lanes
+have ended their pass. The proof ``wstore`` (``make formal-wstore``) shows
+the ping-pong rule and the flag rule for both lanes driven independently. The weight former asserts that the delayed ``H`` carries the tone of
 the ``P^-1`` that meets it, and the inverter and weight former check the
 latency of every reciprocal.
 

@@ -15,8 +15,7 @@ module ane_wform
     /* verilator lint_on UNUSEDSIGNAL */
     input  herm_t      i_pinv,
     input  ctx_table_t i_ctx,
-    output wwr_t       o_wwr,
-    output sinr_rpt_t  o_sinr_rpt
+    output wwr_t       o_wwr
 );
 
   localparam int unsigned H_DELAY = GRAM_LAT + INV_LAT;
@@ -581,18 +580,6 @@ module ane_wform
       o_wwr <= wwr_nxt;
     end
   end
-
-  // ---------------------------------------------------------------------
-  // Mean SINR per stream over a MIMO pass
-
-  ane_wform_rpt u_rpt (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_wwr     (wwr_nxt),
-      .i_ppdu    (side_s[W_LAST].ppdu),
-      .i_n_ss_m1 (side_s[W_LAST].n_ss_m1),
-      .o_sinr_rpt(o_sinr_rpt)
-  );
 
   // Assertions
 `ifndef SYNTHESIS

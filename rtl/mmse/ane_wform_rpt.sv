@@ -1,19 +1,20 @@
 // Mean SINR per stream over the tones of a MIMO pass, for the PPDU report.
-// The SINR of every written tone is summed on a fixed grid, and at the last
-// tone the sums are multiplied by the reciprocal of the tone count.
+// The SINR of every tone written by either lane is put on a fixed grid, the
+// two lanes' values are added, and the pair sums are accumulated with the
+// tone count. At the pass's last pair the sums are multiplied by the
+// reciprocal of the count.
 module ane_wform_rpt
   import ane_pkg::*;
   import ane_mmse_pkg::*;
 (
-    input  logic                   i_clk,
-    input  logic                   i_rst_n,
+    input  logic       i_clk,
+    input  logic       i_rst_n,
     /* verilator lint_off UNUSEDSIGNAL */
-    // Only the SINR and the framing are used
-    input  wwr_t                   i_wwr,
+    // Only the SINR, the framing and the PPDU's stream count are used
+    input  wwr_lanes_t i_wwr,
+    input  ctx_table_t i_ctx,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic      [PPDU_W-1:0] i_ppdu,
-    input  logic      [       1:0] i_n_ss_m1,
-    output sinr_rpt_t              o_sinr_rpt
+    output sinr_rpt_t  o_sinr_rpt
 );
 
   localparam int unsigned RPT_FRAC = 8;
@@ -26,41 +27,76 @@ module ane_wform_rpt
 
   typedef logic [ACC_W-1:0] acc_t;
 
-  // SINR on the fixed grid, in units of 2^-RPT_FRAC
-  acc_t [N_SS_MAX-1:0] fix_r;
-  logic tone_valid_r;
+  // SINR on the fixed grid, in units of 2^-RPT_FRAC, per lane
+  acc_t [N_LANES-1:0][N_SS_MAX-1:0] fix_r;
+  logic [N_LANES-1:0] tone_valid_r;
   logic tone_first_r;
   logic tone_last_r;
   logic [PPDU_W-1:0] ppdu_r;
   logic [1:0] n_ss_m1_r;
+  logic [1:0] n_ss_m1;
+
+  assign n_ss_m1 = i_ctx[i_wwr[0].ppdu[0]].hdr.n_ss_m1;
 
   always_ff @(posedge i_clk) begin
-    for (int i = 0; i < N_SS_MAX; i++) begin
-      int shift;
-      shift = int'(i_wwr.w.sinr[i].exp) - (MAN_W - 1) + RPT_FRAC;
-      if (2'(i) > i_n_ss_m1) begin
-        fix_r[i] <= '0;
-      end else if (shift >= 0) begin
-        fix_r[i] <= acc_t'(i_wwr.w.sinr[i].man) << shift;
-      end else if (shift > -int'(MAN_W)) begin
-        fix_r[i] <= acc_t'(i_wwr.w.sinr[i].man) >> (-shift);
-      end else begin
-        fix_r[i] <= '0;
+    for (int l = 0; l < N_LANES; l++) begin
+      for (int i = 0; i < N_SS_MAX; i++) begin
+        int shift;
+        shift = int'(i_wwr[l].w.sinr[i].exp) - (MAN_W - 1) + RPT_FRAC;
+        if (2'(i) > n_ss_m1) begin
+          fix_r[l][i] <= '0;
+        end else if (shift >= 0) begin
+          fix_r[l][i] <= acc_t'(i_wwr[l].w.sinr[i].man) << shift;
+        end else if (shift > -int'(MAN_W)) begin
+          fix_r[l][i] <= acc_t'(i_wwr[l].w.sinr[i].man) >> (-shift);
+        end else begin
+          fix_r[l][i] <= '0;
+        end
       end
     end
-    ppdu_r <= i_ppdu;
-    n_ss_m1_r <= i_n_ss_m1;
+    ppdu_r <= i_wwr[0].ppdu;
+    n_ss_m1_r <= n_ss_m1;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      tone_valid_r <= 1'b0;
+      tone_valid_r <= '0;
       tone_first_r <= 1'b0;
       tone_last_r  <= 1'b0;
     end else begin
-      tone_valid_r <= i_wwr.valid && i_wwr.pass == PASS_MIMO;
-      tone_first_r <= i_wwr.first;
-      tone_last_r  <= i_wwr.last;
+      for (int l = 0; l < N_LANES; l++) begin
+        tone_valid_r[l] <= i_wwr[l].valid && i_wwr[l].pass == PASS_MIMO;
+      end
+      tone_first_r <= i_wwr[0].first;
+      tone_last_r  <= i_wwr[0].last;
+    end
+  end
+
+  // Pair sums
+  acc_t [N_SS_MAX-1:0] pair_r;
+  logic [1:0] pair_count_r;
+  logic pair_valid_r;
+  logic pair_first_r;
+  logic pair_last_r;
+  logic [PPDU_W-1:0] pair_ppdu_r;
+  logic [1:0] pair_n_ss_m1_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int i = 0; i < N_SS_MAX; i++) begin
+      pair_r[i] <= (tone_valid_r[0] ? fix_r[0][i] : '0) + (tone_valid_r[1] ? fix_r[1][i] : '0);
+    end
+    pair_count_r <= 2'(tone_valid_r[0]) + 2'(tone_valid_r[1]);
+    pair_first_r <= tone_first_r;
+    pair_last_r <= tone_last_r;
+    pair_ppdu_r <= ppdu_r;
+    pair_n_ss_m1_r <= n_ss_m1_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pair_valid_r <= 1'b0;
+    end else begin
+      pair_valid_r <= tone_valid_r != '0;
     end
   end
 
@@ -76,11 +112,11 @@ module ane_wform_rpt
   always_comb begin
     acc_nxt   = acc_r;
     count_nxt = count_r;
-    if (tone_valid_r) begin
+    if (pair_valid_r) begin
       for (int i = 0; i < N_SS_MAX; i++) begin
-        acc_nxt[i] = (tone_first_r ? '0 : acc_r[i]) + fix_r[i];
+        acc_nxt[i] = (pair_first_r ? '0 : acc_r[i]) + pair_r[i];
       end
-      count_nxt = (tone_first_r ? '0 : count_r) + 1'b1;
+      count_nxt = (pair_first_r ? '0 : count_r) + COUNT_W'(pair_count_r);
     end
   end
 
@@ -94,10 +130,10 @@ module ane_wform_rpt
     end else begin
       acc_r   <= acc_nxt;
       count_r <= count_nxt;
-      done_r  <= tone_valid_r && tone_last_r;
-      if (tone_valid_r && tone_last_r) begin
-        done_ppdu_r <= ppdu_r;
-        done_n_ss_m1_r <= n_ss_m1_r;
+      done_r  <= pair_valid_r && pair_last_r;
+      if (pair_valid_r && pair_last_r) begin
+        done_ppdu_r <= pair_ppdu_r;
+        done_n_ss_m1_r <= pair_n_ss_m1_r;
       end
     end
   end
@@ -221,9 +257,16 @@ module ane_wform_rpt
 
   // Assertions
 `ifndef SYNTHESIS
+  a_lanes_in_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_wwr[0].valid || i_wwr[1].valid |-> i_wwr[0].valid && i_wwr[1].valid
+      && i_wwr[0].ppdu == i_wwr[1].ppdu && i_wwr[0].pass == i_wwr[1].pass
+      && i_wwr[0].first == i_wwr[1].first && i_wwr[0].last == i_wwr[1].last)
+  else $error("ane_wform_rpt: lanes out of step");
+
   a_count_no_wrap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      tone_valid_r && !tone_first_r |-> count_r != '1)
+      pair_valid_r && !pair_first_r |-> count_r <= '1 - COUNT_W'(pair_count_r))
   else $error("ane_wform_rpt: tone count wrapped");
 
   a_recip_in_step :

@@ -1,8 +1,10 @@
-// Weight store: two banks of 1920 tones, bank = ppdu[0], written by the weight
-// former and read by the detector WSTORE_RD_LAT cycles after the request.
-// Each bank keeps an SINR scale that multiplies the SINR at read, which is
-// 1 / sigma^2 after a header pass and one after a MIMO pass. Both pass flags
-// of a bank are cleared when its context entry is given to a new PPDU, so a
+// Weight store: two banks by ppdu[0], each with an even-tone and an odd-tone
+// half of 960 tones, so the two MMSE lanes (lane 0 even, lane 1 odd) write
+// in the same cycle and the detector reads one tone WSTORE_RD_LAT cycles
+// after its request. Each bank keeps an SINR scale that multiplies the SINR
+// at read, 1 / sigma^2 after a header pass and one after a MIMO pass. A pass
+// flag rises once both lanes have written their last tone, and both flags of
+// a bank are cleared when its context entry is given to a new PPDU, so a
 // flag left by the PPDU two back never opens a read gate.
 module ane_wstore
   import ane_pkg::*;
@@ -14,13 +16,14 @@ module ane_wstore
     /* verilator lint_off UNUSEDSIGNAL */
     input ctx_table_t i_ctx,
     /* verilator lint_on UNUSEDSIGNAL */
-    input wwr_t i_wwr,
+    input wwr_lanes_t i_wwr,
     input wrd_t i_wrd,
     output wrec_t o_wrec,
     output wflag_t o_wflag
 );
 
-  localparam int unsigned DEPTH = 1920;
+  localparam int unsigned N_BANKS = 2;
+  localparam int unsigned DEPTH = 960;
   localparam int unsigned ADDR_W = $clog2(DEPTH);
   localparam int unsigned WREC_W = $bits(wrec_t);
   localparam logic signed [TONE_W-1:0] TONE_EDGE = 961;
@@ -29,62 +32,55 @@ module ane_wstore
   localparam logic signed [5:0] EXP_MAX = 6'sd31;
   localparam logic signed [5:0] EXP_MIN = -6'sd32;
 
-  // Tones -961..-2 go to 0..959 and 2..961 to 960..1919
+  // Tones -961..-2 count 0..959 and 2..961 count 960..1919, and a tone
+  // goes to half tone[0] at half its count
   function automatic logic [ADDR_W-1:0] tone_addr(input logic signed [TONE_W-1:0] tone);
-    if (tone < 0) begin
-      return ADDR_W'(tone + TONE_EDGE);
-    end else begin
-      return ADDR_W'(tone + TONE_POS_BASE);
-    end
+    logic signed [TONE_W-1:0] count;
+    count = (tone < 0) ? tone + TONE_EDGE : tone + TONE_POS_BASE;
+    return ADDR_W'(count >>> 1);
   endfunction
 
-  // Banks
-  logic [1:0] bank_en;
-  logic [1:0] bank_we;
-  logic [ADDR_W-1:0] bank_addr[2];
-  logic [WREC_W-1:0] bank_rdata[2];
-  logic [1:0] read_hit;
+  // Banks, half h written by lane h
+  logic [WREC_W-1:0] bank_rdata[N_BANKS][N_LANES];
 
-  always_comb begin
-    for (int b = 0; b < 2; b++) begin
+  for (genvar b = 0; b < N_BANKS; b++) begin : g_bank
+    for (genvar h = 0; h < N_LANES; h++) begin : g_half
       logic write_here;
-      write_here   = i_wwr.valid && i_wwr.bank == 1'(b);
-      read_hit[b]  = i_wrd.valid && i_wrd.bank == 1'(b);
-      bank_we[b]   = write_here;
-      bank_en[b]   = write_here || read_hit[b];
-      bank_addr[b] = write_here ? tone_addr(i_wwr.tone) : tone_addr(i_wrd.tone);
+      logic read_here;
+      assign write_here = i_wwr[h].valid && i_wwr[h].bank == 1'(b);
+      assign read_here  = i_wrd.valid && i_wrd.bank == 1'(b) && i_wrd.tone[0] == 1'(h);
+
+      ane_ram_sp #(
+          .DEPTH(DEPTH),
+          .WIDTH(WREC_W)
+      ) u_ram (
+          .i_clk  (i_clk),
+          .i_en   (write_here || read_here),
+          .i_we   (write_here),
+          .i_addr (write_here ? tone_addr(i_wwr[h].tone) : tone_addr(i_wrd.tone)),
+          .i_wdata(i_wwr[h].w),
+          .o_rdata(bank_rdata[b][h])
+      );
     end
   end
 
-  for (genvar b = 0; b < 2; b++) begin : g_bank
-    ane_ram_sp #(
-        .DEPTH(DEPTH),
-        .WIDTH(WREC_W)
-    ) u_ram (
-        .i_clk  (i_clk),
-        .i_en   (bank_en[b]),
-        .i_we   (bank_we[b]),
-        .i_addr (bank_addr[b]),
-        .i_wdata(i_wwr.w),
-        .o_rdata(bank_rdata[b])
-    );
-  end
-
-  // Pass flags, SINR scale and the pass in progress per bank
+  // Pass flags, SINR scale, lanes in a pass and lanes done per bank
   wflag_t flag_nxt;
   wflag_t flag_r;
-  mfloat_t [1:0] scale_nxt;
-  mfloat_t [1:0] scale_r;
-  logic [1:0] writing_nxt;
-  logic [1:0] writing_r;
-  logic [1:0][PPDU_W-1:0] pass_ppdu_r;
-  logic [1:0][PPDU_W-1:0] entry_ppdu_r;
-  logic [1:0] entry_valid_r;
-  logic [1:0] reassigned;
+  mfloat_t [N_BANKS-1:0] scale_nxt;
+  mfloat_t [N_BANKS-1:0] scale_r;
+  logic [N_BANKS-1:0][N_LANES-1:0] writing_nxt;
+  logic [N_BANKS-1:0][N_LANES-1:0] writing_r;
+  logic [N_BANKS-1:0][N_LANES-1:0] ended_nxt;
+  logic [N_BANKS-1:0][N_LANES-1:0] ended_r;
+  logic [N_BANKS-1:0][N_LANES-1:0][PPDU_W-1:0] pass_ppdu_r;
+  logic [N_BANKS-1:0][PPDU_W-1:0] entry_ppdu_r;
+  logic [N_BANKS-1:0] entry_valid_r;
+  logic [N_BANKS-1:0] reassigned;
 
   // An entry given to a new PPDU
   always_comb begin
-    for (int b = 0; b < 2; b++) begin
+    for (int b = 0; b < N_BANKS; b++) begin
       reassigned[b] = i_ctx[b].valid && (!entry_valid_r[b] || entry_ppdu_r[b] != i_ctx[b].ppdu);
     end
   end
@@ -93,45 +89,59 @@ module ane_wstore
     if (!i_rst_n) begin
       entry_valid_r <= '0;
     end else begin
-      for (int b = 0; b < 2; b++) begin
+      for (int b = 0; b < N_BANKS; b++) begin
         entry_valid_r[b] <= i_ctx[b].valid;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    for (int b = 0; b < 2; b++) begin
+    for (int b = 0; b < N_BANKS; b++) begin
       entry_ppdu_r[b] <= i_ctx[b].ppdu;
     end
   end
 
+  // A first record of either lane opens a new pass on the bank, so the ends
+  // that count towards a flag are those written since the latest first
   always_comb begin
     flag_nxt = flag_r;
     scale_nxt = scale_r;
     writing_nxt = writing_r;
-    for (int b = 0; b < 2; b++) begin
+    ended_nxt = ended_r;
+    for (int b = 0; b < N_BANKS; b++) begin
       if (reassigned[b]) begin
-        flag_nxt.hdr_done[b]  = 1'b0;
+        flag_nxt.hdr_done[b] = 1'b0;
         flag_nxt.mimo_done[b] = 1'b0;
+        ended_nxt[b] = '0;
       end
     end
-    if (i_wwr.valid) begin
-      if (i_wwr.first) begin
-        writing_nxt[i_wwr.bank] = 1'b1;
-        flag_nxt.mimo_done[i_wwr.bank] = 1'b0;
-        if (i_wwr.pass == PASS_HDR) begin
-          flag_nxt.hdr_done[i_wwr.bank] = 1'b0;
+    for (int l = 0; l < N_LANES; l++) begin
+      if (i_wwr[l].valid && i_wwr[l].first) begin
+        writing_nxt[i_wwr[l].bank][l] = 1'b1;
+        ended_nxt[i_wwr[l].bank] = '0;
+        flag_nxt.mimo_done[i_wwr[l].bank] = 1'b0;
+        if (i_wwr[l].pass == PASS_HDR) begin
+          flag_nxt.hdr_done[i_wwr[l].bank] = 1'b0;
         end else begin
-          scale_nxt[i_wwr.bank] = MFLOAT_ONE;
+          scale_nxt[i_wwr[l].bank] = MFLOAT_ONE;
         end
       end
-      if (i_wwr.last) begin
-        writing_nxt[i_wwr.bank] = 1'b0;
-        if (i_wwr.pass == PASS_HDR) begin
-          flag_nxt.hdr_done[i_wwr.bank] = 1'b1;
-          scale_nxt[i_wwr.bank] = i_wwr.sinr_scale;
+    end
+    for (int l = 0; l < N_LANES; l++) begin
+      if (i_wwr[l].valid && i_wwr[l].last) begin
+        writing_nxt[i_wwr[l].bank][l] = 1'b0;
+        ended_nxt[i_wwr[l].bank][l]   = 1'b1;
+        if (i_wwr[l].pass == PASS_HDR) begin
+          scale_nxt[i_wwr[l].bank] = i_wwr[l].sinr_scale;
+        end
+      end
+    end
+    for (int l = 0; l < N_LANES; l++) begin
+      if (i_wwr[l].valid && i_wwr[l].last && ended_nxt[i_wwr[l].bank] == '1) begin
+        if (i_wwr[l].pass == PASS_HDR) begin
+          flag_nxt.hdr_done[i_wwr[l].bank] = 1'b1;
         end else begin
-          flag_nxt.mimo_done[i_wwr.bank] = 1'b1;
+          flag_nxt.mimo_done[i_wwr[l].bank] = 1'b1;
         end
       end
     end
@@ -142,23 +152,28 @@ module ane_wstore
       flag_r <= '0;
       scale_r <= {MFLOAT_ONE, MFLOAT_ONE};
       writing_r <= '0;
+      ended_r <= '0;
     end else begin
       flag_r <= flag_nxt;
       scale_r <= scale_nxt;
       writing_r <= writing_nxt;
+      ended_r <= ended_nxt;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_wwr.valid && i_wwr.first) begin
-      pass_ppdu_r[i_wwr.bank] <= i_wwr.ppdu;
+    for (int l = 0; l < N_LANES; l++) begin
+      if (i_wwr[l].valid && i_wwr[l].first) begin
+        pass_ppdu_r[i_wwr[l].bank][l] <= i_wwr[l].ppdu;
+      end
     end
   end
 
   assign o_wflag = flag_r;
 
-  // Read: bank select and SINR products, then normalization
+  // Read: bank and half select and SINR products, then normalization
   logic rd_bank_r;
+  logic rd_half_r;
   mfloat_t rd_scale_r;
   wrec_t rd_word;
   wrec_t rec_r;
@@ -168,10 +183,11 @@ module ane_wstore
 
   always_ff @(posedge i_clk) begin
     rd_bank_r  <= i_wrd.bank;
+    rd_half_r  <= i_wrd.tone[0];
     rd_scale_r <= scale_r[i_wrd.bank];
   end
 
-  assign rd_word = bank_rdata[rd_bank_r];
+  assign rd_word = bank_rdata[rd_bank_r][rd_half_r];
 
   always_ff @(posedge i_clk) begin
     rec_r <= rd_word;
@@ -213,34 +229,16 @@ module ane_wstore
 `ifndef SYNTHESIS
   a_no_read_while_written :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_wrd.valid |-> !writing_r[i_wrd.bank] && !(i_wwr.valid && i_wwr.bank == i_wrd.bank))
+      i_wrd.valid |-> writing_r[i_wrd.bank] == '0
+      && !(i_wwr[0].valid && i_wwr[0].bank == i_wrd.bank)
+      && !(i_wwr[1].valid && i_wwr[1].bank == i_wrd.bank))
   else $error("ane_wstore: bank %0d read while a pass writes it", i_wrd.bank);
-
-  a_write_tone_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_wwr.valid |-> i_wwr.tone >= TONE_LOW && i_wwr.tone <= TONE_EDGE
-      && (i_wwr.tone > 1 || i_wwr.tone < -1))
-  else $error("ane_wstore: write of tone %0d outside the occupied range", i_wwr.tone);
 
   a_read_tone_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_wrd.valid |-> i_wrd.tone >= TONE_LOW && i_wrd.tone <= TONE_EDGE
       && (i_wrd.tone > 1 || i_wrd.tone < -1))
   else $error("ane_wstore: read of tone %0d outside the occupied range", i_wrd.tone);
-
-  a_pass_one_ppdu :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_wwr.valid && !i_wwr.first |-> i_wwr.ppdu == pass_ppdu_r[i_wwr.bank])
-  else
-    $error(
-        "ane_wstore: write of PPDU %0d inside a pass of PPDU %0d",
-        i_wwr.ppdu,
-        pass_ppdu_r[i_wwr.bank]
-    );
-
-  a_pass_bank :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_wwr.valid |-> i_wwr.bank == i_wwr.ppdu[0]);
 
   a_flags_cleared_on_reassign :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -250,35 +248,88 @@ module ane_wstore
       reassigned
   )) == '0);
 
-  a_pass_framing :
+  // Both lanes carry the two tones of one pair
+  a_lanes_in_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_wwr.valid && !i_wwr.first |-> writing_r[i_wwr.bank])
-  else $error("ane_wstore: write to bank %0d outside a pass", i_wwr.bank);
+      i_wwr[0].valid || i_wwr[1].valid |-> i_wwr[0].valid && i_wwr[1].valid
+      && i_wwr[0].bank == i_wwr[1].bank && i_wwr[0].pass == i_wwr[1].pass
+      && i_wwr[0].first == i_wwr[1].first && i_wwr[0].last == i_wwr[1].last)
+  else $error("ane_wstore: lanes out of step");
 
-  // Pass flags rise only with their pass's last record and fall with a first one
-  for (genvar b = 0; b < 2; b++) begin : g_flag_check
+  for (genvar l = 0; l < N_LANES; l++) begin : g_lane_check
+    a_write_tone_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_wwr[l].valid |-> i_wwr[l].tone >= TONE_LOW && i_wwr[l].tone <= TONE_EDGE
+        && (i_wwr[l].tone > 1 || i_wwr[l].tone < -1))
+    else
+      $error("ane_wstore: lane %0d write of tone %0d outside the occupied range", l, i_wwr[l].tone);
+
+    a_write_parity :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_wwr[l].valid |-> i_wwr[l].tone[0] == 1'(l))
+    else $error("ane_wstore: lane %0d write of tone %0d", l, i_wwr[l].tone);
+
+    a_pass_one_ppdu :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_wwr[l].valid && !i_wwr[l].first |-> i_wwr[l].ppdu == pass_ppdu_r[i_wwr[l].bank][l])
+    else
+      $error(
+          "ane_wstore: lane %0d write of PPDU %0d inside a pass of PPDU %0d",
+          l,
+          i_wwr[l].ppdu,
+          pass_ppdu_r[i_wwr[l].bank][l]
+      );
+
+    a_pass_bank :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_wwr[l].valid |-> i_wwr[l].bank == i_wwr[l].ppdu[0]);
+
+    a_pass_framing :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_wwr[l].valid && !i_wwr[l].first |-> writing_r[i_wwr[l].bank][l])
+    else $error("ane_wstore: lane %0d write to bank %0d outside a pass", l, i_wwr[l].bank);
+  end
+
+  // Pass flags rise only with a last record of their pass, once both lanes
+  // have written their last record since the bank's latest first one, and
+  // fall with a first one
+  for (genvar b = 0; b < N_BANKS; b++) begin : g_flag_check
+    logic [N_LANES-1:0] last_hdr;
+    logic [N_LANES-1:0] last_mimo;
+    logic [N_LANES-1:0] opens;
+    logic [N_LANES-1:0] opens_hdr;
+
+    for (genvar l = 0; l < N_LANES; l++) begin : g_lane
+      assign last_hdr[l] = i_wwr[l].valid && i_wwr[l].bank == 1'(b) && i_wwr[l].last
+          && i_wwr[l].pass == PASS_HDR;
+      assign last_mimo[l] = i_wwr[l].valid && i_wwr[l].bank == 1'(b) && i_wwr[l].last
+          && i_wwr[l].pass == PASS_MIMO;
+      assign opens[l] = i_wwr[l].valid && i_wwr[l].bank == 1'(b) && i_wwr[l].first;
+      assign opens_hdr[l] = opens[l] && i_wwr[l].pass == PASS_HDR;
+    end
+
     a_hdr_flag_rise :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
         flag_r.hdr_done[b]
     ) |-> $past(
-        i_wwr.valid && i_wwr.bank == 1'(b) && i_wwr.last && i_wwr.pass == PASS_HDR
+        last_hdr != '0 && (ended_r[b] | last_hdr | last_mimo) == '1 && (opens & ~last_hdr) == '0
     ))
-    else $error("ane_wstore: header flag of bank %0d rose without a pass end", b);
+    else $error("ane_wstore: header flag of bank %0d rose before both lanes ended", b);
 
     a_mimo_flag_rise :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
         flag_r.mimo_done[b]
     ) |-> $past(
-        i_wwr.valid && i_wwr.bank == 1'(b) && i_wwr.last && i_wwr.pass == PASS_MIMO
+        last_mimo != '0 && (ended_r[b] | last_hdr | last_mimo) == '1 && (opens & ~last_mimo) == '0
     ))
-    else $error("ane_wstore: MIMO flag of bank %0d rose without a pass end", b);
+    else $error("ane_wstore: MIMO flag of bank %0d rose before both lanes ended", b);
 
     a_flag_clear :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_wwr.valid && i_wwr.bank == 1'(b) && i_wwr.first && !i_wwr.last |=> !flag_r.mimo_done[b]
-        && ($past(
-        i_wwr.pass
-    ) == PASS_MIMO || !flag_r.hdr_done[b]))
+        opens != '0 && (last_hdr | last_mimo) == '0 |=> !flag_r.mimo_done[b]
+        && !($past(
+        opens_hdr != '0
+    ) && flag_r.hdr_done[b]))
     else $error("ane_wstore: flag of bank %0d still set after a pass began", b);
   end
 `endif
