@@ -23,12 +23,30 @@ entry is cleared and gets the number, LTF index and CFO. It stays valid
 until the framer's done pulse for the PPDU has been served, so the entry is
 freed two or more cycles after ``i_ppdu_done``.
 
-``o_wait_valid`` and ``o_wait_cnt`` give the oldest PPDU whose LTF1
-descriptor the feeder has not yet taken, which is the PPDU waiting for the
-issuer, the one waiting for a free entry, or the one in the acquisition
-register, in that order. ``o_wait_cnt`` is its LTF index less N/64, the
-first sample of its LTF1 window. From LTF1 on, the feeder's own keep count
-covers the PPDU. An ``i_overflow_wait`` aborts the PPDU that ``o_wait_cnt``
+``o_wait_valid`` and ``o_wait_cnt`` give the oldest sample that the
+ingress buffer must keep and that the feeder's keep count does not cover.
+The first case that applies is taken:
+
+#. The issuer's PPDU before the feeder has taken its LTF1 descriptor.
+   ``o_wait_cnt`` is its LTF index less N/64, the first sample of its LTF1
+   window.
+#. The issuer's PPDU while MLTF4 is held at the header gate (see
+   Descriptors). ``o_wait_cnt`` is the start count of the MLTF4 window.
+#. A PPDU waiting in its entry for the issuer, then the PPDU in the
+   acquisition register, again with the LTF index less N/64.
+
+From LTF1 on, the feeder's own keep count covers the PPDU, except while
+MLTF4 is held, because the feeder's slot is then empty. Case 2 closes that
+gap, so a late header verdict ends in an overflow abort before any sample
+of the MLTF4 window is overwritten (see Header timing).
+
+The issuer's PPDU is always the oldest, and its MLTF4 window starts before
+any later PPDU's samples. In fact no later PPDU can be found while MLTF4 is
+held, because the detector stays disarmed until the held PPDU's header is
+decoded. The order matters because the ingress check pulses only when a
+lag first reaches its limit. Once the named PPDU is aborted, the count
+moves to the next one, whose lag is smaller, and that PPDU raises its own
+pulse later. An ``i_overflow_wait`` aborts the PPDU that ``o_wait_cnt``
 named, and an ``i_overflow`` aborts the PPDU of the last descriptor the
 feeder took.
 
@@ -65,11 +83,12 @@ is the start less ``T0 - N/64``. The offset grows by a fixed step per field:
 
 For example at 80 MHz with CP 1/8 (N = 512, C = 64) DATA 0 has the offset
 4288 and starts at ``T0 + 4280``. MLTF4 is held until the context entry has
-``hdr_ok``, and DATA uses the header's CP. ``tag.last`` is set on DATA
-``n_sym - 1`` and ``tag.dsym`` is zero outside DATA. A descriptor already
-offered stays until the feeder takes it, even if its PPDU is aborted
-meanwhile (the feeder drops it by its tag), and no further descriptor of an
-aborted PPDU is sent. There is one idle cycle between two descriptors.
+``hdr_ok`` (the header gate), and DATA uses the header's CP. ``tag.last``
+is set on DATA ``n_sym - 1`` and ``tag.dsym`` is zero outside DATA. A
+descriptor already offered stays until the feeder takes it, even if its
+PPDU is aborted meanwhile (the feeder drops it by its tag), and no further
+descriptor of an aborted PPDU is sent. There is one idle cycle between two
+descriptors.
 
 Header request
 ~~~~~~~~~~~~~~
@@ -88,6 +107,46 @@ PPDU is aborted for a CRC failure (reason 1) or a field out of range
 (reason 2). A field is out of range when ``n_ss`` exceeds the number of
 bits set in the live antenna mask, the modulation or CP code is reserved,
 or ``n_sym`` is outside 1 to 512.
+
+Header timing
+~~~~~~~~~~~~~
+
+The header gate holds MLTF4 while the header is decoded outside the
+receiver, so the verdict must come back before MLTF4 is due. The figures
+are tightest at 2048 points (320 MHz, 1.125 cycles per sample). They count
+from the last sample of the HDR window, with the LDPC decoder always ready
+and the request's last beat as the feeder and FFT page derives it (Feeder
+timing).
+
+.. list-table:: Header timing at 2048 points
+   :header-rows: 1
+
+   * - Event
+     - After the HDR window's last sample
+   * - Header request's last beat (``i_hdr_done``)
+     - about 3450 cycles
+   * - MLTF4's sample N/2 arrives, its feed can start
+     - 4.5 N samples, 10,368 cycles
+   * - The lag of the MLTF4 window's first sample reaches 4080
+     - 4 N + 4081 samples, 13,807 cycles
+
+A verdict within about 6900 cycles of the request's last beat therefore
+costs nothing. A later one delays the MLTF4 feed, and the feeder catches up
+afterwards, because the windows that are then complete in the buffer go in
+at one pair per cycle. The reset value of ``HDR_TIMEOUT`` (1440 cycles)
+fires about 4890 cycles after the HDR window's last sample, which leaves
+some 5400 cycles of margin against the verdict that costs nothing.
+
+A timeout of up to about 10,300 cycles still fires before any overflow, so
+such a PPDU ends as a header timeout. With a longer timeout (the register
+has 16 bits) and no verdict by 13,807 cycles, the overflow check on the held
+window aborts the PPDU as an overflow instead. The ingress buffer pulses
+``i_overflow_wait`` two cycles after the lag reaches 4080, the abort and
+its report take the same path as every other overflow, no MLTF4 descriptor
+is sent, and the verdict that comes later is dropped as stale. At 512 and
+1024 points MLTF4 is due at least as many cycles after the HDR window,
+while the header request ends earlier, so the 2048-point figures bound
+every size.
 
 Aborts and events
 ~~~~~~~~~~~~~~~~~
@@ -337,18 +396,32 @@ The sequencer testbench plays fine timing, the feeder (random
 comes 30 cycles after its RSSI, as in the top level. ``gen.py`` computes
 the expected descriptor start counts and offsets from the field table of the
 air interface page, and the exact quarter-dB values of RSSI and SNR in
-floating point. Nine scenarios run one PPDU each: a good PPDU,
+floating point. Ten scenarios run one PPDU each: a good PPDU,
 a header timeout with a response one cycle late, a response in the expiry
 cycle, a CRC failure, an out-of-range ``n_sym``, an overflow after MLTF2,
-a signal loss, a second good PPDU, and a good PPDU with a zero RSSI and zero
+a signal loss, a second good PPDU, a good PPDU with a zero RSSI and zero
 SINR mantissas (with large and small exponents) on three of its four
-streams. Directed cases follow for a PPDU
-waiting in the acquisition register (its ``o_wait_cnt``, an overflow while
-waiting, and a move into its entry when that frees), the overflow of the
+streams, and a verdict held back past the overflow of the MLTF4 window.
+In every scenario that reaches the header gate, ``o_wait_cnt`` must name
+the MLTF4 window start from the field table. Directed cases follow for a
+PPDU waiting in the acquisition register (its ``o_wait_cnt``, an overflow
+while waiting, and a move into its entry when that frees), the overflow of the
 fed PPDU, five reports into a blocked report FIFO, and a commit while busy.
 Descriptors, reports (reason, flags, header info, LTF index, total CFO, RSSI
 and SNR within 0.25 dB, saturation count), abort broadcasts, stale counts
 and arming are checked.
+
+For the held-back verdict the timeout is set to 20,000 cycles, and the
+testbench runs its own model of the ingress overflow rule: one sample a
+cycle from the HDR window's last sample on, and a pulse on
+``i_overflow_wait`` when ``i_wr_cnt - o_wait_cnt`` first reaches 4080. The
+wait count must name the held window in every cycle until the abort, the
+abort must carry the overflow reason and come at a lag of 4080 to 4088
+samples (so below 4096, before the window's first sample is overwritten),
+no MLTF4 descriptor may follow, and a good verdict sent after the abort must
+count as stale. The sequencer proof (``make formal-sequencer``) shows the
+same cover for every input sequence of its harness. While MLTF4 is held,
+``o_wait_cnt`` names its window start from the next cycle on.
 
 The register testbench drives an APB host task. It checks the reset values,
 RW and RO behavior with all ones, all zeros and single byte strobes,
@@ -363,7 +436,7 @@ a transfer in the first cycle.
    * - Target
      - Result
    * - ``make test-sequencer``
-     - PASS, 799 checks, 21 PPDUs
+     - PASS, 854 checks, 22 PPDUs
    * - ``make test-csr``
      - PASS, 343 checks
 

@@ -317,4 +317,30 @@ module ane_sequencer_formal
     end
   end
 
+  //--------------------------------------------------------------------------
+  // Header gate: while MLTF4 is held for the verdict, the wait count names
+  // its window start from the next cycle on
+  //--------------------------------------------------------------------------
+  logic held_r;
+  logic [SCNT_W-1:0] held_cnt_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_r <= 1'b0;
+      held_cnt_r <= '0;
+    end else begin
+      held_r <= u_dut.issue_held;
+      held_cnt_r <= u_dut.issue_held_cnt;
+    end
+  end
+
+  always_comb begin
+    if (check) begin
+      assert (!u_dut.issue_fresh || u_dut.u_issue.kind_r == KIND_LTF1);
+      if (held_r) begin
+        assert (wait_valid && wait_cnt == held_cnt_r);
+      end
+    end
+  end
+
 endmodule

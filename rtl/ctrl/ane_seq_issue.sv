@@ -1,7 +1,9 @@
 // Symbol descriptors of one PPDU at a time, in air order. The window offset
 // after T0 - N/64 grows by a fixed step per field, so each descriptor is one
 // add away from the last. MLTF4 waits until the header fields are in the
-// context entry, and an aborted PPDU gets no further descriptors.
+// context entry, and an aborted PPDU gets no further descriptors. While MLTF4
+// waits we put out its window start, so that the ingress overflow check can
+// cover it.
 module ane_seq_issue
   import ane_pkg::*;
 (
@@ -13,6 +15,8 @@ module ane_seq_issue
     input  logic                    i_start_slot,
     output logic                    o_idle,
     output logic                    o_fresh,
+    output logic                    o_held,
+    output logic       [SCNT_W-1:0] o_held_cnt,
     output logic       [PPDU_W-1:0] o_ppdu,
     output logic                    o_desc_valid,
     output desc_t                   o_desc,
@@ -48,6 +52,7 @@ module ane_seq_issue
   logic last_data;
   logic accept;
   logic gate_open;
+  logic [SCNT_W-1:0] start_cnt;
 
   assign entry = i_ctx[slot_r];
 
@@ -58,6 +63,7 @@ module ane_seq_issue
   assign accept = o_desc_valid && i_desc_ready;
   assign gate_open = (kind_r != KIND_MLTF4) || entry.hdr_ok;
   assign last_data = (kind_r == KIND_DATA) && (NSYM_W'(dsym_r) + 1'b1 == entry.hdr.n_sym);
+  assign start_cnt = base_r + SCNT_W'(offset_r);
 
   // Field steps: N, N + N/4, N + C
   assign n_samples = OFFSET_W'(fft_size(i_carrier.bw));
@@ -146,7 +152,7 @@ module ane_seq_issue
   // Descriptor register
   always_ff @(posedge i_clk) begin
     if (state_r == ISSUE_PREP) begin
-      desc_r.start_cnt <= base_r + SCNT_W'(offset_r);
+      desc_r.start_cnt <= start_cnt;
       desc_r.cfo <= entry.cfo;
       desc_r.tag.ppdu <= ppdu_r;
       desc_r.tag.kind <= kind_r;
@@ -160,6 +166,8 @@ module ane_seq_issue
   assign o_desc = desc_r;
   assign o_idle = (state_r == ISSUE_IDLE);
   assign o_fresh = fresh_r;
+  assign o_held = (state_r == ISSUE_PREP) && live && !gate_open;
+  assign o_held_cnt = start_cnt;
   assign o_ppdu = ppdu_r;
 
   // Assertions
@@ -184,6 +192,15 @@ module ane_seq_issue
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (o_desc_valid && o_desc.tag.kind == KIND_MLTF4) |-> i_ctx[slot_r].hdr_ok)
   else $error("ane_seq_issue: MLTF4 before the header verdict");
+
+  a_fresh_ltf1 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fresh |-> (kind_r == KIND_LTF1))
+  else $error("ane_seq_issue: first window flagged past LTF1");
+
+  a_held_mltf4 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_held |-> (kind_r == KIND_MLTF4) && !o_fresh)
+  else $error("ane_seq_issue: descriptor held other than MLTF4");
 `endif
 
 endmodule

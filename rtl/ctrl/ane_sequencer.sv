@@ -200,6 +200,8 @@ module ane_sequencer
   logic alloc_slot;
   logic issue_idle;
   logic issue_fresh;
+  logic issue_held;
+  logic [SCNT_W-1:0] issue_held_cnt;
   logic [PPDU_W-1:0] issue_ppdu;
   logic issue_start;
   logic issue_slot;
@@ -292,6 +294,8 @@ module ane_sequencer
       .i_start_slot(issue_slot),
       .o_idle      (issue_idle),
       .o_fresh     (issue_fresh),
+      .o_held      (issue_held),
+      .o_held_cnt  (issue_held_cnt),
       .o_ppdu      (issue_ppdu),
       .o_desc_valid(o_desc_valid),
       .o_desc      (o_desc),
@@ -308,18 +312,26 @@ module ane_sequencer
     end
   end
 
-  // Oldest sample of the oldest PPDU whose first window the feeder has not
-  // taken yet; once LTF1 is taken the feeder's own keep count covers it.
+  // Oldest sample that the feeder's keep count does not cover: the first
+  // window of the oldest PPDU the feeder has not taken, or the MLTF4 window
+  // held at the header gate. No later PPDU can wait beside a held one, as the
+  // detector stays disarmed until that header is decoded, and if one did the
+  // held window would still be the older one.
   logic wait_valid;
+  logic wait_held;
   logic [SCNT_W-1:0] wait_ltf;
   logic [PPDU_W-1:0] wait_ppdu;
 
   always_comb begin
     wait_valid = 1'b1;
+    wait_held  = 1'b0;
     wait_ltf   = acq_ltf_r;
     wait_ppdu  = acq_ppdu_r;
     if (issue_fresh && ctx_live(ctx_r, issue_ppdu)) begin
       wait_ltf  = ctx_r[issue_ppdu[0]].ltf_cnt;
+      wait_ppdu = issue_ppdu;
+    end else if (issue_held) begin
+      wait_held = 1'b1;
       wait_ppdu = issue_ppdu;
     end else if (pending_r != '0) begin
       wait_ltf  = ctx_r[issue_slot].ltf_cnt;
@@ -336,7 +348,7 @@ module ane_sequencer
       wait_ppdu_r  <= '0;
     end else begin
       wait_valid_r <= wait_valid;
-      wait_cnt_r   <= wait_ltf - backoff;
+      wait_cnt_r   <= wait_held ? issue_held_cnt : wait_ltf - backoff;
       wait_ppdu_r  <= wait_ppdu;
     end
   end
@@ -658,6 +670,25 @@ module ane_sequencer
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (ctx_r[0].valid && ctx_r[1].valid) |-> (ctx_r[0].ppdu[0] == 1'b0 && ctx_r[1].ppdu[0] == 1'b1))
   else $error("ane_sequencer: context entry holds a PPDU of the other slot");
+
+  // A window held at the header gate is covered from the next cycle on
+  logic sva_held_r;
+  logic [SCNT_W-1:0] sva_held_cnt_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sva_held_r <= 1'b0;
+      sva_held_cnt_r <= '0;
+    end else begin
+      sva_held_r <= issue_held;
+      sva_held_cnt_r <= issue_held_cnt;
+    end
+  end
+
+  a_held_covered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      sva_held_r |-> o_wait_valid && (o_wait_cnt == sva_held_cnt_r))
+  else $error("ane_sequencer: MLTF4 held at the header gate without overflow cover");
 
   a_commit_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_det_restart |-> !o_busy)

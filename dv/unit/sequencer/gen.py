@@ -9,7 +9,7 @@ CP_DIV = {0: 16, 1: 8, 2: 4}
 KIND_LTF1, KIND_LTF2, KIND_HDR, KIND_MLTF1, KIND_DATA = 0, 1, 2, 3, 7
 
 # Header outcomes driven by the testbench
-OK, CRC, RANGE, TIMEOUT, EXPIRY, OVERFLOW, SIG_LOSS, WAIT_OVERFLOW = range(8)
+OK, CRC, RANGE, TIMEOUT, EXPIRY, OVERFLOW, SIG_LOSS, HELD_OVERFLOW = range(8)
 
 
 def descriptors(bw, t0, cp, n_sym):
@@ -54,6 +54,8 @@ def main():
         (OK, 440000, 0x50, 2**31 + 5, 2, 5, 0, 2, 0, [(0x900, 2), (0xFFF, 20), (0x800, -3), (0, 0)]),
         # Zero power and zero SINR on active streams, whatever the exponent
         (OK, 500000, 0x60, 0, 3, 4, 0, 2, 0, [(0, 31), (0xA00, 6), (0, -32), (0, 12)]),
+        # Header verdict held back until the MLTF4 window's samples would be overwritten
+        (HELD_OVERFLOW, 560000, 0x70, 4000, 1, 2, 1, 3, 0, [(0x800, 0)] * 4),
     ]
     lines = [str(len(scenarios))]
     desc_lines = []

@@ -17,6 +17,12 @@ module tb_ane_sequencer;
   localparam int MODE_EXPIRY = 4;
   localparam int MODE_OVERFLOW = 5;
   localparam int MODE_SIG_LOSS = 6;
+  localparam int MODE_HELD_OVERFLOW = 7;
+
+  // Ingress overflow rule: lag of a covered sample behind the live count
+  localparam longint OVERFLOW_LAG = longint'(INGRESS_DEPTH) - 16;
+  localparam int unsigned HELD_TIMEOUT = 20_000;
+  localparam int unsigned ABORT_LATENCY = 8;
 
   logic clk;
   logic rst_n;
@@ -39,6 +45,7 @@ module tb_ane_sequencer;
   logic [SCNT_W-1:0] wait_cnt;
   logic overflow;
   logic overflow_wait;
+  logic model_overflow_wait;
   logic sig_loss;
   logic loss_arm;
   logic hdr_done;
@@ -85,7 +92,7 @@ module tb_ane_sequencer;
       .o_wait_valid    (wait_valid),
       .o_wait_cnt      (wait_cnt),
       .i_overflow      (overflow),
-      .i_overflow_wait (overflow_wait),
+      .i_overflow_wait (overflow_wait || model_overflow_wait),
       .i_sig_loss      (sig_loss),
       .o_loss_arm      (loss_arm),
       .i_hdr_done      (hdr_done),
@@ -231,6 +238,24 @@ module tb_ane_sequencer;
     end
   end
 
+  // Ingress model: while on, one sample a cycle and the overflow check on
+  // the wait count, pulsing a cycle after the lag first reaches its limit
+  bit ingress_on;
+  bit lag_over_r;
+
+  always @(posedge clk) begin
+    bit lag_over;
+    lag_over = wait_valid && (longint'(signed'(wr_cnt - wait_cnt)) >= OVERFLOW_LAG);
+    if (!rst_n || !ingress_on) begin
+      lag_over_r <= 1'b0;
+      model_overflow_wait <= 1'b0;
+    end else begin
+      wr_cnt <= wr_cnt + 1'b1;
+      lag_over_r <= lag_over;
+      model_overflow_wait <= lag_over && !lag_over_r;
+    end
+  end
+
   // Observers
   always @(posedge clk) begin
     if (rst_n) begin
@@ -316,9 +341,53 @@ module tb_ane_sequencer;
     hdr_rsp_valid <= 1'b0;
   endtask
 
+  // Expected window start of a PPDU's first descriptor of the given kind
+  function automatic longint field_start(input int ppdu, input int kind);
+    scenario_t s;
+    s = scen[scen_of[ppdu]];
+    for (int j = 0; j < s.n_desc; j++) begin
+      if (desc_exp[s.desc_first+j].kind == kind) begin
+        return desc_exp[s.desc_first+j].start - s.t0 + t0_of[ppdu];
+      end
+    end
+    return -1;
+  endfunction
+
+  // Verdict held back: the wait count must cover the held MLTF4 window, and
+  // the ingress model's overflow must abort the PPDU before that window's
+  // first sample is overwritten
+  task automatic hold_until_overflow(input int ppdu);
+    longint held_start;
+    longint lag;
+    int n;
+    int uncovered;
+    n = int'(fft_size(carrier.bw));
+    held_start = field_start(ppdu, KIND_MLTF4);
+    uncovered = 0;
+    wr_cnt <= SCNT_W'(field_start(ppdu, KIND_HDR) + n / 64 + n - 1);
+    @(posedge clk);
+    ingress_on = 1'b1;
+    while (!aborted[ppdu] && longint'(wr_cnt) < held_start + longint'(INGRESS_DEPTH) + 100) begin
+      @(posedge clk);
+      if (!ctx[ppdu%2].aborted && !(wait_valid && longint'(wait_cnt) == held_start)) uncovered++;
+    end
+    lag = longint'(wr_cnt) - held_start;
+    ingress_on = 1'b0;
+    check(uncovered == 0, $sformatf("held MLTF4 window uncovered in %0d cycles", uncovered));
+    check(aborted[ppdu] && abort_reason[ppdu] == ABORT_OVERFLOW, "held PPDU overflow abort");
+    check(lag >= OVERFLOW_LAG && lag <= OVERFLOW_LAG + ABORT_LATENCY, $sformatf(
+          "held PPDU aborted at lag %0d, expected %0d to %0d",
+          lag,
+          OVERFLOW_LAG,
+          OVERFLOW_LAG + ABORT_LATENCY
+          ));
+    check(lag < longint'(INGRESS_DEPTH), "held window overwritten before the abort");
+  endtask
+
   // One PPDU through the sequencer in the way its scenario says
   task automatic run_ppdu(input int i, input bit hold_done, output int ppdu);
     int mode;
+    longint held_start;
     mode = scen[i].mode;
     detect_and_find(i, ppdu);
 
@@ -349,6 +418,16 @@ module tb_ane_sequencer;
       wait_desc(ppdu, KIND_MLTF3);
       wait_cycles(30);
       check(!desc_valid || desc.tag.kind != KIND_MLTF4, "MLTF4 offered before the verdict");
+      held_start = field_start(ppdu, KIND_MLTF4);
+      if (!aborted[ppdu]) begin
+        check(wait_valid && longint'(wait_cnt) == held_start, $sformatf(
+              "PPDU %0d wait count %0d/%0d on the held MLTF4 window, expected %0d",
+              ppdu,
+              wait_valid,
+              wait_cnt,
+              held_start
+              ));
+      end
       hdr_done <= 1'b1;
       hdr_done_ppdu <= PPDU_W'(ppdu);
       @(posedge clk);
@@ -375,6 +454,15 @@ module tb_ane_sequencer;
           // In the expiry cycle: accepted
           wait_cycles(HDR_TIMEOUT - 1);
           respond(ppdu, 1'b1, scen[i].info);
+        end
+        MODE_HELD_OVERFLOW: begin
+          // A good verdict after the abort: stale, and MLTF4 stays unsent
+          hold_until_overflow(ppdu);
+          respond(ppdu, 1'b1, scen[i].info);
+          wait_cycles(20);
+          check(desc_got[ppdu].size() == int'(KIND_MLTF4),
+                "descriptors of a PPDU aborted at the header gate");
+          check(!desc_valid, "descriptor offered after the abort at the header gate");
         end
         default: ;
       endcase
@@ -512,7 +600,7 @@ module tb_ane_sequencer;
       MODE_CRC: return ABORT_HDR_CRC;
       MODE_RANGE: return ABORT_HDR_RANGE;
       MODE_TIMEOUT: return ABORT_HDR_TIMEOUT;
-      MODE_OVERFLOW: return ABORT_OVERFLOW;
+      MODE_OVERFLOW, MODE_HELD_OVERFLOW: return ABORT_OVERFLOW;
       MODE_SIG_LOSS: return ABORT_SIG_LOSS;
       default: return ABORT_NONE;
     endcase
@@ -550,6 +638,7 @@ module tb_ane_sequencer;
     feeder_idle = 1'b1;
     overflow = 1'b0;
     overflow_wait = 1'b0;
+    ingress_on = 1'b0;
     sig_loss = 1'b0;
     hdr_done = 1'b0;
     hdr_done_ppdu = '0;
@@ -574,9 +663,10 @@ module tb_ane_sequencer;
     // Every scenario once, one PPDU at a time
     for (int i = 0; i < n_scen; i++) begin
       stale_before = stale_count;
+      cfg.hdr_timeout <= 16'((scen[i].mode == MODE_HELD_OVERFLOW) ? HELD_TIMEOUT : HDR_TIMEOUT);
       run_ppdu(i, 1'b0, ppdu);
       check_report(ppdu, reason_of(scen[i].mode));
-      if (scen[i].mode == MODE_TIMEOUT) begin
+      if (scen[i].mode == MODE_TIMEOUT || scen[i].mode == MODE_HELD_OVERFLOW) begin
         check(stale_count == stale_before + 1, "late response not counted as stale");
       end else begin
         check(stale_count == stale_before, "response counted as stale");
@@ -587,6 +677,7 @@ module tb_ane_sequencer;
       wait_cycles(10);
       check(!busy, "busy after the PPDU ended");
     end
+    cfg.hdr_timeout <= 16'(HDR_TIMEOUT);
 
     // Acquisition register: two PPDUs held by the framer, a third waits
     run_ppdu(0, 1'b1, first);
