@@ -2,64 +2,88 @@ Channel estimator
 =================
 
 The channel estimator (``ane_chest`` in ``rtl/estim/``) turns the six
-training symbols of a PPDU into channel estimates for the MMSE pipeline and a
-phase prior for the pilot tracker. It sees each symbol once, as the symbol
-buffer reads it, one tone per cycle in ascending order, and it has no stall
-input. It drops every tone whose context entry is not valid, holds another
-PPDU number or is aborted.
+training symbols of a PPDU into channel estimates for the two MMSE lanes and
+a phase prior for the pilot tracker. It sees each symbol once, as the symbol
+buffer reads it, two adjacent tones per cycle in ascending pairs, and it has
+no stall input. Every stage works on the whole pair in the same cycle, so a
+pass of ``n_occ`` tones takes ``n_occ / 2`` cycles. It drops every pair whose
+context entry is not valid, holds another PPDU number or is aborted.
+
+The pairs of LTF2 and MLTF1 to MLTF4 are ``(-k_max, -k_max + 1)`` up to
+``(-3, -2)``, then ``(2, 3)`` up to ``(k_max - 1, k_max)``. Below DC the
+lower tone of a pair is odd and above DC it is even. The records leave in
+the same pairs, with the even tone on lane 0 (``o_hrec[0]``) and the odd tone
+on lane 1, so each lane sees its own tones in ascending order.
 
 Operation
 ---------
 
-**LTF1.** The symbol buffer reads LTF1 over tones ``-k_max - 16`` to
-``k_max + 16``, and we store it in RAM 0. For each pair of adjacent tones we
+**LTF1.** The symbol buffer reads LTF1 as pairs from tone ``-k_max - 16`` up
+to ``k_max + 17``, and we store it in store 0. The last tone is one past the
+range of the check and is never used. For each pair of adjacent tones we
 form ``P[k] = sum_a Y1[k] Y1*[k+1]`` and correlate it with the known
-``L[k] L[k+1]`` at shifts of -16, 0 and +16 tones. The shift with the largest
-``|re| + |im|`` wins, and a tie goes to 0. The winning correlation ``C`` is
-``sum H[k] H*[k+1]``, so its negated angle is the delay ramp per tone, and
-together with the energy ``E`` of the same tones it gives the coherence
-``rho = |C| / E``. ``o_icfo`` pulses once the ramp and the smoothing decision
-are known.
+``L[k] L[k+1]`` at shifts of -16, 0 and +16 tones. A pair ``(k, k+1)``
+brings two products, ``P[k-1]`` across from the previous pair and ``P[k]``
+inside it, and the weights of both come from one sign generator that runs
+15 tones ahead. The shift with the largest ``|re| + |im|`` wins, and a tie
+goes to 0. The winning correlation ``C`` is ``sum H[k] H*[k+1]``, so its
+negated angle is the delay ramp per tone, and together with the energy ``E``
+of the same tones it gives the coherence ``rho = |C| / E``. ``o_icfo``
+pulses once the ramp and the smoothing decision are known.
 
-**LTF2.** LTF2 arrives with the bin offset already applied. Each tone meets
-its LTF1 copy, read back from RAM 0 at the tone plus 16 times the shift, and
-is written to RAM 1. Two things happen on the fly.
+**LTF2.** LTF2 arrives with the bin offset already applied. Each pair meets
+its LTF1 copy, read back from store 0 at the same tones plus 16 times the
+shift, and is written to store 1. Two things happen on the fly.
 
 * The header pass. ``H = (Y1 + Y2) L / 2`` per antenna, turned back by the
-  ramp and smoothed, goes out as a ``PASS_HDR`` record with ``h[rx][0]`` and
+  ramp and smoothed, goes out as ``PASS_HDR`` records with ``h[rx][0]`` and
   the other streams zero.
 * ``Z[k] = sum_a Y2[k] Y1*[k]`` carries no channel phase, only the residual
   CFO and the sampling-offset slope. Over the upper half band,
   ``sum Z[k] Z[-k]`` has twice the common phase as its angle, free of the
   slope, and ``sum Z[k] Z*[k - D]`` with ``D = k_max + 2`` has ``D`` times the
   slope between the copies. Every pair has the same phase whatever the
-  channel's weights, which a plain ``sum Z[k]`` would not give. Two 1024-word
-  RAMs hold the lower half of ``Z`` for these sums, which use ``Z`` rounded to
-  2^-10 and saturated to 20 bits.
+  channel's weights, which a plain ``sum Z[k]`` would not give. Two RAMs hold
+  the lower half of ``Z``, one pair per row, which use ``Z`` rounded to
+  2^-10 and saturated to 20 bits. An upper pair ``(k, k+1)`` needs exactly
+  one lower pair from each: its mirror ``(-k-1, -k)`` with the lanes crossed,
+  and ``(k - D, k + 1 - D)``, which is a lower pair because ``D`` is odd.
 
 At the end of LTF2 two vectoring CORDICs take the angles, and ``o_prior``
 follows.
 
-**Noise pass.** The prior also starts a pass over RAM 0 and RAM 1, one tone
+**Noise pass.** The prior also starts a pass over stores 0 and 1, one pair
 per cycle, that turns Y2 back by the measured common phase and slope and
 sums ``|Y1 - Y2|^2`` over antennas and tones. It ends long before MLTF4 can
 arrive. Its result, divided by ``2 n_act n_occ``, is the ``sigma2`` of both
-passes. The header pass's last record is held in a register until then, so
+passes. The header pass's last pair is held in a register until then, so
 that it can carry it.
 
-**MLTF1 to MLTF4.** Each MLTF tone is turned back by the phase predicted for
+**MLTF1 to MLTF4.** Each MLTF pair is turned back by the phase predicted for
 its window, ``omega (t - N/2) + (eps (t - N/2) + ramp) k``, with ``t`` the
-tag's offset, and multiplied by ``L[k]``. MLTF1 goes to RAM 0 (LTF1 is no
-longer needed), MLTF2 to RAM 1 and MLTF3 to RAM 2. While MLTF4 streams in,
-the three stored tones are read back at the same tone, the Hadamard cover is
-removed by adds only, the columns at and above ``n_ss`` are zeroed, and the
-result is smoothed and sent as a ``PASS_MIMO`` record with ``n_ss_m1`` from
-the context entry, read at the first MLTF4 tone.
+tag's offset, and multiplied by ``L[k]``. MLTF1 goes to store 0 (LTF1 is no
+longer needed), MLTF2 to store 1 and MLTF3 to store 2. While MLTF4 streams
+in, the three stored pairs are read back at the same tones, the Hadamard
+cover is removed by adds only, the columns at and above ``n_ss`` are zeroed,
+and the result is smoothed and sent as ``PASS_MIMO`` records with
+``n_ss_m1`` from the context entry, read at the first MLTF4 pair.
+
+**Derotation.** Both tones of a pair are turned in the same cycle. The
+upper tone's phase is the lower tone's plus one slope, so one product
+``slope * k`` serves both. The product is split into the low and high
+halves of the slope, each with its own register of the tone, and summed a
+cycle later. The phases of both tones are rounded to 16-bit angles for the
+rotating CORDICs.
 
 **Smoothing.** ``H`` is smoothed over three tones with weights 1/4, 1/2, 1/4
-after the ramp has come off, and the ramp is not put back. The four tones at
-the ends of the two half bands (``-k_max``, ``-2``, ``2``, ``k_max``) are
-passed unsmoothed. Smoothing is off for the whole PPDU when ``i_smooth_off``
+after the ramp has come off, and the ramp is not put back. The smoother
+holds one pair. The lower tone takes its left neighbour from the previous
+pair, and the upper tone takes its right neighbour from the next pair, so a
+pair leaves when the next one arrives. The four tones at the ends of the two
+half bands (``-k_max``, ``-2``, ``2``, ``k_max``) are passed unsmoothed. They
+are lane 0 of the first pair, lane 1 of the last pair below DC, lane 0 of the
+first pair above DC and lane 1 of the last pair, so nothing is smoothed
+across DC or past the band edges. Smoothing is off for the whole PPDU when ``i_smooth_off``
 is set or when
 
 ``2^16 |C| < (2^16 - i_smooth_thresh) E``
@@ -182,11 +206,11 @@ Ports
    * - ``i_train``
      - in
      - ``train_t``
-     - LTF1, LTF2 and MLTF1 to MLTF4 tones in ascending order
+     - LTF1, LTF2 and MLTF1 to MLTF4 as ascending pairs of adjacent tones
    * - ``i_ctx``
      - in
      - ``ctx_table_t``
-     - context table, ``n_ss`` valid by the first MLTF4 tone
+     - context table, ``n_ss`` valid by the first MLTF4 pair
    * - ``i_smooth_thresh``
      - in
      - ``logic [15:0]``
@@ -201,21 +225,23 @@ Ports
      - integer CFO verdict, one pulse per PPDU
    * - ``o_hrec``
      - out
-     - ``hrec_t``
-     - header pass and MIMO pass records, one tone per cycle
+     - ``hrec_lanes_t``
+     - header pass and MIMO pass records, both lanes valid in the same
+       cycle, the even tone on lane 0 and the odd tone on lane 1
    * - ``o_prior``
      - out
      - ``prior_t``
      - tracker prior, one pulse per PPDU
 
-On the header pass ``sigma2`` is valid on the last record only and is zero on
-the others. On the MIMO pass every record carries it. The header pass's last
-record leaves only when the noise pass has ended.
+Both lanes carry the same ``pass``, ``ppdu``, ``n_ss_m1``, ``first``,
+``last`` and ``sigma2``. On the header pass ``sigma2`` is valid on the last
+pair only and is zero on the others. On the MIMO pass every record carries
+it. The header pass's last pair leaves only when the noise pass has ended.
 
 Timing
 ------
 
-Latencies are counted from the clock edge that takes the tone from
+Latencies are counted from the clock edge that takes a pair from
 ``i_train`` to the edge after which the output shows it.
 
 .. list-table::
@@ -223,22 +249,31 @@ Latencies are counted from the clock edge that takes the tone from
 
    * - Output
      - Latency (cycles)
-   * - ``o_icfo``, from the last LTF1 tone
-     - 32
-   * - Header pass record of tone ``k``, from tone ``k`` of LTF2
-     - 26
-   * - ``o_prior``, from the last LTF2 tone
+   * - ``o_icfo``, from the last LTF1 pair
      - 34
-   * - MIMO pass record of tone ``k``, from tone ``k`` of MLTF4
+   * - Header pass, first pair, from the first LTF2 pair
      - 31
-   * - Noise variance ready, and the header pass's last record, from the last
-       LTF2 tone
-     - about ``n_occ + 65``
+   * - ``o_prior``, from the last LTF2 pair
+     - 41
+   * - MIMO pass, first pair, from the first MLTF4 pair
+     - 34
+   * - MIMO pass, last pair, from the last MLTF4 pair
+     - 34
+   * - Noise variance ready, and the header pass's last pair, from the last
+       LTF2 pair
+     - ``n_occ / 2 + 79``: 319, 559 and 1039 at 512, 1024 and 2048 points
 
-A record leaves the smoother when the next tone arrives, so the latencies of
-the two passes hold while the tones come every cycle. A gap in the input
-delays the record before it by the same gap. The last record of the MIMO
-pass is flushed, so it keeps the latency in the table whatever the gaps.
+A pair leaves the smoother when the next pair arrives, so the latencies of
+the two passes hold while the pairs come every cycle. A gap in the input
+delays the pair before it by the same gap. The last pair of the MIMO pass is
+flushed, so it keeps the latency in the table whatever the gaps.
+
+At 2048 points a pass reads 960 pairs. The MIMO pass therefore ends 34
+cycles after the last MLTF4 pair, and 993 cycles after the first one when
+MLTF4 is read without gaps. The header pass's records follow LTF2 at the
+same rate, and its last pair waits 1039 cycles after the last LTF2 pair for
+the noise variance, well inside the HDR symbol that the symbol buffer writes
+meanwhile.
 
 The unit relies on the symbol order of the specification. MLTF1 must come
 after ``o_prior`` (the HDR read leaves thousands of cycles), and the next
@@ -247,24 +282,36 @@ PPDU's LTF1 after the noise pass. Assertions check both.
 Memories
 --------
 
+The three training stores are built the same way (``ane_chest_store``).
+Each has an even-tone half and an odd-tone half of 1024 rows, and each half
+has its own address, the tone shifted right by one. The rows, enables and
+write data are registered inside the store before they reach the macros, so
+a read returns its pair two cycles later. A pair always puts one
+tone into each half, but the two rows differ below DC, where the pair
+``(-3, -2)`` takes row 510 of the odd half and row 511 of the even half.
+LTF1 is read back 16 tones away from where LTF2 is, and its own pairs start
+on an odd tone across the whole band, so one row of pairs could not serve
+both symbols.
+
 .. list-table::
    :header-rows: 1
 
    * - Memory
      - Organization
      - Contents
-   * - RAM 0
-     - 2048 x 128, 1R1W
+   * - Store 0
+     - even and odd halves, 1024 x 128 each, 1R1W
      - LTF1, then MLTF1
-   * - RAM 1
-     - 2048 x 128, 1R1W
+   * - Store 1
+     - even and odd halves, 1024 x 128 each, 1R1W
      - LTF2, then MLTF2
-   * - RAM 2
-     - 2048 x 128, 1R1W
+   * - Store 2
+     - even and odd halves, 1024 x 128 each, 1R1W
      - MLTF3
    * - Phase and slope RAMs
-     - two of 1024 x 40, 1R1W
-     - lower half of ``Z``, read at ``-k`` and at ``k - D``
+     - two of 512 x 80, 1R1W
+     - lower half of ``Z``, one pair per row, read at the mirror pair and at
+       the pair ``D`` tones below
 
 Accuracy of the header pass
 ---------------------------
@@ -281,7 +328,7 @@ and slope exactly. An estimate taken on the fly from the second difference
 across tones of ``(Y1 - Y2) L`` was tried first. It read 2.1 dB high on the
 two-path channel of PPDU 8 below, because a strong late echo makes
 ``theta[k] H[k]`` far from linear over three tones. Waiting for the noise
-pass costs the header pass's last record about ``n_occ + 40`` cycles. The
+pass costs the header pass's last pair about ``n_occ / 2 + 48`` cycles. The
 latencies that ``make test-top_targets_320`` measures at 2048 points, where
 the wait is longest, did not change.
 
@@ -289,15 +336,20 @@ Verification
 ------------
 
 The unit test is ``make test-chest``. ``dv/unit/chest/gen.py`` builds the
-training symbols as the FFT would see them, after the symbol buffer's bin
-offset, from a 16-tap exponential Rayleigh channel (or a two-path channel
+training symbols as the symbol buffer reads them, in ascending pairs after
+the bin offset, from a 16-tap exponential Rayleigh channel (or a two-path channel
 with an echo at 60 samples) that includes the N/64 window backoff. It
 applies a residual CFO and a sampling offset as phases per window offset
 and tone, moves LTF1 by the integer shift, adds noise and rounds to 16 bits.
-The same script holds a NumPy model of the estimator. The model is exact in
-integers except where the RTL uses a CORDIC, where it rotates in floating
-point and rounds. The testbench checks each output against the model and
-each pass against the true channel.
+LTF1 gets one more tone at ``k_max + 17``
+with a random value, as the symbol buffer reads it. The same script holds a
+NumPy model of the estimator, which works tone by tone over the occupied
+band and knows nothing of pairs or lanes. The model is exact in integers
+except where the RTL uses a CORDIC, where it rotates in floating point and
+rounds. The testbench checks both lanes of every output pair against the
+model and each pass against the true channel. Every occupied tone is
+checked at 512, 1024 and 2048 points, which covers the band edges, the
+pairs on both sides of DC and the smoothing across every pair boundary.
 
 .. list-table::
    :header-rows: 1
@@ -306,7 +358,8 @@ each pass against the true channel.
      - Bound
    * - Integer CFO verdict and PPDU number
      - exact
-   * - Record flags, tone, pass, PPDU and ``n_ss_m1``
+   * - Record flags, tone, pass, PPDU and ``n_ss_m1`` of each lane, and
+       both lanes valid together
      - exact
    * - Each ``H`` entry against the model
      - 4 LSB plus the change that one angle step of the ramp, common phase
@@ -321,13 +374,15 @@ each pass against the true channel.
        and the removed ramp within one step
    * - Latencies in the table above
      - exact
-   * - Tones with a stale PPDU number (LTF1 and MLTF4), and the rest of a
+   * - Pairs with a stale PPDU number (LTF1 and MLTF4), and the rest of a
        PPDU aborted during MLTF2
      - no output, and the next PPDU is estimated normally
 
-The model itself is checked against the truth by the generator before any
-vector is written: noise variance within 10 %, ``omega`` within 40 angle steps
-and ``eps`` within 5 % plus four angle steps.
+The model itself is checked by the generator before any vector is written.
+Its tone grid, LTF signs and smoothing end tones must equal those of the
+reference receiver model, and against the truth its noise variance must be
+within 10 %, ``omega`` within 40 angle steps and ``eps`` within 5 % plus four
+angle steps.
 
 .. list-table:: Results of ``make test-chest`` (SNR 40 dB unless noted)
    :header-rows: 1
@@ -392,24 +447,41 @@ and ``eps`` within 5 % plus four angle steps.
      - -45.7
      - -48.1
      - 1.011
+   * - 11
+     - 320 MHz, 4 streams, shift -16, +20 ppm, input gaps
+     - -45.9
+     - -49.7
+     - 1.018
+   * - 12
+     - 320 MHz, 2 streams, shift +16, two-path, -10 ppm, 35 dB
+     - -43.7
+     - -44.6
+     - 1.007
 
 PPDU 9 drives the bins into saturation on purpose, so only its agreement
 with the model is checked, which covers the saturation of ``Z``, of the
-rotators and of the stored MLTF tones. The test makes about 337,000 checks
-and runs in about 8 seconds.
+rotators and of the stored MLTF tones. The test makes about 488,000 checks
+and runs in about 20 seconds, 13 of them in the generator.
 
-The same testbench also passes under Verilator, with 90.8 % line and 91.9 %
-branch coverage over the testbench and the design. In the estimator's files
-the lines left are the saturation of ``eps`` and of the mini-float exponent,
-which the specification's limits cannot reach, and lines inside functions,
-which Verilator reports as never run even where they run on every tone.
+The same testbench runs under Verilator for the line and branch coverage
+of ``make coverage``. PPDU 5 puts noise on its masked antenna, which the
+estimator must zero at the input.
 
-The RTL is clean under ``verilator --lint-only -Wall`` and the synthesis
-tool's structural lint with latches refused. Synthesis of the unit alone at
-the slow corner (ASAP7 RVT, SS, ``make synth SYN_TOP=ane_chest``) gave
-139,641 cells, 27,594 of them registers, and an area of 50,684 um^2, and its
-layout estimate met the 2.78 ns clock with 3 ps to spare, on a path into the
-noise pass's squares. Static timing of the raw netlist, with no buffer trees,
-still misses the clock on the ``Z`` rounding, on the mirror RAMs' addresses
-and on the tone multiply of the MLTF derotator. It missed on the same paths,
-by a little more, before the header pass's noise moved to the noise pass.
+The RTL is clean under ``verilator --lint-only -Wall``, slang and the
+synthesis tool's structural lint with latches refused. Synthesis of the unit
+alone at the slow corner (ASAP7 RVT, SS, ``make synth SYN_TOP=ane_chest``)
+gave 252,393 cells, 53,511 of them registers, an area of 67,565 um^2 and 112
+``fakeregfile_128x64`` macros. The layout estimate of synthesis meets the
+2.78 ns clock by 2 ps, on the sum of the integer CFO check's two magnitudes,
+and the next path (4.8 ps) is the gain product of a rotating CORDIC in the
+header pass. Static timing of the netlist meets setup at SS by 257 ps and
+hold at FF by 9 ps, with 9,452 pins over the slew limit at SS that are left
+to the buffer trees of layout.
+
+Four paths were pipelined for that result. The rounding and the saturation
+of ``Z`` take a stage each, and the sums over antennas two. The derotators'
+tone product is split into the low and high halves of the slope, each with
+its own register of the tone, ahead of the phase adds. The rows and enables
+of the training stores and of the phase and slope RAMs are registered right
+before the macros, because each drives every macro of its RAM, and the first
+synthesis of the two-tone design missed by 392 ps on a store's read address.

@@ -1,5 +1,6 @@
 rtl/estim/ane_chest_pkg.sv
 rtl/estim/ane_chest_lseq.sv
+rtl/estim/ane_chest_store.sv
 rtl/estim/ane_chest_angle.sv
 rtl/estim/ane_chest_derot.sv
 rtl/estim/ane_chest_smooth.sv

@@ -1,24 +1,26 @@
-// Channel estimator. LTF1 is stored and checked for an integer CFO of -16, 0
-// or +16 tones, which also yields the delay ramp and the smoothing decision.
-// While LTF2 streams in and is stored, the header pass averages the two
-// copies on the fly and the residual CFO and sampling-offset slope are
-// summed. A second pass over both stored copies then gives the noise
-// variance of both weight passes. MLTF1 to MLTF4 are derotated by the predicted phase and slope,
-// and the MIMO pass despreads them while MLTF4 streams in.
+// Channel estimator, two adjacent tones per cycle. LTF1 is stored and
+// checked for an integer CFO of -16, 0 or +16 tones, which also yields the
+// delay ramp and the smoothing decision. While LTF2 streams in and is
+// stored, the header pass averages the two copies on the fly and the
+// residual CFO and sampling-offset slope are summed. A second pass over both
+// stored copies then gives the noise variance of both weight passes. MLTF1
+// to MLTF4 are derotated by the predicted phase and slope, and the MIMO pass
+// despreads them while MLTF4 streams in. Each record pair leaves with the
+// even tone on lane 0 and the odd tone on lane 1.
 module ane_chest
   import ane_pkg::*;
   import ane_chest_pkg::*;
 (
-    input  logic              i_clk,
-    input  logic              i_rst_n,
-    input  carrier_t          i_carrier,
-    input  train_t            i_train,
-    input  ctx_table_t        i_ctx,
-    input  logic       [15:0] i_smooth_thresh,
-    input  logic              i_smooth_off,
-    output icfo_t             o_icfo,
-    output hrec_t             o_hrec,
-    output prior_t            o_prior
+    input  logic               i_clk,
+    input  logic               i_rst_n,
+    input  carrier_t           i_carrier,
+    input  train_t             i_train,
+    input  ctx_table_t         i_ctx,
+    input  logic        [15:0] i_smooth_thresh,
+    input  logic               i_smooth_off,
+    output icfo_t              o_icfo,
+    output hrec_lanes_t        o_hrec,
+    output prior_t             o_prior
 );
   localparam int unsigned HDR_W = BIN_W + 2;
   localparam int unsigned N_STORE = 3;
@@ -35,7 +37,7 @@ module ane_chest
   kind_e                      kind_r;
   logic        [  PPDU_W-1:0] ppdu_r;
   logic        [OFFSET_W-1:0] offset_r;
-  ant16_t                     y_r;
+  ant16_pair_t                y_r;
   logic        [         2:0] n_act;
   logic        [        10:0] k_max;
   logic                       ltf1_valid;
@@ -43,8 +45,6 @@ module ane_chest
   logic                       mltf_valid;
 
   // LTF1
-  logic        [STORE_AW-1:0] ltf1_addr_r;
-  logic        [STORE_AW-1:0] ltf1_addr;
   logic                       icfo_done;
   logic signed [         1:0] icfo_shift;
   logic signed [        15:0] icfo_ramp;
@@ -56,13 +56,11 @@ module ane_chest
   icfo_t                      icfo_r;
 
   // LTF2
-  logic        [STORE_AW-1:0] ltf2_addr;
-  logic        [STORE_AW-1:0] ltf2_index_r;
-  logic        [STORE_AW-1:0] ltf2_index;
+  logic signed [  TONE_W-1:0] ltf2_ltf1_tone;
   logic                       noise_ltf1_rd_en;
-  logic        [STORE_AW-1:0] noise_ltf1_rd_addr;
+  logic signed [  TONE_W-1:0] noise_ltf1_rd_tone;
   logic                       noise_ltf2_rd_en;
-  logic        [STORE_AW-1:0] noise_ltf2_rd_addr;
+  logic signed [  TONE_W-1:0] noise_ltf2_rd_tone;
   logic                       noise_busy;
   logic                       noise_valid;
   mfloat_t                    noise_sigma2;
@@ -72,30 +70,39 @@ module ane_chest
   logic                       first_s1_r;
   logic                       last_s1_r;
   logic signed [  TONE_W-1:0] tone_s1_r;
-  ant16_t                     y2_s1_r;
-  ant16_t                     y1_s1;
-  logic                       lseq_occ_unused;
-  logic                       lseq_neg;
-  logic                       lseq_occ_next_unused;
-  logic                       lseq_neg_next_unused;
+  ant16_pair_t                y2_s1_r;
+  logic                       ltf2_s2_r;
+  logic                       first_s2_r;
+  logic                       last_s2_r;
+  logic signed [  TONE_W-1:0] tone_s2_r;
+  ant16_pair_t                y2_s2_r;
+  logic                       ltf2_s3_r;
+  logic                       first_s3_r;
+  logic                       last_s3_r;
+  logic signed [  TONE_W-1:0] tone_s3_r;
+  ant16_pair_t                y1_s3_r;
+  ant16_pair_t                y2_s3_r;
+  logic        [         2:0] lseq_occ_unused;
+  logic        [         2:0] lseq_neg;
   logic                       hsum_valid_r;
   logic                       hsum_first_r;
   logic                       hsum_last_r;
   logic signed [  TONE_W-1:0] hsum_tone_r;
-  logic signed [   HDR_W-1:0] hsum_re_r            [  N_ANT];
-  logic signed [   HDR_W-1:0] hsum_im_r            [  N_ANT];
+  logic signed [   HDR_W-1:0] hsum_re_r           [N_LANES] [N_ANT];
+  logic signed [   HDR_W-1:0] hsum_im_r           [N_LANES] [N_ANT];
   logic                       hrot_valid;
   logic                       hrot_first;
   logic                       hrot_last;
   logic signed [  TONE_W-1:0] hrot_tone;
-  logic signed [   HDR_W-1:0] hrot_re              [  N_ANT];
-  logic signed [   HDR_W-1:0] hrot_im              [  N_ANT];
+  logic signed [   HDR_W-1:0] hrot_re             [N_LANES] [N_ANT];
+  logic signed [   HDR_W-1:0] hrot_im             [N_LANES] [N_ANT];
   logic                       hdr_valid;
   logic                       hdr_first;
   logic                       hdr_last;
   logic signed [  TONE_W-1:0] hdr_tone;
-  logic signed [   BIN_W-1:0] hdr_re               [  N_ANT];
-  logic signed [   BIN_W-1:0] hdr_im               [  N_ANT];
+  logic signed [   BIN_W-1:0] hdr_re              [N_LANES] [N_ANT];
+  logic signed [   BIN_W-1:0] hdr_im              [N_LANES] [N_ANT];
+  hrow_t       [   N_ANT-1:0] hdr_h               [N_LANES];
   logic        [  PPDU_W-1:0] ltf2_ppdu_r;
   logic                       prior_ready_r;
   logic                       prior_done;
@@ -107,26 +114,27 @@ module ane_chest
 
   // MLTF
   logic        [ N_STORE-1:0] store_wr_en;
-  logic        [STORE_AW-1:0] store_wr_addr;
-  logic        [ STORE_W-1:0] store_wr_data;
+  logic signed [  TONE_W-1:0] store_wr_tone;
+  ant16_pair_t                store_wr_data;
   logic                       store_rd_en;
-  logic        [STORE_AW-1:0] store_rd_addr;
-  logic        [ STORE_W-1:0] store_rd_data        [N_STORE];
+  logic signed [  TONE_W-1:0] store_rd_tone;
+  ant16_pair_t                store_rd_data       [N_STORE];
   logic        [         1:0] n_ss_m1_r;
   logic        [  PPDU_W-1:0] mltf_ppdu_r;
   logic                       mimo_valid;
   logic                       mimo_first;
   logic                       mimo_last;
   logic signed [  TONE_W-1:0] mimo_tone;
-  hrow_t       [   N_ANT-1:0] mimo_h;
-  hrec_t                      hrec_r;
+  hrow_t       [   N_ANT-1:0] mimo_h              [N_LANES];
+  logic                       hrec_valid_r;
+  hrec_lanes_t                hrec_r;
 
-  // RAM 0 holds LTF1, then MLTF1 once LTF2 has been read
+  // Store 0 holds LTF1, then MLTF1 once LTF2 has been read
   logic                       ram0_wr_en;
-  logic        [STORE_AW-1:0] ram0_wr_addr;
-  logic        [ STORE_W-1:0] ram0_wr_data;
+  logic signed [  TONE_W-1:0] ram0_wr_tone;
+  ant16_pair_t                ram0_wr_data;
   logic                       ram0_rd_en;
-  logic        [STORE_AW-1:0] ram0_rd_addr;
+  logic signed [  TONE_W-1:0] ram0_rd_tone;
 
   assign k_max = tone_max(i_carrier.bw);
   assign n_act = unsigned'(3'($countones(i_carrier.ant_mask)));
@@ -152,8 +160,10 @@ module ane_chest
     kind_r   <= i_train.tag.kind;
     ppdu_r   <= i_train.tag.ppdu;
     offset_r <= i_train.tag.offset;
-    for (int unsigned a = 0; a < N_ANT; a++) begin
-      y_r[a] <= i_carrier.ant_mask[a] ? i_train.y[a] : '0;
+    for (int unsigned l = 0; l < N_LANES; l++) begin
+      for (int unsigned a = 0; a < N_ANT; a++) begin
+        y_r[l][a] <= i_carrier.ant_mask[a] ? i_train.y[l][a] : '0;
+      end
     end
   end
 
@@ -179,11 +189,8 @@ module ane_chest
       .o_smooth       (icfo_smooth)
   );
 
-  assign ltf1_addr = first_r ? '0 : ltf1_addr_r;
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ltf1_addr_r <= '0;
       ltf1_ppdu_r <= '0;
       shift_r <= '0;
       ramp_r <= '0;
@@ -191,11 +198,8 @@ module ane_chest
       icfo_r <= '0;
     end else begin
       icfo_r.valid <= icfo_done;
-      if (ltf1_valid) begin
-        ltf1_addr_r <= ltf1_addr + 1'b1;
-        if (first_r) begin
-          ltf1_ppdu_r <= ppdu_r;
-        end
+      if (ltf1_valid && first_r) begin
+        ltf1_ppdu_r <= ppdu_r;
       end
       if (icfo_done) begin
         shift_r <= icfo_shift;
@@ -207,22 +211,19 @@ module ane_chest
     end
   end
 
-  // LTF2: LTF1 is read back at the same tone plus the integer shift
-  assign ltf2_addr = STORE_AW'(tone_r + (TONE_W'(shift_r) <<< 4) + TONE_W'(k_max) +
-                               TONE_W'(ICFO_TONES));
-
-  assign ltf2_index = first_r ? '0 : ltf2_index_r;
+  // LTF2: LTF1 is read back at the same tones plus the integer shift
+  assign ltf2_ltf1_tone = tone_r + (TONE_W'(shift_r) <<< 4);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ltf2_s1_r <= 1'b0;
+      ltf2_s1_r   <= 1'b0;
+      ltf2_s2_r   <= 1'b0;
+      ltf2_s3_r   <= 1'b0;
       ltf2_ppdu_r <= '0;
-      ltf2_index_r <= '0;
     end else begin
       ltf2_s1_r <= ltf2_valid;
-      if (ltf2_valid) begin
-        ltf2_index_r <= ltf2_index + 1'b1;
-      end
+      ltf2_s2_r <= ltf2_s1_r;
+      ltf2_s3_r <= ltf2_s2_r;
       if (ltf2_valid && first_r) begin
         ltf2_ppdu_r <= ppdu_r;
       end
@@ -236,30 +237,40 @@ module ane_chest
     y2_s1_r <= y_r;
   end
 
-  assign y1_s1 = store_rd_data[0];
+  // LTF2 waits two cycles for its LTF1 copy, which then gets a register of
+  // its own ahead of the products and sums
+  always_ff @(posedge i_clk) begin
+    first_s2_r <= first_s1_r;
+    last_s2_r <= last_s1_r;
+    tone_s2_r <= tone_s1_r;
+    y2_s2_r <= y2_s1_r;
+    first_s3_r <= first_s2_r;
+    last_s3_r <= last_s2_r;
+    tone_s3_r <= tone_s2_r;
+    y1_s3_r <= store_rd_data[0];
+    y2_s3_r <= y2_s2_r;
+  end
 
   ane_chest_lseq u_lseq (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_valid   (ltf2_s1_r),
-      .i_first   (first_s1_r),
-      .i_tone    (tone_s1_r),
-      .i_k_max   (k_max),
-      .o_occ     (lseq_occ_unused),
-      .o_neg     (lseq_neg),
-      .o_occ_next(lseq_occ_next_unused),
-      .o_neg_next(lseq_neg_next_unused)
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(ltf2_s3_r),
+      .i_first(first_s3_r),
+      .i_tone (tone_s3_r),
+      .i_k_max(k_max),
+      .o_occ  (lseq_occ_unused),
+      .o_neg  (lseq_neg)
   );
 
   ane_chest_ltf u_ltf (
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),
-      .i_valid (ltf2_s1_r),
-      .i_first (first_s1_r),
-      .i_last  (last_s1_r),
-      .i_tone  (tone_s1_r),
-      .i_y1    (y1_s1),
-      .i_y2    (y2_s1_r),
+      .i_valid (ltf2_s3_r),
+      .i_first (first_s3_r),
+      .i_last  (last_s3_r),
+      .i_tone  (tone_s3_r),
+      .i_y1    (y1_s3_r),
+      .i_y2    (y2_s3_r),
       .i_bw    (i_carrier.bw),
       .i_ramp  (ramp_r),
       .o_done  (prior_done),
@@ -280,9 +291,9 @@ module ane_chest
       .i_omega       (prior_omega),
       .i_eps         (prior_eps),
       .o_ltf1_rd_en  (noise_ltf1_rd_en),
-      .o_ltf1_rd_addr(noise_ltf1_rd_addr),
+      .o_ltf1_rd_tone(noise_ltf1_rd_tone),
       .o_ltf2_rd_en  (noise_ltf2_rd_en),
-      .o_ltf2_rd_addr(noise_ltf2_rd_addr),
+      .o_ltf2_rd_tone(noise_ltf2_rd_tone),
       .i_ltf1        (store_rd_data[0]),
       .i_ltf2        (store_rd_data[1]),
       .o_busy        (noise_busy),
@@ -304,16 +315,18 @@ module ane_chest
 
   // Header pass, 2 H = (Y1 + Y2) L with the ramp taken off
   always_ff @(posedge i_clk) begin
-    hsum_first_r <= first_s1_r;
-    hsum_last_r  <= last_s1_r;
-    hsum_tone_r  <= tone_s1_r;
-    for (int unsigned a = 0; a < N_ANT; a++) begin
-      logic signed [HDR_W-1:0] sum_re;
-      logic signed [HDR_W-1:0] sum_im;
-      sum_re = HDR_W'(y1_s1[a].re) + HDR_W'(y2_s1_r[a].re);
-      sum_im = HDR_W'(y1_s1[a].im) + HDR_W'(y2_s1_r[a].im);
-      hsum_re_r[a] <= lseq_neg ? -sum_re : sum_re;
-      hsum_im_r[a] <= lseq_neg ? -sum_im : sum_im;
+    hsum_first_r <= first_s3_r;
+    hsum_last_r  <= last_s3_r;
+    hsum_tone_r  <= tone_s3_r;
+    for (int unsigned l = 0; l < N_LANES; l++) begin
+      for (int unsigned a = 0; a < N_ANT; a++) begin
+        logic signed [HDR_W-1:0] sum_re;
+        logic signed [HDR_W-1:0] sum_im;
+        sum_re = HDR_W'(y1_s3_r[l][a].re) + HDR_W'(y2_s3_r[l][a].re);
+        sum_im = HDR_W'(y1_s3_r[l][a].im) + HDR_W'(y2_s3_r[l][a].im);
+        hsum_re_r[l][a] <= lseq_neg[l] ? -sum_re : sum_re;
+        hsum_im_r[l][a] <= lseq_neg[l] ? -sum_im : sum_im;
+      end
     end
   end
 
@@ -321,7 +334,7 @@ module ane_chest
     if (!i_rst_n) begin
       hsum_valid_r <= 1'b0;
     end else begin
-      hsum_valid_r <= ltf2_s1_r;
+      hsum_valid_r <= ltf2_s3_r;
     end
   end
 
@@ -408,10 +421,10 @@ module ane_chest
       .i_smooth (smooth_r),
       .i_n_ss_m1(n_ss_m1_r),
       .o_wr_en  (store_wr_en),
-      .o_wr_addr(store_wr_addr),
+      .o_wr_tone(store_wr_tone),
       .o_wr_data(store_wr_data),
       .o_rd_en  (store_rd_en),
-      .o_rd_addr(store_rd_addr),
+      .o_rd_tone(store_rd_tone),
       .i_rd_data(store_rd_data),
       .o_valid  (mimo_valid),
       .o_first  (mimo_first),
@@ -422,63 +435,71 @@ module ane_chest
 
   // Training stores
   assign ram0_wr_en = ltf1_valid || store_wr_en[0];
-  assign ram0_wr_addr = ltf1_valid ? ltf1_addr : store_wr_addr;
+  assign ram0_wr_tone = ltf1_valid ? tone_r : store_wr_tone;
   assign ram0_wr_data = ltf1_valid ? y_r : store_wr_data;
   assign ram0_rd_en = ltf2_valid || noise_ltf1_rd_en || store_rd_en;
-  assign ram0_rd_addr = ltf2_valid ? ltf2_addr : noise_ltf1_rd_en ? noise_ltf1_rd_addr :
-      store_rd_addr;
+  assign ram0_rd_tone = ltf2_valid ? ltf2_ltf1_tone : noise_ltf1_rd_en ? noise_ltf1_rd_tone :
+      store_rd_tone;
 
-  ane_ram_1r1w #(
-      .DEPTH(STORE_DEPTH),
-      .WIDTH(STORE_W)
-  ) u_store0 (
+  ane_chest_store u_store0 (
       .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
       .i_wr_en  (ram0_wr_en),
-      .i_wr_addr(ram0_wr_addr),
+      .i_wr_tone(ram0_wr_tone),
       .i_wr_data(ram0_wr_data),
       .i_rd_en  (ram0_rd_en),
-      .i_rd_addr(ram0_rd_addr),
+      .i_rd_tone(ram0_rd_tone),
       .o_rd_data(store_rd_data[0])
   );
 
-  // RAM 1 holds LTF2 for the noise pass, then MLTF2
-  ane_ram_1r1w #(
-      .DEPTH(STORE_DEPTH),
-      .WIDTH(STORE_W)
-  ) u_store1 (
+  // Store 1 holds LTF2 for the noise pass, then MLTF2
+  ane_chest_store u_store1 (
       .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
       .i_wr_en  (ltf2_valid || store_wr_en[1]),
-      .i_wr_addr(ltf2_valid ? ltf2_index : store_wr_addr),
+      .i_wr_tone(ltf2_valid ? tone_r : store_wr_tone),
       .i_wr_data(ltf2_valid ? y_r : store_wr_data),
       .i_rd_en  (noise_ltf2_rd_en || store_rd_en),
-      .i_rd_addr(noise_ltf2_rd_en ? noise_ltf2_rd_addr : store_rd_addr),
+      .i_rd_tone(noise_ltf2_rd_en ? noise_ltf2_rd_tone : store_rd_tone),
       .o_rd_data(store_rd_data[1])
   );
 
-  ane_ram_1r1w #(
-      .DEPTH(STORE_DEPTH),
-      .WIDTH(STORE_W)
-  ) u_store2 (
+  ane_chest_store u_store2 (
       .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
       .i_wr_en  (store_wr_en[2]),
-      .i_wr_addr(store_wr_addr),
+      .i_wr_tone(store_wr_tone),
       .i_wr_data(store_wr_data),
       .i_rd_en  (store_rd_en),
-      .i_rd_addr(store_rd_addr),
+      .i_rd_tone(store_rd_tone),
       .o_rd_data(store_rd_data[2])
   );
 
-  // The header pass's last record carries sigma^2, so it waits for the noise
+  // The header pass's last pair carries sigma^2, so it waits for the noise
   // pass. The HDR read waits for the whole pass, and the noise pass ends well
   // before the HDR symbol is buffered.
-  logic  held_r;
-  // Only some fields of the record are used here
-  /* verilator lint_off UNUSEDSIGNAL */
-  hrec_t held_rec_r;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic  release_held;
+  logic                     held_r;
+  logic                     held_first_r;
+  logic signed [TONE_W-1:0] held_tone_r;
+  hrow_t       [ N_ANT-1:0] held_h_r     [N_LANES];
+  logic                     release_held;
+  logic                     out_hdr;
+  logic                     out_first;
+  logic                     out_last;
+  logic signed [TONE_W-1:0] out_tone;
+  hrow_t       [ N_ANT-1:0] out_h        [N_LANES];
 
   assign release_held = held_r && mimo_sigma2_ready_r && !mimo_valid;
+
+  always_comb begin
+    for (int unsigned l = 0; l < N_LANES; l++) begin
+      for (int unsigned a = 0; a < N_ANT; a++) begin
+        hdr_h[l][a] = '0;
+        hdr_h[l][a][0].re = hdr_re[l][a];
+        hdr_h[l][a][0].im = hdr_im[l][a];
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -492,61 +513,55 @@ module ane_chest
 
   always_ff @(posedge i_clk) begin
     if (hdr_valid && hdr_last) begin
-      held_rec_r.pass <= PASS_HDR;
-      held_rec_r.first <= hdr_first;
-      held_rec_r.last <= 1'b1;
-      held_rec_r.ppdu <= ltf2_ppdu_r;
-      held_rec_r.n_ss_m1 <= '0;
-      held_rec_r.tone <= hdr_tone;
-      for (int unsigned a = 0; a < N_ANT; a++) begin
-        held_rec_r.h[a] <= '0;
-        held_rec_r.h[a][0].re <= hdr_re[a];
-        held_rec_r.h[a][0].im <= hdr_im[a];
-      end
+      held_first_r <= hdr_first;
+      held_tone_r <= hdr_tone;
+      held_h_r <= hdr_h;
     end
   end
 
-  // Output records
+  // Output pairs
+  always_comb begin
+    out_hdr = 1'b1;
+    out_first = hdr_first;
+    out_last = hdr_last;
+    out_tone = hdr_tone;
+    out_h = hdr_h;
+    if (mimo_valid) begin
+      out_hdr = 1'b0;
+      out_first = mimo_first;
+      out_last = mimo_last;
+      out_tone = mimo_tone;
+      out_h = mimo_h;
+    end else if (release_held) begin
+      out_first = held_first_r;
+      out_last = 1'b1;
+      out_tone = held_tone_r;
+      out_h = held_h_r;
+    end
+  end
+
+  // Lane 0 takes the even tone of the pair, which is the upper one below DC
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      hrec_r.valid <= 1'b0;
+      hrec_valid_r <= 1'b0;
     end else begin
-      hrec_r.valid <= (hdr_valid && !hdr_last) || mimo_valid || release_held;
+      hrec_valid_r <= (hdr_valid && !hdr_last) || mimo_valid || release_held;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (mimo_valid) begin
-      hrec_r.pass <= PASS_MIMO;
-      hrec_r.first <= mimo_first;
-      hrec_r.last <= mimo_last;
-      hrec_r.ppdu <= mltf_ppdu_r;
-      hrec_r.n_ss_m1 <= n_ss_m1_r;
-      hrec_r.tone <= mimo_tone;
-      hrec_r.h <= mimo_h;
-      hrec_r.sigma2 <= mimo_sigma2_r;
-    end else if (release_held) begin
-      hrec_r.pass <= held_rec_r.pass;
-      hrec_r.first <= held_rec_r.first;
-      hrec_r.last <= held_rec_r.last;
-      hrec_r.ppdu <= held_rec_r.ppdu;
-      hrec_r.n_ss_m1 <= held_rec_r.n_ss_m1;
-      hrec_r.tone <= held_rec_r.tone;
-      hrec_r.h <= held_rec_r.h;
-      hrec_r.sigma2 <= mimo_sigma2_r;
-    end else begin
-      hrec_r.pass <= PASS_HDR;
-      hrec_r.first <= hdr_first;
-      hrec_r.last <= hdr_last;
-      hrec_r.ppdu <= ltf2_ppdu_r;
-      hrec_r.n_ss_m1 <= '0;
-      hrec_r.tone <= hdr_tone;
-      for (int unsigned a = 0; a < N_ANT; a++) begin
-        hrec_r.h[a] <= '0;
-        hrec_r.h[a][0].re <= hdr_re[a];
-        hrec_r.h[a][0].im <= hdr_im[a];
-      end
-      hrec_r.sigma2 <= '0;
+    for (int unsigned l = 0; l < N_LANES; l++) begin
+      logic side;
+      side = (l == 1) ^ out_tone[0];
+      hrec_r[l].valid <= 1'b0;
+      hrec_r[l].pass <= out_hdr ? PASS_HDR : PASS_MIMO;
+      hrec_r[l].first <= out_first;
+      hrec_r[l].last <= out_last;
+      hrec_r[l].ppdu <= out_hdr ? ltf2_ppdu_r : mltf_ppdu_r;
+      hrec_r[l].n_ss_m1 <= out_hdr ? '0 : n_ss_m1_r;
+      hrec_r[l].tone <= out_tone + TONE_W'(side);
+      hrec_r[l].h <= out_h[side];
+      hrec_r[l].sigma2 <= (out_hdr && !release_held) ? '0 : mimo_sigma2_r;
     end
   end
 
@@ -567,8 +582,14 @@ module ane_chest
     prior_r.eps <= prior_eps;
   end
 
-  assign o_icfo  = icfo_r;
-  assign o_hrec  = hrec_r;
+  assign o_icfo = icfo_r;
+  always_comb begin
+    o_hrec = hrec_r;
+    for (int unsigned l = 0; l < N_LANES; l++) begin
+      o_hrec[l].valid = hrec_valid_r;
+    end
+  end
+
   assign o_prior = prior_r;
 
   // Assertions
@@ -603,5 +624,12 @@ module ane_chest
 
   a_icfo_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_icfo.valid |=> !o_icfo.valid);
+
+  a_lanes_together :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_hrec[0].valid == o_hrec[1].valid);
+
+  a_lane_parity :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_hrec[0].valid |-> !o_hrec[0].tone[0] && o_hrec[1].tone[0]);
 
 endmodule

@@ -1,4 +1,4 @@
-// LTF sign generator that follows an ascending tone stream
+// LTF sign generator that follows an ascending stream of tone pairs
 module ane_chest_lseq
   import ane_pkg::*;
   import ane_chest_pkg::*;
@@ -9,10 +9,8 @@ module ane_chest_lseq
     input  logic                     i_first,
     input  logic signed [TONE_W-1:0] i_tone,
     input  logic        [      10:0] i_k_max,
-    output logic                     o_occ,
-    output logic                     o_neg,
-    output logic                     o_occ_next,
-    output logic                     o_neg_next
+    output logic        [       2:0] o_occ,
+    output logic        [       2:0] o_neg
 );
   localparam int unsigned LFSR_W = 9;
   localparam int unsigned TAP_HIGH = 8;
@@ -20,23 +18,25 @@ module ane_chest_lseq
 
   logic [LFSR_W-1:0] lfsr_r;
   logic [LFSR_W-1:0] lfsr_nxt;
-  logic [LFSR_W-1:0] lfsr_cur;
-  logic [LFSR_W-1:0] lfsr_after;
-  logic              bit_now;
+  logic [LFSR_W-1:0] lfsr_step[3];
 
-  // Sign of this tone and of the next one
-  assign lfsr_cur = i_first ? '1 : lfsr_r;
-  assign bit_now = lfsr_cur[TAP_HIGH] ^ lfsr_cur[TAP_LOW];
-  assign o_occ = is_occupied(i_tone, i_k_max);
-  assign o_neg = bit_now;
-  assign lfsr_after = o_occ ? {lfsr_cur[LFSR_W-2:0], bit_now} : lfsr_cur;
-  assign o_occ_next = is_occupied(i_tone + TONE_W'(1), i_k_max);
-  assign o_neg_next = lfsr_after[TAP_HIGH] ^ lfsr_after[TAP_LOW];
+  // Signs of the pair's two tones and of the tone after it. Only the pair
+  // advances the register.
+  assign lfsr_step[0] = i_first ? '1 : lfsr_r;
+
+  for (genvar t = 0; t < 3; t++) begin : g_tone
+    assign o_occ[t] = is_occupied(i_tone + TONE_W'(t), i_k_max);
+    assign o_neg[t] = lfsr_step[t][TAP_HIGH] ^ lfsr_step[t][TAP_LOW];
+  end
+
+  for (genvar t = 0; t < 2; t++) begin : g_step
+    assign lfsr_step[t+1] = o_occ[t] ? {lfsr_step[t][LFSR_W-2:0], o_neg[t]} : lfsr_step[t];
+  end
 
   always_comb begin
     lfsr_nxt = lfsr_r;
     if (i_valid) begin
-      lfsr_nxt = lfsr_after;
+      lfsr_nxt = lfsr_step[2];
     end
   end
 

@@ -1,8 +1,9 @@
-// MIMO training path. Each MLTF symbol is turned back by the phase and
-// slope that the LTF predicts for its window offset, plus the delay ramp, and
-// multiplied by L[k]. MLTF1 to MLTF3 are stored, and MLTF4 reads them back
-// tone by tone to despread the Hadamard cover and feed the smoother, so the
-// pass runs at the rate of MLTF4 with a fixed latency.
+// MIMO training path, two adjacent tones per cycle. Each MLTF symbol is
+// turned back by the phase and slope that the LTF predicts for its window
+// offset, plus the delay ramp, and multiplied by L[k]. MLTF1 to MLTF3 are
+// stored, and MLTF4 reads them back pair by pair to despread the Hadamard
+// cover and feed the smoother, so the pass runs at the rate of MLTF4 with a
+// fixed latency.
 module ane_chest_mimo
   import ane_pkg::*;
   import ane_chest_pkg::*;
@@ -15,7 +16,7 @@ module ane_chest_mimo
     input  logic signed [  TONE_W-1:0] i_tone,
     input  logic        [         1:0] i_symbol,
     input  logic        [OFFSET_W-1:0] i_offset,
-    input  ant16_t                     i_y,
+    input  ant16_pair_t                i_y,
     input  bw_e                        i_bw,
     input  logic signed [        31:0] i_omega,
     input  logic signed [        23:0] i_eps,
@@ -24,17 +25,17 @@ module ane_chest_mimo
     input  logic        [         1:0] i_n_ss_m1,
     // Stores of MLTF1 to MLTF3
     output logic        [         2:0] o_wr_en,
-    output logic        [STORE_AW-1:0] o_wr_addr,
-    output logic        [ STORE_W-1:0] o_wr_data,
+    output logic signed [  TONE_W-1:0] o_wr_tone,
+    output ant16_pair_t                o_wr_data,
     output logic                       o_rd_en,
-    output logic        [STORE_AW-1:0] o_rd_addr,
-    input  logic        [ STORE_W-1:0] i_rd_data[3],
+    output logic signed [  TONE_W-1:0] o_rd_tone,
+    input  ant16_pair_t                i_rd_data[      3],
     // Despread and smoothed H
     output logic                       o_valid,
     output logic                       o_first,
     output logic                       o_last,
     output logic signed [  TONE_W-1:0] o_tone,
-    output hrow_t       [   N_ANT-1:0] o_h
+    output hrow_t       [   N_ANT-1:0] o_h      [N_LANES]
 );
   localparam int unsigned ROT_W = BIN_W + 1;
   localparam int unsigned DT_W = OFFSET_W + 1;
@@ -58,11 +59,11 @@ module ane_chest_mimo
 
   // Phase prediction for the window: dt = offset - N/2
   logic        [         3:0] valid_r;
-  logic                       first_r              [     4];
-  logic                       last_r               [     4];
-  logic signed [  TONE_W-1:0] tone_r               [     4];
-  logic        [         1:0] symbol_r             [     4];
-  ant16_t                     y_r                  [     4];
+  logic                       first_r          [      4];
+  logic                       last_r           [      4];
+  logic signed [  TONE_W-1:0] tone_r           [      4];
+  logic        [         1:0] symbol_r         [      4];
+  ant16_pair_t                y_r              [      4];
   logic signed [    DT_W-1:0] dt_r;
   logic signed [        31:0] base_r;
   logic signed [        31:0] base_rr;
@@ -70,47 +71,43 @@ module ane_chest_mimo
   logic signed [   DT_W+23:0] slope_wide_r;
   logic signed [   DT_W+23:0] slope_wide_rr;
   logic signed [        31:0] slope_r;
-  logic signed [   ROT_W-1:0] rot_in_re            [ N_ANT];
-  logic signed [   ROT_W-1:0] rot_in_im            [ N_ANT];
+  logic signed [   ROT_W-1:0] rot_in_re        [N_LANES] [N_ANT];
+  logic signed [   ROT_W-1:0] rot_in_im        [N_LANES] [N_ANT];
 
   // After the derotator
   logic                       rot_valid;
   logic                       rot_first;
   logic                       rot_last;
   logic signed [  TONE_W-1:0] rot_tone;
-  logic signed [   ROT_W-1:0] rot_re               [ N_ANT];
-  logic signed [   ROT_W-1:0] rot_im               [ N_ANT];
+  logic signed [   ROT_W-1:0] rot_re           [N_LANES] [N_ANT];
+  logic signed [   ROT_W-1:0] rot_im           [N_LANES] [N_ANT];
   logic        [         1:0] rot_symbol;
-  logic                       lseq_occ_unused;
-  logic                       lseq_neg;
-  logic                       lseq_occ_next_unused;
-  logic                       lseq_neg_next_unused;
-  logic        [STORE_AW-1:0] tone_count_r;
-  logic        [STORE_AW-1:0] tone_addr;
+  logic        [         2:0] lseq_occ_unused;
+  logic        [         2:0] lseq_neg;
   logic                       coded_first_r;
   logic                       coded_last_r;
   logic                       coded_despread_r;
   logic signed [  TONE_W-1:0] coded_tone_r;
-  ant16_t                     coded_r;
+  ant16_pair_t                coded_r;
 
   // Despreading
   logic                       spread_valid_r;
   logic                       spread_first_r;
   logic                       spread_last_r;
   logic signed [  TONE_W-1:0] spread_tone_r;
-  ant16_t                     sym4_r;
-  ant16_t                     sym                  [N_MLTF];
-  logic signed [SPREAD_W-1:0] half_re_r            [ N_ANT] [N_MLTF];
-  logic signed [SPREAD_W-1:0] half_im_r            [ N_ANT] [N_MLTF];
+  ant16_pair_t                sym4_r;
+  ant16_pair_t                sym              [ N_MLTF];
+  logic signed [SPREAD_W-1:0] half_re_r        [N_LANES] [N_ANT] [N_MLTF];
+  logic signed [SPREAD_W-1:0] half_im_r        [N_LANES] [N_ANT] [N_MLTF];
   logic                       half_valid_r;
   logic                       half_first_r;
   logic                       half_last_r;
   logic signed [  TONE_W-1:0] half_tone_r;
-  logic signed [  SPREAD_W:0] col_re               [  N_CH];
-  logic signed [  SPREAD_W:0] col_im               [  N_CH];
+  logic signed [  SPREAD_W:0] col_re           [N_LANES] [ N_CH];
+  logic signed [  SPREAD_W:0] col_im           [N_LANES] [ N_CH];
   logic        [         1:0] n_ss_m1_r;
-  logic signed [   BIN_W-1:0] smooth_re            [  N_CH];
-  logic signed [   BIN_W-1:0] smooth_im            [  N_CH];
+  logic signed [   BIN_W-1:0] smooth_re        [N_LANES] [ N_CH];
+  logic signed [   BIN_W-1:0] smooth_im        [N_LANES] [ N_CH];
   logic        [        10:0] k_max;
 
   assign k_max = tone_max(i_bw);
@@ -154,9 +151,11 @@ module ane_chest_mimo
     end
   end
 
-  for (genvar a = 0; a < N_ANT; a++) begin : g_rot_in
-    assign rot_in_re[a] = ROT_W'(y_r[3][a].re);
-    assign rot_in_im[a] = ROT_W'(y_r[3][a].im);
+  for (genvar l = 0; l < N_LANES; l++) begin : g_lane
+    for (genvar a = 0; a < N_ANT; a++) begin : g_rot_in
+      assign rot_in_re[l][a] = ROT_W'(y_r[3][l][a].re);
+      assign rot_in_im[l][a] = ROT_W'(y_r[3][l][a].im);
+    end
   end
 
   ane_chest_derot #(
@@ -182,41 +181,31 @@ module ane_chest_mimo
 
   ane_delay #(
       .WIDTH(2),
-      .DELAY(ROT_ITER + 5)
+      .DELAY(DEROT_LATENCY)
   ) u_symbol_delay (
       .i_clk(i_clk),
       .i_d  (symbol_r[3]),
       .o_q  (rot_symbol)
   );
 
-  // Times L[k], and the store address
+  // Times L[k]
   ane_chest_lseq u_lseq (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_valid   (rot_valid),
-      .i_first   (rot_first),
-      .i_tone    (rot_tone),
-      .i_k_max   (k_max),
-      .o_occ     (lseq_occ_unused),
-      .o_neg     (lseq_neg),
-      .o_occ_next(lseq_occ_next_unused),
-      .o_neg_next(lseq_neg_next_unused)
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(rot_valid),
+      .i_first(rot_first),
+      .i_tone (rot_tone),
+      .i_k_max(k_max),
+      .o_occ  (lseq_occ_unused),
+      .o_neg  (lseq_neg)
   );
 
-  assign tone_addr = rot_first ? '0 : tone_count_r;
-
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      tone_count_r <= '0;
-    end else if (rot_valid) begin
-      tone_count_r <= tone_addr + 1'b1;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    for (int unsigned a = 0; a < N_ANT; a++) begin
-      coded_r[a].re <= to_bin(rot_re[a], lseq_neg);
-      coded_r[a].im <= to_bin(rot_im[a], lseq_neg);
+    for (int unsigned l = 0; l < N_LANES; l++) begin
+      for (int unsigned a = 0; a < N_ANT; a++) begin
+        coded_r[l][a].re <= to_bin(rot_re[l][a], lseq_neg[l]);
+        coded_r[l][a].im <= to_bin(rot_im[l][a], lseq_neg[l]);
+      end
     end
     coded_first_r <= rot_first;
     coded_last_r  <= rot_last;
@@ -235,15 +224,14 @@ module ane_chest_mimo
     end
   end
 
-  // MLTF1 to MLTF3 are written a cycle after the derotator, and MLTF4 reads
-  // them at the same point, so the read data meet MLTF4 one cycle later.
+  // MLTF1 to MLTF3 are written a cycle after the derotator. MLTF4 reads them
+  // straight from the derotator, so the read data meet MLTF4 two cycles
+  // later, at the despreading stage.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_wr_en <= '0;
-      o_rd_en <= 1'b0;
     end else begin
       o_wr_en <= '0;
-      o_rd_en <= rot_valid && (rot_symbol == 2'd3);
       if (rot_valid && rot_symbol != 2'd3) begin
         o_wr_en[rot_symbol] <= 1'b1;
       end
@@ -251,9 +239,11 @@ module ane_chest_mimo
   end
 
   always_ff @(posedge i_clk) begin
-    o_wr_addr <= tone_addr;
-    o_rd_addr <= tone_addr;
+    o_wr_tone <= rot_tone;
   end
+
+  assign o_rd_en   = rot_valid && (rot_symbol == 2'd3);
+  assign o_rd_tone = rot_tone;
 
   assign o_wr_data = coded_r;
 
@@ -276,15 +266,17 @@ module ane_chest_mimo
     half_first_r <= spread_first_r;
     half_last_r  <= spread_last_r;
     half_tone_r  <= spread_tone_r;
-    for (int unsigned a = 0; a < N_ANT; a++) begin
-      half_re_r[a][0] <= SPREAD_W'(sym[0][a].re) + SPREAD_W'(sym[1][a].re);
-      half_re_r[a][1] <= SPREAD_W'(sym[0][a].re) - SPREAD_W'(sym[1][a].re);
-      half_re_r[a][2] <= SPREAD_W'(sym[2][a].re) + SPREAD_W'(sym[3][a].re);
-      half_re_r[a][3] <= SPREAD_W'(sym[2][a].re) - SPREAD_W'(sym[3][a].re);
-      half_im_r[a][0] <= SPREAD_W'(sym[0][a].im) + SPREAD_W'(sym[1][a].im);
-      half_im_r[a][1] <= SPREAD_W'(sym[0][a].im) - SPREAD_W'(sym[1][a].im);
-      half_im_r[a][2] <= SPREAD_W'(sym[2][a].im) + SPREAD_W'(sym[3][a].im);
-      half_im_r[a][3] <= SPREAD_W'(sym[2][a].im) - SPREAD_W'(sym[3][a].im);
+    for (int unsigned l = 0; l < N_LANES; l++) begin
+      for (int unsigned a = 0; a < N_ANT; a++) begin
+        half_re_r[l][a][0] <= SPREAD_W'(sym[0][l][a].re) + SPREAD_W'(sym[1][l][a].re);
+        half_re_r[l][a][1] <= SPREAD_W'(sym[0][l][a].re) - SPREAD_W'(sym[1][l][a].re);
+        half_re_r[l][a][2] <= SPREAD_W'(sym[2][l][a].re) + SPREAD_W'(sym[3][l][a].re);
+        half_re_r[l][a][3] <= SPREAD_W'(sym[2][l][a].re) - SPREAD_W'(sym[3][l][a].re);
+        half_im_r[l][a][0] <= SPREAD_W'(sym[0][l][a].im) + SPREAD_W'(sym[1][l][a].im);
+        half_im_r[l][a][1] <= SPREAD_W'(sym[0][l][a].im) - SPREAD_W'(sym[1][l][a].im);
+        half_im_r[l][a][2] <= SPREAD_W'(sym[2][l][a].im) + SPREAD_W'(sym[3][l][a].im);
+        half_im_r[l][a][3] <= SPREAD_W'(sym[2][l][a].im) - SPREAD_W'(sym[3][l][a].im);
+      end
     end
   end
 
@@ -298,19 +290,29 @@ module ane_chest_mimo
   end
 
   always_comb begin
-    for (int unsigned a = 0; a < N_ANT; a++) begin
-      col_re[a*N_SS_MAX+0] = (SPREAD_W + 1)'(half_re_r[a][0]) + (SPREAD_W + 1)'(half_re_r[a][2]);
-      col_re[a*N_SS_MAX+1] = (SPREAD_W + 1)'(half_re_r[a][1]) + (SPREAD_W + 1)'(half_re_r[a][3]);
-      col_re[a*N_SS_MAX+2] = (SPREAD_W + 1)'(half_re_r[a][0]) - (SPREAD_W + 1)'(half_re_r[a][2]);
-      col_re[a*N_SS_MAX+3] = (SPREAD_W + 1)'(half_re_r[a][1]) - (SPREAD_W + 1)'(half_re_r[a][3]);
-      col_im[a*N_SS_MAX+0] = (SPREAD_W + 1)'(half_im_r[a][0]) + (SPREAD_W + 1)'(half_im_r[a][2]);
-      col_im[a*N_SS_MAX+1] = (SPREAD_W + 1)'(half_im_r[a][1]) + (SPREAD_W + 1)'(half_im_r[a][3]);
-      col_im[a*N_SS_MAX+2] = (SPREAD_W + 1)'(half_im_r[a][0]) - (SPREAD_W + 1)'(half_im_r[a][2]);
-      col_im[a*N_SS_MAX+3] = (SPREAD_W + 1)'(half_im_r[a][1]) - (SPREAD_W + 1)'(half_im_r[a][3]);
-      for (int unsigned s = 0; s < N_SS_MAX; s++) begin
-        if (s > 32'(n_ss_m1_r)) begin
-          col_re[a*N_SS_MAX+s] = '0;
-          col_im[a*N_SS_MAX+s] = '0;
+    for (int unsigned l = 0; l < N_LANES; l++) begin
+      for (int unsigned a = 0; a < N_ANT; a++) begin
+        col_re[l][a*N_SS_MAX+0] = (SPREAD_W + 1)'(half_re_r[l][a][0]) +
+            (SPREAD_W + 1)'(half_re_r[l][a][2]);
+        col_re[l][a*N_SS_MAX+1] = (SPREAD_W + 1)'(half_re_r[l][a][1]) +
+            (SPREAD_W + 1)'(half_re_r[l][a][3]);
+        col_re[l][a*N_SS_MAX+2] = (SPREAD_W + 1)'(half_re_r[l][a][0]) -
+            (SPREAD_W + 1)'(half_re_r[l][a][2]);
+        col_re[l][a*N_SS_MAX+3] = (SPREAD_W + 1)'(half_re_r[l][a][1]) -
+            (SPREAD_W + 1)'(half_re_r[l][a][3]);
+        col_im[l][a*N_SS_MAX+0] = (SPREAD_W + 1)'(half_im_r[l][a][0]) +
+            (SPREAD_W + 1)'(half_im_r[l][a][2]);
+        col_im[l][a*N_SS_MAX+1] = (SPREAD_W + 1)'(half_im_r[l][a][1]) +
+            (SPREAD_W + 1)'(half_im_r[l][a][3]);
+        col_im[l][a*N_SS_MAX+2] = (SPREAD_W + 1)'(half_im_r[l][a][0]) -
+            (SPREAD_W + 1)'(half_im_r[l][a][2]);
+        col_im[l][a*N_SS_MAX+3] = (SPREAD_W + 1)'(half_im_r[l][a][1]) -
+            (SPREAD_W + 1)'(half_im_r[l][a][3]);
+        for (int unsigned s = 0; s < N_SS_MAX; s++) begin
+          if (s > 32'(n_ss_m1_r)) begin
+            col_re[l][a*N_SS_MAX+s] = '0;
+            col_im[l][a*N_SS_MAX+s] = '0;
+          end
         end
       end
     end
@@ -342,10 +344,12 @@ module ane_chest_mimo
   );
 
   always_comb begin
-    for (int unsigned a = 0; a < N_ANT; a++) begin
-      for (int unsigned s = 0; s < N_SS_MAX; s++) begin
-        o_h[a][s].re = smooth_re[a*N_SS_MAX+s];
-        o_h[a][s].im = smooth_im[a*N_SS_MAX+s];
+    for (int unsigned l = 0; l < N_LANES; l++) begin
+      for (int unsigned a = 0; a < N_ANT; a++) begin
+        for (int unsigned s = 0; s < N_SS_MAX; s++) begin
+          o_h[l][a][s].re = smooth_re[l][a*N_SS_MAX+s];
+          o_h[l][a][s].im = smooth_im[l][a*N_SS_MAX+s];
+        end
       end
     end
   end

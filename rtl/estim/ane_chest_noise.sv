@@ -1,70 +1,77 @@
 // Noise variance from the LTF difference. Once the LTF estimates are known,
-// we read both stored copies back tone by tone, turn Y2 back by the measured
+// we read both stored copies back pair by pair, turn Y2 back by the measured
 // common phase and slope, and sum |Y1 - Y2|^2 over antennas and tones. The
-// pass takes one tone per cycle and ends long before MLTF4 needs the result.
+// pass takes a pair of tones per cycle and ends long before MLTF4 needs the
+// result.
 module ane_chest_noise
   import ane_pkg::*;
   import ane_chest_pkg::*;
 (
-    input  logic                       i_clk,
-    input  logic                       i_rst_n,
-    input  logic                       i_start,
-    input  bw_e                        i_bw,
-    input  logic        [         2:0] i_n_act,
-    input  logic signed [         1:0] i_shift,
-    input  logic signed [        31:0] i_omega,
-    input  logic signed [        23:0] i_eps,
+    input  logic                     i_clk,
+    input  logic                     i_rst_n,
+    input  logic                     i_start,
+    input  bw_e                      i_bw,
+    input  logic        [       2:0] i_n_act,
+    input  logic signed [       1:0] i_shift,
+    input  logic signed [      31:0] i_omega,
+    input  logic signed [      23:0] i_eps,
     // Reads of the LTF1 and LTF2 stores
-    output logic                       o_ltf1_rd_en,
-    output logic        [STORE_AW-1:0] o_ltf1_rd_addr,
-    output logic                       o_ltf2_rd_en,
-    output logic        [STORE_AW-1:0] o_ltf2_rd_addr,
-    input  ant16_t                     i_ltf1,
-    input  ant16_t                     i_ltf2,
-    output logic                       o_busy,
-    output logic                       o_valid,
-    output mfloat_t                    o_sigma2
+    output logic                     o_ltf1_rd_en,
+    output logic signed [TONE_W-1:0] o_ltf1_rd_tone,
+    output logic                     o_ltf2_rd_en,
+    output logic signed [TONE_W-1:0] o_ltf2_rd_tone,
+    input  ant16_pair_t              i_ltf1,
+    input  ant16_pair_t              i_ltf2,
+    output logic                     o_busy,
+    output logic                     o_valid,
+    output mfloat_t                  o_sigma2
 );
   localparam int unsigned ROT_W = BIN_W + 1;
   localparam int unsigned DIFF_W = ROT_W + 1;
   localparam int unsigned SQUARE_W = 2 * DIFF_W;
-  localparam int unsigned TERM_W = SQUARE_W + 3;
-  localparam int unsigned ROT_LATENCY = ROT_ITER + 5;
+  localparam int unsigned N_SQUARES = N_LANES * N_ANT;
+  localparam int unsigned TERM_W = SQUARE_W + 4;
 
-  // Tone sequencer
+  // Pair sequencer
   logic                           run_r;
   logic                           run_nxt;
   logic signed  [     TONE_W-1:0] tone_r;
   logic signed  [     TONE_W-1:0] tone_nxt;
-  logic         [   STORE_AW-1:0] index_r;
   logic                           first_r;
   logic         [           10:0] k_max;
   logic         [            3:0] log2_n;
-  logic                           last_tone;
+  logic                           last_pair;
   logic signed  [           31:0] base_r;
   logic signed  [           31:0] slope_r;
   logic                           read_valid_r;
+  logic                           read_valid_rr;
   logic                           read_first_r;
+  logic                           read_first_rr;
   logic                           read_last_r;
+  logic                           read_last_rr;
   logic signed  [     TONE_W-1:0] read_tone_r;
-  logic signed  [      ROT_W-1:0] y2_re           [N_ANT];
-  logic signed  [      ROT_W-1:0] y2_im           [N_ANT];
+  logic signed  [     TONE_W-1:0] read_tone_rr;
+  logic signed  [      ROT_W-1:0] y2_re           [      N_LANES] [N_ANT];
+  logic signed  [      ROT_W-1:0] y2_im           [      N_LANES] [N_ANT];
   logic                           rot_valid;
   logic                           rot_first;
   logic                           rot_last;
   logic signed  [     TONE_W-1:0] rot_tone_unused;
-  logic signed  [      ROT_W-1:0] rot_re          [N_ANT];
-  logic signed  [      ROT_W-1:0] rot_im          [N_ANT];
-  logic         [   STORE_AW-1:0] ltf1_addr;
+  logic signed  [      ROT_W-1:0] rot_re          [      N_LANES] [N_ANT];
+  logic signed  [      ROT_W-1:0] rot_im          [      N_LANES] [N_ANT];
+  logic signed  [     TONE_W-1:0] ltf1_tone;
 
   // Sums
-  logic                           diff_valid_r;
-  logic                           diff_first_r;
-  logic                           diff_last_r;
-  logic         [   SQUARE_W-1:0] square_r        [N_ANT];
-  logic                           term_valid_r;
-  logic                           term_first_r;
-  logic                           term_last_r;
+  logic         [            5:0] sum_valid_r;
+  logic         [            5:0] sum_first_r;
+  logic         [            5:0] sum_last_r;
+  logic signed  [     DIFF_W-1:0] diff_re_r       [    N_SQUARES];
+  logic signed  [     DIFF_W-1:0] diff_im_r       [    N_SQUARES];
+  logic         [   SQUARE_W-1:0] square_re_r     [    N_SQUARES];
+  logic         [   SQUARE_W-1:0] square_im_r     [    N_SQUARES];
+  logic         [     SQUARE_W:0] power_r         [    N_SQUARES];
+  logic         [   SQUARE_W+1:0] sum2_r          [N_SQUARES / 2];
+  logic         [   SQUARE_W+2:0] sum4_r          [N_SQUARES / 4];
   logic         [     TERM_W-1:0] term_r;
   logic         [NOISE_ACC_W-1:0] acc_r;
   logic                           acc_done_r;
@@ -72,8 +79,10 @@ module ane_chest_noise
 
   assign k_max = tone_max(i_bw);
   assign log2_n = fft_log2(i_bw);
-  assign last_tone = tone_r == signed'(TONE_W'(k_max));
+  assign last_pair = tone_r == signed'(TONE_W'(k_max - 11'd1));
 
+  // Pairs from (-k_max, -k_max + 1) up to (-3, -2), then (2, 3) up to
+  // (k_max - 1, k_max)
   always_comb begin
     run_nxt  = run_r;
     tone_nxt = tone_r;
@@ -81,8 +90,8 @@ module ane_chest_noise
       run_nxt  = 1'b1;
       tone_nxt = -signed'(TONE_W'(k_max));
     end else if (run_r) begin
-      run_nxt  = !last_tone;
-      tone_nxt = (tone_r == -TONE_W'(2)) ? TONE_W'(2) : tone_r + 1'b1;
+      run_nxt  = !last_pair;
+      tone_nxt = (tone_r == -TONE_W'(3)) ? TONE_W'(2) : tone_r + TONE_W'(2);
     end
   end
 
@@ -90,31 +99,30 @@ module ane_chest_noise
     if (!i_rst_n) begin
       run_r <= 1'b0;
       tone_r <= '0;
-      index_r <= '0;
       first_r <= 1'b0;
       read_valid_r <= 1'b0;
+      read_valid_rr <= 1'b0;
     end else begin
       run_r <= run_nxt;
       tone_r <= tone_nxt;
-      index_r <= i_start ? '0 : index_r + STORE_AW'(run_r);
       first_r <= i_start;
       read_valid_r <= run_r;
+      read_valid_rr <= read_valid_r;
     end
   end
 
   // Y2 is read now and Y1 one rotation later, so that they meet
   assign o_ltf2_rd_en = run_r;
-  assign o_ltf2_rd_addr = index_r;
-  assign ltf1_addr = STORE_AW'(tone_r + (TONE_W'(i_shift) <<< 4) + signed'(TONE_W'(k_max)) +
-                               signed'(TONE_W'(ICFO_TONES)));
+  assign o_ltf2_rd_tone = tone_r;
+  assign ltf1_tone = tone_r + (TONE_W'(i_shift) <<< 4);
 
   ane_delay #(
-      .WIDTH(STORE_AW + 1),
-      .DELAY(ROT_LATENCY)
+      .WIDTH(TONE_W + 1),
+      .DELAY(DEROT_LATENCY)
   ) u_ltf1_read_delay (
       .i_clk(i_clk),
-      .i_d  ({run_r, ltf1_addr}),
-      .o_q  ({o_ltf1_rd_en, o_ltf1_rd_addr})
+      .i_d  ({run_r, ltf1_tone}),
+      .o_q  ({o_ltf1_rd_en, o_ltf1_rd_tone})
   );
 
   // Phase between the copies: omega N and eps N per tone
@@ -122,13 +130,18 @@ module ane_chest_noise
     base_r <= i_omega <<< log2_n;
     slope_r <= 32'(i_eps) <<< (log2_n - 4'd8);
     read_first_r <= first_r;
-    read_last_r <= run_r && last_tone;
+    read_last_r <= run_r && last_pair;
     read_tone_r <= tone_r;
+    read_first_rr <= read_first_r;
+    read_last_rr <= read_last_r;
+    read_tone_rr <= read_tone_r;
   end
 
-  for (genvar a = 0; a < N_ANT; a++) begin : g_y2
-    assign y2_re[a] = ROT_W'(i_ltf2[a].re);
-    assign y2_im[a] = ROT_W'(i_ltf2[a].im);
+  for (genvar l = 0; l < N_LANES; l++) begin : g_lane
+    for (genvar a = 0; a < N_ANT; a++) begin : g_y2
+      assign y2_re[l][a] = ROT_W'(i_ltf2[l][a].re);
+      assign y2_im[l][a] = ROT_W'(i_ltf2[l][a].im);
+    end
   end
 
   ane_chest_derot #(
@@ -136,10 +149,10 @@ module ane_chest_noise
   ) u_derot (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(read_valid_r),
-      .i_first(read_first_r),
-      .i_last (read_last_r),
-      .i_tone (read_tone_r),
+      .i_valid(read_valid_rr),
+      .i_first(read_first_rr),
+      .i_last (read_last_rr),
+      .i_tone (read_tone_rr),
       .i_re   (y2_re),
       .i_im   (y2_im),
       .i_base (base_r),
@@ -152,39 +165,47 @@ module ane_chest_noise
       .o_im   (rot_im)
   );
 
-  // |Y1 - Y2|^2 summed over antennas
+  // |Y1 - Y2|^2 over both tones and all antennas: difference, squares, then
+  // a tree of one add per stage
   always_ff @(posedge i_clk) begin
-    for (int unsigned a = 0; a < N_ANT; a++) begin
-      logic signed [DIFF_W-1:0] diff_re;
-      logic signed [DIFF_W-1:0] diff_im;
-      diff_re = DIFF_W'(i_ltf1[a].re) - DIFF_W'(rot_re[a]);
-      diff_im = DIFF_W'(i_ltf1[a].im) - DIFF_W'(rot_im[a]);
-      square_r[a] <= unsigned'(SQUARE_W'(diff_re * diff_re)) +
-          unsigned'(SQUARE_W'(diff_im * diff_im));
+    for (int unsigned l = 0; l < N_LANES; l++) begin
+      for (int unsigned a = 0; a < N_ANT; a++) begin
+        diff_re_r[l*N_ANT+a] <= DIFF_W'(i_ltf1[l][a].re) - DIFF_W'(rot_re[l][a]);
+        diff_im_r[l*N_ANT+a] <= DIFF_W'(i_ltf1[l][a].im) - DIFF_W'(rot_im[l][a]);
+      end
     end
-    diff_first_r <= rot_first;
-    diff_last_r <= rot_last;
-    term_r <= TERM_W'(square_r[0]) + TERM_W'(square_r[1]) + TERM_W'(square_r[2]) +
-        TERM_W'(square_r[3]);
-    term_first_r <= diff_first_r;
-    term_last_r <= diff_last_r;
+    for (int unsigned i = 0; i < N_SQUARES; i++) begin
+      square_re_r[i] <= unsigned'(SQUARE_W'(diff_re_r[i] * diff_re_r[i]));
+      square_im_r[i] <= unsigned'(SQUARE_W'(diff_im_r[i] * diff_im_r[i]));
+      power_r[i] <= (SQUARE_W + 1)'(square_re_r[i]) + (SQUARE_W + 1)'(square_im_r[i]);
+    end
+    for (int unsigned i = 0; i < N_SQUARES / 2; i++) begin
+      sum2_r[i] <= (SQUARE_W + 2)'(power_r[2*i]) + (SQUARE_W + 2)'(power_r[2*i+1]);
+    end
+    for (int unsigned i = 0; i < N_SQUARES / 4; i++) begin
+      sum4_r[i] <= (SQUARE_W + 3)'(sum2_r[2*i]) + (SQUARE_W + 3)'(sum2_r[2*i+1]);
+    end
+    term_r <= TERM_W'(sum4_r[0]) + TERM_W'(sum4_r[1]);
   end
 
   always_ff @(posedge i_clk) begin
-    if (term_valid_r) begin
-      acc_r <= (term_first_r ? '0 : acc_r) + NOISE_ACC_W'(term_r);
+    sum_first_r <= {sum_first_r[4:0], rot_first};
+    sum_last_r  <= {sum_last_r[4:0], rot_last};
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (sum_valid_r[5]) begin
+      acc_r <= (sum_first_r[5] ? '0 : acc_r) + NOISE_ACC_W'(term_r);
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      diff_valid_r <= 1'b0;
-      term_valid_r <= 1'b0;
-      acc_done_r   <= 1'b0;
+      sum_valid_r <= '0;
+      acc_done_r  <= 1'b0;
     end else begin
-      diff_valid_r <= rot_valid;
-      term_valid_r <= diff_valid_r;
-      acc_done_r   <= term_valid_r && term_last_r;
+      sum_valid_r <= {sum_valid_r[4:0], rot_valid};
+      acc_done_r  <= sum_valid_r[5] && sum_last_r[5];
     end
   end
 

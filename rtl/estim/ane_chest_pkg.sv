@@ -13,9 +13,10 @@ package ane_chest_pkg;
   localparam int unsigned Z_SHIFT = 10;
   localparam int unsigned Z_W = 20;
   localparam int unsigned EPS_SCALE_W = 24;
-  localparam int unsigned STORE_DEPTH = 2048;
-  localparam int unsigned STORE_AW = 11;
+  localparam int unsigned HALF_DEPTH = 1024;
+  localparam int unsigned HALF_AW = 10;
   localparam int unsigned STORE_W = N_ANT * 2 * BIN_W;
+  localparam int unsigned DEROT_LATENCY = ROT_ITER + 8;
   localparam int unsigned SCALE_W = 16;
 
   typedef struct packed {
@@ -60,6 +61,14 @@ package ane_chest_pkg;
     return (tone == -edge_pos) || (tone == -TONE_W'(2)) || (tone == TONE_W'(2)) ||
         (tone == edge_pos);
   endfunction
+
+  // Row of a tone in the even-tone or odd-tone half of a store. The parity
+  // picks the half and the sign bit is implied by the range.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [HALF_AW-1:0] half_addr(input logic signed [TONE_W-1:0] tone);
+    return tone[HALF_AW:1] + HALF_AW'(HALF_DEPTH / 2);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic logic is_occupied(input logic signed [TONE_W-1:0] tone,
                                        input logic [10:0] k_max);

@@ -1,7 +1,9 @@
-// Three-tone smoother over N_CH complex channels. A tone leaves when the next
-// one arrives, weighted 1/4, 1/2, 1/4 with its neighbours, or alone at the
-// four segment ends and while smoothing is off. The last tone of a symbol
-// is flushed one cycle after it arrives.
+// Three-tone smoother over N_CH complex channels for pairs of adjacent
+// tones. A pair leaves when the next one arrives, each tone weighted 1/4,
+// 1/2, 1/4 with its neighbours, or alone at the four segment ends and while
+// smoothing is off. The lower tone's left neighbour is the previous pair's
+// upper tone and the upper tone's right neighbour is the next pair's lower
+// tone. The last pair of a symbol is flushed one cycle after it arrives.
 module ane_chest_smooth
   import ane_pkg::*;
   import ane_chest_pkg::*;
@@ -17,16 +19,16 @@ module ane_chest_smooth
     input  logic                     i_first,
     input  logic                     i_last,
     input  logic signed [TONE_W-1:0] i_tone,
-    input  logic signed [  IN_W-1:0] i_re    [N_CH],
-    input  logic signed [  IN_W-1:0] i_im    [N_CH],
+    input  logic signed [  IN_W-1:0] i_re    [N_LANES][N_CH],
+    input  logic signed [  IN_W-1:0] i_im    [N_LANES][N_CH],
     input  logic                     i_enable,
     input  logic        [      10:0] i_k_max,
     output logic                     o_valid,
     output logic                     o_first,
     output logic                     o_last,
     output logic signed [TONE_W-1:0] o_tone,
-    output logic signed [ OUT_W-1:0] o_re    [N_CH],
-    output logic signed [ OUT_W-1:0] o_im    [N_CH]
+    output logic signed [ OUT_W-1:0] o_re    [N_LANES][N_CH],
+    output logic signed [ OUT_W-1:0] o_im    [N_LANES][N_CH]
 );
   localparam int unsigned SUM_W = IN_W + 2;
   localparam int unsigned SHIFT = FRAC + 2;
@@ -45,28 +47,33 @@ module ane_chest_smooth
     return OUT_W'(shifted);
   endfunction
 
-  logic                     hold_r;
-  logic                     hold_nxt;
-  logic                     flush_r;
-  logic                     flush_nxt;
-  logic                     emit;
-  logic                     center_first_r;
-  logic signed [TONE_W-1:0] center_tone_r;
-  logic signed [  IN_W-1:0] center_re_r    [N_CH];
-  logic signed [  IN_W-1:0] center_im_r    [N_CH];
-  logic signed [  IN_W-1:0] prev_re_r      [N_CH];
-  logic signed [  IN_W-1:0] prev_im_r      [N_CH];
-  logic                     use_neighbours;
-  logic                     out_valid_r;
-  logic                     out_first_r;
-  logic                     out_last_r;
-  logic signed [TONE_W-1:0] out_tone_r;
-  logic signed [ OUT_W-1:0] out_re_r       [N_CH];
-  logic signed [ OUT_W-1:0] out_im_r       [N_CH];
+  logic                      hold_r;
+  logic                      hold_nxt;
+  logic                      flush_r;
+  logic                      flush_nxt;
+  logic                      emit;
+  logic                      center_first_r;
+  logic signed [ TONE_W-1:0] center_tone_r;
+  logic signed [   IN_W-1:0] center_re_r    [N_LANES] [N_CH];
+  logic signed [   IN_W-1:0] center_im_r    [N_LANES] [N_CH];
+  logic signed [   IN_W-1:0] left_re_r      [   N_CH];
+  logic signed [   IN_W-1:0] left_im_r      [   N_CH];
+  logic        [N_LANES-1:0] use_neighbours;
+  logic                      out_valid_r;
+  logic                      out_first_r;
+  logic                      out_last_r;
+  logic signed [ TONE_W-1:0] out_tone_r;
+  logic signed [  OUT_W-1:0] out_re_r       [N_LANES] [N_CH];
+  logic signed [  OUT_W-1:0] out_im_r       [N_LANES] [N_CH];
 
-  // Emit the held tone when its right neighbour arrives or at the flush
+  // Emit the held pair when the next one arrives or at the flush. The lower
+  // tone has both neighbours already, so only the upper one needs the next
+  // pair.
   assign emit = flush_r || (i_valid && !i_first && hold_r);
-  assign use_neighbours = i_enable && !flush_r && !is_band_edge(center_tone_r, i_k_max);
+  assign use_neighbours[0] = i_enable && !is_band_edge(center_tone_r, i_k_max);
+  assign use_neighbours[1] = i_enable && !flush_r && !is_band_edge(
+      center_tone_r + TONE_W'(1), i_k_max
+  );
 
   always_comb begin
     hold_nxt  = hold_r;
@@ -98,27 +105,38 @@ module ane_chest_smooth
       center_tone_r <= i_tone;
       center_re_r <= i_re;
       center_im_r <= i_im;
-      prev_re_r <= center_re_r;
-      prev_im_r <= center_im_r;
+      left_re_r <= center_re_r[1];
+      left_im_r <= center_im_r[1];
     end
   end
 
-  // Weighted sum
+  // Weighted sums
   always_ff @(posedge i_clk) begin
     out_first_r <= center_first_r;
     out_last_r  <= flush_r;
     out_tone_r  <= center_tone_r;
     for (int unsigned c = 0; c < N_CH; c++) begin
-      if (use_neighbours) begin
-        out_re_r[c] <= scale(
-            SUM_W'(prev_re_r[c]) + (SUM_W'(center_re_r[c]) <<< 1) + SUM_W'(i_re[c])
+      if (use_neighbours[0]) begin
+        out_re_r[0][c] <= scale(
+            SUM_W'(left_re_r[c]) + (SUM_W'(center_re_r[0][c]) <<< 1) + SUM_W'(center_re_r[1][c])
         );
-        out_im_r[c] <= scale(
-            SUM_W'(prev_im_r[c]) + (SUM_W'(center_im_r[c]) <<< 1) + SUM_W'(i_im[c])
+        out_im_r[0][c] <= scale(
+            SUM_W'(left_im_r[c]) + (SUM_W'(center_im_r[0][c]) <<< 1) + SUM_W'(center_im_r[1][c])
         );
       end else begin
-        out_re_r[c] <= scale(SUM_W'(center_re_r[c]) <<< 2);
-        out_im_r[c] <= scale(SUM_W'(center_im_r[c]) <<< 2);
+        out_re_r[0][c] <= scale(SUM_W'(center_re_r[0][c]) <<< 2);
+        out_im_r[0][c] <= scale(SUM_W'(center_im_r[0][c]) <<< 2);
+      end
+      if (use_neighbours[1]) begin
+        out_re_r[1][c] <= scale(
+            SUM_W'(center_re_r[0][c]) + (SUM_W'(center_re_r[1][c]) <<< 1) + SUM_W'(i_re[0][c])
+        );
+        out_im_r[1][c] <= scale(
+            SUM_W'(center_im_r[0][c]) + (SUM_W'(center_im_r[1][c]) <<< 1) + SUM_W'(i_im[0][c])
+        );
+      end else begin
+        out_re_r[1][c] <= scale(SUM_W'(center_re_r[1][c]) <<< 2);
+        out_im_r[1][c] <= scale(SUM_W'(center_im_r[1][c]) <<< 2);
       end
     end
   end
@@ -133,5 +151,10 @@ module ane_chest_smooth
   // A new symbol may not start in the flush cycle of the last one
   a_no_input_at_flush :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) flush_r |-> !i_valid);
+
+  // Ascending pairs, so the upper tone's right neighbour is the next input
+  a_pairs_ascend :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && !i_first && hold_r |-> i_tone > center_tone_r);
 
 endmodule

@@ -1,10 +1,15 @@
 #!/usr/bin/env python3
-"""Channel estimator vectors: training symbols as the FFT sees them, and a model of the estimator."""
+"""Channel estimator vectors: training symbols as the symbol buffer reads them, in ascending pairs
+of adjacent tones, and a model of the estimator."""
 import argparse
 import os
+import sys
 from dataclasses import dataclass
 
 import numpy as np
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", ".."))
+from dv.model import air, rx  # noqa: E402
 
 N_ANT = 4
 NUMEROLOGY = {80: (512, 241), 160: (1024, 481), 320: (2048, 961)}
@@ -54,6 +59,8 @@ CASES = [
     Case(80, 4, -1, 20.0, 1000.0, 40.0, 8, thresh=400, taps="two_path"),
     Case(160, 4, 1, 20.0, 1000.0, 40.0, 10, level=10.0),
     Case(320, 4, 0, -20.0, 1000.0, 40.0, 11, level=0.2),
+    Case(320, 4, -1, 20.0, -2000.0, 40.0, 12, gaps=True),
+    Case(320, 2, 1, -10.0, 1500.0, 35.0, 13, thresh=400, taps="two_path"),
 ]
 
 
@@ -337,7 +344,21 @@ def nmse_db(estimate, truth):
     return 10 * np.log10(np.sum(np.abs(estimate - truth) ** 2) / np.sum(np.abs(truth) ** 2))
 
 
+def check_against_reference():
+    """The tone grid, the LTF signs and the smoothing's end tones of this model are the reference model's."""
+    for bw, (n_fft, k_max) in NUMEROLOGY.items():
+        num = air.NUMEROLOGY[bw]
+        assert (num.n_fft, num.k_max) == (n_fft, k_max), f"{bw} MHz numerology"
+        tones = occupied(k_max)
+        assert np.array_equal(tones, num.occupied), f"{bw} MHz occupied tones"
+        assert np.array_equal(1 - 2 * s9_bits(len(tones)), air.ltf_at(bw, tones)), f"{bw} MHz LTF"
+        assert sorted(rx.end_tones(num)) == sorted({-k_max, -2, 2, k_max}), f"{bw} MHz end tones"
+        # Both half bands hold whole ascending pairs
+        assert len(tones) % 2 == 0 and np.all(tones[1::2] == tones[0::2] + 1), f"{bw} MHz pairs"
+
+
 def write_vectors(out):
+    check_against_reference()
     os.makedirs(out, exist_ok=True)
     rng = np.random.default_rng(99)
     stim = open(os.path.join(out, "stimulus.txt"), "w")
@@ -378,28 +399,42 @@ def write_vectors(out):
         # Stimulus
         stim.write(f"C {BW_CODE[case.bw]} {case.ant_mask} {case.n_ss - 1} {case.thresh} "
                    f"{case.smooth_off} {ppdu}\n")
-        symbols = [(KIND_LTF1, 0, p.ltf1_tones, p.y_ltf1), (KIND_LTF2, p.offsets[0], p.tones, p.y_ltf2)]
+        # LTF1 is read up to k_max + 17, one tone past the model's range, which
+        # the estimator must ignore
+        extra = (rng.integers(-3000, 3000, N_ANT) + 1j * rng.integers(-3000, 3000, N_ANT))[:, None]
+        ltf1_tones = np.append(p.ltf1_tones, p.k_max + ICFO_SPAN + 1)
+        symbols = [(KIND_LTF1, 0, ltf1_tones, np.concatenate([p.y_ltf1, extra], axis=1)),
+                   (KIND_LTF2, p.offsets[0], p.tones, p.y_ltf2)]
         symbols += [(KIND_MLTF1 + m, p.offsets[m + 1], p.tones, p.y_mltf[m]) for m in range(4)]
         for kind, offset, tones, y in symbols:
             if kind == KIND_LTF2:
                 stim.write("W\n")
-            for i, k in enumerate(tones):
-                if case.abort and kind == KIND_MLTF1 + 1 and i == 100:
+            n_pairs = len(tones) // 2
+            for j in range(n_pairs):
+                i = 2 * j
+                assert tones[i + 1] == tones[i] + 1
+                if case.abort and kind == KIND_MLTF1 + 1 and j == 50:
                     stim.write("A\n")
-                if i == 0:
+                if j == 0:
                     # The HDR symbol is read between LTF2 and MLTF1
                     gap = 400 if kind == KIND_MLTF1 else 20
                 elif case.gaps:
                     gap = int(rng.integers(0, 3)) if rng.random() < 0.2 else 0
                 else:
                     gap = 0
-                values = " ".join(f"{int(y[a, i].real)} {int(y[a, i].imag)}" for a in range(N_ANT))
-                stim.write(f"T {gap} {kind} {offset} {int(i == 0)} {int(i == len(tones) - 1)} "
-                           f"{int(k)} {values}\n")
+                # Masked antennas carry noise here, which the estimator must zero
+                pair = y[:, i:i + 2].copy()
+                for a in range(N_ANT):
+                    if not p.mask[a]:
+                        pair[a] = rng.integers(-2000, 2000, 2) + 1j * rng.integers(-2000, 2000, 2)
+                values = " ".join(f"{int(pair[a, l].real)} {int(pair[a, l].imag)}"
+                                  for l in range(2) for a in range(N_ANT))
+                stim.write(f"T {gap} {kind} {offset} {int(j == 0)} {int(j == n_pairs - 1)} "
+                           f"{int(tones[i])} {values}\n")
         stim.write("E 200\n")
         if ppdu == 2:
-            stim.write(f"S {KIND_LTF1} {-p.k_max - ICFO_SPAN} {len(p.ltf1_tones)}\nE 100\n")
-            stim.write(f"S {KIND_MLTF1 + 3} {-p.k_max} {2 * p.k_max + 1}\nE 100\n")
+            stim.write(f"S {KIND_LTF1} {-p.k_max - ICFO_SPAN} {len(ltf1_tones) // 2}\nE 100\n")
+            stim.write(f"S {KIND_MLTF1 + 3} {-p.k_max} {len(p.tones) // 2}\nE 100\n")
 
         # Expected records
         icfo_file.write(f"{ppdu} {p.shift}\n")
@@ -411,21 +446,26 @@ def write_vectors(out):
         for pass_id, h, tol, n_ss, nmse_bound in passes:
             # Both passes carry the noise pass's sigma^2, the header pass on its last record
             sig_exp, sig_man = p.sigma2_mimo
-            for i, k in enumerate(p.tones):
-                last = i == len(p.tones) - 1
+            n_pairs = len(p.tones) // 2
+            for j in range(n_pairs):
+                first = j == 0
+                last = j == n_pairs - 1
                 with_sigma = pass_id == 1 or last
-                model_vals = []
-                truth_vals = []
-                for a in range(N_ANT):
-                    for s in range(4):
-                        model = h[a, s, i] if s < h.shape[1] else 0
-                        true = truth[a, s, i] if s < n_ss else 0
-                        model_vals.append(f"{int(np.real(model))} {int(np.imag(model))}")
-                        truth_vals.append(f"{true.real:.2f} {true.imag:.2f}")
-                hrec_file.write(f"{pass_id} {ppdu} {int(i == 0)} {int(last)} {int(k)} {n_ss - 1} "
-                                f"{sig_exp if with_sigma else 0} {sig_man if with_sigma else 0} "
-                                f"{tol[i]} {nmse_bound:.1f} {p.noise_var:.3f} {p.ramp} "
-                                + " ".join(model_vals) + " " + " ".join(truth_vals) + "\n")
+                lanes = (2 * j, 2 * j + 1) if p.tones[2 * j] % 2 == 0 else (2 * j + 1, 2 * j)
+                for i in lanes:
+                    k = int(p.tones[i])
+                    model_vals = []
+                    truth_vals = []
+                    for a in range(N_ANT):
+                        for s in range(4):
+                            model = h[a, s, i] if s < h.shape[1] else 0
+                            true = truth[a, s, i] if s < n_ss else 0
+                            model_vals.append(f"{int(np.real(model))} {int(np.imag(model))}")
+                            truth_vals.append(f"{true.real:.2f} {true.imag:.2f}")
+                    hrec_file.write(f"{pass_id} {ppdu} {int(first)} {int(last)} {k} {n_ss - 1} "
+                                    f"{sig_exp if with_sigma else 0} {sig_man if with_sigma else 0} "
+                                    f"{tol[i]} {nmse_bound:.1f} {p.noise_var:.3f} {p.ramp} "
+                                    + " ".join(model_vals) + " " + " ".join(truth_vals) + "\n")
     for handle in (stim, icfo_file, hrec_file, prior_file):
         handle.close()
     with open(os.path.join(out, "model_summary.txt"), "w") as handle:

@@ -1,4 +1,4 @@
-// Channel estimator testbench: NumPy training symbols, model and true channel
+// Channel estimator testbench: NumPy training pairs, model and true channel
 module tb_ane_chest;
   import ane_pkg::*;
 
@@ -7,12 +7,13 @@ module tb_ane_chest;
   localparam int unsigned N_H = N_ANT * N_SS_MAX;
   localparam real SIGMA2_REL_TOL = 0.01;
   localparam real PI = 3.14159265358979;
-  // Edges from the one that samples the input tone to the one after which
+  // Edges from the one that samples the input pair to the one after which
   // the output shows it
-  localparam int HDR_LATENCY = 26;
-  localparam int MIMO_LATENCY = 31;
-  localparam int ICFO_LATENCY = 32;
-  localparam int PRIOR_LATENCY = 34;
+  localparam int HDR_LATENCY = 31;
+  localparam int MIMO_LATENCY = 34;
+  localparam int MIMO_LAST_LATENCY = 34;
+  localparam int ICFO_LATENCY = 34;
+  localparam int PRIOR_LATENCY = 41;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -22,7 +23,7 @@ module tb_ane_chest;
   logic [15:0] smooth_thresh;
   logic smooth_off;
   icfo_t icfo;
-  hrec_t hrec;
+  hrec_lanes_t hrec;
   prior_t prior;
 
   always #1 clk = ~clk;
@@ -80,7 +81,7 @@ module tb_ane_chest;
     int fd;
     int gap, kind, offset, first, last, tone;
     int bw, mask, n_ss_m1, thresh, off, ppdu, idle;
-    int value[2*N_ANT];
+    int value[2*N_LANES*N_ANT];
     if (!$value$plusargs("VEC_DIR=%s", dir)) $fatal(1, "VEC_DIR not given");
     fd = $fopen({dir, "/stimulus.txt"}, "r");
     icfo_fd = $fopen({dir, "/expect_icfo.txt"}, "r");
@@ -132,10 +133,11 @@ module tb_ane_chest;
           next.valid = 1'b1;
           next.first = i == 0;
           next.last = i == count - 1;
-          next.tone = TONE_W'(first_tone + i);
+          next.tone = TONE_W'(first_tone + 2 * i);
           next.tag.ppdu = PPDU_W'(ppdu + 2);
           next.tag.kind = kind_e'(stale_kind);
-          next.y[0].re = 16'sd1000;
+          next.y[0][0].re = 16'sd1000;
+          next.y[1][0].im = 16'sd1000;
           train <= next;
           @(posedge clk);
         end
@@ -150,7 +152,7 @@ module tb_ane_chest;
       end else begin
         train_t next;
         void'($fscanf(fd, "%d %d %d %d %d %d", gap, kind, offset, first, last, tone));
-        for (int i = 0; i < 2 * N_ANT; i++) void'($fscanf(fd, "%d", value[i]));
+        for (int i = 0; i < 2 * N_LANES * N_ANT; i++) void'($fscanf(fd, "%d", value[i]));
         if (gap > 0) begin
           train.valid <= 1'b0;
           repeat (gap) @(posedge clk);
@@ -163,9 +165,11 @@ module tb_ane_chest;
         next.tag.ppdu = PPDU_W'(ppdu);
         next.tag.kind = kind_e'(kind);
         next.tag.offset = OFFSET_W'(offset);
-        for (int a = 0; a < N_ANT; a++) begin
-          next.y[a].re = BIN_W'(value[2*a]);
-          next.y[a].im = BIN_W'(value[2*a+1]);
+        for (int l = 0; l < N_LANES; l++) begin
+          for (int a = 0; a < N_ANT; a++) begin
+            next.y[l][a].re = BIN_W'(value[2*(l*N_ANT+a)]);
+            next.y[l][a].im = BIN_W'(value[2*(l*N_ANT+a)+1]);
+          end
         end
         train <= next;
         @(posedge clk);
@@ -284,9 +288,18 @@ module tb_ane_chest;
     return diff <= tol && diff >= -tol;
   endfunction
 
-  // Channel records: each entry near the model, and the pass near the true channel
+  // Channel records, lane 0 then lane 1 of each pair: each entry near the
+  // model, and the pass near the true channel
   always @(posedge clk) begin
-    if (rst_n && hrec.valid) begin
+    if (rst_n && (hrec[0].valid || hrec[1].valid)) begin
+      checks++;
+      if (!hrec[0].valid || !hrec[1].valid) fail("lanes out of step");
+      for (int l = 0; l < N_LANES; l++) check_record(hrec[l], l);
+    end
+  end
+
+  task automatic check_record(input hrec_t rec, input int lane);
+    begin
       int pass_id, ppdu, first, last, tone, n_ss_m1, sig_exp, sig_man, tol, model_ramp;
       real bound, noise_var;
       int  model[2*N_H];
@@ -313,18 +326,19 @@ module tb_ane_chest;
         for (int i = 0; i < 2 * N_H; i++) void'($fscanf(hrec_fd, "%d", model[i]));
         for (int i = 0; i < 2 * N_H; i++) void'($fscanf(hrec_fd, "%f", truth[i]));
         checks++;
-        if (int'(hrec.pass) != pass_id || int'(hrec.ppdu) != ppdu || int'(hrec.first) != first ||
-            int'(hrec.last) != last || int'(hrec.tone) != tone || int'(hrec.n_ss_m1) != n_ss_m1)
+        if (int'(rec.pass) != pass_id || int'(rec.ppdu) != ppdu || int'(rec.first) != first ||
+            int'(rec.last) != last || int'(rec.tone) != tone || int'(rec.n_ss_m1) != n_ss_m1)
         begin
           fail($sformatf(
-               "record %0d: pass %0d ppdu %0d first %0d last %0d tone %0d n_ss-1 %0d, expected %0d %0d %0d %0d %0d %0d",
+               "record %0d lane %0d: pass %0d ppdu %0d first %0d last %0d tone %0d n_ss-1 %0d, expected %0d %0d %0d %0d %0d %0d",
                hrec_seen,
-               hrec.pass,
-               hrec.ppdu,
-               hrec.first,
-               hrec.last,
-               hrec.tone,
-               hrec.n_ss_m1,
+               lane,
+               rec.pass,
+               rec.ppdu,
+               rec.first,
+               rec.last,
+               rec.tone,
+               rec.n_ss_m1,
                pass_id,
                ppdu,
                first,
@@ -337,7 +351,7 @@ module tb_ane_chest;
         checks++;
         if (!close(
                 mfloat_real(
-                    hrec.sigma2.man, hrec.sigma2.exp
+                    rec.sigma2.man, rec.sigma2.exp
                 ),
                 mfloat_real(
                     sig_man, sig_exp
@@ -348,8 +362,8 @@ module tb_ane_chest;
                "record %0d tone %0d: sigma2 %0d*2^%0d, expected %0d*2^%0d",
                hrec_seen,
                tone,
-               hrec.sigma2.man,
-               hrec.sigma2.exp,
+               rec.sigma2.man,
+               rec.sigma2.exp,
                sig_man,
                sig_exp
                ));
@@ -357,8 +371,8 @@ module tb_ane_chest;
         for (int i = 0; i < N_H; i++) begin
           int got_re, got_im;
           real diff_re, diff_im;
-          got_re = int'(hrec.h[i/N_SS_MAX][i%N_SS_MAX].re);
-          got_im = int'(hrec.h[i/N_SS_MAX][i%N_SS_MAX].im);
+          got_re = int'(rec.h[i/N_SS_MAX][i%N_SS_MAX].re);
+          got_im = int'(rec.h[i/N_SS_MAX][i%N_SS_MAX].im);
           checks++;
           if (!near(got_re, model[2*i], tol, 0) || !near(got_im, model[2*i+1], tol, 0)) begin
             fail($sformatf(
@@ -385,15 +399,23 @@ module tb_ane_chest;
           end
           ref_sum += truth[2*i] * truth[2*i] + truth[2*i+1] * truth[2*i+1];
         end
-        if (first != 0 && pass_id == 0) begin
+        if (first != 0 && pass_id == 0 && lane == 0) begin
           check_latency("header pass", edge_count() - 1 - first_in_cycle[KIND_LTF2], HDR_LATENCY);
         end
-        if (first != 0 && pass_id == 1) begin
+        if (first != 0 && pass_id == 1 && lane == 0) begin
           check_latency("MIMO pass", edge_count() - 1 - first_in_cycle[KIND_MLTF4], MIMO_LATENCY);
         end
-        if (last != 0) begin
+        if (last != 0 && pass_id == 1 && lane == 0) begin
+          check_latency("MIMO pass, last pair", edge_count() - 1 - last_in_cycle[KIND_MLTF4],
+                        MIMO_LAST_LATENCY);
+        end
+        if (last != 0 && pass_id == 0 && lane == 0) begin
+          $display("ppdu %0d: header pass's last pair %0d cycles after the last LTF2 pair", ppdu,
+                   edge_count() - 1 - last_in_cycle[KIND_LTF2]);
+        end
+        if (last != 0 && lane == N_LANES - 1) begin
           real sigma2;
-          sigma2 = mfloat_real(hrec.sigma2.man, hrec.sigma2.exp);
+          sigma2 = mfloat_real(rec.sigma2.man, rec.sigma2.exp);
           $display("ppdu %0d pass %0d: sigma2/true %0.3f", ppdu, pass_id, sigma2 / noise_var);
           if (pass_id == 0) begin
             // Judged once the prior tells which ramp was removed
@@ -412,7 +434,7 @@ module tb_ane_chest;
         end
       end
     end
-  end
+  endtask
 
   // Header pass against the truth, once both its records and the prior are in
   task automatic judge_header();
@@ -420,8 +442,8 @@ module tb_ane_chest;
         ((prior_removed - hdr_model_ramp + 65536 + 32768) % 65536 - 32768) : 0;
     checks++;
     if (!near(prior_removed, hdr_model_ramp, 1, 65536)) begin
-      fail($sformatf("ppdu %0d: removed ramp %0d, model %0d", hdr_ppdu, prior_removed,
-                     hdr_model_ramp));
+      fail($sformatf(
+           "ppdu %0d: removed ramp %0d, model %0d", hdr_ppdu, prior_removed, hdr_model_ramp));
     end
     check_nmse(hdr_ppdu, 0, hdr_err[ramp_step+1], hdr_ref, hdr_bound);
     hdr_pending = 1'b0;
