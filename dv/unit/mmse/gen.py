@@ -1,24 +1,38 @@
-"""Channel records and a double-precision MMSE model for the weight pipeline testbench."""
+"""Channel records in tone pairs and a double-precision MMSE model for the two-lane weight test."""
 import argparse
 from pathlib import Path
 
 import numpy as np
 
 MAN_W = 12
-TONES = {512: [k for k in range(-241, 242) if abs(k) >= 2],
-         2048: [k for k in range(-961, 962) if abs(k) >= 2]}
+K_MAX = {512: 241, 2048: 961}
 GRID = {0: 1.0, 1: 2.0, 2: 10.0, 3: 42.0, 4: 170.0, 5: 682.0, 6: 2730.0}
 BITS = {0: 1, 1: 2, 2: 4, 3: 6, 4: 8, 5: 10, 6: 12}
 
+# Residual bounds of the accuracy page, by condition of P
+KAPPA_BOUNDS = [(10.0, 2.0**-14), (1e2, 2.0**-12), (1e3, 2.0**-9), (1e4, 2.0**-6),
+                (1e5, 2.0**-3)]
+ONE_STREAM_BOUND = 2.0**-16
+DEGENERATE_BOUND = 2.0**-3
+
 # PPDU number, streams, modulation code, channel amplitude in LSB, SNR in dB, FFT size.
-# The last PPDU fills a bank with all 1920 tones of 2048 points.
+# PPDUs 4 and 5 fill both banks with the 1920 tones of 2048 points.
 PPDUS = [
     (0, 4, 6, 2000.0, 40.0, 512),
     (1, 2, 2, 16000.0, 30.0, 512),
     (2, 3, 1, 6.0, 25.0, 512),
     (3, 1, 0, 500.0, 20.0, 512),
     (4, 4, 4, 3000.0, 35.0, 2048),
+    (5, 2, 3, 1000.0, 30.0, 2048),
+    (6, 3, 2, 800.0, 30.0, 512),
+    (7, 1, 1, 400.0, 25.0, 512),
 ]
+
+
+def occupied_pairs(n_fft):
+    """Ascending pairs of adjacent occupied tones."""
+    k = K_MAX[n_fft]
+    return [(t, t + 1) for t in range(-k, -2, 2)] + [(t, t + 1) for t in range(2, k, 2)]
 
 
 def crandn(rng, *shape):
@@ -43,14 +57,34 @@ def constellation(rng, modulation, n):
     return (rng.choice(levels, n) + 1j * rng.choice(levels, n)) / np.sqrt(GRID[modulation])
 
 
-def channel(rng, n_ss, amp, tone_index):
+def quantize(h):
+    return np.clip(np.round(h.real), -32768, 32767) + 1j * np.clip(np.round(h.imag), -32768, 32767)
+
+
+def degenerate(n_ss, index):
+    """Dead antenna on every seventh tone of 4 streams, two equal columns on every eleventh."""
+    return (n_ss == 4 and index % 7 == 3) or (n_ss >= 2 and index % 11 == 5)
+
+
+def channel(rng, n_ss, amp, index):
     h = crandn(rng, 4, n_ss) * amp
-    if n_ss == 4 and tone_index % 7 == 3:
-        h[tone_index % 4, :] = 0
-    if n_ss >= 2 and tone_index % 11 == 5:
+    if n_ss == 4 and index % 7 == 3:
+        h[index % 4, :] = 0
+    if n_ss >= 2 and index % 11 == 5:
         h[:, 1] = h[:, 0]
-    h = np.clip(np.round(h.real), -32768, 32767) + 1j * np.clip(np.round(h.imag), -32768, 32767)
-    return h
+    return quantize(h)
+
+
+def residual_bound(streams, special, p):
+    if streams == 1:
+        return ONE_STREAM_BOUND
+    if special:
+        return DEGENERATE_BOUND
+    kappa = np.linalg.cond(p)
+    for limit, bound in KAPPA_BOUNDS:
+        if kappa < limit:
+            return bound
+    return DEGENERATE_BOUND
 
 
 def main():
@@ -62,11 +96,9 @@ def main():
     out.mkdir(parents=True, exist_ok=True)
     rng = np.random.default_rng(args.seed)
 
-    recs = []
-    golds = []
-    rpts = []
+    recs, golds, passes, rpts = [], [], [], []
     for ppdu, n_ss, modulation, amp, snr_db, n_fft in PPDUS:
-        tones = TONES[n_fft]
+        tones = [t for pair in occupied_pairs(n_fft) for t in pair]
         sigma2 = n_ss * amp**2 / 10 ** (snr_db / 10)
         s_exp, s_man, sigma2_q = to_mfloat(sigma2)
         hmats = [channel(rng, n_ss, amp, i) for i in range(len(tones))]
@@ -74,15 +106,18 @@ def main():
             streams = 1 if pass_id == 0 else n_ss
             grid = 256.0 * np.sqrt(GRID[0 if pass_id == 0 else modulation])
             sinr_sum = np.zeros(4)
+            passes.append([len(recs), len(tones), ppdu, pass_id, n_fft])
             for i, tone in enumerate(tones):
+                lane = tone & 1
                 h = np.zeros((4, 4), dtype=complex)
-                h[:, :streams] = hmats[i][:, :streams] if pass_id else crandn(rng, 4, 1) * amp
-                h = np.clip(np.round(h.real), -32768, 32767) + 1j * np.clip(np.round(h.imag), -32768, 32767)
+                h[:, :streams] = hmats[i][:, :streams] if pass_id else quantize(crandn(rng, 4, 1) * amp)
                 hs = h[:, :streams]
                 g = np.zeros((4, 4), dtype=complex)
                 sinr = np.zeros(4)
+                special = int(pass_id == 1 and degenerate(n_ss, i))
                 if pass_id == 0:
-                    energy = np.real(np.vdot(hs[:, 0], hs[:, 0]))
+                    p = hs.conj().T @ hs
+                    energy = np.real(p[0, 0])
                     g[0, :] = hs[:, 0].conj() / energy * grid
                     sinr[0] = energy / sigma2_q
                 else:
@@ -92,22 +127,26 @@ def main():
                     g[:streams, :] = (pinv @ hs.conj().T) / (1 - b)[:, None] * grid
                     sinr[:streams] = 1 / b - 1
                     sinr_sum += sinr
+                bound = residual_bound(streams, special, p)
                 sym = np.zeros(4, dtype=complex)
                 sym[:streams] = constellation(rng, 0 if pass_id == 0 else modulation, streams)
                 noise = crandn(rng, 4) * np.sqrt(sigma2_q)
                 y = hs @ sym[:streams] + noise
                 x = g @ y
-                first = int(i == 0)
-                last = int(i == len(tones) - 1)
+
+                # Each lane has its own first and last record
+                first = int(i < 2)
+                last = int(i >= len(tones) - 2)
                 sig = (s_exp, s_man) if (pass_id == 1 or last) else (0, 0)
                 hint = []
                 for r in range(4):
                     for s in range(4):
                         hint += [int(h[r, s].real), int(h[r, s].imag)]
-                recs.append([pass_id, ppdu, streams - 1, modulation, first, last, tone, sig[0], sig[1]]
-                            + hint)
-                special = int(pass_id == 1 and ((n_ss == 4 and i % 7 == 3) or (n_ss >= 2 and i % 11 == 5)))
-                row = [ppdu, pass_id, tone, streams, special]
+                recs.append([lane, pass_id, ppdu, streams - 1, modulation, first, last, tone,
+                             sig[0], sig[1]] + hint)
+                full = np.eye(4, dtype=complex)
+                full[:streams, :streams] = p
+                row = [ppdu, pass_id, tone, streams, special, bound]
                 for s in range(4):
                     for r in range(4):
                         row += [g[s, r].real, g[s, r].imag]
@@ -118,6 +157,9 @@ def main():
                     row += [x[s].real, x[s].imag]
                 for s in range(4):
                     row += [sym[s].real * grid, sym[s].imag * grid]
+                row += [full[d, d].real for d in range(4)]
+                for a, c in ((0, 1), (0, 2), (0, 3), (1, 2), (1, 3), (2, 3)):
+                    row += [full[a, c].real, full[a, c].imag]
                 golds.append(row)
             if pass_id == 1:
                 rpts.append([ppdu] + list(sinr_sum / len(tones)))
@@ -128,10 +170,13 @@ def main():
     with open(out / "mmse_gold.txt", "w") as f:
         for r in golds:
             f.write(" ".join(str(v) for v in r[:5]) + " " + " ".join(f"{v:.12e}" for v in r[5:]) + "\n")
+    with open(out / "mmse_passes.txt", "w") as f:
+        for r in passes:
+            f.write(" ".join(str(v) for v in r) + "\n")
     with open(out / "mmse_rpt.txt", "w") as f:
         for r in rpts:
             f.write(f"{r[0]} " + " ".join(f"{v:.12e}" for v in r[1:]) + "\n")
-    print(f"{len(recs)} records, {len(rpts)} MIMO passes in {out}")
+    print(f"{len(recs)} records in {len(passes)} passes, {len(rpts)} MIMO passes in {out}")
 
 
 if __name__ == "__main__":
