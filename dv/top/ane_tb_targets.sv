@@ -17,6 +17,7 @@ module ane_tb_targets
   localparam int unsigned SLOTS_PER_PPDU = 1024;
   localparam int unsigned PRINT_SYMBOLS_PASSES = 1;
   localparam int MLTF4_SLOT = -1;
+  localparam longint SYMBOL_WRONG_FLOOR = 4;
 
   // Sample positions of interest within one pass
   typedef struct {
@@ -26,6 +27,7 @@ module ane_tb_targets
 
   bit enabled;
   bit timing_checked;
+  bit latency_checked;
   bit placed;
   string run_dir;
   point_t point_at[longint];
@@ -44,11 +46,25 @@ module ane_tb_targets
   int weight_bank[longint];
   int stray_flags;
 
+  // Wrong sure signs per compared symbol and stream
+  int symbol_per_mille;
+  int symbols_seen;
+  longint mismatches_seen;
+  longint sure_seen;
+  int symbol_groups;
+  int symbol_failures;
+  longint worst_group_wrong;
+  longint worst_group_sure;
+
   // Off unless +TARGETS. +TARGETS_TIMING_REPORT prints the timing figures
-  // without checking them.
+  // without checking them, +TARGETS_LATENCY_REPORT only the latency.
+  // +SYMBOL_SURE_PER_MILLE=n bounds the wrong sure signs of each symbol and
+  // stream, so that tones overwritten in one symbol are not lost in the total.
   initial begin
     enabled = $test$plusargs("TARGETS");
     timing_checked = !$test$plusargs("TARGETS_TIMING_REPORT");
+    latency_checked = timing_checked && !$test$plusargs("TARGETS_LATENCY_REPORT");
+    if (!$value$plusargs("SYMBOL_SURE_PER_MILLE=%d", symbol_per_mille)) symbol_per_mille = 0;
     if (!$value$plusargs("RUN_DIR=%s", run_dir)) run_dir = ".";
     placed = 1'b0;
     cycle = 0;
@@ -174,9 +190,41 @@ module ane_tb_targets
     if (user.last_beat && int'(user.stream) == ppdu_table[index].n_ss - 1) beat_cycle[key] = cycle;
   endfunction
 
+  // The soft-bit comparison adds to the package's counts. Two compares can
+  // land between two of these samples, so a group is one or more symbols.
+  function automatic void take_compare();
+    longint wrong;
+    longint sure;
+    if (symbols_compared == symbols_seen) return;
+    wrong = sure_mismatches - mismatches_seen;
+    sure = sure_bits_checked - sure_seen;
+    symbol_groups++;
+    if (wrong * 1000 > longint'(symbol_per_mille) * sure + SYMBOL_WRONG_FLOOR * 1000) begin
+      symbol_failures++;
+      check(0, $sformatf("targets: %0d of %0d sure soft bits of a symbol wrong, cycle %0d", wrong,
+                         sure, cycle));
+    end
+    if (wrong * worst_group_sure > worst_group_wrong * sure || worst_group_sure == 0) begin
+      worst_group_wrong = wrong;
+      worst_group_sure = sure;
+    end
+    symbols_seen = symbols_compared;
+    mismatches_seen = sure_mismatches;
+    sure_seen = sure_bits_checked;
+  endfunction
+
   always @(posedge i_clk) begin
     cycle <= cycle + 1;
     rst_n_r <= i_rst_n;
+    if (enabled && symbol_per_mille > 0) begin
+      if (!i_rst_n) begin
+        symbols_seen = symbols_compared;
+        mismatches_seen = sure_mismatches;
+        sure_seen = sure_bits_checked;
+      end else begin
+        take_compare();
+      end
+    end
     if (enabled && !i_rst_n) begin
       accepted = 0;
       dropped = 0;
@@ -232,6 +280,12 @@ module ane_tb_targets
                     samples_per_pass, play_repeat));
     check(stray_flags == 0,
           $sformatf("targets: %0d MIMO-pass flags without an MLTF4", stray_flags));
+    if (symbol_per_mille > 0) begin
+      $display("targets: %0d symbol groups compared, %0d above %0d per mille plus %0d, worst %0d of %0d sure soft bits",
+               symbol_groups, symbol_failures, symbol_per_mille, SYMBOL_WRONG_FLOOR,
+               worst_group_wrong, worst_group_sure);
+      check(symbol_groups > 0, "targets: no symbol compared for the per-symbol bound");
+    end
 
     for (int pass = 0; pass < play_repeat; pass++) begin
       foreach (ppdu_table[i]) begin
@@ -253,10 +307,6 @@ module ane_tb_targets
         if (weight < 0) begin
           $display("targets: PPDU %0d pass %0d %0d MHz CP %s: no weight time", i, pass, bw_mhz(i),
                    cp_name(i));
-        end else if (ppdu_bw(i) == BW_320) begin
-          $display("targets: PPDU %0d pass %0d %0d MHz CP %s: weight time %0d cycles, limit %0d%s",
-                   i, pass, bw_mhz(i), cp_name(i), weight, limit,
-                   (weight > limit) ? ", known miss at 2048 points" : "");
         end else begin
           $display("targets: PPDU %0d pass %0d %0d MHz CP %s: weight time %0d cycles, limit %0d",
                    i, pass, bw_mhz(i), cp_name(i), weight, limit);
@@ -283,7 +333,7 @@ module ane_tb_targets
                      pass, d, latency, limit);
           check(latency >= 0, $sformatf("targets: PPDU %0d of pass %0d symbol %0d: no last beat",
                                         i, pass, d));
-          if (timing_checked)
+          if (latency_checked)
             check(latency <= limit,
                   $sformatf("targets: PPDU %0d of pass %0d symbol %0d: latency %0d above %0d",
                             i, pass, d, latency, limit));
