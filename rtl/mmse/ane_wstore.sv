@@ -293,26 +293,30 @@ module ane_wstore
   // Pass flags rise only with a last record of their pass, once both lanes
   // have written their last record since the bank's latest first one, and
   // fall with a first one
-  for (genvar b = 0; b < N_BANKS; b++) begin : g_flag_check
-    logic [N_LANES-1:0] last_hdr;
-    logic [N_LANES-1:0] last_mimo;
-    logic [N_LANES-1:0] opens;
-    logic [N_LANES-1:0] opens_hdr;
+  logic [N_BANKS-1:0][N_LANES-1:0] last_hdr;
+  logic [N_BANKS-1:0][N_LANES-1:0] last_mimo;
+  logic [N_BANKS-1:0][N_LANES-1:0] opens;
+  logic [N_BANKS-1:0][N_LANES-1:0] opens_hdr;
 
-    for (genvar l = 0; l < N_LANES; l++) begin : g_lane
-      assign last_hdr[l] = i_wwr[l].valid && i_wwr[l].bank == 1'(b) && i_wwr[l].last
-          && i_wwr[l].pass == PASS_HDR;
-      assign last_mimo[l] = i_wwr[l].valid && i_wwr[l].bank == 1'(b) && i_wwr[l].last
-          && i_wwr[l].pass == PASS_MIMO;
-      assign opens[l] = i_wwr[l].valid && i_wwr[l].bank == 1'(b) && i_wwr[l].first;
-      assign opens_hdr[l] = opens[l] && i_wwr[l].pass == PASS_HDR;
+  always_comb begin
+    for (int b = 0; b < N_BANKS; b++) begin
+      for (int l = 0; l < N_LANES; l++) begin
+        logic here;
+        here = i_wwr[l].valid && i_wwr[l].bank == 1'(b);
+        last_hdr[b][l] = here && i_wwr[l].last && i_wwr[l].pass == PASS_HDR;
+        last_mimo[b][l] = here && i_wwr[l].last && i_wwr[l].pass == PASS_MIMO;
+        opens[b][l] = here && i_wwr[l].first;
+        opens_hdr[b][l] = here && i_wwr[l].first && i_wwr[l].pass == PASS_HDR;
+      end
     end
+  end
 
+  for (genvar b = 0; b < N_BANKS; b++) begin : g_flag_check
     a_hdr_flag_rise :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
         flag_r.hdr_done[b]
     ) |-> $past(
-        last_hdr != '0 && (ended_r[b] | last_hdr | last_mimo) == '1 && (opens & ~last_hdr) == '0
+        last_hdr[b] != '0 && (ended_r[b] | last_hdr[b] | last_mimo[b]) == '1 && (opens[b] & ~last_hdr[b]) == '0
     ))
     else $error("ane_wstore: header flag of bank %0d rose before both lanes ended", b);
 
@@ -320,15 +324,15 @@ module ane_wstore
     assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
         flag_r.mimo_done[b]
     ) |-> $past(
-        last_mimo != '0 && (ended_r[b] | last_hdr | last_mimo) == '1 && (opens & ~last_mimo) == '0
+        last_mimo[b] != '0 && (ended_r[b] | last_hdr[b] | last_mimo[b]) == '1 && (opens[b] & ~last_mimo[b]) == '0
     ))
     else $error("ane_wstore: MIMO flag of bank %0d rose before both lanes ended", b);
 
     a_flag_clear :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        opens != '0 && (last_hdr | last_mimo) == '0 |=> !flag_r.mimo_done[b]
+        opens[b] != '0 && (last_hdr[b] | last_mimo[b]) == '0 |=> !flag_r.mimo_done[b]
         && !($past(
-        opens_hdr != '0
+        opens_hdr[b] != '0
     ) && flag_r.hdr_done[b]))
     else $error("ane_wstore: flag of bank %0d still set after a pass began", b);
   end
