@@ -10,7 +10,8 @@ CORNERS = ("WC", "BC")
 CHECK_KEYS = {"setup_ws", "setup_tns", "hold_ws", "hold_tns"}
 PORT_RE = re.compile(r"^\s*(input|output)\s+(?:wire\s+)?(?:\[(\d+):(\d+)\]\s+)?(\S+?)\s*;")
 DELAY_RE = re.compile(
-    r"^set_(input|output)_delay\s+\S+\s+-clock\s+\[get_clocks \{\w+\}\]\s+-(min|max)\s+-add_delay\s+\[get_ports \{(.+)\}\]$"
+    r"^set_(input|output)_delay\s+\S+\s+-clock\s+\[get_clocks \{\w+\}\]\s+-(min|max)\s+-add_delay"
+    r"(?:\s+-reference_pin\s+\[get_pins \{[^}]+\}\])?\s+\[get_ports \{(.+)\}\]$"
 )
 
 

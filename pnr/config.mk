@@ -33,12 +33,14 @@ export CORE_UTILIZATION = 30
 export PLACE_DENSITY = 0.45
 endif
 
-# The register-file macro has all its pins on M4 along one edge, one per
-# track, so at a 2 um halo the router finds no M4 track past the next macro
-# (thousands of M4 spacing faults in the FFT and the channel estimator)
-# A lower density keeps room for the M4 detours around them: the packet
-# detector went from 399 routing faults at 45 % and 0.62 to 3 at 30 % and 0.45.
+# The register-file macro has all its signal pins on M4 along one edge. The
+# macro placer stacked these macros in columns with pin edges facing the backs
+# of others, and the router left M4 spacing faults at the pins. They are
+# placed back to back in pairs instead, pin edges facing open core
+# (macro_place.tcl), which the macro placer then leaves alone. These units
+# keep the lower utilization and density of the earlier attempt.
 ifneq ($(filter fakeregfile_%,$(PNR_MACROS)),)
+export MACRO_PLACEMENT_TCL = $(PNR_DIR)/macro_place.tcl
 export MACRO_PLACE_HALO = 10 10
 export CORE_UTILIZATION = 30
 export PLACE_DENSITY = 0.45
