@@ -224,9 +224,10 @@ FFT scaling and SQNR
 --------------------
 
 The FFT takes 16-bit inputs (the 12-bit samples times 8) and puts out
-``DFT(x) / 2^S``, rounded half up and saturated to 16 bits. The pipeline
-keeps 22 bits, and only the last S butterflies halve, so a small input loses
-no precision early.
+``DFT(x) / 2^S``, rounded half up and saturated to 16 bits. The radix-2
+first stage and its twiddle come ahead of the two SDF cores and keep the
+same scaling. The pipeline keeps 22 bits, and only the last S butterflies
+halve, so a small input loses no precision early.
 
 .. list-table::
    :header-rows: 1
@@ -263,23 +264,23 @@ itself has an SNR of about 44 dB, so the FFT still adds little there.
    * - Full-scale 12-bit times 8
      - 55
      - 78.2
-     - 80.8
-     - 78.1
+     - 80.7
+     - 78.0
    * - Tone, 0.9 of full scale at the output
      - 55
      - 78.1
-     - 74.0
-     - 72.0
+     - 76.7
+     - 70.7
    * - Gaussian, -30 dBFS
      - 50
      - 56.4
-     - 59.5
-     - 56.3
+     - 59.4
+     - 56.2
    * - Gaussian, -36 dBFS
      - 45
      - 50.5
-     - 53.3
-     - 50.4
+     - 53.5
+     - 50.3
 
 Inverse residual
 ----------------

@@ -3,7 +3,8 @@ Design review
 
 The architecture was reviewed before design work by reviewers who had only
 the requirements and the plan, and a second reading of the plan added four
-cases. Each row is a failing case that was shown step by step, the fix that
+cases. The later change to a two-lane training path (two-path FFT, two MMSE
+lanes) was reviewed the same way, and its findings are R12 to R14. Each row is a failing case that was shown step by step, the fix that
 the design carries, and the make target that covers it. A covering run
 marked *not run* has no make target yet and is listed with the known
 issues.
@@ -132,9 +133,51 @@ issues.
    * - R11
      - The weight-timing bound at 2048 points assumed CP 1/16 only.
      - minor
-     - The bound is given per CP (about 4620, 4760 and 5050 cycles).
-     - ``test-top_targets_320`` (4493, 4637 and 4925 cycles at CP 1/16,
-       1/8 and 1/4, listed as a missed target)
+     - The bound is given per CP. With the two-lane training path the
+       target itself is met at every CP, so the bound is the symbol period.
+     - ``test-top_targets_320`` (2118 cycles against 2448, 2592 and 2880
+       at CP 1/16, 1/8 and 1/4), ``test-top_targets_80`` and ``_160``
+   * - R12
+     - The feeder's bank rule guarded the previous symbol's bank, but with
+       the two-path FFT each window is written during its own flush. Read
+       as "bank empty now", DATA 3 of a 2048-point PPDU slips 3688 cycles
+       and overflows the 3456-cycle ingress slack. Read as "freed two
+       symbols ago" with no check, a 4.7 us decoder stall in DATA 1 lets
+       DATA 3 overwrite its unread tones.
+     - critical
+     - The feeder keeps one credit per bank and feeds symbol ``k`` only
+       when the reader of symbol ``k - 2`` has released bank ``k mod 2``
+       (about 540 cycles of margin at 2048 points and CP 1/16).
+     - ``test-top_two_lane_ready_320`` (24 data symbols, decoder always
+       ready, no overflow, weight time 2118 cycles), ``_stall_2us_320``,
+       ``_stall_5us_320`` (the review's case), ``_stall_10us_320`` (every
+       soft bit against the model) and ``_overflow_320`` (abort by overflow
+       only), ``test-top_catchup_stall_80``, ``_160`` and ``_320``,
+       ``test-feeder`` (credit rule), ``test-symbuf`` and ``make formal``
+       (``symbuf.bank`` with the credit rule)
+   * - R13
+     - The ingress buffer needs three accesses in a cycle: during catch-up
+       the feeder reads ``x[n]`` and ``x[n + N/2]`` while the input writes
+       on 8 of 9 cycles.
+     - major
+     - Two halves of 2048 x 96 bits chosen by address bit log2(N/2), which
+       adding N/2 always flips, so each half sees at most one read and one
+       write per cycle.
+     - ``test-ingress`` (pair reads every cycle while writing, at every
+       size), ``test-top_sync_buffered_320`` (LTF1 complete in the buffer
+       at the sync decision), ``test-top_hdr_hold_80``, ``_160`` and
+       ``_320`` (catch-up after a header hold), ``test-top_catchup_stall_80``,
+       ``_160`` and ``_320`` (catch-up after backpressure)
+   * - R14
+     - The estimator's accumulators, one row per tone, cannot take two
+       tones per cycle. The MLTF2 and MLTF3 passes need two reads and two
+       writes per cycle, and a two-tone word fails because ascending pairs
+       on the negative side are (odd, even) bins.
+     - minor
+     - Even-tone and odd-tone halves with their own addresses.
+     - ``test-chest`` (two tones per cycle over every occupied tone at 512,
+       1024 and 2048 points, band edges and the pairs around DC, against
+       the model)
    * - S1
      - The window follows the strongest path. With a path of a third of the
        power 60 samples before the strongest at 2048 points and CP 1/16,
@@ -167,9 +210,9 @@ issues.
      - A flush writes a bank without starting a symbol, so with a decoder
        stall it overwrites unread tones of the symbol two back.
      - major
-     - The feeder holds the last sample of every real window until the
-       bank its symbol will occupy is released, so neither the next window
-       nor a flush can move a symbol into a bank still being read.
+     - The feeder starts a real window only on the credit of the bank its
+       symbol will occupy (R12), so neither the window nor the flush that
+       pushes it out can reach a bank still being read.
      - ``test-feeder`` (random bank release), the symbol buffer's
        overwrite assertion in ``test-symbuf`` and every top-level test
    * - S4

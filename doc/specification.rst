@@ -5,8 +5,9 @@ Aneto-OFDMRX receives one carrier of the signal in the air interface page
 from four antennas and hands soft bits to an external LDPC decoder. It runs
 on one 360 MHz clock. Samples land in a circular ingress buffer, the sync
 units find the PPDU and its frequency offset, and a feeder cuts symbols out
-of the buffer and pushes them through four SDF FFTs. From the FFT on, the
-block is a chain of streaming pipelines that never stall inside a symbol.
+of the buffer and pushes them through four two-path FFTs, two samples per
+antenna per cycle. From the FFT on, the block is a chain of streaming
+pipelines that never stall inside a symbol.
 Only the feeder (at a symbol boundary) and the symbol buffer reader (between
 tones) ever wait, and the ingress buffer absorbs every wait.
 
@@ -219,49 +220,66 @@ window start minus ``T0 - N/64``.
 The sequencer issues one descriptor per symbol in the order LTF1, LTF2, HDR,
 MLTF1 to MLTF4, DATA 0 to DATA n_sym - 1. The MLTF4 descriptor waits for the
 header verdict, because the MIMO weight pass runs while MLTF4 is read and
-needs the stream count and the modulation from the header. The verdict is due about
-7500 cycles after the HDR's last sample, while the first sample of the MLTF4
-window arrives 4N samples (9216 cycles) after it, so the gate costs nothing in
-normal operation.
+needs the stream count and the modulation from the header. At 2048 points
+the header request's last beat leaves about 3450 cycles after the HDR's last
+sample when the decoder is ready, and the MLTF4 feed cannot start before the
+window's sample N/2 arrives, 4.5 N samples (10,368 cycles at every size)
+after the HDR's last sample. A verdict within about 6900 cycles of the
+request's last beat therefore costs nothing, and the reset value of
+``HDR_TIMEOUT`` (1440 cycles) leaves a wide margin.
 
 FFT pacing
 ----------
 
-The feeder streams each window into the FFT as its samples arrive. A window
-starts as soon as its first sample is written in the ingress buffer and the
-FFT can take it, and every read waits until its sample has been written, so
-the feed of a window ends a few cycles after its last sample arrives. The FFT
-takes the gaps between samples in its stride.
+Each antenna's FFT takes two samples per cycle, ``x[n]`` and ``x[n + N/2]``
+of the window, for ``n = 0 .. N/2 - 1``. A radix-2 butterfly and the twiddle
+``W_N^n`` on the difference split the window into two sequences of N/2
+points, and two SDF cores of N/2 points transform them. The first core
+gives the even bins and the second the odd bins, so bins ``2k`` and
+``2k + 1`` leave together, with ``k`` in bit-reversed order.
 
-An SDF core emits a symbol while the next one enters. At 512 and 1024 points
-the feeder flushes a symbol with N dummy samples whenever the next window is
-not already complete in the ingress buffer, and then streams the next window,
-so a symbol leaves within about N cycles of its last sample. A next window
-that is already complete goes in at once at one sample per cycle instead of
-the flush. At 2048 points there is no time for a flush, so the next window
-streams in and pushes the symbol out about one symbol period after its last
-sample. The feeder flushes at 2048 points only when no symbol follows (the
-end of a PPDU, or an abort).
+The feeder reads the ingress buffer, so the first half of a window is
+already there when its second half arrives. A window's feed starts when its
+sample N/2 has been written, every pair waits for its second sample, and
+the feed ends a few cycles after the window's last sample arrives. The SDF
+cores put a window out while the next N/2 pairs go in. These are N/2 flush
+pairs of zero input, or the next window when that window is already
+complete in the buffer (the catch-up after sync, a header hold or
+backpressure), which then goes in at one pair per cycle. A window therefore
+leaves the FFT within N/2 cycles plus the FFT's pipeline of its last
+sample. The next window's feed cannot start before its own sample N/2
+arrives, at least ``N/16 + N/2`` samples later (1296 cycles at 2048 points
+against a 1024-cycle flush), so the flush never delays a symbol.
 
-The SDF core puts out bin 0 of a symbol a few cycles after the symbol's
-last sample goes in, and the rest of the symbol leaves as the next window or
-a flush pushes it out. The feeder therefore holds the last sample of every
-real window until the symbol buffer bank that the symbol will be written
-into has been released. The next window or a flush then moves the rest out
-with no further check, so a flush can never overwrite a bank that is still
-being read. Symbols go to the two banks alternately, and only real (not
-dummy) windows count.
+Every window is written into the symbol buffer while it is flushed or
+pushed out, so the bank it goes to must already be free when its feed
+starts. Symbols go to the two banks alternately (only real windows count)
+and the feeder keeps one credit per bank. It starts the feed of symbol
+``k`` only when the credit of bank ``k mod 2`` is set, that is when the
+reader of symbol ``k - 2`` has released that bank, and the start clears
+the credit. Both credits are set by reset. At 2048 points and CP 1/16 the
+release comes about 540 cycles before the sample N/2 of symbol ``k``
+arrives, so with the decoder always ready the rule costs nothing.
 
 Symbol buffer read order
 ------------------------
 
 The symbol buffer reads a bank only when its symbol is completely written.
+Each bank is split into an even-bin half and an odd-bin half, so the FFT
+writes both bins of a pair in one cycle and the reader can take two
+adjacent tones in one cycle. Training symbols are read as ascending pairs of
+adjacent tones, one pair per cycle. An ascending pair on the negative side
+starts on an odd bin, which the halves' own addresses allow. HDR and DATA
+symbols are read one tone per cycle.
 
-* LTF1 is read over tones ``-k_max - 16 .. k_max + 16`` in ascending order,
-  DC tones included, so that the estimator can test the integer CFO.
+* LTF1 is read over tones ``-k_max - 16 .. k_max + 17`` in ascending order,
+  DC tones included, so that the estimator can test the integer CFO. The
+  top tone only completes the last pair and is not used.
 * LTF2 and MLTF1 to MLTF4 are read over the occupied tones in ascending
-  order, with the PPDU's integer CFO offset added to the bin. LTF2 waits for
-  the estimator's integer CFO verdict.
+  pairs (``-k_max, -k_max + 1`` up to ``-3, -2``, then ``2, 3`` up to
+  ``k_max - 1, k_max``), with the PPDU's integer CFO offset added to the
+  bin. The offset is a multiple of 16 bins, so a pair keeps one even and
+  one odd bin. LTF2 waits for the estimator's integer CFO verdict.
 * HDR and DATA are read pilots first, in ascending order, then data tones in
   ascending order, with the bin offset. The HDR read waits for the bank's
   header-pass flag and the first DATA read for the MIMO-pass flag.
@@ -274,15 +292,14 @@ Flow control
 ------------
 
 Backpressure from the LDPC decoder reaches only the symbol buffer reader.
-The feeder holds before a window's last sample for the bank release, which
-is a symbol boundary at the FFT output, and before MLTF4 for the header
-verdict. Every other pipeline is valid-driven with no
+The feeder holds before a window's feed for its bank credit, and before
+MLTF4 for the header verdict. Every other pipeline is valid-driven with no
 stall input. The sample input deasserts TREADY only in reset and in the
 first cycle after it. The
 ingress buffer holds 4096 samples. It flags an overflow when the oldest
-sample that the feeder still needs, or the first sample of a waiting PPDU,
-lies 4080 samples behind the newest accepted sample, and that PPDU is
-aborted. The 16 samples of margin cover the check's own latency and the
+sample that the feeder still needs, the first sample of a waiting PPDU, or
+the first sample of an MLTF4 window held at the header gate lies 4080
+samples behind the newest accepted sample, and that PPDU is aborted. The 16 samples of margin cover the check's own latency and the
 reads in flight, so no sample is overwritten before the abort.
 
 Aborts
@@ -379,7 +396,14 @@ Channel estimation
 ------------------
 
 The channel estimator sees the six training symbols of a PPDU once each, in
-the order that the symbol buffer reads them, and works in these steps.
+the order that the symbol buffer reads them, two adjacent tones per cycle.
+It hands the even tone of each pair to MMSE lane 0 and the odd tone to lane
+1. The two lanes are the same weight pipeline (Gram matrix and
+regularization, Hermitian inverter, weight former) at one tone per cycle
+each, and each bank of the weight store has an even-tone and an odd-tone
+half, so both lanes write in every cycle. A bank's pass flag rises when
+both lanes have written the pass's last tone. The estimator works in these
+steps.
 
 1. **Integer CFO check.** LTF1 is read over ``-k_max - 16 .. k_max + 16``.
    The adjacent-tone products ``sum_a Y1[k] Y1*[k+1]`` are correlated with
