@@ -8,7 +8,7 @@ for its correlation peak, confirms it by the second LTF copy and reports
 ``T0`` (the first sample of the first LTF copy on the earliest path) and the
 total CFO, or a false alarm. Both units see every live sample (``live_t``
 from the ingress buffer) and keep no sample memory beyond their own delay
-lines, so neither ever stalls the input. ``rtl/sync/sync.f`` lists the five
+lines, so neither ever stalls the input. ``rtl/sync/sync.f`` lists the eight
 files after the shared package and the common blocks. The fine-timing search
 is the sliding cross-correlation with CORDIC magnitude of *An FPGA 1Gbps
 Wireless Baseband MIMO Transceiver* (section IV, receiver architecture, time
@@ -272,6 +272,13 @@ that CFO is within half a tone (78 kHz). Near the wrap the choice of the
 hypothesis already resolves the 16 tones, and the channel estimator still
 checks the integer CFO as before.
 
+Fine timing is built from four modules. ``ane_fine_timing`` holds the
+reference taps, the search with its state machine and peak registers, and
+the verdict. ``ane_fine_metric`` holds the correlators, the magnitude CORDICs
+and the metric sums, ``ane_fine_energy`` the energy rule, and
+``ane_fine_cfo`` the solve pipe of the fine CFO. The latencies below are
+those of ``ane_fine_timing`` at its ports.
+
 ``o_rssi_latch`` pulses when the second peak confirms, 23 cycles after the
 live sample ``p + N + 255``, so the ingress buffer's last N samples then
 lie on the LTF. The solve pipe for the fine CFO starts when the energy
@@ -529,19 +536,18 @@ removed. With 128 samples a share of 1/32 instead of 1/16 sent some 16-tap
 2048-point channels 64 samples early, and 1/8 missed the review's early path
 on about one channel in six.
 
-``make synth SYN_TOP=ane_fine_timing`` gives 370,949 cells and 64,669
-registers for fine timing, with a setup slack of 215 ps at the slow corner
-and 19 ps by the synthesis estimate of the layout (its latest path is the
-quarter turn and four-input add of the second hypothesis). About three
-quarters of the cells are the four correlators, a fifth of them their first
-adder stage and a tenth their tap lines (6,144 register bits each). The
-256-sample reference costs about four times the cells of the 64-sample one
-(90,600 cells in the last synthesis before the reference was turned). The
-same run counts 58,687 pins over the slew limit at the slow corner, on 456
-nets of about 128 loads each. The flat netlist does not name them, and their
-count and fanout fit the reference sign bits, which the taps of all four
-correlators share. Synthesis leaves those buffer trees to layout.
-``make synth SYN_TOP=ane_pkt_det`` gives 19,259 cells, 4,515 registers and
+``make synth SYN_TOP=ane_fine_timing`` gives 372,052 cells and 64,669
+registers for fine timing. Setup has 230 ps of slack at the slow corner in
+static timing and 11 ps by the synthesis estimate of the layout (its latest
+path ends in the complex multiplier of the fine CFO), hold has 14 ps at the
+fast corner, and no pin is over the slew limit. About three quarters of the
+cells are the four correlators, a fifth of them their first adder stage and
+a tenth their tap lines (6,144 register bits each). The 256-sample reference
+costs about four times the cells of the 64-sample one (90,600 cells in the
+last synthesis before the reference was turned).
+``make synth SYN_TOP=ane_pkt_det`` gives 19,247 cells, 4,515 registers and
 the four register-file macros for the packet detector, with a setup slack
-of 228 ps at the slow corner and 27 ps by the synthesis estimate. Line coverage
-has not been measured since the reference was turned.
+of 163 ps at the slow corner and 2 ps by the synthesis estimate. Its 97 pins
+over the slew limit at the slow corner lie on the 16 nets that drive pins of
+the register-file macros, whose buffers synthesis leaves to layout. Line
+coverage has not been measured since the reference was turned.

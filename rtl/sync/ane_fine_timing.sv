@@ -1,17 +1,12 @@
-// Fine timing and CFO. Each antenna is correlated against the first 256
-// samples of the LTF symbol, turned by the coarse CFO, and the CORDIC
-// magnitudes of the active antennas are summed into a timing metric. Near the
-// CFO wrap a second metric follows the hypothesis 16 tones away on the other
-// side of the wrap. After a detection we keep the largest metric of each
-// hypothesis in the search window, follow the larger of the two and confirm
-// it by a metric of about the same size N samples later. T0 is the latest
-// start of a W-label window on the second LTF copy that holds 15/16 of the
-// largest window energy, where energy is the squared metric less a clip level
-// from the sidelobe floor and the peak. The fine CFO is the angle between the
-// two peak correlations, resolved around the coarse CFO of the chosen
-// hypothesis. When the packet detector reports the end of its run inside the
-// window, the window restarts 3N/32 samples after it, so a sidelobe in the LTF
-// guard cannot be taken for the peak.
+// Fine timing and CFO. The timing metric of each hypothesis (the coarse CFO,
+// and near the CFO wrap the one 16 tones away on its other side) comes from
+// ane_fine_metric. After a detection we keep the largest metric of each
+// hypothesis in the search window, follow the larger of the two and confirm it
+// by a metric of about the same size N samples later. ane_fine_energy then
+// places T0 by the energy rule and ane_fine_cfo measures the fine CFO between
+// the two peaks. When the packet detector reports the end of its run inside
+// the window, the window restarts 3N/32 samples after it, so a sidelobe in the
+// LTF guard cannot be taken for the peak.
 module ane_fine_timing
   import ane_pkg::*;
 (
@@ -34,40 +29,16 @@ module ane_fine_timing
   localparam int unsigned HYPS = 2;
   localparam int unsigned WRAP_TONES = 16;
   localparam int unsigned CORR_W = 20;
-  localparam int unsigned CORR_LAT = 5;
-  localparam int unsigned MAG_ITER = 12;
-  localparam int unsigned MAG_LAT = MAG_ITER + 3;
-  localparam int unsigned MAG_W = CORR_W + 1;
-  localparam int unsigned METRIC_W = MAG_W + 2;
+  localparam int unsigned METRIC_W = CORR_W + 3;
   localparam int unsigned RUN_MARGIN = 3;
   localparam int unsigned RUN_MARGIN_UNIT_LOG2 = 5;
-  localparam int unsigned PROD_W = 2 * CORR_W + 1;
-  localparam int unsigned ZSUM_W = PROD_W + 2;
-  localparam int unsigned NORM_W = 20;
-  localparam int unsigned POS_W = $clog2(ZSUM_W);
-  localparam int unsigned ANGLE_ITER = 16;
-  localparam int unsigned ANGLE_LAT = ANGLE_ITER + 3;
-  localparam int unsigned ANT_IDX_W = $clog2(N_ANT);
-  localparam int unsigned PROD_FIRST = 3;
-  localparam int unsigned ANGLE_START = PROD_FIRST + N_ANT + 2;
-  localparam int unsigned SOLVE_LAT = ANGLE_START + ANGLE_LAT + 2;
   localparam int unsigned WIN_W = 18;
   localparam int unsigned VEC_W = N_ANT * 2 * CORR_W;
   localparam int unsigned LOG2_W = 4;
   localparam int unsigned SIZE_W = 12;
   localparam int unsigned WINDOW_UNIT_LOG2 = 6;
   localparam int unsigned NCO_SHIFT_W = $clog2(NCO_W + 1);
-  localparam int unsigned SCALE_W = 16;
-  localparam int unsigned SHIFT_W = $clog2(METRIC_W - SCALE_W + 1);
-  localparam int unsigned SQUARE_W = 2 * SCALE_W;
-  localparam int unsigned FLOOR_SUM_W = SQUARE_W + FFT_LOG2_MAX - 1;
-  localparam int unsigned CLIP_W = SQUARE_W + 2;
-  localparam int unsigned CLIP_FLOORS_LOG2 = 2;
-  localparam int unsigned PEAK_CLIP_LOG2 = 4;
-  localparam int unsigned ENERGY_W = SQUARE_W + 8;
-  localparam int unsigned ENERGY_X16_W = ENERGY_W + 4;
   localparam int unsigned WIN_MAX = 74;
-  localparam int unsigned WIN_LEN_W = $clog2(WIN_MAX + 1);
 
   typedef enum logic [1:0] {
     IDLE,
@@ -90,36 +61,13 @@ module ane_fine_timing
   logic [SIZE_W-1:0] n_fft;
   logic [SCNT_W-1:0] lag_n_r;
   logic [SCNT_W-1:0] run_margin_r;
-  logic [WIN_LEN_W-1:0] energy_len;
-  logic [WIN_LEN_W-1:0] energy_len_r;
-  logic [SCNT_W-1:0] floor_first_r;
-  logic [SCNT_W-1:0] floor_end_r;
-  logic [SCNT_W-1:0] energy_first_r;
-  logic [SCNT_W-1:0] energy_last_r;
-  logic [SCNT_W-1:0] energy_full_r;
 
   assign log2_n = fft_log2(i_carrier.bw);
   assign n_fft  = fft_size(i_carrier.bw);
 
-  // Energy window, the delay-spread limit of CP 1/16 plus one
-  always_comb begin
-    case (i_carrier.bw)
-      BW_80:   energy_len = WIN_LEN_W'(19);
-      BW_160:  energy_len = WIN_LEN_W'(37);
-      default: energy_len = WIN_LEN_W'(WIN_MAX);
-    endcase
-  end
-
-  // Label offsets from the peak: floor span, energy span, first complete window
   always_ff @(posedge i_clk) begin
     lag_n_r <= SCNT_W'(n_fft);
     run_margin_r <= (SCNT_W'(RUN_MARGIN) * SCNT_W'(n_fft)) >> RUN_MARGIN_UNIT_LOG2;
-    energy_len_r <= energy_len;
-    floor_first_r <= SCNT_W'(n_fft >> 2);
-    floor_end_r <= SCNT_W'(n_fft >> 2) * 3;
-    energy_first_r <= SCNT_W'(n_fft) - SCNT_W'(energy_len) + 1'b1;
-    energy_last_r <= SCNT_W'(n_fft) + SCNT_W'(energy_len) - 1'b1;
-    energy_full_r <= SCNT_W'(n_fft);
   end
 
   // Reference taps, turned at each detection
@@ -158,127 +106,40 @@ module ane_fine_timing
   assign wrap_step   = NCO_W'(WRAP_TONES) << (NCO_SHIFT_W'(NCO_W) - NCO_SHIFT_W'(log2_n));
   assign wrap_offset = alt_up ? wrap_step : -wrap_step;
 
-  // Input register with antenna mask
-  logic live_valid_r;
-  logic [SCNT_W-1:0] label_r;
-  ant12_t live_s_r;
+  // Timing metrics
+  logic tap_valid;
+  logic [SCNT_W-1:0] tap_label;
+  logic metric_valid_r;
+  logic [HYPS-1:0][METRIC_W-1:0] metric_r;
+  logic [SCNT_W-1:0] metric_label_r;
+  logic [HYPS-1:0][VEC_W-1:0] metric_vec_bits;
+  corr_vec_t metric_vec_r[HYPS];
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      live_valid_r <= 1'b0;
-    end else begin
-      live_valid_r <= i_live.valid;
-    end
-  end
-
-  // A metric is labelled with the first sample of its correlation window
-  always_ff @(posedge i_clk) begin
-    label_r <= i_live.cnt - SCNT_W'(TAPS - 1);
-    for (int unsigned a = 0; a < N_ANT; a++) begin
-      live_s_r[a] <= i_carrier.ant_mask[a] ? i_live.s[a] : '0;
-    end
-  end
-
-  // Correlation and magnitude per antenna and hypothesis
-  logic [N_ANT-1:0] corr_valid;
-  logic [HYPS-1:0][N_ANT-1:0] mag_valid;
-  corr_vec_t corr[HYPS];
-  logic [MAG_W-1:0] mag[HYPS][N_ANT];
-  wire signed [ANGLE_W-1:0] unused_angle[HYPS][N_ANT];
-
-  for (genvar a = 0; a < N_ANT; a++) begin : g_ant
-    ane_ltf_corr #(
-        .TAPS  (TAPS),
-        .GROUPS(GROUPS),
-        .OUT_W (CORR_W)
-    ) u_corr (
-        .i_clk    (i_clk),
-        .i_rst_n  (i_rst_n),
-        .i_valid  (live_valid_r),
-        .i_sample (live_s_r[a]),
-        .i_neg_re (neg_re),
-        .i_neg_im (neg_im),
-        .i_alt_en (alt_en),
-        .i_alt_rot(alt_rot),
-        .o_valid  (corr_valid[a]),
-        .o_corr_re(corr[0][a].re),
-        .o_corr_im(corr[0][a].im),
-        .o_alt_re (corr[1][a].re),
-        .o_alt_im (corr[1][a].im)
-    );
-
-    for (genvar h = 0; h < HYPS; h++) begin : g_hyp
-      ane_cordic_vec #(
-          .IN_W(CORR_W),
-          .ITER(MAG_ITER)
-      ) u_mag (
-          .i_clk  (i_clk),
-          .i_rst_n(i_rst_n),
-          .i_valid(corr_valid[a]),
-          .i_x    (corr[h][a].re),
-          .i_y    (corr[h][a].im),
-          .o_valid(mag_valid[h][a]),
-          .o_mag  (mag[h][a]),
-          .o_angle(unused_angle[h][a])
-      );
-    end
-  end
-
-  // Vectors and labels alongside the magnitudes
-  corr_vec_t corr_dly[HYPS];
-  logic [VEC_W-1:0] corr_dly_bits[HYPS];
-  logic [SCNT_W-1:0] label_dly;
-
-  for (genvar h = 0; h < HYPS; h++) begin : g_vec_delay
-    ane_delay #(
-        .WIDTH(VEC_W),
-        .DELAY(MAG_LAT)
-    ) u_vec_delay (
-        .i_clk(i_clk),
-        .i_d  (VEC_W'(corr[h])),
-        .o_q  (corr_dly_bits[h])
-    );
-
-    assign corr_dly[h] = corr_vec_t'(corr_dly_bits[h]);
-  end
-
-  ane_delay #(
-      .WIDTH(SCNT_W),
-      .DELAY(CORR_LAT + MAG_LAT)
-  ) u_label_delay (
-      .i_clk(i_clk),
-      .i_d  (label_r),
-      .o_q  (label_dly)
+  ane_fine_metric #(
+      .TAPS    (TAPS),
+      .GROUPS  (GROUPS),
+      .HYPS    (HYPS),
+      .CORR_W  (CORR_W),
+      .METRIC_W(METRIC_W)
+  ) u_metric (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_ant_mask (i_carrier.ant_mask),
+      .i_live     (i_live),
+      .i_neg_re   (neg_re),
+      .i_neg_im   (neg_im),
+      .i_alt_en   (alt_en),
+      .i_alt_rot  (alt_rot),
+      .o_tap_valid(tap_valid),
+      .o_tap_label(tap_label),
+      .o_valid    (metric_valid_r),
+      .o_metric   (metric_r),
+      .o_label    (metric_label_r),
+      .o_vec      (metric_vec_bits)
   );
 
-  // Timing metrics
-  logic metric_valid_r;
-  metric_t metric_r[HYPS];
-  logic [SCNT_W-1:0] metric_label_r;
-  corr_vec_t metric_vec_r[HYPS];
-  metric_t metric_sum[HYPS];
-
-  always_comb begin
-    for (int unsigned h = 0; h < HYPS; h++) begin
-      metric_sum[h] = '0;
-      for (int unsigned a = 0; a < N_ANT; a++) begin
-        metric_sum[h] = metric_sum[h] + METRIC_W'(mag[h][a]);
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      metric_valid_r <= 1'b0;
-    end else begin
-      metric_valid_r <= mag_valid[0][0];
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    metric_r <= metric_sum;
-    metric_label_r <= label_dly;
-    metric_vec_r <= corr_dly;
+  for (genvar h = 0; h < HYPS; h++) begin : g_vec
+    assign metric_vec_r[h] = corr_vec_t'(metric_vec_bits[h]);
   end
 
   // Search state, a peak for each hypothesis
@@ -467,391 +328,43 @@ module ane_fine_timing
   // Energy rule. The labels enter one cycle late, when the peak registers already hold
   // any peak found on them, so the offset from the chosen peak is zero exactly on a new
   // peak of the chosen hypothesis, and every stage clears its sums on that label.
-  logic ev_valid_r;
-  logic [SCNT_W-1:0] ev_label_r;
-  metric_t ev_metric_r;
+  logic energy_valid;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ev_valid_r <= 1'b0;
-    end else begin
-      ev_valid_r <= metric_valid_r && ((search_step && (peak_found || any_new_peak)) || state_r == TAIL);
-    end
-  end
+  assign energy_valid = metric_valid_r
+      && ((search_step && (peak_found || any_new_peak)) || state_r == TAIL);
 
-  always_ff @(posedge i_clk) begin
-    ev_label_r  <= metric_label_r;
-    ev_metric_r <= metric_r[sel_nxt];
-  end
-
-  // Scale from the bit length of the chosen peak
-  logic [SHIFT_W-1:0] shift;
-  logic [SHIFT_W-1:0] shift_r;
-  logic [SCALE_W-1:0] peak_scaled_r;
-  logic [SQUARE_W-1:0] peak_square_r;
-
-  always_comb begin
-    shift = '0;
-    for (int unsigned b = SCALE_W; b < METRIC_W; b++) begin
-      if (sel_peak_val[b]) begin
-        shift = SHIFT_W'(b - SCALE_W + 1);
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    shift_r <= shift;
-    peak_scaled_r <= SCALE_W'(sel_peak_val >> shift_r);
-    peak_square_r <= SQUARE_W'(peak_scaled_r) * SQUARE_W'(peak_scaled_r);
-  end
-
-  // Stage 1: offset from the peak and the scaled metric
-  logic e1_valid_r;
-  logic [SCNT_W-1:0] e1_offset_r;
-  logic [SCNT_W-1:0] e1_label_r;
-  logic [SCALE_W-1:0] e1_scaled_r;
-  metric_t ev_shifted;
-
-  assign ev_shifted = ev_metric_r >> shift_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      e1_valid_r <= 1'b0;
-    end else begin
-      e1_valid_r <= ev_valid_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    e1_offset_r <= ev_label_r - peak_pos_r[sel_r];
-    e1_label_r  <= ev_label_r;
-    e1_scaled_r <= |ev_shifted[METRIC_W-1:SCALE_W] ? '1 : SCALE_W'(ev_shifted);
-  end
-
-  // Stage 2: square, and where the label lies
-  logic e2_valid_r;
-  logic [SCNT_W-1:0] e2_label_r;
-  logic [SQUARE_W-1:0] e2_square_r;
-  logic e2_peak_r;
-  logic e2_floor_r;
-  logic e2_energy_r;
-  logic e2_full_r;
-  logic e2_drop_r;
-  logic e2_last_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      e2_valid_r <= 1'b0;
-    end else begin
-      e2_valid_r <= e1_valid_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    e2_label_r  <= e1_label_r;
-    e2_square_r <= SQUARE_W'(e1_scaled_r) * SQUARE_W'(e1_scaled_r);
-    e2_peak_r   <= e1_offset_r == '0;
-    e2_floor_r  <= e1_offset_r >= floor_first_r && e1_offset_r < floor_end_r;
-    e2_energy_r <= e1_offset_r >= energy_first_r && e1_offset_r <= energy_last_r;
-    e2_full_r   <= e1_offset_r >= energy_full_r;
-    e2_drop_r   <= e1_offset_r > energy_full_r;
-    e2_last_r   <= e1_offset_r == energy_last_r;
-  end
-
-  // Stage 3: floor sum and clip
-  logic [FLOOR_SUM_W-1:0] floor_sum_r;
-  logic [CLIP_W-1:0] floor_clip;
-  logic [CLIP_W-1:0] peak_clip;
-  logic [CLIP_W-1:0] clip_r;
-  logic e3_valid_r;
-  logic [SCNT_W-1:0] e3_label_r;
-  logic [SQUARE_W-1:0] e3_excess_r;
-  logic e3_peak_r;
-  logic e3_energy_r;
-  logic e3_full_r;
-  logic e3_drop_r;
-  logic e3_last_r;
-
-  assign floor_clip = CLIP_W'(floor_sum_r >> (log2_n - 1'b1)) << CLIP_FLOORS_LOG2;
-  assign peak_clip  = CLIP_W'(peak_square_r >> PEAK_CLIP_LOG2);
-
-  always_ff @(posedge i_clk) begin
-    clip_r <= floor_clip > peak_clip ? floor_clip : peak_clip;
-    if (e2_valid_r && e2_peak_r) begin
-      floor_sum_r <= '0;
-    end else if (e2_valid_r && e2_floor_r) begin
-      floor_sum_r <= floor_sum_r + FLOOR_SUM_W'(e2_square_r);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      e3_valid_r <= 1'b0;
-    end else begin
-      e3_valid_r <= e2_valid_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    e3_label_r  <= e2_label_r;
-    e3_excess_r <= CLIP_W'(e2_square_r) > clip_r ? SQUARE_W'(CLIP_W'(e2_square_r) - clip_r) : '0;
-    e3_peak_r   <= e2_peak_r;
-    e3_energy_r <= e2_energy_r;
-    e3_full_r   <= e2_full_r;
-    e3_drop_r   <= e2_drop_r;
-    e3_last_r   <= e2_last_r;
-  end
-
-  // Stage 4: running sum over the last W labels of the energy span
-  logic [SQUARE_W-1:0] excess_line_r[WIN_MAX];
-  logic [SQUARE_W-1:0] excess_old;
-  logic [ENERGY_W-1:0] window_sum_r;
-  logic e4_valid_r;
-  logic e4_ready_r;
-  logic e4_peak_r;
-  logic e4_last_r;
-  logic [SCNT_W-1:0] e4_start_r;
-  logic e3_step;
-
-  assign e3_step = e3_valid_r && e3_energy_r;
-  always_comb begin
-    case (energy_len_r)
-      WIN_LEN_W'(19): excess_old = excess_line_r[18];
-      WIN_LEN_W'(37): excess_old = excess_line_r[36];
-      default: excess_old = excess_line_r[WIN_MAX-1];
-    endcase
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (e3_step) begin
-      excess_line_r[0] <= e3_excess_r;
-      for (int unsigned k = 1; k < WIN_MAX; k++) begin
-        excess_line_r[k] <= excess_line_r[k-1];
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (e3_valid_r && e3_peak_r) begin
-      window_sum_r <= '0;
-    end else if (e3_step) begin
-      window_sum_r <= window_sum_r + ENERGY_W'(e3_excess_r)
-          - (e3_drop_r ? ENERGY_W'(excess_old) : '0);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      e4_valid_r <= 1'b0;
-    end else begin
-      e4_valid_r <= e3_valid_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    e4_ready_r <= e3_step && e3_full_r;
-    e4_peak_r  <= e3_peak_r;
-    e4_last_r  <= e3_last_r;
-    e4_start_r <= e3_label_r - lag_n_r - SCNT_W'(energy_len_r) + 1'b1;
-  end
-
-  // Stage 5: the energy times 15 for the next compares
-  logic e5_valid_r;
-  logic e5_ready_r;
-  logic e5_peak_r;
-  logic e5_last_r;
-  logic [SCNT_W-1:0] e5_start_r;
-  logic [ENERGY_W-1:0] e5_energy_r;
-  logic [ENERGY_X16_W-1:0] e5_energy_x15_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      e5_valid_r <= 1'b0;
-    end else begin
-      e5_valid_r <= e4_valid_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    e5_ready_r <= e4_ready_r;
-    e5_peak_r <= e4_peak_r;
-    e5_last_r <= e4_last_r;
-    e5_start_r <= e4_start_r;
-    e5_energy_r <= window_sum_r;
-    e5_energy_x15_r <= (ENERGY_X16_W'(window_sum_r) << 4) - ENERGY_X16_W'(window_sum_r);
-  end
-
-  // Stage 6: largest energy and the latest start within 15/16 of it
-  logic [ENERGY_W-1:0] energy_max_r;
-  logic [ENERGY_X16_W-1:0] energy_max_x15_r;
-  logic [SCNT_W-1:0] energy_start_r;
-  logic energy_done_r;
-  logic energy_above;
-  logic energy_near;
-
-  assign energy_above = e5_energy_r > energy_max_r;
-  assign energy_near = (ENERGY_X16_W'(e5_energy_r) << 4) >= energy_max_x15_r;
-
-  always_ff @(posedge i_clk) begin
-    if (e5_valid_r && e5_peak_r) begin
-      energy_max_r <= '0;
-      energy_max_x15_r <= '0;
-    end else if (e5_valid_r && e5_ready_r) begin
-      if (energy_above) begin
-        energy_max_r <= e5_energy_r;
-        energy_max_x15_r <= e5_energy_x15_r;
-      end
-      if (energy_above || energy_near) begin
-        energy_start_r <= e5_start_r;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      energy_done_r <= 1'b0;
-    end else begin
-      energy_done_r <= e5_valid_r && e5_ready_r && e5_last_r;
-    end
-  end
-
-  assign energy_done = energy_done_r;
-  assign energy_t0 = energy_start_r;
-
-  // Solve pipe: one antenna a cycle through the multiplier, sum, normalize, CORDIC, resolve
-  logic [SOLVE_LAT-1:0] solve_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      solve_r <= '0;
-    end else begin
-      solve_r <= {solve_r[SOLVE_LAT-2:0], solve_start};
-    end
-  end
-
-  assign solve_done = solve_r[SOLVE_LAT-1];
-
-  // Antenna feed, second peak times the conjugate of the first
-  logic [ANT_IDX_W-1:0] feed_sel;
-  corr_t feed_a_r;
-  corr_t feed_b_r;
-  logic signed [PROD_W-1:0] z_re;
-  logic signed [PROD_W-1:0] z_im;
-
-  always_comb begin
-    feed_sel = '0;
-    for (int unsigned a = 1; a < N_ANT; a++) begin
-      if (solve_r[a]) begin
-        feed_sel = ANT_IDX_W'(a);
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    feed_a_r <= second_vec_r[feed_sel];
-    feed_b_r <= peak_vec_r[sel_r][feed_sel];
-  end
-
-  ane_cmul #(
-      .A_W   (CORR_W),
-      .B_W   (CORR_W),
-      .OUT_W (PROD_W),
-      .SHIFT (0),
-      .CONJ_B(1'b1)
-  ) u_cmul (
-      .i_clk (i_clk),
-      .i_a_re(feed_a_r.re),
-      .i_a_im(feed_a_r.im),
-      .i_b_re(feed_b_r.re),
-      .i_b_im(feed_b_r.im),
-      .o_p_re(z_re),
-      .o_p_im(z_im)
+  ane_fine_energy #(
+      .METRIC_W(METRIC_W)
+  ) u_energy (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_bw      (i_carrier.bw),
+      .i_lag_n   (lag_n_r),
+      .i_valid   (energy_valid),
+      .i_label   (metric_label_r),
+      .i_metric  (metric_r[sel_nxt]),
+      .i_peak_val(sel_peak_val),
+      .i_peak_pos(peak_pos_r[sel_r]),
+      .o_done    (energy_done),
+      .o_t0      (energy_t0)
   );
 
-  // Antenna sum
-  logic signed [ZSUM_W-1:0] zsum_re_r;
-  logic signed [ZSUM_W-1:0] zsum_im_r;
-
-  always_ff @(posedge i_clk) begin
-    if (solve_r[PROD_FIRST]) begin
-      zsum_re_r <= ZSUM_W'(z_re);
-      zsum_im_r <= ZSUM_W'(z_im);
-    end else begin
-      zsum_re_r <= zsum_re_r + ZSUM_W'(z_re);
-      zsum_im_r <= zsum_im_r + ZSUM_W'(z_im);
-    end
-  end
-
-  // Leading bit of the larger part
-  logic [ZSUM_W-1:0] zsum_bits;
-  logic [POS_W-1:0] lead_pos;
-  logic [POS_W-1:0] lead_pos_r;
-  logic signed [ZSUM_W-1:0] norm_re_r;
-  logic signed [ZSUM_W-1:0] norm_im_r;
-
-  assign zsum_bits = unsigned'(zsum_re_r[ZSUM_W-1] ? ~zsum_re_r : zsum_re_r)
-      | unsigned'(zsum_im_r[ZSUM_W-1] ? ~zsum_im_r : zsum_im_r);
-
-  always_comb begin
-    lead_pos = POS_W'(NORM_W - 2);
-    for (int unsigned b = 0; b < ZSUM_W; b++) begin
-      if (zsum_bits[b]) begin
-        lead_pos = POS_W'(b);
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    lead_pos_r <= lead_pos;
-    norm_re_r  <= zsum_re_r;
-    norm_im_r  <= zsum_im_r;
-  end
-
-  // Scale so the leading bit sits just below the sign of the CORDIC input
-  logic signed [NORM_W-1:0] angle_x_r;
-  logic signed [NORM_W-1:0] angle_y_r;
-
-  always_ff @(posedge i_clk) begin
-    if (lead_pos_r >= POS_W'(NORM_W - 2)) begin
-      angle_x_r <= NORM_W'(norm_re_r >>> (lead_pos_r - POS_W'(NORM_W - 2)));
-      angle_y_r <= NORM_W'(norm_im_r >>> (lead_pos_r - POS_W'(NORM_W - 2)));
-    end else begin
-      angle_x_r <= NORM_W'(norm_re_r <<< (POS_W'(NORM_W - 2) - lead_pos_r));
-      angle_y_r <= NORM_W'(norm_im_r <<< (POS_W'(NORM_W - 2) - lead_pos_r));
-    end
-  end
-
-  logic angle_valid;
-  wire [NORM_W:0] unused_angle_mag;
-  logic signed [ANGLE_W-1:0] fine_angle;
-
-  ane_cordic_vec #(
-      .IN_W(NORM_W),
-      .ITER(ANGLE_ITER)
-  ) u_angle (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(solve_r[ANGLE_START]),
-      .i_x    (angle_x_r),
-      .i_y    (angle_y_r),
-      .o_valid(angle_valid),
-      .o_mag  (unused_angle_mag),
-      .o_angle(fine_angle)
-  );
-
-  // Resolve the fine CFO around the coarse one, within half a tone
-  logic [NCO_W-1:0] fine_cfo;
-  logic [NCO_W-1:0] cfo_diff_r;
+  // Fine CFO between the two peaks
   logic [NCO_W-1:0] cfo_wrapped;
 
-  assign fine_cfo = unsigned'(NCO_W'(fine_angle))
-      << (NCO_SHIFT_W'(NCO_W - ANGLE_W) - NCO_SHIFT_W'(log2_n));
-
-  always_ff @(posedge i_clk) begin
-    cfo_diff_r <= fine_cfo - hyp_cfo_r;
-  end
-
-  assign cfo_wrapped = unsigned'(signed'(cfo_diff_r << log2_n) >>> log2_n);
+  ane_fine_cfo #(
+      .CORR_W(CORR_W)
+  ) u_cfo (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_bw        (i_carrier.bw),
+      .i_start     (solve_start),
+      .i_second_vec(second_vec_r),
+      .i_peak_vec  (peak_vec_r[sel_r]),
+      .i_hyp_cfo   (hyp_cfo_r),
+      .o_done      (solve_done),
+      .o_offset    (cfo_wrapped)
+  );
 
   // Verdict
   always_ff @(posedge i_clk) begin
@@ -884,11 +397,6 @@ module ane_fine_timing
 
   assign t0_lead = peak_pos_r[sel_r] - energy_t0;
 
-  a_antennas_in_step :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      mag_valid == {HYPS * N_ANT{mag_valid[0][0]}})
-  else $error("ane_fine_timing: antenna pipes out of step");
-
   a_one_cycle_sync :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_sync.valid |=> !o_sync.valid)
   else $error("ane_fine_timing: verdict held for two cycles");
@@ -897,10 +405,6 @@ module ane_fine_timing
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_sync.found |-> o_sync.valid)
   else $error("ane_fine_timing: found without a verdict");
 
-  a_angle_in_step :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) angle_valid |-> solve_r[SOLVE_LAT-2])
-  else $error("ane_fine_timing: angle out of step with the solve pipe");
-
   a_busy_until_verdict :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_busy && !(solve_done || false_alarm) |=> o_busy)
@@ -908,11 +412,11 @@ module ane_fine_timing
 
   logic [SCNT_W-1:0] tree_from_start;
 
-  assign tree_from_start = label_r - win_start_r;
+  assign tree_from_start = tap_label - win_start_r;
 
   a_reference_before_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ref_busy && state_r == SEARCH && live_valid_r |-> tree_from_start[SCNT_W-1])
+      ref_busy && state_r == SEARCH && tap_valid |-> tree_from_start[SCNT_W-1])
   else $error("ane_fine_timing: window sample entered the correlators before the reference");
 
   a_energy_after_second :
