@@ -8,18 +8,27 @@ set clock_period 2777
 set clock_port [get_ports i_clk]
 create_clock -name clk -period $clock_period $clock_port
 
-# Neighbours' clock
-# Port budgets are given on a virtual clock of the same period whose source
-# latency stands for the clock tree in front of the neighbours' flops. Without
-# it, a unit laid out as its own top sees its inputs 50 ps after the edge at
-# the clock port while its flops sit behind 170 ps or more of tree, and every
-# input path needs hold buffers. The same latency goes on clk as an ideal
-# network latency, which applies before clock tree synthesis only, so the
-# two clocks stay aligned until the real tree is built.
-set clock_tree_latency 200
-create_clock -name clk_io -period $clock_period
-set_clock_latency -source $clock_tree_latency [get_clocks clk_io]
-set_clock_latency $clock_tree_latency [get_clocks clk]
+# Zero ideal latency, on purpose. Synthesis then takes the clock as given
+# rather than estimating a tree, and before the tree is built static timing
+# sees the same clock at the registers and at the reference pin below. Static
+# timing gives an input's reference pin the source latency only, so any other
+# ideal latency would move every input against the registers.
+set_clock_latency 0 [get_clocks clk]
+
+# Port reference
+# The neighbours' flops hang on the same clock tree as ours, so every port
+# delay counts from the clock's arrival at one of our own registers
+# (-reference_pin) and follows the tree at each corner. A virtual clock cannot
+# do that, because its source latency is the same at every corner while a
+# unit's tree is about 200 ps at the slow corner and about 100 ps at the fast
+# one. With 200 ps on a virtual clock every output path needed some 120 ps of
+# hold buffers at the fast corner, and the ingress buffer still missed hold by
+# 7 ps. Port delays on the clock itself, without a reference pin, count from
+# the clock port, so every input needs hold buffers as deep as the tree (the
+# weight former's hold repair stopped at -286 ps after 42,707 buffers). The
+# registers of a unit share one balanced tree, so any one of them serves as
+# the reference.
+set reference_pin [lindex [all_registers -edge_triggered -clock_pins] 0]
 
 # Port budgets
 # Neighbours launch and capture on the same clock, from and into flops.
@@ -34,14 +43,14 @@ set output_delay_min -20
 # Inputs: AXIS samples, soft-bit and report ready, header request ready and
 # response, APB, instance ID, and the reset
 set data_inputs [delete_from_list [all_inputs] $clock_port]
-set_input_delay -clock clk_io -max $input_delay_max $data_inputs
-set_input_delay -clock clk_io -min $input_delay_min $data_inputs
+set_input_delay -clock clk -reference_pin $reference_pin -max $input_delay_max $data_inputs
+set_input_delay -clock clk -reference_pin $reference_pin -min $input_delay_min $data_inputs
 
 # Outputs: sample ready, soft bits, header request and response ready,
 # reports, debug tap, APB read data and response, IRQ
 set data_outputs [all_outputs]
-set_output_delay -clock clk_io -max $output_delay_max $data_outputs
-set_output_delay -clock clk_io -min $output_delay_min $data_outputs
+set_output_delay -clock clk -reference_pin $reference_pin -max $output_delay_max $data_outputs
+set_output_delay -clock clk -reference_pin $reference_pin -min $output_delay_min $data_outputs
 
 # Reset
 # The reset is synchronous and reaches flops at their data pins only, so it is
@@ -49,8 +58,8 @@ set_output_delay -clock clk_io -min $output_delay_min $data_outputs
 # because its net stays unbuffered until placement, where it is buffered.
 set reset_port [get_ports -quiet i_rst_n]
 if {[llength $reset_port] > 0} {
-  set_input_delay -clock clk_io -max $input_delay_max $reset_port
-  set_input_delay -clock clk_io -min $input_delay_min $reset_port
+  set_input_delay -clock clk -reference_pin $reference_pin -max $input_delay_max $reset_port
+  set_input_delay -clock clk -reference_pin $reference_pin -min $input_delay_min $reset_port
 }
 
 # Design rules

@@ -13,6 +13,12 @@ from pathlib import Path
 
 MEMORY_FLOP_MAX_BITS = 4096
 MACRO_RE = re.compile(r"^(fakeram7|fakeregfile)_(\d+)x(\d+)$")
+# Synthesis reads a port delay's reference pin as the clock itself, which is
+# the same time while the clock has no ideal latency, and warns on each such
+# delay. Static timing follows the reference pin in full.
+REFERENCE_PIN_RE = re.compile(
+    r"^Warning: \[SDC-002\] \S+\.sdc:\d+: set_(input|output)_delay: "
+    r"-reference_pin is read as the clock at that pin$")
 
 
 class ReportError(Exception):
@@ -48,6 +54,8 @@ def parse_log(path):
                                line):
             figures["estimate_from"] = match[1]
             figures["estimate_to"] = match[2]
+        elif REFERENCE_PIN_RE.match(line):
+            continue
         elif line.startswith("ERROR") or line.startswith("Warning"):
             raise ReportError(f"{path}:{number}: {line}")
         elif not known.match(line):
