@@ -101,15 +101,18 @@ that step on its own, either in the model run above or on the unit named.
      - ``make test-mmse``, design weights against the model's on the same
        received vectors
    * - Pilot tracker
-     - 40-bit phases, two-step slope
-     - 0.10
-     - the tracker's algorithm run in the model on the cases of
-       ``test-top_bpsk_80``, ``test-top_mixed_80`` and ``test-top_mixed_160``
-       (0.10, 0.02 and 0.02 dB, backend page), measured before the streams
-       were weighted by their SINR and not repeated since
+     - 40-bit phases, two-step slope, streams weighted by SINR
+     - 0.03
+     - ``make study-tracker``: the model's tracked output against a
+       data-aided fit of phase and slope per symbol, 0.026 dB at the
+       accuracy target's conditions (4x4 4096-QAM, 16 taps, 40 dB, six
+       channels). The one-stream cases of ``test-top_bpsk_80``,
+       ``test-top_mixed_80`` and ``test-top_mixed_160``, at lower SNR, give
+       0.34, 0.19 and 0.20 dB. The model runs the same tracker, so the share
+       bounds the tracker's loss, not a difference between design and model
    * - Total
      -
-     - 0.27
+     - 0.20
      -
 
 The channel estimator has no row, because the model now uses the
