@@ -261,8 +261,13 @@ neighbouring pilots only, the tracker cost 0.5 to 1.8 dB there, because its
 slope error grows with the tone and at 1024 points it dominated the error.
 Run in the model on its own, that estimator gives the same loss (0.47, 0.95
 and 1.84 dB on the cases of ``make test-top_bpsk_80``,
-``make test-top_mixed_80`` and ``make test-top_mixed_160``), and the two-step slope gives 0.10,
-0.02 and 0.02 dB. Once the tracker is out of the way, a per-symbol fit of
+``make test-top_mixed_80`` and ``make test-top_mixed_160``), and the two-step slope gave 0.10,
+0.02 and 0.02 dB before the streams were weighted by their SINR. Measured
+again with the weighting by ``make study-tracker``, against a data-aided
+fit of phase and slope per symbol, the same cases give 0.34, 0.19 and
+0.20 dB, and the accuracy target's 4x4 conditions give 0.03 dB. The two
+measurements differ in their reference, so they are not a like-for-like
+comparison. Once the tracker is out of the way, a per-symbol fit of
 phase and slope leaves the design within -49 dB of the model's equalized
 points at 80 MHz. That comparison was made before the model took over the
 estimator's 1/4, 1/2, 1/4 smoothing, which then accounted for about 0.05 dB
