@@ -36,7 +36,7 @@ the running counts through ``ane_tb_pkg``.
      - debug tap reader
    * - ``ane_tb_targets.sv``
      - target monitor under ``+TARGETS``: weight time, latency, dropped
-       samples and delivered beats
+       samples, delivered beats and the wrong signs of each symbol
    * - ``tb_ane_ofdmrx.sv``
      - clock, reset, APB host, the two test flows, assertions, watchdog
    * - ``tb.f``, ``files.f``
@@ -131,6 +131,30 @@ symbols are printed, but not bounded. With ``+TAP_DETAIL`` the tap also
 prints the EVM of every DATA symbol over the tones below and above DC,
 next to the model's.
 
+**Target monitor.** Under ``+TARGETS`` it measures the weight time and the
+latency of every PPDU as the verification page defines them and checks
+them against their limits. Three options change what it checks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Plusarg
+     - Effect
+   * - ``+TARGETS_TIMING_REPORT``
+     - weight time and latency are printed and not checked
+   * - ``+TARGETS_LATENCY_REPORT``
+     - the latency is printed and not checked, the weight time still is
+   * - ``+SYMBOL_SURE_PER_MILLE=n``
+     - bounds the sure soft bits of the wrong sign of each symbol and
+       stream (table below), and the run fails if no symbol was compared
+
+The per-symbol bound is there because a fault that overwrites the tones of
+one symbol hides in the run's total. For example, 20 tones of one symbol
+flipped in a copy of the design gave 198 wrong signs against a bound of 92
+for that symbol in ``test-top_two_lane_ready_320``, while the run's bound
+was 1695. The monitor samples the package's counts once a cycle, so two
+comparisons that end in the same cycle are judged together as one group.
+
 **APB host.** ``apb_write`` and ``apb_read`` run a setup and an access phase,
 drive a random PPROT, require PREADY in the access phase and compare PSLVERR
 with the expected value.
@@ -146,6 +170,9 @@ Checks and bounds
    * - Sure soft bits of the wrong sign, summed over the run (a design 0
        is of neither sign)
      - ``sure_mismatch_max`` of the summary, times ``repeat``
+   * - The same in each symbol and stream, under
+       ``+SYMBOL_SURE_PER_MILLE=n``
+     - n per mille of the symbol's sure soft bits, plus 4
    * - Hard-decision errors against the bits sent
      - twice the model's errors plus the bound above
    * - Soft bits at twice the limit in the model that the design does not
@@ -352,8 +379,8 @@ plusargs are ``CASE_DIR``, ``RUN_DIR`` (for the wall-clock file), ``TEST``
 (``traffic`` or ``registers``), ``RESET_AT`` (sample count),
 ``MAX_CYCLES``, ``HDR_LATENCY`` (300), ``HDR_READY_PCT``, ``HDR_TIMEOUT``
 (written to the register when given), ``LLR_READY_PCT``,
-``LLR_STALL_PER_MILLE``, ``LLR_STALL_CYCLES`` (2000), ``RPT_READY_PCT`` and
-``TAP_DETAIL``, with 100 % ready by default. Under Verilator, ``$error`` stops the run unless
+``LLR_STALL_PER_MILLE``, ``LLR_STALL_CYCLES`` (2000), ``RPT_READY_PCT``,
+``TAP_DETAIL`` and the target monitor's, with 100 % ready by default. Under Verilator, ``$error`` stops the run unless
 ``+verilator+error+limit+1000`` is given.
 
 Results
@@ -905,6 +932,163 @@ and 3 streams, the 320 MHz cross with 3 streams, and
 timing, because PPDU 2's header symbol waits behind PPDU 1's data symbols.
 At 10 % decoder readiness PPDU 1's TLAST left before the request, and the
 bin was missed.
+
+Two-lane tests
+~~~~~~~~~~~~~~
+
+The cases of ``dv/tests/cases/two_lane.py`` are in ``dv/top/test_two_lane.mk``.
+They all play the same PPDU of 24 data symbols, 4x4 4096-QAM at 320 MHz
+and CP 1/16, at 40 dB on 8 Rayleigh taps (case seed 101). At this rate every
+tone is one soft-bit beat, so the framer's FIFOs give the least cover and
+the reader gains the least per symbol after a stall. Every check of the
+tables above applies, and the target monitor runs with
+``+SYMBOL_SURE_PER_MILLE=5``. A stall starts 4.2 us after the last sample
+of its data symbol, which is about where the reader starts that symbol's
+data tones by the architecture's estimate.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Make target
+     - Case, seed
+     - Decoder and checks
+   * - ``test-top_two_lane_ready_320``
+     - ``two_lane.ready_320``, 101
+     - always ready. Weight time and latency are checked, and no sample
+       may be dropped
+   * - ``test-top_two_lane_stall_2us_320``
+     - ``two_lane.stall_2us_320``, 102
+     - held for 2 us from data symbol 1. The PPDU must be received, and
+       the latency is printed (``+TARGETS_LATENCY_REPORT``)
+   * - ``test-top_two_lane_stall_5us_320``
+     - ``two_lane.stall_5us_320``, 103
+     - the same for 4.7 us, the stall of finding R12 (design review page)
+   * - ``test-top_two_lane_stall_10us_320``
+     - ``two_lane.stall_10us_320``, 104
+     - held for 10 us from data symbol 12. An overflow is allowed
+   * - ``test-top_two_lane_overflow_320``
+     - ``two_lane.overflow_320``, 105
+     - held for 30 us from data symbol 12. The PPDU must end with an
+       overflow (reason 4) and one abort beat, and its soft bits before the
+       abort are compared with the model
+
+Catch-up tests
+~~~~~~~~~~~~~~
+
+The cases of ``dv/tests/cases/catchup.py`` are in ``dv/top/test_catchup.mk``.
+They make the feeder fall behind the input and then catch up, at 35 dB on
+4 Rayleigh taps. No PPDU may end in an overflow. The hold and stall tests
+run the target monitor with ``+TARGETS_TIMING_REPORT`` and then read
+``targets.txt`` to show that the feeder was really held, so a design that
+never falls behind fails them too.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Make target
+     - Case, seed
+     - Stimulus and checks
+   * - ``test-top_sync_buffered_320``
+     - ``catchup.sync_320``, 101
+     - two PPDUs at 320 MHz, CFO +150 and -420 kHz, 2 streams of 64-QAM at
+       CP 1/16 and 1 stream of 16-QAM at CP 1/4. LTF1 is complete in the
+       buffer at the sync decision, so LTF1 and LTF2 go in at one pair per
+       cycle while samples arrive on 8 cycles of 9
+   * - ``test-top_hdr_hold_80``
+     - ``catchup.hdr_hold_80``, 102
+     - two PPDUs at CP 1/4 (2 streams of 64-QAM and 6 symbols, 1 stream
+       and 4 symbols), header answer 18,500 cycles after the request and
+       ``HDR_TIMEOUT`` 400 cycles above it, so MLTF4 waits in the buffer.
+       Fails unless the weight time of every PPDU is above one symbol
+       period
+   * - ``test-top_hdr_hold_160``
+     - ``catchup.hdr_hold_160``, 103
+     - the same at 160 MHz, answer after 12,200 cycles
+   * - ``test-top_hdr_hold_320``
+     - ``catchup.hdr_hold_320``, 104
+     - the same at 320 MHz, answer after 9,100 cycles
+   * - ``test-top_catchup_stall_80``
+     - ``catchup.stall_80``, 105
+     - one PPDU of 2 streams of 256-QAM at CP 1/4 and 14 symbols, decoder
+       held for 40 us from data symbol 2. Fails unless some symbol's
+       latency is above 2P, which shows that the feeder waited for a bank
+       credit
+   * - ``test-top_catchup_stall_160``
+     - ``catchup.stall_160``, 106
+     - the same at 160 MHz, 12 symbols, held for 26 us
+   * - ``test-top_catchup_stall_320``
+     - ``catchup.stall_320``, 107
+     - the same at 320 MHz, 10 symbols, held for 11 us
+
+The hold and stall lengths were set from the measured timing, so a change
+of latency can make a case miss what it aims at. The tests then fail rather
+than pass quietly. The sync test cannot see whether LTF1 really went in at
+one pair per cycle, only that both PPDUs are received.
+
+The table gives the tests of one ``make test`` of the integrated design on
+the shared 8-core machine. Cycles and wall time come from each run's speed
+line. The weight time and latency of these runs are on the verification
+page.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Make target
+     - Cycles
+     - Wall time (s)
+     - Result, tap EVM in dB (model)
+   * - ``test-top_two_lane_ready_320``
+     - 92,201
+     - 37.1
+     - pass, -28.14 (-28.17), no sure soft bit of the wrong sign
+   * - ``test-top_two_lane_stall_2us_320``
+     - 92,201
+     - 30.8
+     - pass, -28.14 (-28.17), received
+   * - ``test-top_two_lane_stall_5us_320``
+     - 92,201
+     - 34.0
+     - pass, -28.14 (-28.17), received
+   * - ``test-top_two_lane_stall_10us_320``
+     - 92,201
+     - 32.3
+     - pass, -28.14 (-28.17), received
+   * - ``test-top_two_lane_overflow_320``
+     - 92,197
+     - 20.0
+     - pass, overflow (reason 4) and one abort beat, no sure soft bit of
+       the wrong sign before it
+   * - ``test-top_sync_buffered_320``
+     - 68,441
+     - 36.5
+     - pass, -37.41 (-37.42)
+   * - ``test-top_hdr_hold_80``
+     - 89,894
+     - 54.0
+     - pass, -36.51 (-36.53)
+   * - ``test-top_hdr_hold_160``
+     - 89,896
+     - 52.8
+     - pass, -35.37 (-35.37)
+   * - ``test-top_hdr_hold_320``
+     - 89,897
+     - 54.7
+     - pass, -35.54 (-35.55)
+   * - ``test-top_catchup_stall_80``
+     - 73,766
+     - 44.4
+     - pass, -34.54 (-34.54)
+   * - ``test-top_catchup_stall_160``
+     - 68,008
+     - 43.9
+     - pass, -34.06 (-34.06)
+   * - ``test-top_catchup_stall_320``
+     - 62,249
+     - 43.2
+     - pass, -33.85 (-33.86)
+
+The stimulus of a two-lane case takes about 11 s to generate. On the design
+before the two-lane change every two-lane test failed.
 
 Verilator
 ---------

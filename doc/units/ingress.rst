@@ -48,7 +48,8 @@ Ports
      - oldest sample that the feeder still needs
    * - ``i_wait_valid``, ``i_wait_cnt``
      - logic, 32 bits
-     - oldest sample of the PPDU that waits to be fed
+     - oldest sample of the PPDU that waits to be fed, or the first sample
+       of an MLTF4 window held at the header gate
    * - ``o_overflow``, ``o_overflow_wait``
      - logic
      - one-cycle pulses, see Overflow

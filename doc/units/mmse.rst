@@ -50,7 +50,10 @@ identity at ``2^22``, which is the scale that the normalized matrix already
 has, so padding never changes the conditioning of the active part.
 
 **Weight former.** ``H`` is delayed to meet ``P^-1`` in a 128-deep 1R1W
-RAM that is written every cycle. For stream ``i`` we form
+RAM that is written every cycle. The RAM is built as one wrapper per macro
+column (64 bits), each with its own write pointer and a read pointer that
+runs ``GRAM_LAT + INV_LAT - 1`` entries behind it, so no address net drives
+more than one macro. For stream ``i`` we form
 ``b = s [P^-1]_ii`` with ``s = sigma^2`` on the MIMO pass and ``s = 1`` on
 the header pass, and ``c = 1 - b`` on a 30-bit grid (``c = 1`` on the header
 pass). The weight row is ``G_i = q c^-1 [P^-1 H^H]_i`` and the SINR is
@@ -149,7 +152,7 @@ Conventions at the outputs
   written as zero.
 * SINR is linear, in the specification's mini-float. Values past the format
   saturate to the largest value, and values below it read as zero.
-* ``o_sinr_rpt`` pulses once per MIMO pass, 13 cycles after the last pair is
+* ``o_sinr_rpt`` pulses once per MIMO pass, 14 cycles after the last pair is
   written, with the plain mean of the per-tone SINR over all tones of the
   pass for each active stream.
 * Flags: a first record of a pass on bank ``b`` clears ``mimo_done[b]``, and
@@ -188,8 +191,14 @@ A tone's weight can be read 64 cycles after its ``hrec`` record, and the
 pass flag rises 64 cycles after the pass's last record. The latencies follow
 from ``RECIP_LAT`` (8 cycles, the common reciprocal at a 24-bit mantissa) and
 ``NORM_LAT`` (2), and the modules check them against the package at
-elaboration. Every multiplier has its own register stage, and no stage adds
-more than four operands.
+elaboration. Every multiplier has its own register stage. The sums of
+50-bit products in ``C``, ``B^H C``, ``K`` and ``L`` add two terms a stage,
+because sums of three and four terms met the clock by a few picoseconds or
+missed it in synthesis of the block. ``C`` is therefore ready one cycle after
+``det(A)`` (stage ``INV_ST_C``), and the other sums use cycles in which their
+results used to wait for a reciprocal, so ``INV_LAT`` is unchanged. The two
+determinants still add three terms in one stage, because both lie on the path
+that sets ``INV_LAT``.
 
 Assertions
 ----------
@@ -214,22 +223,30 @@ largest entry), each against a bound per class. The inputs are scaled to
 24 bits as the Gram unit does. The classes, their bounds and the measured
 residuals are on the accuracy page, and every class passes.
 
-``make test-mmse`` runs the four modules together on five PPDUs. The first
-four have the 480 tones of 512 points: 4 streams of 4096-QAM at 40 dB with an
-amplitude of 2000 LSB, 2 streams of 16-QAM near full scale at 30 dB, 3
-streams of QPSK with ``H`` of a few LSB at 25 dB, and 1 stream of BPSK at
-20 dB. The fifth fills bank 0 with the 1920 tones of 2048 points (4 streams
-of 256-QAM at 35 dB, amplitude 3000 LSB). Every seventh tone of the 4-stream
-PPDUs has a dead antenna and every eleventh tone of the multi-stream PPDUs
-has two equal columns. Each PPDU runs a header pass and a MIMO pass, and
-after each pass the testbench waits for the flag and reads every tone back,
-the 2048-point bank in a stride of 7 tones so that the reads do not follow
-the write order. After the third PPDU has written bank 0, and again after
-the fifth has, bank 1 is read again and must still hold the weights of the
-PPDU before. The model is a double-precision MMSE written from the
-specification. A copy of the store whose positive tones wrap at 1024
-addresses passes the 512-point PPDUs and fails the 2048-point one (28 dB of
-EVM loss).
+``make test-mmse`` builds the block as the top level does: two lanes of
+Gram unit, inverter and weight former in ``g_lane``, then the weight store
+and the SINR report. ``gen.py`` writes the records as tone pairs, lane 0 the
+even tone and lane 1 the odd one, for eight PPDUs. Six have the 480 tones of
+512 points, from 4 streams of 4096-QAM at 40 dB with an amplitude of
+2000 LSB and 2 streams of 16-QAM near full scale at 30 dB down to 3 streams
+of QPSK with ``H`` of a few LSB and 1 stream of BPSK at 20 dB. The other two
+(4 streams of 256-QAM at 35 dB and 2 streams of 64-QAM at 30 dB) fill both
+banks with the 1920 tones of 2048 points. Every seventh tone of the
+4-stream PPDUs has a dead antenna and every eleventh tone of the
+multi-stream PPDUs has two equal columns. Each PPDU runs a header pass and
+a MIMO pass. After each pass the testbench waits for the flag and reads
+every tone back through the store, the MIMO pass in a stride of 7 tones so
+that the reads do not follow the write order. After each MIMO pass from the
+second PPDU on, the other bank is read again and must still hold the
+weights of the PPDU before. The model is a double-precision MMSE written
+from the specification.
+
+The test also checks the Gram output and the residual ``|P P^-1 - I|`` of
+each lane against the bound of its conditioning class, that each lane
+carries only its own tones, and the flag timing. A pass flag must stay
+clear during the pass and rise one cycle after the later lane's last write,
+64 cycles after the last record, so that a read in the next cycle sees
+every tone.
 
 .. list-table::
    :header-rows: 1
@@ -243,7 +260,7 @@ EVM loss).
      - 2^-8
      - 4.1e-5
      - 2^-7
-     - 8.1e-4
+     - 8.3e-4
    * - MIMO pass, i.i.d.
      - 2^-8
      - 1.5e-3
@@ -257,10 +274,13 @@ EVM loss).
 
 The equalized-symbol EVM on the i.i.d. tones (design weights against the
 model's weights, same received vectors) was at most 0.002 dB worse than the
-model in every pass, against the 0.5 dB budget. The test also checks the
-pass flags, the report pulse and its mean SINR (within 2^-6), and that rows
-of unused streams are zero. ``make test-inverter`` passes on the simulator
-in about two seconds and ``make test-mmse`` in about 17 seconds.
+model in every pass, against the 0.5 dB budget. The worst Gram error was
+2.9e-5 of the largest diagonal, and the worst residual 2^-9.8 on i.i.d.
+tones and 2^-8.2 on tones with a dead antenna or equal columns, with no
+tone over its bound. The test also checks the report pulse and its mean
+SINR over both lanes (within 2^-6), and that rows of unused streams are
+zero. ``make test-mmse`` passes with 161,875 checks in about 13 seconds,
+and ``make test-inverter`` in about two seconds.
 
 Known limits
 ------------
