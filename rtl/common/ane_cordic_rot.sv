@@ -1,7 +1,8 @@
 // Rotating CORDIC, which turns (x, y) by an angle in units of 2^-16 turn. The
 // vector is first turned by a quarter turn where the angle is past +-1/4, then
 // each stage does one micro-rotation that drives the residual angle to zero.
-// A last multiply removes the CORDIC gain. Latency is ITER + 3 cycles.
+// The CORDIC gain is removed by a constant multiply in two registered halves,
+// which the output stage adds up before rounding. Latency is ITER + 3 cycles.
 module ane_cordic_rot
   import ane_cordic_pkg::*;
 #(
@@ -28,10 +29,13 @@ module ane_cordic_rot
   localparam int unsigned Z_W = ANGLE_W + Z_GUARD;
   localparam int unsigned GAIN_W = 18;
   localparam int unsigned PROD_W = XY_W + GAIN_W + 1;
+  localparam int unsigned GAIN_LOW_W = GAIN_W / 2;
   localparam logic [GAIN_W-1:0] GAIN = GAIN_W'((64'(cordic_gain(
       ITER
   )) + (64'd1 << (31 - GAIN_W))) >> (32 - GAIN_W));
   localparam logic signed [Z_W-1:0] QUARTER = Z_W'(1) << (Z_W - 2);
+  localparam logic [GAIN_LOW_W-1:0] GAIN_LOW = GAIN[GAIN_LOW_W-1:0];
+  localparam logic [GAIN_W-GAIN_LOW_W-1:0] GAIN_HIGH = GAIN[GAIN_W-1:GAIN_LOW_W];
   localparam logic signed [PROD_W-1:0] OUT_ROUND = PROD_W'(1) << (GAIN_W + GUARD - 1);
   localparam logic signed [W-1:0] OUT_MAX = signed'({1'b0, {(W - 1) {1'b1}}});
   localparam logic signed [W-1:0] OUT_MIN = signed'({1'b1, {(W - 1) {1'b0}}});
@@ -57,8 +61,10 @@ module ane_cordic_rot
   logic signed [  XY_W-1:0] x_in;
   logic signed [  XY_W-1:0] y_in;
   logic signed [   Z_W-1:0] z_in;
-  logic signed [PROD_W-1:0] x_prod_r;
-  logic signed [PROD_W-1:0] y_prod_r;
+  logic signed [PROD_W-1:0] x_low_r;
+  logic signed [PROD_W-1:0] y_low_r;
+  logic signed [PROD_W-1:0] x_high_r;
+  logic signed [PROD_W-1:0] y_high_r;
   logic signed [PROD_W-1:0] x_rounded;
   logic signed [PROD_W-1:0] y_rounded;
 
@@ -116,15 +122,17 @@ module ane_cordic_rot
     end
   end
 
-  // Gain compensation
+  // Gain partial products, the rounding constant riding on the low half
   always_ff @(posedge i_clk) begin
-    x_prod_r <= PROD_W'(x_r[ITER]) * PROD_W'(signed'({1'b0, GAIN}));
-    y_prod_r <= PROD_W'(y_r[ITER]) * PROD_W'(signed'({1'b0, GAIN}));
+    x_low_r  <= PROD_W'(x_r[ITER]) * PROD_W'(signed'({1'b0, GAIN_LOW})) + OUT_ROUND;
+    y_low_r  <= PROD_W'(y_r[ITER]) * PROD_W'(signed'({1'b0, GAIN_LOW})) + OUT_ROUND;
+    x_high_r <= PROD_W'(x_r[ITER]) * PROD_W'(signed'({1'b0, GAIN_HIGH}));
+    y_high_r <= PROD_W'(y_r[ITER]) * PROD_W'(signed'({1'b0, GAIN_HIGH}));
   end
 
   // Round and saturate
-  assign x_rounded = (x_prod_r + OUT_ROUND) >>> (GAIN_W + GUARD);
-  assign y_rounded = (y_prod_r + OUT_ROUND) >>> (GAIN_W + GUARD);
+  assign x_rounded = ((x_high_r <<< GAIN_LOW_W) + x_low_r) >>> (GAIN_W + GUARD);
+  assign y_rounded = ((y_high_r <<< GAIN_LOW_W) + y_low_r) >>> (GAIN_W + GUARD);
 
   always_ff @(posedge i_clk) begin
     o_x <= saturate(x_rounded);

@@ -1,7 +1,9 @@
 // Vectoring CORDIC for the magnitude and angle of (x, y). The input is
 // folded into the right half plane, then each stage does one micro-rotation
-// that drives y to zero while the angle accumulates. A last multiply removes
-// the CORDIC gain. Latency is ITER + 3 cycles, one input per cycle.
+// that drives y to zero while the angle accumulates. The CORDIC gain is
+// removed by a constant multiply in two registered halves, which the output
+// stage adds up before rounding. Latency is ITER + 3 cycles, one input per
+// cycle.
 module ane_cordic_vec
   import ane_cordic_pkg::*;
 #(
@@ -27,10 +29,13 @@ module ane_cordic_vec
   localparam int unsigned GAIN_W = 18;
   localparam int unsigned PROD_W = XY_W + GAIN_W + 1;
   localparam int unsigned MAG_W = IN_W + 1;
+  localparam int unsigned GAIN_LOW_W = GAIN_W / 2;
   localparam logic [GAIN_W-1:0] GAIN = GAIN_W'((64'(cordic_gain(
       ITER
   )) + (64'd1 << (31 - GAIN_W))) >> (32 - GAIN_W));
   localparam logic signed [Z_W-1:0] QUARTER = Z_W'(1) << (Z_W - 2);
+  localparam logic [GAIN_LOW_W-1:0] GAIN_LOW = GAIN[GAIN_LOW_W-1:0];
+  localparam logic [GAIN_W-GAIN_LOW_W-1:0] GAIN_HIGH = GAIN[GAIN_W-1:GAIN_LOW_W];
   localparam logic signed [PROD_W-1:0] MAG_ROUND = PROD_W'(1) << (GAIN_W + GUARD - 1);
 
   function automatic logic signed [Z_W-1:0] atan_step(input int unsigned i);
@@ -43,7 +48,8 @@ module ane_cordic_vec
   logic signed [    Z_W-1:0] z_r           [ ITER+1];
   logic signed [   XY_W-1:0] x_in;
   logic signed [   XY_W-1:0] y_in;
-  logic signed [ PROD_W-1:0] mag_prod_r;
+  logic signed [ PROD_W-1:0] mag_low_r;
+  logic signed [ PROD_W-1:0] mag_high_r;
   logic        [  MAG_W-1:0] mag_rounded;
   logic signed [    Z_W-1:0] angle_r;
   logic signed [ANGLE_W-1:0] angle_rounded;
@@ -97,14 +103,16 @@ module ane_cordic_vec
     end
   end
 
-  // Gain compensation
+  // Gain partial products, the rounding constant riding on the low half
   always_ff @(posedge i_clk) begin
-    mag_prod_r <= PROD_W'(x_r[ITER]) * PROD_W'(signed'({1'b0, GAIN}));
+    mag_low_r <= PROD_W'(x_r[ITER]) * PROD_W'(signed'({1'b0, GAIN_LOW})) + MAG_ROUND;
+    mag_high_r <= PROD_W'(x_r[ITER]) * PROD_W'(signed'({1'b0, GAIN_HIGH}));
     angle_r <= z_r[ITER];
   end
 
   // Round; the magnitude stays below 2^IN_W, so it needs no saturation
-  assign mag_rounded   = MAG_W'(unsigned'((mag_prod_r + MAG_ROUND) >>> (GAIN_W + GUARD)));
+  assign mag_rounded = MAG_W'(unsigned'(((mag_high_r <<< GAIN_LOW_W) + mag_low_r)
+      >>> (GAIN_W + GUARD)));
   assign angle_rounded = ANGLE_W'((angle_r + (Z_W'(1) <<< (Z_GUARD - 1))) >>> Z_GUARD);
 
   always_ff @(posedge i_clk) begin
@@ -127,7 +135,7 @@ module ane_cordic_vec
 
   a_x_positive :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      valid_r[LATENCY-2] |-> !mag_prod_r[PROD_W-1])
+      valid_r[LATENCY-2] |-> !mag_high_r[PROD_W-1])
   else $error("ane_cordic_vec: x turned negative");
 `endif
 
