@@ -31,6 +31,8 @@ module ane_chest_icfo
   localparam int unsigned TERM_W = PROD_W + 2;
   localparam int unsigned LANE_SUM_W = TERM_W + 1;
   localparam int unsigned MAG_W = ACC_W + 1;
+  localparam int unsigned LOW_W = ACC_W / 2;
+  localparam int unsigned HIGH_W = ACC_W - LOW_W;
   // Weight of a tone product: zero, plus one or minus one
   typedef struct packed {
     logic used;
@@ -106,8 +108,11 @@ module ane_chest_icfo
   logic         [     MAG_W-1:0] metric_r          [N_SHIFT];
   logic                          metric_valid_r;
   logic                          magnitude_valid_r;
-  logic         [     ACC_W-1:0] magnitude_re_r    [N_SHIFT];
-  logic         [     ACC_W-1:0] magnitude_im_r    [N_SHIFT];
+  logic         [     ACC_W-1:0] folded_re         [N_SHIFT];
+  logic         [     ACC_W-1:0] folded_im         [N_SHIFT];
+  logic         [     LOW_W+1:0] metric_low_r      [N_SHIFT];
+  logic         [    HIGH_W-1:0] high_re_r         [N_SHIFT];
+  logic         [    HIGH_W-1:0] high_im_r         [N_SHIFT];
   logic signed  [           1:0] best_shift;
   logic signed  [     ACC_W-1:0] best_re;
   logic signed  [     ACC_W-1:0] best_im;
@@ -283,15 +288,32 @@ module ane_chest_icfo
     end
   end
 
-  // Pick the shift, 0 on a tie
-  always_ff @(posedge i_clk) begin
+  // |re| + |im| over two cycles. Each magnitude is the ones' complement plus
+  // its sign as a carry-in, and the low half's carry (0 to 2) goes into the
+  // high half a cycle later, so no stage holds more than a 26-bit add.
+  always_comb begin
     for (int unsigned s = 0; s < N_SHIFT; s++) begin
-      magnitude_re_r[s] <= corr_re_r[s][ACC_W-1] ? ACC_W'(-corr_re_r[s]) : ACC_W'(corr_re_r[s]);
-      magnitude_im_r[s] <= corr_im_r[s][ACC_W-1] ? ACC_W'(-corr_im_r[s]) : ACC_W'(corr_im_r[s]);
-      metric_r[s] <= MAG_W'(magnitude_re_r[s]) + MAG_W'(magnitude_im_r[s]);
+      folded_re[s] = corr_re_r[s] ^ {ACC_W{corr_re_r[s][ACC_W-1]}};
+      folded_im[s] = corr_im_r[s] ^ {ACC_W{corr_im_r[s][ACC_W-1]}};
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    for (int unsigned s = 0; s < N_SHIFT; s++) begin
+      metric_low_r[s] <= (LOW_W + 2)'(folded_re[s][LOW_W-1:0])
+          + (LOW_W + 2)'(folded_im[s][LOW_W-1:0]) + (LOW_W + 2)'(corr_re_r[s][ACC_W-1])
+          + (LOW_W + 2)'(corr_im_r[s][ACC_W-1]);
+      high_re_r[s] <= folded_re[s][ACC_W-1:LOW_W];
+      high_im_r[s] <= folded_im[s][ACC_W-1:LOW_W];
+      metric_r[s] <= {
+        (HIGH_W + 1)'(high_re_r[s]) + (HIGH_W + 1)'(high_im_r[s])
+            + (HIGH_W + 1)'(metric_low_r[s][LOW_W+1:LOW_W]),
+        metric_low_r[s][LOW_W-1:0]
+      };
+    end
+  end
+
+  // Pick the shift, 0 on a tie
   always_comb begin
     best_shift = 2'sd0;
     best_re = corr_re_r[1];
