@@ -26,6 +26,10 @@ module ane_fft_bfly
   localparam int unsigned RAM_MIN_DELAY = 16;
   localparam int unsigned WIDE_W = FFT_DATA_W + 2;
   localparam int unsigned LINE_W = $bits(fft_lanes_t);
+  localparam int unsigned SPLIT_MIN_DELAY = 256;
+  localparam int unsigned MACRO_W = 64;
+  localparam int unsigned GROUP_W = (DELAY >= SPLIT_MIN_DELAY) ? MACRO_W : LINE_W;
+  localparam int unsigned LINE_GROUPS = (LINE_W + GROUP_W - 1) / GROUP_W;
   localparam logic signed [WIDE_W-1:0] DATA_MAX = WIDE_W'((1 << (FFT_DATA_W - 1)) - 1);
   localparam logic signed [WIDE_W-1:0] DATA_MIN = -WIDE_W'(1 << (FFT_DATA_W - 1));
 
@@ -101,36 +105,52 @@ module ane_fft_bfly
 
   // Delay line
   if (DELAY >= RAM_MIN_DELAY) begin : g_ram_line
-    logic [LOG_DELAY-1:0] ptr_r;
-    logic [LOG_DELAY-1:0] ptr_nxt;
+    logic [LINE_W-1:0] line_in_bits;
     logic [LINE_W-1:0] head_bits;
 
+    assign line_in_bits = LINE_W'(line_in);
     assign head = fft_lanes_t'(head_bits);
 
-    // Read one entry ahead so the head is ready when the next sample comes.
-    assign ptr_nxt = i_valid ? ptr_r + 1'b1 : ptr_r;
+    // A long line is split into column groups of one macro width, each with
+    // its own copy of the pointers, because one read address driving every
+    // macro of the line missed the clock. The copies carry keep so that
+    // synthesis does not join them again.
+    for (genvar g = 0; g < LINE_GROUPS; g++) begin : g_group
+      localparam int unsigned LSB = g * GROUP_W;
+      localparam int unsigned WIDTH = (LINE_W - LSB < GROUP_W) ? LINE_W - LSB : GROUP_W;
 
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        ptr_r <= '0;
-      end else begin
-        ptr_r <= ptr_nxt;
+      logic [LOG_DELAY-1:0] ptr_r;
+      logic [LOG_DELAY-1:0] ptr_inc_r;
+      logic [LOG_DELAY-1:0] ptr_nxt;
+
+      // Read one entry ahead so the head is ready when the next sample comes.
+      assign ptr_nxt = i_valid ? ptr_inc_r : ptr_r;
+
+      (* keep *)
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n) begin
+          ptr_r <= '0;
+          ptr_inc_r <= LOG_DELAY'(1);
+        end else begin
+          ptr_r <= ptr_nxt;
+          ptr_inc_r <= ptr_nxt + 1'b1;
+        end
       end
-    end
 
-    // Reads wait for the end of reset, before which the pointer is unknown.
-    ane_ram_1r1w #(
-        .DEPTH(DELAY),
-        .WIDTH(LINE_W)
-    ) u_line (
-        .i_clk    (i_clk),
-        .i_wr_en  (i_valid),
-        .i_wr_addr(ptr_r),
-        .i_wr_data(LINE_W'(line_in)),
-        .i_rd_en  (i_rst_n),
-        .i_rd_addr(ptr_nxt),
-        .o_rd_data(head_bits)
-    );
+      // Reads wait for the end of reset, before which the pointer is unknown.
+      ane_ram_1r1w #(
+          .DEPTH(DELAY),
+          .WIDTH(WIDTH)
+      ) u_line (
+          .i_clk    (i_clk),
+          .i_wr_en  (i_valid),
+          .i_wr_addr(ptr_r),
+          .i_wr_data(line_in_bits[LSB+:WIDTH]),
+          .i_rd_en  (i_rst_n),
+          .i_rd_addr(ptr_nxt),
+          .o_rd_data(head_bits[LSB+:WIDTH])
+      );
+    end
   end else begin : g_flop_line
     fft_lanes_t line_r[DELAY];
 
@@ -176,8 +196,16 @@ module ane_fft_bfly
   if (DELAY >= RAM_MIN_DELAY) begin : g_ram_checks
     a_no_read_of_write :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_valid |-> (g_ram_line.ptr_nxt != g_ram_line.ptr_r))
+        i_valid |-> (g_ram_line.g_group[0].ptr_nxt != g_ram_line.g_group[0].ptr_r))
     else $error("ane_fft_bfly: head read from the entry being written");
+
+    for (genvar g = 1; g < LINE_GROUPS; g++) begin : g_group_checks
+      a_pointers_in_step :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          g_ram_line.g_group[g].ptr_r == g_ram_line.g_group[0].ptr_r
+          && g_ram_line.g_group[g].ptr_inc_r == g_ram_line.g_group[0].ptr_inc_r)
+      else $error("ane_fft_bfly: pointer copy %0d out of step", g);
+    end
   end
 `endif
 
