@@ -80,35 +80,53 @@ module ane_wform
   // ---------------------------------------------------------------------
   // H delay line
 
-  logic [H_DELAY_AW-1:0] h_wr_ptr_r;
-  logic [H_DELAY_AW-1:0] h_rd_addr;
-  logic [$bits(hmat_t)+TONE_W:0] h_rd_data;
+  localparam int unsigned H_LINE_W = $bits(hmat_t) + TONE_W + 1;
+  localparam int unsigned H_GROUP_W = 64;
+  localparam int unsigned H_GROUPS = (H_LINE_W + H_GROUP_W - 1) / H_GROUP_W;
+
+  logic [H_LINE_W-1:0] h_wr_data;
+  logic [H_LINE_W-1:0] h_rd_data;
   hmat_t h_d;
   logic h_valid_d;
   logic signed [TONE_W-1:0] h_tone_d;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      h_wr_ptr_r <= '0;
-    end else begin
-      h_wr_ptr_r <= h_wr_ptr_r + 1'b1;
+  assign h_wr_data = {i_hrec.h, i_hrec.tone, i_hrec.valid};
+
+  // One RAM per macro column, each with its own write and read pointers,
+  // because a shared read address into all nine macros missed the clock by
+  // 2 ns. The read pointer runs H_DELAY - 1 entries behind the write
+  // pointer. keep stops synthesis from joining the copies again.
+  for (genvar g = 0; g < H_GROUPS; g++) begin : g_h_group
+    localparam int unsigned LSB = g * H_GROUP_W;
+    localparam int unsigned WIDTH = (H_LINE_W - LSB < H_GROUP_W) ? H_LINE_W - LSB : H_GROUP_W;
+
+    logic [H_DELAY_AW-1:0] wr_ptr_r;
+    logic [H_DELAY_AW-1:0] rd_ptr_r;
+
+    (* keep *)
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        wr_ptr_r <= '0;
+        rd_ptr_r <= -H_DELAY_AW'(H_DELAY - 1);
+      end else begin
+        wr_ptr_r <= wr_ptr_r + 1'b1;
+        rd_ptr_r <= rd_ptr_r + 1'b1;
+      end
     end
+
+    ane_ram_1r1w #(
+        .DEPTH(H_DEPTH),
+        .WIDTH(WIDTH)
+    ) u_h_delay (
+        .i_clk    (i_clk),
+        .i_wr_en  (i_rst_n),
+        .i_wr_addr(wr_ptr_r),
+        .i_wr_data(h_wr_data[LSB+:WIDTH]),
+        .i_rd_en  (i_rst_n),
+        .i_rd_addr(rd_ptr_r),
+        .o_rd_data(h_rd_data[LSB+:WIDTH])
+    );
   end
-
-  assign h_rd_addr = h_wr_ptr_r - H_DELAY_AW'(H_DELAY - 1);
-
-  ane_ram_1r1w #(
-      .DEPTH(H_DEPTH),
-      .WIDTH($bits(hmat_t) + TONE_W + 1)
-  ) u_h_delay (
-      .i_clk    (i_clk),
-      .i_wr_en  (i_rst_n),
-      .i_wr_addr(h_wr_ptr_r),
-      .i_wr_data({i_hrec.h, i_hrec.tone, i_hrec.valid}),
-      .i_rd_en  (i_rst_n),
-      .i_rd_addr(h_rd_addr),
-      .o_rd_data(h_rd_data)
-  );
 
   assign {h_d, h_tone_d, h_valid_d} = h_rd_data;
 
@@ -592,6 +610,14 @@ module ane_wform
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_pinv.side.valid |-> h_valid_d && h_tone_d == i_pinv.side.tone)
   else $error("ane_wform: delayed H out of step with P^-1");
+
+  for (genvar g = 0; g < H_GROUPS; g++) begin : g_h_checks
+    a_h_pointers :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        g_h_group[g].wr_ptr_r == g_h_group[0].wr_ptr_r
+        && g_h_group[g].rd_ptr_r == g_h_group[0].wr_ptr_r - H_DELAY_AW'(H_DELAY - 1))
+    else $error("ane_wform: H delay pointers of column %0d out of step", g);
+  end
 
   a_recip_b_in_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_pipe_r[ST_RB-1] |-> &recip_b_valid)
