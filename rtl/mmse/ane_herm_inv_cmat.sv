@@ -10,12 +10,14 @@ module ane_herm_inv_cmat
 );
 
   localparam int unsigned N_VAL = 8;
-  localparam int unsigned PROD_LAT = 2;
+  localparam int unsigned PROD_LAT = 3;
 
   inv_cprod_t [1:0] a11_b0_r;
   inv_cprod_t [1:0] a00_b1_r;
   inv_cprod_t [1:0] a01_b1_r;
   inv_cprod_t [1:0] a01_b0_r;
+  inv_csum_t [1:0][1:0] c_part_r;
+  inv_csum_t [1:0][1:0] c_last_r;
   inv_csum_t [1:0][1:0] c_r;
 
   always_ff @(posedge i_clk) begin
@@ -27,17 +29,27 @@ module ane_herm_inv_cmat
     end
   end
 
-  // c0j = a11 b0j - a01 b1j, c1j = a00 b1j - conj(a01) b0j
+  // c0j = a11 b0j - a01 b1j, c1j = a00 b1j - conj(a01) b0j. Each three-term
+  // sum takes two stages, because in one it missed the clock in the block.
   always_ff @(posedge i_clk) begin
     for (int j = 0; j < 2; j++) begin
-      c_r[0][j].re <= INV_SUM_W'(a11_b0_r[j].rr) - INV_SUM_W'(a01_b1_r[j].rr)
-          + INV_SUM_W'(a01_b1_r[j].ii);
-      c_r[0][j].im <= INV_SUM_W'(a11_b0_r[j].ri) - INV_SUM_W'(a01_b1_r[j].ri)
-          - INV_SUM_W'(a01_b1_r[j].ir);
-      c_r[1][j].re <= INV_SUM_W'(a00_b1_r[j].rr) - INV_SUM_W'(a01_b0_r[j].rr)
-          - INV_SUM_W'(a01_b0_r[j].ii);
-      c_r[1][j].im <= INV_SUM_W'(a00_b1_r[j].ri) - INV_SUM_W'(a01_b0_r[j].ri)
-          + INV_SUM_W'(a01_b0_r[j].ir);
+      c_part_r[0][j].re <= INV_SUM_W'(a11_b0_r[j].rr) - INV_SUM_W'(a01_b1_r[j].rr);
+      c_part_r[0][j].im <= INV_SUM_W'(a11_b0_r[j].ri) - INV_SUM_W'(a01_b1_r[j].ri);
+      c_part_r[1][j].re <= INV_SUM_W'(a00_b1_r[j].rr) - INV_SUM_W'(a01_b0_r[j].rr);
+      c_part_r[1][j].im <= INV_SUM_W'(a00_b1_r[j].ri) - INV_SUM_W'(a01_b0_r[j].ri);
+      c_last_r[0][j].re <= INV_SUM_W'(a01_b1_r[j].ii);
+      c_last_r[0][j].im <= INV_SUM_W'(a01_b1_r[j].ir);
+      c_last_r[1][j].re <= INV_SUM_W'(a01_b0_r[j].ii);
+      c_last_r[1][j].im <= INV_SUM_W'(a01_b0_r[j].ir);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int j = 0; j < 2; j++) begin
+      c_r[0][j].re <= c_part_r[0][j].re + c_last_r[0][j].re;
+      c_r[0][j].im <= c_part_r[0][j].im - c_last_r[0][j].im;
+      c_r[1][j].re <= c_part_r[1][j].re - c_last_r[1][j].re;
+      c_r[1][j].im <= c_part_r[1][j].im + c_last_r[1][j].im;
     end
   end
 
@@ -72,7 +84,7 @@ module ane_herm_inv_cmat
   // Assertions
 `ifndef SYNTHESIS
   initial begin
-    assert (INV_ST_CN == PROD_LAT + NORM_LAT)
+    assert (INV_ST_C == PROD_LAT + NORM_LAT)
     else $error("ane_herm_inv_cmat: latency does not match the inverter schedule");
   end
 `endif

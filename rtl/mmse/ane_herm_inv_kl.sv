@@ -16,7 +16,7 @@ module ane_herm_inv_kl
 
   localparam int unsigned N_K = 8;
   localparam int unsigned N_L = 4;
-  localparam int unsigned PROD_LAT = 2;
+  localparam int unsigned PROD_LAT = 3;
 
   // K = C adj(E)
   cmat2_t c_en;
@@ -25,13 +25,16 @@ module ane_herm_inv_kl
   inv_cprod_t [1:0] c1_e01_r;
   inv_cprod_t [1:0] c1_e00_r;
   inv_cprod_t [1:0] c0_e01_r;
+  inv_csum_t [1:0][1:0] k_part_r;
+  inv_csum_t [1:0][1:0] k_last_r;
   inv_csum_t [1:0][1:0] k_r;
   mexp_t ce_exp_r;
+  mexp_t ce_exp_pr;
   mexp_t ce_exp_kr;
 
   ane_delay #(
       .WIDTH($bits(cmat2_t) + MEXP_W),
-      .DELAY(INV_ST_EN - INV_ST_CN)
+      .DELAY(INV_ST_EN - INV_ST_C)
   ) u_c_en (
       .i_clk(i_clk),
       .i_d  ({i_c, i_c_exp}),
@@ -46,20 +49,31 @@ module ane_herm_inv_kl
       c0_e01_r[i] <= inv_cmul_parts(c_en[i][0], i_e.m01);
     end
     ce_exp_r  <= c_exp_en + i_e_exp;
-    ce_exp_kr <= ce_exp_r;
+    ce_exp_pr <= ce_exp_r;
+    ce_exp_kr <= ce_exp_pr;
   end
 
-  // k_i0 = c_i0 e11 - c_i1 conj(e01), k_i1 = c_i1 e00 - c_i0 e01
+  // k_i0 = c_i0 e11 - c_i1 conj(e01), k_i1 = c_i1 e00 - c_i0 e01, each
+  // three-term sum over two stages as in the C unit
   always_ff @(posedge i_clk) begin
     for (int i = 0; i < 2; i++) begin
-      k_r[i][0].re <= INV_SUM_W'(c0_e11_r[i].rr) - INV_SUM_W'(c1_e01_r[i].rr)
-          - INV_SUM_W'(c1_e01_r[i].ii);
-      k_r[i][0].im <= INV_SUM_W'(c0_e11_r[i].ir) - INV_SUM_W'(c1_e01_r[i].ir)
-          + INV_SUM_W'(c1_e01_r[i].ri);
-      k_r[i][1].re <= INV_SUM_W'(c1_e00_r[i].rr) - INV_SUM_W'(c0_e01_r[i].rr)
-          + INV_SUM_W'(c0_e01_r[i].ii);
-      k_r[i][1].im <= INV_SUM_W'(c1_e00_r[i].ir) - INV_SUM_W'(c0_e01_r[i].ri)
-          - INV_SUM_W'(c0_e01_r[i].ir);
+      k_part_r[i][0].re <= INV_SUM_W'(c0_e11_r[i].rr) - INV_SUM_W'(c1_e01_r[i].rr);
+      k_part_r[i][0].im <= INV_SUM_W'(c0_e11_r[i].ir) - INV_SUM_W'(c1_e01_r[i].ir);
+      k_part_r[i][1].re <= INV_SUM_W'(c1_e00_r[i].rr) - INV_SUM_W'(c0_e01_r[i].rr);
+      k_part_r[i][1].im <= INV_SUM_W'(c1_e00_r[i].ir) - INV_SUM_W'(c0_e01_r[i].ri);
+      k_last_r[i][0].re <= INV_SUM_W'(c1_e01_r[i].ii);
+      k_last_r[i][0].im <= INV_SUM_W'(c1_e01_r[i].ri);
+      k_last_r[i][1].re <= INV_SUM_W'(c0_e01_r[i].ii);
+      k_last_r[i][1].im <= INV_SUM_W'(c0_e01_r[i].ir);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int i = 0; i < 2; i++) begin
+      k_r[i][0].re <= k_part_r[i][0].re - k_last_r[i][0].re;
+      k_r[i][0].im <= k_part_r[i][0].im + k_last_r[i][0].im;
+      k_r[i][1].re <= k_part_r[i][1].re + k_last_r[i][1].re;
+      k_r[i][1].im <= k_part_r[i][1].im - k_last_r[i][1].im;
     end
   end
 
@@ -95,9 +109,12 @@ module ane_herm_inv_kl
   mexp_t c_exp_kn;
   inv_prod_t [1:0][3:0] l_diag_p_r;
   inv_cprod_t [1:0] l_off_p_r;
+  inv_sum_t [1:0][1:0] l_diag_half_r;
+  inv_csum_t [1:0] l_off_half_r;
   inv_sum_t [1:0] l_diag_r;
   inv_csum_t l_off_r;
   mexp_t kc_exp_r;
+  mexp_t kc_exp_hr;
   mexp_t kc_exp_lr;
 
   ane_delay #(
@@ -120,19 +137,28 @@ module ane_herm_inv_kl
       l_off_p_r[j] <= inv_cmul_parts(o_k[0][j], c_kn[1][j]);
     end
     kc_exp_r  <= o_k_exp + c_exp_kn;
-    kc_exp_lr <= kc_exp_r;
+    kc_exp_lr <= kc_exp_hr;
   end
 
-  // k conj(c): re = rr + ii, im = ir - ri
+  // k conj(c): re = rr + ii, im = ir - ri, the four terms a pair at a time
   always_ff @(posedge i_clk) begin
     for (int i = 0; i < 2; i++) begin
-      l_diag_r[i] <= INV_SUM_W'(l_diag_p_r[i][0]) + INV_SUM_W'(l_diag_p_r[i][1])
-          + INV_SUM_W'(l_diag_p_r[i][2]) + INV_SUM_W'(l_diag_p_r[i][3]);
+      l_diag_half_r[i][0] <= INV_SUM_W'(l_diag_p_r[i][0]) + INV_SUM_W'(l_diag_p_r[i][1]);
+      l_diag_half_r[i][1] <= INV_SUM_W'(l_diag_p_r[i][2]) + INV_SUM_W'(l_diag_p_r[i][3]);
     end
-    l_off_r.re <= INV_SUM_W'(l_off_p_r[0].rr) + INV_SUM_W'(l_off_p_r[0].ii)
-        + INV_SUM_W'(l_off_p_r[1].rr) + INV_SUM_W'(l_off_p_r[1].ii);
-    l_off_r.im <= INV_SUM_W'(l_off_p_r[0].ir) - INV_SUM_W'(l_off_p_r[0].ri)
-        + INV_SUM_W'(l_off_p_r[1].ir) - INV_SUM_W'(l_off_p_r[1].ri);
+    for (int j = 0; j < 2; j++) begin
+      l_off_half_r[j].re <= INV_SUM_W'(l_off_p_r[j].rr) + INV_SUM_W'(l_off_p_r[j].ii);
+      l_off_half_r[j].im <= INV_SUM_W'(l_off_p_r[j].ir) - INV_SUM_W'(l_off_p_r[j].ri);
+    end
+    kc_exp_hr <= kc_exp_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int i = 0; i < 2; i++) begin
+      l_diag_r[i] <= l_diag_half_r[i][0] + l_diag_half_r[i][1];
+    end
+    l_off_r.re <= l_off_half_r[0].re + l_off_half_r[1].re;
+    l_off_r.im <= l_off_half_r[0].im + l_off_half_r[1].im;
   end
 
   logic signed [INV_SUM_W-1:0] l_norm_in[N_L];

@@ -19,7 +19,9 @@ module ane_herm_inv_schur
   localparam int unsigned E_FRAC = 8;
   localparam int unsigned AL_W = M_W + E_FRAC + 2;
   localparam int unsigned N_VAL = 4;
-  localparam int unsigned SUM_LAT = 3;
+  localparam int unsigned SUM_LAT = 4;
+  localparam int unsigned LOW_W = INV_SUM_W / 2;
+  localparam int unsigned HIGH_W = INV_SUM_W - LOW_W;
   localparam int unsigned SCALE_LAT = 2;
 
   // F = B^H C
@@ -28,13 +30,15 @@ module ane_herm_inv_schur
   inv_cprod_t [1:0] f_off_p_r;
   inv_sum_t [1:0][1:0] f_diag_half_r;
   inv_csum_t [1:0] f_off_half_r;
-  inv_sum_t [1:0] f_diag_r;
-  inv_csum_t f_off_r;
+  logic [3:0][LOW_W:0] f_low_r;
+  logic [3:0][1:0][HIGH_W-1:0] f_high_r;
+  inv_sum_t [3:0][1:0] f_pair;
+  inv_sum_t [3:0] f_sum_r;
   mexp_t c_exp_fs;
 
   ane_delay #(
       .WIDTH($bits(cmat2_t)),
-      .DELAY(INV_ST_CN)
+      .DELAY(INV_ST_C)
   ) u_b_cn (
       .i_clk(i_clk),
       .i_d  (i_b),
@@ -68,12 +72,34 @@ module ane_herm_inv_schur
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  // The last sum is split at LOW_W too, the high half a stage later with the
+  // low half's carry, because as one add it still missed the clock in the
+  // block. F arrives at INV_ST_FN, which is no later than the reciprocal.
+  always_comb begin
     for (int j = 0; j < 2; j++) begin
-      f_diag_r[j] <= f_diag_half_r[j][0] + f_diag_half_r[j][1];
+      f_pair[j][0] = f_diag_half_r[j][0];
+      f_pair[j][1] = f_diag_half_r[j][1];
     end
-    f_off_r.re <= f_off_half_r[0].re + f_off_half_r[1].re;
-    f_off_r.im <= f_off_half_r[0].im + f_off_half_r[1].im;
+    f_pair[2][0] = f_off_half_r[0].re;
+    f_pair[2][1] = f_off_half_r[1].re;
+    f_pair[3][0] = f_off_half_r[0].im;
+    f_pair[3][1] = f_off_half_r[1].im;
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int v = 0; v < 4; v++) begin
+      f_low_r[v] <= (LOW_W + 1)'(f_pair[v][0][LOW_W-1:0]) + (LOW_W + 1)'(f_pair[v][1][LOW_W-1:0]);
+      f_high_r[v][0] <= f_pair[v][0][INV_SUM_W-1:LOW_W];
+      f_high_r[v][1] <= f_pair[v][1][INV_SUM_W-1:LOW_W];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int v = 0; v < 4; v++) begin
+      f_sum_r[v] <= {
+        f_high_r[v][0] + f_high_r[v][1] + HIGH_W'(f_low_r[v][LOW_W]), f_low_r[v][LOW_W-1:0]
+      };
+    end
   end
 
   ane_delay #(
@@ -89,10 +115,10 @@ module ane_herm_inv_schur
   logic signed [M_W-1:0] f_norm_out[N_VAL];
   mexp_t f_exp;
 
-  assign f_norm_in[0] = f_diag_r[0];
-  assign f_norm_in[1] = f_diag_r[1];
-  assign f_norm_in[2] = f_off_r.re;
-  assign f_norm_in[3] = f_off_r.im;
+  assign f_norm_in[0] = f_sum_r[0];
+  assign f_norm_in[1] = f_sum_r[1];
+  assign f_norm_in[2] = f_sum_r[2];
+  assign f_norm_in[3] = f_sum_r[3];
 
   ane_mmse_norm #(
       .N_VAL(N_VAL),
@@ -223,7 +249,7 @@ module ane_herm_inv_schur
   // Assertions
 `ifndef SYNTHESIS
   initial begin
-    assert (INV_ST_FN == INV_ST_CN + SUM_LAT + NORM_LAT)
+    assert (INV_ST_FN == INV_ST_C + SUM_LAT + NORM_LAT)
     else $error("ane_herm_inv_schur: F is not ready at INV_ST_FN");
     assert (INV_ST_EN == INV_ST_Q + SCALE_LAT + 1 + NORM_LAT)
     else $error("ane_herm_inv_schur: E is not ready at INV_ST_EN");

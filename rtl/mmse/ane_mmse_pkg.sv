@@ -21,14 +21,15 @@ package ane_mmse_pkg;
 
   // Inverter schedule, in cycles after its input register
   localparam int unsigned INV_ST_CN = 2 + NORM_LAT;
-  localparam int unsigned INV_ST_FN = INV_ST_CN + 3 + NORM_LAT;
+  localparam int unsigned INV_ST_C = INV_ST_CN + 1;
+  localparam int unsigned INV_ST_FN = INV_ST_C + 4 + NORM_LAT;
   localparam int unsigned INV_ST_RA = INV_ST_CN + RECIP_LAT;
   localparam int unsigned INV_ST_Q = (INV_ST_FN > INV_ST_RA) ? INV_ST_FN : INV_ST_RA;
   localparam int unsigned INV_ST_EN = INV_ST_Q + 3 + NORM_LAT;
   localparam int unsigned INV_ST_DE = INV_ST_EN + 2 + NORM_LAT;
   localparam int unsigned INV_ST_RE = INV_ST_DE + RECIP_LAT;
-  localparam int unsigned INV_ST_KN = INV_ST_EN + 2 + NORM_LAT;
-  localparam int unsigned INV_ST_LN = INV_ST_KN + 2 + NORM_LAT;
+  localparam int unsigned INV_ST_KN = INV_ST_EN + 3 + NORM_LAT;
+  localparam int unsigned INV_ST_LN = INV_ST_KN + 3 + NORM_LAT;
   localparam int unsigned INV_ST_F = (INV_ST_RE > INV_ST_LN) ? INV_ST_RE : INV_ST_LN;
   localparam int unsigned INV_LAT = 1 + INV_ST_F + INV_OUT_LAT;
 
