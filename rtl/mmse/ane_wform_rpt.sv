@@ -100,41 +100,81 @@ module ane_wform_rpt
     end
   end
 
-  // Sums and count
-  acc_t [N_SS_MAX-1:0] acc_nxt;
-  acc_t [N_SS_MAX-1:0] acc_r;
-  logic [COUNT_W-1:0] count_nxt;
+  // Sums and count. The sums are accumulated in two halves, the high half a
+  // cycle behind the low half and taking its carry, because the 52-bit
+  // accumulator left no room in the clock.
+  localparam int unsigned LOW_W = ACC_W / 2;
+  localparam int unsigned HIGH_W = ACC_W - LOW_W;
+
+  logic [N_SS_MAX-1:0][LOW_W-1:0] low_r;
+  logic [N_SS_MAX-1:0] carry_r;
+  logic [N_SS_MAX-1:0][HIGH_W-1:0] pair_high_r;
+  logic [N_SS_MAX-1:0][HIGH_W-1:0] high_r;
+  acc_t [N_SS_MAX-1:0] acc_sum;
   logic [COUNT_W-1:0] count_r;
+  logic high_valid_r;
+  logic high_first_r;
+  logic high_last_r;
+  logic [PPDU_W-1:0] high_ppdu_r;
+  logic [1:0] high_n_ss_m1_r;
   logic done_r;
   logic [PPDU_W-1:0] done_ppdu_r;
   logic [1:0] done_n_ss_m1_r;
 
-  always_comb begin
-    acc_nxt   = acc_r;
-    count_nxt = count_r;
-    if (pair_valid_r) begin
-      for (int i = 0; i < N_SS_MAX; i++) begin
-        acc_nxt[i] = (pair_first_r ? '0 : acc_r[i]) + pair_r[i];
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      low_r <= '0;
+      carry_r <= '0;
+      count_r <= '0;
+      high_valid_r <= 1'b0;
+      high_first_r <= 1'b0;
+      high_last_r <= 1'b0;
+    end else begin
+      carry_r <= '0;
+      if (pair_valid_r) begin
+        for (int i = 0; i < N_SS_MAX; i++) begin
+          {carry_r[i], low_r[i]} <= (LOW_W + 1)'(pair_first_r ? '0 : low_r[i])
+              + (LOW_W + 1)'(pair_r[i][LOW_W-1:0]);
+        end
+        count_r <= (pair_first_r ? '0 : count_r) + COUNT_W'(pair_count_r);
       end
-      count_nxt = (pair_first_r ? '0 : count_r) + COUNT_W'(pair_count_r);
+      high_valid_r <= pair_valid_r;
+      high_first_r <= pair_first_r;
+      high_last_r  <= pair_last_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
+    for (int i = 0; i < N_SS_MAX; i++) begin
+      pair_high_r[i] <= pair_r[i][ACC_W-1:LOW_W];
+    end
+    high_ppdu_r <= pair_ppdu_r;
+    high_n_ss_m1_r <= pair_n_ss_m1_r;
+  end
+
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      acc_r <= '0;
-      count_r <= '0;
+      high_r <= '0;
       done_r <= 1'b0;
       done_ppdu_r <= '0;
       done_n_ss_m1_r <= '0;
     end else begin
-      acc_r   <= acc_nxt;
-      count_r <= count_nxt;
-      done_r  <= pair_valid_r && pair_last_r;
-      if (pair_valid_r && pair_last_r) begin
-        done_ppdu_r <= pair_ppdu_r;
-        done_n_ss_m1_r <= pair_n_ss_m1_r;
+      if (high_valid_r) begin
+        for (int i = 0; i < N_SS_MAX; i++) begin
+          high_r[i] <= (high_first_r ? '0 : high_r[i]) + pair_high_r[i] + HIGH_W'(carry_r[i]);
+        end
       end
+      done_r <= high_valid_r && high_last_r;
+      if (high_valid_r && high_last_r) begin
+        done_ppdu_r <= high_ppdu_r;
+        done_n_ss_m1_r <= high_n_ss_m1_r;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < N_SS_MAX; i++) begin
+      acc_sum[i] = {high_r[i], low_r[i]};
     end
   end
 
@@ -165,7 +205,7 @@ module ane_wform_rpt
   for (genvar i = 0; i < N_SS_MAX; i++) begin : g_sum_norm
     logic signed [ACC_W:0] sum_in[1];
 
-    assign sum_in[0] = {1'b0, acc_r[i]};
+    assign sum_in[0] = {1'b0, acc_sum[i]};
 
     ane_mmse_norm #(
         .N_VAL(1),
@@ -268,6 +308,10 @@ module ane_wform_rpt
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       pair_valid_r && !pair_first_r |-> count_r <= '1 - COUNT_W'(pair_count_r))
   else $error("ane_wform_rpt: tone count wrapped");
+
+  a_carry_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) carry_r != '0 |-> high_valid_r)
+  else $error("ane_wform_rpt: low-half carry with no high-half add");
 
   a_recip_in_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) recip_valid |-> !recip_zero)
