@@ -138,24 +138,41 @@ time-out is no kill. At most two waivers are allowed. The make variables
 seconds per mutant, room for a loaded two-core machine) set the parallel runs
 and the wall-clock limit. When edits leave the old text on several lines, the
 row's line number is moved to the line that holds the original statement, so
-rows 2 and 14 now name lines 459 and 218. A single run of all 30 mutants took about 35 seconds with four jobs.
+row 2 names line 459. A row whose line has moved is given its new line number,
+so the table always points at the line that the runner changes. A single run
+of all 30 mutants took about 35 seconds with four jobs, and 76 seconds with
+three jobs on a loaded machine after the two-lane change.
 
 Results
 -------
 
 The first 30 rows were drawn over all 17 unit tests, whose own tests passed at
-the time. The first run left four survivors, one of them waived, and the
-sync, framer and sequencer tests then gained the checks described under
-Survivors. The table below is from ``make mutants MUTANT_JOBS=4`` after those
-checks, which gave 29 killed and the one waived survivor. No mutant failed to
-build or ran into the limit. Rows 16 and 24 had moved by one and three lines
-after later edits of their files. The symbol buffer drew no line in this
-draw.
+the time. The first run left four survivors, one of them waived, and the sync,
+framer and sequencer tests then gained the checks described under Survivors.
+``make mutants MUTANT_JOBS=4`` after those checks gave 29 killed and the one
+waived survivor. No mutant failed to build or ran into the limit. Rows 16 and
+24 had moved by one and three lines after later edits of their files. The
+symbol buffer drew no line in this draw.
 
 The fine-timing unit was later rewritten and row 16's line disappeared, so
 row 16 left the table. A second draw (``draw.py --drop 16 --units sync
 --control 0 --data 1 --seed 2``) added row 31 in the same unit. It was
 committed before it ran, and ``run.py --ids 31`` killed it.
+
+The two-lane training path then changed the ingress buffer, feeder, FFT,
+symbol buffer, estimator and weight store, and timing fixes followed.
+Seventeen rows had moved, by up to 52 lines, and they now name their new
+lines. Two lines were gone. Row 14 reset ``last_valid_r``, the flag of the
+ingress read's last-word register, which the buffer of two halves no longer
+has. Row 18's statement in the estimator now reads ``hsum_tone_r <=
+tone_s3_r``, so its old text stands on no line. Rows 14 and 18 left the table,
+and a third draw replaced each with a line of the same unit and kind
+(``draw.py --drop 14 --units ingress --control 1 --data 0 --seed 3`` gave row
+32, and ``draw.py --drop 18 --units chest --control 0 --data 1 --seed 3`` gave
+row 33). Both rows were in the table before they ran. The table below is from
+``make mutants MUTANT_JOBS=3`` after these changes, which killed 29 mutants,
+the new rows included, and left the waived row 27. No mutant failed to build
+or ran into the limit.
 
 .. list-table::
    :header-rows: 1
@@ -169,19 +186,19 @@ committed before it ran, and ``run.py --ids 31`` killed it.
    * - 1
      - chest
      - control
-     - ``ane_chest.sv:307``
+     - ``ane_chest.sv:311``
      - ``1'b1`` to ``1'b0``
      - killed
    * - 2
      - framer
      - control
-     - ``ane_llr_framer.sv:442``
+     - ``ane_llr_framer.sv:459``
      - ``1'b1`` to ``1'b0``
      - killed
    * - 3
      - sync
      - control
-     - ``ane_pkt_det.sv:117``
+     - ``ane_pkt_det.sv:129``
      - ``1'b0`` to ``1'b1``
      - killed
    * - 4
@@ -193,7 +210,7 @@ committed before it ran, and ``run.py --ids 31`` killed it.
    * - 5
      - tracker
      - control
-     - ``ane_pilot_track.sv:145``
+     - ``ane_pilot_track.sv:152``
      - ``==`` to ``!=``
      - killed
    * - 6
@@ -205,7 +222,7 @@ committed before it ran, and ``run.py --ids 31`` killed it.
    * - 7
      - common_math
      - control
-     - ``ane_cordic_vec.sv:55``
+     - ``ane_cordic_vec.sv:61``
      - ``1'b0`` to ``1'b1``
      - killed
    * - 8
@@ -223,50 +240,44 @@ committed before it ran, and ``run.py --ids 31`` killed it.
    * - 10
      - csr
      - control
-     - ``ane_csr.sv:284``
+     - ``ane_csr.sv:317``
      - ``'0`` to ``'1``
      - killed
    * - 11
      - sequencer
      - control
-     - ``ane_seq_issue.sv:122``
+     - ``ane_seq_issue.sv:128``
      - register holds
      - killed
    * - 12
      - feeder
      - control
-     - ``ane_feeder.sv:114``
+     - ``ane_feeder.sv:129``
      - ``&&`` to ``||``
      - killed
    * - 13
      - fft
      - control
-     - ``ane_fft.sv:102``
+     - ``ane_fft.sv:113``
      - register holds
-     - killed
-   * - 14
-     - ingress
-     - control
-     - ``ane_ingress.sv:206``
-     - ``!x`` to ``x``
      - killed
    * - 15
      - inverter
      - control
-     - ``ane_herm_inv.sv:137``
+     - ``ane_herm_inv.sv:85``
      - ``'0`` to ``'1``
+     - killed
+   * - 32
+     - ingress
+     - control
+     - ``ane_ingress.sv:99``
+     - ``&&`` to ``||``
      - killed
    * - 17
      - demapper
      - data
-     - ``ane_demapper.sv:226``
+     - ``ane_demapper.sv:222``
      - ``<`` to ``<=``
-     - killed
-   * - 18
-     - chest
-     - data
-     - ``ane_chest.sv:316``
-     - register holds
      - killed
    * - 19
      - detector
@@ -283,7 +294,7 @@ committed before it ran, and ``run.py --ids 31`` killed it.
    * - 21
      - tracker
      - data
-     - ``ane_pilot_track.sv:156``
+     - ``ane_pilot_track.sv:163``
      - ``<=`` to ``<``
      - killed
    * - 22
@@ -295,19 +306,19 @@ committed before it ran, and ``run.py --ids 31`` killed it.
    * - 23
      - csr
      - data
-     - ``ane_csr.sv:164``
+     - ``ane_csr.sv:187``
      - ``'0`` to ``'1``
      - killed
    * - 24
      - sequencer
      - data
-     - ``ane_seq_qdb.sv:109``
+     - ``ane_seq_qdb.sv:112``
      - register holds
      - killed
    * - 25
      - feeder
      - data
-     - ``ane_feeder.sv:130``
+     - ``ane_feeder.sv:145``
      - register holds
      - killed
    * - 26
@@ -319,13 +330,13 @@ committed before it ran, and ``run.py --ids 31`` killed it.
    * - 27
      - fft
      - data
-     - ``ane_fft.sv:61``
+     - ``ane_fft.sv:70``
      - ``>`` to ``>=``
      - waived
    * - 28
      - ingress
      - data
-     - ``ane_ingress_power.sv:169``
+     - ``ane_ingress_power.sv:171``
      - ``'0`` to ``'1``
      - killed
    * - 29
@@ -343,7 +354,13 @@ committed before it ran, and ``run.py --ids 31`` killed it.
    * - 31
      - sync
      - data
-     - ``ane_ltf_corr.sv:44``
+     - ``ane_ltf_corr.sv:50``
+     - register holds
+     - killed
+   * - 33
+     - chest
+     - data
+     - ``ane_chest_derot.sv:76``
      - register holds
      - killed
 
@@ -359,7 +376,10 @@ of ``ane_fft``, with the macros compared at their pins. The proof took about
 two minutes, synthesis included. The target is not part of CI. As a check that
 the job can fail, the same target with ``MUTANT_EQUIV_ID=13`` (a killed mutant
 of the same unit) ran out of its 30-minute budget with no answer, which the
-target counts as a failure.
+target counts as a failure. The two-lane FFT, with its radix-2 split and two
+cores, kept the function and moved it to line 70, and ``make mutant-equiv``
+proved the mutant equivalent again. That run took 11 minutes with synthesis
+on two threads of a loaded machine, about 8 of them in the proof.
 
 The other three were killed by new checks in their unit tests.
 
