@@ -85,6 +85,8 @@ what the testbench does around them:
        of range expects reason 2
    * - ``may_overflow`` (per PPDU)
      - an overflow (reason 4) is allowed in place of the expected reason
+   * - ``must_overflow`` (per PPDU)
+     - the PPDU must end with an overflow (reason 4)
    * - ``profile``, ``fading``
      - the power delay profile (``exponential``, ``uniform`` or a list of
        tap powers, zeros allowed), and ``phase`` to keep every tap at its
@@ -276,6 +278,15 @@ The cases live in ``dv/tests/cases/``.
        PPDUs at +-20 ppm on a uniform 74-tap channel at the CP 1/16
        delay-spread limit, two 6-symbol 4x4 4096-QAM PPDUs at +-20 ppm on
        16 taps, and the PPDU of ``review.snr_320_slow`` drawn with seed 302
+   * - ``two_lane``
+     - one 24-symbol PPDU of 4x4 4096-QAM at 320 MHz and CP 1/16, 40 dB,
+       8 taps, with the decoder always ready, stalled for 2 or 4.7 us from
+       data symbol 1, or stalled for 10 or 30 us from data symbol 12
+   * - ``catchup``
+     - two PPDUs at 320 MHz whose LTF1 is complete in the buffer at the
+       sync decision, two PPDUs at each bandwidth with the header answer
+       held back until MLTF4 waits in the buffer, and one PPDU at each
+       bandwidth with a decoder stall of 40, 26 or 11 us from data symbol 2
 
 Targets
 -------
@@ -295,28 +306,28 @@ offset. The monitor then measures two figures:
   of the PPDU number that the header request carried.
 * the latency of each data symbol, from its last sample to the accepted beat
   that has ``last_beat`` set on the symbol's last stream. The decoder is
-  always ready in these tests.
+  always ready in the tests that check it.
 
 The limits are one data symbol period P for the weight time and 2P + 360
 cycles for the latency. In cycles of the 360 MHz clock P is 2448, 2592 and
-2880 at CP 1/16, 1/8 and 1/4, at every bandwidth. The 2048-point weight time
-is reported and not checked, because the architecture cannot meet it with an
-SDF FFT. The monitor also counts the soft-bit beats of every data symbol
-against n_ss times the beats per symbol, counts samples offered while
+2880 at CP 1/16, 1/8 and 1/4, at every bandwidth. Both are checked at every
+FFT size and CP. The monitor also counts the soft-bit beats of every data
+symbol against n_ss times the beats per symbol, counts samples offered while
 ``o_s_tready`` is low, and checks that every sample of every pass was
-accepted. With ``+TARGETS_TIMING_REPORT`` the two timing figures are printed
-but not checked. The throughput runs use it and leave the timing verdict to
-the timing tests. Each run writes one line per received PPDU to
+accepted. Its options, which print a timing figure without checking it or
+bound the wrong signs of each symbol, are on the testbench page. The
+throughput runs print both figures and leave the timing verdict to the
+tests below. Each run writes one line per received PPDU to
 ``targets.txt`` in its build folder: index, pass, bandwidth, CP, streams,
 weight time and its limit, worst latency and its limit.
 
 Timing figures
 ~~~~~~~~~~~~~~
 
-Every figure is in clock cycles and was measured by the make target named.
-The latency was the same on every data symbol of a PPDU except the last one
-at 2048 points, which is flushed and comes out after about 4210 cycles at
-every CP.
+Every figure is in clock cycles and was measured by the make target named,
+in one ``make test`` of the integrated design. Within a test the weight time
+was the same for every PPDU and CP, and the latency the same for every data
+symbol, the last one included.
 
 .. list-table::
    :header-rows: 1
@@ -333,65 +344,151 @@ every CP.
      - 80
      - 1/16, 1/8, 1/4
      - 1
-     - 1119
+     - 624
      - 2448, 2592, 2880
-     - 1228
+     - 970
      - 5256, 5544, 6120
    * - ``test-top_targets_160``
      - 160
      - 1/16, 1/8, 1/4
      - 1
-     - 2112
+     - 1125
      - 2448, 2592, 2880
-     - 2221
+     - 1711
      - 5256, 5544, 6120
    * - ``test-top_targets_4x4``
      - 160
      - 1/8
      - 4
-     - 2112
+     - 1125
      - 2592
-     - 2224
+     - 1714
      - 5544
    * - ``test-top_targets_320``
      - 320
-     - 1/16
+     - 1/16, 1/8, 1/4
      - 1
-     - **4493**
-     - 2448
-     - 4602
-     - 5256
-   * - ``test-top_targets_320``
-     - 320
-     - 1/8
-     - 1
-     - **4637**
-     - 2592
-     - 4746
-     - 5544
-   * - ``test-top_targets_320``
-     - 320
-     - 1/4
-     - 1
-     - **4925**
-     - 2880
-     - 5034
-     - 6120
+     - 2118
+     - 2448, 2592, 2880
+     - 3184
+     - 5256, 5544, 6120
    * - ``test-top_throughput_short``
      - 320
      - 1/16
      - 4
-     - **4493**
+     - 2118
      - 2448
-     - 4605
+     - 3187
+     - 5256
+   * - ``test-top_two_lane_ready_320``
+     - 320
+     - 1/16
+     - 4
+     - 2118
+     - 2448
+     - 3187
      - 5256
 
-Figures in bold miss their limit. Only the 2048-point weight time misses,
-by 2045 cycles at every CP, and it is the known miss of the architecture.
-MLTF4 leaves the SDF FFT only when the DATA 0 window has been fed behind it,
-so the weight time is one data symbol period plus the 1920-tone MIMO pass
-and about 125 cycles of pipeline. The latency leaves 654, 798 and 1086
-cycles of margin at 2048 points, and more than 3000 at the smaller sizes.
+Every figure meets its limit. The tightest is the 2048-point weight time at
+CP 1/16, 330 cycles inside one symbol period. At every size the weight time
+is, within 4 cycles, the sum of these steps:
+
+* N/2 cycles for the FFT to put out the MLTF4 window once its last sample
+  has gone in, while the flush pairs or the next window push it out, plus
+  the FFT pipeline (26, 31 and 32 cycles at 512, 1024 and 2048 points),
+* the read of the window's occupied tones as pairs (240, 480 and 960),
+* 34 cycles from the estimator's last MLTF4 pair to its last record,
+* 64 cycles of the MMSE lanes up to the pass flag.
+
+At 2048 points that is 1024 + 32 + 960 + 34 + 64 = 2114 cycles. The latency
+leaves 2072 cycles of margin at 2048 points and CP 1/16, and more at the
+smaller sizes and longer CPs.
+
+Holds and stalls
+~~~~~~~~~~~~~~~~
+
+The two-lane and catch-up tests of the testbench page hold the header
+answer or the decoder, so the feeder falls behind and must catch up without
+an overflow. The table gives their figures from the same run. A hold test
+passes only if its weight time is above one symbol period, and a catch-up
+stall test only if its worst latency is above 2P (5760 cycles at CP 1/4),
+which shows that the hold took effect.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Make target
+     - Weight time
+     - Limit
+     - Worst latency
+     - Limit
+     - Outcome
+   * - ``test-top_hdr_hold_80``
+     - 8872
+     - 2880
+     - 6680
+     - 6120
+     - received
+   * - ``test-top_hdr_hold_160``
+     - 4070
+     - 2880
+     - 2358
+     - 6120
+     - received
+   * - ``test-top_hdr_hold_320``
+     - 4379
+     - 2880
+     - 4616
+     - 6120
+     - received
+   * - ``test-top_catchup_stall_80``
+     - 624
+     - 2880
+     - 14,551
+     - 6120
+     - received
+   * - ``test-top_catchup_stall_160``
+     - 1125
+     - 2880
+     - 9919
+     - 6120
+     - received
+   * - ``test-top_catchup_stall_320``
+     - 2118
+     - 2880
+     - 6942
+     - 6120
+     - received
+   * - ``test-top_two_lane_stall_2us_320``
+     - 2118
+     - 2448
+     - 3906 at DATA 1
+     - 5256
+     - received, 3187 from DATA 3 on
+   * - ``test-top_two_lane_stall_5us_320``
+     - 2118
+     - 2448
+     - 4878 at DATA 1
+     - 5256
+     - received, 3187 from DATA 5 on
+   * - ``test-top_two_lane_stall_10us_320``
+     - 2118
+     - 2448
+     - 6786 at DATA 12
+     - 5256
+     - received, 3187 from DATA 21 on
+   * - ``test-top_two_lane_overflow_320``
+     - 2118
+     - 2448
+     -
+     - 5256
+     - overflow (reason 4), one abort beat
+
+The weight time of the two-lane stall tests is checked, and their latency
+only printed. After a stall the backlog drains by about 400 cycles a symbol
+(6786, 6194, 5846, 5448 and so on down to 3187 in the 10 us case). The
+longest stall from DATA 12 that is still received lies between the 10 us
+and 30 us of these tests, and no make target narrows it.
 
 Sustained throughput
 ~~~~~~~~~~~~~~~~~~~~
@@ -414,39 +511,40 @@ always ready.
      - Result
    * - ``test-top_throughput_short``
      - 5 x 60
-     - 874,076
-     - 91 s
-     - 9,570
+     - 873,053
+     - 265 s
+     - 3,297
      - 0
      - all delivered
      - passes, no sure soft bit of the wrong sign (bound 20,830)
    * - ``test-top_throughput``
      - 50 x 200
-     - 25,863,837
-     - 996 s
-     - 25,979
+     - 25,862,813
+     - 1,419 s
+     - 18,221
      - 0
      - all delivered
      - passes, no sure soft bit of the wrong sign (bound 677,300)
 
 Both runs meet the throughput target. No sample met ``o_s_tready`` low, and
-every data symbol of every PPDU delivered all its beats. The full run is
-part of ``make test`` and passed every check of the testbench with the
-present model. Its tap EVM is -24.38 dB against the model's -24.42 dB. The
-weight time (4493 cycles) and the worst latency (4605 cycles) were the same
-on all 50 PPDUs.
-``test-top_throughput_short`` was run with the present model. Its tap EVM is
--25.82 dB against the model's -25.85 dB, and 2,380 of its 20.8 million sure
-soft bits came out as 0 from the design, which the sign check does not
-count.
+every data symbol of every PPDU delivered all its beats. Both ran in the
+``make test`` of the integrated design, and in each the weight time
+(2118 cycles) and the worst latency (3187 cycles) were the same on every
+PPDU. The tap EVM of the full run is -24.38 dB against the model's
+-24.42 dB, and that of the short run -25.84 dB against -25.85 dB. Of the
+sure soft bits, 150,200 of 677 million in the full run and 2,600 of
+20.8 million in the short run came out as 0 from the design, which the sign
+check does not count.
 
-The simulator's speed, from the testbench's speed line, was 20,000 to
-32,000 cycles per second on the full run and 9,570 to 24,300 cycles per
-second on the short run, while other simulations shared the machine. At
-those speeds the 25.9 million cycles of the full run take 14 to 45 minutes.
-Its stimulus takes about three minutes to generate and is kept under the
-build folder until the model or the case changes (testbench page), so a
-rerun starts the simulation at once.
+The simulator's speed, from the testbench's speed line, depends mostly on
+the load. In the ``make test`` of the integrated design, which shared the
+8-core machine with other jobs, the top-level tests ran at 750 to 4,600
+cycles per second, the two drift tests with one BPSK stream at 14,600 and
+16,800, and the full throughput run at 18,221, which took 24 minutes. The
+68 other top-level tests simulate 9.2 million cycles, which took 4,080 s of
+simulation in all. The full run's stimulus takes about three minutes to
+generate and is kept under the build folder until the model or the case
+changes (testbench page), so a rerun starts the simulation at once.
 
 Model choices
 -------------
@@ -484,6 +582,50 @@ sequences against the examples of the air interface page, the header round
 trip through CRC and coding, zero bit errors in a noiseless loopback at every
 modulation and bandwidth, and an EVM near -40 dB at 40 dB SNR in genie mode.
 
+Unit tests
+----------
+
+Each unit page describes its own testbench. The two-lane training path
+changed the scope of seven of them, and each passed in the ``make test`` of
+the integrated design that also gives the timing figures below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Make target
+     - Scope after the two-lane change
+     - Result
+   * - ``test-ingress``
+     - both samples of every pair read against the stimulus, pair reads
+       granted in every cycle while the input writes, at every size
+     - pass, four runs of 34,963 to 37,027 checks
+   * - ``test-feeder``
+     - pairs against the derotated NumPy window, no read before its second
+       sample is written, flush or push-out by the next window, and the
+       bank credit (no window less than 30 cycles after its bank's release)
+     - pass, 7 cases, 101,763 checks
+   * - ``test-fft``
+     - the radix-2 split and the two cores: bins 2k and 2k+1 within 6 LSB,
+       pairs in bit-reversed order, N/2 cycles per symbol, dummy windows
+       dropped, at every size with and without idle input
+     - pass, 9 cases, 43,044 checks
+   * - ``test-symbuf``
+     - even and odd halves, training symbols read as ascending pairs and
+       bank release pulses, on 13 PPDUs at every size with integer CFO
+       shifts of -16, 0 and +16 bins, 3 of them aborted
+     - pass, 766,335 checks over 68,221 reads
+   * - ``test-chest``
+     - two tones per cycle against the NumPy model on every occupied tone,
+       band edges and pairs around DC included, with two added 2048-point
+       cases
+     - pass, 488,527 checks
+   * - ``test-mmse``
+     - two lanes with the weight store and the SINR report (MMSE page)
+     - pass, 161,875 checks
+   * - ``test-sequencer``
+     - a header verdict held back past the overflow of the MLTF4 window
+     - pass, 854 checks, 22 PPDUs
+
 Formal proofs
 -------------
 
@@ -508,8 +650,9 @@ We reduce sizes where a unit allows it and replace what a property does not
 depend on by a free stand-in (``dv/formal/stubs/``):
 
 * The RAM wrapper ``ane_ram_sp`` keeps no words. A read returns the address
-  it read and the symbol number carried by the last word written, so the
-  symbol buffer proof sees which bin and which symbol each tone came from.
+  it read and the low four bits of the last word written. The symbol buffer
+  proof puts the symbol number and the half there, so it sees which bin,
+  half and symbol each tone came from.
 * The framer's stream and header FIFOs are free: any head, valid, ready and
   level in every cycle. Two rules of the real FIFOs are assumed: no beat of
   a PPDU follows that PPDU's TLAST, and a live PPDU open on the port has its
@@ -556,34 +699,39 @@ depend on by a free stand-in (``dv/formal/stubs/``):
      - 3
      - 22 s
    * - ``symbuf.order``: every tone of every symbol is read once and in
-       order, from its own bin and symbol
+       order (training symbols as ascending pairs), from its own bin, half
+       and symbol
      - ``ane_symbuf`` at 512 points (80 MHz), RAM stand-in
-     - free FFT writer, context, CFO verdicts (one per PPDU, after its LTF1
-       read), weight flags and pause
+     - free FFT writer within the credit rule below, context, CFO verdicts
+       (one per PPDU, after its LTF1 read), weight flags and pause
      - 3
-     - 10 s
-   * - ``symbuf.bank``: a bank holding a symbol shows busy from its first
-       bin until its read has issued its last tone or dropped it, so no
-       write, a flush included, reaches a bank being read
+     - 12 s
+   * - ``symbuf.bank``: a bank is released by one pulse per symbol, after
+       its read has issued its last tone or the symbol was dropped, so a
+       writer that keeps the feeder's credit rule never reaches a bank
+       that holds a symbol
      - ``ane_symbuf`` at 512 points
-     - the writer opens a symbol only on a bank shown free (the feeder's
-       hold rule), and then delivers its bins at any pace
+     - symbols go to the banks in turn, and each opens only on its bank's
+       credit, which reset and a release pulse set and an opening takes.
+       The pairs then come at any pace, as a flush delivers them
      - 3
-     - 10 s
+     - 12 s
    * - ``wstore.pingpong``: a weight bank is never read for one PPDU while
-       a pass writes it for another, and writes and reads come only from
-       live PPDUs
-     - ``ane_wform``, ``ane_wstore`` and ``ane_detector`` at full size;
-       the datapath has no observer and drops out
-     - context entries in turn, free weight records and tones
+       a pass of either lane writes its even or odd half for another, and
+       writes and reads come only from live PPDUs
+     - two ``ane_wform`` lanes, ``ane_wstore`` and ``ane_detector`` at full
+       size; the datapath has no observer and drops out
+     - context entries in turn, free weight records and tones, the two
+       lanes driven independently
      - 3
-     - 32 s
-   * - ``wstore.flags``: a pass flag rises only with the last record of its
-       pass and falls with a first record
+     - 40 to 121 s
+   * - ``wstore.flags``: a pass flag rises only with its pass's last record
+       once both lanes have written their last record, and falls with a
+       first record
      - as ``wstore.pingpong``
      - as above
      - 3
-     - 32 s
+     - 40 to 121 s
    * - ``sequencer.search``: after an abort of the newest PPDU or a false
        alarm the detector is armed within the bound
      - ``ane_sequencer`` with issuer and report side, header timeout cut
@@ -591,18 +739,29 @@ depend on by a free stand-in (``dv/formal/stubs/``):
      - ENABLE set, no commit, detections only while armed, every event
        source pulsing at most once in 16 cycles
      - 7
-     - 127 s
+     - 62 to 115 s
    * - ``sequencer.context``: an entry is freed only after the framer's
        done for its PPDU, numbers go in turn, the aborted bit sticks
      - as ``sequencer.search``
      - the framer's done only for PPDUs that hold an entry
      - 7
-     - 127 s
+     - 62 to 115 s
+   * - ``sequencer.gate``: while MLTF4 is held at the header gate, the wait
+       count names its window start from the next cycle on
+     - as ``sequencer.search``
+     - as ``sequencer.search``
+     - 7
+     - 62 to 115 s
 
-The times are wall-clock times of the slowest of three ``make formal`` runs
-with two proofs at a time, made while another proof ran on the machine. The
-whole target took 3 minutes 11 seconds in that run and 1 minute 15 seconds
-in the last one, on a quieter machine.
+The framer times are wall-clock times of the slowest of three ``make
+formal`` runs with two proofs at a time, made while another proof ran on
+the machine. The whole target took 3 minutes 11 seconds in that run and
+1 minute 15 seconds in the last one, on a quieter machine. The other rows
+were proved again after the two-lane change with ``make formal-symbuf``,
+``formal-wstore`` and ``formal-sequencer``, one unit at a time. The weight
+store's 121 s is its run on the integrated tree while the full
+``make test`` shared the machine. The three sequencer properties are one
+proof, so they share its time.
 
 The search bound is the specification's (abort table): inside the sequencer
 an abort takes three cycles from its event pulse to the arm, plus one cycle
@@ -637,9 +796,11 @@ section, so every simulation checks it:
    * - ``framer.done``
      - ``a_quiet_done_owes_nothing``
    * - ``symbuf.order``
-     - ``a_tone_ascends``, ``a_data_after_pilots``, ``a_read_ends_at_edge``
+     - ``a_pair_ascends``, ``a_tone_ascends``, ``a_data_after_pilots``,
+       ``a_read_ends_at_edge``, ``a_pair_parity``
    * - ``symbuf.bank``
-     - ``a_no_overwrite``, ``a_release_full``, ``a_read_bank_busy``
+     - ``a_no_overwrite``, ``a_release_full``, ``a_open_with_credit``,
+       ``a_release_pulse``, ``a_credit_free``, ``a_read_bank_held``
    * - ``wstore.pingpong``
      - ``a_no_read_while_written``
    * - ``wstore.flags``
@@ -648,11 +809,15 @@ section, so every simulation checks it:
      - ``a_event_served``, ``a_rearm``
    * - ``sequencer.context``
      - ``a_free_after_done``, ``a_entries_distinct``
+   * - ``sequencer.gate``
+     - ``a_held_covered`` (sequencer), ``a_held_mltf4``, ``a_fresh_ltf1``
+       (issuer)
 
-``make test-framer``, ``test-symbuf``, ``test-mmse``, ``test-sequencer``,
-``test-top_bpsk_80``, ``test-top_three_ppdu`` and ``test-top_hdr_timeout``
-passed with these assertions in place. The four unit testbenches also passed
-when built by hand with Verilator 5.052 (``--binary --timing --assert``).
+Every test of ``make test`` runs with these assertions in place, and the
+integrated design passed them all. After the two-lane change
+``test-symbuf`` also passed when built by hand with Verilator 5.052
+(``--binary --timing --assert``). The coverage run below builds every
+testbench with Verilator.
 
 Planted faults
 ~~~~~~~~~~~~~~
@@ -727,23 +892,29 @@ where one is short enough to find.
      - proof still passes: under the harness's rule that the framer ends
        only PPDUs that hold an entry the fault cannot act, so the line
        went on to the fault above
+   * - ``sequencer.gate``
+     - the held MLTF4 window is left out of the wait count
+     - proof fails in the induction step
 
 The counterexample steps come from a bounded run of the faulty copy (24
 steps for the framer, 16 for the symbol buffer, 8 for the weight store and
 12 for the sequencer). A fault that the bounded run cannot reach
 still breaks the proof in the induction step, as the rows say.
 
+The symbol buffer and weight store rows were planted in the RTL before the
+two-lane change. On the present RTL, three faults planted in the symbol
+buffer and one in the weight store's flag logic each made its proof fail.
+At depth 3 the base case cannot reach an output of either unit, so the
+induction step does the checking.
+
 What the proofs leave out: bandwidths other than 80 MHz in the symbol
 buffer, carrier commits and ENABLE changes in the sequencer, the FIFO
 itself, and the feeder's side of the bank rule, which the symbol buffer
 proof assumes and the feeder's own assertion checks in simulation. The
-pass flags are kept per bank and not per PPDU, so a flag left set by the
-PPDU two back would open the HDR gate of a new PPDU early if its HDR symbol
-were complete before its own header pass began. By our reading of the
-feeder and estimator timing the header pass starts soon after the LTF2
-read, while the HDR symbol completes about one symbol period later, so this
-does not happen today. We did not measure that margin, and no proof covers
-it.
+pass flags are kept per bank, and the store clears both flags of a bank
+when its context entry goes to a new PPDU, so a flag of the PPDU two back
+cannot open a new PPDU's HDR gate. ``a_flags_cleared_on_reassign`` checks
+that in simulation, and no proof covers it.
 
 Coverage
 --------
@@ -830,7 +1001,8 @@ Exclusions
 ~~~~~~~~~~
 
 ``dv/coverage/exclusions.txt`` lists each exclusion with its reason. No RTL
-line was excluded because no test reaches it.
+line was excluded because no test reaches it. The two octants of the twiddle
+lookup below are out because no input can reach them.
 
 .. list-table::
    :header-rows: 1
@@ -846,6 +1018,13 @@ line was excluded because no test reaches it.
        example showed it: a case of returns read 0 on every item while the
        same case with assignments counted. The branch points of the same
        items count, and they stay in.
+   * - octants 6 and 7 of ``ane_fft_twiddle_lut``
+     - the lookup covers the whole circle, but the radix-2 split asks for
+       W(N)^n with the pair n below N/2, under half the circle, and an SDF
+       twiddle for at most 3 (DELAY - 1) of its 4 DELAY steps, under three
+       quarters. A stale pair of a larger FFT could only reach them in the
+       two cycles after a size change, with no valid sample, and only after
+       a window that stopped part-way.
 
 Cover points
 ~~~~~~~~~~~~
@@ -903,9 +1082,9 @@ collected and listed in ``cover_bins.txt`` of the report.
 Results
 ~~~~~~~
 
-The figures below come from one ``make coverage`` in a clean clone, as CI
-runs it after ``make test``, with eight jobs on the shared 8-core machine
-and 74 tests (18 unit and 56 top-level, all but the two left out above).
+The figures below come from one ``make coverage JOBS=3`` on the tree of the
+two-lane training path, without stimulus from an earlier ``make test``, and
+86 tests (18 unit and 68 top-level, all but the two left out above).
 
 .. list-table::
    :header-rows: 1
@@ -914,22 +1093,22 @@ and 74 tests (18 unit and 56 top-level, all but the two left out above).
      - Result
      - Target
    * - Lines of ``rtl/``
-     - 987 of 1,010, 97.7 %
+     - 1,071 of 1,094, 97.9 %
      - 90 %
    * - Branches of ``rtl/``
-     - 1,071 of 1,096, 97.7 %
+     - 1,093 of 1,116, 97.9 %
      - 90 %
    * - Points excluded
-     - 101
+     - 109
      -
    * - Cover bins hit
-     - 186 of 419
+     - 195 of 419
      -
    * - Required cover bins hit
      - 69 of 69
      - all
    * - Tests passed
-     - 74 of 74
+     - 86 of 86
      - all
 
 The required bins that the first run missed (a header field out of range,
@@ -941,16 +1120,18 @@ decoder, so a change of latency could lose it.
 In the first run, on an earlier tree, no top-level test reached a point
 that the others missed, and the unit tests added 18 points of their own
 (common RAM 6, framer 5, sequencer 4, detector 2, channel estimator 1).
-``uncovered.txt`` lists the points that no test reaches (48 in the run
+``uncovered.txt`` lists the points that no test reaches (46 in the run
 above). They have not been reviewed one by one. Among them are functions
 that build constant tables at elaboration, such as the pilot tracker's
 sequence tables, whose statements never run in simulation.
 
 The first run took 26 min 53 s of wall time while other jobs kept the
-machine's load between 16 and 30. About 8 minutes of it went to the 18 builds. It used
-2,604 s of processor time, which puts it at about 22 minutes on two cores.
-The top-level tests are 7.7 million cycles, which ran at about 4,600 cycles
-per second and job. The two 512-symbol drift tests are a third of them and
-``top_throughput_short`` another tenth. When ``make test`` has left its
-stimulus in ``$(BUILD)``, the run skips the stimulus generation, which this
-measurement included.
+machine's load between 16 and 30. About 8 minutes of it went to the 18
+builds. It used 2,604 s of processor time, which puts it at about 22 minutes
+on two cores. The top-level tests are 7.7 million cycles, which ran at about
+4,600 cycles per second and job. The two 512-symbol drift tests are a third
+of them and ``top_throughput_short`` another tenth. When ``make test`` has
+left its stimulus in ``$(BUILD)``, the run skips the stimulus generation,
+which this measurement included. The run of the figures above took about 27
+minutes of wall time with three jobs, the builds and the stimulus included,
+while the load stayed between 18 and 30.
