@@ -6,15 +6,15 @@ bits for an external LDPC decoder. The RTL is SystemVerilog on one 360 MHz
 clock, aimed at ASAP7.
 
 ```
- AXIS samples -> ingress buffer --------------------> feeder -> NCO -> 4 x SDF FFT
-                  | power, count                       ^ bank release      | bit-reversed
-                  v                                    |                   v
-              packet detector -> fine timing -> sequencer <------- symbol buffer (2 banks)
-                                                   |                | training      | HDR, DATA
-                                 channel estimator <----------------+               v
-                                        |                                       detector
-                      Gram -> Hermitian inverter -> weight former -> weight store   |
-                                                                                    v
+ AXIS samples -> ingress buffer --------------------> feeder -> NCO -> 4 x two-path FFT (2 x SDF)
+                  | power, count                       ^ bank credit      | two bins a cycle
+                  v                                    |                  v
+              packet detector -> fine timing -> sequencer <------- symbol buffer (2 banks, even/odd halves)
+                                                   |                | training, 2 tones | HDR, DATA
+                                 channel estimator <----------------+                   v
+                                        | even and odd tones                        detector
+          2 lanes: Gram -> Hermitian inverter -> weight former -> weight store          |
+                                                                                        v
                                           LLR framer <- soft demapper <- pilot tracker
                                               |
                   AXIS soft bits, header request/response, reports, APB4 + IRQ
@@ -30,13 +30,17 @@ clock, aimed at ASAP7.
   by sliding correlation with CORDIC magnitude and a window placed by the
   energy of the timing metric, CFO up to +-1.25 MHz with the 16-tone wrap
   resolved, 32-bit NCO derotation.
-- Four run-time sized radix-2^2 SDF FFTs fed as the samples arrive.
-- Channel estimation with integer CFO check, residual CFO and sampling-offset
-  removal, noise variance, delay-ramp removal, three-tone smoothing and
-  Hadamard despreading of the MIMO training.
-- MMSE weights per tone at one tone per cycle: Gram matrix with noise
-  regularization, 4x4 Hermitian inversion by 2x2 blocks, block floating point,
-  unbiased per-stream SINR, ping-pong weight banks.
+- Four run-time sized two-path FFTs fed as the samples arrive, two samples
+  per antenna per cycle: a radix-2 first stage and two radix-2^2 SDF cores of
+  N/2 points, which give the even and the odd bins together.
+- Channel estimation at two adjacent tones per cycle, with integer CFO check,
+  residual CFO and sampling-offset removal, noise variance, delay-ramp
+  removal, three-tone smoothing and Hadamard despreading of the MIMO
+  training.
+- MMSE weights in two identical lanes, for the even and the odd tones, each at
+  one tone per cycle: Gram matrix with noise regularization, 4x4 Hermitian
+  inversion by 2x2 blocks, block floating point, unbiased per-stream SINR,
+  ping-pong weight banks with even-tone and odd-tone halves.
 - Pilot tracking of common phase and sampling-offset slope per symbol, with
   each stream's pilots weighted by its SINR.
 - Exact max-log soft demapping scaled by SINR, 8-bit saturating soft bits.
@@ -107,22 +111,22 @@ needs about 45 minutes. `test-top_throughput` alone simulates for about
 
 | Result | Figure | Make target |
 | --- | --- | --- |
-| Unit and top-level tests | 76 pass, 0 fail | `make test` |
+| Unit and top-level tests | 88 pass, 0 fail | `make test` |
 | Lint, both linters | clean | `make lint` |
 | Structural check (latches, loops, drivers) | clean | `make elab` |
-| Line and branch coverage of `rtl/`, unit and top-level tests | 97.7 % of lines and 97.7 % of branches (limit 90 %), 69 of 69 required cover bins | `make coverage` |
-| Formal proofs (framer, symbol buffer, weight ping-pong, sequencer) | 11 properties in 5 proofs, all unbounded (k-induction) | `make formal` |
+| Line and branch coverage of `rtl/`, unit and top-level tests | 97.9 % of lines and 97.9 % of branches (limit 90 %), 69 of 69 required cover bins | `make coverage` |
+| Formal proofs (framer, symbol buffer, weight ping-pong, sequencer) | 12 properties in 5 proofs, all unbounded (k-induction) | `make formal` |
 | Planted faults | 29 of 30 killed, 1 proved equivalent by the equivalence checker and waived | `make mutants`, `make mutant-equiv` |
-| FFT SQNR, worst of Gaussian input at -12 dBFS and full scale | 74.0, 74.0, 72.0 dB at 512, 1024, 2048 points (bound 55 dB) | `make test-fft` |
-| Tap EVM, 1 stream, 80 / 160 / 320 MHz | -38.40 / -38.71 / -44.44 dB (model -38.41 / -38.72 / -44.47) | `make test-top_mixed_80`, `_160`, `_320` |
+| FFT SQNR, worst of Gaussian input at -12 dBFS and full scale | 74.0, 76.9, 74.1 dB at 512, 1024, 2048 points (bound 55 dB) | `make test-fft` |
+| Tap EVM, 1 stream, 80 / 160 / 320 MHz | -38.40 / -38.67 / -44.44 dB (model -38.41 / -38.72 / -44.47) | `make test-top_mixed_80`, `_160`, `_320` |
 | Tap EVM, 4x4 4096-QAM, 16 taps, 40 dB, 80 MHz | -25.02 dB (model and ideal-timing model -25.09, limit -24.59) | `make test-top_mimo_4x4` |
 | Tap EVM, 4x4 4096-QAM, 16 taps, 40 dB, 320 MHz, +20 ppm | -25.42 dB (model -25.44, limit -24.94) | `make test-top_accuracy_fast_320` |
 | Tap EVM, two paths 60 samples apart, 2048 points | -33.57 dB (ideal-timing model -33.60), `T0` on the first path | `make test-top_two_path_320` |
 | Tap EVM, 512 data symbols at +-20 ppm, 2048 points, delay-spread limit | -32.08 and -32.06 dB (model -32.13 and -32.08) | `make test-top_drift_fast_320`, `_slow_320` |
-| Weight time after the last MLTF sample | 1119 and 2112 cycles at 512 and 1024 points (limit 2448 to 2880) | `make test-top_targets_80`, `_160` |
-| Weight time at 2048 points, CP 1/16, 1/8, 1/4 | 4493, 4637, 4925 cycles (limit 2448, 2592, 2880), missed | `make test-top_targets_320` |
-| Latency, last sample of a data symbol to its last soft bit, 320 MHz | 4602, 4746, 5034 cycles (limit 5256, 5544, 6120) | `make test-top_targets_320` |
-| Sustained throughput, 50 PPDUs of 200 symbols, 4x4 4096-QAM, 320 MHz, 16 us gaps | no sample dropped, every soft bit delivered, 25.9 million cycles in 762 s | `make test-top_throughput` |
+| Weight time after the last MLTF sample, every CP | 624, 1125 and 2118 cycles at 512, 1024 and 2048 points (limit 2448, 2592, 2880 at CP 1/16, 1/8, 1/4) | `make test-top_targets_80`, `_160`, `_320` |
+| Latency, last sample of a data symbol to its last soft bit, every CP | 970, 1711 and 3184 cycles at 512, 1024 and 2048 points (limit 5256, 5544, 6120 at CP 1/16, 1/8, 1/4) | `make test-top_targets_80`, `_160`, `_320` |
+| 2048-point PPDU of 24 data symbols, 4x4 4096-QAM, decoder ready and stalled for 2, 4.7 and 10 us | no overflow, weight time 2118 cycles, every soft bit against the model; a 30 us stall aborts by overflow | `make test-top_two_lane_ready_320`, `_stall_2us_320`, `_stall_5us_320`, `_stall_10us_320`, `_overflow_320` |
+| Sustained throughput, 50 PPDUs of 200 symbols, 4x4 4096-QAM, 320 MHz, 16 us gaps | no sample dropped, every soft bit delivered, 25.9 million cycles in 1419 s on a loaded machine | `make test-top_throughput` |
 | Simulation speed of the whole block | 2,000 to 34,000 cycles per second, depending on the case and load | every top-level test |
 | Synthesis, whole block | 1,548,191 cells (241,119 registers), 418,756 um2 with macros, 266 macros (45 `fakeram7_2048x39`, 221 `fakeregfile_128x64`) holding 5,404,672 bits | `make synth` |
 | Setup slack at the slow corner | -42 ps in the synthesis estimate (`u_chest.u_noise`), -871.8 ps by static timing before layout (`u_chest.u_ltf`), missed | `make synth` |
