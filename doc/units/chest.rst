@@ -470,18 +470,23 @@ estimator must zero at the input.
 The RTL is clean under ``verilator --lint-only -Wall``, slang and the
 synthesis tool's structural lint with latches refused. Synthesis of the unit
 alone at the slow corner (ASAP7 RVT, SS, ``make synth SYN_TOP=ane_chest``)
-gave 252,393 cells, 53,511 of them registers, an area of 67,565 um^2 and 112
+gave 256,426 cells, 55,271 of them registers, an area of 68,193 um^2 and 112
 ``fakeregfile_128x64`` macros. The layout estimate of synthesis meets the
-2.78 ns clock by 2 ps, on the sum of the integer CFO check's two magnitudes,
-and the next path (4.8 ps) is the gain product of a rotating CORDIC in the
-header pass. Static timing of the netlist meets setup at SS by 257 ps and
-hold at FF by 9 ps, with 9,452 pins over the slew limit at SS that are left
-to the buffer trees of layout.
+2.78 ns clock by 3 ps, on the phase accumulator of the LTF unit. Static
+timing of the netlist meets setup at SS by 334 ps and hold at FF by 7.7 ps,
+with 9,491 pins over the slew limit at SS that are left to the buffer trees
+of layout.
 
-Four paths were pipelined for that result. The rounding and the saturation
+Six paths were pipelined for that result. The rounding and the saturation
 of ``Z`` take a stage each, and the sums over antennas two. The derotators'
 tone product is split into the low and high halves of the slope, each with
 its own register of the tone, ahead of the phase adds. The rows and enables
 of the training stores and of the phase and slope RAMs are registered right
 before the macros, because each drives every macro of its RAM, and the first
 synthesis of the two-tone design missed by 392 ps on a store's read address.
+The integer CFO check forms each
+``|re| + |im|`` as the ones' complement plus the sign as a carry-in, and adds
+the low and high halves of the 48-bit sum in successive stages (it met the
+estimate by 2 ps as one add after a negation). The gain product of the
+CORDICs is formed in two halves (see the common units' page), where the
+header-pass derotator met the estimate by 4.8 ps.

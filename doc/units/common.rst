@@ -159,10 +159,13 @@ CORDICs
 Both CORDICs run one micro-rotation per pipeline stage with
 ``$clog2(ITER) + 2`` guard bits on x and y and four guard bits on the
 angle. Angles are signed 16 bits with 2^16 to one turn. The first stage
-folds the input by a quarter turn, the next ``ITER`` stages rotate, one
-stage multiplies by the CORDIC gain and the last rounds and saturates, so
-the latency is ``ITER + 3`` cycles (localparam ``LATENCY``). The residual
-angle after ``ITER`` stages is at most ``atan(2^(1-ITER))``, so full
+folds the input by a quarter turn and the next ``ITER`` stages rotate. The
+CORDIC gain, an 18-bit constant, is then removed as two registered partial
+products of its low and high nine bits, and the last stage adds them and
+rounds (the rotating CORDIC also saturates), so the latency is
+``ITER + 3`` cycles (localparam ``LATENCY``). One product of the whole gain
+in a single stage met the clock by less than 5 ps in synthesis. The
+residual angle after ``ITER`` stages is at most ``atan(2^(1-ITER))``, so full
 precision at a radius near 2^15 needs about 17 iterations.
 
 ``ane_cordic_vec #(IN_W, ITER)`` returns the magnitude ``|x + jy|`` as

@@ -266,7 +266,11 @@ radix-2 stage and every twiddle site have their own copy.
 Delay lines of 16 and more are circular buffers in ``ane_ram_1r1w``, read one
 entry ahead so the head is ready when the next sample arrives. Lines of 32
 and more exceed 4,096 bits and map to macros, the others are flops. Each word
-is one complex 22-bit sample for each of the four antennas.
+is one complex 22-bit sample for each of the four antennas. Lines of 256 and
+512 are split into column groups of one macro width (64, 64 and 48 bits), and
+each group has its own write pointer and read address registers, so that an
+address net drives at most four macros. The copies carry the ``keep``
+attribute, because synthesis would otherwise join equal registers again.
 
 .. list-table:: Delay-line memory
    :header-rows: 1
@@ -421,14 +425,15 @@ at -30 dBFS and 45 dB at -36 dBFS. The measured SQNR per size is on the
 accuracy page. The worst bin error seen is 1.6 LSB.
 
 In a standalone synthesis (``make synth SYN_TOP=ane_fft``) the two-path FFT
-has 170,244 cells and 54 register-file tiles, against 97,220 cells and 51
+has 170,758 cells and 54 register-file tiles, against 97,220 cells and 51
 tiles for the single-path FFT it replaces. The synthesis estimate meets the
-360 MHz clock with 1 ps to spare on a twiddle product. Timed at the slow
-corner, the netlist misses it by 352 ps on the read address of the delay-512
-line, an unbuffered net into 12 macros that the layout buffers (the
-single-path FFT missed by 395 ps on the same kind of net). The radix-2 stage
-alone (``SYN_TOP=ane_fft_split``) meets the clock at the slow corner with
-370 ps of slack.
+360 MHz clock with 11 ps to spare on a twiddle product, and static timing
+at the slow corner meets it with 470 ps on a twiddle product too. Before
+the delay lines were split into column groups, one read address drove the
+12 macros of the delay-512 line in both cores (synthesis had joined the two
+cores' pointers), and static timing missed by 352 ps on that net. The
+radix-2 stage alone (``SYN_TOP=ane_fft_split``) meets the clock at the slow
+corner with 370 ps of slack.
 
 ``make test-feeder`` runs ``dv/unit/feeder/``. A behavioral ingress buffer
 holds a sample hash that the NumPy model computes too, writes 2, 4 or 8
