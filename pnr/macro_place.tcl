@@ -56,6 +56,17 @@ if {[llength $macros] > 0} {
   lassign [ane_track_grid M5 x] x_origin x_pitch
   lassign [ane_track_grid M4 y] y_origin y_pitch
 
+  # The M3 grid must also sit the same way at every pin edge. The ingress
+  # buffer had the nearest M3 track 7 nm inside the right pin edge at 10 of
+  # its 32 right-facing macros, and each of those kept 54 to 87 router faults
+  # while the other 54 macros had five in all. We keep the arrangement of the
+  # LLR framer, which routed clean: the M3 track 13 nm inside a left pin edge
+  # and 5 nm outside a right one. The M5 track moves away from the partner
+  # until it fits.
+  lassign [ane_track_grid M3 x] m3_origin m3_pitch
+  set m3_left [expr {$m3_pitch - round(0.013 * $dbu)}]
+  set m3_right [expr {$m3_pitch - round(0.005 * $dbu)}]
+
   # Columns and rows of pairs with the widest channels
   set pairs [expr {([llength $macros] + 1) / 2}]
   set core_width [expr {[$core xMax] - [$core xMin]}]
@@ -93,12 +104,29 @@ if {[llength $macros] > 0} {
       if {$index % 2 == 0} {
         set orient [expr {$pins_left ? "R0" : "MY"}]
         set track [ane_snap [expr {$pair_x - $via_outside}] $x_origin $x_pitch down]
-        set x [expr {$track + $via_outside}]
+        for {set step 0} {$step < $m3_pitch} {incr step} {
+          set edge [expr {$track + $via_outside}]
+          if {($edge - $m3_origin) % $m3_pitch == $m3_left} {
+            break
+          }
+          set track [expr {$track - $x_pitch}]
+        }
+        set x $edge
       } else {
         set orient [expr {$pins_left ? "MY" : "R0"}]
         set track [ane_snap [expr {$pair_x + 2 * $width + $back_gap + $via_outside}] \
           $x_origin $x_pitch up]
-        set x [expr {$track - $via_outside - $width}]
+        for {set step 0} {$step < $m3_pitch} {incr step} {
+          set edge [expr {$track - $via_outside}]
+          if {($edge - $m3_origin) % $m3_pitch == $m3_right} {
+            break
+          }
+          set track [expr {$track + $x_pitch}]
+        }
+        set x [expr {$edge - $width}]
+      }
+      if {$step == $m3_pitch} {
+        puts "Register-file macros: [$inst getName] has no edge on both grids"
       }
 
       # Pins centred on M4 tracks

@@ -2,10 +2,10 @@
 # routing. Not part of CI.
 
 # Largest first, so that the parallel slots end at about the same time
-PNR_UNITS ?= ane_wform ane_herm_inv ane_chest ane_fine_timing ane_fft \
+PNR_UNITS ?= ane_fine_timing ane_wform ane_chest ane_herm_inv ane_fft \
 	ane_demapper ane_gram ane_pilot_track ane_detector ane_llr_framer \
-	ane_feeder ane_pkt_det ane_ingress ane_sequencer ane_wstore ane_csr \
-	ane_symbuf
+	ane_feeder ane_pkt_det ane_wform_rpt ane_ingress ane_sequencer \
+	ane_wstore ane_csr ane_symbuf
 PNR_UNIT ?=
 PNR_JOBS ?= 2
 # PNR_SYNTH=0 lays out the netlist already in the unit's synthesis folder
