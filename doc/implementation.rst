@@ -27,9 +27,11 @@ Constraints
      - Value
    * - Clock ``clk`` on ``i_clk``
      - 2777 ps (360 MHz, rounded down so that the clock is never relaxed),
-       200 ps ideal latency before clock tree synthesis
-   * - Virtual clock ``clk_io`` for the port budgets
-     - 2777 ps, 200 ps source latency
+       no ideal latency
+   * - Reference of the port budgets
+     - the clock pin of one of the unit's own registers
+       (``-reference_pin``), so the budgets follow the clock tree at each
+       corner
    * - Input delay, every input but ``i_clk``
      - 500 ps maximum, 50 ps minimum
    * - Output delay, every output
@@ -45,15 +47,23 @@ The reset is synchronous, so it reaches the flops only at their data pins
 and is timed like any other input. The three readies are driven from flops
 (see the interface page, section Reset), so no path runs from ``i_rst_n`` to
 an output port. The port budgets leave a neighbour on the same clock 500 ps
-for its clock-to-output time, logic and wire. They are given on the virtual
-clock, whose latency stands for the clock tree in front of the neighbours'
-flops. Without it, a unit laid out as its own top sees its inputs 50 ps after
-the edge at the clock port while its own flops sit behind the tree, and every
-input path needs hold buffers. Before clock tree synthesis ``clk`` carries
-the same latency, so the two clocks are aligned until the real tree is
-built. The minimum delays model the
-fastest clock-to-output time of a neighbour's flop at the fast corner and a
-20 ps hold requirement at the receiving flop.
+for its clock-to-output time, logic and wire.
+
+The budgets count from the clock's arrival at one of the unit's own
+registers, because the neighbours' flops hang on the same clock tree. Two
+earlier forms failed hold after layout. Budgets on the clock port itself
+made every input path need hold buffers as deep as the tree (the weight
+former's hold repair stopped at -286 ps after 42,707 buffers). A virtual
+clock with 200 ps of source latency stood for the tree at the slow corner
+but not at the fast one, where a unit's tree is about 100 ps, so every
+output path needed about 120 ps of hold buffers and ``ane_ingress`` still
+missed hold by 7 ps. With the reference pin the same ingress layout meets
+hold at BC by 24.9 ps with 136 hold buffers instead of 1,150. The clock has
+no ideal latency, because static timing gives a reference pin only the
+source latency, and any other value would move every input against the
+registers before the tree is built. The minimum delays model the fastest
+clock-to-output time of a neighbour's flop at the fast corner and a 20 ps
+hold requirement at the receiving flop.
 
 Memories
 ~~~~~~~~
@@ -66,9 +76,10 @@ and the check script fails if one is reported.
 Results
 ~~~~~~~
 
-The figures below were measured by ``make synth`` on the full-size block at
-commit ``ae3c132`` (synthesis on four threads and both timing runs took
-15 minutes on a shared eight-core machine).
+The figures below were measured by ``make synth`` on the full-size block
+with the RTL of commit ``6796b04`` (the two-lane training path). Synthesis
+needs about 14 GB and static timing about 8.6 GB, and two runs on the shared
+machine were stopped for lack of memory before this one.
 
 .. list-table::
    :header-rows: 1
@@ -76,58 +87,94 @@ commit ``ae3c132`` (synthesis on four threads and both timing runs took
    * - Figure
      - Value
    * - Cells (registers)
-     - 1,548,191 (241,119)
+     - 2,328,330 (365,689)
    * - Cell area
-     - 418,756 um2, macros included
+     - 665,127 um2, macros included
    * - Macros
-     - 266: 45 ``fakeram7_2048x39`` and 221 ``fakeregfile_128x64``
+     - 375: 80 ``fakeram7_2048x39`` and 295 ``fakeregfile_128x64``
    * - Memory bits in macros
-     - 5,404,672
+     - 8,806,400
    * - Arrays kept as flops
-     - 15 arrays, 13,554 bits (the largest 2,816 bits)
+     - 17 arrays, 20,594 bits
    * - Setup slack, estimate of synthesis (SS)
-     - -42 ps, in ``u_chest.u_noise`` (gain product of a rotating CORDIC,
-       ``u_derot.g_ant[2].u_rot.y_r`` to ``y_prod_r``)
+     - +23 ps, latest path in ``u_detector`` (a complex multiply)
    * - Setup slack, static timing at SS
-     - -871.8 ps (TNS -405,936 ps), in ``u_chest.u_ltf`` (``z_re_r`` to
-       ``z_now_re_r``)
+     - -517.0 ps (TNS -15,213.7 ps), 59 endpoints: 53 in
+       ``u_ingress.u_power`` (``square_im_r``) and 6 in
+       ``u_fine_timing.u_metric`` (``label_r[31:26]``, -173.9 ps)
    * - Hold slack, static timing at FF
-     - -4.9 ps (TNS -139 ps), from ``u_chest.hrec_r`` to the data pins of the
-       ``u_wform.u_h_delay`` macros
+     - -4.7 ps (TNS -300.6 ps), at the data pins of the H-delay macros of
+       ``g_lane[0].u_wform``
    * - Pins over the libraries' slew limit (320 ps)
-     - 15,114 at SS, 5,411 at FF
+     - 21,088 at SS, 12,502 at FF
 
-None of the three timing figures meets the clock, so ``make synth`` fails at
-this commit. The misses are written down here with the paths that hold them.
+The synthesis estimate meets the clock. The static timing of the same
+netlist before layout does not, so ``make synth`` fails, and the misses are
+written down here with the paths that hold them.
 
-The estimate of synthesis includes its model of the layout (wires, clock
-tree, port buffers and the buffer trees that layout builds). It misses by
-42 ps (1.5 %), which synthesis itself reports as within the 3 % by which
-layouts part from its estimate. Its latest path moves from run to run: at
-commit ``15ba0bd`` it met by 18 ps with the latest path in the Schur stage
-of the inverter, at ``4cf105e`` it missed by 3 ps in the same place, and the
-Schur stage's four-term sum was then split over two cycles (``ae3c132``,
-with no change to the inverter's latency). The run after that shows the
-CORDIC gain product above as the latest path. Earlier, the demapper's
-saturation count missed by 1,501 ps and was rebuilt as one sum of masked
-flags.
+The two-lane change made the block half as large again (second FFT core
+per antenna, second MMSE lane, even and odd memory halves), and these paths
+were fixed in the RTL on the way, each without a change of the units'
+latency unless stated:
 
-The static timing of the same netlist, before layout, has an ideal clock
-and no wire parasitics. Synthesis of a design this large leaves most buffer
-trees and the sizing of wide nets to layout, so 15,114 pins at the slow
-corner are over the libraries' slew limit and paths through them are slow.
-The worst path, in the LTF unit of the channel estimator, is a chain of
-about 30 two-input gates built as a ripple by synthesis, and the next ones
-start at a tone register of the LTF unit whose nets of 11 to 15 readers are
-driven by small cells, before the 32-bit tone-phase product of the
-derotator. Without the ``set_max_transition`` limit in the constraints, the
-netlist of commit ``c9abbd9`` had a worst setup slack of -3,359 ps and
-158,527 pins over the limit.
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Before
+     - Fix
+   * - LTF unit of the estimator, ripple behind ``z_now_re_r``
+     - -871.8 ps at SS
+     - Z rounding and saturation a stage each, antenna sums over two stages
+   * - Gain product of the rotating CORDIC
+     - -42 ps in the estimate
+     - two registered half products, added in the output stage
+   * - Estimator tone registers into the 32-bit tone-phase product
+     - slow at SS (11 to 15 readers on small cells)
+     - the product split in two partial products, each with its own copy of
+       the tone register
+   * - FFT delay-line read address into 12 macros
+     - -352 ps at SS (unit alone)
+     - pointer copies per column group of macros, at most four macros a net
+   * - Weight former's H-delay read address into 9 macros
+     - -2,088.9 ps at SS (unit alone)
+     - one RAM per macro column, each with its own pointers
+   * - Integer CFO metric, 48-bit sum
+     - +2 ps in the estimate
+     - added in two halves over two cycles
+   * - SINR report accumulator, 52-bit add
+     - +1 ps in the estimate
+     - two halves, the report one cycle later
+   * - Inverter three-term sums and the Schur stage's last sum
+     - -13.6 and -3.0 ps in the block estimate
+     - two terms a stage, in spare cycles of the schedule (latency still 41)
+
+The two remaining setup misses both start at registers of the ingress
+buffer whose outputs synthesis leaves unbuffered. The live sample register
+drives the RAM halves, the sync units and the power squares (a fan-out of
+35 through one small inverter, 2.27 ns of slew), and the live sample count
+drives every unit that labels samples, ahead of the 32-bit subtract that
+labels the fine-timing metric. Layout buffers these nets: ``ane_ingress``
+meets setup at WC by 680.2 ps after layout. The pins over the slew limit are
+almost all macro inputs (data, address and enables) that synthesis does not
+buffer, with ``set_max_transition``, fan-out or capacitance limits alike:
+8,466 in the estimator, 3,988 in the ingress buffer, 2,506 in the FFT, 1,026
+in the weight store, 518 in the LLR framer, 308 in the symbol buffer, 301 in
+the pilot tracker, 67 in the packet detector, 7 in the weight former (macro
+enables from the reset), 1 in fine timing and 3,900 on gates without a unit
+name. Layout builds their buffer trees.
 
 The hold misses are all at data pins of the ``fakeregfile`` macros, whose
 library gives a flat hold time of 50 ps at every corner. A register that
 writes such a macro through a single inverter arrives 45 ps after the edge.
-Layout inserts hold buffers there.
+Hold before layout is left to layout's repair, which inserts hold buffers
+there.
+
+The estimate of synthesis sits within about 10 ps of the clock on most wide
+adds, because synthesis builds each add as the slowest adder that it
+expects to fit, so its latest path moves between runs. A unit synthesized
+alone can miss the estimate by a few picoseconds where the block meets it
+(``ane_herm_inv`` alone at -6 ps on the inverter's C sum).
 
 The layout results, after repair, are in the Layout section.
 
@@ -157,25 +204,26 @@ The netlist is wrapped under the block's own name
 top-level testbench probes inside the block has no port, so the wrapper ties
 it to zero and the requirement targets are not measured at gate level.
 
-Measured on the netlist of commit ``15ba0bd``, both runs pass (the
-netlists of later commits were not simulated). The reset
-check takes under a minute. The PPDU case runs 28,692 cycles at 44 cycles a
-second, and the whole ``make gatesim`` took 11 minutes on a shared machine
-(the same case takes 10 seconds on the RTL).
+Measured on the netlist of the synthesis run above (RTL of commit
+``6796b04``), both runs pass: the reset check with 172 checks, and the PPDU
+case with 7,469 checks over 28,694 cycles at 28 cycles a second (17
+minutes on a loaded machine; the same case takes seconds on the RTL).
 
 Layout
 ------
 
-The block is laid out unit by unit. Its 17 units come to about 1.48 million
+The block is laid out unit by unit. Its 18 units come to about 1.70 million
 cells after synthesis (the sum of the table below), far past the 40,000
 cells up to which the requirements expect a layout of the whole block, so
 each unit that the top instantiates is laid out as its own top. The flow
-here takes every unit at its full size (up to 372,000 cells in
+here takes every unit at its full size (up to 374,000 cells in
 ``ane_fine_timing``), so no unit was reduced or split. All units share one
 flow configuration (``pnr/config.mk``) and the block's one SDC
 (``syn/ane_ofdmrx.sdc``), which finds its ports by ``all_inputs`` and
 ``all_outputs`` and so serves a unit as well as the block. The top's own
-debug-tap register and the wiring between the units are not laid out.
+debug-tap register and the wiring between the units are not laid out. The
+two MMSE lanes instantiate the same modules, so ``ane_gram``,
+``ane_herm_inv`` and ``ane_wform`` are each laid out once.
 
 ``make pnr`` runs these steps for each unit:
 
@@ -208,10 +256,13 @@ carries the weight (11 minutes for ``ane_herm_inv``).
    * - Clock and ports
      - as in the SDC, every port with a minimum and a maximum delay
    * - Core utilization, placement density
-     - 45 % and 0.62 (``ane_wform`` 30 % and 0.45, ``ane_chest`` 35 %, neither
-       run at these settings yet)
-   * - Macro halo
-     - 2 um, and 10 um in units with register-file macros
+     - 45 % and 0.62, and 30 % and 0.45 in ``ane_wform`` and in every unit with
+       register-file macros
+   * - Macro placement
+     - the macro placer with a 2 um halo (10 um in units with register-file
+       macros), and register-file macros in back-to-back pairs with their pin
+       edges on the M5 and M3 grids by ``pnr/macro_place.tcl`` (section
+       Register-file macros)
    * - Hold margin of the repair
      - 30 ps
 
@@ -240,10 +291,15 @@ of ``6_checks.rpt`` that the script does not know, fails the unit as well.
 Results
 ~~~~~~~
 
-Every figure below was measured by ``make pnr`` on a shared machine, with
-the RTL of the working tree at the time of each run. Area counts standard
-cells and macros, and the cell count leaves out fill and tap cells. The
-whole set took about two hours with two units at a time.
+Every figure below was measured by ``make pnr PNR_UNIT=<unit>
+PNR_CORES=2`` on a shared machine, with up to three units at once. Area
+counts standard cells and macros, and the cell count leaves out fill and tap
+cells. The run time covers the whole target, synthesis and both proofs
+included, and it depends on the load of the machine. The RTL column gives
+the last commit under ``rtl/`` when the run started. The units run at
+``88b0ec2`` use no file that changed after it, and ``ane_fft`` and
+``ane_chest`` ran on the working tree that became ``9895329``, so every row
+holds for the RTL of commit ``6796b04``.
 
 .. list-table:: Layout results (``make pnr``)
    :header-rows: 1
@@ -258,270 +314,372 @@ whole set took about two hours with two units at a time.
      - Hold BC (ps)
      - Router DRC
      - Equivalence
+     - Run time (min)
+     - RTL
      - Result
    * - ane_ingress
-     - 7,939
-     - 18,483
-     - 46 %
-     - 10,436
-     - 5
-     - 567.5
-     - -7.0
+     - 7,276
+     - 19,894
+     - 32 %
+     - 17,178
+     - 64
+     - 650.0
+     - 27.0
      - 0
      - equivalent
-     - fail: hold slack -7.01 ps at BC
+     - 4
+     - ``88b0ec2``
+     - pass
    * - ane_pkt_det
-     - 19,247
-     - -
-     - -
-     - -
-     - -
-     - -
-     - -
-     - 399
-     - not run
-     - fail: router gave up (4 register-file macros)
-   * - ane_fine_timing
-     - 371,959
-     - 51,401
-     - 47 %
-     - 391,336
-     - 0
-     - 330.7
-     - 21.3
+     - 19,366
+     - 4,169
+     - 32 %
+     - 21,445
+     - 4
+     - 408.6
+     - 25.0
      - 0
      - equivalent
+     - 3
+     - ``6796b04``
+     - pass
+   * - ane_fine_timing
+     - 373,519
+     - 51,078
+     - 47 %
+     - 386,907
+     - 0
+     - 415.4
+     - 26.4
+     - 0
+     - equivalent
+     - 34
+     - ``9895329``
      - pass
    * - ane_feeder
-     - 25,449
-     - 4,360
-     - 49 %
-     - 29,267
+     - 47,375
+     - 7,838
+     - 47 %
+     - 50,054
      - 0
-     - 487.0
-     - 14.9
+     - 788.6
+     - 27.9
      - 0
      - equivalent
+     - 5
+     - ``6796b04``
      - pass
    * - ane_fft
-     - 97,220
-     - -
-     - -
-     - -
-     - -
-     - -
-     - -
-     - 5,017
-     - not run
-     - fail: router gave up, 5,235 faults at the second try, most of them M4 spacing at the pins of its 51 register-file macros
-   * - ane_symbuf
-     - 1,645
-     - 27,895
-     - 46 %
-     - 5,569
-     - 8
-     - 1017.1
-     - 31.4
+     - 170,758
+     - 41,076
+     - 32 %
+     - 194,698
+     - 54
+     - 391.1
+     - 22.0
      - 0
      - equivalent
+     - 21
+     - ``9895329``
+     - pass
+   * - ane_symbuf
+     - 2,366
+     - 55,046
+     - 46 %
+     - 4,814
+     - 16
+     - 1494.2
+     - 27.1
+     - 0
+     - equivalent
+     - 2
+     - ``88b0ec2``
      - pass
    * - ane_chest
-     - 145,803
-     - -
-     - -
-     - -
-     - -
-     - -
-     - -
-     - about 9,000
-     - not run
-     - fail: router stopped near 9,000 M4 spacing faults by its 112 register-file macros (first try, 2 um halo)
+     - 256,426
+     - 72,647
+     - 32 %
+     - 291,415
+     - 112
+     - 289.8
+     - 18.6
+     - 0
+     - equivalent
+     - 35
+     - ``9895329``
+     - pass
    * - ane_gram
      - 70,203
-     - 10,051
-     - 49 %
-     - 77,698
+     - 9,895
+     - 48 %
+     - 75,808
      - 0
-     - 355.2
-     - 12.2
+     - 344.0
+     - 28.4
      - 0
      - equivalent
+     - 7
+     - ``6796b04``
      - pass
    * - ane_herm_inv
-     - 194,001
-     - 28,582
+     - 199,213
+     - 29,023
      - 48 %
-     - 213,656
+     - 216,535
      - 0
-     - 205.5
-     - 16.6
+     - 147.7
+     - 26.5
      - 0
      - equivalent
+     - 19
+     - ``6796b04``
      - pass
    * - ane_wform
-     - 308,288
-     - -
-     - -
-     - -
-     - -
-     - -
-     - -
-     - -
-     - not run
-     - fail: stopped in clock-tree hold repair at -286 ps of hold after 42,707 hold buffers
-   * - ane_wstore
-     - 4,689
-     - 111,004
-     - 46 %
-     - 18,800
-     - 32
-     - 932.4
-     - 24.8
+     - 306,299
+     - 46,607
+     - 32 %
+     - 338,843
+     - 8
+     - 148.5
+     - 27.5
      - 0
      - equivalent
+     - 38
+     - ``6796b04``
+     - pass
+   * - ane_wform_rpt
+     - 11,139
+     - 1,580
+     - 48 %
+     - 11,957
+     - 0
+     - 420.7
+     - 27.9
+     - 0
+     - equivalent
+     - 2
+     - ``6796b04``
+     - pass
+   * - ane_wstore
+     - 6,137
+     - 219,770
+     - 45 %
+     - 18,600
+     - 64
+     - 539.4
+     - 28.8
+     - 0
+     - equivalent
+     - 5
+     - ``6796b04``
      - pass
    * - ane_detector
      - 42,918
-     - 6,446
-     - 49 %
-     - 48,101
+     - 6,258
+     - 48 %
+     - 45,701
      - 0
-     - 475.6
-     - 14.6
+     - 428.4
+     - 28.2
      - 0
      - equivalent
+     - 5
+     - ``88b0ec2``
      - pass
    * - ane_pilot_track
-     - 65,720
-     - -
-     - -
-     - -
-     - -
-     - -
-     - -
-     - 791
-     - not run
-     - fail: router gave up (10 register-file macros)
-   * - ane_demapper
-     - 79,896
-     - 10,528
-     - 48 %
-     - 87,494
-     - 0
-     - 344.9
-     - 10.2
+     - 66,514
+     - 13,588
+     - 32 %
+     - 72,357
+     - 10
+     - 384.7
+     - 22.8
      - 0
      - equivalent
+     - 9
+     - ``6796b04``
+     - pass
+   * - ane_demapper
+     - 79,896
+     - 10,305
+     - 47 %
+     - 84,771
+     - 0
+     - 338.2
+     - 28.4
+     - 0
+     - equivalent
+     - 7
+     - ``88b0ec2``
      - pass
    * - ane_llr_framer
      - 35,660
-     - -
-     - -
-     - -
-     - -
-     - -
-     - -
-     - 2,555
-     - not run
-     - fail: router gave up (35 register-file macros)
-   * - ane_sequencer
-     - 7,726
-     - 1,480
-     - 63 %
-     - 12,922
-     - 0
-     - 974.1
-     - 22.1
+     - 15,940
+     - 32 %
+     - 44,944
+     - 35
+     - 1208.1
+     - 26.5
      - 0
      - equivalent
+     - 5
+     - ``6796b04``
+     - pass
+   * - ane_sequencer
+     - 7,780
+     - 1,186
+     - 50 %
+     - 9,017
+     - 0
+     - 958.7
+     - 29.8
+     - 0
+     - equivalent
+     - 2
+     - ``88b0ec2``
      - pass
    * - ane_csr
      - 2,050
-     - 327
-     - 62 %
-     - 3,049
+     - 268
+     - 50 %
+     - 2,273
      - 0
-     - 1047.7
-     - 25.9
+     - 1202.3
+     - 30.3
      - 0
      - equivalent
+     - 1
+     - ``88b0ec2``
      - pass
 
+Every unit passes, at full size and on the present constraints.
+``ane_ingress`` passed at its second run. It now buffers its samples in 64
+register-file macros, and its first run left 758 router faults at their pins,
+which the placement on the M3 grid removed (section Register-file macros).
+The hold miss at the ingress buffer's outputs and the failed hold repair of
+``ane_wform`` in earlier runs did not come back under the port reference of
+the present constraints. The hold repair of ``ane_wform`` now inserts 1,386
+buffers. The smallest setup slacks at WC are those of ``ane_herm_inv``
+(147.7 ps) and ``ane_wform`` (148.5 ps).
 
-``ane_fine_timing`` was laid out with the constraints as they stood before
-the port delays moved to the virtual clock ``clk_io``, and was not run again.
-The row of ``ane_herm_inv`` is of its first run, before that change and
-before its Schur stage took its four product terms in two stages; its second
-run, on the present constraints and RTL, is given below. ``ane_demapper`` and ``ane_gram`` missed hold at BC by
-4 and 6 ps at a 10 ps repair margin and pass at the 30 ps margin above.
+Register-file macros
+~~~~~~~~~~~~~~~~~~~~
 
-Three problems remain open after two attempts at each failing unit. Every
-unit with the platform's register-file macro (``fakeregfile_128x64``) failed
-to route clean: ``ane_fft``, ``ane_chest``, ``ane_llr_framer``,
-``ane_pilot_track``, ``ane_pkt_det`` and ``ane_wform``. The macro has all its
-pins on M4 along one edge, one per track, and its M4 obstruction starts
-0.1 um from them. At a 2 um halo the router left M4 spacing faults at its
-pins, and a 10 um halo did not help: the FFT still had 4,014 of them, and the
-smaller units stopped on spacing and end-of-line faults beside the macros.
-The router gives up after a few rounds when the count stops falling. Every
-unit without that macro passed, apart from one output hold miss.
+The platform's register-file macro (``fakeregfile_128x64``, 8.36 by 33.6 um)
+has its 210 signal pins on M4 along one long edge, one on every third track.
+The macro's M4 supply bars begin 24 nm behind the pins and its M4
+obstruction 0.1 um in, so a wire or via that reaches past a pin into the
+macro comes within spacing of a supply bar or shorts it.
 
-The second attempt gave every unit with the macro 30 % utilization and 0.45
-placement density (``pnr/config.mk``), which helped the small units and not
-the large ones. The table gives the router faults left at each attempt, as
-``make pnr BUILD=build/pnr2`` counted them for the second.
+In the larger units the macro placer stood these macros end to end in
+columns with about 10 um between columns, so that most pin edges faced the
+back of the next macro and every pin of a column left through one narrow
+channel. The router's faults were M4 spacing, end-of-line and short faults at
+the pin edges. In ``ane_pilot_track``, for example, 760 of the 910 faults
+midway through routing were M4 spacing faults against the macros' own
+shapes, and all but 20 lay within 0.1 um of a pin edge. In ``ane_pkt_det``
+the four macros stood apart and 3 faults were left.
+
+``pnr/macro_place.tcl`` now places the register-file macros before the macro
+placer runs, which then leaves them alone. The macros are paired back to
+back, the first of a pair with its pins on the left and the second with its
+pins on the right, and the pairs are spread evenly over the core in the grid
+of columns and rows that gives the widest channels. Every pin edge therefore
+faces a channel of standard cells and never another macro. Each macro is also
+snapped so that its pins lie on M4 tracks and an M5 track runs 20 nm outside
+its pin edge, which takes the pin's via. ``ane_llr_framer`` gets five columns
+of pairs with channels of 23.1 um and 17.6 um between rows, and
+``ane_pilot_track`` two columns with channels of 57.4 um.
+
+The M3 grid (36 nm pitch) must also meet every pin edge the same way, and the
+M5 snap alone does not see to that, because the M5 pitch is 48 nm. The
+ingress buffer, which now holds 64 register-file macros, was the first unit
+where this showed. Its first run with the pairs left 758 faults, every one
+of them within 0.1 um of a pin edge, and all but five at 10 of its 32
+right-facing macros (54 to 87 faults each). Those 10 had the nearest M3
+track 7 nm inside the pin edge, and the other right-facing macros had it 5
+or 17 nm outside. The faults were M4 spacing, end-of-line and short faults
+between the pin's access and the macro's supply bars. The script therefore
+moves the M5 track of each macro away from its partner, one pitch at a
+time, until the M3 grid sits as it does in ``ane_llr_framer``, which routed
+clean: the nearest M3 track 13 nm inside a left pin edge and 5 nm outside a
+right one. This moves a macro by at most 96 nm. With it the ingress buffer
+routed with no fault.
+
+The table gives the router faults left at each attempt, each counted by
+``make pnr``. The third and fourth attempts keep the utilization and density
+of the second. The macro counts are those of the present RTL (``ane_fft`` had
+51 at the first two attempts, and ``ane_ingress`` had no register-file macro
+then).
 
 .. list-table:: Router faults left in the units with register-file macros
    :header-rows: 1
 
    * - Unit
      - Register-file macros
-     - First attempt
-     - Second attempt
+     - First attempt (2 um halo, 45 %, 0.62)
+     - Second attempt (10 um halo, 30 %, 0.45)
+     - Third attempt (pairs)
+     - Fourth attempt (pairs on the M3 grid)
+   * - ``ane_ingress``
+     - 64
+     - -
+     - -
+     - 758
+     - 0
    * - ``ane_pkt_det``
      - 4
      - 399
      - 3
+     - 0
+     - 0
    * - ``ane_pilot_track``
      - 10
      - 791
      - 661
+     - 0
+     - 0
    * - ``ane_llr_framer``
      - 35
      - 2,555
      - 3,786
+     - 0
+     - 0
    * - ``ane_fft``
-     - 51
+     - 54
      - 5,235
      - 5,487
+     - not run
+     - 0
    * - ``ane_chest``
      - 112
      - about 9,000 (stopped)
      - 11,299
+     - not run
+     - 0
    * - ``ane_wform``
-     - yes
+     - 8
      - not routed (stopped in hold repair)
      - 1,278
+     - not run
+     - 0
 
-A clean route of these units needs room at the macro's pin edge that the
-floorplan does not give today, for example macros placed with their pin
-edges apart and a channel kept free of standard cells in front of the pins,
-or a memory wrapper that uses the one-port macros, which route clean in the
-symbol buffer and the weight store.
+Every unit of the fourth attempt passes every criterion (table Layout
+results). The largest, ``ane_chest``, gets its 112 macros in seven columns of
+pairs with channels of 45.1 um and 23.3 um between rows, ``ane_fft`` its 54
+in five columns with channels of 45.8 um, and ``ane_wform`` its 8 in two
+columns with channels of 115.4 um. Neither the estimator nor the weight
+former holds one-port macros in the present RTL, so pairs beside one-port
+macros have still not been tried. The units with one-port macros alone
+(``ane_symbuf`` and ``ane_wstore``, on ``fakeram7_2048x39``) keep the macro
+placer.
 
-The second problem is hold at the output ports. The virtual clock ``clk_io``
-carries the same 200 ps of latency at both corners, while a unit's own clock
-tree is about 100 ps at BC, so every flop-to-output path needs about 120 ps of
-added delay at BC, and ``ane_ingress`` stays 7 ps short on one output
-(``rd_data_r[8]`` to ``o_rd_data[8]``) at both attempts.
-
-The third is ``ane_wform``. Its first run, under the older constraints, was
-stopped in the clock-tree hold repair with 42,707 hold buffers and -286 ps of
-hold, at a clock-tree skew of 314 ps. The second run, under the present
-constraints and the lower density, passed hold repair and stopped in
-detailed routing with 1,278 faults at its register-file macros.
-
-``ane_herm_inv`` was laid out again in the second run with the present
-constraints and the RTL with the two-stage Schur sum, and passes: 215,289
-cells after layout, 28,669 um2, 48 % utilization, setup +192.2 ps at WC,
-hold +4.1 ps at BC, no router fault, equivalent to its RTL.
+Two other changes were tried on the way and not kept. Snapping alone, with
+the macro placer's arrangement and the M5 track 2 nm outside the pin edge,
+raised the faults of ``ane_pkt_det`` at the fifth round of routing from 138
+to 439, and the run was stopped there. A V4 keep-out over the strip between
+the pin ends and the macro's obstruction gave ``ane_pilot_track`` no fault,
+the same as without it. Note that the margin is not wide: a trial of the
+pairs on ``ane_pilot_track`` on one core, with the first macro of each pair
+48 nm further left, ended with 228 faults at the two macros whose pins face
+the right edge of the core.
