@@ -111,9 +111,16 @@ module ane_ingress
   end
 
   // Live samples
-  logic                live_valid_r;
-  logic   [SCNT_W-1:0] live_cnt_r;
-  ant12_t              live_samples_r;
+  logic                    live_valid_r;
+  logic   [INGRESS_AW-1:0] live_cnt_r;
+  ant12_t                  live_samples_r;
+
+  // Copies for the sync units and the power squares, because synthesis
+  // leaves these wide nets unbuffered and one register behind them all missed
+  // the clock before layout. keep stops synthesis from joining the copies.
+  (* keep *)logic   [    SCNT_W-1:0] out_cnt_r;
+  (* keep *)ant12_t                  out_samples_r;
+  (* keep *)ant12_t                  power_samples_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -125,12 +132,15 @@ module ane_ingress
 
   always_ff @(posedge i_clk) begin
     if (sample_accept) begin
-      live_cnt_r <= in_cnt_r;
+      live_cnt_r <= in_cnt_r[INGRESS_AW-1:0];
       live_samples_r <= ant12_t'(i_s_tdata);
+      out_cnt_r <= in_cnt_r;
+      out_samples_r <= ant12_t'(i_s_tdata);
+      power_samples_r <= ant12_t'(i_s_tdata);
     end
   end
 
-  assign o_live = '{valid: live_valid_r, cnt: live_cnt_r, s: live_samples_r};
+  assign o_live = '{valid: live_valid_r, cnt: out_cnt_r, s: out_samples_r};
 
   // Write, one cycle after acceptance
   logic                    wr_half;
@@ -289,7 +299,7 @@ module ane_ingress
       .i_rst_n     (i_rst_n),
       .i_carrier   (i_carrier),
       .i_valid     (live_valid_r),
-      .i_samples   (live_samples_r),
+      .i_samples   (power_samples_r),
       .i_rssi_latch(i_rssi_latch),
       .o_rssi_valid(o_rssi_valid),
       .o_rssi      (o_rssi),
