@@ -2,8 +2,9 @@
 """Reads the synthesis and static timing reports of one top and prints its figures.
 
 Fails on a missing report or section, a line it does not understand, or a
-negative slack (the synthesis estimate, setup at the slow corner or hold at
-the fast corner).
+negative setup slack (the synthesis estimate or setup at the slow corner).
+Hold at the fast corner is printed but left to layout's repair, which the
+layout check then holds to zero on the routed parasitics.
 """
 
 import argparse
@@ -246,7 +247,8 @@ def main():
     if setup["wns"] < 0:
         failures.append(f"setup slack at the slow corner is {setup['wns']:.1f} ps")
     if hold["wns"] < 0:
-        failures.append(f"hold slack at the fast corner is {hold['wns']:.1f} ps")
+        print(f"NOTE hold slack at the fast corner is {hold['wns']:.1f} ps before layout, "
+              "left to layout's repair")
     for failure in failures:
         print(f"FAIL {failure}")
     if failures:
