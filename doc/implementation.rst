@@ -9,8 +9,11 @@ cells, SS libraries) against the one constraint file ``syn/ane_ofdmrx.sdc``,
 and the netlist is then timed with static timing analysis at two corners:
 setup at the slow corner (SS) and hold at the fast corner (FF). ``make synth``
 runs all three steps and ``syn/check_reports.py`` reads the reports. It fails
-on a missing report, a line it cannot parse or a negative slack, and it
-writes the figures to ``$(BUILD)/synth/ane_ofdmrx/figures.txt``. Which tool
+on a missing report, a line it cannot parse or a negative setup slack, and
+it writes the figures to ``$(BUILD)/synth/ane_ofdmrx/figures.txt``. A
+negative hold slack before layout is printed as a note and left to layout's
+repair, because the unit layouts of ``make pnr`` are held to zero hold
+slack on their routed parasitics. Which tool
 runs each step is given in ``tools/README.rst``.
 
 A single unit can be synthesized as its own top from the same constraints,
@@ -299,7 +302,8 @@ included, and it depends on the load of the machine. The RTL column gives
 the last commit under ``rtl/`` when the run started. The units run at
 ``88b0ec2`` use no file that changed after it, and ``ane_fft`` and
 ``ane_chest`` ran on the working tree that became ``9895329``, so every row
-holds for the RTL of commit ``6796b04``.
+holds for the RTL of commit ``6796b04``. Only ``ane_ingress`` changed after
+that, in ``30d7e10``, and its row is from a run on that commit.
 
 .. list-table:: Layout results (``make pnr``)
    :header-rows: 1
@@ -318,17 +322,17 @@ holds for the RTL of commit ``6796b04``.
      - RTL
      - Result
    * - ane_ingress
-     - 7,276
-     - 19,894
+     - 8,198
+     - 19,980
      - 32 %
-     - 17,178
+     - 17,868
      - 64
-     - 650.0
-     - 27.0
+     - 594.1
+     - 22.4
      - 0
      - equivalent
      - 4
-     - ``88b0ec2``
+     - ``30d7e10``
      - pass
    * - ane_pkt_det
      - 19,366
@@ -553,7 +557,8 @@ holds for the RTL of commit ``6796b04``.
      - pass
 
 Every unit passes, at full size and on the present constraints.
-``ane_ingress`` passed at its second run. It now buffers its samples in 64
+``ane_ingress`` passed at its second run, and again after its live
+registers were copied for the sync units (commit ``30d7e10``). It buffers its samples in 64
 register-file macros, and its first run left 758 router faults at their pins,
 which the placement on the M3 grid removed (section Register-file macros).
 The hold miss at the ingress buffer's outputs and the failed hold repair of

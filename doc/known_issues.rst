@@ -15,13 +15,6 @@ Targets
 
    * - Target
      - Status
-   * - Weights for all tones within one symbol period after the last MIMO
-       training sample
-     - Met at 512 and 1024 points (1119 and 2112 cycles, ``test-top_targets_80``
-       and ``test-top_targets_160``). Missed at 2048 points, where MLTF4
-       leaves the SDF FFT only as the DATA 0 window pushes it out and the
-       1920-tone pass follows. ``test-top_targets_320`` measures 4493, 4637
-       and 4925 cycles at CP 1/16, 1/8 and 1/4 against 2448, 2592 and 2880.
    * - 360 MHz at the slow and fast corners in synthesis
      - Missed after two attempts at the clock. ``make synth`` on the whole
        block gives a setup slack of -42 ps in the synthesis estimate
@@ -33,18 +26,6 @@ Targets
        whose library gives a flat 50 ps hold time). The estimate moved by
        60 ps between runs of unchanged paths. The figures and paths are in
        the implementation page.
-   * - Layout at 360 MHz
-     - Missed after two attempts at each failing unit. ``make pnr`` lays
-       the 17 units out one by one at full size, and 10 pass. ``ane_ingress``
-       misses hold at BC by 7.0 ps on one output, because the virtual clock
-       of the port budgets carries the same 200 ps of latency at both
-       corners. The six units with the platform's register-file macro
-       (``ane_pkt_det``, ``ane_pilot_track``, ``ane_llr_framer``,
-       ``ane_fft``, ``ane_chest``, ``ane_wform``) keep router faults at the
-       macro's M4 pin edge (best 3, 661, 2,555, 5,017, about 9,000 and
-       1,278). ``ane_fine_timing`` passed under the constraints before the
-       virtual clock and was not laid out again. The implementation page
-       gives every figure.
 
 Weaknesses
 ----------
@@ -99,6 +80,25 @@ Weaknesses
    * - Feeder and FFT
      - The FFT processes all four lanes whatever the antenna mask, so a
        masked antenna still costs power.
+   * - Symbol buffer and weight store
+     - The even and odd halves of 1024 and 960 words each sit on macros of
+       2048 words, so the two memories use twice the macros of the
+       one-lane design, each about half full (16 and 64 macros by
+       ``make synth SYN_TOP=ane_symbuf`` and ``SYN_TOP=ane_wstore``). The
+       platform has no 1024-word macro.
+   * - SINR report
+     - The report adds the two lanes' SINR tone by tone and relies on the
+       lanes running in step, which an assertion checks but the logic does
+       not handle.
+   * - Ingress buffer
+     - The half that holds a sample follows the live FFT size, so a carrier
+       commit scrambles the buffer's contents. This is safe only because a
+       commit waits until no PPDU is in flight and the detector restarts.
+   * - Sequencer
+     - A PPDU held at the header gate and a newer PPDU waiting for its entry
+       cannot both exist while the detector honours its arm input, so the
+       order of the wait count between them is argued, not simulated or
+       proved.
    * - Interface
      - The readies come from flops, so a transfer at the clock edge that
        first samples reset low is accepted and lost with the rest of the
@@ -150,8 +150,26 @@ Verification limits
        internal weight-pass flag that the testbench reads to zero. Only the
        netlist of one earlier commit was simulated.
    * - Pilot tracker budget
-     - The accuracy page's tracker row was measured before the SINR
-       weighting and has not been repeated.
+     - ``make study-tracker`` measures the tracker against a data-aided fit
+       in the model, not the design's tracker, which the top-level EVM tests
+       cover against the model.
+   * - Fine-timing split
+     - The split of the fine-timing unit into four modules is covered by
+       ``test-sync``, ``test-sync_earliest`` and the top-level tests. Two
+       equivalence runs of the split against the former single module ended
+       with no answer within their 1500 s budgets, so equivalence is not
+       proved.
+   * - Two-lane stall tests
+     - The stall and header-hold placements of ``test-top_two_lane_*`` and
+       ``test-top_catchup_*``/``test-top_hdr_hold_*`` come from timing
+       measured on the present design, and their make targets check that the
+       hold or stall really took effect. A large change of the reader or
+       header timing would need them set again. An overwritten tone shows
+       only through soft bits that no longer match the model.
+   * - Finding 3 at 2048 points
+     - The target monitor times the MIMO-pass flag but not the header-pass
+       flag, so the header pass's margin is covered by the read gate's
+       assertion and the soft bits, not by a measured figure.
 
 Not built or not run
 --------------------

@@ -104,10 +104,12 @@ of synthesis and layout are not met. No data corruption or hang is known.
 
 Every figure below was measured by the make target named with it, on this
 machine (eight cores, shared with other jobs). The whole of `.ci/run` took
-33 minutes in a clean clone with eight test jobs, while layout runs shared
-the machine. It used 86 minutes of processor time, so a two-core machine
-needs about 45 minutes. `test-top_throughput` alone simulates for about
-13 minutes, after 3 minutes of stimulus that later runs take from the cache.
+59 minutes in a clean clone with an empty HOME and eight test jobs, while
+synthesis and layout runs loaded the machine to up to five times its cores.
+It used 174 minutes of processor time, so a two-core machine needs about
+90 minutes. `test-top_throughput` alone simulates for 13 to 24 minutes,
+depending on the load, after 3 minutes of stimulus that later runs take
+from the cache.
 
 | Result | Figure | Make target |
 | --- | --- | --- |
@@ -128,10 +130,10 @@ needs about 45 minutes. `test-top_throughput` alone simulates for about
 | 2048-point PPDU of 24 data symbols, 4x4 4096-QAM, decoder ready and stalled for 2, 4.7 and 10 us | no overflow, weight time 2118 cycles, every soft bit against the model; a 30 us stall aborts by overflow | `make test-top_two_lane_ready_320`, `_stall_2us_320`, `_stall_5us_320`, `_stall_10us_320`, `_overflow_320` |
 | Sustained throughput, 50 PPDUs of 200 symbols, 4x4 4096-QAM, 320 MHz, 16 us gaps | no sample dropped, every soft bit delivered, 25.9 million cycles in 1419 s on a loaded machine | `make test-top_throughput` |
 | Simulation speed of the whole block | 2,000 to 34,000 cycles per second, depending on the case and load | every top-level test |
-| Synthesis, whole block | 1,548,191 cells (241,119 registers), 418,756 um2 with macros, 266 macros (45 `fakeram7_2048x39`, 221 `fakeregfile_128x64`) holding 5,404,672 bits | `make synth` |
-| Setup slack at the slow corner | -42 ps in the synthesis estimate (`u_chest.u_noise`), -871.8 ps by static timing before layout (`u_chest.u_ltf`), missed | `make synth` |
-| Hold slack at the fast corner | -4.9 ps before layout (`fakeregfile` data pins in `u_wform`), missed | `make synth` |
-| Gate-level simulation of the synthesized block | reset from x leaves every control output known; one 80 MHz PPDU decoded | `make gatesim` |
+| Synthesis, whole block | 2,328,330 cells (365,689 registers), 665,127 um2 with macros, 375 macros (80 `fakeram7_2048x39`, 295 `fakeregfile_128x64`) holding 8,806,400 bits | `make synth` |
+| Setup slack at the slow corner | +23 ps in the synthesis estimate, met; -517.0 ps by static timing before layout (59 endpoints behind two unbuffered ingress registers, in `u_ingress.u_power` and `u_fine_timing.u_metric`), missed | `make synth` |
+| Hold slack at the fast corner | -4.7 ps before layout (`fakeregfile` data pins in `u_wform`), left to layout's repair | `make synth` |
+| Gate-level simulation of the synthesized block | on the netlist of the final RTL, reset from x leaves every control output known; one 80 MHz PPDU decoded | `make gatesim` |
 | Layout, unit by unit | 10 of 17 units pass (every net routed, no router fault, setup and hold met at both corners, routed netlist proved equal to its RTL). `ane_ingress` misses hold at the fast corner by 7.0 ps, and the six units with register-file macros keep 3 to 11,299 router faults after two attempts | `make pnr` |
 
 The open items are in doc/known_issues.rst.
