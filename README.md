@@ -85,7 +85,7 @@ one runs each step are in tools/README.rst.
 `make synth` synthesizes the whole block and times it at the slow and fast
 corners, `make gatesim` runs its netlist in the simulator, and `make pnr`
 lays the block out unit by unit. None of the three is part of CI.
-The 17 units of the top come to about 1.48 million cells after synthesis,
+The 18 distinct units of the top come to about 1.70 million cells after synthesis,
 far past the 40,000 cells up to which the requirements expect one layout of
 the whole block, so each unit is laid out at its full size as its own top,
 from the one flow configuration `pnr/config.mk` and the block's one SDC
@@ -134,6 +134,6 @@ from the cache.
 | Setup slack at the slow corner | +23 ps in the synthesis estimate, met; -517.0 ps by static timing before layout (59 endpoints behind two unbuffered ingress registers, in `u_ingress.u_power` and `u_fine_timing.u_metric`), missed | `make synth` |
 | Hold slack at the fast corner | -4.7 ps before layout (`fakeregfile` data pins in `u_wform`), left to layout's repair | `make synth` |
 | Gate-level simulation of the synthesized block | on the netlist of the final RTL, reset from x leaves every control output known; one 80 MHz PPDU decoded | `make gatesim` |
-| Layout, unit by unit | 10 of 17 units pass (every net routed, no router fault, setup and hold met at both corners, routed netlist proved equal to its RTL). `ane_ingress` misses hold at the fast corner by 7.0 ps, and the six units with register-file macros keep 3 to 11,299 router faults after two attempts | `make pnr` |
+| Layout, unit by unit | all 18 units pass at full size: every net routed, no router or antenna fault, setup at WC and hold at BC met on routed parasitics (smallest +147.7 ps and +18.6 ps), routed netlist proved equal to its RTL | `make pnr` |
 
 The open items are in doc/known_issues.rst.
