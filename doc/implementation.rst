@@ -80,9 +80,9 @@ Results
 ~~~~~~~
 
 The figures below were measured by ``make synth`` on the full-size block
-with the RTL of commit ``6796b04`` (the two-lane training path). Synthesis
-needs about 14 GB and static timing about 8.6 GB, and two runs on the shared
-machine were stopped for lack of memory before this one.
+with the final RTL, commit ``30d7e10``. Synthesis needs about 14 GB and
+static timing about 10 GB, and runs on the shared machine were stopped for
+lack of memory twice, so the two corners were timed one after the other.
 
 .. list-table::
    :header-rows: 1
@@ -90,9 +90,9 @@ machine were stopped for lack of memory before this one.
    * - Figure
      - Value
    * - Cells (registers)
-     - 2,328,330 (365,689)
+     - 2,315,428 (365,893)
    * - Cell area
-     - 665,127 um2, macros included
+     - 664,620 um2, macros included
    * - Macros
      - 375: 80 ``fakeram7_2048x39`` and 295 ``fakeregfile_128x64``
    * - Memory bits in macros
@@ -100,20 +100,24 @@ machine were stopped for lack of memory before this one.
    * - Arrays kept as flops
      - 17 arrays, 20,594 bits
    * - Setup slack, estimate of synthesis (SS)
-     - +23 ps, latest path in ``u_detector`` (a complex multiply)
+     - +14 ps, latest path in ``u_chest.u_icfo``
    * - Setup slack, static timing at SS
-     - -517.0 ps (TNS -15,213.7 ps), 59 endpoints: 53 in
-       ``u_ingress.u_power`` (``square_im_r``) and 6 in
-       ``u_fine_timing.u_metric`` (``label_r[31:26]``, -173.9 ps)
+     - +275.5 ps, worst end in ``g_lane[1].u_herm_inv.u_kl``
    * - Hold slack, static timing at FF
-     - -4.7 ps (TNS -300.6 ps), at the data pins of the H-delay macros of
-       ``g_lane[0].u_wform``
+     - -4.7 ps (TNS -83.4 ps), at the data pins of the H-delay macros of
+       ``u_wform``, left to layout's repair
    * - Pins over the libraries' slew limit (320 ps)
-     - 21,088 at SS, 12,502 at FF
+     - 20,236 at SS, 14,056 at FF, left to layout's buffering
 
-The synthesis estimate meets the clock. The static timing of the same
-netlist before layout does not, so ``make synth`` fails, and the misses are
-written down here with the paths that hold them.
+``make synth`` passes: both setup figures meet the clock, and the hold miss
+is left to layout, whose unit runs all meet hold at BC. One run earlier, on
+commit ``6796b04``, static timing at SS missed by 517.0 ps at 59 endpoints,
+53 in the ingress buffer's power squares and 6 in the fine-timing metric's
+sample label. Both started at ingress registers whose outputs synthesis left
+unbuffered (the live sample register, with a fan-out of 35 through one small
+inverter and 2.27 ns of slew, and the live sample count). Commit ``30d7e10``
+gives the sync units and the power squares their own copies of those
+registers, which closed both.
 
 The two-lane change made the block half as large again (second FFT core
 per antenna, second MMSE lane, even and odd memory halves), and these paths
@@ -152,20 +156,15 @@ latency unless stated:
      - -13.6 and -3.0 ps in the block estimate
      - two terms a stage, in spare cycles of the schedule (latency still 41)
 
-The two remaining setup misses both start at registers of the ingress
-buffer whose outputs synthesis leaves unbuffered. The live sample register
-drives the RAM halves, the sync units and the power squares (a fan-out of
-35 through one small inverter, 2.27 ns of slew), and the live sample count
-drives every unit that labels samples, ahead of the 32-bit subtract that
-labels the fine-timing metric. Layout buffers these nets: ``ane_ingress``
-meets setup at WC by 680.2 ps after layout. The pins over the slew limit are
-almost all macro inputs (data, address and enables) that synthesis does not
-buffer, with ``set_max_transition``, fan-out or capacitance limits alike:
+The pins over the slew limit are almost all macro inputs (data, address
+and enables) that synthesis does not buffer, with ``set_max_transition``,
+fan-out or capacitance limits alike. On the netlist of ``6796b04`` they were
 8,466 in the estimator, 3,988 in the ingress buffer, 2,506 in the FFT, 1,026
 in the weight store, 518 in the LLR framer, 308 in the symbol buffer, 301 in
 the pilot tracker, 67 in the packet detector, 7 in the weight former (macro
 enables from the reset), 1 in fine timing and 3,900 on gates without a unit
-name. Layout builds their buffer trees.
+name. Layout builds their buffer trees, and every unit meets setup and hold
+on its routed parasitics.
 
 The hold misses are all at data pins of the ``fakeregfile`` macros, whose
 library gives a flat hold time of 50 ps at every corner. A register that
@@ -208,9 +207,10 @@ top-level testbench probes inside the block has no port, so the wrapper ties
 it to zero and the requirement targets are not measured at gate level.
 
 Measured on the netlist of the synthesis run above (RTL of commit
-``6796b04``), both runs pass: the reset check with 172 checks, and the PPDU
-case with 7,469 checks over 28,694 cycles at 28 cycles a second (17
-minutes on a loaded machine; the same case takes seconds on the RTL).
+``30d7e10``, the final RTL), both runs pass: the reset check with 172
+checks, and the PPDU case with 7,469 checks over 28,694 cycles at 44 cycles
+a second (11 minutes on a loaded machine; the same case takes seconds on the
+RTL).
 
 Layout
 ------
@@ -558,9 +558,10 @@ that, in ``30d7e10``, and its row is from a run on that commit.
 
 Every unit passes, at full size and on the present constraints.
 ``ane_ingress`` passed at its second run, and again after its live
-registers were copied for the sync units (commit ``30d7e10``). It buffers its samples in 64
-register-file macros, and its first run left 758 router faults at their pins,
-which the placement on the M3 grid removed (section Register-file macros).
+registers were copied for the sync units (commit ``30d7e10``). It buffers
+its samples in 64 register-file macros, and its first run left 758 router
+faults at their pins, which the placement on the M3 grid removed (section
+Register-file macros).
 The hold miss at the ingress buffer's outputs and the failed hold repair of
 ``ane_wform`` in earlier runs did not come back under the port reference of
 the present constraints. The hold repair of ``ane_wform`` now inserts 1,386

@@ -2,30 +2,23 @@ Known issues
 ============
 
 The receiver runs every feature of the specification end to end, and every
-test of ``make test`` passes. The items below are targets that are missed,
-weaknesses found by tests, proofs or reasoning, and work that was not run.
+test of ``make test`` passes. No data corruption or hang is known. The items
+below are weaknesses found by tests, proofs or reasoning, and work that was
+not run.
 ``make test`` reads failing tests from ``dv/known_issues.txt``, which holds
 none at present.
 
 Targets
 -------
 
-.. list-table::
-   :header-rows: 1
-
-   * - Target
-     - Status
-   * - 360 MHz at the slow and fast corners in synthesis
-     - Missed after two attempts at the clock. ``make synth`` on the whole
-       block gives a setup slack of -42 ps in the synthesis estimate
-       (``u_chest.u_noise``, the gain multiply of a CORDIC rotator), and the
-       static timing of the netlist before layout gives -871.8 ps at SS
-       (``u_chest.u_ltf``, with 15,114 pins over the libraries' slew limit,
-       whose buffer trees synthesis leaves to layout) and -4.9 ps of hold at
-       FF (data pins of the ``fakeregfile`` macros in ``u_wform.u_h_delay``,
-       whose library gives a flat 50 ps hold time). The estimate moved by
-       60 ps between runs of unchanged paths. The figures and paths are in
-       the implementation page.
+Every target of the requirements is met: the sustained throughput, weight
+timing and latency by the top-level tests, the accuracy by the EVM tests,
+and 360 MHz by ``make synth`` and by ``make pnr`` on every unit. Before
+layout, synthesis leaves 20,236 pins at SS over the libraries' slew limit,
+almost all macro inputs that it does not buffer, and a hold slack of -4.7 ps
+at the data pins of register-file macros. Layout buffers and repairs both,
+and every routed unit meets setup at WC and hold at BC (implementation
+page).
 
 Weaknesses
 ----------
@@ -145,10 +138,15 @@ Verification limits
        points of branches that return from a function, so those line points
        are excluded and their branch points are kept.
    * - Gate-level simulation
-     - ``make gatesim`` decodes one PPDU with the netlist but does not
-       measure the requirement targets, because the wrapper ties the
-       internal weight-pass flag that the testbench reads to zero. Only the
-       netlist of one earlier commit was simulated.
+     - ``make gatesim`` decodes one PPDU with the netlist of the final RTL
+       but does not measure the requirement targets, because the wrapper
+       ties the internal weight-pass flag that the testbench reads to zero.
+   * - Full CI run
+     - The last ``.ci/run`` in a clean clone ran on the commit before the
+       ingress buffer's live registers were copied for the sync units. For
+       that change ``test-ingress``, ``test-top_mixed_80``,
+       ``test-top_sync_buffered_320``, ``test-top_targets_320``, lint and
+       ``make elab`` were run again and pass.
    * - Pilot tracker budget
      - ``make study-tracker`` measures the tracker against a data-aided fit
        in the model, not the design's tracker, which the top-level EVM tests

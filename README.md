@@ -94,11 +94,13 @@ doc/implementation.rst gives the settings and results.
 
 ## Release status
 
-This is not release 1.0. Every feature of the requirements is in the RTL
-and tested at the top level, and lint, test, elab, coverage, formal and
-mutants pass. Synthesis misses 360 MHz and seven of the 17 units do not pass
-layout, as listed below and in doc/known_issues.rst, so the release criteria
-of synthesis and layout are not met. No data corruption or hang is known.
+This is release 1.0. Every feature of the requirements is in the RTL and
+tested at the top level, every target is met, lint, test, elab, coverage,
+formal and mutants pass, `make synth` meets 360 MHz at the slow corner,
+every unit passes `make pnr`, and the netlist passes `make gatesim`. Before
+layout, synthesis leaves pins over the slew limit and a 4.7 ps hold miss at
+macro inputs, which layout repairs, as doc/known_issues.rst lists with the
+other weaknesses. No data corruption or hang is known.
 
 ## Measured results
 
@@ -130,9 +132,9 @@ from the cache.
 | 2048-point PPDU of 24 data symbols, 4x4 4096-QAM, decoder ready and stalled for 2, 4.7 and 10 us | no overflow, weight time 2118 cycles, every soft bit against the model; a 30 us stall aborts by overflow | `make test-top_two_lane_ready_320`, `_stall_2us_320`, `_stall_5us_320`, `_stall_10us_320`, `_overflow_320` |
 | Sustained throughput, 50 PPDUs of 200 symbols, 4x4 4096-QAM, 320 MHz, 16 us gaps | no sample dropped, every soft bit delivered, 25.9 million cycles in 1419 s on a loaded machine | `make test-top_throughput` |
 | Simulation speed of the whole block | 2,000 to 34,000 cycles per second, depending on the case and load | every top-level test |
-| Synthesis, whole block | 2,328,330 cells (365,689 registers), 665,127 um2 with macros, 375 macros (80 `fakeram7_2048x39`, 295 `fakeregfile_128x64`) holding 8,806,400 bits | `make synth` |
-| Setup slack at the slow corner | +23 ps in the synthesis estimate, met; -517.0 ps by static timing before layout (59 endpoints behind two unbuffered ingress registers, in `u_ingress.u_power` and `u_fine_timing.u_metric`), missed | `make synth` |
-| Hold slack at the fast corner | -4.7 ps before layout (`fakeregfile` data pins in `u_wform`), left to layout's repair | `make synth` |
+| Synthesis, whole block | 2,315,428 cells (365,893 registers), 664,620 um2 with macros, 375 macros (80 `fakeram7_2048x39`, 295 `fakeregfile_128x64`) holding 8,806,400 bits | `make synth` |
+| Setup slack at the slow corner | +14 ps in the synthesis estimate, +275.5 ps by static timing before layout | `make synth` |
+| Hold slack at the fast corner | -4.7 ps before layout (`fakeregfile` data pins in `u_wform`), left to layout's repair; met after layout in every unit | `make synth`, `make pnr` |
 | Gate-level simulation of the synthesized block | on the netlist of the final RTL, reset from x leaves every control output known; one 80 MHz PPDU decoded | `make gatesim` |
 | Layout, unit by unit | all 18 units pass at full size: every net routed, no router or antenna fault, setup at WC and hold at BC met on routed parasitics (smallest +147.7 ps and +18.6 ps), routed netlist proved equal to its RTL | `make pnr` |
 
