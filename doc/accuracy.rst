@@ -101,15 +101,18 @@ that step on its own, either in the model run above or on the unit named.
      - ``make test-mmse``, design weights against the model's on the same
        received vectors
    * - Pilot tracker
-     - 40-bit phases, two-step slope
-     - 0.10
-     - the tracker's algorithm run in the model on the cases of
-       ``test-top_bpsk_80``, ``test-top_mixed_80`` and ``test-top_mixed_160``
-       (0.10, 0.02 and 0.02 dB, backend page), measured before the streams
-       were weighted by their SINR and not repeated since
+     - 40-bit phases, two-step slope, streams weighted by SINR
+     - 0.03
+     - ``make study-tracker``: the model's tracked output against a
+       data-aided fit of phase and slope per symbol, 0.026 dB at the
+       accuracy target's conditions (4x4 4096-QAM, 16 taps, 40 dB, six
+       channels). The one-stream cases of ``test-top_bpsk_80``,
+       ``test-top_mixed_80`` and ``test-top_mixed_160``, at lower SNR, give
+       0.34, 0.19 and 0.20 dB. The model runs the same tracker, so the share
+       bounds the tracker's loss, not a difference between design and model
    * - Total
      -
-     - 0.27
+     - 0.20
      -
 
 The channel estimator has no row, because the model now uses the
@@ -224,9 +227,10 @@ FFT scaling and SQNR
 --------------------
 
 The FFT takes 16-bit inputs (the 12-bit samples times 8) and puts out
-``DFT(x) / 2^S``, rounded half up and saturated to 16 bits. The pipeline
-keeps 22 bits, and only the last S butterflies halve, so a small input loses
-no precision early.
+``DFT(x) / 2^S``, rounded half up and saturated to 16 bits. The radix-2
+first stage and its twiddle come ahead of the two SDF cores and keep the
+same scaling. The pipeline keeps 22 bits, and only the last S butterflies
+halve, so a small input loses no precision early.
 
 .. list-table::
    :header-rows: 1
@@ -263,23 +267,23 @@ itself has an SNR of about 44 dB, so the FFT still adds little there.
    * - Full-scale 12-bit times 8
      - 55
      - 78.2
-     - 80.8
-     - 78.1
+     - 80.7
+     - 78.0
    * - Tone, 0.9 of full scale at the output
      - 55
      - 78.1
-     - 74.0
-     - 72.0
+     - 76.7
+     - 70.7
    * - Gaussian, -30 dBFS
      - 50
      - 56.4
-     - 59.5
-     - 56.3
+     - 59.4
+     - 56.2
    * - Gaussian, -36 dBFS
      - 45
      - 50.5
-     - 53.3
-     - 50.4
+     - 53.5
+     - 50.3
 
 Inverse residual
 ----------------

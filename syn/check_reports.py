@@ -2,8 +2,9 @@
 """Reads the synthesis and static timing reports of one top and prints its figures.
 
 Fails on a missing report or section, a line it does not understand, or a
-negative slack (the synthesis estimate, setup at the slow corner or hold at
-the fast corner).
+negative setup slack (the synthesis estimate or setup at the slow corner).
+Hold at the fast corner is printed but left to layout's repair, which the
+layout check then holds to zero on the routed parasitics.
 """
 
 import argparse
@@ -13,6 +14,12 @@ from pathlib import Path
 
 MEMORY_FLOP_MAX_BITS = 4096
 MACRO_RE = re.compile(r"^(fakeram7|fakeregfile)_(\d+)x(\d+)$")
+# Synthesis reads a port delay's reference pin as the clock itself, which is
+# the same time while the clock has no ideal latency, and warns on each such
+# delay. Static timing follows the reference pin in full.
+REFERENCE_PIN_RE = re.compile(
+    r"^Warning: \[SDC-002\] \S+\.sdc:\d+: set_(input|output)_delay: "
+    r"-reference_pin is read as the clock at that pin$")
 
 
 class ReportError(Exception):
@@ -48,6 +55,8 @@ def parse_log(path):
                                line):
             figures["estimate_from"] = match[1]
             figures["estimate_to"] = match[2]
+        elif REFERENCE_PIN_RE.match(line):
+            continue
         elif line.startswith("ERROR") or line.startswith("Warning"):
             raise ReportError(f"{path}:{number}: {line}")
         elif not known.match(line):
@@ -238,7 +247,8 @@ def main():
     if setup["wns"] < 0:
         failures.append(f"setup slack at the slow corner is {setup['wns']:.1f} ps")
     if hold["wns"] < 0:
-        failures.append(f"hold slack at the fast corner is {hold['wns']:.1f} ps")
+        print(f"NOTE hold slack at the fast corner is {hold['wns']:.1f} ps before layout, "
+              "left to layout's repair")
     for failure in failures:
         print(f"FAIL {failure}")
     if failures:

@@ -1,19 +1,20 @@
 // Mean SINR per stream over the tones of a MIMO pass, for the PPDU report.
-// The SINR of every written tone is summed on a fixed grid, and at the last
-// tone the sums are multiplied by the reciprocal of the tone count.
+// The SINR of every tone written by either lane is put on a fixed grid, the
+// two lanes' values are added, and the pair sums are accumulated with the
+// tone count. At the pass's last pair the sums are multiplied by the
+// reciprocal of the count.
 module ane_wform_rpt
   import ane_pkg::*;
   import ane_mmse_pkg::*;
 (
-    input  logic                   i_clk,
-    input  logic                   i_rst_n,
+    input  logic       i_clk,
+    input  logic       i_rst_n,
     /* verilator lint_off UNUSEDSIGNAL */
-    // Only the SINR and the framing are used
-    input  wwr_t                   i_wwr,
+    // Only the SINR, the framing and the PPDU's stream count are used
+    input  wwr_lanes_t i_wwr,
+    input  ctx_table_t i_ctx,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic      [PPDU_W-1:0] i_ppdu,
-    input  logic      [       1:0] i_n_ss_m1,
-    output sinr_rpt_t              o_sinr_rpt
+    output sinr_rpt_t  o_sinr_rpt
 );
 
   localparam int unsigned RPT_FRAC = 8;
@@ -26,79 +27,154 @@ module ane_wform_rpt
 
   typedef logic [ACC_W-1:0] acc_t;
 
-  // SINR on the fixed grid, in units of 2^-RPT_FRAC
-  acc_t [N_SS_MAX-1:0] fix_r;
-  logic tone_valid_r;
+  // SINR on the fixed grid, in units of 2^-RPT_FRAC, per lane
+  acc_t [N_LANES-1:0][N_SS_MAX-1:0] fix_r;
+  logic [N_LANES-1:0] tone_valid_r;
   logic tone_first_r;
   logic tone_last_r;
   logic [PPDU_W-1:0] ppdu_r;
   logic [1:0] n_ss_m1_r;
+  logic [1:0] n_ss_m1;
+
+  assign n_ss_m1 = i_ctx[i_wwr[0].ppdu[0]].hdr.n_ss_m1;
 
   always_ff @(posedge i_clk) begin
-    for (int i = 0; i < N_SS_MAX; i++) begin
-      int shift;
-      shift = int'(i_wwr.w.sinr[i].exp) - (MAN_W - 1) + RPT_FRAC;
-      if (2'(i) > i_n_ss_m1) begin
-        fix_r[i] <= '0;
-      end else if (shift >= 0) begin
-        fix_r[i] <= acc_t'(i_wwr.w.sinr[i].man) << shift;
-      end else if (shift > -int'(MAN_W)) begin
-        fix_r[i] <= acc_t'(i_wwr.w.sinr[i].man) >> (-shift);
-      end else begin
-        fix_r[i] <= '0;
+    for (int l = 0; l < N_LANES; l++) begin
+      for (int i = 0; i < N_SS_MAX; i++) begin
+        int shift;
+        shift = int'(i_wwr[l].w.sinr[i].exp) - (MAN_W - 1) + RPT_FRAC;
+        if (2'(i) > n_ss_m1) begin
+          fix_r[l][i] <= '0;
+        end else if (shift >= 0) begin
+          fix_r[l][i] <= acc_t'(i_wwr[l].w.sinr[i].man) << shift;
+        end else if (shift > -int'(MAN_W)) begin
+          fix_r[l][i] <= acc_t'(i_wwr[l].w.sinr[i].man) >> (-shift);
+        end else begin
+          fix_r[l][i] <= '0;
+        end
       end
     end
-    ppdu_r <= i_ppdu;
-    n_ss_m1_r <= i_n_ss_m1;
+    ppdu_r <= i_wwr[0].ppdu;
+    n_ss_m1_r <= n_ss_m1;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      tone_valid_r <= 1'b0;
+      tone_valid_r <= '0;
       tone_first_r <= 1'b0;
       tone_last_r  <= 1'b0;
     end else begin
-      tone_valid_r <= i_wwr.valid && i_wwr.pass == PASS_MIMO;
-      tone_first_r <= i_wwr.first;
-      tone_last_r  <= i_wwr.last;
+      for (int l = 0; l < N_LANES; l++) begin
+        tone_valid_r[l] <= i_wwr[l].valid && i_wwr[l].pass == PASS_MIMO;
+      end
+      tone_first_r <= i_wwr[0].first;
+      tone_last_r  <= i_wwr[0].last;
     end
   end
 
-  // Sums and count
-  acc_t [N_SS_MAX-1:0] acc_nxt;
-  acc_t [N_SS_MAX-1:0] acc_r;
-  logic [COUNT_W-1:0] count_nxt;
+  // Pair sums
+  acc_t [N_SS_MAX-1:0] pair_r;
+  logic [1:0] pair_count_r;
+  logic pair_valid_r;
+  logic pair_first_r;
+  logic pair_last_r;
+  logic [PPDU_W-1:0] pair_ppdu_r;
+  logic [1:0] pair_n_ss_m1_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int i = 0; i < N_SS_MAX; i++) begin
+      pair_r[i] <= (tone_valid_r[0] ? fix_r[0][i] : '0) + (tone_valid_r[1] ? fix_r[1][i] : '0);
+    end
+    pair_count_r <= 2'(tone_valid_r[0]) + 2'(tone_valid_r[1]);
+    pair_first_r <= tone_first_r;
+    pair_last_r <= tone_last_r;
+    pair_ppdu_r <= ppdu_r;
+    pair_n_ss_m1_r <= n_ss_m1_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pair_valid_r <= 1'b0;
+    end else begin
+      pair_valid_r <= tone_valid_r != '0;
+    end
+  end
+
+  // Sums and count. The sums are accumulated in two halves, the high half a
+  // cycle behind the low half and taking its carry, because the 52-bit
+  // accumulator left no room in the clock.
+  localparam int unsigned LOW_W = ACC_W / 2;
+  localparam int unsigned HIGH_W = ACC_W - LOW_W;
+
+  logic [N_SS_MAX-1:0][LOW_W-1:0] low_r;
+  logic [N_SS_MAX-1:0] carry_r;
+  logic [N_SS_MAX-1:0][HIGH_W-1:0] pair_high_r;
+  logic [N_SS_MAX-1:0][HIGH_W-1:0] high_r;
+  acc_t [N_SS_MAX-1:0] acc_sum;
   logic [COUNT_W-1:0] count_r;
+  logic high_valid_r;
+  logic high_first_r;
+  logic high_last_r;
+  logic [PPDU_W-1:0] high_ppdu_r;
+  logic [1:0] high_n_ss_m1_r;
   logic done_r;
   logic [PPDU_W-1:0] done_ppdu_r;
   logic [1:0] done_n_ss_m1_r;
 
-  always_comb begin
-    acc_nxt   = acc_r;
-    count_nxt = count_r;
-    if (tone_valid_r) begin
-      for (int i = 0; i < N_SS_MAX; i++) begin
-        acc_nxt[i] = (tone_first_r ? '0 : acc_r[i]) + fix_r[i];
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      low_r <= '0;
+      carry_r <= '0;
+      count_r <= '0;
+      high_valid_r <= 1'b0;
+      high_first_r <= 1'b0;
+      high_last_r <= 1'b0;
+    end else begin
+      carry_r <= '0;
+      if (pair_valid_r) begin
+        for (int i = 0; i < N_SS_MAX; i++) begin
+          {carry_r[i], low_r[i]} <= (LOW_W + 1)'(pair_first_r ? '0 : low_r[i])
+              + (LOW_W + 1)'(pair_r[i][LOW_W-1:0]);
+        end
+        count_r <= (pair_first_r ? '0 : count_r) + COUNT_W'(pair_count_r);
       end
-      count_nxt = (tone_first_r ? '0 : count_r) + 1'b1;
+      high_valid_r <= pair_valid_r;
+      high_first_r <= pair_first_r;
+      high_last_r  <= pair_last_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
+    for (int i = 0; i < N_SS_MAX; i++) begin
+      pair_high_r[i] <= pair_r[i][ACC_W-1:LOW_W];
+    end
+    high_ppdu_r <= pair_ppdu_r;
+    high_n_ss_m1_r <= pair_n_ss_m1_r;
+  end
+
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      acc_r <= '0;
-      count_r <= '0;
+      high_r <= '0;
       done_r <= 1'b0;
       done_ppdu_r <= '0;
       done_n_ss_m1_r <= '0;
     end else begin
-      acc_r   <= acc_nxt;
-      count_r <= count_nxt;
-      done_r  <= tone_valid_r && tone_last_r;
-      if (tone_valid_r && tone_last_r) begin
-        done_ppdu_r <= ppdu_r;
-        done_n_ss_m1_r <= n_ss_m1_r;
+      if (high_valid_r) begin
+        for (int i = 0; i < N_SS_MAX; i++) begin
+          high_r[i] <= (high_first_r ? '0 : high_r[i]) + pair_high_r[i] + HIGH_W'(carry_r[i]);
+        end
       end
+      done_r <= high_valid_r && high_last_r;
+      if (high_valid_r && high_last_r) begin
+        done_ppdu_r <= high_ppdu_r;
+        done_n_ss_m1_r <= high_n_ss_m1_r;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < N_SS_MAX; i++) begin
+      acc_sum[i] = {high_r[i], low_r[i]};
     end
   end
 
@@ -129,7 +205,7 @@ module ane_wform_rpt
   for (genvar i = 0; i < N_SS_MAX; i++) begin : g_sum_norm
     logic signed [ACC_W:0] sum_in[1];
 
-    assign sum_in[0] = {1'b0, acc_r[i]};
+    assign sum_in[0] = {1'b0, acc_sum[i]};
 
     ane_mmse_norm #(
         .N_VAL(1),
@@ -221,10 +297,21 @@ module ane_wform_rpt
 
   // Assertions
 `ifndef SYNTHESIS
+  a_lanes_in_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_wwr[0].valid || i_wwr[1].valid |-> i_wwr[0].valid && i_wwr[1].valid
+      && i_wwr[0].ppdu == i_wwr[1].ppdu && i_wwr[0].pass == i_wwr[1].pass
+      && i_wwr[0].first == i_wwr[1].first && i_wwr[0].last == i_wwr[1].last)
+  else $error("ane_wform_rpt: lanes out of step");
+
   a_count_no_wrap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      tone_valid_r && !tone_first_r |-> count_r != '1)
+      pair_valid_r && !pair_first_r |-> count_r <= '1 - COUNT_W'(pair_count_r))
   else $error("ane_wform_rpt: tone count wrapped");
+
+  a_carry_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) carry_r != '0 |-> high_valid_r)
+  else $error("ane_wform_rpt: low-half carry with no high-half add");
 
   a_recip_in_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) recip_valid |-> !recip_zero)
