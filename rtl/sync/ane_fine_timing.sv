@@ -242,7 +242,9 @@ module ane_fine_timing
   logic false_alarm;
 
   assign search_step = state_r == SEARCH && metric_valid_r && !restart_search;
-  assign second_seen = search_step && !any_new_peak && at_second;
+  // A record of the other hypothesis on the second label leaves the chosen peak standing
+  // unless it takes over the choice, so only those two cases defer the confirmation.
+  assign second_seen = search_step && at_second && !new_peak[sel_r] && sel_nxt == sel_r;
   assign solve_start = state_r == TAIL && energy_done;
   assign false_alarm = search_step && no_peak;
 
@@ -436,6 +438,16 @@ module ane_fine_timing
   a_other_hypothesis_near_wrap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r != IDLE && sel_r |-> alt_en)
   else $error("ane_fine_timing: other hypothesis chosen away from the wrap");
+
+  // The search ends at the latest on the chosen peak's second label
+  logic [SCNT_W-1:0] past_second;
+
+  assign past_second = metric_label_r - second_pos_r[sel_r];
+
+  a_second_label_not_passed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      search_step && peak_found |-> past_second[SCNT_W-1] || past_second == '0)
+  else $error("ane_fine_timing: search went past the second label of its peak");
 `endif
 
 endmodule
