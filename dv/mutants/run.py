@@ -13,6 +13,7 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 COPIED = ["rtl", "dv", "tools", "Makefile"]
+LOG_KEEP = 200
 
 
 def read_table(path):
@@ -87,7 +88,11 @@ def run_one(row, build, timeout):
 
     unit_log = copy / "build" / row["test"].removeprefix("test-") / "log"
     text = unit_log.read_text(errors="replace") if unit_log.exists() else ""
-    shutil.copy2(unit_log, build / f"{row['id']}.unit.log") if unit_log.exists() else None
+    if unit_log.exists():
+        # A failing top-level test can log tens of MB, so only its ends are kept
+        lines = text.splitlines(keepends=True)
+        kept = lines if len(lines) <= LOG_KEEP * 2 else lines[:LOG_KEEP] + ["...\n"] + lines[-LOG_KEEP:]
+        (build / f"{row['id']}.unit.log").write_text("".join(kept))
     shutil.rmtree(copy, ignore_errors=True)
 
     # A kill needs the testbench to have run and flagged an error
