@@ -26,12 +26,15 @@ endif
 COV_FLAGS = $(VL_COMMON_FLAGS) --coverage-line --coverage-user --prefix Vtop -o Vtop \
 	$(CURDIR)/dv/coverage/ane_cov_main.cpp
 
-# $(call COV_VERILATE,file list,top module,C++ jobs)
+# $(call COV_VERILATE,file list,top module,C++ jobs). Only the binary and its
+# log are kept, because the generated C++ and its precompiled headers take
+# about 200 MB a testbench and CI machines may have little disk.
 COV_VERILATE = mkdir -p $(COV_OBJ)/$(2) && \
 	echo "VERILATE $(2) with coverage" && \
 	verilator $(COV_FLAGS) -j $(3) --top-module $(2) --Mdir $(COV_OBJ)/$(2) -f $(1) \
 	  rtl/lint/ane_waivers.vlt dv/coverage/coverage.vlt > $(COV_OBJ)/$(2)/build.log 2>&1 || \
-	{ tail -n 30 $(COV_OBJ)/$(2)/build.log; exit 1; }
+	{ tail -n 30 $(COV_OBJ)/$(2)/build.log; exit 1; }; \
+	find $(COV_OBJ)/$(2) -type f ! -name Vtop ! -name build.log -delete
 
 $(COV_TOP_BIN): $(COV_RTL_SOURCES) $(if $(COV_BUILD_DEPS),$(wildcard dv/top/*.sv dv/top/*.f)) $(COV_BUILD_DEPS)
 	@$(call COV_VERILATE,$(TOP_SIM_F),tb_ane_ofdmrx,$(JOBS))
@@ -64,6 +67,7 @@ define COV_TEST_RECIPE
 fi
 @$(MAKE) -f $(firstword $(MAKEFILE_LIST)) --no-print-directory test-$* BUILD=$(COV_RUN) \
   COV_DIR=$(COV_DIR) COV_TEST=$* SIM_RUN='$$(COV_SIM_RUN)' SIM_RANDOM_STATE=
+@cd $(COV_RUN)/$* && rm -f $(COV_STIMULUS)
 endef
 
 $(addprefix cov-test-,$(UNIT_TESTS)): cov-test-%: $(COV_UNIT_BINS)
