@@ -5,7 +5,7 @@ COV_RUN := $(COV_DIR)/run
 COV_CHECK := dv/coverage/check_coverage.py
 
 # Tests left out of the coverage run, each with its reason in the verification page
-COV_SKIP ?= model top_throughput
+COV_SKIP ?= model top_drift_fast_320 top_long_fast_80 top_long_slow_80 top_throughput_short
 COV_TESTS = $(filter-out $(COV_SKIP),$(UNIT_TESTS) $(TOP_TESTS))
 
 # One binary per testbench, named after its top module

@@ -1,7 +1,8 @@
 # Closure tests: three streams, MIMO at 320 MHz, weak channels, overlapping
-# PPDUs, overflow, carrier changes and the full throughput run
+# PPDUs, overflow and carrier changes. The full throughput run is kept out of
+# make test for its length and runs on its own.
 TOP_TESTS += top_streams_3_80 top_streams_2_320 top_dead_antenna_80 top_dead_antenna_low_80 \
-	top_rank_deficient_80 top_rank_deficient_high_80 top_overlap_80 top_overflow_80 top_commit_320_80 top_commit_80_320 top_throughput
+	top_rank_deficient_80 top_rank_deficient_high_80 top_overlap_80 top_overflow_80 top_commit_320_80 top_commit_80_320
 
 test-top_streams_3_80:
 	@$(call TOP_CASE,top_streams_3_80,closure.streams_3_80,81,)
