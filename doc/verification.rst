@@ -623,13 +623,15 @@ the integrated design that also gives the timing figures below.
      - two lanes with the weight store and the SINR report (MMSE page)
      - pass, 161,875 checks
    * - ``test-sequencer``
-     - a header verdict held back past the overflow of the MLTF4 window
-     - pass, 854 checks, 22 PPDUs
+     - a header verdict held back past the overflow of the MLTF4 window,
+       and a PPDU held at the header gate while a newer one, found with the
+       detector forced past its arm input, waits for its entry
+     - pass, 1140 checks, 28 PPDUs
 
 Formal proofs
 -------------
 
-``make formal`` runs five SymbiYosys proofs over the LLR framer, the symbol
+``make formal`` runs six SymbiYosys proofs over the LLR framer, the symbol
 buffer, the weight ping-pong and the sequencer, and prints one verdict line
 per property. ``make formal-framer``, ``formal-symbuf``, ``formal-wstore`` and
 ``formal-sequencer`` run one unit. A proof passes only when SymbiYosys
@@ -752,6 +754,13 @@ depend on by a free stand-in (``dv/formal/stubs/``):
      - as ``sequencer.search``
      - 7
      - 62 to 115 s
+   * - ``sequencer.order``: with the detector also firing while MLTF4 is
+       held, a newer PPDU waits while the wait count still names the held
+       window, and the entry and event rules hold
+     - as ``sequencer.search``, built with ``FORCED_DETECT``
+     - as ``sequencer.context``, but detections also while MLTF4 is held
+     - 7
+     - 72 s
 
 The framer times are wall-clock times of the slowest of three ``make
 formal`` runs with two proofs at a time, made while another proof ran on
@@ -762,6 +771,14 @@ were proved again after the two-lane change with ``make formal-symbuf``,
 store's 121 s is its run on the integrated tree while the full
 ``make test`` shared the machine. The three sequencer properties are one
 proof, so they share its time.
+
+The ``sequencer.order`` proof reads the same harness with ``FORCED_DETECT``
+defined. The detector may then also fire while MLTF4 is held, which it never
+does at the top level, so a newer PPDU can wait in the acquisition register
+or its entry while the held window is still the oldest sample. The search
+bound and the two invariants that rest on the arming rule are left out of
+that proof. A cover run of the same harness (not part of ``make formal``)
+reached a held MLTF4 with a PPDU in the acquisition register at step 20.
 
 The search bound is the specification's (abort table): inside the sequencer
 an abort takes three cycles from its event pulse to the arm, plus one cycle
@@ -812,6 +829,9 @@ section, so every simulation checks it:
    * - ``sequencer.gate``
      - ``a_held_covered`` (sequencer), ``a_held_mltf4``, ``a_fresh_ltf1``
        (issuer)
+   * - ``sequencer.order``
+     - ``a_held_covered`` (sequencer), which the held-and-waiting case of
+       ``test-sequencer`` reaches
 
 Every test of ``make test`` runs with these assertions in place, and the
 integrated design passed them all. After the two-lane change

@@ -1,5 +1,6 @@
 // Formal harness of the sequencer. Inputs are free within the rules of the
 // interface page, with the header timeout cut to at most 15 cycles.
+// FORCED_DETECT lets the detector fire while MLTF4 is held as well.
 module ane_sequencer_formal
   import ane_pkg::*;
 (
@@ -166,7 +167,12 @@ module ane_sequencer_formal
       assume (i_cfg.hdr_timeout < 16'd16);
       assume (i_cfg == cfg_r);
       // The detector fires only while armed, and fine timing answers it once
+`ifndef FORCED_DETECT
       assume (!i_det.valid || det_arm);
+`else
+      // Also while MLTF4 is held, so that a newer PPDU can wait meanwhile
+      assume (!i_det.valid || det_arm || u_dut.issue_held);
+`endif
       assume (!i_sync.valid || confirming_r);
       assume (!(i_det.valid && i_sync.valid));
       // Every event source pulses at most once in EVENT_GAP cycles
@@ -225,7 +231,10 @@ module ane_sequencer_formal
       for (int e = 0; e < 6; e++) begin
         assert (queue_age_r[e] <= 3'(e));
       end
+      // A forced detection keeps the detector disarmed by the last-sample rule
+`ifndef FORCED_DETECT
       assert (arm_wait_r <= 2'(ARM_CYCLES));
+`endif
     end
   end
 
@@ -239,12 +248,14 @@ module ane_sequencer_formal
       assert (u_dut.search_r == confirming_r);
       assert (!u_dut.commit_pending_r);
       assert (u_dut.ppdu_next_r == found_count_r);
+`ifndef FORCED_DETECT
       if (confirming_r) begin
         assert (u_dut.newest_r == 2'd0 && !u_dut.acq_valid_r);
       end
       if (arm_wait_r != '0) begin
         assert (!confirming_r && u_dut.newest_r == 2'd0 && !u_dut.acq_valid_r);
       end
+`endif
       assert (u_dut.newest_r != 2'd3);
       if (u_dut.acq_valid_r) begin
         assert (u_dut.acq_ppdu_r == newest);

@@ -11,6 +11,18 @@ KIND_LTF1, KIND_LTF2, KIND_HDR, KIND_MLTF1, KIND_DATA = 0, 1, 2, 3, 7
 # Header outcomes driven by the testbench
 OK, CRC, RANGE, TIMEOUT, EXPIRY, OVERFLOW, SIG_LOSS, HELD_OVERFLOW = range(8)
 
+# Report reasons of the interface page
+REASON_NONE, REASON_OVERFLOW = 0, 4
+
+# Ingress overflow rule: lag limit of a covered sample, and the cycles
+# from the lag reaching it to the abort broadcast that the testbench allows
+OVERFLOW_LAG = 4080
+ABORT_LATENCY = 8
+
+# Roles in the held-and-waiting case: A holds the other entry until the
+# framer's done, B is held at the header gate, C is found while B is held
+ROLE_A, ROLE_B, ROLE_C = range(3)
+
 
 def descriptors(bw, t0, cp, n_sym):
     """Window starts from the air interface table: useful-part start less N/64."""
@@ -28,6 +40,81 @@ def descriptors(bw, t0, cp, n_sym):
         last = int(kind == KIND_DATA and dsym == n_sym - 1)
         out.append((kind, dsym, last, start, offset))
     return out, (t0 + 2 * n + 25 * n // 4 + n_sym * (n + c) - 1) % 2**32
+
+
+def wait_named(issuer, in_entry, in_acq):
+    """Oldest sample the ingress buffer must keep, first case that applies.
+
+    issuer is (state, sample) with state "fresh" before LTF1 is taken,
+    "held" while MLTF4 waits at the header gate (until it is offered) and
+    "fed" otherwise. in_entry
+    and in_acq are the first samples of a PPDU waiting in its entry and of
+    the PPDU in the acquisition register, or None.
+    """
+    if issuer is not None and issuer[0] in ("fresh", "held"):
+        return issuer[1]
+    if in_entry is not None:
+        return in_entry
+    return in_acq
+
+
+def held_and_waiting(scenarios, variant, scen_a, scen_b, scen_c):
+    """Expected wait counts, aborts and reports of one held-and-waiting run.
+
+    Counts are relative to A's T0. B is found after A's last sample and C
+    after B's MLTF4 window starts, so the held window is the oldest sample
+    of the three, as the detector's arming rule would otherwise ensure.
+    """
+    n = FFT_N[0]
+    t0 = {ROLE_A: 0}
+    _, last_a = descriptors(0, t0[ROLE_A], scenarios[scen_a][6], scenarios[scen_a][7])
+    t0[ROLE_B] = last_a + 2000
+    desc_b, _ = descriptors(0, t0[ROLE_B], scenarios[scen_b][6], scenarios[scen_b][7])
+    held = [start for kind, _, _, start, _ in desc_b if kind == KIND_MLTF1 + 3][0]
+    t0[ROLE_C] = held + 300
+    first_c = t0[ROLE_C] - n // 64
+    ingress_start = held + 2000
+
+    lines = [f"variant {variant} {scen_a} {scen_b} {scen_c} "
+             f"{t0[ROLE_B]} {t0[ROLE_C]} {ingress_start}"]
+    waits = []
+    if variant == "release":
+        # A's done moves C into its entry; B's verdict lets MLTF4 go
+        waits.append(("acq", wait_named(("held", held), None, first_c)))
+        waits.append(("entry", wait_named(("held", held), first_c, None)))
+        waits.append(("released", wait_named(("fed", None), first_c, None)))
+        waits.append(("fed", wait_named(("fed", None), None, None)))
+        reports = [(ROLE_A, REASON_NONE), (ROLE_B, REASON_NONE), (ROLE_C, REASON_NONE)]
+        aborts = []
+    else:
+        # No verdict and A's done withheld: the ingress check aborts
+        # whichever PPDU the wait count names when its lag reaches the limit
+        issuer = ("held", held)
+        in_acq = first_c
+        waits.append(("acq", wait_named(issuer, None, in_acq)))
+        aborts = []
+        count = ingress_start
+        named = wait_named(issuer, None, in_acq)
+        while named is not None:
+            if count - named >= OVERFLOW_LAG:
+                role = ROLE_B if issuer is not None else ROLE_C
+                aborts.append((role, count, count + ABORT_LATENCY))
+                if role == ROLE_B:
+                    issuer = None
+                else:
+                    in_acq = None
+                named = wait_named(issuer, None, in_acq)
+                waits.append((f"abort{len(aborts)}", named))
+            count += 1
+        reports = [(role, REASON_OVERFLOW) for role, _, _ in aborts] + [(ROLE_A, REASON_NONE)]
+    for phase, named in waits:
+        lines.append(f"wait {phase} {int(named is not None)} {named if named is not None else 0}")
+    for role, low, high in aborts:
+        lines.append(f"abort {role} {REASON_OVERFLOW} {low} {high}")
+    for role, reason in reports:
+        lines.append(f"report {role} {reason}")
+    lines.append("end")
+    return lines
 
 
 def qdb(x):
@@ -80,6 +167,12 @@ def main():
             desc_lines.append(f"{index} {kind} {dsym} {last_flag} {start} {offset}")
     (out / "scenarios.txt").write_text("\n".join(lines) + "\n")
     (out / "descriptors.txt").write_text(f"{len(desc_lines)}\n" + "\n".join(desc_lines) + "\n")
+
+    # A PPDU held at the header gate while a newer one waits for its entry
+    held_lines = ["2"]
+    held_lines += held_and_waiting(scenarios, "release", 0, 7, 0)
+    held_lines += held_and_waiting(scenarios, "overflow", 0, 7, 0)
+    (out / "held_wait.txt").write_text("\n".join(held_lines) + "\n")
 
 
 if __name__ == "__main__":

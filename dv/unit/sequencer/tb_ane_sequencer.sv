@@ -149,14 +149,40 @@ module tb_ane_sequencer;
     longint offset;
   } desc_exp_t;
 
+  // Held-and-waiting runs: roles A (other entry), B (held), C (newer)
+  typedef struct {
+    string name;
+    int scen[3];
+    longint t0_b;
+    longint t0_c;
+    longint ingress_start;
+    string wait_phase[4];
+    bit wait_valid[4];
+    longint wait_cnt[4];
+    int n_wait;
+    int abort_role[2];
+    int abort_reason[2];
+    longint abort_low[2];
+    longint abort_high[2];
+    int n_abort;
+    int report_role[3];
+    int report_reason[3];
+    int n_report;
+  } held_run_t;
+
   scenario_t scen[16];
   int n_scen;
+  held_run_t held_run[2];
+  int n_held_run;
   desc_exp_t desc_exp[$];
   desc_exp_t desc_got[MAX_PPDUS][$];
   int scen_of[MAX_PPDUS];
   longint t0_of[MAX_PPDUS];
   bit aborted[MAX_PPDUS];
   abort_e abort_reason[MAX_PPDUS];
+  longint abort_wr_cnt[MAX_PPDUS];
+  int abort_rank[MAX_PPDUS];
+  int abort_count;
   report_t reports[$];
   int checks;
   int errors;
@@ -221,11 +247,72 @@ module tb_ane_sequencer;
         first += scen[i].n_desc;
       end
     end
+
+    fd = $fopen({vec_dir, "/held_wait.txt"}, "r");
+    if (fd == 0) $fatal(1, "cannot open held_wait");
+    void'($fscanf(fd, "%d", n_held_run));
+    for (int v = 0; v < n_held_run; v++) begin
+      string word;
+      held_run[v].n_wait   = 0;
+      held_run[v].n_abort  = 0;
+      held_run[v].n_report = 0;
+      void'($fscanf(
+          fd,
+          "%s %s %d %d %d %d %d %d",
+          word,
+          held_run[v].name,
+          held_run[v].scen[0],
+          held_run[v].scen[1],
+          held_run[v].scen[2],
+          held_run[v].t0_b,
+          held_run[v].t0_c,
+          held_run[v].ingress_start
+      ));
+      word = "";
+      while (word != "end") begin
+        void'($fscanf(fd, "%s", word));
+        case (word)
+          "wait": begin
+            int k;
+            k = held_run[v].n_wait++;
+            void'($fscanf(
+                fd,
+                "%s %d %d",
+                held_run[v].wait_phase[k],
+                held_run[v].wait_valid[k],
+                held_run[v].wait_cnt[k]
+            ));
+          end
+          "abort": begin
+            int k;
+            k = held_run[v].n_abort++;
+            void'($fscanf(
+                fd,
+                "%d %d %d %d",
+                held_run[v].abort_role[k],
+                held_run[v].abort_reason[k],
+                held_run[v].abort_low[k],
+                held_run[v].abort_high[k]
+            ));
+          end
+          "report": begin
+            int k;
+            k = held_run[v].n_report++;
+            void'($fscanf(fd, "%d %d", held_run[v].report_role[k], held_run[v].report_reason[k]));
+          end
+          "end":   ;
+          default: $fatal(1, "bad word %s in held_wait", word);
+        endcase
+      end
+    end
+    $fclose(fd);
   endtask
 
   // Feeder: takes descriptors with random backpressure and logs them
+  bit feeder_hold;
+
   always @(posedge clk) begin
-    desc_ready <= ($urandom_range(99) < 60);
+    desc_ready <= ($urandom_range(99) < 60) && !feeder_hold;
     if (rst_n && desc_valid && desc_ready) begin
       desc_exp_t d;
       d.kind   = int'(desc.tag.kind);
@@ -263,6 +350,8 @@ module tb_ane_sequencer;
         check(!aborted[abort_out.ppdu], "PPDU aborted twice");
         aborted[abort_out.ppdu] = 1'b1;
         abort_reason[abort_out.ppdu] = abort_out.reason;
+        abort_wr_cnt[abort_out.ppdu] = longint'(wr_cnt);
+        abort_rank[abort_out.ppdu] = abort_count++;
         check(
             ctx[abort_out.ppdu[0]].ppdu != abort_out.ppdu || ctx[abort_out.ppdu[0]].aborted
               || !ctx[abort_out.ppdu[0]].valid,
@@ -283,13 +372,57 @@ module tb_ane_sequencer;
     end
   end
 
+  // Wait count against the expected value of the present phase. The watch
+  // ends by itself when the phase's PPDU has its given descriptor taken (or
+  // offered, for MLTF4 out of the header gate), or with its abort (kind -1),
+  // because the count may then move at once.
+  bit wait_watch;
+  int wait_stop_ppdu;
+  int wait_stop_kind;
+  bit wait_stop_offer;
+  bit wait_expect_valid;
+  longint wait_expect_cnt;
+  string wait_phase;
+  int wait_mismatches;
+  string wait_first_mismatch;
+
+  always @(posedge clk) begin
+    bit taken;
+    bit stop_now;
+    taken = desc_valid && (desc_ready || wait_stop_offer) && int'(desc.tag.ppdu) == wait_stop_ppdu
+        && int'(desc.tag.kind) == wait_stop_kind;
+    stop_now = (abort_out.valid && int'(abort_out.ppdu) == wait_stop_ppdu && wait_stop_kind < 0)
+        || (taken && wait_stop_offer);
+    if (stop_now || taken) wait_watch = 1'b0;
+    if (stop_now) taken = 1'b0;
+    if (rst_n && (wait_watch || taken)) begin
+      if (wait_valid != wait_expect_valid
+          || (wait_expect_valid && wait_cnt != SCNT_W'(wait_expect_cnt))) begin
+        if (wait_mismatches == 0) begin
+          wait_first_mismatch = $sformatf(
+              "phase %s: wait %0d/%0d, expected %0d/%0d",
+              wait_phase,
+              wait_valid,
+              wait_cnt,
+              wait_expect_valid,
+              SCNT_W'(wait_expect_cnt)
+          );
+        end
+        wait_mismatches++;
+      end
+    end
+  end
+
   // Stimulus helpers
   task automatic wait_cycles(input int n);
     repeat (n) @(posedge clk);
   endtask
 
-  task automatic detect_and_find(input int i, output int ppdu);
-    wait (armed);
+  // A forced detection comes while the detector is disarmed, which breaks
+  // the arming rule on purpose. A negative t0 places T0 5000 samples ahead.
+  task automatic detect_and_find(input int i, input longint t0, input bit forced, output int ppdu);
+    if (forced) check(!armed, "forced detection while armed");
+    else wait (armed);
     @(posedge clk);
     det.valid <= 1'b1;
     @(posedge clk);
@@ -298,7 +431,7 @@ module tb_ane_sequencer;
     check(!armed, "armed while fine timing runs");
     ppdu = next_ppdu++;
     scen_of[ppdu] = i;
-    t0_of[ppdu] = longint'(wr_cnt) + 5000;
+    t0_of[ppdu] = (t0 < 0) ? longint'(wr_cnt) + 5000 : t0;
 
     // The RSSI comes with the confirmation, ahead of the verdict as in the top level
     rssi_valid <= 1'b1;
@@ -330,6 +463,38 @@ module tb_ane_sequencer;
     ppdu_done_ppdu <= PPDU_W'(ppdu);
     @(posedge clk);
     ppdu_done <= 1'b0;
+  endtask
+
+  task automatic send_icfo(input int i, input int ppdu);
+    icfo.valid <= 1'b1;
+    icfo.ppdu  <= PPDU_W'(ppdu);
+    icfo.shift <= 2'(scen[i].icfo);
+    @(posedge clk);
+    icfo.valid <= 1'b0;
+  endtask
+
+  task automatic send_hdr_done(input int ppdu);
+    hdr_done <= 1'b1;
+    hdr_done_ppdu <= PPDU_W'(ppdu);
+    @(posedge clk);
+    hdr_done <= 1'b0;
+  endtask
+
+  // Mean SINR and saturation counts of a PPDU that reaches its data
+  task automatic send_results(input int i, input int ppdu);
+    sinr_rpt.valid <= 1'b1;
+    sinr_rpt.ppdu  <= PPDU_W'(ppdu);
+    for (int s = 0; s < 4; s++) begin
+      sinr_rpt.mean_sinr[s].man <= MAN_W'(scen[i].sinr_man[s]);
+      sinr_rpt.mean_sinr[s].exp <= EXP_W'(scen[i].sinr_exp[s]);
+    end
+    @(posedge clk);
+    sinr_rpt.valid <= 1'b0;
+    sat_valid <= 1'b1;
+    sat_ppdu <= PPDU_W'(ppdu);
+    sat_count <= 6'(SAT_EACH);
+    wait_cycles(SAT_PULSES);
+    sat_valid <= 1'b0;
   endtask
 
   task automatic respond(input int ppdu, input bit crc_ok, input longint info);
@@ -386,10 +551,15 @@ module tb_ane_sequencer;
 
   // One PPDU through the sequencer in the way its scenario says
   task automatic run_ppdu(input int i, input bit hold_done, output int ppdu);
+    detect_and_find(i, -1, 1'b0, ppdu);
+    follow_ppdu(i, hold_done, ppdu);
+  endtask
+
+  // A found PPDU from its sync verdict on
+  task automatic follow_ppdu(input int i, input bit hold_done, input int ppdu);
     int mode;
     longint held_start;
     mode = scen[i].mode;
-    detect_and_find(i, ppdu);
 
     if (mode == MODE_SIG_LOSS) begin
       wait_cycles(4);
@@ -400,11 +570,7 @@ module tb_ane_sequencer;
     end
 
     wait_desc(ppdu, KIND_LTF1);
-    icfo.valid <= 1'b1;
-    icfo.ppdu  <= PPDU_W'(ppdu);
-    icfo.shift <= 2'(scen[i].icfo);
-    @(posedge clk);
-    icfo.valid <= 1'b0;
+    send_icfo(i, ppdu);
 
     wait_desc(ppdu, KIND_HDR);
     if (mode == MODE_OVERFLOW) begin
@@ -428,10 +594,7 @@ module tb_ane_sequencer;
               held_start
               ));
       end
-      hdr_done <= 1'b1;
-      hdr_done_ppdu <= PPDU_W'(ppdu);
-      @(posedge clk);
-      hdr_done <= 1'b0;
+      send_hdr_done(ppdu);
       case (mode)
         MODE_OK: begin
           wait_cycles(40);
@@ -469,19 +632,7 @@ module tb_ane_sequencer;
     end
 
     if (mode == MODE_OK || mode == MODE_EXPIRY) begin
-      sinr_rpt.valid <= 1'b1;
-      sinr_rpt.ppdu  <= PPDU_W'(ppdu);
-      for (int s = 0; s < 4; s++) begin
-        sinr_rpt.mean_sinr[s].man <= MAN_W'(scen[i].sinr_man[s]);
-        sinr_rpt.mean_sinr[s].exp <= EXP_W'(scen[i].sinr_exp[s]);
-      end
-      @(posedge clk);
-      sinr_rpt.valid <= 1'b0;
-      sat_valid <= 1'b1;
-      sat_ppdu <= PPDU_W'(ppdu);
-      sat_count <= 6'(SAT_EACH);
-      wait_cycles(SAT_PULSES);
-      sat_valid <= 1'b0;
+      send_results(i, ppdu);
       wait_cycles(5);
       check(ctx[ppdu%2].hdr_ok && ctx[ppdu%2].hdr.n_ss_m1 == 2'(scen[i].n_ss_m1),
             "header fields in the context entry");
@@ -595,6 +746,178 @@ module tb_ane_sequencer;
     end
   endtask
 
+  // Expected wait count of a held-and-waiting phase, counts relative to A's
+  // T0. The monitor skips the given cycles first if the value changes.
+  task automatic expect_wait(input int v, input longint base, input string phase, input int settle,
+                             input int stop_ppdu, input int stop_kind, input bit stop_offer);
+    int k;
+    k = -1;
+    for (int j = 0; j < held_run[v].n_wait; j++) if (held_run[v].wait_phase[j] == phase) k = j;
+    if (k < 0) $fatal(1, "no expected wait count for phase %s", phase);
+    if (!wait_watch || wait_expect_valid != held_run[v].wait_valid[k]
+        || wait_expect_cnt != base + held_run[v].wait_cnt[k]) begin
+      wait_watch = 1'b0;
+      wait_cycles(settle);
+    end
+    wait_phase = phase;
+    wait_stop_ppdu = stop_ppdu;
+    wait_stop_kind = stop_kind;
+    wait_stop_offer = stop_offer;
+    wait_expect_valid = held_run[v].wait_valid[k];
+    wait_expect_cnt = base + held_run[v].wait_cnt[k];
+    wait_watch = 1'b1;
+  endtask
+
+  task automatic check_wait_phase(input string phase);
+    check(wait_mismatches == 0, $sformatf(
+          "%0d cycles with the wrong wait count up to phase %s, first %s",
+          wait_mismatches,
+          phase,
+          wait_first_mismatch
+          ));
+    wait_mismatches = 0;
+  endtask
+
+  task automatic wait_entry(input int ppdu);
+    int count;
+    count = 0;
+    while (!(ctx[ppdu%2].valid && ctx[ppdu%2].ppdu == PPDU_W'(ppdu)) && count < 100) begin
+      @(posedge clk);
+      count++;
+    end
+  endtask
+
+  // A PPDU held at the header gate while a newer PPDU waits for its entry.
+  // The newer PPDU is found while the detector is disarmed, which only the
+  // testbench can do, so the order of the wait count between them is seen.
+  task automatic held_and_waiting(input int v);
+    int role[3];
+    longint base;
+    int a;
+    int b;
+    int c;
+    int stale_before;
+    int rank;
+
+    stale_before = stale_count;
+    run_ppdu(held_run[v].scen[0], 1'b1, role[0]);
+    a = role[0];
+    base = t0_of[a];
+
+    // B up to the header gate, with its header request sent
+    detect_and_find(held_run[v].scen[1], base + held_run[v].t0_b, 1'b0, role[1]);
+    b = role[1];
+    wait_desc(b, KIND_LTF1);
+    send_icfo(held_run[v].scen[1], b);
+    wait_desc(b, KIND_MLTF3);
+    wait_cycles(30);
+    check(!aborted[b] && desc_got[b].size() == int'(KIND_MLTF4), $sformatf(
+          "%s: PPDU %0d not held at the header gate", held_run[v].name, b));
+    send_hdr_done(b);
+
+    // C found with both entries in use, so it waits in the acquisition register
+    wr_cnt <= SCNT_W'(base + held_run[v].ingress_start);
+    detect_and_find(held_run[v].scen[2], base + held_run[v].t0_c, 1'b1, role[2]);
+    c = role[2];
+    expect_wait(v, base, "acq", 2, b, (held_run[v].name == "release") ? int'(KIND_MLTF4) : -1,
+                1'b1);
+    wait_cycles(20);
+    check(ctx[c%2].valid && ctx[c%2].ppdu == PPDU_W'(a) && desc_got[c].size() == 0, $sformatf(
+          "%s: PPDU %0d not waiting behind PPDU %0d", held_run[v].name, c, a));
+
+    if (held_run[v].name == "release") begin
+      // A's done lets C into its entry, where it waits for the issuer
+      pulse_done(a);
+      wait_entry(c);
+      check(ctx[c%2].valid && ctx[c%2].ppdu == PPDU_W'(c), "waiting PPDU not moved into its entry");
+      expect_wait(v, base, "entry", 2, b, int'(KIND_MLTF4), 1'b1);
+      wait_cycles(20);
+      check(desc_got[c].size() == 0 && !aborted[b] && !aborted[c],
+            "waiting PPDU issued while MLTF4 is held");
+      check_wait_phase("entry");
+
+      // The verdict releases MLTF4. The feeder then stops so that B stays
+      // the issuer's PPDU while the wait count moves to C.
+      respond(b, 1'b1, scen[held_run[v].scen[1]].info);
+      wait_desc(b, KIND_MLTF4);
+      feeder_hold = 1'b1;
+      expect_wait(v, base, "released", 3, c, int'(KIND_LTF1), 1'b0);
+      wait_cycles(40);
+      check(desc_got[c].size() == 0, "waiting PPDU issued before the held PPDU's data");
+      check_wait_phase("released");
+      wait_watch  = 1'b0;
+      feeder_hold = 1'b0;
+
+      // B's data, then C's LTF1
+      send_results(held_run[v].scen[1], b);
+      wait_desc(c, KIND_LTF1);
+      check(desc_got[b].size() == scen[held_run[v].scen[1]].n_desc,
+            "waiting PPDU issued before the held PPDU's last descriptor");
+      expect_wait(v, base, "fed", 3, -1, 0, 1'b0);
+      wait_desc(c, KIND_HDR);
+      check_wait_phase("fed");
+      wait_watch = 1'b0;
+      pulse_done(b);
+      follow_ppdu(held_run[v].scen[2], 1'b0, c);
+      check(stale_count == stale_before, "response counted as stale");
+    end else begin
+      // No verdict: the ingress check aborts the PPDU that the wait count
+      // names, first the held one, then the one in the acquisition register
+      ingress_on = 1'b1;
+      while (!aborted[b] && longint'(wr_cnt) < base + held_run[v].abort_high[0] + 100)
+      @(posedge clk);
+      check_wait_phase("acq");
+      expect_wait(v, base, "abort1", 3, c, -1, 1'b0);
+      while (!aborted[c] && longint'(wr_cnt) < base + held_run[v].abort_high[1] + 100)
+      @(posedge clk);
+      check_wait_phase("abort1");
+      expect_wait(v, base, "abort2", 3, -1, 0, 1'b0);
+      wait_cycles(20);
+      check_wait_phase("abort2");
+      wait_watch = 1'b0;
+      ingress_on = 1'b0;
+      check(armed, "detector not armed after the newest PPDU's abort");
+
+      rank = -1;
+      for (int k = 0; k < held_run[v].n_abort; k++) begin
+        int ppdu;
+        ppdu = role[held_run[v].abort_role[k]];
+        check(
+            aborted[ppdu] && int'(abort_reason[ppdu]) == held_run[v].abort_reason[k]
+              && abort_wr_cnt[ppdu] >= base + held_run[v].abort_low[k]
+              && abort_wr_cnt[ppdu] <= base + held_run[v].abort_high[k],
+            $sformatf(
+            "abort %0d: PPDU %0d aborted %0d reason %0d at %0d, expected reason %0d at %0d to %0d",
+            k,
+            ppdu,
+            aborted[ppdu],
+            abort_reason[ppdu],
+            abort_wr_cnt[ppdu] - base,
+            held_run[v].abort_reason[k],
+            held_run[v].abort_low[k],
+            held_run[v].abort_high[k]
+            ));
+        check(abort_rank[ppdu] > rank, $sformatf("abort %0d out of order", k));
+        rank = abort_rank[ppdu];
+      end
+
+      // The late verdict is stale, then the framer ends A and B
+      respond(b, 1'b1, scen[held_run[v].scen[1]].info);
+      wait_cycles(4);
+      check(stale_count == stale_before + 1, "verdict after the overflow abort not stale");
+      check(desc_got[b].size() == int'(KIND_MLTF4) && desc_got[c].size() == 0,
+            "descriptors after the overflow aborts");
+      pulse_done(a);
+      pulse_done(b);
+    end
+
+    for (int k = 0; k < held_run[v].n_report; k++) begin
+      check_report(role[held_run[v].report_role[k]], abort_e'(held_run[v].report_reason[k]));
+    end
+    wait_cycles(10);
+    check(!busy, $sformatf("%s: busy after the held-and-waiting case", held_run[v].name));
+  endtask
+
   function automatic abort_e reason_of(input int mode);
     case (mode)
       MODE_CRC: return ABORT_HDR_CRC;
@@ -639,6 +962,13 @@ module tb_ane_sequencer;
     overflow = 1'b0;
     overflow_wait = 1'b0;
     ingress_on = 1'b0;
+    feeder_hold = 1'b0;
+    wait_watch = 1'b0;
+    wait_stop_ppdu = -1;
+    wait_stop_kind = 0;
+    wait_stop_offer = 1'b0;
+    wait_mismatches = 0;
+    abort_count = 0;
     sig_loss = 1'b0;
     hdr_done = 1'b0;
     hdr_done_ppdu = '0;
@@ -684,7 +1014,7 @@ module tb_ane_sequencer;
     void'(reports.size());
     run_ppdu(7, 1'b1, second);
     check(busy && ctx[0].valid && ctx[1].valid, "both entries in use");
-    detect_and_find(0, third);
+    detect_and_find(0, -1, 1'b0, third);
     wait_cycles(4);
     check(wait_valid && wait_cnt == SCNT_W'(t0_of[third] - 8), "waiting PPDU's oldest sample");
     check(!armed, "armed with the acquisition register full");
@@ -705,7 +1035,7 @@ module tb_ane_sequencer;
     // The waiting PPDU moves into its entry once that entry frees
     run_ppdu(0, 1'b1, first);
     run_ppdu(7, 1'b1, second);
-    detect_and_find(7, third);
+    detect_and_find(7, -1, 1'b0, third);
     wait_cycles(4);
     check(wait_valid && wait_cnt == SCNT_W'(t0_of[third] - 8), "second waiting PPDU");
     pulse_done(first);
@@ -723,6 +1053,11 @@ module tb_ane_sequencer;
     check_report(third, ABORT_OVERFLOW);
     pulse_done(third);
     wait_cycles(4);
+
+    // A PPDU held at the header gate while a newer one waits
+    cfg.hdr_timeout <= 16'(HELD_TIMEOUT);
+    for (int v = 0; v < n_held_run; v++) held_and_waiting(v);
+    cfg.hdr_timeout <= 16'(HDR_TIMEOUT);
 
     // Report FIFO: four held, the fifth dropped and counted
     rpt_tready <= 1'b0;
