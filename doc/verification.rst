@@ -628,6 +628,23 @@ the integrated design that also gives the timing figures below.
        detector forced past its arm input, waits for its entry
      - pass, 1140 checks, 28 PPDUs
 
+``make test-fine_timing`` runs ``ane_fine_timing`` with a testbench
+stand-in for ``ane_fine_metric`` that plays the metrics of both hypotheses
+label by label, so the search sees exactly the values that ``gen.py`` gives
+the model's peak choice, confirmation and energy rule. The cases put a
+record of either hypothesis on the label p + N, place the second peak on
+and just beyond 3/4 and 4/3 of the first, leave the window empty, and draw
+random metrics near the CFO wrap at all three sizes. A verdict must come at
+most 38 cycles after the metric of the last label it can need, so a search
+that misses its confirmation fails on the testbench's cycle count rather
+than by running on. The test passes on three seeds of 32 cases in about
+15 s. The search as it was before its confirmation label was fixed gives no
+verdict in the two cases where only the other hypothesis sets a record on
+p + N. ``make test-fine_timing_late`` plays a new record inside the window
+after an earlier choice's label p + N. The design has decided by then,
+while the model takes the later record, so this test fails (see the known
+issues).
+
 Formal proofs
 -------------
 

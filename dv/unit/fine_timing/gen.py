@@ -1,0 +1,361 @@
+#!/usr/bin/env python3
+"""Metric playback and expected verdicts for the fine-timing testbench."""
+import argparse
+import os
+import sys
+from dataclasses import dataclass
+
+import numpy as np
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", ".."))
+from dv.model import air, rx  # noqa: E402
+
+BW_CODE = {80: 0, 160: 1, 320: 2}
+WINDOW = 77
+METRIC_MAX = 2**23 - 1
+NCO = 2**32
+# Labels played before the detection, and after the last one the verdict may need
+LEAD = 64
+TAIL = 64
+# Live samples per 9 cycles, 9 being one a cycle
+FULL_RATE = 9
+
+
+@dataclass
+class Case:
+    name: str
+    bw: int
+    coarse: int                # coarse CFO in NCO steps, signed
+    base: int                  # count of label 0
+    window: int = WINDOW
+    ant_mask: int = 0xF
+    run_end: int = -1          # label of the first sample after the detecting run, or -1
+    rate: int = FULL_RATE
+    second_det: int = 0        # a further detection while the search is busy
+    metric: np.ndarray = None  # (2, labels) metrics of the coarse and the other hypothesis
+    sign: np.ndarray = None    # (2, labels) 1 where the correlations are negated
+
+    @property
+    def num(self):
+        return air.NUMEROLOGY[self.bw]
+
+    @property
+    def det(self):
+        return LEAD
+
+    @property
+    def window_end(self):
+        return self.det + self.window * self.num.n_fft // 64
+
+    @property
+    def bound(self):
+        """Last label that any verdict of this window can wait for."""
+        return self.window_end - 1 + self.num.n_fft + rx.FT_ENERGY_WINDOW[self.bw] - 1
+
+    @property
+    def length(self):
+        return self.bound + 1 + TAIL
+
+
+def alt_enabled(case):
+    return abs(case.coarse / NCO) * case.num.n_fft > rx.FT_SAFE_TONES
+
+
+def expected(case):
+    """Verdict by the model's rule on the played metrics: (found, T0, CFO, peak, hypothesis)."""
+    n_fft = case.num.n_fft
+    coarse = case.coarse / NCO
+    first = case.det
+    window_end = case.window_end
+    if case.run_end >= 0 and case.run_end + 3 * n_fft // 32 < window_end:
+        first = case.run_end + 3 * n_fft // 32
+
+    # Peak of each hypothesis, the larger one followed (the coarse one on a tie)
+    hypotheses = [(0, coarse)]
+    if alt_enabled(case):
+        sign = -1 if coarse > 0 else 1
+        hypotheses.append((1, coarse + sign * 16.0 / n_fft))
+    best = None
+    for hyp, cfo in hypotheses:
+        metric = case.metric[hyp].astype(float)
+        peak = first + int(np.argmax(metric[first:window_end]))
+        if best is None or metric[peak] > best["metric"][best["peak"]]:
+            best = {"hyp": hyp, "metric": metric, "peak": peak, "cfo": cfo}
+    metric, peak, hyp = best["metric"], best["peak"], best["hyp"]
+    if metric[peak] <= 0.0:
+        return 0, 0, 0, peak, hyp
+
+    # Confirmation by the second copy
+    second = metric[peak + n_fft]
+    if not 0.75 * metric[peak] <= second <= 4.0 / 3.0 * metric[peak]:
+        return 0, 0, 0, peak, hyp
+    t0 = rx.earliest_path(metric, peak, case.num)
+
+    # Fine CFO from correlations of equal size and a sign each, as the model resolves it
+    z = complex((-1) ** int(case.sign[hyp][peak + n_fft] ^ case.sign[hyp][peak]))
+    fine = np.angle(z) / (2.0 * np.pi * n_fft)
+    tone = 1.0 / n_fft
+    offset = (fine - best["cfo"] + tone / 2.0) % tone - tone / 2.0
+    cfo = int(round((best["cfo"] + offset) * NCO)) % NCO
+    return 1, (case.base + t0) % NCO, cfo, peak, hyp
+
+
+def late_record(case):
+    """Whether the choice changes after the label p + N of an earlier choice, inside the window.
+
+    A search that decides at p + N misses such a record, which the model's
+    peak of the whole window takes.
+    """
+    n_fft = case.num.n_fft
+    first = case.det
+    if case.run_end >= 0 and case.run_end + 3 * n_fft // 32 < case.window_end:
+        first = case.run_end + 3 * n_fft // 32
+    hyps = 2 if alt_enabled(case) else 1
+    record = [(-1, -1)] * hyps
+    choices = []
+    for label in range(first, case.window_end):
+        for hyp in range(hyps):
+            if case.metric[hyp][label] > record[hyp][0]:
+                record[hyp] = (case.metric[hyp][label], label)
+        hyp = 1 if hyps == 2 and record[1][0] > record[0][0] else 0
+        choices.append((label, hyp, record[hyp][1]))
+    final = choices[-1][1:]
+    return any(label == peak + n_fft and (hyp, peak) != final for label, hyp, peak in choices)
+
+
+def tones(bw, value):
+    return int(round(value * NCO / air.NUMEROLOGY[bw].n_fft))
+
+
+def background(rng, case, low, high):
+    """Both hypotheses at a noise level, every label, with random correlation signs."""
+    case.metric = rng.integers(low, high + 1, size=(2, case.length)).astype(np.int64)
+    case.sign = rng.integers(0, 2, size=(2, case.length)).astype(np.int64)
+    return case
+
+
+def named_cases(rng):
+    """Hand-placed metrics at 80 MHz: the window is labels 64 to 679, N is 512."""
+    cases = []
+    base = 1_000_000
+    peak = 20_000
+    near_wrap = tones(80, 7.9)
+
+    def new(name, **options):
+        nonlocal base
+        case = Case(name=name, bw=80, coarse=options.pop("coarse", near_wrap), base=base, **options)
+        base += 20_000
+        background(rng, case, 40, 120)
+        # Labels ahead of the window carry more than any peak and must not count
+        case.metric[:, :case.det] = 3 * peak
+        cases.append(case)
+        return case
+
+    def put(case, hyp, label, value):
+        case.metric[hyp][label] = value
+
+    # The other hypothesis sets its record exactly on p + N and the choice stays
+    case = new("other_record_on_second")
+    put(case, 0, 114, peak)
+    put(case, 0, 114 + 512, peak * 9 // 10)
+    put(case, 1, 114 + 512, peak // 2)
+
+    # The same with the smallest record the other hypothesis can set there
+    case = new("other_record_by_one")
+    case.metric[1][case.det:case.window_end] = 100
+    put(case, 0, 130, peak)
+    put(case, 0, 130 + 512, peak)
+    put(case, 1, 130 + 512, 101)
+
+    # The other hypothesis takes the choice over on p + N, and confirms
+    case = new("other_takes_over")
+    put(case, 0, 100, peak)
+    put(case, 0, 100 + 512, peak)
+    put(case, 1, 97 + 512, peak // 2)
+    put(case, 1, 100 + 512, peak * 6 // 5)
+    put(case, 1, 97 + 1024, peak // 2)
+    put(case, 1, 100 + 1024, peak * 11 // 10)
+
+    # As above, but the new choice has no second peak
+    case = new("other_takes_over_unconfirmed")
+    put(case, 0, 100, peak)
+    put(case, 0, 100 + 512, peak)
+    put(case, 1, 100 + 512, peak * 6 // 5)
+
+    # The followed hypothesis sets a record on p + N, so the peak moves
+    case = new("own_record_on_second")
+    put(case, 0, 90, peak)
+    put(case, 0, 90 + 512, peak * 6 // 5)
+    put(case, 0, 90 + 1024, peak * 11 // 10)
+    put(case, 1, 300, peak // 3)
+
+    # As above, without a peak 2N later: p + N alone would have confirmed
+    case = new("own_record_unconfirmed")
+    put(case, 0, 90, peak)
+    put(case, 0, 90 + 512, peak * 6 // 5)
+
+    # An equal metric on p + N is no record and confirms p
+    case = new("own_tie_on_second")
+    put(case, 0, 120, peak)
+    put(case, 0, 120 + 512, peak)
+
+    # Plain peak with p + N past the window, one hypothesis only, and a
+    # second detection while busy that must be ignored
+    case = new("plain", coarse=tones(80, 3.3), second_det=1)
+    for offset, share in ((-4, 0.45), (0, 1.0), (5, 0.3)):
+        put(case, 0, 400 + offset, int(peak * share))
+        put(case, 0, 400 + 512 + offset, int(peak * share * 0.95))
+
+    # Plain peak near the wrap, the other hypothesis strong but smaller
+    case = new("plain_near_wrap", coarse=tones(80, -7.7))
+    put(case, 0, 350, peak)
+    put(case, 0, 350 + 512, peak * 21 // 20)
+    put(case, 1, 360, peak * 9 // 10)
+    put(case, 1, 360 + 512, peak * 9 // 10)
+
+    # Equal peaks of the two hypotheses: the coarse one is followed
+    for name, alt_label in (("tie_other_first", 250), ("tie_other_last", 450)):
+        case = new(name)
+        put(case, 1, alt_label, peak)
+        put(case, 0, 350, peak)
+        put(case, 0, 350 + 512, peak)
+
+    # Confirmation limits: 3/4 and 4/3 are in, one step beyond is out
+    for name, second in (("ratio_low_in", 9000), ("ratio_low_out", 8999),
+                         ("ratio_high_in", 16000), ("ratio_high_out", 16001)):
+        case = new(name)
+        put(case, 0, 300, 12_000)
+        put(case, 0, 300 + 512, second)
+
+    # Nothing in the window
+    case = new("no_peak")
+    case.metric[:, case.det:] = 0
+
+    # The run end moves the window start past a stronger early peak
+    case = new("run_end_restart", run_end=200)
+    put(case, 0, 220, peak * 2)
+    put(case, 0, 220 + 512, peak * 2)
+    put(case, 0, 300, peak)
+    put(case, 0, 300 + 512, peak)
+    return cases
+
+
+def late_cases(rng):
+    """Records after an earlier choice's p + N inside the window, at 80 MHz."""
+    cases = []
+    base = 2_000_000
+    peak = 20_000
+    for name, second, late_hyp in (("own_record_after_confirmation", peak, 0),
+                                   ("own_record_after_failed_confirmation", peak // 2, 0),
+                                   ("other_record_after_confirmation", peak, 1)):
+        case = Case(name=name, bw=80, coarse=tones(80, 7.9), base=base)
+        base += 20_000
+        background(rng, case, 40, 120)
+        case.metric[0][84] = peak
+        case.metric[0][84 + 512] = second
+        case.metric[late_hyp][650] = peak * 3 // 2
+        case.metric[late_hyp][650 + 512] = peak * 7 // 5
+        cases.append(case)
+    return cases
+
+
+def random_case(rng, bw, index, base):
+    """Two LTF copies of a few paths on one hypothesis, sidelobes on both, near the CFO wrap."""
+    num = air.NUMEROLOGY[bw]
+    n_fft = num.n_fft
+    width = rx.FT_ENERGY_WINDOW[bw]
+    while True:
+        value = rng.uniform(7.2, 7.95) * rng.choice([-1, 1])
+        other = value - 16 if value > 0 else value + 16
+        # Keep both hypotheses clear of the half-tone edges of the CFO check
+        if all(min(abs(x - round(x)), abs(abs(x - round(x)) - 0.5)) > 0.05 for x in (value, other)):
+            break
+    case = Case(name=f"random{bw}_{index}", bw=bw, coarse=tones(bw, value), base=base,
+                window=int(rng.integers(76, 81)), ant_mask=int(rng.choice([0xF, 0x3, 0x9, 0x1])),
+                rate=int(rng.choice([num.valid_per_9, FULL_RATE])))
+    peak = int(rng.integers(2**11, 2**22))
+    background(rng, case, 0, max(1, peak // int(rng.integers(12, 40))))
+    if rng.random() < 0.4:
+        case.run_end = case.det + int(rng.integers(1, n_fft // 4))
+    first = case.det
+    if case.run_end >= 0:
+        first = min(case.run_end + 3 * n_fft // 32, case.window_end - width)
+
+    # Paths of the followed hypothesis, a third of them early enough that p + N falls in the window
+    follow = int(rng.integers(0, 2))
+    if rng.random() < 0.35 and case.window_end - n_fft - width > first:
+        start = int(rng.integers(first, case.window_end - n_fft - width))
+    else:
+        start = int(rng.integers(first, case.window_end - width))
+    paths = np.zeros(width)
+    delays = np.sort(rng.choice(width - 1, size=int(rng.integers(1, 5)), replace=False))
+    paths[delays] = rng.uniform(0.2, 1.0, size=delays.size)
+    paths /= paths.max()
+    ratio = rng.choice([rng.uniform(0.8, 1.25), rng.uniform(0.55, 0.74), rng.uniform(1.34, 1.6)],
+                       p=[0.86, 0.07, 0.07])
+    for copy, scale in ((0, 1.0), (1, ratio)):
+        labels = start + copy * n_fft + np.arange(width)
+        case.metric[follow][labels] = np.maximum(case.metric[follow][labels],
+                                                 (peak * scale * paths).astype(np.int64))
+
+    # Sidelobes on the followed hypothesis, and strong ones on the other
+    for hyp, level in ((follow, 0.3), (1 - follow, rng.choice([0.5, 0.9, 1.1], p=[0.45, 0.45, 0.1]))):
+        for _ in range(int(rng.integers(2, 6))):
+            label = int(rng.integers(case.det, case.window_end + n_fft + width))
+            case.metric[hyp][label] = max(case.metric[hyp][label],
+                                          int(peak * level * rng.uniform(0.3, 1.0)))
+    np.minimum(case.metric, METRIC_MAX, out=case.metric)
+    return case
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--draws", type=int, default=5, help="random cases per bandwidth")
+    parser.add_argument("--late", action="store_true",
+                        help="only the cases with a record after an earlier choice's p + N")
+    args = parser.parse_args()
+    os.makedirs(args.out, exist_ok=True)
+    rng = np.random.default_rng(args.seed)
+
+    if args.late:
+        cases = late_cases(rng)
+    else:
+        cases = named_cases(rng)
+        # The first draws cross the sign bit and the wrap of the sample count
+        bases = [2**31 - 1500, 2**32 - 700] + [3_000_000 + 20_000 * k for k in range(3 * args.draws)]
+        for index in range(args.draws):
+            for bw in (80, 160, 320):
+                case = random_case(rng, bw, index, bases[0])
+                while late_record(case):
+                    case = random_case(rng, bw, index, bases[0])
+                cases.append(case)
+                bases.pop(0)
+
+    case_lines = [str(len(cases))]
+    metric_lines = []
+    found = 0
+    for case in cases:
+        if not alt_enabled(case):
+            case.metric[1] = 0
+        verdict, t0, cfo, peak, hyp = expected(case)
+        found += verdict
+        run_end = (case.base + case.run_end) % NCO if case.run_end >= 0 else -1
+        case_lines.append(
+            f"{case.name} {BW_CODE[case.bw]} {case.ant_mask} {case.window} {case.base} "
+            f"{case.det} {run_end} {case.coarse % NCO} {case.rate} {case.second_det} {case.length} "
+            f"{case.bound} {verdict} {t0} {cfo} {peak} {hyp}")
+        for label in range(case.length):
+            signs = case.sign[0][label] | case.sign[1][label] << 1
+            metric_lines.append(f"{(case.base + label) % NCO} {case.metric[0][label]} "
+                                f"{case.metric[1][label]} {signs}")
+    with open(os.path.join(args.out, "cases.txt"), "w") as handle:
+        handle.write("\n".join(case_lines) + "\n")
+    with open(os.path.join(args.out, "metrics.txt"), "w") as handle:
+        handle.write(f"{len(metric_lines)}\n" + "\n".join(metric_lines) + "\n")
+    print(f"{len(cases)} cases, {found} confirmed")
+
+
+if __name__ == "__main__":
+    main()
