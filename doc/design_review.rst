@@ -116,10 +116,11 @@ issues.
      - Measure simulation speed on the first top-level build, cache and
        reuse stimulus, budget the run.
      - simulation speed printed by every top-level test (testbench page).
-       ``test-top_throughput`` runs the full 50-PPDU case in ``make test``
-       (25.9 million cycles in 996 s of simulation), with its stimulus kept
-       under the build folder by a key of the model and the case, beside
-       ``test-top_throughput_short`` (5 PPDUs).
+       ``test-top_throughput`` runs the full 50-PPDU case on its own,
+       outside ``make test`` and CI (25.9 million cycles in 996 s of
+       simulation), with its stimulus kept under the build folder by a key
+       of the model and the case. ``test-top_throughput_short`` (5 PPDUs)
+       runs in ``make test``.
    * - R10
      - After a decoder stall the reader limits recovery, and 64-beat framer
        FIFOs leave idle gaps after each pause.

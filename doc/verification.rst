@@ -1004,7 +1004,15 @@ The report goes to ``$(BUILD)/coverage``: ``coverage.dat`` (every point),
 --annotate``), ``uncovered.txt``, ``excluded.txt`` and ``cover_bins.txt``.
 ``COV_KEEP=1`` reruns the binaries already built, whatever changed since.
 
-Two tests stay out of the run, each with its reason.
+Five tests stay out of the run, each with its reason. The four top-level
+tests among them were measured on the data files of a full coverage run of
+the two-lane design (commit ``08568fd``, every test of the present list but
+the fine-timing unit tests): together they hit no line, branch or cover bin
+that the other tests missed, and leaving them out saves about 15 minutes
+of processor time.
+``test-top_drift_slow_320`` stays in because it alone, with its fast twin,
+hits the 320 MHz CP 1/16 single-stream BPSK bin and one branch of the pilot
+tracker.
 
 .. list-table::
    :header-rows: 1
@@ -1013,13 +1021,23 @@ Two tests stay out of the run, each with its reason.
      - Reason
    * - ``model``
      - the reference model's self-test, which runs no RTL
-   * - ``top_throughput``
-     - 26 million cycles, about two hours under coverage. It plays the
-       PPDU of ``top_throughput_short`` (4x4 4096-QAM at 320 MHz, CP 1/16)
-       50 times with 200 symbols instead of 5 times with 60, on the same
-       flow. Longer PPDUs are covered by the 512-symbol drift tests. It was
-       not run under coverage, so that it adds no point is reasoned, not
-       measured.
+   * - ``top_drift_fast_320``
+     - 1.3 million cycles, the mirror of ``top_drift_slow_320`` at +20 ppm,
+       no point of its own
+   * - ``top_long_fast_80``, ``top_long_slow_80``
+     - 64-symbol drift cases at 512 points, no point of their own
+   * - ``top_throughput_short``
+     - five back-to-back 4x4 4096-QAM PPDUs, no point of its own
+
+``test-top_throughput`` (26 million cycles, about two hours under coverage)
+is not part of ``make test``, so it is not in this run either. It plays the
+PPDU of ``top_throughput_short`` 50 times with 200 symbols instead of 5
+times with 60, on the same flow, so that it adds no point is reasoned, not
+measured.
+
+Each coverage binary keeps only itself and its build log, and each test's
+copied stimulus is removed once the test has passed, so that the run fits
+on a machine with little free disk.
 
 The unit tests that take ``SIM_RANDOM_STATE`` run from Verilator's zero
 start state here. Their random start states run under the simulator in
