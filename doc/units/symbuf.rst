@@ -201,7 +201,11 @@ symbol, and ``a_read_bank_held`` that a bank under read shows no release.
 Further assertions check that only a full bank is read, that no bank is
 written and read in one cycle, that pair indices lie inside the FFT size,
 that a training pair keeps its parity, that reads step up in the order
-above, and that nothing is issued during a pause.
+above, and that nothing is issued during a pause. ``a_hdr_after_pass`` and
+``a_data_after_pass`` fire when the HDR read, or the read of DATA 0, starts
+without its bank's pass flag, and ``a_hdr_pass_kept`` and
+``a_data_pass_kept`` when an HDR or DATA tone is issued while that flag is
+clear.
 
 Verification
 ------------

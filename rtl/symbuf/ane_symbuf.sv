@@ -384,6 +384,29 @@ module ane_symbuf
     issue |-> bank_state_r[rd_bank_r] == BANK_FULL)
   else $error("ane_symbuf: read from a bank that is not full");
 
+  // Weight gate
+  a_hdr_after_pass :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    start && rd_tag.kind == KIND_HDR |-> i_wflag.hdr_done[rd_entry])
+  else $error("ane_symbuf: HDR read of PPDU %0d began before its header pass ended", rd_tag.ppdu);
+
+  a_data_after_pass :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    start && rd_tag.kind == KIND_DATA && rd_tag.dsym == '0 |-> i_wflag.mimo_done[rd_entry])
+  else $error("ane_symbuf: DATA 0 read of PPDU %0d began before its MIMO pass ended", rd_tag.ppdu);
+
+  // A flag that is clear during a read means that another pass may be
+  // writing the weights the detector is about to use for this symbol
+  a_hdr_pass_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    issue && rd_tag.kind == KIND_HDR |-> i_wflag.hdr_done[rd_entry])
+  else $error("ane_symbuf: header flag of PPDU %0d clear during its HDR read", rd_tag.ppdu);
+
+  a_data_pass_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    issue && rd_tag.kind == KIND_DATA |-> i_wflag.mimo_done[rd_entry])
+  else $error("ane_symbuf: MIMO flag of PPDU %0d clear in DATA %0d", rd_tag.ppdu, rd_tag.dsym);
+
   a_no_same_bank :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_fft.valid && issue |-> wr_bank_r != rd_bank_r)
