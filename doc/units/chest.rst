@@ -276,8 +276,12 @@ the noise variance, well inside the HDR symbol that the symbol buffer writes
 meanwhile.
 
 The unit relies on the symbol order of the specification. MLTF1 must come
-after ``o_prior`` (the HDR read leaves thousands of cycles), and the next
-PPDU's LTF1 after the noise pass. Assertions check both.
+after the noise pass has read LTF1 back, which the HDR read's wait for the
+header pass ensures, and the next PPDU's LTF1 after the noise pass.
+``a_noise_alone`` checks both over the whole pass, including the LTF1 reads
+that go on for about 24 cycles after ``o_busy`` falls. The unit test leaves
+the length of the HDR read plus 200 cycles between LTF2 and MLTF1 for the
+same reason.
 
 Memories
 --------

@@ -593,43 +593,62 @@ module ane_chest
   assign o_prior = prior_r;
 
   // Assertions
+`ifndef SYNTHESIS
   a_store0_one_writer :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(ltf1_valid && store_wr_en[0]));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(ltf1_valid && store_wr_en[0]))
+  else $error("ane_chest: LTF1 and an MLTF symbol both write store 0");
 
   a_store0_one_reader :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(ltf2_valid && store_rd_en));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(ltf2_valid && store_rd_en))
+  else $error("ane_chest: LTF2 and the MIMO pass both read store 0");
 
   a_held_before_next_header :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) held_r |-> !hdr_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) held_r |-> !hdr_valid)
+  else $error("ane_chest: header record while the last pair is still held");
 
   a_passes_apart :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(hdr_valid && mimo_valid));
-
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(hdr_valid && mimo_valid))
+  else $error("ane_chest: header and MIMO passes overlap");
 
   // MLTF derotation needs the LTF estimates, which the HDR read leaves ample time for
   a_mltf_after_prior :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) mltf_valid |-> prior_ready_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) mltf_valid |-> prior_ready_r)
+  else $error("ane_chest: MLTF of PPDU %0d before the LTF estimates", ppdu_r);
 
   a_mimo_after_noise :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) mimo_valid |-> mimo_sigma2_ready_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) mimo_valid |-> mimo_sigma2_ready_r)
+  else $error("ane_chest: MIMO pass of PPDU %0d before the noise variance", mltf_ppdu_r);
 
-  // The noise pass reads LTF1 and LTF2 while nothing else may use the stores
+  // The noise pass runs from its first LTF2 read to its last LTF1 read,
+  // which comes DEROT_LATENCY cycles after noise_busy falls
+  logic sva_noise_pass;
+  assign sva_noise_pass = noise_ltf1_rd_en || noise_ltf2_rd_en;
+
+  // Stores 0 and 1 still hold LTF1 and LTF2 until the noise pass ends, so
+  // neither may be written or read by anything else
   a_noise_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (noise_ltf1_rd_en || noise_ltf2_rd_en) |-> !ltf2_valid && !store_rd_en && !store_wr_en[1]);
+      sva_noise_pass |-> !ltf1_valid && !ltf2_valid && !store_rd_en && store_wr_en[1:0] == '0)
+  else $error("ane_chest: store 0 or 1 used during the noise pass");
 
   // A new LTF would overwrite a store that the noise pass still reads
   a_noise_before_next_ltf :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) noise_busy |-> !ltf1_valid && !ltf2_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      noise_busy |-> !ltf1_valid && !ltf2_valid)
+  else $error("ane_chest: LTF of PPDU %0d during the noise pass", ppdu_r);
 
   a_icfo_pulse :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_icfo.valid |=> !o_icfo.valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_icfo.valid |=> !o_icfo.valid)
+  else $error("ane_chest: integer CFO verdict longer than one cycle");
 
   a_lanes_together :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_hrec[0].valid == o_hrec[1].valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_hrec[0].valid == o_hrec[1].valid)
+  else $error("ane_chest: record lanes out of step");
 
   a_lane_parity :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_hrec[0].valid |-> !o_hrec[0].tone[0] && o_hrec[1].tone[0]);
+      o_hrec[0].valid |-> !o_hrec[0].tone[0] && o_hrec[1].tone[0])
+  else $error("ane_chest: record pair at tones %0d and %0d", o_hrec[0].tone, o_hrec[1].tone);
+`endif
 
 endmodule

@@ -110,6 +110,8 @@ module ane_chest_angle
       .o_q  (o_bound)
   );
 
+  // Assertions
+`ifndef SYNTHESIS
   // Each component must fit under the bound, or the shift overflows
   a_bound_covers :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -121,6 +123,8 @@ module ane_chest_angle
       {1'b0, i_bound}
   )) && (-(IN_W + 2)'(i_im) <= $signed(
       {1'b0, i_bound}
-  )));
+  )))
+  else $error("ane_chest_angle: component above the bound %0d", i_bound);
+`endif
 
 endmodule

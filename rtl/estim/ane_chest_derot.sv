@@ -168,11 +168,16 @@ module ane_chest_derot
   assign o_last  = side_out[SIDE_W-2];
   assign o_tone  = signed'(side_out[TONE_W-1:0]);
 
+  // Assertions
+`ifndef SYNTHESIS
   a_latency_matches_package :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> ##(DEROT_LATENCY) o_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> ##(DEROT_LATENCY) o_valid)
+  else $error("ane_chest_derot: latency differs from DEROT_LATENCY");
 
   a_rotators_aligned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      rot_valid[0] == {N_ANT{o_valid}} && rot_valid[1] == {N_ANT{o_valid}});
+      rot_valid[0] == {N_ANT{o_valid}} && rot_valid[1] == {N_ANT{o_valid}})
+  else $error("ane_chest_derot: rotators out of step");
+`endif
 
 endmodule

@@ -412,7 +412,11 @@ module ane_chest_icfo
   assign o_ramp   = ramp_r;
   assign o_smooth = smooth_r;
 
+  // Assertions
+`ifndef SYNTHESIS
   a_done_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) done_r |=> !done_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) done_r |=> !done_r)
+  else $error("ane_chest_icfo: verdict longer than one cycle");
+`endif
 
 endmodule

@@ -48,8 +48,12 @@ module ane_chest_lseq
     end
   end
 
+  // Assertions
+`ifndef SYNTHESIS
   // The register never holds all zeros, the lock-up state of this LFSR
   a_lfsr_alive :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) lfsr_r != '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) lfsr_r != '0)
+  else $error("ane_chest_lseq: LFSR locked at zero");
+`endif
 
 endmodule

@@ -448,7 +448,11 @@ module ane_chest_ltf
   assign o_ramp = ramp_r;
   assign o_eps = eps_r;
 
+  // Assertions
+`ifndef SYNTHESIS
   a_angles_together :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) phase_valid == slope_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) phase_valid == slope_valid)
+  else $error("ane_chest_ltf: phase and slope angles out of step");
+`endif
 
 endmodule

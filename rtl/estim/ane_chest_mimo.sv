@@ -354,8 +354,12 @@ module ane_chest_mimo
     end
   end
 
+  // Assertions
+`ifndef SYNTHESIS
   // MLTF4 must find all three stored symbols of its PPDU
   a_no_store_during_despread :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rd_en |-> o_wr_en == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rd_en |-> o_wr_en == '0)
+  else $error("ane_chest_mimo: store written during the despread reads");
+`endif
 
 endmodule

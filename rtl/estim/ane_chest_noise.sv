@@ -224,9 +224,16 @@ module ane_chest_noise
       .o_value    (o_sigma2)
   );
 
+  // o_busy covers the LTF2 reads only. The LTF1 reads go on for
+  // DEROT_LATENCY cycles after it falls, so a caller that guards store 0 must
+  // watch o_ltf1_rd_en as well.
   assign o_busy = run_r;
 
+  // Assertions
+`ifndef SYNTHESIS
   a_start_when_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !run_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !run_r && !o_ltf1_rd_en)
+  else $error("ane_chest_noise: start while the previous pass still reads");
+`endif
 
 endmodule

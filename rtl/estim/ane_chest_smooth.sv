@@ -148,13 +148,18 @@ module ane_chest_smooth
   assign o_re = out_re_r;
   assign o_im = out_im_r;
 
+  // Assertions
+`ifndef SYNTHESIS
   // A new symbol may not start in the flush cycle of the last one
   a_no_input_at_flush :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) flush_r |-> !i_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) flush_r |-> !i_valid)
+  else $error("ane_chest_smooth: input in the flush cycle");
 
   // Ascending pairs, so the upper tone's right neighbour is the next input
   a_pairs_ascend :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_valid && !i_first && hold_r |-> i_tone > center_tone_r);
+      i_valid && !i_first && hold_r |-> i_tone > center_tone_r)
+  else $error("ane_chest_smooth: pair at tone %0d after %0d", i_tone, center_tone_r);
+`endif
 
 endmodule

@@ -91,13 +91,20 @@ module ane_chest_store
   assign o_rd_data[0] = rd_swap_rr ? rd_odd_data : rd_even_data;
   assign o_rd_data[1] = rd_swap_rr ? rd_even_data : rd_odd_data;
 
+  // Assertions
+`ifndef SYNTHESIS
   // A pair past the halves would wrap onto another tone's row
   a_write_in_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_en |-> i_wr_tone >= -signed'(TONE_W'(HALF_DEPTH)) &&
-      i_wr_tone <= signed'(TONE_W'(HALF_DEPTH - 2)));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_wr_en |-> i_wr_tone >= -signed'(TONE_W'(HALF_DEPTH))
+      && i_wr_tone <= signed'(TONE_W'(HALF_DEPTH - 2)))
+  else $error("ane_chest_store: write of tone %0d outside the store", i_wr_tone);
 
   a_read_in_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_en |-> i_rd_tone >= -signed'(TONE_W'(HALF_DEPTH)) &&
-      i_rd_tone <= signed'(TONE_W'(HALF_DEPTH - 2)));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rd_en |-> i_rd_tone >= -signed'(TONE_W'(HALF_DEPTH))
+      && i_rd_tone <= signed'(TONE_W'(HALF_DEPTH - 2)))
+  else $error("ane_chest_store: read of tone %0d outside the store", i_rd_tone);
+`endif
 
 endmodule

@@ -417,7 +417,7 @@ def write_vectors(out):
                     stim.write("A\n")
                 if j == 0:
                     # The HDR symbol is read between LTF2 and MLTF1
-                    gap = 400 if kind == KIND_MLTF1 else 20
+                    gap = len(p.tones) + 200 if kind == KIND_MLTF1 else 20
                 elif case.gaps:
                     gap = int(rng.integers(0, 3)) if rng.random() < 0.2 else 0
                 else:
