@@ -246,7 +246,8 @@ module ane_wstore
       reassigned
   )) == '0 && (o_wflag.mimo_done & $past(
       reassigned
-  )) == '0);
+  )) == '0)
+  else $error("ane_wstore: pass flag left set when its entry took a new PPDU");
 
   // Both lanes carry the two tones of one pair
   a_lanes_in_step :
@@ -282,7 +283,9 @@ module ane_wstore
 
     a_pass_bank :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_wwr[l].valid |-> i_wwr[l].bank == i_wwr[l].ppdu[0]);
+        i_wwr[l].valid |-> i_wwr[l].bank == i_wwr[l].ppdu[0])
+    else
+      $error("ane_wstore: lane %0d write of PPDU %0d to bank %0d", l, i_wwr[l].ppdu, i_wwr[l].bank);
 
     a_pass_framing :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

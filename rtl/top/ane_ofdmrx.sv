@@ -223,17 +223,17 @@ module ane_ofdmrx
 
   // Symbol buffer
   ane_symbuf u_symbuf (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_carrier  (carrier),
-      .i_fft      (fft_out),
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_carrier     (carrier),
+      .i_fft         (fft_out),
       .o_bank_release(bank_release),
-      .i_ctx      (ctx),
-      .i_icfo     (icfo),
-      .i_wflag    (wflag),
-      .i_pause    (pause),
-      .o_train    (train),
-      .o_ytone    (ytone)
+      .i_ctx         (ctx),
+      .i_icfo        (icfo),
+      .i_wflag       (wflag),
+      .i_pause       (pause),
+      .o_train       (train),
+      .o_ytone       (ytone)
   );
 
   // Channel estimator
@@ -467,10 +467,14 @@ module ane_ofdmrx
   // Assertions
 `ifndef SYNTHESIS
   a_ready_in_reset :
-  assert property (@(posedge i_clk) !i_rst_n |=> !o_s_tready && !o_pready && !o_hdr_rsp_ready);
+  assert property (@(posedge i_clk) !i_rst_n |=> !o_s_tready && !o_pready && !o_hdr_rsp_ready)
+  else $error("ane_ofdmrx: a ready is high in the cycle after a reset cycle");
+
   a_quiet_in_reset :
   assert property (@(posedge i_clk)
-    !i_rst_n ##1 !i_rst_n |-> !o_llr_tvalid && !o_hdr_req_tvalid && !o_rpt_tvalid && !o_irq);
+    !i_rst_n ##1 !i_rst_n |-> !o_llr_tvalid && !o_hdr_req_tvalid && !o_rpt_tvalid && !o_irq)
+  else $error("ane_ofdmrx: a valid or the interrupt is high during reset");
+
   a_llr_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_llr_tvalid && !i_llr_tready |=> o_llr_tvalid && $stable(
@@ -481,7 +485,9 @@ module ane_ofdmrx
       o_llr_tuser
   ) && $stable(
       o_llr_tlast
-  ));
+  ))
+  else $error("ane_ofdmrx: soft-bit beat changed or withdrawn while stalled");
+
   a_hdr_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_hdr_req_tvalid && !i_hdr_req_tready |=> o_hdr_req_tvalid && $stable(
@@ -492,14 +498,19 @@ module ane_ofdmrx
       o_hdr_req_tlast
   ) && $stable(
       o_hdr_req_tuser
-  ));
+  ))
+  else $error("ane_ofdmrx: header request beat changed or withdrawn while stalled");
+
   a_rpt_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_rpt_tvalid && !i_rpt_tready |=> o_rpt_tvalid && $stable(
       o_rpt_tdata
-  ));
+  ))
+  else $error("ane_ofdmrx: report beat changed or withdrawn while stalled");
+
   a_s_tready_high :
-  assert property (@(posedge i_clk) i_rst_n |=> o_s_tready);
+  assert property (@(posedge i_clk) i_rst_n |=> o_s_tready)
+  else $error("ane_ofdmrx: sample ready low after a cycle outside reset");
 `endif
 
 endmodule
