@@ -40,7 +40,6 @@ package ane_pkg;
   // Pilot grid: pilots at +-(PILOT_FIRST + PILOT_STEP * j)
   localparam int unsigned PILOT_FIRST = 17;
   localparam int unsigned PILOT_STEP = 30;
-  localparam int unsigned STF_STEP = 16;
   localparam int unsigned ICFO_TONES = 16;
 
   // Fixed read latencies between units
@@ -53,9 +52,9 @@ package ane_pkg;
 
   // Carrier and PPDU settings
   typedef enum logic [1:0] {
-    BW_80  = 2'd0,
-    BW_160 = 2'd1,
-    BW_320 = 2'd2,
+    BW_80   = 2'd0,
+    BW_160  = 2'd1,
+    BW_320  = 2'd2,
     BW_RSVD = 2'd3
   } bw_e;
 
@@ -89,13 +88,13 @@ package ane_pkg;
   } kind_e;
 
   typedef enum logic [3:0] {
-    ABORT_NONE      = 4'd0,
-    ABORT_HDR_CRC   = 4'd1,
-    ABORT_HDR_RANGE = 4'd2,
+    ABORT_NONE        = 4'd0,
+    ABORT_HDR_CRC     = 4'd1,
+    ABORT_HDR_RANGE   = 4'd2,
     ABORT_HDR_TIMEOUT = 4'd3,
-    ABORT_OVERFLOW  = 4'd4,
-    ABORT_SIG_LOSS  = 4'd5,
-    ABORT_RESET_CFG = 4'd6
+    ABORT_OVERFLOW    = 4'd4,
+    ABORT_SIG_LOSS    = 4'd5,
+    ABORT_RESET_CFG   = 4'd6
   } abort_e;
 
   // Samples and bins
