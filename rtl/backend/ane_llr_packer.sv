@@ -184,7 +184,7 @@ module ane_llr_packer
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      sva_in_bits_r <= '0;
+      sva_in_bits_r  <= '0;
       sva_out_bits_r <= '0;
       sva_out_open_r <= 1'b0;
     end else begin

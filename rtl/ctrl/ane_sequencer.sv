@@ -699,8 +699,9 @@ module ane_sequencer
   // cycles later unless a detection, a commit or ENABLE intervenes
   for (genvar e = 0; e < N_EV; e++) begin : g_ev_served
     a_event_served :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        $rose(ev_r[e]) |-> ##[0:N_EV-1] ev_pick[e])
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
+        ev_r[e]
+    ) |-> ##[0:N_EV-1] ev_pick[e])
     else $error("ane_sequencer: event %0d waited more than %0d cycles", e, N_EV);
   end
 
@@ -723,6 +724,9 @@ module ane_sequencer
 
   // An entry is freed only after the framer's done for its PPDU
   logic [1:0] sva_done_seen_r;
+  logic sva_done_hit;
+
+  assign sva_done_hit = i_ppdu_done && ctx_hit(ctx_r, i_ppdu_done_ppdu);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -731,7 +735,7 @@ module ane_sequencer
       for (int unsigned k = 0; k < 2; k++) begin
         if (alloc && alloc_slot == 1'(k)) begin
           sva_done_seen_r[k] <= 1'b0;
-        end else if (i_ppdu_done && ctx_hit(ctx_r, i_ppdu_done_ppdu) && i_ppdu_done_ppdu[0] == 1'(k)) begin
+        end else if (sva_done_hit && i_ppdu_done_ppdu[0] == 1'(k)) begin
           sva_done_seen_r[k] <= 1'b1;
         end
       end
@@ -740,8 +744,9 @@ module ane_sequencer
 
   for (genvar k = 0; k < 2; k++) begin : g_free_check
     a_free_after_done :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        $fell(ctx_r[k].valid) |-> sva_done_seen_r[k])
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $fell(
+        ctx_r[k].valid
+    ) |-> sva_done_seen_r[k])
     else $error("ane_sequencer: entry %0d freed before its last beat was accepted", k);
   end
 `endif

@@ -1,8 +1,9 @@
 // Radix-2 first stage of the two-path FFT. Each cycle takes the window samples
 // x[n] and x[n + N/2] of the four antennas, and puts out their sum, which the
 // even-tone core transforms, and their difference turned by W(N)^n, which the
-// odd-tone core transforms. The stage keeps every bit and moves only on
-// i_valid. Latency is four cycles.
+// odd-tone core transforms. The stage keeps every bit. Its data registers
+// load in every cycle, whatever i_valid, and only the valid bit follows the
+// input. Latency is four cycles.
 module ane_fft_split
   import ane_pkg::*;
   import ane_fft_pkg::*;

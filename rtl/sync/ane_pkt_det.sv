@@ -382,7 +382,7 @@ module ane_pkt_det
   // otherwise qualify with C and P both at or near zero.
   always_ff @(posedge i_clk) begin
     power_floor_r <= ACC_P_W'(1) << (POWER_FLOOR_LOG2 + 32'(log2_n) - LAG_LOG2_DROP);
-    cmp_power_r <= side_p >= power_floor_r;
+    cmp_power_r   <= side_p >= power_floor_r;
   end
 
   always_ff @(posedge i_clk) begin
