@@ -98,8 +98,10 @@ accepted if its number matches the outstanding request, up to and including
 the cycle ``i_cfg.hdr_timeout`` cycles after the ``i_hdr_done`` cycle. The
 timeout fires in that cycle only if no response arrives in it. Any other
 response is dropped and counted as stale, which includes a response after a
-timeout and one for a PPDU aborted meanwhile. ``o_hdr_rsp_ready`` is the
-reset input itself, so it is high in the first cycle after reset.
+timeout and one for a PPDU aborted meanwhile. ``o_hdr_rsp_ready`` comes
+from a flop that loads ``i_rst_n``, so it is low from the second cycle of
+reset through the first cycle after it, and a response can be accepted again
+in the second cycle after reset.
 
 An accepted response is decoded one cycle later. With the CRC passed and
 every field in range the entry gets ``hdr_ok`` and the fields. Otherwise the
@@ -324,14 +326,14 @@ Register block
 --------------
 
 ``ane_csr`` decodes ``i_paddr[11:2]`` and answers every transfer in its
-access phase. ``o_pready`` is the reset input itself, so it is low during
-reset and high in the first cycle after it. Read data is the register value
-in the access cycle, and writes take effect at the end of it. Unmapped
-addresses answer PSLVERR and read zero. Byte strobes select the bytes that
-a write changes in every RW register and in ``IRQ_STATUS``. A write to a
-counter clears the whole counter whatever the strobes, and a write of 1 to
-``COMMIT`` bit 0 needs strobe 0. ``o_commit_req`` pulses in the cycle after
-the write.
+access phase. ``o_pready`` comes from a flop that loads ``i_rst_n``, so it
+is low from the second cycle of reset through the first cycle after it. Read
+data is the register value in the access cycle, and writes take effect at
+the end of it. Unmapped addresses answer PSLVERR and read zero. Byte strobes
+select the bytes that a write changes in every RW register and in
+``IRQ_STATUS``. A write to a counter clears the whole counter whatever the
+strobes, and a write of 1 to ``COMMIT`` bit 0 needs strobe 0.
+``o_commit_req`` pulses in the cycle after the write.
 
 .. list-table:: Interrupt status bits
    :header-rows: 1
