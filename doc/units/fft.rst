@@ -540,11 +540,10 @@ other window can push the one before it out, because window k + 2 needs
 the release of window k, which its reader can only give after window k + 1
 has pushed it out.
 
-Both benches also run under Verilator 5.052. In a standalone synthesis with
-the slow-corner RVT cells, the feeder, a butterfly and a twiddle site each
-met the 360 MHz clock by the layout estimate. That run predates streaming,
-which adds two 32-bit subtractions in front of one flag register, and the
-paths through the delay-line macros were not part of it.
+Both benches also run under Verilator 5.052. The feeder and the FFT are
+synthesized with the whole block (``make synth``) and each laid out on its
+own (``make pnr``), with the streaming compares and the delay-line macros in
+place. The implementation page gives their figures.
 
 Known limits
 ------------

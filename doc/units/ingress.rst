@@ -233,6 +233,6 @@ with the input later. The runs cover pair reads at 512, 1024 and
 
 Every run passes, under the simulator and under Verilator 5.052, where the
 four runs cover every branch of ``ane_ingress``. Lint (Verilator ``-Wall``, slang ``-Weverything``) is
-clean apart from the packages' unused parameters. The two-half buffer has
-not been synthesized yet. The earlier one-port buffer met the clock at
-7,912 cells with its five RAM macros.
+clean apart from the packages' unused parameters. The two-half buffer is
+synthesized with the whole block (``make synth``) and laid out on its own
+(``make pnr``); the implementation page gives its figures.
