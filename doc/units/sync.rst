@@ -199,7 +199,19 @@ larger peak (the coarse one on a tie). Its peak is ``p``, and from here on
 ``m`` is the metric of that hypothesis. When the label ``p + N`` arrives,
 the peak is confirmed if ``m[p + N]`` lies between 3/4 and 4/3 of ``m[p]``.
 Otherwise the verdict is a false alarm, and so is a window that ends without
-any metric above zero.
+any metric above zero. A new record of the followed hypothesis on ``p + N``
+moves the peak there, and so does a record of the other hypothesis that
+takes over the choice. A record of the other hypothesis that leaves the
+choice as it was does not delay the confirmation. An earlier version waited
+on any record there and then never saw its label again, so it stayed busy
+until the sample count wrapped. ``a_second_label_not_passed`` now fires if
+the search passes the label ``p + N`` of its peak.
+
+The search decides on the label ``p + N`` even when the window goes on
+beyond it, while the specification takes the largest metric of the whole
+window. The two differ only when ``p + N`` lies inside the window, which a
+true LTF peak never does with the window rule above (see the known
+issues).
 
 ``T0`` follows the specification's energy rule. From each new peak on, the
 chosen metric goes through a pipe that shifts it by ``sh`` (from the bit
@@ -513,6 +525,14 @@ cases, and checks:
      - seed 1 with ``T0`` against the earliest path (within ``N/64``) on
        every PPDU case
      - PASS, about 9 s
+   * - ``make test-fine_timing``
+     - ``ane_fine_timing`` on metrics played by a stand-in for
+       ``ane_fine_metric``, against the model's peak choice, confirmation
+       and energy rule (verification page), seeds 1, 2 and 3
+     - PASS, about 15 s
+   * - ``make test-fine_timing_late``
+     - a new record inside the window after an earlier choice's ``p + N``
+     - FAIL, a known issue
 
 ``make study-sync`` runs the golden model's energy rule (not the RTL) on
 random channels, 40 of each at 30 and 40 dB SNR. The peak is taken as the
