@@ -209,9 +209,10 @@ the search passes the label ``p + N`` of its peak.
 
 The search decides on the label ``p + N`` even when the window goes on
 beyond it, while the specification takes the largest metric of the whole
-window. The two differ only when ``p + N`` lies inside the window, which a
-true LTF peak never does with the window rule above (see the known
-issues).
+window. The two differ only when ``p + N`` lies inside the window. With the
+reset value of ``FT_WINDOW`` a true LTF peak gets there only when the
+detection comes less than about 0.2 N before ``T0``, and a false detection
+can (see the known issues).
 
 ``T0`` follows the specification's energy rule. From each new peak on, the
 chosen metric goes through a pipe that shifts it by ``sh`` (from the bit
