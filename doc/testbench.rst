@@ -108,6 +108,16 @@ because the specification saturates the rounded soft bit to +-127. The factor
 of two leaves room for the design's SINR and equalizer errors. A soft bit of
 -128 is outside the specification's range and is always an error.
 
+The summary's ``sat_mismatch_max`` is one in a thousand of ``sat_bits``,
+which counts every DATA symbol of the case, but a PPDU aborted by an overflow
+delivers only its first symbols. The testbench therefore scales the bound by
+the share of ``sat_bits`` (times ``repeat``) that it compared. For example,
+``test-top_overflow_80`` compares 55680 of the model's 339648 such soft bits
+and allows 55 unsaturated ones, where the whole case would allow 339. When
+every PPDU with DATA lines ends with reason 0 and the run has no abort beat
+and no reset, the testbench must compare all of them, and no run may compare
+more.
+
 **Report reader.** ``i_rpt_tready`` is high in ``RPT_READY_PCT`` percent of
 the cycles. When the summary sets ``rpt_hold``, it stays low until the front
 end has played the file and the soft-bit stream is idle. Each report is
@@ -155,6 +165,47 @@ for that symbol in ``test-top_two_lane_ready_320``, while the run's bound
 was 1695. The monitor samples the package's counts once a cycle, so two
 comparisons that end in the same cycle are judged together as one group.
 
+The header pass is timed like the MIMO pass, but only printed, because
+the specification bounds the header request that follows it, not the pass
+itself. The header time runs from the last sample of the second LTF copy,
+the last training sample that the pass needs, to the rise of the
+header-pass flag (``wflag.hdr_done``) of the PPDU's bank, and a rising flag
+belongs to the latest LTF2. The monitor also prints the margin from the flag
+to the HDR's last sample, which is negative when the HDR read waits at its
+gate. It checks that every received PPDU has its flag, on the bank of its
+PPDU number, that no flag rises without a new LTF2, and that a MIMO-pass
+flag rises only on a bank whose header-pass flag is set
+(``a_mimo_after_header``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Make target
+     - FFT size
+     - Header time (cycles)
+     - Margin to the HDR's last sample
+   * - ``test-top_targets_80``
+     - 512
+     - 909
+     - 1971
+   * - ``test-top_targets_160``, ``test-top_targets_4x4``
+     - 1024
+     - 1650 to 1651
+     - 1229 to 1230
+   * - ``test-top_targets_320``
+     - 2048
+     - 4367
+     - -1487
+   * - ``test-top_throughput_short``
+     - 2048
+     - 4369
+     - -1489
+
+Within a test the header time is the same for every PPDU and CP to within
+one cycle. At 2048 points the HDR window leaves the FFT about N/2 + 32
+cycles after its last sample, so the read waits about 430 cycles at its
+gate, and the specification's header timing includes that wait.
+
 **APB host.** ``apb_write`` and ``apb_read`` run a setup and an access phase,
 drive a random PPROT, require PREADY in the access phase and compare PSLVERR
 with the expected value.
@@ -178,7 +229,7 @@ Checks and bounds
    * - Soft bits at twice the limit in the model that the design does not
        saturate, summed over the run
      - ``sat_mismatch_max`` of the summary (one in a thousand), times
-       ``repeat``
+       ``repeat`` and the share of ``sat_bits`` compared
    * - DATA soft bits of -128
      - none
    * - EVM of the DATA tones on the tap
@@ -771,7 +822,9 @@ The last column names what each test adds.
      - the sustained-throughput target: one PPDU of 200 symbols, 4x4
        4096-QAM at 320 MHz, played 50 times with 16 us gaps, decoder always
        ready, under ``+TARGETS +TARGETS_TIMING_REPORT``. No sample may be
-       dropped, and every soft bit of every PPDU must be delivered
+       dropped, and every soft bit of every PPDU must be delivered. It is
+       not in ``TOP_TESTS``, so ``make test`` and CI leave it out, and it
+       runs on its own as ``make test-top_throughput``
 
 The table gives the run of ``make test BUILD=build/vclosure JOBS=2`` on a
 copy of the committed design and model, on the shared 8-core machine. Cycles
@@ -837,7 +890,9 @@ and wall time come from each run's speed line.
 The whole ``make test`` took 33 minutes with ``JOBS=2`` (71 tests, every
 one passed), of which the throughput run took about 20 minutes: about 3 for
 its stimulus and 16.6 for the simulation. A rerun keeps the 70 MB of
-stimulus, whose key check takes 2 s.
+stimulus, whose key check takes 2 s. The throughput run has since left
+``make test``, because it alone took about a quarter of CI's processor time.
+``test-top_throughput_short`` checks the same flow over five PPDUs in CI.
 
 Three of these tests failed on their first runs, and the design or the
 model was changed after each failure. ``test-top_streams_2_320`` found

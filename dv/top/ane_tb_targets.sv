@@ -1,4 +1,4 @@
-// Target monitor: weight time, latency per data symbol and soft bits delivered
+// Target monitor: weight times, latency per data symbol and soft bits delivered
 module ane_tb_targets
   import ane_pkg::*;
   import ane_tb_pkg::*;
@@ -10,12 +10,18 @@ module ane_tb_targets
   input  logic i_llr_tvalid,
   input  logic i_llr_tready,
   input  logic [LLR_USER_W-1:0] i_llr_tuser,
+  input  logic i_hdr_req_tvalid,
+  input  logic i_hdr_req_tready,
+  input  logic i_hdr_req_tlast,
+  input  logic [1:0] i_hdr_done,
   input  logic [1:0] i_mimo_done
 );
 
   localparam longint CYCLES_PER_US = 360;
   localparam int unsigned SLOTS_PER_PPDU = 1024;
   localparam int unsigned PRINT_SYMBOLS_PASSES = 1;
+  localparam int LTF2_SLOT = -3;
+  localparam int HDR_SLOT = -2;
   localparam int MLTF4_SLOT = -1;
   localparam longint SYMBOL_WRONG_FLOOR = 4;
 
@@ -36,15 +42,22 @@ module ane_tb_targets
   longint cycle;
   longint accepted;
   longint dropped;
+  logic [1:0] hdr_done_r;
   logic [1:0] mimo_done_r;
   logic rst_n_r;
+  longint last_ltf_key;
+  longint last_hdr_key;
+  longint request_cycle[longint];
   longint last_mltf_key;
   longint sample_cycle[longint];
   longint beat_cycle[longint];
   int beats[longint];
   longint weight_cycles[longint];
   int weight_bank[longint];
+  longint header_cycle[longint];
+  int header_bank[longint];
   int stray_flags;
+  int stray_header_flags;
 
   // Wrong sure signs per compared symbol and stream
   int symbol_per_mille;
@@ -71,7 +84,7 @@ module ane_tb_targets
   end
 
   function automatic longint point_key(int pass, int index, int dsym);
-    return (longint'(pass) * 256 + longint'(index)) * SLOTS_PER_PPDU + longint'(dsym) + 1;
+    return (longint'(pass) * 256 + longint'(index)) * SLOTS_PER_PPDU + longint'(dsym - LTF2_SLOT);
   endfunction
 
   function automatic longint ppdu_key(int pass, int index);
@@ -127,6 +140,14 @@ module ane_tb_targets
     return ppdu_table[index].t0 + longint'(real'(offset) * stretch);
   endfunction
 
+  function automatic longint ltf2_last(int index);
+    return from_t0(index, 2 * fft_points(index) - 1);
+  endfunction
+
+  function automatic longint hdr_last(int index);
+    return from_t0(index, 13 * fft_points(index) / 4 - 1);
+  endfunction
+
   function automatic longint mltf4_last(int index);
     longint n;
     n = fft_points(index);
@@ -143,6 +164,8 @@ module ane_tb_targets
 
   function automatic void place_points();
     foreach (ppdu_table[i]) begin
+      point_at[ltf2_last(i)] = '{index: i, dsym: LTF2_SLOT};
+      point_at[hdr_last(i)] = '{index: i, dsym: HDR_SLOT};
       point_at[mltf4_last(i)] = '{index: i, dsym: MLTF4_SLOT};
       for (int d = 0; d < ppdu_table[i].n_sym; d++)
         point_at[data_last(i, d)] = '{index: i, dsym: d};
@@ -160,6 +183,8 @@ module ane_tb_targets
     if (point_at.exists(position)) begin
       point = point_at[position];
       sample_cycle[point_key(pass, point.index, point.dsym)] = cycle;
+      if (point.dsym == LTF2_SLOT) last_ltf_key = ppdu_key(pass, point.index);
+      if (point.dsym == HDR_SLOT) last_hdr_key = ppdu_key(pass, point.index);
       if (point.dsym == MLTF4_SLOT) last_mltf_key = ppdu_key(pass, point.index);
     end
     accepted++;
@@ -175,6 +200,18 @@ module ane_tb_targets
     end
     weight_cycles[last_mltf_key] = cycle - sample_cycle[last_mltf_key];
     weight_bank[last_mltf_key] = bank;
+  endfunction
+
+  // A rising header-pass flag belongs to the latest LTF2
+  function automatic void take_header_flag(int bank);
+    if (last_ltf_key < 0 || header_cycle.exists(last_ltf_key)) begin
+      stray_header_flags++;
+      $display("targets: header-pass flag of bank %0d at cycle %0d follows no new LTF2", bank,
+               cycle);
+      return;
+    end
+    header_cycle[last_ltf_key] = cycle;
+    header_bank[last_ltf_key] = bank;
   endfunction
 
   // Soft-bit side: beats per symbol and the beat that ends the last stream
@@ -228,14 +265,21 @@ module ane_tb_targets
     if (enabled && !i_rst_n) begin
       accepted = 0;
       dropped = 0;
+      hdr_done_r <= '0;
       mimo_done_r <= '0;
+      last_ltf_key = -1;
+      last_hdr_key = -1;
+      request_cycle.delete();
       last_mltf_key = -1;
       stray_flags = 0;
+      stray_header_flags = 0;
       sample_cycle.delete();
       beat_cycle.delete();
       beats.delete();
       weight_cycles.delete();
       weight_bank.delete();
+      header_cycle.delete();
+      header_bank.delete();
       if (!placed && case_loaded) place_points();
     end else if (enabled) begin
       if (i_s_tvalid && i_s_tready) take_sample();
@@ -243,7 +287,13 @@ module ane_tb_targets
       // The ready comes from a flop, so it is still low in the first cycle
       // after reset, where the front end holds its sample
       if (i_s_tvalid && !i_s_tready && rst_n_r) dropped++;
+      for (int b = 0; b < 2; b++) if (i_hdr_done[b] && !hdr_done_r[b]) take_header_flag(b);
+      // The last beat of a header request belongs to the latest HDR
+      if (i_hdr_req_tvalid && i_hdr_req_tready && i_hdr_req_tlast && last_hdr_key >= 0
+          && !request_cycle.exists(last_hdr_key))
+        request_cycle[last_hdr_key] = cycle;
       for (int b = 0; b < 2; b++) if (i_mimo_done[b] && !mimo_done_r[b]) take_flag(b);
+      hdr_done_r <= i_hdr_done;
       mimo_done_r <= i_mimo_done;
       if (i_llr_tvalid && i_llr_tready) take_beat(llr_user_t'(i_llr_tuser));
     end
@@ -261,6 +311,10 @@ module ane_tb_targets
     int fd;
     longint key;
     longint weight;
+    longint header;
+    longint margin;
+    longint ltf_key;
+    longint hdr_key;
     longint latency;
     longint worst_latency;
     int worst_symbol;
@@ -280,6 +334,8 @@ module ane_tb_targets
                     samples_per_pass, play_repeat));
     check(stray_flags == 0,
           $sformatf("targets: %0d MIMO-pass flags without an MLTF4", stray_flags));
+    check(stray_header_flags == 0,
+          $sformatf("targets: %0d header-pass flags without an LTF2", stray_header_flags));
     if (symbol_per_mille > 0) begin
       $display("targets: %0d symbol groups compared, %0d above %0d per mille plus %0d, worst %0d of %0d sure soft bits",
                symbol_groups, symbol_failures, symbol_per_mille, SYMBOL_WRONG_FLOOR,
@@ -315,6 +371,37 @@ module ane_tb_targets
                   $sformatf("targets: PPDU %0d of pass %0d: weight time %0d cycles above %0d",
                             i, pass, weight, limit));
         end
+
+        // Header-pass time, and its margin to the HDR's last sample
+        ltf_key = point_key(pass, i, LTF2_SLOT);
+        hdr_key = point_key(pass, i, HDR_SLOT);
+        header = -1;
+        margin = 0;
+        if (header_cycle.exists(key) && sample_cycle.exists(ltf_key)
+            && sample_cycle.exists(hdr_key)) begin
+          header = header_cycle[key] - sample_cycle[ltf_key];
+          margin = sample_cycle[hdr_key] - header_cycle[key];
+        end
+        if (received) begin
+          check(header >= 0, $sformatf("targets: PPDU %0d of pass %0d has no header-pass flag", i,
+                                       pass));
+          if (header >= 0 && ppdu >= 0)
+            check(header_bank[key] == ppdu % 2,
+                  $sformatf("targets: PPDU %0d of pass %0d is number %0d but header bank %0d", i,
+                            pass, ppdu, header_bank[key]));
+        end
+        if (header < 0) begin
+          $display("targets: PPDU %0d pass %0d %0d MHz CP %s: no header time", i, pass, bw_mhz(i),
+                   cp_name(i));
+        end else begin
+          // Printed only: the specification bounds the header request that
+          // follows, not the pass, and a late flag shows as a negative margin
+          $display("targets: PPDU %0d pass %0d %0d MHz CP %s: header time %0d cycles, HDR margin %0d",
+                   i, pass, bw_mhz(i), cp_name(i), header, margin);
+        end
+        if (request_cycle.exists(key) && sample_cycle.exists(hdr_key))
+          $display("targets: PPDU %0d pass %0d %0d MHz: header request ends %0d cycles after the HDR",
+                   i, pass, bw_mhz(i), request_cycle[key] - sample_cycle[hdr_key]);
         if (!received) continue;
 
         // Latency and soft bits of every data symbol
@@ -356,5 +443,14 @@ module ane_tb_targets
     end
     if (fd != 0) $fclose(fd);
   endfunction
+
+  // The MIMO pass of a PPDU ends after its header pass on the same bank, and
+  // only a new PPDU on the bank clears the header-pass flag in between
+  for (genvar b = 0; b < 2; b++) begin : g_bank
+    a_mimo_after_header :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !enabled)
+      $rose(i_mimo_done[b]) |-> i_hdr_done[b])
+    else check(0, $sformatf("targets: MIMO-pass flag of bank %0d rose, header-pass flag low", b));
+  end
 
 endmodule

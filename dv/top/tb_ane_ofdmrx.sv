@@ -206,17 +206,21 @@ module tb_ane_ofdmrx;
     .i_data  (dbg_data)
   );
 
-  // Requirement targets, under +TARGETS. The weight flag is the only probe
-  // inside the block, since no port shows the end of a weight pass.
+  // Requirement targets, under +TARGETS. The two weight-pass flags are the
+  // only probes inside the block, since no port shows the end of a pass.
   ane_tb_targets u_targets (
-    .i_clk        (clk),
-    .i_rst_n      (rst_n),
-    .i_s_tvalid   (s_tvalid),
-    .i_s_tready   (s_tready),
-    .i_llr_tvalid (llr_tvalid),
-    .i_llr_tready (llr_tready),
-    .i_llr_tuser  (llr_tuser),
-    .i_mimo_done  (u_dut.wflag.mimo_done)
+    .i_clk            (clk),
+    .i_rst_n          (rst_n),
+    .i_s_tvalid       (s_tvalid),
+    .i_s_tready       (s_tready),
+    .i_llr_tvalid     (llr_tvalid),
+    .i_llr_tready     (llr_tready),
+    .i_llr_tuser      (llr_tuser),
+    .i_hdr_req_tvalid (hdr_req_tvalid),
+    .i_hdr_req_tready (hdr_req_tready),
+    .i_hdr_req_tlast  (hdr_req_tlast),
+    .i_hdr_done       (u_dut.wflag.hdr_done),
+    .i_mimo_done      (u_dut.wflag.mimo_done)
   );
 
   ane_tb_cover u_cover (.*);
@@ -372,6 +376,16 @@ module tb_ane_ofdmrx;
     return count;
   endfunction
 
+  // Every PPDU with DATA lines in the case ended with reason 0
+  function automatic bit data_ppdus_complete();
+    for (int pass = 0; pass < play_repeat; pass++)
+      foreach (ppdu_table[i])
+        if (ppdu_table[i].reason inside {REASON_OK, REASON_OVERFLOW}
+            && expected_outcome(i, pass) != REASON_OK)
+          return 0;
+    return 1;
+  endfunction
+
   // Commit of the second carrier while the first carrier's last PPDU is in flight
   task automatic commit_in_flight();
     logic [31:0] data;
@@ -461,7 +475,8 @@ module tb_ane_ofdmrx;
     real evm_db;
     real limit_db;
     int mismatch_max;
-    int saturation_max;
+    longint model_saturated;
+    longint saturation_max;
 
     reset_dut(8);
     configure();
@@ -531,9 +546,24 @@ module tb_ane_ofdmrx;
     check(sure_mismatches <= mismatch_max, "too many sure soft bits of the wrong sign");
     check(design_bit_errors <= 2 * model_bit_errors + mismatch_max,
           "hard-decision errors exceed twice the model's");
-    saturation_max = summary_int("sat_mismatch_max", 0) * play_repeat;
-    $display("soft bits at twice the limit in the model %0d, not saturated %0d (bound %0d)",
-             sat_bits_checked, sat_mismatches, saturation_max);
+
+    // Saturation. The summary's bound covers every DATA symbol of the case, and
+    // an abort cuts a PPDU short, so we scale the bound to the model's
+    // saturated soft bits in the symbols that were compared.
+    model_saturated = longint'(summary_int("sat_bits", 0)) * play_repeat;
+    saturation_max = 0;
+    if (model_saturated > 0)
+      saturation_max = longint'(summary_int("sat_mismatch_max", 0)) * play_repeat
+          * sat_bits_checked / model_saturated;
+    $display("soft bits at twice the limit in the model %0d of %0d, not saturated %0d (bound %0d)",
+             sat_bits_checked, model_saturated, sat_mismatches, saturation_max);
+    check(sat_bits_checked <= model_saturated,
+          $sformatf("%0d soft bits at twice the limit compared, the model has %0d",
+                    sat_bits_checked, model_saturated));
+    if (reset_at == 0 && ppdus_aborted == 0 && data_ppdus_complete())
+      check(sat_bits_checked == model_saturated,
+            $sformatf("%0d soft bits at twice the limit compared without an abort, expected %0d",
+                      sat_bits_checked, model_saturated));
     check(sat_mismatches <= saturation_max, "too many soft bits not saturated");
     if (expected_ok > 0)
       check(symbols_compared > 0, "no DATA symbol was compared with the model");
