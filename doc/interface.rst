@@ -198,10 +198,10 @@ A header request carries the HDR symbol's data tones, one BPSK soft bit each
 in ascending tone order: 464, 928 or 1856 soft bits in 10, 20 or 39 beats.
 Only one request is outstanding at a time. The decoder must answer within
 ``HDR_TIMEOUT`` cycles (reset value 1440, 4 us) of the request's last beat
-being accepted. The specification's response bound is 6900 cycles (19 us),
+being accepted. The specification's response bound is 6700 cycles (18.6 us),
 and ``HDR_TIMEOUT`` must not be set above it. Up to the bound a verdict
 never delays the MLTF4 window. A later one first holds the feeder, then
-lets the ingress buffer overflow (about 10,300 cycles at 2048 points), and
+lets the ingress buffer overflow (about 10,100 cycles at 2048 points), and
 past the end of a short PPDU its power drop is taken for a PPDU cut short,
 because the PPDU's length is not yet known. Counted exactly, the timeout expires ``HDR_TIMEOUT + 1``
 cycles after the cycle in which that beat is accepted, and a response in the

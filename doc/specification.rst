@@ -221,10 +221,12 @@ The sequencer issues one descriptor per symbol in the order LTF1, LTF2, HDR,
 MLTF1 to MLTF4, DATA 0 to DATA n_sym - 1. The MLTF4 descriptor waits for the
 header verdict, because the MIMO weight pass runs while MLTF4 is read and
 needs the stream count and the modulation from the header. At 2048 points
-the header request's last beat leaves about 3450 cycles after the HDR's last
-sample when the decoder is ready, and the MLTF4 feed cannot start before the
+the header pass ends about 1490 cycles after the HDR's last sample, so the
+HDR read waits at its gate, and the header request's last beat leaves about
+3600 cycles after that sample when the decoder is ready (3614 by
+``make test-top_targets_320``), and the MLTF4 feed cannot start before the
 window's sample N/2 arrives, 4.5 N samples (10,368 cycles at every size)
-after the HDR's last sample. A verdict within about 6900 cycles of the
+after the HDR's last sample. A verdict within about 6700 cycles of the
 request's last beat therefore costs nothing, and the reset value of
 ``HDR_TIMEOUT`` (1440 cycles) leaves a wide margin.
 

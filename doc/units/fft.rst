@@ -194,23 +194,24 @@ for the next window to push it out.
      - Derivation
      - Value
    * - Header request's last beat, after the HDR's last sample
-     - 1170 (HDR in the symbol buffer) + 64 pilots + ~200 tracker +
-       1856 tones + ~150 to the framer, decoder always ready
-     - about 3450 cycles
+     - the HDR read starts at the later of the HDR in the symbol buffer
+       (about 1170) and the header-pass flag (1487), then 64 pilots, the
+       tracker, 1856 tones and the framer (2127), decoder always ready
+     - about 3600 cycles (3614 by ``make test-top_targets_320``)
    * - Latest header verdict that costs nothing
      - MLTF4's sample N/2 arrives 4.5 N samples (10,368 cycles) after the
-       HDR's last sample, less 3450, less about 10 cycles of decode,
+       HDR's last sample, less 3614, less about 10 cycles of decode,
        descriptor issue and start phases
-     - about 6900 cycles after the request's last beat
+     - about 6700 cycles after the request's last beat
    * - Latest header timeout ahead of an ingress overflow
      - while MLTF4 is withheld nothing keeps its samples, and its first
        sample reaches the 4080-sample lag 4 N + 4081 samples (13,807 cycles)
-       after the HDR's last sample, less 3450, less 14 cycles of the
+       after the HDR's last sample, less 3614, less 14 cycles of the
        timeout and abort
-     - about 10,300 cycles of ``HDR_TIMEOUT``
+     - about 10,100 cycles of ``HDR_TIMEOUT``
    * - Return to search after a header timeout
-     - 3450 + ``HDR_TIMEOUT`` + 4, 4894 cycles with the reset value 1440
-     - about 13.6 us after the HDR's last sample
+     - 3614 + ``HDR_TIMEOUT`` + 4, 5058 cycles with the reset value 1440
+     - about 14.1 us after the HDR's last sample
 
 At 512 and 1024 points the same windows are 10,368 and 13,807 or more
 cycles long, while the header request ends earlier (fewer tones, a
