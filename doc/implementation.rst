@@ -689,3 +689,54 @@ the same as without it. Note that the margin is not wide: a trial of the
 pairs on ``ane_pilot_track`` on one core, with the first macro of each pair
 48 nm further left, ended with 228 faults at the two macros whose pins face
 the right edge of the core.
+
+Fine-timing split
+-----------------
+
+Commit ``88b0ec2`` split the fine-timing unit into ``ane_fine_timing``,
+``ane_fine_metric``, ``ane_fine_energy`` and ``ane_fine_cfo``, with no change
+of behaviour intended. The flow's equivalence checker gave no answer on the
+split within its budget, so we prove it with Yosys's equivalence passes.
+``make equiv-fine-timing`` takes the former single module from git and runs
+the two proofs below. It is not part of CI.
+
+Both versions are read with the shared blocks (``ane_ltf_ref``,
+``ane_ltf_corr``, ``ane_cordic_vec``, ``ane_cmul`` and ``ane_delay``) as
+black boxes, because they are the same files on both sides. The three new
+modules are flattened into the top and their instance prefix is stripped, so
+every register of the former module finds a partner of the same name. The
+metric pair is the one exception. The former module keeps it in an unpacked
+array and the split in a packed one, so its two halves are paired
+crosswise. ``equiv_struct`` then pairs the black-box instances whose
+parameters and inputs agree, and ``equiv_simple`` proves every paired
+signal from the paired signals of the same and the previous cycle. The result
+is therefore unbounded. It holds in every cycle from any start in which the
+paired registers agree, reset included. The shared blocks themselves are not
+compared, and the assertions are left out as in synthesis.
+
+Commit ``a52860e`` later changed on purpose when the second label confirms a
+peak. The second proof therefore patches that one line into the former module
+before it compares, so any other change since the split fails it. Without the
+patch the present split differs at exactly that signal (``second_seen``),
+which also shows that the flow finds a real difference.
+
+.. list-table:: Equivalence of the fine-timing split
+   :header-rows: 1
+
+   * - Target
+     - Compared
+     - Result
+     - Run time
+   * - ``equiv-fine-timing-split``
+     - the split of ``88b0ec2`` against the module of ``88b0ec2^``
+     - proved, unbounded, 8,828 points including all 68 output bits
+     - 134 s
+   * - ``equiv-fine-timing-present``
+     - the present split against the module of ``88b0ec2^`` with the
+       confirmation line of ``a52860e``
+     - proved, unbounded, 8,828 points including all 68 output bits
+     - 130 s
+
+A target passes only when every point is proved and every output bit was
+compared. An unproved point, or a run past its budget (``EQUIV_BUDGET_S``,
+1200 s), fails it.
