@@ -6,39 +6,33 @@
 module ane_csr
   import ane_pkg::*;
 (
-    input  logic                  i_clk,
-    input  logic                  i_rst_n,
-    input  logic     [       3:0] i_instance_id,
-    input  logic                  i_psel,
-    input  logic                  i_penable,
-    input  logic                  i_pwrite,
-    input  logic     [APB_AW-1:0] i_paddr,
-    input  logic     [APB_DW-1:0] i_pwdata,
-    input  logic     [       3:0] i_pstrb,
-    input  logic     [       2:0] i_pprot,
-    output logic     [APB_DW-1:0] o_prdata,
-    output logic                  o_pready,
-    output logic                  o_pslverr,
-    output cfg_t                  o_cfg,
-    output logic                  o_commit_req,
-    input  logic                  i_commit_pending,
-    input  carrier_t              i_carrier_live,
-    input  logic                  i_busy,
-    input  logic                  i_armed,
-    input  stat_ev_t              i_stat,
-    output logic                  o_irq
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    input  logic     [INSTANCE_W-1:0] i_instance_id,
+    input  logic                      i_psel,
+    input  logic                      i_penable,
+    input  logic                      i_pwrite,
+    input  logic     [    APB_AW-1:0] i_paddr,
+    input  logic     [    APB_DW-1:0] i_pwdata,
+    input  logic     [           3:0] i_pstrb,
+    input  logic     [           2:0] i_pprot,
+    output logic     [    APB_DW-1:0] o_prdata,
+    output logic                      o_pready,
+    output logic                      o_pslverr,
+    output cfg_t                      o_cfg,
+    output logic                      o_commit_req,
+    input  logic                      i_commit_pending,
+    input  carrier_t                  i_carrier_live,
+    input  logic                      i_busy,
+    input  logic                      i_armed,
+    input  stat_ev_t                  i_stat,
+    output logic                      o_irq
 );
 
   // Field widths
   localparam int unsigned CTRL_W = 3;
   localparam int unsigned CARRIER_W = 8;
   localparam int unsigned BW_W = $bits(bw_e);
-  localparam int unsigned DET_THRESH_W = 16;
-  localparam int unsigned DET_PLATEAU_W = 8;
-  localparam int unsigned FT_WINDOW_W = 12;
-  localparam int unsigned HDR_TIMEOUT_W = 16;
-  localparam int unsigned SHIFT_W = 4;
-  localparam int unsigned SMOOTH_THRESH_W = 16;
   localparam int unsigned BYTE_W = 8;
   localparam int unsigned N_BYTES = APB_DW / BYTE_W;
 
@@ -49,8 +43,8 @@ module ane_csr
   localparam logic [SMOOTH_THRESH_W-1:0] SMOOTH_THRESH_RESET = 16'h3333;
 
   localparam logic [HDR_TIMEOUT_W-1:0] HDR_TIMEOUT_RESET = 16'd1440;
-  localparam logic [SHIFT_W-1:0] LOSS_SHIFT_RESET = 4'd3;
-  localparam logic [SHIFT_W-1:0] LLR_SHIFT_RESET = 4'd4;
+  localparam logic [LOSS_SHIFT_W-1:0] LOSS_SHIFT_RESET = 4'd3;
+  localparam logic [LLR_SHIFT_W-1:0] LLR_SHIFT_RESET = 4'd4;
 
   localparam int unsigned WORD_AW = APB_AW - 2;
   localparam int unsigned N_CNT = 10;
@@ -129,9 +123,9 @@ module ane_csr
   logic [DET_PLATEAU_W-1:0] det_plateau_r;
   logic [FT_WINDOW_W-1:0] ft_window_r;
   logic [HDR_TIMEOUT_W-1:0] hdr_timeout_r;
-  logic [SHIFT_W-1:0] loss_shift_r;
+  logic [LOSS_SHIFT_W-1:0] loss_shift_r;
   logic [SMOOTH_THRESH_W-1:0] smooth_thresh_r;
-  logic [SHIFT_W-1:0] llr_shift_r;
+  logic [LLR_SHIFT_W-1:0] llr_shift_r;
   logic [N_IRQ-1:0] irq_status_r;
   logic [N_IRQ-1:0] irq_status_nxt;
   logic [N_IRQ-1:0] irq_enable_r;
@@ -254,9 +248,9 @@ module ane_csr
           ADDR_DET_PLATEAU: det_plateau_r <= DET_PLATEAU_W'(wr_value);
           ADDR_FT_WINDOW: ft_window_r <= FT_WINDOW_W'(wr_value);
           ADDR_HDR_TIMEOUT: hdr_timeout_r <= HDR_TIMEOUT_W'(wr_value);
-          ADDR_LOSS_SHIFT: loss_shift_r <= SHIFT_W'(wr_value);
+          ADDR_LOSS_SHIFT: loss_shift_r <= LOSS_SHIFT_W'(wr_value);
           ADDR_SMOOTH_THRESH: smooth_thresh_r <= SMOOTH_THRESH_W'(wr_value);
-          ADDR_LLR_SHIFT: llr_shift_r <= SHIFT_W'(wr_value);
+          ADDR_LLR_SHIFT: llr_shift_r <= LLR_SHIFT_W'(wr_value);
           ADDR_IRQ_ENABLE: irq_enable_r <= N_IRQ'(wr_value);
           default: ;
         endcase

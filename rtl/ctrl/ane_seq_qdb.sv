@@ -1,15 +1,14 @@
-// Quarter-dB value 40 log10(x) of x = i_value * 2^i_exp, by a leading-one
-// detector and a 32-entry table of log2 over the next five bits. The table
-// holds the midpoint of each step, which keeps the error under 0.2 dB. A zero
-// value reads as zero.
-module ane_seq_qdb (
-    input  logic               i_clk,
-    input  logic               i_rst_n,
-    input  logic               i_valid,
-    input  logic        [31:0] i_value,
-    input  logic signed [ 7:0] i_exp,
-    output logic               o_valid,
-    output logic signed [15:0] o_qdb
+// Quarter-dB value 40 log10(x) of x = i_value * 2^i_exp, zero for a zero value
+module ane_seq_qdb
+  import ane_pkg::*;
+(
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
+    input  logic                          i_valid,
+    input  logic        [QDB_VALUE_W-1:0] i_value,
+    input  logic signed [  QDB_EXP_W-1:0] i_exp,
+    output logic                          o_valid,
+    output logic signed [      QDB_W-1:0] o_qdb
 );
 
   // 40 log10(2) in Q10
@@ -31,8 +30,10 @@ module ane_seq_qdb (
   logic sum_zero_r;
   logic signed [SUM_W-1:0] sum_r;
   logic out_valid_r;
-  logic signed [15:0] qdb_r;
+  logic signed [QDB_W-1:0] qdb_r;
 
+  // 40 log10(1 + (i + 0.5) / 32) in Q10. Each entry sits at the middle of
+  // its step, which keeps the error under 0.2 dB.
   function automatic logic [13:0] log_table(input logic [INDEX_W-1:0] i);
     case (i)
       5'd0: return 14'd276;
@@ -117,7 +118,7 @@ module ane_seq_qdb (
     if (sum_zero_r) begin
       qdb_r <= '0;
     end else begin
-      qdb_r <= 16'((sum_r + SUM_W'(1 << (FRAC_BITS - 1))) >>> FRAC_BITS);
+      qdb_r <= QDB_W'((sum_r + SUM_W'(1 << (FRAC_BITS - 1))) >>> FRAC_BITS);
     end
   end
 

@@ -7,56 +7,55 @@
 module ane_sequencer
   import ane_pkg::*;
 (
-    input  logic                        i_clk,
-    input  logic                        i_rst_n,
-    input  cfg_t                        i_cfg,
-    input  logic                        i_commit_req,
-    output logic                        o_commit_pending,
-    output carrier_t                    o_carrier,
-    output logic                        o_det_arm,
-    output logic                        o_det_restart,
-    input  det_t                        i_det,
-    input  sync_t                       i_sync,
-    input  logic       [    SCNT_W-1:0] i_wr_cnt,
-    input  logic                        i_rssi_valid,
-    input  logic       [          31:0] i_rssi,
-    output logic                        o_desc_valid,
-    output desc_t                       o_desc,
-    input  logic                        i_desc_ready,
-    input  logic                        i_feeder_idle,
-    output logic                        o_wait_valid,
-    output logic       [    SCNT_W-1:0] o_wait_cnt,
-    input  logic                        i_overflow,
-    input  logic                        i_overflow_wait,
-    input  logic                        i_sig_loss,
-    output logic                        o_loss_arm,
-    input  logic                        i_hdr_done,
-    input  logic       [    PPDU_W-1:0] i_hdr_done_ppdu,
-    input  logic                        i_hdr_rsp_valid,
-    input  logic       [    PPDU_W-1:0] i_hdr_rsp_ppdu,
-    input  logic                        i_hdr_rsp_crc_ok,
-    input  logic       [HDR_INFO_W-1:0] i_hdr_rsp_info,
-    output logic                        o_hdr_rsp_ready,
-    input  icfo_t                       i_icfo,
-    input  sinr_rpt_t                   i_sinr_rpt,
-    input  logic                        i_sat_valid,
-    input  logic       [    PPDU_W-1:0] i_sat_ppdu,
-    input  logic       [           5:0] i_sat_count,
-    input  logic                        i_ppdu_done,
-    input  logic       [    PPDU_W-1:0] i_ppdu_done_ppdu,
-    output ctx_table_t                  o_ctx,
-    output abort_t                      o_abort,
-    output logic                        o_rpt_tvalid,
-    output logic       [     RPT_W-1:0] o_rpt_tdata,
-    input  logic                        i_rpt_tready,
-    output stat_ev_t                    o_stat,
-    output logic                        o_busy,
-    output logic                        o_armed
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
+    input  cfg_t                         i_cfg,
+    input  logic                         i_commit_req,
+    output logic                         o_commit_pending,
+    output carrier_t                     o_carrier,
+    output logic                         o_det_arm,
+    output logic                         o_det_restart,
+    input  det_t                         i_det,
+    input  sync_t                        i_sync,
+    input  logic       [     SCNT_W-1:0] i_wr_cnt,
+    input  logic                         i_rssi_valid,
+    input  logic       [     RSSI_W-1:0] i_rssi,
+    output logic                         o_desc_valid,
+    output desc_t                        o_desc,
+    input  logic                         i_desc_ready,
+    input  logic                         i_feeder_idle,
+    output logic                         o_wait_valid,
+    output logic       [     SCNT_W-1:0] o_wait_cnt,
+    input  logic                         i_overflow,
+    input  logic                         i_overflow_wait,
+    input  logic                         i_sig_loss,
+    output logic                         o_loss_arm,
+    input  logic                         i_hdr_done,
+    input  logic       [     PPDU_W-1:0] i_hdr_done_ppdu,
+    input  logic                         i_hdr_rsp_valid,
+    input  logic       [     PPDU_W-1:0] i_hdr_rsp_ppdu,
+    input  logic                         i_hdr_rsp_crc_ok,
+    input  logic       [ HDR_INFO_W-1:0] i_hdr_rsp_info,
+    output logic                         o_hdr_rsp_ready,
+    input  icfo_t                        i_icfo,
+    input  sinr_rpt_t                    i_sinr_rpt,
+    input  logic                         i_sat_valid,
+    input  logic       [     PPDU_W-1:0] i_sat_ppdu,
+    input  logic       [SAT_COUNT_W-1:0] i_sat_count,
+    input  logic                         i_ppdu_done,
+    input  logic       [     PPDU_W-1:0] i_ppdu_done_ppdu,
+    output ctx_table_t                   o_ctx,
+    output abort_t                       o_abort,
+    output logic                         o_rpt_tvalid,
+    output logic       [      RPT_W-1:0] o_rpt_tdata,
+    input  logic                         i_rpt_tready,
+    output stat_ev_t                     o_stat,
+    output logic                         o_busy,
+    output logic                         o_armed
 );
 
   localparam int unsigned TIMER_W = 17;
   localparam int unsigned LOG2_N_W = 4;
-  localparam int unsigned ANT_CNT_W = $clog2(N_ANT + 1);
   localparam logic [NSYM_W-1:0] NSYM_MAX = NSYM_W'(512);
 
   // Event sources, lowest index served first
@@ -74,9 +73,7 @@ module ane_sequencer
     NEWEST_KNOWN
   } newest_e;
 
-  //--------------------------------------------------------------------------
-  // State
-  //--------------------------------------------------------------------------
+  // Registers
   carrier_t carrier_r;
   logic commit_pending_r;
   logic restart_r;
@@ -122,9 +119,7 @@ module ane_sequencer
   abort_t abort_r;
   stat_ev_t stat_r;
 
-  //--------------------------------------------------------------------------
-  // Helpers
-  //--------------------------------------------------------------------------
+  // Numerology helpers
   logic [LOG2_N_W-1:0] log2_n;
   logic [SCNT_W-1:0] n_samples;
   logic [SCNT_W-1:0] backoff;
@@ -143,9 +138,7 @@ module ane_sequencer
     return ctx[ppdu[0]].valid && (ctx[ppdu[0]].ppdu == ppdu) && !ctx[ppdu[0]].aborted;
   endfunction
 
-  //--------------------------------------------------------------------------
-  // Event queue: one pending flag per source
-  //--------------------------------------------------------------------------
+  // Event flags per source
   logic [N_EV-1:0] ev_set;
   logic [PPDU_W-1:0] ev_set_ppdu[N_EV];
   logic [N_EV-1:0] ev_pick;
@@ -192,9 +185,7 @@ module ane_sequencer
   assign take_done = ev_pick[EV_DONE] && ev_ctx;
   assign take_abort = ev_any && !ev_pick[EV_DONE] && (ev_acq || (ev_ctx && !ctx_r[ev_slot].aborted));
 
-  //--------------------------------------------------------------------------
   // Acquisition and context table
-  //--------------------------------------------------------------------------
   logic found;
   logic alloc;
   logic alloc_slot;
@@ -274,9 +265,7 @@ module ane_sequencer
 
   assign o_ctx = ctx_r;
 
-  //--------------------------------------------------------------------------
   // Descriptor issue
-  //--------------------------------------------------------------------------
   logic [PPDU_W-1:0] pending_age;
 
   // Both entries can wait only if the older one was allocated while the
@@ -356,9 +345,7 @@ module ane_sequencer
   assign o_wait_valid = wait_valid_r;
   assign o_wait_cnt   = wait_cnt_r;
 
-  //--------------------------------------------------------------------------
   // Header request and response
-  //--------------------------------------------------------------------------
   logic hdr_rsp_ready_r;
   logic rsp_accept;
   logic rsp_match;
@@ -418,9 +405,7 @@ module ane_sequencer
     end
   end
 
-  //--------------------------------------------------------------------------
   // Event capture
-  //--------------------------------------------------------------------------
   assign ev_set[EV_DONE] = i_ppdu_done;
   assign ev_set_ppdu[EV_DONE] = i_ppdu_done_ppdu;
   assign ev_set[EV_VERDICT] = verdict_live && !(verdict_crc_r && verdict_range_ok);
@@ -456,9 +441,7 @@ module ane_sequencer
     end
   end
 
-  //--------------------------------------------------------------------------
-  // Newest PPDU: its last sample gates arming and signal-loss watch
-  //--------------------------------------------------------------------------
+  // Newest PPDU end
   logic [SCNT_W-1:0] span;
   logic [SCNT_W-1:0] wr_past_last;
   logic [SCNT_W-1:0] wr_past_loss_end;
@@ -513,9 +496,7 @@ module ane_sequencer
 
   assign o_loss_arm = loss_arm_r;
 
-  //--------------------------------------------------------------------------
   // Arming and commit
-  //--------------------------------------------------------------------------
   logic idle_all;
   logic commit_now;
 
@@ -560,9 +541,7 @@ module ane_sequencer
   assign o_armed = armed_r;
   assign o_busy = acq_valid_r || ctx_r[0].valid || ctx_r[1].valid;
 
-  //--------------------------------------------------------------------------
-  // Reports, abort broadcast and event pulses
-  //--------------------------------------------------------------------------
+  // Reports, aborts and events
   logic report;
   logic report_drop;
 

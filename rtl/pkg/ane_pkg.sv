@@ -3,6 +3,7 @@ package ane_pkg;
 
   // Sizes
   localparam int unsigned N_ANT = 4;
+  localparam int unsigned ANT_CNT_W = $clog2(N_ANT + 1);
   localparam int unsigned N_SS_MAX = 4;
   localparam int unsigned FFT_N_MAX = 2048;
   localparam int unsigned FFT_LOG2_MAX = 11;
@@ -10,6 +11,7 @@ package ane_pkg;
   localparam int unsigned SIG_W = 16;
   localparam int unsigned BIN_W = 16;
   localparam int unsigned TONE_W = 12;
+  localparam int unsigned TONE_MAX_W = TONE_W - 1;
   localparam int unsigned BIN_IDX_W = 11;
   localparam int unsigned PAIR_IDX_W = BIN_IDX_W - 1;
   localparam int unsigned N_LANES = 2;
@@ -36,6 +38,29 @@ package ane_pkg;
   localparam int unsigned APB_DW = 32;
   localparam int unsigned RPT_W = 256;
   localparam int unsigned FRAMER_FIFO_DEPTH = 128;
+  localparam int unsigned SYMBUF_BANKS = 2;
+  localparam int unsigned RSSI_W = 32;
+  localparam int unsigned SAT_COUNT_W = 6;
+  localparam int unsigned INSTANCE_W = 4;
+
+  // Estimator outputs
+  localparam int unsigned ICFO_SHIFT_W = 2;
+  localparam int unsigned OMEGA_W = 32;
+  localparam int unsigned EPS_W = 24;
+
+  // Quarter-dB conversion
+  localparam int unsigned QDB_VALUE_W = 32;
+  localparam int unsigned QDB_EXP_W = 8;
+  localparam int unsigned QDB_W = 16;
+
+  // Register fields
+  localparam int unsigned DET_THRESH_W = 16;
+  localparam int unsigned DET_PLATEAU_W = 8;
+  localparam int unsigned FT_WINDOW_W = 12;
+  localparam int unsigned HDR_TIMEOUT_W = 16;
+  localparam int unsigned LOSS_SHIFT_W = 4;
+  localparam int unsigned SMOOTH_THRESH_W = 16;
+  localparam int unsigned LLR_SHIFT_W = 4;
 
   // Pilot grid: pilots at +-(PILOT_FIRST + PILOT_STEP * j)
   localparam int unsigned PILOT_FIRST = 17;
@@ -162,14 +187,14 @@ package ane_pkg;
   typedef struct packed {
     logic enable;
     carrier_t carrier;
-    logic [15:0] det_thresh;
-    logic [7:0] det_plateau;
-    logic [11:0] ft_window;
-    logic [15:0] hdr_timeout;
-    logic [3:0] loss_shift;
-    logic [15:0] smooth_thresh;
+    logic [DET_THRESH_W-1:0] det_thresh;
+    logic [DET_PLATEAU_W-1:0] det_plateau;
+    logic [FT_WINDOW_W-1:0] ft_window;
+    logic [HDR_TIMEOUT_W-1:0] hdr_timeout;
+    logic [LOSS_SHIFT_W-1:0] loss_shift;
+    logic [SMOOTH_THRESH_W-1:0] smooth_thresh;
     logic smooth_off;
-    logic [3:0] llr_shift;
+    logic [LLR_SHIFT_W-1:0] llr_shift;
     logic dbg_en;
   } cfg_t;
 
@@ -226,7 +251,7 @@ package ane_pkg;
   typedef struct packed {
     logic valid;
     logic [PPDU_W-1:0] ppdu;
-    logic signed [1:0] shift;
+    logic signed [ICFO_SHIFT_W-1:0] shift;
   } icfo_t;
 
   // Training tones to the estimator, two adjacent tones per cycle:
@@ -280,9 +305,9 @@ package ane_pkg;
     logic valid;
     logic [PPDU_W-1:0] ppdu;
     logic signed [ANGLE_W-1:0] phase0;
-    logic signed [31:0] omega;
+    logic signed [OMEGA_W-1:0] omega;
     logic signed [ANGLE_W-1:0] ramp;
-    logic signed [23:0] eps;
+    logic signed [EPS_W-1:0] eps;
   } prior_t;
 
   // Weight record per tone, G[stream][rx]
@@ -379,7 +404,7 @@ package ane_pkg;
     logic [SCNT_W-1:0] ltf_cnt;
     logic [NCO_W-1:0] cfo;
     logic [3:0][7:0] snr_qdb;
-    logic [15:0] rssi_qdb;
+    logic [QDB_W-1:0] rssi_qdb;
     logic [HDR_INFO_W-1:0] hdr_info;
     logic [7:0] flags;
     abort_e reason;
@@ -414,7 +439,7 @@ package ane_pkg;
     return 12'd1 << fft_log2(bw);
   endfunction
 
-  function automatic logic [10:0] tone_max(input bw_e bw);
+  function automatic logic [TONE_MAX_W-1:0] tone_max(input bw_e bw);
     case (bw)
       BW_80:   return 11'd241;
       BW_160:  return 11'd481;
