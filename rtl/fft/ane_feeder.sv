@@ -1,33 +1,33 @@
 // The feeder cuts each descriptor's window out of the ingress buffer,
 // derotates it and pushes it into the FFT as pairs x[n], x[n + N/2]. A
 // descriptor waits in a one-entry slot while we compute its start phases and
-// watch its window fill. At each symbol boundary we start that window, drop
-// it, or push the symbol in the FFT out with N/2 dummy pairs. A window streams:
-// it starts once its sample N/2 is written and every pair waits for its
-// second sample, so its feed ends just after its last sample. A real window
-// starts only with the credit of its symbol-buffer bank.
+// watch its window fill. At each symbol boundary we start that window if its
+// symbol-buffer bank has a credit, drop it, or push the symbol in the FFT out
+// with N/2 dummy pairs. A window starts once its sample N/2 is written and
+// every pair then waits for its second sample, so the feed ends just after
+// the window's last sample.
 module ane_feeder
   import ane_pkg::*;
   import ane_fft_pkg::*;
 (
-    input  logic                     i_clk,
-    input  logic                     i_rst_n,
-    input  carrier_t                 i_carrier,
-    input  logic                     i_desc_valid,
-    input  desc_t                    i_desc,
-    output logic                     o_desc_ready,
-    input  logic        [SCNT_W-1:0] i_wr_cnt,
-    output logic                     o_rd_valid,
-    output logic        [SCNT_W-1:0] o_rd_cnt,
-    input  logic                     i_rd_ready,
-    input  logic                     i_rd_data_valid,
-    input  ant12_pair_t              i_rd_data,
-    output logic                     o_keep_valid,
-    output logic        [SCNT_W-1:0] o_keep_cnt,
-    input  logic        [       1:0] i_bank_release,
-    input  ctx_table_t               i_ctx,
-    output fft_in_t                  o_fft,
-    output logic                     o_idle
+    input  logic                           i_clk,
+    input  logic                           i_rst_n,
+    input  carrier_t                       i_carrier,
+    input  logic                           i_desc_valid,
+    input  desc_t                          i_desc,
+    output logic                           o_desc_ready,
+    input  logic        [      SCNT_W-1:0] i_wr_cnt,
+    output logic                           o_rd_valid,
+    output logic        [      SCNT_W-1:0] o_rd_cnt,
+    input  logic                           i_rd_ready,
+    input  logic                           i_rd_data_valid,
+    input  ant12_pair_t                    i_rd_data,
+    output logic                           o_keep_valid,
+    output logic        [      SCNT_W-1:0] o_keep_cnt,
+    input  logic        [SYMBUF_BANKS-1:0] i_bank_release,
+    input  ctx_table_t                     i_ctx,
+    output fft_in_t                        o_fft,
+    output logic                           o_idle
 );
 
   localparam int unsigned SAMPLE_DEPTH = 16;
@@ -191,16 +191,16 @@ module ane_feeder
   // A credit returns with the release of its bank and goes with the start of
   // a real window. Real windows take banks 0, 1, 0, 1 from reset, as the
   // symbol buffer writes them.
-  logic [1:0] credit_r;
-  logic       real_bank_r;
-  logic       start_window;
+  logic [SYMBUF_BANKS-1:0] credit_r;
+  logic                    real_bank_r;
+  logic                    start_window;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       credit_r <= '1;
       real_bank_r <= 1'b0;
     end else begin
-      for (int bank = 0; bank < 2; bank++) begin
+      for (int bank = 0; bank < SYMBUF_BANKS; bank++) begin
         if (i_bank_release[bank]) begin
           credit_r[bank] <= 1'b1;
         end else if (start_window && (int'(real_bank_r) == bank)) begin
@@ -536,7 +536,7 @@ module ane_feeder
   assert property (@(posedge i_clk) disable iff (!i_rst_n) start_window |-> credit_r[real_bank_r])
   else $error("ane_feeder: window started into bank %0d without its credit", real_bank_r);
 
-  for (genvar bank = 0; bank < 2; bank++) begin : g_release_check
+  for (genvar bank = 0; bank < SYMBUF_BANKS; bank++) begin : g_release_check
     a_release_owed :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_bank_release[bank] |-> !credit_r[bank])

@@ -28,9 +28,9 @@ module ane_ingress
     output logic                               o_overflow_wait,
     input  logic                               i_rssi_latch,
     output logic                               o_rssi_valid,
-    output logic        [                31:0] o_rssi,
+    output logic        [          RSSI_W-1:0] o_rssi,
     input  logic                               i_loss_arm,
-    input  logic        [                 3:0] i_loss_shift,
+    input  logic        [    LOSS_SHIFT_W-1:0] i_loss_shift,
     output logic                               o_sig_loss
 );
 

@@ -7,17 +7,17 @@
 module ane_ingress_power
   import ane_pkg::*;
 (
-    input  logic            i_clk,
-    input  logic            i_rst_n,
-    input  carrier_t        i_carrier,
-    input  logic            i_valid,
-    input  ant12_t          i_samples,
-    input  logic            i_rssi_latch,
-    output logic            o_rssi_valid,
-    output logic     [31:0] o_rssi,
-    input  logic            i_loss_arm,
-    input  logic     [ 3:0] i_loss_shift,
-    output logic            o_sig_loss
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  carrier_t                    i_carrier,
+    input  logic                        i_valid,
+    input  ant12_t                      i_samples,
+    input  logic                        i_rssi_latch,
+    output logic                        o_rssi_valid,
+    output logic     [            31:0] o_rssi,
+    input  logic                        i_loss_arm,
+    input  logic     [LOSS_SHIFT_W-1:0] i_loss_shift,
+    output logic                        o_sig_loss
 );
 
   localparam int unsigned SQUARE_W = 2 * SAMPLE_W - 1;

@@ -1,26 +1,26 @@
-// Fine timing and CFO. The timing metric of each hypothesis (the coarse CFO,
-// and near the CFO wrap the one 16 tones away on its other side) comes from
-// ane_fine_metric. After a detection we keep the largest metric of each
-// hypothesis in the search window, follow the larger of the two and confirm it
-// by a metric of about the same size N samples later. ane_fine_energy then
-// places T0 by the energy rule and ane_fine_cfo measures the fine CFO between
-// the two peaks. When the packet detector reports the end of its run inside
-// the window, the window restarts 3N/32 samples after it, so a sidelobe in the
-// LTF guard cannot be taken for the peak.
+// Fine timing and CFO from the ane_fine_metric values of two hypotheses, the
+// coarse CFO and, near the CFO wrap, the one 16 tones away on its other side.
+// After a detection we keep the largest metric of each hypothesis in the
+// search window, follow the larger of the two and confirm it by a metric of
+// about the same size N samples later, and then ane_fine_energy places T0 and
+// ane_fine_cfo measures the fine CFO between the two peaks. When the packet
+// detector reports the end of its run inside the window, the window restarts
+// 3N/32 samples after it, because a sidelobe in the LTF guard could otherwise
+// be taken for the peak.
 module ane_fine_timing
   import ane_pkg::*;
 (
-    input  logic                  i_clk,
-    input  logic                  i_rst_n,
-    input  carrier_t              i_carrier,
-    input  live_t                 i_live,
-    input  det_t                  i_det,
-    input  logic                  i_run_end,
-    input  logic     [SCNT_W-1:0] i_run_end_cnt,
-    input  logic     [      11:0] i_window,
-    output sync_t                 o_sync,
-    output logic                  o_rssi_latch,
-    output logic                  o_busy
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
+    input  carrier_t                   i_carrier,
+    input  live_t                      i_live,
+    input  det_t                       i_det,
+    input  logic                       i_run_end,
+    input  logic     [     SCNT_W-1:0] i_run_end_cnt,
+    input  logic     [FT_WINDOW_W-1:0] i_window,
+    output sync_t                      o_sync,
+    output logic                       o_rssi_latch,
+    output logic                       o_busy
 );
 
   // Sizes

@@ -9,17 +9,17 @@
 module ane_pkt_det
   import ane_pkg::*;
 (
-    input  logic                  i_clk,
-    input  logic                  i_rst_n,
-    input  carrier_t              i_carrier,
-    input  live_t                 i_live,
-    input  logic                  i_arm,
-    input  logic                  i_restart,
-    input  logic     [      15:0] i_thresh,
-    input  logic     [       7:0] i_plateau,
-    output det_t                  o_det,
-    output logic                  o_run_end,
-    output logic     [SCNT_W-1:0] o_run_end_cnt
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
+    input  carrier_t                     i_carrier,
+    input  live_t                        i_live,
+    input  logic                         i_arm,
+    input  logic                         i_restart,
+    input  logic     [ DET_THRESH_W-1:0] i_thresh,
+    input  logic     [DET_PLATEAU_W-1:0] i_plateau,
+    output det_t                         o_det,
+    output logic                         o_run_end,
+    output logic     [       SCNT_W-1:0] o_run_end_cnt
 );
 
   // Sizes
