@@ -1,140 +1,138 @@
 // Channel estimator, two adjacent tones per cycle. LTF1 is stored and
 // checked for an integer CFO of -16, 0 or +16 tones, which also yields the
-// delay ramp and the smoothing decision. While LTF2 streams in and is
-// stored, the header pass averages the two copies on the fly and the
-// residual CFO and sampling-offset slope are summed. A second pass over both
-// stored copies then gives the noise variance of both weight passes. MLTF1
-// to MLTF4 are derotated by the predicted phase and slope, and the MIMO pass
-// despreads them while MLTF4 streams in. Each record pair leaves with the
-// even tone on lane 0 and the odd tone on lane 1.
+// delay ramp and the smoothing decision. While LTF2 streams in, the header
+// pass averages the two copies and the residual CFO and sampling-offset slope
+// are summed, and a second pass over both stored copies then gives the noise
+// variance. MLTF1 to MLTF4 are derotated by the predicted phase and slope, and
+// the MIMO pass despreads them while MLTF4 streams in.
 module ane_chest
   import ane_pkg::*;
   import ane_chest_pkg::*;
 (
-    input  logic               i_clk,
-    input  logic               i_rst_n,
-    input  carrier_t           i_carrier,
-    input  train_t             i_train,
-    input  ctx_table_t         i_ctx,
-    input  logic        [15:0] i_smooth_thresh,
-    input  logic               i_smooth_off,
-    output icfo_t              o_icfo,
-    output hrec_lanes_t        o_hrec,
-    output prior_t             o_prior
+    input  logic                              i_clk,
+    input  logic                              i_rst_n,
+    input  carrier_t                          i_carrier,
+    input  train_t                            i_train,
+    input  ctx_table_t                        i_ctx,
+    input  logic        [SMOOTH_THRESH_W-1:0] i_smooth_thresh,
+    input  logic                              i_smooth_off,
+    output icfo_t                             o_icfo,
+    output hrec_lanes_t                       o_hrec,
+    output prior_t                            o_prior
 );
   localparam int unsigned HDR_W = BIN_W + 2;
   localparam int unsigned N_STORE = 3;
 
   // Input stage
-  logic                       ctx_valid;
-  logic        [  PPDU_W-1:0] ctx_ppdu;
-  logic                       ctx_aborted;
-  logic                       in_ok;
-  logic                       valid_r;
-  logic                       first_r;
-  logic                       last_r;
-  logic signed [  TONE_W-1:0] tone_r;
-  kind_e                      kind_r;
-  logic        [  PPDU_W-1:0] ppdu_r;
-  logic        [OFFSET_W-1:0] offset_r;
-  ant16_pair_t                y_r;
-  logic        [         2:0] n_act;
-  logic        [        10:0] k_max;
-  logic                       ltf1_valid;
-  logic                       ltf2_valid;
-  logic                       mltf_valid;
+  logic                           ctx_valid;
+  logic        [      PPDU_W-1:0] ctx_ppdu;
+  logic                           ctx_aborted;
+  logic                           in_ok;
+  logic                           valid_r;
+  logic                           first_r;
+  logic                           last_r;
+  logic signed [      TONE_W-1:0] tone_r;
+  kind_e                          kind_r;
+  logic        [      PPDU_W-1:0] ppdu_r;
+  logic        [    OFFSET_W-1:0] offset_r;
+  ant16_pair_t                    y_r;
+  logic        [   ANT_CNT_W-1:0] n_act;
+  logic        [  TONE_MAX_W-1:0] k_max;
+  logic                           ltf1_valid;
+  logic                           ltf2_valid;
+  logic                           mltf_valid;
 
   // LTF1
-  logic                       icfo_done;
-  logic signed [         1:0] icfo_shift;
-  logic signed [        15:0] icfo_ramp;
-  logic                       icfo_smooth;
-  logic        [  PPDU_W-1:0] ltf1_ppdu_r;
-  logic signed [         1:0] shift_r;
-  logic signed [        15:0] ramp_r;
-  logic                       smooth_r;
-  icfo_t                      icfo_r;
+  logic                           icfo_done;
+  logic signed [ICFO_SHIFT_W-1:0] icfo_shift;
+  logic signed [     ANGLE_W-1:0] icfo_ramp;
+  logic                           icfo_smooth;
+  logic        [      PPDU_W-1:0] ltf1_ppdu_r;
+  logic signed [ICFO_SHIFT_W-1:0] shift_r;
+  logic signed [     ANGLE_W-1:0] ramp_r;
+  logic                           smooth_r;
+  icfo_t                          icfo_r;
 
   // LTF2
-  logic signed [  TONE_W-1:0] ltf2_ltf1_tone;
-  logic                       noise_ltf1_rd_en;
-  logic signed [  TONE_W-1:0] noise_ltf1_rd_tone;
-  logic                       noise_ltf2_rd_en;
-  logic signed [  TONE_W-1:0] noise_ltf2_rd_tone;
-  logic                       noise_busy;
-  logic                       noise_valid;
-  mfloat_t                    noise_sigma2;
-  mfloat_t                    mimo_sigma2_r;
-  logic                       mimo_sigma2_ready_r;
-  logic                       ltf2_s1_r;
-  logic                       first_s1_r;
-  logic                       last_s1_r;
-  logic signed [  TONE_W-1:0] tone_s1_r;
-  ant16_pair_t                y2_s1_r;
-  logic                       ltf2_s2_r;
-  logic                       first_s2_r;
-  logic                       last_s2_r;
-  logic signed [  TONE_W-1:0] tone_s2_r;
-  ant16_pair_t                y2_s2_r;
-  logic                       ltf2_s3_r;
-  logic                       first_s3_r;
-  logic                       last_s3_r;
-  logic signed [  TONE_W-1:0] tone_s3_r;
-  ant16_pair_t                y1_s3_r;
-  ant16_pair_t                y2_s3_r;
-  logic        [         2:0] lseq_occ_unused;
-  logic        [         2:0] lseq_neg;
-  logic                       hsum_valid_r;
-  logic                       hsum_first_r;
-  logic                       hsum_last_r;
-  logic signed [  TONE_W-1:0] hsum_tone_r;
-  logic signed [   HDR_W-1:0] hsum_re_r           [N_LANES] [N_ANT];
-  logic signed [   HDR_W-1:0] hsum_im_r           [N_LANES] [N_ANT];
-  logic                       hrot_valid;
-  logic                       hrot_first;
-  logic                       hrot_last;
-  logic signed [  TONE_W-1:0] hrot_tone;
-  logic signed [   HDR_W-1:0] hrot_re             [N_LANES] [N_ANT];
-  logic signed [   HDR_W-1:0] hrot_im             [N_LANES] [N_ANT];
-  logic                       hdr_valid;
-  logic                       hdr_first;
-  logic                       hdr_last;
-  logic signed [  TONE_W-1:0] hdr_tone;
-  logic signed [   BIN_W-1:0] hdr_re              [N_LANES] [N_ANT];
-  logic signed [   BIN_W-1:0] hdr_im              [N_LANES] [N_ANT];
-  hrow_t       [   N_ANT-1:0] hdr_h               [N_LANES];
-  logic        [  PPDU_W-1:0] ltf2_ppdu_r;
-  logic                       prior_ready_r;
-  logic                       prior_done;
-  logic signed [        15:0] prior_phase0;
-  logic signed [        31:0] prior_omega;
-  logic signed [        15:0] prior_ramp;
-  logic signed [        23:0] prior_eps;
-  prior_t                     prior_r;
+  logic signed [      TONE_W-1:0] ltf2_ltf1_tone;
+  logic                           noise_ltf1_rd_en;
+  logic signed [      TONE_W-1:0] noise_ltf1_rd_tone;
+  logic                           noise_ltf2_rd_en;
+  logic signed [      TONE_W-1:0] noise_ltf2_rd_tone;
+  logic                           noise_busy;
+  logic                           noise_valid;
+  mfloat_t                        noise_sigma2;
+  mfloat_t                        mimo_sigma2_r;
+  logic                           mimo_sigma2_ready_r;
+  logic                           ltf2_s1_r;
+  logic                           first_s1_r;
+  logic                           last_s1_r;
+  logic signed [      TONE_W-1:0] tone_s1_r;
+  ant16_pair_t                    y2_s1_r;
+  logic                           ltf2_s2_r;
+  logic                           first_s2_r;
+  logic                           last_s2_r;
+  logic signed [      TONE_W-1:0] tone_s2_r;
+  ant16_pair_t                    y2_s2_r;
+  logic                           ltf2_s3_r;
+  logic                           first_s3_r;
+  logic                           last_s3_r;
+  logic signed [      TONE_W-1:0] tone_s3_r;
+  ant16_pair_t                    y1_s3_r;
+  ant16_pair_t                    y2_s3_r;
+  logic        [             2:0] lseq_occ_unused;
+  logic        [             2:0] lseq_neg;
+  logic                           hsum_valid_r;
+  logic                           hsum_first_r;
+  logic                           hsum_last_r;
+  logic signed [      TONE_W-1:0] hsum_tone_r;
+  logic signed [       HDR_W-1:0] hsum_re_r           [N_LANES] [N_ANT];
+  logic signed [       HDR_W-1:0] hsum_im_r           [N_LANES] [N_ANT];
+  logic                           hrot_valid;
+  logic                           hrot_first;
+  logic                           hrot_last;
+  logic signed [      TONE_W-1:0] hrot_tone;
+  logic signed [       HDR_W-1:0] hrot_re             [N_LANES] [N_ANT];
+  logic signed [       HDR_W-1:0] hrot_im             [N_LANES] [N_ANT];
+  logic                           hdr_valid;
+  logic                           hdr_first;
+  logic                           hdr_last;
+  logic signed [      TONE_W-1:0] hdr_tone;
+  logic signed [       BIN_W-1:0] hdr_re              [N_LANES] [N_ANT];
+  logic signed [       BIN_W-1:0] hdr_im              [N_LANES] [N_ANT];
+  hrow_t       [       N_ANT-1:0] hdr_h               [N_LANES];
+  logic        [      PPDU_W-1:0] ltf2_ppdu_r;
+  logic                           prior_ready_r;
+  logic                           prior_done;
+  logic signed [     ANGLE_W-1:0] prior_phase0;
+  logic signed [     OMEGA_W-1:0] prior_omega;
+  logic signed [     ANGLE_W-1:0] prior_ramp;
+  logic signed [       EPS_W-1:0] prior_eps;
+  prior_t                         prior_r;
 
   // MLTF
-  logic        [ N_STORE-1:0] store_wr_en;
-  logic signed [  TONE_W-1:0] store_wr_tone;
-  ant16_pair_t                store_wr_data;
-  logic                       store_rd_en;
-  logic signed [  TONE_W-1:0] store_rd_tone;
-  ant16_pair_t                store_rd_data       [N_STORE];
-  logic        [         1:0] n_ss_m1_r;
-  logic        [  PPDU_W-1:0] mltf_ppdu_r;
-  logic                       mimo_valid;
-  logic                       mimo_first;
-  logic                       mimo_last;
-  logic signed [  TONE_W-1:0] mimo_tone;
-  hrow_t       [   N_ANT-1:0] mimo_h              [N_LANES];
-  logic                       hrec_valid_r;
-  hrec_lanes_t                hrec_r;
+  logic        [     N_STORE-1:0] store_wr_en;
+  logic signed [      TONE_W-1:0] store_wr_tone;
+  ant16_pair_t                    store_wr_data;
+  logic                           store_rd_en;
+  logic signed [      TONE_W-1:0] store_rd_tone;
+  ant16_pair_t                    store_rd_data       [N_STORE];
+  logic        [             1:0] n_ss_m1_r;
+  logic        [      PPDU_W-1:0] mltf_ppdu_r;
+  logic                           mimo_valid;
+  logic                           mimo_first;
+  logic                           mimo_last;
+  logic signed [      TONE_W-1:0] mimo_tone;
+  hrow_t       [       N_ANT-1:0] mimo_h              [N_LANES];
+  logic                           hrec_valid_r;
+  hrec_lanes_t                    hrec_r;
 
   // Store 0 holds LTF1, then MLTF1 once LTF2 has been read
-  logic                       ram0_wr_en;
-  logic signed [  TONE_W-1:0] ram0_wr_tone;
-  ant16_pair_t                ram0_wr_data;
-  logic                       ram0_rd_en;
-  logic signed [  TONE_W-1:0] ram0_rd_tone;
+  logic                           ram0_wr_en;
+  logic signed [      TONE_W-1:0] ram0_wr_tone;
+  ant16_pair_t                    ram0_wr_data;
+  logic                           ram0_rd_en;
+  logic signed [      TONE_W-1:0] ram0_rd_tone;
 
   assign k_max = tone_max(i_carrier.bw);
   assign n_act = unsigned'(3'($countones(i_carrier.ant_mask)));

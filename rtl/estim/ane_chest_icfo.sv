@@ -9,20 +9,20 @@ module ane_chest_icfo
   import ane_pkg::*;
   import ane_chest_pkg::*;
 (
-    input  logic                     i_clk,
-    input  logic                     i_rst_n,
-    input  logic                     i_valid,
-    input  logic                     i_first,
-    input  logic                     i_last,
-    input  logic signed [TONE_W-1:0] i_tone,
-    input  ant16_pair_t              i_y,
-    input  logic        [      10:0] i_k_max,
-    input  logic        [      15:0] i_smooth_thresh,
-    input  logic                     i_smooth_off,
-    output logic                     o_done,
-    output logic signed [       1:0] o_shift,
-    output logic signed [      15:0] o_ramp,
-    output logic                     o_smooth
+    input  logic                              i_clk,
+    input  logic                              i_rst_n,
+    input  logic                              i_valid,
+    input  logic                              i_first,
+    input  logic                              i_last,
+    input  logic signed [         TONE_W-1:0] i_tone,
+    input  ant16_pair_t                       i_y,
+    input  logic        [     TONE_MAX_W-1:0] i_k_max,
+    input  logic        [SMOOTH_THRESH_W-1:0] i_smooth_thresh,
+    input  logic                              i_smooth_off,
+    output logic                              o_done,
+    output logic signed [   ICFO_SHIFT_W-1:0] o_shift,
+    output logic signed [        ANGLE_W-1:0] o_ramp,
+    output logic                              o_smooth
 );
   localparam int unsigned N_SHIFT = 3;
   localparam int unsigned SHIFT_PAIRS = ICFO_TONES / 2;

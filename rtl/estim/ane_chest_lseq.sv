@@ -3,14 +3,14 @@ module ane_chest_lseq
   import ane_pkg::*;
   import ane_chest_pkg::*;
 (
-    input  logic                     i_clk,
-    input  logic                     i_rst_n,
-    input  logic                     i_valid,
-    input  logic                     i_first,
-    input  logic signed [TONE_W-1:0] i_tone,
-    input  logic        [      10:0] i_k_max,
-    output logic        [       2:0] o_occ,
-    output logic        [       2:0] o_neg
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
+    input  logic                         i_valid,
+    input  logic                         i_first,
+    input  logic signed [    TONE_W-1:0] i_tone,
+    input  logic        [TONE_MAX_W-1:0] i_k_max,
+    output logic        [           2:0] o_occ,
+    output logic        [           2:0] o_neg
 );
   localparam int unsigned LFSR_W = 9;
   localparam int unsigned TAP_HIGH = 8;

@@ -8,21 +8,21 @@ module ane_chest_ltf
   import ane_pkg::*;
   import ane_chest_pkg::*;
 (
-    input  logic                     i_clk,
-    input  logic                     i_rst_n,
-    input  logic                     i_valid,
-    input  logic                     i_first,
-    input  logic                     i_last,
-    input  logic signed [TONE_W-1:0] i_tone,
-    input  ant16_pair_t              i_y1,
-    input  ant16_pair_t              i_y2,
-    input  bw_e                      i_bw,
-    input  logic signed [      15:0] i_ramp,
-    output logic                     o_done,
-    output logic signed [      15:0] o_phase0,
-    output logic signed [      31:0] o_omega,
-    output logic signed [      15:0] o_ramp,
-    output logic signed [      23:0] o_eps
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    input  logic                      i_valid,
+    input  logic                      i_first,
+    input  logic                      i_last,
+    input  logic signed [ TONE_W-1:0] i_tone,
+    input  ant16_pair_t               i_y1,
+    input  ant16_pair_t               i_y2,
+    input  bw_e                       i_bw,
+    input  logic signed [ANGLE_W-1:0] i_ramp,
+    output logic                      o_done,
+    output logic signed [ANGLE_W-1:0] o_phase0,
+    output logic signed [OMEGA_W-1:0] o_omega,
+    output logic signed [ANGLE_W-1:0] o_ramp,
+    output logic signed [  EPS_W-1:0] o_eps
 );
   localparam int unsigned HALF_W = PROD_W + 1;
   localparam int unsigned TERM_W = PROD_W + 2;
@@ -30,7 +30,6 @@ module ane_chest_ltf
   localparam int unsigned STORE_ROW_W = N_LANES * PAIR_W;
   localparam int unsigned Z_STAGES = 6;
   localparam int unsigned SUM_STAGES = 5;
-  localparam int unsigned EPS_W = 24;
   localparam int unsigned EPS_FRAC = 16;
   localparam int unsigned EPS_WIDE_W = 16 + EPS_SCALE_W + 1;
   localparam logic signed [EPS_WIDE_W-1:0] EPS_MAX = EPS_WIDE_W'(2 ** (EPS_W - 1) - 1);
@@ -58,7 +57,7 @@ module ane_chest_ltf
   logic        [   Z_STAGES-1:0] first_r;
   logic        [   Z_STAGES-1:0] last_r;
   logic signed [     TONE_W-1:0] tone_r             [Z_STAGES];
-  logic        [           10:0] k_max;
+  logic        [ TONE_MAX_W-1:0] k_max;
   logic signed [     HALF_W-1:0] half_re_r          [ N_LANES] [    2];
   logic signed [     HALF_W-1:0] half_im_r          [ N_LANES] [    2];
   logic signed [     TERM_W-1:0] z_re_r             [ N_LANES];

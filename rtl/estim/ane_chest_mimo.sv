@@ -18,9 +18,9 @@ module ane_chest_mimo
     input  logic        [OFFSET_W-1:0] i_offset,
     input  ant16_pair_t                i_y,
     input  bw_e                        i_bw,
-    input  logic signed [        31:0] i_omega,
-    input  logic signed [        23:0] i_eps,
-    input  logic signed [        15:0] i_ramp,
+    input  logic signed [ OMEGA_W-1:0] i_omega,
+    input  logic signed [   EPS_W-1:0] i_eps,
+    input  logic signed [ ANGLE_W-1:0] i_ramp,
     input  logic                       i_smooth,
     input  logic        [         1:0] i_n_ss_m1,
     // Stores of MLTF1 to MLTF3
@@ -58,57 +58,57 @@ module ane_chest_mimo
   endfunction
 
   // Phase prediction for the window: dt = offset - N/2
-  logic        [         3:0] valid_r;
-  logic                       first_r          [      4];
-  logic                       last_r           [      4];
-  logic signed [  TONE_W-1:0] tone_r           [      4];
-  logic        [         1:0] symbol_r         [      4];
-  ant16_pair_t                y_r              [      4];
-  logic signed [    DT_W-1:0] dt_r;
-  logic signed [        31:0] base_r;
-  logic signed [        31:0] base_rr;
-  logic signed [        31:0] base_rrr;
-  logic signed [   DT_W+23:0] slope_wide_r;
-  logic signed [   DT_W+23:0] slope_wide_rr;
-  logic signed [        31:0] slope_r;
-  logic signed [   ROT_W-1:0] rot_in_re        [N_LANES] [N_ANT];
-  logic signed [   ROT_W-1:0] rot_in_im        [N_LANES] [N_ANT];
+  logic        [           3:0] valid_r;
+  logic                         first_r          [      4];
+  logic                         last_r           [      4];
+  logic signed [    TONE_W-1:0] tone_r           [      4];
+  logic        [           1:0] symbol_r         [      4];
+  ant16_pair_t                  y_r              [      4];
+  logic signed [      DT_W-1:0] dt_r;
+  logic signed [          31:0] base_r;
+  logic signed [          31:0] base_rr;
+  logic signed [          31:0] base_rrr;
+  logic signed [     DT_W+23:0] slope_wide_r;
+  logic signed [     DT_W+23:0] slope_wide_rr;
+  logic signed [          31:0] slope_r;
+  logic signed [     ROT_W-1:0] rot_in_re        [N_LANES] [N_ANT];
+  logic signed [     ROT_W-1:0] rot_in_im        [N_LANES] [N_ANT];
 
   // After the derotator
-  logic                       rot_valid;
-  logic                       rot_first;
-  logic                       rot_last;
-  logic signed [  TONE_W-1:0] rot_tone;
-  logic signed [   ROT_W-1:0] rot_re           [N_LANES] [N_ANT];
-  logic signed [   ROT_W-1:0] rot_im           [N_LANES] [N_ANT];
-  logic        [         1:0] rot_symbol;
-  logic        [         2:0] lseq_occ_unused;
-  logic        [         2:0] lseq_neg;
-  logic                       coded_first_r;
-  logic                       coded_last_r;
-  logic                       coded_despread_r;
-  logic signed [  TONE_W-1:0] coded_tone_r;
-  ant16_pair_t                coded_r;
+  logic                         rot_valid;
+  logic                         rot_first;
+  logic                         rot_last;
+  logic signed [    TONE_W-1:0] rot_tone;
+  logic signed [     ROT_W-1:0] rot_re           [N_LANES] [N_ANT];
+  logic signed [     ROT_W-1:0] rot_im           [N_LANES] [N_ANT];
+  logic        [           1:0] rot_symbol;
+  logic        [           2:0] lseq_occ_unused;
+  logic        [           2:0] lseq_neg;
+  logic                         coded_first_r;
+  logic                         coded_last_r;
+  logic                         coded_despread_r;
+  logic signed [    TONE_W-1:0] coded_tone_r;
+  ant16_pair_t                  coded_r;
 
   // Despreading
-  logic                       spread_valid_r;
-  logic                       spread_first_r;
-  logic                       spread_last_r;
-  logic signed [  TONE_W-1:0] spread_tone_r;
-  ant16_pair_t                sym4_r;
-  ant16_pair_t                sym              [ N_MLTF];
-  logic signed [SPREAD_W-1:0] half_re_r        [N_LANES] [N_ANT] [N_MLTF];
-  logic signed [SPREAD_W-1:0] half_im_r        [N_LANES] [N_ANT] [N_MLTF];
-  logic                       half_valid_r;
-  logic                       half_first_r;
-  logic                       half_last_r;
-  logic signed [  TONE_W-1:0] half_tone_r;
-  logic signed [  SPREAD_W:0] col_re           [N_LANES] [ N_CH];
-  logic signed [  SPREAD_W:0] col_im           [N_LANES] [ N_CH];
-  logic        [         1:0] n_ss_m1_r;
-  logic signed [   BIN_W-1:0] smooth_re        [N_LANES] [ N_CH];
-  logic signed [   BIN_W-1:0] smooth_im        [N_LANES] [ N_CH];
-  logic        [        10:0] k_max;
+  logic                         spread_valid_r;
+  logic                         spread_first_r;
+  logic                         spread_last_r;
+  logic signed [    TONE_W-1:0] spread_tone_r;
+  ant16_pair_t                  sym4_r;
+  ant16_pair_t                  sym              [ N_MLTF];
+  logic signed [  SPREAD_W-1:0] half_re_r        [N_LANES] [N_ANT] [N_MLTF];
+  logic signed [  SPREAD_W-1:0] half_im_r        [N_LANES] [N_ANT] [N_MLTF];
+  logic                         half_valid_r;
+  logic                         half_first_r;
+  logic                         half_last_r;
+  logic signed [    TONE_W-1:0] half_tone_r;
+  logic signed [    SPREAD_W:0] col_re           [N_LANES] [ N_CH];
+  logic signed [    SPREAD_W:0] col_im           [N_LANES] [ N_CH];
+  logic        [           1:0] n_ss_m1_r;
+  logic signed [     BIN_W-1:0] smooth_re        [N_LANES] [ N_CH];
+  logic signed [     BIN_W-1:0] smooth_im        [N_LANES] [ N_CH];
+  logic        [TONE_MAX_W-1:0] k_max;
 
   assign k_max = tone_max(i_bw);
 

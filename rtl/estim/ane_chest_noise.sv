@@ -7,24 +7,24 @@ module ane_chest_noise
   import ane_pkg::*;
   import ane_chest_pkg::*;
 (
-    input  logic                     i_clk,
-    input  logic                     i_rst_n,
-    input  logic                     i_start,
-    input  bw_e                      i_bw,
-    input  logic        [       2:0] i_n_act,
-    input  logic signed [       1:0] i_shift,
-    input  logic signed [      31:0] i_omega,
-    input  logic signed [      23:0] i_eps,
+    input  logic                           i_clk,
+    input  logic                           i_rst_n,
+    input  logic                           i_start,
+    input  bw_e                            i_bw,
+    input  logic        [   ANT_CNT_W-1:0] i_n_act,
+    input  logic signed [ICFO_SHIFT_W-1:0] i_shift,
+    input  logic signed [     OMEGA_W-1:0] i_omega,
+    input  logic signed [       EPS_W-1:0] i_eps,
     // Reads of the LTF1 and LTF2 stores
-    output logic                     o_ltf1_rd_en,
-    output logic signed [TONE_W-1:0] o_ltf1_rd_tone,
-    output logic                     o_ltf2_rd_en,
-    output logic signed [TONE_W-1:0] o_ltf2_rd_tone,
-    input  ant16_pair_t              i_ltf1,
-    input  ant16_pair_t              i_ltf2,
-    output logic                     o_busy,
-    output logic                     o_valid,
-    output mfloat_t                  o_sigma2
+    output logic                           o_ltf1_rd_en,
+    output logic signed [      TONE_W-1:0] o_ltf1_rd_tone,
+    output logic                           o_ltf2_rd_en,
+    output logic signed [      TONE_W-1:0] o_ltf2_rd_tone,
+    input  ant16_pair_t                    i_ltf1,
+    input  ant16_pair_t                    i_ltf2,
+    output logic                           o_busy,
+    output logic                           o_valid,
+    output mfloat_t                        o_sigma2
 );
   localparam int unsigned ROT_W = BIN_W + 1;
   localparam int unsigned DIFF_W = ROT_W + 1;
@@ -38,7 +38,7 @@ module ane_chest_noise
   logic signed  [     TONE_W-1:0] tone_r;
   logic signed  [     TONE_W-1:0] tone_nxt;
   logic                           first_r;
-  logic         [           10:0] k_max;
+  logic         [ TONE_MAX_W-1:0] k_max;
   logic         [            3:0] log2_n;
   logic                           last_pair;
   logic signed  [           31:0] base_r;

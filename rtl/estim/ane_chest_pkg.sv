@@ -25,7 +25,8 @@ package ane_chest_pkg;
   } noise_scale_t;
 
   // Noise scale 1 / (2 n_act n_occ) for the LTF difference, as man * 2^(-15 - exp)
-  function automatic noise_scale_t ltf_noise_scale(input bw_e bw, input logic [2:0] n_act);
+  function automatic noise_scale_t ltf_noise_scale(input bw_e bw,
+                                                   input logic [ANT_CNT_W-1:0] n_act);
     noise_scale_t scale;
     logic signed [7:0] bw_exp;
     case (bw)
@@ -55,7 +56,7 @@ package ane_chest_pkg;
   // Segment ends of the occupied band, where smoothing and the noise
   // second difference have no neighbour on one side
   function automatic logic is_band_edge(input logic signed [TONE_W-1:0] tone,
-                                        input logic [10:0] k_max);
+                                        input logic [TONE_MAX_W-1:0] k_max);
     logic signed [TONE_W-1:0] edge_pos;
     edge_pos = signed'(TONE_W'(k_max));
     return (tone == -edge_pos) || (tone == -TONE_W'(2)) || (tone == TONE_W'(2)) ||
@@ -71,7 +72,7 @@ package ane_chest_pkg;
   /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic logic is_occupied(input logic signed [TONE_W-1:0] tone,
-                                       input logic [10:0] k_max);
+                                       input logic [TONE_MAX_W-1:0] k_max);
     int magnitude;
     magnitude = (tone < 0) ? -int'(tone) : int'(tone);
     return (magnitude >= 2) && (magnitude <= int'(k_max));

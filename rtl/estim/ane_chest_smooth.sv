@@ -1,9 +1,4 @@
-// Three-tone smoother over N_CH complex channels for pairs of adjacent
-// tones. A pair leaves when the next one arrives, each tone weighted 1/4,
-// 1/2, 1/4 with its neighbours, or alone at the four segment ends and while
-// smoothing is off. The lower tone's left neighbour is the previous pair's
-// upper tone and the upper tone's right neighbour is the next pair's lower
-// tone. The last pair of a symbol is flushed one cycle after it arrives.
+// Three-tone smoother (1/4, 1/2, 1/4) over N_CH channels for tone pairs
 module ane_chest_smooth
   import ane_pkg::*;
   import ane_chest_pkg::*;
@@ -13,22 +8,22 @@ module ane_chest_smooth
     parameter int unsigned FRAC  = 1,
     parameter int unsigned OUT_W = 16
 ) (
-    input  logic                     i_clk,
-    input  logic                     i_rst_n,
-    input  logic                     i_valid,
-    input  logic                     i_first,
-    input  logic                     i_last,
-    input  logic signed [TONE_W-1:0] i_tone,
-    input  logic signed [  IN_W-1:0] i_re    [N_LANES][N_CH],
-    input  logic signed [  IN_W-1:0] i_im    [N_LANES][N_CH],
-    input  logic                     i_enable,
-    input  logic        [      10:0] i_k_max,
-    output logic                     o_valid,
-    output logic                     o_first,
-    output logic                     o_last,
-    output logic signed [TONE_W-1:0] o_tone,
-    output logic signed [ OUT_W-1:0] o_re    [N_LANES][N_CH],
-    output logic signed [ OUT_W-1:0] o_im    [N_LANES][N_CH]
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
+    input  logic                         i_valid,
+    input  logic                         i_first,
+    input  logic                         i_last,
+    input  logic signed [    TONE_W-1:0] i_tone,
+    input  logic signed [      IN_W-1:0] i_re    [N_LANES][N_CH],
+    input  logic signed [      IN_W-1:0] i_im    [N_LANES][N_CH],
+    input  logic                         i_enable,
+    input  logic        [TONE_MAX_W-1:0] i_k_max,
+    output logic                         o_valid,
+    output logic                         o_first,
+    output logic                         o_last,
+    output logic signed [    TONE_W-1:0] o_tone,
+    output logic signed [     OUT_W-1:0] o_re    [N_LANES][N_CH],
+    output logic signed [     OUT_W-1:0] o_im    [N_LANES][N_CH]
 );
   localparam int unsigned SUM_W = IN_W + 2;
   localparam int unsigned SHIFT = FRAC + 2;
@@ -66,9 +61,10 @@ module ane_chest_smooth
   logic signed [  OUT_W-1:0] out_re_r       [N_LANES] [N_CH];
   logic signed [  OUT_W-1:0] out_im_r       [N_LANES] [N_CH];
 
-  // Emit the held pair when the next one arrives or at the flush. The lower
-  // tone has both neighbours already, so only the upper one needs the next
-  // pair.
+  // Emit the held pair when the next one arrives, or at the flush one cycle
+  // after a symbol's last pair. The lower tone's left neighbour is the upper
+  // tone of the previous pair, so only the upper tone waits for the next pair.
+  // Segment ends and a disabled smoother leave the tone alone.
   assign emit = flush_r || (i_valid && !i_first && hold_r);
   assign use_neighbours[0] = i_enable && !is_band_edge(center_tone_r, i_k_max);
   assign use_neighbours[1] = i_enable && !flush_r && !is_band_edge(

@@ -1,8 +1,4 @@
-// Training store for tone pairs. The even and odd tones sit in two halves
-// with their own rows, because ascending pairs start on an odd tone below DC
-// and on an even one above it, and LTF1 is read back 16 tones away. Both
-// ports take the lower tone of a pair, and the read data come two cycles
-// later in pair order.
+// Training store of tone pairs, addressed by the lower tone and read two cycles later
 module ane_chest_store
   import ane_pkg::*;
   import ane_chest_pkg::*;
@@ -33,8 +29,10 @@ module ane_chest_store
   logic                      rd_swap_r;
   logic                      rd_swap_rr;
 
-  // Rows of both halves. They are registered ahead of the macros, because
-  // each address drives every macro of its half.
+  // Rows of both halves. Even and odd tones get rows of their own, because
+  // ascending pairs start on an odd tone below DC and on an even one above
+  // it, and LTF1 is read back 16 tones away. The rows are registered ahead of
+  // the macros, because each address drives every macro of its half.
   assign wr_even_tone = i_wr_tone + TONE_W'(i_wr_tone[0]);
   assign wr_odd_tone  = i_wr_tone + TONE_W'(!i_wr_tone[0]);
   assign rd_even_tone = i_rd_tone + TONE_W'(i_rd_tone[0]);
