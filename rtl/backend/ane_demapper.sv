@@ -6,15 +6,15 @@
 module ane_demapper
   import ane_pkg::*;
 (
-    input  logic                    i_clk,
-    input  logic                    i_rst_n,
-    input  eq_t                     i_eq,
-    input  ctx_table_t              i_ctx,
-    input  logic       [       3:0] i_llr_shift,
-    output llr_rec_t                o_llr,
-    output logic                    o_sat_valid,
-    output logic       [PPDU_W-1:0] o_sat_ppdu,
-    output logic       [       5:0] o_sat_count
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
+    input  eq_t                          i_eq,
+    input  ctx_table_t                   i_ctx,
+    input  logic       [LLR_SHIFT_W-1:0] i_llr_shift,
+    output llr_rec_t                     o_llr,
+    output logic                         o_sat_valid,
+    output logic       [     PPDU_W-1:0] o_sat_ppdu,
+    output logic       [SAT_COUNT_W-1:0] o_sat_count
 );
 
   localparam int unsigned AXIS_BITS = MAX_BITS / 2;
@@ -31,7 +31,6 @@ module ane_demapper
   localparam int unsigned LATENCY = CORE_LATENCY + 1;
   /* verilator lint_on UNUSEDPARAM */
   localparam int unsigned SCALE_DELAY = AXIS_LATENCY - 2;
-  localparam int unsigned SAT_COUNT_W = 6;
 
   // Unit-power factor 3 / (2 (M - 1)) = CONST_MAN * 2^-CONST_EXP, mantissa in [2^15, 2^16)
   function automatic logic [15:0] const_man(input mod_e modulation);
@@ -86,7 +85,7 @@ module ane_demapper
   logic [2:0] n_ss_r;
   logic [2:0] axis_bits_r;
   logic [3:0] n_bits_r;
-  logic [3:0] llr_shift_r;
+  logic [LLR_SHIFT_W-1:0] llr_shift_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -289,11 +288,13 @@ module ane_demapper
 `ifndef SYNTHESIS
   a_sat_count_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_sat_valid |-> o_sat_count <= 6'(o_llr.n_bits) * 6'd4);
+    o_sat_valid |-> o_sat_count <= 6'(o_llr.n_bits) * 6'd4)
+  else $error("ane_demapper: %0d saturated LLRs at %0d bits per stream", o_sat_count, o_llr.n_bits);
 
   a_axis_bits_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    valid_r |-> axis_bits_r inside {[3'd1 : 3'd6]});
+    valid_r |-> axis_bits_r inside {[3'd1 : 3'd6]})
+  else $error("ane_demapper: %0d bits per axis", axis_bits_r);
 `endif
 
 endmodule

@@ -250,11 +250,13 @@ module ane_detector
 `ifndef SYNTHESIS
   a_one_read_per_tone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_wrd.valid |-> ##(WSTORE_RD_LAT + CMUL_LATENCY + 4) o_eq.valid);
+    o_wrd.valid |-> ##(WSTORE_RD_LAT + CMUL_LATENCY + 4) o_eq.valid)
+  else $error("ane_detector: weight read without its equalized tone");
 
   a_streams_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    valid_r |-> info_r.n_ss inside {[3'd1 : 3'd4]});
+    valid_r |-> info_r.n_ss inside {[3'd1 : 3'd4]})
+  else $error("ane_detector: %0d streams", info_r.n_ss);
 `endif
 
 endmodule

@@ -648,19 +648,23 @@ module ane_pilot_track
   a_estimate_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     data_valid && data_out.first |-> param_tag_r.ppdu == data_out.tag.ppdu
-      && param_tag_r.kind == data_out.tag.kind && param_tag_r.dsym == data_out.tag.dsym);
+      && param_tag_r.kind == data_out.tag.kind && param_tag_r.dsym == data_out.tag.dsym)
+  else $error("ane_pilot_track: symbol %0d starts before its estimate", data_out.tag.dsym);
 
   a_tone_steps :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    data_valid && !data_out.first |-> data_out.tone - prev_tone_r inside {1, 2, 4});
+    data_valid && !data_out.first |-> data_out.tone - prev_tone_r inside {1, 2, 4})
+  else $error("ane_pilot_track: tone %0d after %0d", data_out.tone, prev_tone_r);
 
   a_read_trails_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    read_addr_r == write_addr_r - DELAY_AW'(DATA_DELAY - 1));
+    read_addr_r == write_addr_r - DELAY_AW'(DATA_DELAY - 1))
+  else $error("ane_pilot_track: delay line read out of step with its write");
 
   a_first_data_tone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    data_valid && data_out.first |-> data_out.tone == data_low);
+    data_valid && data_out.first |-> data_out.tone == data_low)
+  else $error("ane_pilot_track: symbol starts at tone %0d", data_out.tone);
 `endif
 
 endmodule

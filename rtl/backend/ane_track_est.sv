@@ -576,14 +576,17 @@ module ane_track_est
   // Assertions
 `ifndef SYNTHESIS
   a_pass_not_restarted :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) pass_run_r |-> !pass_start_valid_r[1]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pass_run_r |-> !pass_start_valid_r[1])
+  else $error("ane_track_est: pass restarted while running");
 
   a_store_port_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(pass_run_r && lag_read));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(pass_run_r && lag_read))
+  else $error("ane_track_est: pass and lag read both use the store");
 
   a_pilots_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_valid && i_pidx != '0 |-> i_pidx <= pilot_last);
+    i_valid && i_pidx != '0 |-> i_pidx <= pilot_last)
+  else $error("ane_track_est: pilot %0d past the last pilot %0d", i_pidx, pilot_last);
 `endif
 
 endmodule
