@@ -131,7 +131,8 @@ package ane_mmse_pkg;
     return INV_SUM_W'(a) * $signed({1'b0, m});
   endfunction
 
-  // Off-diagonal slot of entry (row, col), row < col
+  // Off-diagonal slot of entry (row, col), row < col. Rows and columns run
+  // from 0 to 3, so only two bits of each are read.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic int unsigned off_index(input int unsigned row, input int unsigned col);
     case ({

@@ -9,8 +9,9 @@ module ane_wform
 (
     input  logic       i_clk,
     input  logic       i_rst_n,
+    // The other fields of the record come along with P^-1, so only H, the
+    // tone and valid are taken here
     /* verilator lint_off UNUSEDSIGNAL */
-    // Only H and its tone are taken from the record here
     input  hrec_t      i_hrec,
     /* verilator lint_on UNUSEDSIGNAL */
     input  herm_t      i_pinv,
@@ -70,6 +71,7 @@ module ane_wform
     end
   endfunction
 
+  // Only the PPDU number of the side information is checked
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic ctx_live(input ctx_table_t ctx, input mside_t side);
     return ctx[side.ppdu[0]].valid && ctx[side.ppdu[0]].ppdu == side.ppdu
@@ -77,7 +79,6 @@ module ane_wform
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // ---------------------------------------------------------------------
   // H delay line
 
   localparam int unsigned H_LINE_W = $bits(hmat_t) + TONE_W + 1;
@@ -130,8 +131,7 @@ module ane_wform
 
   assign {h_d, h_tone_d, h_valid_d} = h_rd_data;
 
-  // ---------------------------------------------------------------------
-  // Valid and side information along the pipeline
+  // Valid and side pipeline
 
   logic [W_LAST:0] valid_pipe_r;
   mside_t side_s[WFORM_LAT];
@@ -157,7 +157,6 @@ module ane_wform
     );
   end
 
-  // ---------------------------------------------------------------------
   // G0 = P^-1 H^H
 
   mcplx_t [N_SS_MAX-1:0][N_SS_MAX-1:0] x_full;
@@ -245,8 +244,7 @@ module ane_wform
     );
   end
 
-  // ---------------------------------------------------------------------
-  // Bias term b = s [P^-1]_ii, with s = sigma^2 (MIMO) or 1 (header)
+  // Bias term b = s [P^-1]_ii
 
   logic [B_W-1:0] b_prod_r[N_SS_MAX];
   mexp_t b_exp_r;
@@ -341,7 +339,6 @@ module ane_wform
     );
   end
 
-  // ---------------------------------------------------------------------
   // SINR = c / b
 
   localparam int unsigned ST_RB = 1 + RECIP_LAT;
@@ -409,7 +406,6 @@ module ane_wform
     end
   end
 
-  // ---------------------------------------------------------------------
   // Row scale k = grid / c
 
   logic [M_W+Q_W-1:0] k_prod_r[N_SS_MAX];
@@ -417,10 +413,12 @@ module ane_wform
   mman_t k_man_r[N_SS_MAX];
   mexp_t k_exp2_r[N_SS_MAX];
 
-  /* verilator lint_off UNUSEDSIGNAL */
   always_ff @(posedge i_clk) begin
     logic [Q_W+5:0] grid;
+    // The pass and the PPDU number pick the grid
+    /* verilator lint_off UNUSEDSIGNAL */
     mside_t side;
+    /* verilator lint_on UNUSEDSIGNAL */
     side = side_s[ST_RC];
     if (side.pass == PASS_HDR) begin
       grid = grid_scale(MOD_BPSK);
@@ -438,9 +436,7 @@ module ane_wform
       k_exp2_r[i] <= k_exp_r[i] + (k_prod_r[i][M_W+Q_W-1] ? mexp_t'(Q_W) : mexp_t'(Q_W - 1));
     end
   end
-  /* verilator lint_on UNUSEDSIGNAL */
 
-  // ---------------------------------------------------------------------
   // Grid weights
 
   localparam int unsigned ST_K = ST_RC + 2;
@@ -498,7 +494,6 @@ module ane_wform
     );
   end
 
-  // ---------------------------------------------------------------------
   // 1 / sigma^2 for the header bank
 
   logic recip_s_valid;
@@ -507,6 +502,8 @@ module ane_wform
   logic [RECIP_OUT_W-1:0] recip_s_man;
   /* verilator lint_on UNUSEDSIGNAL */
   logic signed [7:0] recip_s_exp;
+  // A zero sigma^2 already gives the largest reciprocal, which to_mfloat
+  // clamps, and only the exponent of sigma^2 is needed past the reciprocal
   /* verilator lint_off UNUSEDSIGNAL */
   logic recip_s_zero;
   mfloat_t sigma_s;
@@ -544,7 +541,6 @@ module ane_wform
       .o_q  (sinr_scale_out)
   );
 
-  // ---------------------------------------------------------------------
   // Weight record
 
   mfloat_t [N_SS_MAX-1:0] sinr_out;
