@@ -9,7 +9,7 @@ module ane_ofdmrx
 (
     input logic i_clk,
     input logic i_rst_n,
-    input logic [3:0] i_instance_id,
+    input logic [INSTANCE_W-1:0] i_instance_id,
 
     // Samples
     input logic i_s_tvalid,
@@ -87,7 +87,7 @@ module ane_ofdmrx
   logic overflow_wait;
   logic rssi_latch;
   logic rssi_valid;
-  logic [31:0] rssi;
+  logic [RSSI_W-1:0] rssi;
   logic loss_arm;
   logic sig_loss;
   logic det_arm;
@@ -105,7 +105,7 @@ module ane_ofdmrx
   fft_out_t fft_out;
 
   // Symbol buffer and estimation
-  logic [1:0] bank_release;
+  logic [SYMBUF_BANKS-1:0] bank_release;
   train_t train;
   ytone_t ytone;
   icfo_t icfo;
@@ -125,7 +125,7 @@ module ane_ofdmrx
   llr_rec_t llr;
   logic sat_valid;
   logic [PPDU_W-1:0] sat_ppdu;
-  logic [5:0] sat_count;
+  logic [SAT_COUNT_W-1:0] sat_count;
   logic pause;
   llr_user_t llr_user;
   logic hdr_done;
