@@ -186,7 +186,7 @@ or ran into the limit.
    * - 1
      - chest
      - control
-     - ``ane_chest.sv:311``
+     - ``ane_chest.sv:309``
      - ``1'b1`` to ``1'b0``
      - killed
    * - 2
@@ -240,7 +240,7 @@ or ran into the limit.
    * - 10
      - csr
      - control
-     - ``ane_csr.sv:317``
+     - ``ane_csr.sv:311``
      - ``'0`` to ``'1``
      - killed
    * - 11
@@ -276,7 +276,7 @@ or ran into the limit.
    * - 17
      - demapper
      - data
-     - ``ane_demapper.sv:222``
+     - ``ane_demapper.sv:221``
      - ``<`` to ``<=``
      - killed
    * - 19
@@ -306,13 +306,13 @@ or ran into the limit.
    * - 23
      - csr
      - data
-     - ``ane_csr.sv:187``
+     - ``ane_csr.sv:181``
      - ``'0`` to ``'1``
      - killed
    * - 24
      - sequencer
      - data
-     - ``ane_seq_qdb.sv:112``
+     - ``ane_seq_qdb.sv:113``
      - register holds
      - killed
    * - 25
