@@ -303,7 +303,12 @@ the last commit under ``rtl/`` when the run started. The units run at
 ``88b0ec2`` use no file that changed after it, and ``ane_fft`` and
 ``ane_chest`` ran on the working tree that became ``9895329``, so every row
 holds for the RTL of commit ``6796b04``. Only ``ane_ingress`` changed after
-that, in ``30d7e10``, and its row is from a run on that commit.
+that, in ``30d7e10``, and ``ane_fine_timing``, in ``a52860e``, and their
+rows are from runs on those commits. The RTL commits after ``a52860e``
+change names of widths, comments, formatting and assertions only. We read
+both trees with Yosys (``read_slang --ignore-assertions -D SYNTHESIS``,
+macros as black boxes), flattened the block, and the two netlists were the
+same apart from their source-line attributes.
 
 .. list-table:: Layout results (``make pnr``)
    :header-rows: 1
@@ -348,17 +353,17 @@ that, in ``30d7e10``, and its row is from a run on that commit.
      - ``6796b04``
      - pass
    * - ane_fine_timing
-     - 373,519
-     - 51,078
+     - 372,130
+     - 51,039
      - 47 %
-     - 386,907
+     - 386,110
      - 0
-     - 415.4
-     - 26.4
+     - 354.6
+     - 24.1
      - 0
      - equivalent
-     - 34
-     - ``9895329``
+     - 25
+     - ``a52860e``
      - pass
    * - ane_feeder
      - 47,375

@@ -6,7 +6,7 @@ test of ``make test`` passes. No data corruption or hang is known. The items
 below are weaknesses found by tests, proofs or reasoning, and work that was
 not run.
 ``make test`` reads failing tests from ``dv/known_issues.txt``, which holds
-none at present.
+one, ``test-fine_timing_late`` (first row below).
 
 Targets
 -------
@@ -28,6 +28,21 @@ Weaknesses
 
    * - Unit
      - Weakness and reason
+   * - Fine timing
+     - When the label ``p + N`` of the current choice falls inside the
+       search window, the search decides there and ignores a later record
+       in the window, while the specification and the model take the
+       largest metric of the whole window. With the reset value of
+       ``FT_WINDOW`` a true LTF peak gets there only when the detection
+       comes less than about 0.2 N before ``T0``, but a false detection can.
+       ``make test-fine_timing_late`` fails on three such cases and is
+       listed in ``dv/known_issues.txt``.
+   * - Packet detector
+     - Both 128-deep delay lines read and write the same address in one
+       cycle and rely on the register-file macro returning the old word,
+       which only the project's macro model defines. The FFT's delay lines
+       read one entry ahead and assert that they never collide; the
+       detector has no such assertion.
    * - Fine timing
      - On channels longer than the CP 1/16 delay-spread limit, which CP 1/8
        and 1/4 allow, a path more than W - 1 samples (18, 36, 73) ahead of
@@ -61,10 +76,41 @@ Weaknesses
        the first data tone after reset. The value is never valid then, and
        the register is data, so it has no reset.
    * - Channel estimator
+     - At 2048 points the header pass ends 4367 cycles after the last sample
+       of LTF2, 1487 cycles after the HDR's last sample, so the HDR read
+       waits about 430 cycles at its gate and the header request ends 3614
+       cycles after the HDR (``make test-top_targets_320``). The
+       specification's header timing includes this wait. By the unit
+       pages' latencies most of the time is the wait of the LTF2 read for
+       the integer-CFO verdict of LTF1 (about 1250 cycles) and the noise
+       pass (1039 cycles); this split is inferred, not traced.
+   * - Channel estimator
+     - An abort does not stop the noise pass. If a PPDU is aborted just
+       after LTF2 while the feeder catches up, the next PPDU's LTF1 could
+       reach store 0 during the pass. That would spoil only the aborted
+       PPDU's noise value, and ``a_noise_alone`` would report it. No test
+       makes this case.
+   * - Channel estimator
+     - The 48-bit accumulators of the integer-CFO metric add in one stage
+       behind the ``first`` select, the worst path of the synthesis
+       estimate, and the same unit's 17 x 20 multiply and the qdB
+       converter's multiply feed an adder or compare in the same stage.
+       Static timing meets the clock with margin (implementation page), but
+       these stages break the one-stage-per-multiplier habit of the rest.
+   * - Channel estimator
+     - ``hrec_r[l].valid`` in ``ane_chest.sv`` is written but never read,
+       because the output's valid comes from ``hrec_valid_r``. Removing it
+       changes the elaborated netlist, so it stayed in the release RTL.
+   * - Channel estimator
      - The reset value of ``SMOOTH_THRESH`` keeps smoothing on up to about
        50 samples of rms delay spread at 512 points, where the three-tone
        bias is far above the noise at high SNR. Such systems should write a
        lower value.
+   * - Symbol buffer
+     - ``icfo_known_r`` is never cleared and is matched on the 8-bit PPDU
+       number only, so a PPDU 256 numbers later could take a stale shift if
+       every PPDU of the same parity in between was dropped before its LTF1
+       verdict.
    * - Symbol buffer
      - The reader does not start the next symbol's pilots while the current
        data tones finish, so after a 45 us decoder stall the soft-bit stream
@@ -79,6 +125,9 @@ Weaknesses
        one-lane design, each about half full (16 and 64 macros by
        ``make synth SYN_TOP=ane_symbuf`` and ``SYN_TOP=ane_wstore``). The
        platform has no 1024-word macro.
+   * - Weight former
+     - The H delay RAMs (nine macro columns a lane) are enabled in every
+       cycle, whether or not a tone is in flight, which costs idle power.
    * - SINR report
      - The report adds the two lanes' SINR tone by tone and relies on the
        lanes running in step, which an assertion checks but the logic does
@@ -88,10 +137,20 @@ Weaknesses
        commit scrambles the buffer's contents. This is safe only because a
        commit waits until no PPDU is in flight and the detector restarts.
    * - Sequencer
-     - A PPDU held at the header gate and a newer PPDU waiting for its entry
-       cannot both exist while the detector honours its arm input, so the
-       order of the wait count between them is argued, not simulated or
-       proved.
+     - A PPDU held at the header gate and a newer PPDU waiting for its
+       entry cannot both exist at the top level, because the detector
+       honours its arm input. ``test-sequencer`` forces that state and
+       checks the wait-count order, the overflow aborts and the release, and
+       the ``sequencer.order`` proof covers it with detections allowed while
+       MLTF4 is held. While MLTF4 is offered but not yet taken, neither the
+       wait count nor the feeder's keep count covers its window. That lasts
+       one cycle with a feeder that takes at once, well inside the
+       16-sample margin.
+   * - Registers
+     - ``CARRIER`` accepts the reserved bandwidth 3 and an antenna mask of
+       zero. After a commit the reserved bandwidth acts as 2048 points with
+       a zero LTF reference, so nothing is ever detected, and a zero mask
+       fails every header on range. Neither is flagged.
    * - Interface
      - The readies come from flops, so a transfer at the clock edge that
        first samples reset low is accepted and lost with the rest of the
@@ -110,9 +169,13 @@ Verification limits
        rank. The model calls many soft bits sure from its SINR while its own
        EVM on those streams is about +15 dB. The test passes with 16
        wrong-sign sure soft bits against a bound of 31.
-   * - Saturation check on aborted PPDUs
-     - The bound counts the whole PPDU even when it is aborted early, so it
-       is loose in ``test-top_overflow_80``.
+   * - Sign check on aborted PPDUs
+     - The bound on sure soft bits of the wrong sign counts the whole case,
+       HDR symbols included, even when a PPDU is aborted early, so it is
+       loose in ``test-top_overflow_80`` (340 allowed for the 56,608 sure
+       soft bits compared). The saturation bound is scaled to the soft bits
+       compared, but the model's summary has no count of sure soft bits to
+       scale this one by.
    * - Header-pass noise variance
      - The top-level tests use the header's SINR only to choose the sure
        soft bits, so they cannot tell the present estimate from the former
@@ -131,10 +194,11 @@ Verification limits
        most once in 16 cycles. Four planted faults break their proofs only
        in the induction step, with no concrete trace.
    * - Coverage
-     - ``test-top_throughput`` (26 million cycles) and the model's self-test
-       are left out of ``make coverage``. That the throughput run adds no
-       point is reasoned from its PPDU, which ``test-top_throughput_short``
-       also runs, not measured. Verilator 5.052 never counts the line
+     - The model's self-test and four top-level tests that were measured to
+       add no point are left out of ``make coverage`` (verification page).
+       ``test-top_throughput`` is not in ``make test``, so it is not in the
+       coverage run either, and that it adds no point is reasoned from its
+       PPDU, which ``test-top_throughput_short`` also runs, not measured. Verilator 5.052 never counts the line
        points of branches that return from a function, so those line points
        are excluded and their branch points are kept.
    * - Gate-level simulation
@@ -152,11 +216,24 @@ Verification limits
        in the model, not the design's tracker, which the top-level EVM tests
        cover against the model.
    * - Fine-timing split
-     - The split of the fine-timing unit into four modules is covered by
-       ``test-sync``, ``test-sync_earliest`` and the top-level tests. Two
-       equivalence runs of the split against the former single module ended
-       with no answer within their 1500 s budgets, so equivalence is not
-       proved.
+     - The split of the fine-timing unit into four modules is proved equal
+       to the former single module by ``make equiv-fine-timing`` with
+       Yosys's equivalence passes (unbounded), with the shared blocks as
+       black boxes that are compared only at their instances. The team's
+       equivalence checker gave no answer on it within 1500 s in two runs,
+       so the proof rests on the open tools alone.
+   * - Fine-timing unit test
+     - The metric stand-in does not check the reference taps or the timing
+       of the second hypothesis's enable, the CFO is checked only for phase
+       steps of 0 and pi, and only the number of RSSI latches is checked,
+       not their timing.
+   * - Assertions
+     - The energy rule's assertion that a window sum is ready only with a
+       label (``ane_fine_energy``) holds by construction,
+       and the order of labels into its running sum is not asserted. The
+       feeder does not assert that its descriptor input stays stable until
+       taken, and the packet detector's latency assertion checks a constant
+       rather than the pipeline.
    * - Two-lane stall tests
      - The stall and header-hold placements of ``test-top_two_lane_*`` and
        ``test-top_catchup_*``/``test-top_hdr_hold_*`` come from timing
@@ -164,10 +241,12 @@ Verification limits
        hold or stall really took effect. A large change of the reader or
        header timing would need them set again. An overwritten tone shows
        only through soft bits that no longer match the model.
-   * - Finding 3 at 2048 points
-     - The target monitor times the MIMO-pass flag but not the header-pass
-       flag, so the header pass's margin is covered by the read gate's
-       assertion and the soft bits, not by a measured figure.
+   * - Header pass
+     - The target monitor prints the header-pass time and the end of the
+       header request but checks no bound on them, because the
+       specification sets none on the pass and gives the request's end as
+       an estimate. The read gate's assertions in the symbol buffer and the
+       soft bits check that the HDR read waits for the pass.
 
 Not built or not run
 --------------------
