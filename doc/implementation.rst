@@ -80,7 +80,9 @@ Results
 ~~~~~~~
 
 The figures below were measured by ``make synth`` on the full-size block
-with the final RTL, commit ``30d7e10``. Synthesis needs about 14 GB and
+with the final RTL, commit ``a52860e`` (later RTL commits leave the
+elaborated netlist unchanged, as the layout section below shows). Synthesis
+needs about 14 GB and
 static timing about 10 GB, and runs on the shared machine were stopped for
 lack of memory twice, so the two corners were timed one after the other.
 
@@ -90,9 +92,9 @@ lack of memory twice, so the two corners were timed one after the other.
    * - Figure
      - Value
    * - Cells (registers)
-     - 2,315,428 (365,893)
+     - 2,329,131 (365,893)
    * - Cell area
-     - 664,620 um2, macros included
+     - 665,485 um2, macros included
    * - Macros
      - 375: 80 ``fakeram7_2048x39`` and 295 ``fakeregfile_128x64``
    * - Memory bits in macros
@@ -100,17 +102,20 @@ lack of memory twice, so the two corners were timed one after the other.
    * - Arrays kept as flops
      - 17 arrays, 20,594 bits
    * - Setup slack, estimate of synthesis (SS)
-     - +14 ps, latest path in ``u_chest.u_icfo``
+     - +54 ps, latest path in ``g_lane[0].u_herm_inv.u_schur``
    * - Setup slack, static timing at SS
-     - +275.5 ps, worst end in ``g_lane[1].u_herm_inv.u_kl``
+     - +294.5 ps, worst end in ``g_lane[0].u_herm_inv.u_kl``
    * - Hold slack, static timing at FF
-     - -4.7 ps (TNS -83.4 ps), at the data pins of the H-delay macros of
+     - -4.7 ps (TNS -311.8 ps), at the data pins of the H-delay macros of
        ``u_wform``, left to layout's repair
    * - Pins over the libraries' slew limit (320 ps)
-     - 20,236 at SS, 14,056 at FF, left to layout's buffering
+     - 20,767 at SS, 14,970 at FF, left to layout's buffering
 
 ``make synth`` passes: both setup figures meet the clock, and the hold miss
-is left to layout, whose unit runs all meet hold at BC. One run earlier, on
+is left to layout, whose unit runs all meet hold at BC. The run before, on
+commit ``30d7e10`` before the fine-timing fix, gave 2,315,428 cells, +14 ps
+in the estimate (in ``u_chest.u_icfo``) and +275.5 ps at SS, so the
+estimate's worst path moves between runs by some tens of picoseconds. One run earlier, on
 commit ``6796b04``, static timing at SS missed by 517.0 ps at 59 endpoints,
 53 in the ingress buffer's power squares and 6 in the fine-timing metric's
 sample label. Both started at ingress registers whose outputs synthesis left
@@ -202,15 +207,15 @@ the flow's platform folder, in zero delay, and the macro models of
        reference model, decoded and compared as in ``make test``
 
 The netlist is wrapped under the block's own name
-(``dv/gate/ane_ofdmrx_gates_wrap.sv``). The weight-pass flag that the
-top-level testbench probes inside the block has no port, so the wrapper ties
-it to zero and the requirement targets are not measured at gate level.
+(``dv/gate/ane_ofdmrx_gates_wrap.sv``). The weight-pass flags that the
+top-level testbench probes inside the block have no port, so the wrapper
+ties them to zero and the requirement targets are not measured at gate
+level.
 
 Measured on the netlist of the synthesis run above (RTL of commit
-``30d7e10``, the final RTL), both runs pass: the reset check with 172
-checks, and the PPDU case with 7,469 checks over 28,694 cycles at 44 cycles
-a second (11 minutes on a loaded machine; the same case takes seconds on the
-RTL).
+``a52860e``), both runs pass: the reset check with 172 checks, and the PPDU
+case with 7,469 checks over 28,694 cycles at 43 cycles a second (11 minutes
+on a loaded machine; the same case takes seconds on the RTL).
 
 Layout
 ------

@@ -14,7 +14,7 @@ Targets
 Every target of the requirements is met: the sustained throughput, weight
 timing and latency by the top-level tests, the accuracy by the EVM tests,
 and 360 MHz by ``make synth`` and by ``make pnr`` on every unit. Before
-layout, synthesis leaves 20,236 pins at SS over the libraries' slew limit,
+layout, synthesis leaves 20,767 pins at SS over the libraries' slew limit,
 almost all macro inputs that it does not buffer, and a hold slack of -4.7 ps
 at the data pins of register-file macros. Layout buffers and repairs both,
 and every routed unit meets setup at WC and hold at BC (implementation
@@ -204,7 +204,7 @@ Verification limits
    * - Gate-level simulation
      - ``make gatesim`` decodes one PPDU with the netlist of the final RTL
        but does not measure the requirement targets, because the wrapper
-       ties the internal weight-pass flag that the testbench reads to zero.
+       ties the internal weight-pass flags that the testbench reads to zero.
    * - Full CI run
      - The last ``.ci/run`` in a clean clone ran on the commit before the
        ingress buffer's live registers were copied for the sync units. For
