@@ -205,12 +205,12 @@ Verification limits
      - ``make gatesim`` decodes one PPDU with the netlist of the final RTL
        but does not measure the requirement targets, because the wrapper
        ties the internal weight-pass flags that the testbench reads to zero.
-   * - Full CI run
-     - The last ``.ci/run`` in a clean clone ran on the commit before the
-       ingress buffer's live registers were copied for the sync units. For
-       that change ``test-ingress``, ``test-top_mixed_80``,
-       ``test-top_sync_buffered_320``, ``test-top_targets_320``, lint and
-       ``make elab`` were run again and pass.
+   * - CI time
+     - ``.ci/run`` took 64 minutes on two cores of the shared machine,
+       twice the half hour that CI aims at, although the 50-PPDU throughput
+       run is kept out of it. The top-level tests run twice, once in the
+       simulator and once under Verilator for coverage, and together take
+       about 59 of the 64 minutes.
    * - Pilot tracker budget
      - ``make study-tracker`` measures the tracker against a data-aided fit
        in the model, not the design's tracker, which the top-level EVM tests

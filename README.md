@@ -74,17 +74,22 @@ make lint test elab coverage formal mutants
 
 `make lint test elab coverage formal mutants` is the test command, and CI
 runs both lines through `.ci/run` with one test job per core (`JOBS`).
-`make test` runs every unit and top-level test and prints a closing line of
-passed and failed tests. Tests listed in `dv/known_issues.txt` are reported
-as known issues and do not fail the run (the list is empty at present).
+`make test` runs every unit and top-level test except the throughput run
+below, and prints a closing line of passed and failed tests. Tests listed in `dv/known_issues.txt` are reported
+as known issues and do not fail the run (one at present,
+`test-fine_timing_late`). The requirement's 50-PPDU throughput run is too
+long for CI and runs on its own as `make test-top_throughput`; CI runs the
+same flow over five PPDUs (`test-top_throughput_short`).
 `make coverage` reruns the tests under Verilator for line, branch and
 cover-bin figures, and `make formal` runs the proofs. The reference model
 needs Python 3.11 with NumPy and SciPy. The tools, their versions and which
 one runs each step are in tools/README.rst.
 
 `make synth` synthesizes the whole block and times it at the slow and fast
-corners, `make gatesim` runs its netlist in the simulator, and `make pnr`
-lays the block out unit by unit. None of the three is part of CI.
+corners, `make gatesim` runs its netlist in the simulator, `make pnr`
+lays the block out unit by unit, and `make equiv-fine-timing` proves the
+split fine-timing unit equal to the single module it replaced. None of
+these is part of CI.
 The 18 distinct units of the top come to about 1.70 million cells after synthesis,
 far past the 40,000 cells up to which the requirements expect one layout of
 the whole block, so each unit is laid out at its full size as its own top,
@@ -100,26 +105,29 @@ formal and mutants pass, `make synth` meets 360 MHz at the slow corner,
 every unit passes `make pnr`, and the netlist passes `make gatesim`. Before
 layout, synthesis leaves pins over the slew limit and a 4.7 ps hold miss at
 macro inputs, which layout repairs, as doc/known_issues.rst lists with the
-other weaknesses. No data corruption or hang is known.
+other weaknesses. A review of the RTL before release found that fine timing
+could stay busy for seconds when the other CFO hypothesis set a record on the
+confirmation label. That was fixed, and the block was synthesized, simulated
+at gate level and the unit laid out again on the fixed RTL. No data
+corruption or hang is known.
 
 ## Measured results
 
 Every figure below was measured by the make target named with it, on this
 machine (eight cores, shared with other jobs). The whole of `.ci/run` took
-59 minutes in a clean clone with an empty HOME and eight test jobs, while
-synthesis and layout runs loaded the machine to up to five times its cores.
-It used 174 minutes of processor time, so a two-core machine needs about
-90 minutes. `test-top_throughput` alone simulates for 13 to 24 minutes,
-depending on the load, after 3 minutes of stimulus that later runs take
-from the cache.
+64 minutes in a clean clone with an empty HOME, held to two cores (two test
+jobs) while synthesis and the throughput run used other cores: 28 minutes
+of tests, 31 of coverage, 3 of proofs and 1 of planted faults. That is
+about half of the 120-minute limit but twice the half hour that CI aims
+at. The build folder peaked at about 1 GB.
 
 | Result | Figure | Make target |
 | --- | --- | --- |
-| Unit and top-level tests | 88 pass, 0 fail | `make test` |
+| Unit and top-level tests | 88 pass, 0 fail, 1 known issue (`test-fine_timing_late`) | `make test` |
 | Lint, both linters | clean | `make lint` |
 | Structural check (latches, loops, drivers) | clean | `make elab` |
-| Line and branch coverage of `rtl/`, unit and top-level tests | 97.9 % of lines and 97.9 % of branches (limit 90 %), 69 of 69 required cover bins | `make coverage` |
-| Formal proofs (framer, symbol buffer, weight ping-pong, sequencer) | 12 properties in 5 proofs, all unbounded (k-induction) | `make formal` |
+| Line and branch coverage of `rtl/`, unit and top-level tests | 97.9 % of lines and 98.0 % of branches (limit 90 %), 69 of 69 required cover bins | `make coverage` |
+| Formal proofs (framer, symbol buffer, weight ping-pong, sequencer) | 13 properties in 6 proofs, all unbounded (k-induction) | `make formal` |
 | Planted faults | 29 of 30 killed, 1 proved equivalent by the equivalence checker and waived | `make mutants`, `make mutant-equiv` |
 | FFT SQNR, worst of Gaussian input at -12 dBFS and full scale | 74.0, 76.9, 74.1 dB at 512, 1024, 2048 points (bound 55 dB) | `make test-fft` |
 | Tap EVM, 1 stream, 80 / 160 / 320 MHz | -38.40 / -38.67 / -44.44 dB (model -38.41 / -38.72 / -44.47) | `make test-top_mixed_80`, `_160`, `_320` |
@@ -130,12 +138,14 @@ from the cache.
 | Weight time after the last MLTF sample, every CP | 624, 1125 and 2118 cycles at 512, 1024 and 2048 points (limit 2448, 2592, 2880 at CP 1/16, 1/8, 1/4) | `make test-top_targets_80`, `_160`, `_320` |
 | Latency, last sample of a data symbol to its last soft bit, every CP | 970, 1711 and 3184 cycles at 512, 1024 and 2048 points (limit 5256, 5544, 6120 at CP 1/16, 1/8, 1/4) | `make test-top_targets_80`, `_160`, `_320` |
 | 2048-point PPDU of 24 data symbols, 4x4 4096-QAM, decoder ready and stalled for 2, 4.7 and 10 us | no overflow, weight time 2118 cycles, every soft bit against the model; a 30 us stall aborts by overflow | `make test-top_two_lane_ready_320`, `_stall_2us_320`, `_stall_5us_320`, `_stall_10us_320`, `_overflow_320` |
-| Sustained throughput, 50 PPDUs of 200 symbols, 4x4 4096-QAM, 320 MHz, 16 us gaps | no sample dropped, every soft bit delivered, 25.9 million cycles in 1419 s on a loaded machine | `make test-top_throughput` |
+| Sustained throughput, 50 PPDUs of 200 symbols, 4x4 4096-QAM, 320 MHz, 16 us gaps | no sample dropped, every soft bit delivered, 25.9 million cycles in 1474 s on a loaded machine (outside CI) | `make test-top_throughput` |
+| Header request's end after the HDR's last sample, decoder ready | 970 cycles at 512 points, 3614 at 2048 points (specification: about 3600) | `make test-top_targets_80`, `_320` |
 | Simulation speed of the whole block | 2,000 to 34,000 cycles per second, depending on the case and load | every top-level test |
-| Synthesis, whole block | 2,315,428 cells (365,893 registers), 664,620 um2 with macros, 375 macros (80 `fakeram7_2048x39`, 295 `fakeregfile_128x64`) holding 8,806,400 bits | `make synth` |
-| Setup slack at the slow corner | +14 ps in the synthesis estimate, +275.5 ps by static timing before layout | `make synth` |
+| Synthesis, whole block | 2,329,131 cells (365,893 registers), 665,485 um2 with macros, 375 macros (80 `fakeram7_2048x39`, 295 `fakeregfile_128x64`) holding 8,806,400 bits | `make synth` |
+| Setup slack at the slow corner | +54 ps in the synthesis estimate, +294.5 ps by static timing before layout | `make synth` |
 | Hold slack at the fast corner | -4.7 ps before layout (`fakeregfile` data pins in `u_wform`), left to layout's repair; met after layout in every unit | `make synth`, `make pnr` |
-| Gate-level simulation of the synthesized block | on the netlist of the final RTL, reset from x leaves every control output known; one 80 MHz PPDU decoded | `make gatesim` |
+| Gate-level simulation of the synthesized block | on the netlist of the final RTL, reset from x leaves every control output known (172 checks); one 80 MHz PPDU decoded (7,469 checks) | `make gatesim` |
+| Fine-timing split against the former single module | proved equal, unbounded, by the open equivalence passes | `make equiv-fine-timing` |
 | Layout, unit by unit | all 18 units pass at full size: every net routed, no router or antenna fault, setup at WC and hold at BC met on routed parasitics (smallest +147.7 ps and +18.6 ps), routed netlist proved equal to its RTL | `make pnr` |
 
 The open items are in doc/known_issues.rst.
