@@ -80,7 +80,9 @@ Results
 ~~~~~~~
 
 The figures below were measured by ``make synth`` on the full-size block
-with the final RTL, commit ``30d7e10``. Synthesis needs about 14 GB and
+with the final RTL, commit ``a52860e`` (later RTL commits leave the
+elaborated netlist unchanged, as the layout section below shows). Synthesis
+needs about 14 GB and
 static timing about 10 GB, and runs on the shared machine were stopped for
 lack of memory twice, so the two corners were timed one after the other.
 
@@ -90,9 +92,9 @@ lack of memory twice, so the two corners were timed one after the other.
    * - Figure
      - Value
    * - Cells (registers)
-     - 2,315,428 (365,893)
+     - 2,329,131 (365,893)
    * - Cell area
-     - 664,620 um2, macros included
+     - 665,485 um2, macros included
    * - Macros
      - 375: 80 ``fakeram7_2048x39`` and 295 ``fakeregfile_128x64``
    * - Memory bits in macros
@@ -100,17 +102,20 @@ lack of memory twice, so the two corners were timed one after the other.
    * - Arrays kept as flops
      - 17 arrays, 20,594 bits
    * - Setup slack, estimate of synthesis (SS)
-     - +14 ps, latest path in ``u_chest.u_icfo``
+     - +54 ps, latest path in ``g_lane[0].u_herm_inv.u_schur``
    * - Setup slack, static timing at SS
-     - +275.5 ps, worst end in ``g_lane[1].u_herm_inv.u_kl``
+     - +294.5 ps, worst end in ``g_lane[0].u_herm_inv.u_kl``
    * - Hold slack, static timing at FF
-     - -4.7 ps (TNS -83.4 ps), at the data pins of the H-delay macros of
+     - -4.7 ps (TNS -311.8 ps), at the data pins of the H-delay macros of
        ``u_wform``, left to layout's repair
    * - Pins over the libraries' slew limit (320 ps)
-     - 20,236 at SS, 14,056 at FF, left to layout's buffering
+     - 20,767 at SS, 14,970 at FF, left to layout's buffering
 
 ``make synth`` passes: both setup figures meet the clock, and the hold miss
-is left to layout, whose unit runs all meet hold at BC. One run earlier, on
+is left to layout, whose unit runs all meet hold at BC. The run before, on
+commit ``30d7e10`` before the fine-timing fix, gave 2,315,428 cells, +14 ps
+in the estimate (in ``u_chest.u_icfo``) and +275.5 ps at SS, so the
+estimate's worst path moves between runs by some tens of picoseconds. One run earlier, on
 commit ``6796b04``, static timing at SS missed by 517.0 ps at 59 endpoints,
 53 in the ingress buffer's power squares and 6 in the fine-timing metric's
 sample label. Both started at ingress registers whose outputs synthesis left
@@ -202,15 +207,15 @@ the flow's platform folder, in zero delay, and the macro models of
        reference model, decoded and compared as in ``make test``
 
 The netlist is wrapped under the block's own name
-(``dv/gate/ane_ofdmrx_gates_wrap.sv``). The weight-pass flag that the
-top-level testbench probes inside the block has no port, so the wrapper ties
-it to zero and the requirement targets are not measured at gate level.
+(``dv/gate/ane_ofdmrx_gates_wrap.sv``). The weight-pass flags that the
+top-level testbench probes inside the block have no port, so the wrapper
+ties them to zero and the requirement targets are not measured at gate
+level.
 
 Measured on the netlist of the synthesis run above (RTL of commit
-``30d7e10``, the final RTL), both runs pass: the reset check with 172
-checks, and the PPDU case with 7,469 checks over 28,694 cycles at 44 cycles
-a second (11 minutes on a loaded machine; the same case takes seconds on the
-RTL).
+``a52860e``), both runs pass: the reset check with 172 checks, and the PPDU
+case with 7,469 checks over 28,694 cycles at 43 cycles a second (11 minutes
+on a loaded machine; the same case takes seconds on the RTL).
 
 Layout
 ------
@@ -303,7 +308,12 @@ the last commit under ``rtl/`` when the run started. The units run at
 ``88b0ec2`` use no file that changed after it, and ``ane_fft`` and
 ``ane_chest`` ran on the working tree that became ``9895329``, so every row
 holds for the RTL of commit ``6796b04``. Only ``ane_ingress`` changed after
-that, in ``30d7e10``, and its row is from a run on that commit.
+that, in ``30d7e10``, and ``ane_fine_timing``, in ``a52860e``, and their
+rows are from runs on those commits. The RTL commits after ``a52860e``
+change names of widths, comments, formatting and assertions only. We read
+both trees with Yosys (``read_slang --ignore-assertions -D SYNTHESIS``,
+macros as black boxes), flattened the block, and the two netlists were the
+same apart from their source-line attributes.
 
 .. list-table:: Layout results (``make pnr``)
    :header-rows: 1
@@ -348,17 +358,17 @@ that, in ``30d7e10``, and its row is from a run on that commit.
      - ``6796b04``
      - pass
    * - ane_fine_timing
-     - 373,519
-     - 51,078
+     - 372,130
+     - 51,039
      - 47 %
-     - 386,907
+     - 386,110
      - 0
-     - 415.4
-     - 26.4
+     - 354.6
+     - 24.1
      - 0
      - equivalent
-     - 34
-     - ``9895329``
+     - 25
+     - ``a52860e``
      - pass
    * - ane_feeder
      - 47,375
@@ -689,3 +699,54 @@ the same as without it. Note that the margin is not wide: a trial of the
 pairs on ``ane_pilot_track`` on one core, with the first macro of each pair
 48 nm further left, ended with 228 faults at the two macros whose pins face
 the right edge of the core.
+
+Fine-timing split
+-----------------
+
+Commit ``88b0ec2`` split the fine-timing unit into ``ane_fine_timing``,
+``ane_fine_metric``, ``ane_fine_energy`` and ``ane_fine_cfo``, with no change
+of behaviour intended. The flow's equivalence checker gave no answer on the
+split within its budget, so we prove it with Yosys's equivalence passes.
+``make equiv-fine-timing`` takes the former single module from git and runs
+the two proofs below. It is not part of CI.
+
+Both versions are read with the shared blocks (``ane_ltf_ref``,
+``ane_ltf_corr``, ``ane_cordic_vec``, ``ane_cmul`` and ``ane_delay``) as
+black boxes, because they are the same files on both sides. The three new
+modules are flattened into the top and their instance prefix is stripped, so
+every register of the former module finds a partner of the same name. The
+metric pair is the one exception. The former module keeps it in an unpacked
+array and the split in a packed one, so its two halves are paired
+crosswise. ``equiv_struct`` then pairs the black-box instances whose
+parameters and inputs agree, and ``equiv_simple`` proves every paired
+signal from the paired signals of the same and the previous cycle. The result
+is therefore unbounded. It holds in every cycle from any start in which the
+paired registers agree, reset included. The shared blocks themselves are not
+compared, and the assertions are left out as in synthesis.
+
+Commit ``a52860e`` later changed on purpose when the second label confirms a
+peak. The second proof therefore patches that one line into the former module
+before it compares, so any other change since the split fails it. Without the
+patch the present split differs at exactly that signal (``second_seen``),
+which also shows that the flow finds a real difference.
+
+.. list-table:: Equivalence of the fine-timing split
+   :header-rows: 1
+
+   * - Target
+     - Compared
+     - Result
+     - Run time
+   * - ``equiv-fine-timing-split``
+     - the split of ``88b0ec2`` against the module of ``88b0ec2^``
+     - proved, unbounded, 8,828 points including all 68 output bits
+     - 134 s
+   * - ``equiv-fine-timing-present``
+     - the present split against the module of ``88b0ec2^`` with the
+       confirmation line of ``a52860e``
+     - proved, unbounded, 8,828 points including all 68 output bits
+     - 130 s
+
+A target passes only when every point is proved and every output bit was
+compared. An unproved point, or a run past its budget (``EQUIV_BUDGET_S``,
+1200 s), fails it.

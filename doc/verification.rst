@@ -623,13 +623,32 @@ the integrated design that also gives the timing figures below.
      - two lanes with the weight store and the SINR report (MMSE page)
      - pass, 161,875 checks
    * - ``test-sequencer``
-     - a header verdict held back past the overflow of the MLTF4 window
-     - pass, 854 checks, 22 PPDUs
+     - a header verdict held back past the overflow of the MLTF4 window,
+       and a PPDU held at the header gate while a newer one, found with the
+       detector forced past its arm input, waits for its entry
+     - pass, 1140 checks, 28 PPDUs
+
+``make test-fine_timing`` runs ``ane_fine_timing`` with a testbench
+stand-in for ``ane_fine_metric`` that plays the metrics of both hypotheses
+label by label, so the search sees exactly the values that ``gen.py`` gives
+the model's peak choice, confirmation and energy rule. The cases put a
+record of either hypothesis on the label p + N, place the second peak on
+and just beyond 3/4 and 4/3 of the first, leave the window empty, and draw
+random metrics near the CFO wrap at all three sizes. A verdict must come at
+most 38 cycles after the metric of the last label it can need, so a search
+that misses its confirmation fails on the testbench's cycle count rather
+than by running on. The test passes on three seeds of 32 cases in about
+15 s. The search as it was before its confirmation label was fixed gives no
+verdict in the two cases where only the other hypothesis sets a record on
+p + N. ``make test-fine_timing_late`` plays a new record inside the window
+after an earlier choice's label p + N. The design has decided by then,
+while the model takes the later record, so this test fails (see the known
+issues).
 
 Formal proofs
 -------------
 
-``make formal`` runs five SymbiYosys proofs over the LLR framer, the symbol
+``make formal`` runs six SymbiYosys proofs over the LLR framer, the symbol
 buffer, the weight ping-pong and the sequencer, and prints one verdict line
 per property. ``make formal-framer``, ``formal-symbuf``, ``formal-wstore`` and
 ``formal-sequencer`` run one unit. A proof passes only when SymbiYosys
@@ -752,6 +771,13 @@ depend on by a free stand-in (``dv/formal/stubs/``):
      - as ``sequencer.search``
      - 7
      - 62 to 115 s
+   * - ``sequencer.order``: with the detector also firing while MLTF4 is
+       held, a newer PPDU waits while the wait count still names the held
+       window, and the entry and event rules hold
+     - as ``sequencer.search``, built with ``FORCED_DETECT``
+     - as ``sequencer.context``, but detections also while MLTF4 is held
+     - 7
+     - 72 s
 
 The framer times are wall-clock times of the slowest of three ``make
 formal`` runs with two proofs at a time, made while another proof ran on
@@ -762,6 +788,14 @@ were proved again after the two-lane change with ``make formal-symbuf``,
 store's 121 s is its run on the integrated tree while the full
 ``make test`` shared the machine. The three sequencer properties are one
 proof, so they share its time.
+
+The ``sequencer.order`` proof reads the same harness with ``FORCED_DETECT``
+defined. The detector may then also fire while MLTF4 is held, which it never
+does at the top level, so a newer PPDU can wait in the acquisition register
+or its entry while the held window is still the oldest sample. The search
+bound and the two invariants that rest on the arming rule are left out of
+that proof. A cover run of the same harness (not part of ``make formal``)
+reached a held MLTF4 with a PPDU in the acquisition register at step 20.
 
 The search bound is the specification's (abort table): inside the sequencer
 an abort takes three cycles from its event pulse to the arm, plus one cycle
@@ -812,6 +846,9 @@ section, so every simulation checks it:
    * - ``sequencer.gate``
      - ``a_held_covered`` (sequencer), ``a_held_mltf4``, ``a_fresh_ltf1``
        (issuer)
+   * - ``sequencer.order``
+     - ``a_held_covered`` (sequencer), which the held-and-waiting case of
+       ``test-sequencer`` reaches
 
 Every test of ``make test`` runs with these assertions in place, and the
 integrated design passed them all. After the two-lane change
@@ -967,7 +1004,15 @@ The report goes to ``$(BUILD)/coverage``: ``coverage.dat`` (every point),
 --annotate``), ``uncovered.txt``, ``excluded.txt`` and ``cover_bins.txt``.
 ``COV_KEEP=1`` reruns the binaries already built, whatever changed since.
 
-Two tests stay out of the run, each with its reason.
+Five tests stay out of the run, each with its reason. The four top-level
+tests among them were measured on the data files of a full coverage run of
+the two-lane design (commit ``08568fd``, every test of the present list but
+the fine-timing unit tests): together they hit no line, branch or cover bin
+that the other tests missed, and leaving them out saves about 15 minutes
+of processor time.
+``test-top_drift_slow_320`` stays in because it alone, with its fast twin,
+hits the 320 MHz CP 1/16 single-stream BPSK bin and one branch of the pilot
+tracker.
 
 .. list-table::
    :header-rows: 1
@@ -976,13 +1021,23 @@ Two tests stay out of the run, each with its reason.
      - Reason
    * - ``model``
      - the reference model's self-test, which runs no RTL
-   * - ``top_throughput``
-     - 26 million cycles, about two hours under coverage. It plays the
-       PPDU of ``top_throughput_short`` (4x4 4096-QAM at 320 MHz, CP 1/16)
-       50 times with 200 symbols instead of 5 times with 60, on the same
-       flow. Longer PPDUs are covered by the 512-symbol drift tests. It was
-       not run under coverage, so that it adds no point is reasoned, not
-       measured.
+   * - ``top_drift_fast_320``
+     - 1.3 million cycles, the mirror of ``top_drift_slow_320`` at +20 ppm,
+       no point of its own
+   * - ``top_long_fast_80``, ``top_long_slow_80``
+     - 64-symbol drift cases at 512 points, no point of their own
+   * - ``top_throughput_short``
+     - five back-to-back 4x4 4096-QAM PPDUs, no point of its own
+
+``test-top_throughput`` (26 million cycles, about two hours under coverage)
+is not part of ``make test``, so it is not in this run either. It plays the
+PPDU of ``top_throughput_short`` 50 times with 200 symbols instead of 5
+times with 60, on the same flow, so that it adds no point is reasoned, not
+measured.
+
+Each coverage binary keeps only itself and its build log, and each test's
+copied stimulus is removed once the test has passed, so that the run fits
+on a machine with little free disk.
 
 The unit tests that take ``SIM_RANDOM_STATE`` run from Verilator's zero
 start state here. Their random start states run under the simulator in

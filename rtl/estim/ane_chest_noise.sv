@@ -7,24 +7,24 @@ module ane_chest_noise
   import ane_pkg::*;
   import ane_chest_pkg::*;
 (
-    input  logic                     i_clk,
-    input  logic                     i_rst_n,
-    input  logic                     i_start,
-    input  bw_e                      i_bw,
-    input  logic        [       2:0] i_n_act,
-    input  logic signed [       1:0] i_shift,
-    input  logic signed [      31:0] i_omega,
-    input  logic signed [      23:0] i_eps,
+    input  logic                           i_clk,
+    input  logic                           i_rst_n,
+    input  logic                           i_start,
+    input  bw_e                            i_bw,
+    input  logic        [   ANT_CNT_W-1:0] i_n_act,
+    input  logic signed [ICFO_SHIFT_W-1:0] i_shift,
+    input  logic signed [     OMEGA_W-1:0] i_omega,
+    input  logic signed [       EPS_W-1:0] i_eps,
     // Reads of the LTF1 and LTF2 stores
-    output logic                     o_ltf1_rd_en,
-    output logic signed [TONE_W-1:0] o_ltf1_rd_tone,
-    output logic                     o_ltf2_rd_en,
-    output logic signed [TONE_W-1:0] o_ltf2_rd_tone,
-    input  ant16_pair_t              i_ltf1,
-    input  ant16_pair_t              i_ltf2,
-    output logic                     o_busy,
-    output logic                     o_valid,
-    output mfloat_t                  o_sigma2
+    output logic                           o_ltf1_rd_en,
+    output logic signed [      TONE_W-1:0] o_ltf1_rd_tone,
+    output logic                           o_ltf2_rd_en,
+    output logic signed [      TONE_W-1:0] o_ltf2_rd_tone,
+    input  ant16_pair_t                    i_ltf1,
+    input  ant16_pair_t                    i_ltf2,
+    output logic                           o_busy,
+    output logic                           o_valid,
+    output mfloat_t                        o_sigma2
 );
   localparam int unsigned ROT_W = BIN_W + 1;
   localparam int unsigned DIFF_W = ROT_W + 1;
@@ -38,7 +38,7 @@ module ane_chest_noise
   logic signed  [     TONE_W-1:0] tone_r;
   logic signed  [     TONE_W-1:0] tone_nxt;
   logic                           first_r;
-  logic         [           10:0] k_max;
+  logic         [ TONE_MAX_W-1:0] k_max;
   logic         [            3:0] log2_n;
   logic                           last_pair;
   logic signed  [           31:0] base_r;
@@ -224,9 +224,16 @@ module ane_chest_noise
       .o_value    (o_sigma2)
   );
 
+  // o_busy covers the LTF2 reads only. The LTF1 reads go on for
+  // DEROT_LATENCY cycles after it falls, so a caller that guards store 0 must
+  // watch o_ltf1_rd_en as well.
   assign o_busy = run_r;
 
+  // Assertions
+`ifndef SYNTHESIS
   a_start_when_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !run_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !run_r && !o_ltf1_rd_en)
+  else $error("ane_chest_noise: start while the previous pass still reads");
+`endif
 
 endmodule

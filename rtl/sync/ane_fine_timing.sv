@@ -1,26 +1,26 @@
-// Fine timing and CFO. The timing metric of each hypothesis (the coarse CFO,
-// and near the CFO wrap the one 16 tones away on its other side) comes from
-// ane_fine_metric. After a detection we keep the largest metric of each
-// hypothesis in the search window, follow the larger of the two and confirm it
-// by a metric of about the same size N samples later. ane_fine_energy then
-// places T0 by the energy rule and ane_fine_cfo measures the fine CFO between
-// the two peaks. When the packet detector reports the end of its run inside
-// the window, the window restarts 3N/32 samples after it, so a sidelobe in the
-// LTF guard cannot be taken for the peak.
+// Fine timing and CFO from the ane_fine_metric values of two hypotheses, the
+// coarse CFO and, near the CFO wrap, the one 16 tones away on its other side.
+// After a detection we keep the largest metric of each hypothesis in the
+// search window, follow the larger of the two and confirm it by a metric of
+// about the same size N samples later, and then ane_fine_energy places T0 and
+// ane_fine_cfo measures the fine CFO between the two peaks. When the packet
+// detector reports the end of its run inside the window, the window restarts
+// 3N/32 samples after it, because a sidelobe in the LTF guard could otherwise
+// be taken for the peak.
 module ane_fine_timing
   import ane_pkg::*;
 (
-    input  logic                  i_clk,
-    input  logic                  i_rst_n,
-    input  carrier_t              i_carrier,
-    input  live_t                 i_live,
-    input  det_t                  i_det,
-    input  logic                  i_run_end,
-    input  logic     [SCNT_W-1:0] i_run_end_cnt,
-    input  logic     [      11:0] i_window,
-    output sync_t                 o_sync,
-    output logic                  o_rssi_latch,
-    output logic                  o_busy
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
+    input  carrier_t                   i_carrier,
+    input  live_t                      i_live,
+    input  det_t                       i_det,
+    input  logic                       i_run_end,
+    input  logic     [     SCNT_W-1:0] i_run_end_cnt,
+    input  logic     [FT_WINDOW_W-1:0] i_window,
+    output sync_t                      o_sync,
+    output logic                       o_rssi_latch,
+    output logic                       o_busy
 );
 
   // Sizes
@@ -242,7 +242,9 @@ module ane_fine_timing
   logic false_alarm;
 
   assign search_step = state_r == SEARCH && metric_valid_r && !restart_search;
-  assign second_seen = search_step && !any_new_peak && at_second;
+  // A record of the other hypothesis on the second label leaves the chosen peak standing
+  // unless it takes over the choice, so only those two cases defer the confirmation.
+  assign second_seen = search_step && at_second && !new_peak[sel_r] && sel_nxt == sel_r;
   assign solve_start = state_r == TAIL && energy_done;
   assign false_alarm = search_step && no_peak;
 
@@ -436,6 +438,16 @@ module ane_fine_timing
   a_other_hypothesis_near_wrap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r != IDLE && sel_r |-> alt_en)
   else $error("ane_fine_timing: other hypothesis chosen away from the wrap");
+
+  // The search ends at the latest on the chosen peak's second label
+  logic [SCNT_W-1:0] past_second;
+
+  assign past_second = metric_label_r - second_pos_r[sel_r];
+
+  a_second_label_not_passed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      search_step && peak_found |-> past_second[SCNT_W-1] || past_second == '0)
+  else $error("ane_fine_timing: search went past the second label of its peak");
 `endif
 
 endmodule

@@ -9,17 +9,17 @@
 module ane_pkt_det
   import ane_pkg::*;
 (
-    input  logic                  i_clk,
-    input  logic                  i_rst_n,
-    input  carrier_t              i_carrier,
-    input  live_t                 i_live,
-    input  logic                  i_arm,
-    input  logic                  i_restart,
-    input  logic     [      15:0] i_thresh,
-    input  logic     [       7:0] i_plateau,
-    output det_t                  o_det,
-    output logic                  o_run_end,
-    output logic     [SCNT_W-1:0] o_run_end_cnt
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
+    input  carrier_t                     i_carrier,
+    input  live_t                        i_live,
+    input  logic                         i_arm,
+    input  logic                         i_restart,
+    input  logic     [ DET_THRESH_W-1:0] i_thresh,
+    input  logic     [DET_PLATEAU_W-1:0] i_plateau,
+    output det_t                         o_det,
+    output logic                         o_run_end,
+    output logic     [       SCNT_W-1:0] o_run_end_cnt
 );
 
   // Sizes
@@ -382,7 +382,7 @@ module ane_pkt_det
   // otherwise qualify with C and P both at or near zero.
   always_ff @(posedge i_clk) begin
     power_floor_r <= ACC_P_W'(1) << (POWER_FLOOR_LOG2 + 32'(log2_n) - LAG_LOG2_DROP);
-    cmp_power_r <= side_p >= power_floor_r;
+    cmp_power_r   <= side_p >= power_floor_r;
   end
 
   always_ff @(posedge i_clk) begin
