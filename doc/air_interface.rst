@@ -156,6 +156,10 @@ PPDU format
      - n_sym (C + N)
      - n_ss streams, CP from the header
      - 0 to n_ss - 1
+   * - MID (optional)
+     - n_mid (N/4 + N) after every M data symbols while data follows
+     - MLTF1 to MLTF n_mid again, CP 1/4, no pilots
+     - 0 to n_ss - 1
 
 The MLTF symbol ``m`` (0 to 3) sends ``A[i][m] L[k]`` on every occupied tone
 from chain ``i`` for ``i < n_ss``, with
@@ -170,6 +174,42 @@ from chain ``i`` for ``i < n_ss``, with
 so ``H[:, i] = 1/4 sum_m A[i][m] Y_m[k] L[k]`` recovers column ``i``. Chains
 above ``n_ss - 1`` stay silent in the MLTF and DATA fields. There are always
 four MLTF symbols, whatever n_ss.
+
+Midambles
+---------
+
+A PPDU may resend the MIMO training between its data symbols, so that the
+receiver can follow a channel that changes during a long PPDU. The header's
+midamble period ``M`` is 16, 32 or 64 data symbols, or zero for none. After
+data symbol ``d`` the transmitter sends a midamble when ``M > 0``,
+``(d + 1) mod M = 0`` and ``d + 1 < n_sym``. A PPDU whose ``n_sym`` is a
+multiple of ``M`` therefore ends without a midamble, and one with
+``n_sym <= M`` has none. A midamble holds ``n_mid`` MID symbols:
+
+.. list-table::
+   :header-rows: 1
+
+   * - n_ss
+     - 1
+     - 2
+     - 3
+     - 4
+   * - n_mid
+     - 1
+     - 2
+     - 4
+     - 4
+
+MID symbol ``m`` (0 to ``n_mid - 1``) is MLTF symbol ``m`` again: chain ``i <
+n_ss`` sends ``A[i][m] L[k]`` on every occupied tone, with CP 1/4 and no
+pilots. The top-left 1x1 and 2x2 blocks of ``A`` are themselves Hadamard, so
+``H[:, i] = 1/n_mid sum_m A[i][m] Y_m[k] L[k]`` recovers column ``i`` from
+``n_mid`` symbols. The pilot sequence index keeps following the data symbol
+index (``u = d + 1``), so a midamble does not advance it. A PPDU has
+``n_midambles = floor((n_sym - 1) / M)`` midambles (zero when ``M`` is zero).
+
+Symbol positions
+----------------
 
 Take ``T0`` as the first sample of the first LTF copy. Measured from ``T0``,
 the first sample of each field is:
@@ -190,11 +230,23 @@ the first sample of each field is:
      - 2N + (m + 1)(5N/4)
      - 2N + (m + 1)(5N/4) + N/4
    * - DATA d
-     - 2N + 25N/4 + d (N + C)
-     - 2N + 25N/4 + d (N + C) + C
+     - 2N + 25N/4 + d (N + C) + b(d) n_mid (5N/4)
+     - the first sample plus C
+   * - MID symbol m of midamble j (j = 1 .. n_midambles)
+     - 2N + 25N/4 + j M (N + C) + ((j - 1) n_mid + m)(5N/4)
+     - the first sample plus N/4
 
-The last sample of the PPDU is ``T0 + 2N + 25N/4 + n_sym (N + C) - 1``. The
-STF starts at ``T0 - N - N/4``.
+Here ``b(d) = floor(d / M)`` is the number of midambles before data symbol
+``d`` (zero when ``M`` is zero). Midamble ``j`` follows data symbol
+``j M - 1``. The last sample of the PPDU is
+``T0 + 2N + 25N/4 + n_sym (N + C) + n_midambles n_mid (5N/4) - 1``. The STF
+starts at ``T0 - N - N/4``.
+
+The data and midamble samples of a PPDU, ``n_sym (N + C) + n_midambles n_mid
+(5N/4)``, must not exceed ``512 (N + C)`` at the PPDU's own CP, because the
+receiver's drift budget covers that span from the LTF (specification,
+operating limits). A header beyond it is rejected as out of range. At CP
+1/16 with four streams and ``M = 16`` the limit is 399 data symbols.
 
 Data mapping
 ------------
@@ -272,7 +324,10 @@ The header carries 48 bits ``h[0] .. h[47]``.
    * - 16:7
      - n_sym
      - 1 to 512, other values invalid
-   * - 31:17
+   * - 18:17
+     - Midamble period M
+     - 0 none, 1 = 16, 2 = 32, 3 = 64 data symbols
+   * - 31:19
      - LDPC fields
      - passed to the decoder unchanged
    * - 47:32

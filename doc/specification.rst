@@ -115,11 +115,15 @@ downstream acts on the tag alone.
      - 8
      - PPDU number, counting up from 0 after reset, one per acquired PPDU
    * - kind
-     - 3
-     - 0 LTF1, 1 LTF2, 2 HDR, 3 to 6 MLTF1 to MLTF4, 7 DATA
+     - 4
+     - 0 LTF1, 1 LTF2, 2 HDR, 3 to 6 MLTF1 to MLTF4, 7 DATA, 8 MID
    * - dsym
      - 9
-     - data symbol index from 0 (0 for other kinds)
+     - data symbol index from 0; for MID the index of the data symbol that
+       follows the midamble (``j M`` for midamble ``j``); 0 for other kinds
+   * - mid
+     - 2
+     - index ``m`` of a MID symbol within its midamble, 0 for other kinds
    * - last
      - 1
      - last symbol of the PPDU (the last DATA symbol)
@@ -218,7 +222,9 @@ the air interface page), and it is never slipped. The tag's offset is the
 window start minus ``T0 - N/64``.
 
 The sequencer issues one descriptor per symbol in the order LTF1, LTF2, HDR,
-MLTF1 to MLTF4, DATA 0 to DATA n_sym - 1. The MLTF4 descriptor waits for the
+MLTF1 to MLTF4, DATA 0 to DATA n_sym - 1, with the ``n_mid`` MID symbols of
+each midamble between the data symbols they follow and precede (section
+Midambles). The MLTF4 descriptor waits for the
 header verdict, because the MIMO weight pass runs while MLTF4 is read and
 needs the stream count and the modulation from the header. At 2048 points
 the header pass ends about 1490 cycles after the HDR's last sample, so the
@@ -229,6 +235,57 @@ window's sample N/2 arrives, 4.5 N samples (10,368 cycles at every size)
 after the HDR's last sample. A verdict within about 6700 cycles of the
 request's last beat therefore costs nothing, and the reset value of
 ``HDR_TIMEOUT`` (1440 cycles) leaves a wide margin.
+
+Midambles
+---------
+
+A PPDU with a midamble period ``M`` (header bits 18:17) carries ``n_mid``
+MID symbols after every ``M`` data symbols while data follows (air interface
+page). The receiver recomputes ``H`` and the weights from each midamble and
+uses them from the next data symbol on.
+
+* The sequencer counts the midambles into each data symbol's position and
+  into the PPDU's last sample, which rearms the packet detector. It issues
+  the MID descriptors between the data symbols (``kind`` 8, ``dsym = j M``,
+  ``mid = m``), and counts each midamble in ``CNT_MIDAMBLE`` and in the
+  report's ``mid_count`` when the feeder takes its last MID descriptor.
+  The header check rejects a PPDU whose data and midamble samples exceed
+  ``512 (N + C)``, because the drift budget of the operating limits assumes
+  no more than that span after the LTF. With midambles the span from ``T0``
+  to the last window is longer than 512 data symbols at the PPDU's CP by
+  the header and training only, which the drift figures already include.
+* The feeder cuts a MID window like an MLTF window, N/64 samples before the
+  useful part, with CP 1/4.
+* The symbol buffer reads a MID symbol as training, ascending pairs of
+  occupied tones with the bin offset, like MLTF. The first data symbol after
+  midamble ``j`` (``dsym = j M``) waits at the read gate until the bank's
+  midamble count ``mid_done`` has reached ``j``, as data symbol 0 waits for
+  the MIMO pass.
+* The estimator runs a midamble pass like the MIMO pass. Each MID symbol is
+  derotated by the phase and slope predicted for its own offset,
+  despread over the ``n_mid`` symbols with the first ``n_mid`` columns of
+  ``A`` and a scale of ``1/n_mid``, ramp-corrected and smoothed as measured
+  on the LTF, and regularized with the LTF's noise variance. The pass runs
+  while the last MID symbol is read and sends ``H`` (``pass`` 2, MID)
+  through both MMSE lanes.
+* The weight former writes the midamble pass into the PPDU's own bank, in
+  place, and the weight store counts the pass in ``mid_done`` of that bank
+  when both lanes have written their last tone. This is safe because the
+  reader is sequential: the data symbol before the midamble has been read
+  completely before the MID reads begin, and the data symbol after it waits
+  for the count. An assertion checks that a midamble write never meets a
+  data read of the same bank.
+* The H store keeps ``H`` of every occupied tone of the current PPDU, in
+  even-tone and odd-tone halves of 960 words, each word the 16 complex
+  entries of a tone. The MIMO pass and every midamble pass write it, two
+  tones per cycle. The decision-directed update reads it and writes it back.
+* The pilot tracker measures each data symbol against the weights that the
+  detector used, so a phase error in the midamble's prediction goes into the
+  new ``H`` and the tracker follows it. The SNR of the report stays that of
+  the MIMO pass.
+
+The midamble's weights are ready within one data symbol period of its last
+sample, as the MIMO pass's weights are after MLTF4.
 
 FFT pacing
 ----------
@@ -321,7 +378,8 @@ Aborts
    * - Bad header
      - the decoder reports a CRC failure, or a field is out of range (n_ss
        above the number of active antennas, reserved modulation or CP, n_sym
-       outside 1 to 512)
+       outside 1 to 512, or data and midamble samples beyond
+       ``512 (N + C)``, air interface page)
      - abort, report
      - 4 after the response is accepted
    * - Header timeout

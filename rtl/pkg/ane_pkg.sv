@@ -33,7 +33,10 @@ package ane_pkg;
   localparam int unsigned INGRESS_AW = 12;
   localparam int unsigned HDR_BITS = 48;
   localparam int unsigned HDR_INFO_W = 32;
-  localparam int unsigned LDPC_W = 15;
+  localparam int unsigned LDPC_W = 13;
+  localparam int unsigned MID_PERIOD_W = 2;
+  localparam int unsigned MID_IDX_W = 2;
+  localparam int unsigned MID_CNT_W = 5;
   localparam int unsigned APB_AW = 12;
   localparam int unsigned APB_DW = 32;
   localparam int unsigned RPT_W = 256;
@@ -101,16 +104,25 @@ package ane_pkg;
     CP_RSVD = 2'd3
   } cp_e;
 
-  typedef enum logic [2:0] {
-    KIND_LTF1  = 3'd0,
-    KIND_LTF2  = 3'd1,
-    KIND_HDR   = 3'd2,
-    KIND_MLTF1 = 3'd3,
-    KIND_MLTF2 = 3'd4,
-    KIND_MLTF3 = 3'd5,
-    KIND_MLTF4 = 3'd6,
-    KIND_DATA  = 3'd7
+  typedef enum logic [3:0] {
+    KIND_LTF1  = 4'd0,
+    KIND_LTF2  = 4'd1,
+    KIND_HDR   = 4'd2,
+    KIND_MLTF1 = 4'd3,
+    KIND_MLTF2 = 4'd4,
+    KIND_MLTF3 = 4'd5,
+    KIND_MLTF4 = 4'd6,
+    KIND_DATA  = 4'd7,
+    KIND_MID   = 4'd8
   } kind_e;
+
+  // Midamble period code of the header: 0 none, then 16, 32 and 64 symbols
+  typedef enum logic [MID_PERIOD_W-1:0] {
+    MID_NONE = 2'd0,
+    MID_16   = 2'd1,
+    MID_32   = 2'd2,
+    MID_64   = 2'd3
+  } mid_period_e;
 
   typedef enum logic [3:0] {
     ABORT_NONE        = 4'd0,
@@ -146,11 +158,14 @@ package ane_pkg;
     logic [MAN_W-1:0] man;
   } mfloat_t;
 
-  // Symbol tag carried from the feeder to the framer
+  // Symbol tag carried from the feeder to the framer. A MID symbol carries
+  // the index of the data symbol that follows its midamble in dsym, and its
+  // own index within the midamble in mid.
   typedef struct packed {
     logic [PPDU_W-1:0] ppdu;
     kind_e kind;
     logic [DSYM_W-1:0] dsym;
+    logic [MID_IDX_W-1:0] mid;
     logic last;
     logic [OFFSET_W-1:0] offset;
   } tag_t;
@@ -158,6 +173,7 @@ package ane_pkg;
   // Decoded header fields
   typedef struct packed {
     logic [LDPC_W-1:0] ldpc;
+    mid_period_e mid_period;
     logic [NSYM_W-1:0] n_sym;
     cp_e cp;
     mod_e modulation;
@@ -278,9 +294,10 @@ package ane_pkg;
   } ytone_t;
 
   // Channel estimate per tone, H[rx][stream]
-  typedef enum logic {
-    PASS_HDR  = 1'b0,
-    PASS_MIMO = 1'b1
+  typedef enum logic [1:0] {
+    PASS_HDR  = 2'd0,
+    PASS_MIMO = 2'd1,
+    PASS_MID  = 2'd2
   } pass_e;
 
   typedef cs16_t [N_SS_MAX-1:0] hrow_t;
@@ -325,10 +342,12 @@ package ane_pkg;
     logic signed [TONE_W-1:0] tone;
   } wrd_t;
 
-  // Weight pass status per bank
+  // Weight pass status per bank. mid_done counts the midamble passes of the
+  // bank's PPDU whose last tone has been written.
   typedef struct packed {
     logic [1:0] hdr_done;
     logic [1:0] mimo_done;
+    logic [1:0][MID_CNT_W-1:0] mid_done;
   } wflag_t;
 
   typedef mfloat_t [N_SS_MAX-1:0] sinr_vec_t;
@@ -399,7 +418,8 @@ package ane_pkg;
 
   // Per-PPDU report record
   typedef struct packed {
-    logic [71:0] reserved;
+    logic [63:0] reserved;
+    logic [7:0] mid_count;
     logic [15:0] sat_count;
     logic [SCNT_W-1:0] ltf_cnt;
     logic [NCO_W-1:0] cfo;
@@ -424,6 +444,7 @@ package ane_pkg;
     logic rpt_drop;
     logic hdr_stale;
     logic detect;
+    logic midamble;
   } stat_ev_t;
 
   // Numerology helpers
@@ -482,6 +503,19 @@ package ane_pkg;
       MOD_QAM256:  return 4'd8;
       MOD_QAM1024: return 4'd10;
       default:     return 4'd12;
+    endcase
+  endfunction
+
+  // Midambles
+  function automatic logic [2:0] mid_log2(input mid_period_e period);
+    return 3'(period) + 3'd3;
+  endfunction
+
+  function automatic logic [2:0] n_mid(input logic [1:0] n_ss_m1);
+    case (n_ss_m1)
+      2'd0:    return 3'd1;
+      2'd1:    return 3'd2;
+      default: return 3'd4;
     endcase
   endfunction
 
