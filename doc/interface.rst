@@ -253,7 +253,8 @@ is dropped by its PPDU number.
        bit 3 integer CFO offset applied
    * - 55:24
      - hdr_info
-     - header bits 31:0 as decoded (zero if none)
+     - header bits 31:0 as decoded (zero if none), the midamble period in
+       bits 18:17 and the LDPC fields in 31:19 (air interface page)
    * - 71:56
      - rssi_qdb
      - RSSI in quarter dB, ``4 * 10 log10(P)`` with ``P`` the mean power per
@@ -275,7 +276,10 @@ is dropped by its PPDU number.
    * - 183:168
      - sat_count
      - soft bits saturated in the PPDU (saturating count)
-   * - 255:184
+   * - 191:184
+     - mid_count
+     - midambles received in the PPDU (counted as in ``CNT_MIDAMBLE``)
+   * - 255:192
      - reserved
      - zero
 
@@ -472,6 +476,11 @@ apply to every writable register. Fields not listed read zero.
      - CNT_HDR_STALE
      - RO, WC
      - stale header responses dropped
+   * - 0x0A8
+     - CNT_MIDAMBLE
+     - RO, WC
+     - midambles received (counted when the feeder takes a midamble's last
+       MID symbol)
 
 Counters are 32 bits and wrap. Reading leaves them unchanged and any write
 (WC) clears them. The sync page explains how the detector and fine-timing

@@ -398,12 +398,15 @@ package ane_pkg;
 
   localparam int unsigned LLR_USER_W = $bits(llr_user_t);
 
-  // Debug tap record
+  // Debug tap record. The tap shows HDR and DATA tones only, whose kinds
+  // fit the tap's three-bit field.
+  localparam int unsigned DBG_KIND_W = 3;
+
   typedef struct packed {
     cs16_t [N_SS_MAX-1:0] x;
     logic signed [TONE_W-1:0] tone;
     logic [DSYM_W-1:0] dsym;
-    kind_e kind;
+    logic [DBG_KIND_W-1:0] kind;
     logic [PPDU_W-1:0] ppdu;
   } dbg_t;
 
