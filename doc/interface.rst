@@ -378,7 +378,9 @@ apply to every writable register. Fields not listed read zero.
    * - 0x00C
      - STATUS
      - RO
-     - 0 BUSY (a PPDU in flight or waiting), 1 COMMIT_PENDING, 2 ARMED
+     - 0 BUSY (a PPDU in flight or waiting), 1 COMMIT_PENDING, 2 ARMED,
+       3 COMMIT_REFUSED (the last commit was refused, section Carrier
+       commit)
    * - 0x010
      - CTRL
      - RW
@@ -390,8 +392,8 @@ apply to every writable register. Fields not listed read zero.
    * - 0x018
      - CARRIER
      - RW
-     - 1:0 BW, 0 = 80, 1 = 160, 2 = 320 MHz (0), 7:4 ANT_MASK (0xF),
-       shadow copy
+     - 1:0 BW, 0 = 80, 1 = 160, 2 = 320 MHz, 3 reserved (0), 7:4 ANT_MASK
+       (0xF), shadow copy
    * - 0x01C
      - CARRIER_LIVE
      - RO
@@ -427,7 +429,8 @@ apply to every writable register. Fields not listed read zero.
    * - 0x040
      - IRQ_STATUS
      - W1C
-     - 0 PPDU_DONE, 1 ABORT, 2 FALSE_ALARM, 3 RPT_DROP, 4 OVERFLOW (0)
+     - 0 PPDU_DONE, 1 ABORT, 2 FALSE_ALARM, 3 RPT_DROP, 4 OVERFLOW,
+       5 COMMIT_REFUSED (0)
    * - 0x044
      - IRQ_ENABLE
      - RW
@@ -477,6 +480,79 @@ Counters are 32 bits and wrap. Reading leaves them unchanged and any write
 (WC) clears them. The sync page explains how the detector and fine-timing
 reset values were chosen, and the estimator page the smoothing threshold.
 
+Carrier commit
+--------------
+
+``CARRIER`` is a shadow register. Software writes it and then writes 1 to
+``COMMIT``. The block copies the shadow value to the live settings
+(``CARRIER_LIVE``) as soon as no PPDU is in flight or waiting and no
+detection is being confirmed, and restarts the packet detector. Until then
+``COMMIT`` reads 1 and the detector stays disarmed. A driver therefore
+writes ``CARRIER`` and ``COMMIT`` and polls ``COMMIT`` until it reads 0.
+Every read that follows the write to ``COMMIT`` and returns 0 comes after
+the commit has been done, so ``CARRIER_LIVE`` and ``STATUS.COMMIT_REFUSED``
+read in the same or a later transfer give its outcome.
+
+A commit is refused when the shadow value it would copy has the reserved
+bandwidth (``BW`` = 3) or no antenna (``ANT_MASK`` = 0). The refusal takes
+the place of the copy, in the same cycle, and then:
+
+- ``CARRIER_LIVE`` keeps its value and the packet detector is not
+  restarted.
+- ``COMMIT`` returns to 0, and the detector is armed again as after any
+  commit.
+- ``STATUS.COMMIT_REFUSED`` reads 1 from the same cycle on.
+- ``IRQ_STATUS.COMMIT_REFUSED`` is set one cycle later, and ``o_irq``
+  rises one cycle after that if the bit is enabled.
+- ``CARRIER`` keeps the refused value, so software can read it back.
+
+``STATUS.COMMIT_REFUSED`` is the outcome of the last commit, not a sticky
+error. It is cleared only by the next commit that is copied, in the cycle in
+which ``CARRIER_LIVE`` changes, and by reset. Writes to ``STATUS`` do not
+clear it. ``IRQ_STATUS.COMMIT_REFUSED`` is sticky like every interrupt bit:
+each refused commit sets it, and a write of 1 clears it.
+
+For example, with ``CARRIER_LIVE`` at 0xF0 (80 MHz, four antennas), a write
+of 0x03 to ``CARRIER`` and of 1 to ``COMMIT`` leaves ``CARRIER_LIVE`` at
+0xF0, ``CARRIER`` at 0x03, ``STATUS`` bit 3 set and ``IRQ_STATUS`` bit 5
+set. A following write of 0x32 to ``CARRIER`` (320 MHz, antennas 0 and 1)
+and of 1 to ``COMMIT`` sets ``CARRIER_LIVE`` to 0x32 and clears ``STATUS``
+bit 3, while ``IRQ_STATUS`` bit 5 stays set until it is written with 1.
+
+Interrupts
+----------
+
+``o_irq`` is high while any bit of ``IRQ_STATUS & IRQ_ENABLE`` is set,
+registered, so it follows the status one cycle later. Every bit is set by
+its event and cleared by a write of 1. An event sets its bit even in a cycle
+in which software writes 1 to it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Name
+     - Set by
+   * - 0
+     - PPDU_DONE
+     - a PPDU received to the end (``CNT_PPDU_OK`` counts it)
+   * - 1
+     - ABORT
+     - an abort for a CRC failure, a header field out of range, a header
+       timeout, an overflow or a signal loss
+   * - 2
+     - FALSE_ALARM
+     - a detection that fine timing did not confirm
+   * - 3
+     - RPT_DROP
+     - a report dropped because the report FIFO was full
+   * - 4
+     - OVERFLOW
+     - an abort for an overflow (also sets ABORT)
+   * - 5
+     - COMMIT_REFUSED
+     - a refused carrier commit (section Carrier commit)
+
 Concurrent requests
 -------------------
 
@@ -492,7 +568,12 @@ Concurrent requests
    * - A second commit while one is pending
      - merged, and the copy takes the shadow value of its own cycle
    * - A write to ``CARRIER`` while a commit is pending
-     - the new value is the one copied
+     - the new value is the one copied, and it alone decides whether the
+       commit is refused
+   * - A commit whose copied ``CARRIER`` has ``BW`` = 3 or ``ANT_MASK`` = 0
+     - refused, the live settings stay, ``COMMIT`` returns to 0,
+       ``STATUS.COMMIT_REFUSED`` and ``IRQ_STATUS.COMMIT_REFUSED`` are set
+       (section Carrier commit)
    * - A header response in the cycle in which the timeout expires
      - the response is accepted and the timeout does not fire
    * - A header response for a PPDU other than the outstanding one
