@@ -331,7 +331,6 @@ def predicted_phase(prior, offset, tones, n_fft):
 
 
 PILOT_STEP = 30
-WEIGHT_OCTAVES = 15
 
 
 def wrap(angle):
@@ -341,16 +340,12 @@ def wrap(angle):
 def track(x, pilots, expected, tones, sinr):
     """Correction angles for tones from the prior-free pilots x (streams, pilots).
 
-    The steps of the specification's pilot tracking: SINR weights normalized per
-    pilot to the strongest stream's octave, coarse slope from neighbouring pilots,
-    fine slope from pilots half the grid apart, then the common phase.
+    The steps of the specification's pilot tracking: each stream's pilot weighted
+    by its own SINR at that tone, so that a pilot on which every stream has faded
+    counts less, coarse slope from neighbouring pilots, fine slope from pilots
+    half the grid apart, then the common phase.
     """
-    sinr = np.asarray(sinr, dtype=float)
-    live = sinr > 0.0
-    octave = np.where(live, np.floor(np.log2(np.where(live, sinr, 1.0))), -np.inf)
-    top = octave.max(axis=0)
-    keep = live & (octave >= top - WEIGHT_OCTAVES)
-    weight = np.where(keep, sinr * 2.0 ** -np.where(np.isfinite(top), top, 0.0), 0.0)
+    weight = np.maximum(np.asarray(sinr, dtype=float), 0.0)
     z = np.sum(weight * expected * x, axis=0)
 
     count = len(pilots)

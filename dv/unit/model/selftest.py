@@ -50,6 +50,29 @@ for trial in range(20):
     decoded[int(rng.integers(0, 48))] ^= 1
     check(not air.header_fields(decoded)["crc_ok"], "CRC catches a flipped bit")
 
+# Pilot tracker: each stream weighted by its own SINR, no normalization per pilot
+num = air.NUMEROLOGY[80]
+rng = np.random.default_rng(11)
+expected = np.array([air.pilot_values(80, 3, stream) for stream in range(2)])
+turn = np.exp(1j * (0.3 + 2e-3 * num.pilots))
+sinr = 10.0 ** rng.uniform(1.0, 3.0, (2, len(num.pilots)))
+x = expected * turn[None, :]
+clean = rx.track(x, num.pilots, expected, num.pilots, sinr)
+check(np.max(np.abs(rx.wrap(clean - np.angle(turn)))) < 1e-9, "tracker phase and slope, no noise")
+check(np.allclose(rx.track(x, num.pilots, expected, num.pilots, 37.0 * sinr), clean),
+      "tracker unchanged by a common SINR scale")
+faded = x.copy()
+faded[:, 3] *= np.exp(2.0j)
+weak = sinr.copy()
+weak[:, 3] = 1e-6
+moved = rx.track(faded, num.pilots, expected, num.pilots, weak)
+check(np.max(np.abs(rx.wrap(moved - clean))) < 1e-6, "a pilot faded on every stream counts less")
+zero = weak.copy()
+zero[:, 3] = 0.0
+zero[0, 5] = -1e-3
+check(np.allclose(rx.track(faded, num.pilots, expected, num.pilots, zero), clean),
+      "a pilot of zero SINR on every stream is left out")
+
 # Noiseless loopback through the full receiver
 for bw in (80, 160, 320):
     for modulation in range(7):
