@@ -27,9 +27,16 @@ samples give
 ``P[n] = sum over the same samples and antennas of |x[k]|^2``
 
 Two delay lines of ``L`` words (at most 128) hold the samples for the lag and
-the terms that leave the running sums. They sit behind the 1R1W RAM wrapper,
-which reads the old word of an address written in the same cycle, so one
-pointer serves both ports. The sums are exact integers and never drift.
+the terms that leave the running sums. They sit behind the 1R1W RAM wrapper
+on register-file macros, which do not define the word read from an address
+written in the same cycle. Each line therefore reads one entry ahead of its
+write pointer. With every sample the line writes entry ``k`` and reads entry
+``k + 1`` (modulo ``L``), which holds the word the next sample needs, and the
+word waits in the macro's output register until that sample comes. A register
+then takes it beside the sample, so the latency is the same as with a read of
+the written address. ``a_lag_read_ahead`` and ``a_window_read_ahead`` check
+that the two addresses differ in every cycle that writes. The sums are exact
+integers and never drift.
 
 A vectoring CORDIC takes ``C >> 8`` and gives ``|C|`` and its angle. A sample
 qualifies when ``|C| * 2^16 >= THRESH * P`` and ``P >= 64 L``, so ``THRESH``
@@ -122,7 +129,8 @@ harm.
 
 The detection leaves 29 cycles after the detecting sample is presented on
 ``i_live``, and the run end 29 cycles after the first sample that does not
-qualify.
+qualify. ``a_det_latency`` and ``a_run_end_latency`` compare the count of
+each with that of the live sample 29 cycles earlier.
 
 Fine timing
 -----------
@@ -526,6 +534,10 @@ cases, and checks:
      - seed 1 with ``T0`` against the earliest path (within ``N/64``) on
        every PPDU case
      - PASS, about 9 s
+   * - ``make test-sync_collide``
+     - seed 1 with a testbench copy of the register-file model that returns
+       an unknown word when a read meets a write of its address
+     - PASS, about 6 s
    * - ``make test-fine_timing``
      - ``ane_fine_timing`` on metrics played by a stand-in for
        ``ane_fine_metric``, against the model's peak choice, confirmation

@@ -50,7 +50,7 @@ module ane_pkt_det
   localparam int unsigned RHS_W = ACC_P_W + THRESH_W;
   localparam int unsigned RUN_W = 12;
 
-  localparam int unsigned LATENCY = CORDIC_LAT + 10;
+  localparam int unsigned LATENCY = 29;
   localparam int unsigned SIDE_W = SCNT_W + ACC_P_W;
 
   typedef struct packed {
@@ -99,15 +99,20 @@ module ane_pkt_det
     end
   end
 
-  // Lag delay line
+  // Lag delay line. The read runs one entry ahead of the write, so a cycle
+  // never reads the word it writes, and the word waits in the RAM's output
+  // register until its sample comes.
   logic [LAG_AW-1:0] ptr_a_r;
+  logic [LAG_AW-1:0] ptr_a_inc_r;
+  logic [LAG_AW-1:0] ptr_a_nxt;
   logic [FILL_W-1:0] fill_a_r;
   logic [ANT_W-1:0] lag_rd_data;
   logic a_valid_r;
-  logic a_full_r;
   logic [SCNT_W-1:0] a_cnt_r;
   ant12_t a_s_r;
-  ant12_t a_old;
+  ant12_t a_old_r;
+
+  assign ptr_a_nxt = live_valid_r ? ptr_a_inc_r : ptr_a_r;
 
   ane_ram_1r1w #(
       .DEPTH(LAG_MAX),
@@ -118,35 +123,32 @@ module ane_pkt_det
       .i_wr_addr(ptr_a_r),
       .i_wr_data(ANT_W'(live_s_r)),
       .i_rd_en  (live_valid_r),
-      .i_rd_addr(ptr_a_r),
+      .i_rd_addr(ptr_a_nxt),
       .o_rd_data(lag_rd_data)
   );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || restart) begin
-      ptr_a_r   <= '0;
-      fill_a_r  <= '0;
+      ptr_a_r <= '0;
+      ptr_a_inc_r <= LAG_AW'(1);
+      fill_a_r <= '0;
       a_valid_r <= 1'b0;
-      a_full_r  <= 1'b0;
     end else begin
       a_valid_r <= live_valid_r;
-      if (live_valid_r) begin
-        ptr_a_r  <= ((LAG_AW + 1)'(ptr_a_r) == lag - 1'b1) ? '0 : ptr_a_r + 1'b1;
-        a_full_r <= fill_a_r >= lag;
-        if (fill_a_r < lag) begin
-          fill_a_r <= fill_a_r + 1'b1;
-        end
+      ptr_a_r <= ptr_a_nxt;
+      ptr_a_inc_r <= ((LAG_AW + 1)'(ptr_a_nxt) == lag - 1'b1) ? '0 : ptr_a_nxt + 1'b1;
+      if (live_valid_r && fill_a_r < lag) begin
+        fill_a_r <= fill_a_r + 1'b1;
       end
     end
   end
 
+  // Until the line has wrapped once its words are stale, so they read as zero
   always_ff @(posedge i_clk) begin
     a_cnt_r <= live_cnt_r;
     a_s_r   <= live_s_r;
+    a_old_r <= (fill_a_r >= lag) ? ant12_t'(lag_rd_data) : ant12_t'('0);
   end
-
-  // Until the line has wrapped once its words are stale, so they read as zero
-  assign a_old = a_full_r ? ant12_t'(lag_rd_data) : ant12_t'('0);
 
   // Correlation and power per antenna
   logic signed [PROD_W-1:0] corr_re[N_ANT];
@@ -166,8 +168,8 @@ module ane_pkt_det
         .i_clk (i_clk),
         .i_a_re(a_s_r[a].re),
         .i_a_im(a_s_r[a].im),
-        .i_b_re(a_old[a].re),
-        .i_b_im(a_old[a].im),
+        .i_b_re(a_old_r[a].re),
+        .i_b_im(a_old_r[a].im),
         .o_p_re(corr_re[a]),
         .o_p_im(corr_im[a])
     );
@@ -226,16 +228,20 @@ module ane_pkt_det
     term_cnt_r <= prod_cnt_r[CMUL_LAT-1];
   end
 
-  // Window delay line for the terms that leave the running sums
+  // Window delay line for the terms that leave the running sums, read ahead
+  // like the lag line
   logic [LAG_AW-1:0] ptr_b_r;
+  logic [LAG_AW-1:0] ptr_b_inc_r;
+  logic [LAG_AW-1:0] ptr_b_nxt;
   logic [FILL_W:0] fill_b_r;
   logic [TERM_W-1:0] window_rd_data;
   logic b_valid_r;
-  logic b_full_r;
   logic b_ready_r;
   logic [SCNT_W-1:0] b_cnt_r;
   term_t b_term_r;
-  term_t b_old;
+  term_t b_old_r;
+
+  assign ptr_b_nxt = term_valid_r ? ptr_b_inc_r : ptr_b_r;
 
   ane_ram_1r1w #(
       .DEPTH(LAG_MAX),
@@ -246,22 +252,22 @@ module ane_pkt_det
       .i_wr_addr(ptr_b_r),
       .i_wr_data(TERM_W'(term_r)),
       .i_rd_en  (term_valid_r),
-      .i_rd_addr(ptr_b_r),
+      .i_rd_addr(ptr_b_nxt),
       .o_rd_data(window_rd_data)
   );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || restart) begin
-      ptr_b_r   <= '0;
-      fill_b_r  <= '0;
+      ptr_b_r <= '0;
+      ptr_b_inc_r <= LAG_AW'(1);
+      fill_b_r <= '0;
       b_valid_r <= 1'b0;
-      b_full_r  <= 1'b0;
       b_ready_r <= 1'b0;
     end else begin
       b_valid_r <= term_valid_r;
+      ptr_b_r <= ptr_b_nxt;
+      ptr_b_inc_r <= ((LAG_AW + 1)'(ptr_b_nxt) == lag - 1'b1) ? '0 : ptr_b_nxt + 1'b1;
       if (term_valid_r) begin
-        ptr_b_r   <= ((LAG_AW + 1)'(ptr_b_r) == lag - 1'b1) ? '0 : ptr_b_r + 1'b1;
-        b_full_r  <= fill_b_r >= (FILL_W + 1)'(lag);
         b_ready_r <= fill_b_r >= (FILL_W + 1)'(2 * lag - 1'b1);
         if (fill_b_r < (FILL_W + 1)'(2 * lag)) begin
           fill_b_r <= fill_b_r + 1'b1;
@@ -273,9 +279,8 @@ module ane_pkt_det
   always_ff @(posedge i_clk) begin
     b_cnt_r  <= term_cnt_r;
     b_term_r <= term_r;
+    b_old_r  <= (fill_b_r >= (FILL_W + 1)'(lag)) ? term_t'(window_rd_data) : term_t'('0);
   end
-
-  assign b_old = b_full_r ? term_t'(window_rd_data) : term_t'('0);
 
   // Running sums
   logic signed [ACC_C_W-1:0] acc_re_r;
@@ -296,9 +301,9 @@ module ane_pkt_det
       acc_valid_r <= b_valid_r;
       acc_ready_r <= b_ready_r;
       if (b_valid_r) begin
-        acc_re_r <= acc_re_r + ACC_C_W'(b_term_r.c_re) - ACC_C_W'(b_old.c_re);
-        acc_im_r <= acc_im_r + ACC_C_W'(b_term_r.c_im) - ACC_C_W'(b_old.c_im);
-        acc_p_r  <= acc_p_r + ACC_P_W'(b_term_r.p) - ACC_P_W'(b_old.p);
+        acc_re_r <= acc_re_r + ACC_C_W'(b_term_r.c_re) - ACC_C_W'(b_old_r.c_re);
+        acc_im_r <= acc_im_r + ACC_C_W'(b_term_r.c_im) - ACC_C_W'(b_old_r.c_im);
+        acc_p_r  <= acc_p_r + ACC_P_W'(b_term_r.p) - ACC_P_W'(b_old_r.p);
       end
     end
   end
@@ -483,10 +488,53 @@ module ane_pkt_det
 
   // Assertions
 `ifndef SYNTHESIS
-  initial begin
-    assert (LATENCY == 29)
-    else $error("ane_pkt_det: latency %0d differs from the documented 29", LATENCY);
+  // Live samples and the CORDIC input traced alongside the pipeline
+  logic [LATENCY-1:0] live_valid_trace_r;
+  logic [SCNT_W-1:0] live_cnt_trace_r[LATENCY];
+  logic [CORDIC_LAT-1:0] cordic_valid_trace_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      live_valid_trace_r   <= '0;
+      cordic_valid_trace_r <= '0;
+    end else begin
+      live_valid_trace_r   <= {live_valid_trace_r[LATENCY-2:0], i_live.valid};
+      cordic_valid_trace_r <= {cordic_valid_trace_r[CORDIC_LAT-2:0], acc_valid_r};
+    end
   end
+
+  always_ff @(posedge i_clk) begin
+    live_cnt_trace_r[0] <= i_live.cnt;
+    for (int unsigned i = 1; i < LATENCY; i++) begin
+      live_cnt_trace_r[i] <= live_cnt_trace_r[i-1];
+    end
+  end
+
+  // The count of a detection or run end is that of the live sample LATENCY cycles before
+  a_det_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_det.valid |-> live_valid_trace_r[LATENCY-1] && o_det.cnt == live_cnt_trace_r[LATENCY-1])
+  else $error("ane_pkt_det: detection not %0d cycles after its sample", LATENCY);
+
+  a_run_end_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_run_end |-> live_valid_trace_r[LATENCY-1]
+      && o_run_end_cnt == live_cnt_trace_r[LATENCY-1])
+  else $error("ane_pkt_det: run end not %0d cycles after its sample", LATENCY);
+
+  // The side delay and the ready pipe assume this CORDIC latency
+  a_cordic_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      mag_valid == cordic_valid_trace_r[CORDIC_LAT-1])
+  else $error("ane_pkt_det: CORDIC result not %0d cycles after its input", CORDIC_LAT);
+
+  a_lag_read_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) live_valid_r |-> ptr_a_nxt != ptr_a_r)
+  else $error("ane_pkt_det: lag line read and write meet at address %0d", ptr_a_r);
+
+  a_window_read_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) term_valid_r |-> ptr_b_nxt != ptr_b_r)
+  else $error("ane_pkt_det: window line read and write meet at address %0d", ptr_b_r);
 
   a_one_cycle_det :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_det.valid |=> !o_det.valid)

@@ -1,4 +1,4 @@
-UNIT_TESTS += sync sync_earliest
+UNIT_TESTS += sync sync_earliest sync_collide
 
 SYNC_SEEDS := 1 2 3
 
@@ -17,6 +17,12 @@ test-sync:
 test-sync_earliest:
 	@$(call RECORD,sync_earliest,$(PYTHON) dv/unit/sync/gen.py --seed 1 --out $(BUILD)/sync_earliest && \
 	  $(call SIM_RUN,dv/unit/sync/files.f,tb_ane_sync,1,+VEC_DIR=$(BUILD)/sync_earliest +T0_TRUTH))
+
+# Seed 1 with a register-file model that returns an unknown word when a read
+# meets the write of its address, so no delay line may rely on the old word
+test-sync_collide:
+	@$(call RECORD,sync_collide,$(PYTHON) dv/unit/sync/gen.py --seed 1 --out $(BUILD)/sync_collide && \
+	  $(call SIM_RUN,dv/unit/sync/files_collide.f,tb_ane_sync,1,+VEC_DIR=$(BUILD)/sync_collide))
 
 # T0 of the energy rule on random channels, from the golden model (a report, not a test)
 .PHONY: study-sync
