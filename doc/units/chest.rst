@@ -59,6 +59,12 @@ arrive. Its result, divided by ``2 n_act n_occ``, is the ``sigma2`` of both
 passes. The header pass's last pair is held in a register until then, so
 that it can carry it.
 
+The pass belongs to the PPDU of the last LTF2, and we watch that PPDU's
+context entry while it runs. Once the entry shows an abort, or no longer
+holds the PPDU, the pass stops reading, gives no ``sigma2`` and drops the
+held last pair, so an aborted PPDU's header pass has no last record. The
+stores are then free for the next PPDU's LTF1 (see Timing).
+
 **MLTF1 to MLTF4.** Each MLTF pair is turned back by the phase predicted for
 its window, ``omega (t - N/2) + (eps (t - N/2) + ramp) k``, with ``t`` the
 tag's offset, and multiplied by ``L[k]``. MLTF1 goes to store 0 (LTF1 is no
@@ -236,7 +242,8 @@ Ports
 Both lanes carry the same ``pass``, ``ppdu``, ``n_ss_m1``, ``first``,
 ``last`` and ``sigma2``. On the header pass ``sigma2`` is valid on the last
 pair only and is zero on the others. On the MIMO pass every record carries
-it. The header pass's last pair leaves only when the noise pass has ended.
+it. The header pass's last pair leaves only when the noise pass has ended,
+and never if the PPDU is aborted before that.
 
 Timing
 ------
@@ -262,6 +269,9 @@ Latencies are counted from the clock edge that takes a pair from
    * - Noise variance ready, and the header pass's last pair, from the last
        LTF2 pair
      - ``n_occ / 2 + 79``: 319, 559 and 1039 at 512, 1024 and 2048 points
+   * - Noise pass stopped by an abort, from the edge after which ``i_ctx``
+       shows it
+     - 2
 
 A pair leaves the smoother when the next pair arrives, so the latencies of
 the two passes hold while the pairs come every cycle. A gap in the input
@@ -277,11 +287,20 @@ meanwhile.
 
 The unit relies on the symbol order of the specification. MLTF1 must come
 after the noise pass has read LTF1 back, which the HDR read's wait for the
-header pass ensures, and the next PPDU's LTF1 after the noise pass.
-``a_noise_alone`` checks both over the whole pass, including the LTF1 reads
-that go on for about 24 cycles after ``o_busy`` falls. The unit test leaves
-the length of the HDR read plus 200 cycles between LTF2 and MLTF1 for the
-same reason.
+header pass ensures. The next PPDU's LTF1 must come after the noise pass, or
+after the PPDU has been aborted. An abort reaches the pass through a
+register, which compares the context entry with the PPDU number of the last
+LTF2, and the pass stops at the edge after it. Its last reads of stores 0 and
+1 are in the cycle after the entry changes. The next PPDU's first LTF1 pair
+may therefore be on ``i_train`` in that same cycle, to be taken at the second
+edge after the entry changed. This adds nothing to the latencies of a PPDU
+that is not aborted.
+
+``a_noise_alone`` checks the order over the whole pass, including the LTF1
+reads that go on for about 24 cycles after ``o_busy`` falls, and
+``a_abort_ends_noise`` checks that the pass reads nothing and gives no result
+from the cycle after an abort is registered. The unit test leaves the length
+of the HDR read plus 200 cycles between LTF2 and MLTF1 for the same reason.
 
 Memories
 --------
@@ -381,6 +400,11 @@ pairs on both sides of DC and the smoothing across every pair boundary.
    * - Pairs with a stale PPDU number (LTF1 and MLTF4), and the rest of a
        PPDU aborted during MLTF2
      - no output, and the next PPDU is estimated normally
+   * - A PPDU aborted just after LTF2, and one aborted during its noise
+       pass, each with the next PPDU's first LTF1 pair at the earliest edge
+       that the rule under Timing allows
+     - header records up to the last pair only, no ``sigma2``, and the next
+       PPDU checked as above
 
 The model itself is checked by the generator before any vector is written.
 Its tone grid, LTF signs and smoothing end tones must equal those of the
@@ -461,11 +485,33 @@ angle steps.
      - -43.7
      - -44.6
      - 1.007
+   * - 13
+     - 80 MHz, 2 streams, shift +16, 15 ppm, aborted just after LTF2
+     - no last pair
+     - no pass
+     - none
+   * - 14
+     - 80 MHz, 4 streams, shift -16, -15 ppm, 35 dB, LTF1 right behind
+       the abort
+     - -42.4
+     - -44.6
+     - 1.003
+   * - 15
+     - 80 MHz, 3 streams, shift 0, 10 ppm, aborted 150 cycles after LTF2,
+       during the noise pass
+     - no last pair
+     - no pass
+     - none
+   * - 16
+     - 80 MHz, 4 streams, shift +16, 20 ppm, LTF1 right behind the abort
+     - -47.2
+     - -49.1
+     - 0.982
 
 PPDU 9 drives the bins into saturation on purpose, so only its agreement
 with the model is checked, which covers the saturation of ``Z``, of the
-rotators and of the stored MLTF tones. The test makes about 488,000 checks
-and runs in about 20 seconds, 13 of them in the generator.
+rotators and of the stored MLTF tones. The test makes about 542,000 checks
+and runs in about 20 seconds, 15 of them in the generator.
 
 The same testbench runs under Verilator for the line and branch coverage
 of ``make coverage``. PPDU 5 puts noise on its masked antenna, which the

@@ -102,6 +102,7 @@ module ane_chest
   logic signed [       BIN_W-1:0] hdr_im              [N_LANES] [N_ANT];
   hrow_t       [       N_ANT-1:0] hdr_h               [N_LANES];
   logic        [      PPDU_W-1:0] ltf2_ppdu_r;
+  logic                           ltf2_live_r;
   logic                           prior_ready_r;
   logic                           prior_done;
   logic signed [     ANGLE_W-1:0] prior_phase0;
@@ -278,11 +279,23 @@ module ane_chest
       .o_eps   (prior_eps)
   );
 
+  // An abort of the PPDU whose LTF2 was taken last, seen in its context
+  // entry, ends the noise pass and drops the header pass's held last pair
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ltf2_live_r <= 1'b0;
+    end else begin
+      ltf2_live_r <= i_ctx[ltf2_ppdu_r[0]].valid && (i_ctx[ltf2_ppdu_r[0]].ppdu == ltf2_ppdu_r) &&
+          !i_ctx[ltf2_ppdu_r[0]].aborted;
+    end
+  end
+
   // Noise pass over both stored copies
   ane_chest_noise u_noise (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_start       (prior_done),
+      .i_abort       (!ltf2_live_r),
       .i_bw          (i_carrier.bw),
       .i_n_act       (n_act),
       .i_shift       (shift_r),
@@ -475,7 +488,8 @@ module ane_chest
 
   // The header pass's last pair carries sigma^2, so it waits for the noise
   // pass. The HDR read waits for the whole pass, and the noise pass ends well
-  // before the HDR symbol is buffered.
+  // before the HDR symbol is buffered. An aborted PPDU's held pair is dropped,
+  // because its noise pass never ends.
   logic                     held_r;
   logic                     held_first_r;
   logic signed [TONE_W-1:0] held_tone_r;
@@ -501,6 +515,8 @@ module ane_chest
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      held_r <= 1'b0;
+    end else if (!ltf2_live_r) begin
       held_r <= 1'b0;
     end else if (hdr_valid && hdr_last) begin
       held_r <= 1'b1;
@@ -628,6 +644,11 @@ module ane_chest
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       sva_noise_pass |-> !ltf1_valid && !ltf2_valid && !store_rd_en && store_wr_en[1:0] == '0)
   else $error("ane_chest: store 0 or 1 used during the noise pass");
+
+  a_abort_ends_noise :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !ltf2_live_r |=> !sva_noise_pass && !noise_valid && !release_held)
+  else $error("ane_chest: noise pass of PPDU %0d goes on after its abort", ltf2_ppdu_r);
 
   // A new LTF would overwrite a store that the noise pass still reads
   a_noise_before_next_ltf :

@@ -2,7 +2,7 @@
 // we read both stored copies back pair by pair, turn Y2 back by the measured
 // common phase and slope, and sum |Y1 - Y2|^2 over antennas and tones. The
 // pass takes a pair of tones per cycle and ends long before MLTF4 needs the
-// result.
+// result. An abort ends it at once, with no result.
 module ane_chest_noise
   import ane_pkg::*;
   import ane_chest_pkg::*;
@@ -10,6 +10,7 @@ module ane_chest_noise
     input  logic                           i_clk,
     input  logic                           i_rst_n,
     input  logic                           i_start,
+    input  logic                           i_abort,
     input  bw_e                            i_bw,
     input  logic        [   ANT_CNT_W-1:0] i_n_act,
     input  logic signed [ICFO_SHIFT_W-1:0] i_shift,
@@ -33,6 +34,7 @@ module ane_chest_noise
   localparam int unsigned TERM_W = SQUARE_W + 4;
 
   // Pair sequencer
+  logic                           live_r;
   logic                           run_r;
   logic                           run_nxt;
   logic signed  [     TONE_W-1:0] tone_r;
@@ -60,6 +62,8 @@ module ane_chest_noise
   logic signed  [      ROT_W-1:0] rot_re          [      N_LANES] [N_ANT];
   logic signed  [      ROT_W-1:0] rot_im          [      N_LANES] [N_ANT];
   logic signed  [     TONE_W-1:0] ltf1_tone;
+  logic                           ltf1_rd_pending;
+  logic signed  [     TONE_W-1:0] ltf1_rd_tone;
 
   // Sums
   logic         [            5:0] sum_valid_r;
@@ -76,6 +80,7 @@ module ane_chest_noise
   logic         [NOISE_ACC_W-1:0] acc_r;
   logic                           acc_done_r;
   noise_scale_t                   scale;
+  logic                           sigma2_valid;
 
   assign k_max = tone_max(i_bw);
   assign log2_n = fft_log2(i_bw);
@@ -86,7 +91,9 @@ module ane_chest_noise
   always_comb begin
     run_nxt  = run_r;
     tone_nxt = tone_r;
-    if (i_start) begin
+    if (i_abort) begin
+      run_nxt = 1'b0;
+    end else if (i_start) begin
       run_nxt  = 1'b1;
       tone_nxt = -signed'(TONE_W'(k_max));
     end else if (run_r) begin
@@ -111,6 +118,18 @@ module ane_chest_noise
     end
   end
 
+  // Pass of a live PPDU. Once it is cleared, the LTF1 reads and the result
+  // still in flight are dropped.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      live_r <= 1'b0;
+    end else if (i_abort) begin
+      live_r <= 1'b0;
+    end else if (i_start) begin
+      live_r <= 1'b1;
+    end
+  end
+
   // Y2 is read now and Y1 one rotation later, so that they meet
   assign o_ltf2_rd_en = run_r;
   assign o_ltf2_rd_tone = tone_r;
@@ -122,8 +141,11 @@ module ane_chest_noise
   ) u_ltf1_read_delay (
       .i_clk(i_clk),
       .i_d  ({run_r, ltf1_tone}),
-      .o_q  ({o_ltf1_rd_en, o_ltf1_rd_tone})
+      .o_q  ({ltf1_rd_pending, ltf1_rd_tone})
   );
+
+  assign o_ltf1_rd_en = ltf1_rd_pending && live_r;
+  assign o_ltf1_rd_tone = ltf1_rd_tone;
 
   // Phase between the copies: omega N and eps N per tone
   always_ff @(posedge i_clk) begin
@@ -220,9 +242,11 @@ module ane_chest_noise
       .i_sum      (acc_r),
       .i_scale_man(scale.man),
       .i_scale_exp(scale.exp),
-      .o_valid    (o_valid),
+      .o_valid    (sigma2_valid),
       .o_value    (o_sigma2)
   );
+
+  assign o_valid = sigma2_valid && live_r;
 
   // o_busy covers the LTF2 reads only. The LTF1 reads go on for
   // DEROT_LATENCY cycles after it falls, so a caller that guards store 0 must
@@ -232,8 +256,13 @@ module ane_chest_noise
   // Assertions
 `ifndef SYNTHESIS
   a_start_when_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !run_r && !o_ltf1_rd_en)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !run_r && !ltf1_rd_pending)
   else $error("ane_chest_noise: start while the previous pass still reads");
+
+  a_abort_ends_pass :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_abort |=> !o_ltf1_rd_en && !o_ltf2_rd_en && !o_valid)
+  else $error("ane_chest_noise: the pass goes on after an abort");
 `endif
 
 endmodule

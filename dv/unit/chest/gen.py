@@ -45,6 +45,8 @@ class Case:
     gaps: bool = False
     abort: bool = False
     level: float = 1.0
+    # Abort this many cycles after the last LTF2 pair, with the next PPDU's LTF1 right behind
+    abort_after_ltf2: int = -1
 
 
 CASES = [
@@ -61,6 +63,10 @@ CASES = [
     Case(320, 4, 0, -20.0, 1000.0, 40.0, 11, level=0.2),
     Case(320, 4, -1, 20.0, -2000.0, 40.0, 12, gaps=True),
     Case(320, 2, 1, -10.0, 1500.0, 35.0, 13, thresh=400, taps="two_path"),
+    Case(80, 2, 1, 15.0, 1500.0, 40.0, 14, abort_after_ltf2=0),
+    Case(80, 4, -1, -15.0, -1000.0, 35.0, 15),
+    Case(80, 3, 0, 10.0, 800.0, 40.0, 16, abort_after_ltf2=150),
+    Case(80, 4, 1, 20.0, 2000.0, 40.0, 17),
 ]
 
 
@@ -366,8 +372,10 @@ def write_vectors(out):
     hrec_file = open(os.path.join(out, "expect_hrec.txt"), "w")
     prior_file = open(os.path.join(out, "expect_prior.txt"), "w")
     summary = []
+    behind_abort = False
     for ppdu, case in enumerate(CASES):
         p = Ppdu(case, ppdu)
+        cut_after_ltf2 = case.abort_after_ltf2 >= 0
         truth = p.truth()
         hdr_nmse = nmse_db(p.h_hdr[:, 0, :], truth[:, 0, :])
         mimo_nmse = nmse_db(p.h_mimo[:, :case.n_ss, :], truth[:, :case.n_ss, :])
@@ -405,7 +413,8 @@ def write_vectors(out):
         ltf1_tones = np.append(p.ltf1_tones, p.k_max + ICFO_SPAN + 1)
         symbols = [(KIND_LTF1, 0, ltf1_tones, np.concatenate([p.y_ltf1, extra], axis=1)),
                    (KIND_LTF2, p.offsets[0], p.tones, p.y_ltf2)]
-        symbols += [(KIND_MLTF1 + m, p.offsets[m + 1], p.tones, p.y_mltf[m]) for m in range(4)]
+        if not cut_after_ltf2:
+            symbols += [(KIND_MLTF1 + m, p.offsets[m + 1], p.tones, p.y_mltf[m]) for m in range(4)]
         for kind, offset, tones, y in symbols:
             if kind == KIND_LTF2:
                 stim.write("W\n")
@@ -415,7 +424,9 @@ def write_vectors(out):
                 assert tones[i + 1] == tones[i] + 1
                 if case.abort and kind == KIND_MLTF1 + 1 and j == 50:
                     stim.write("A\n")
-                if j == 0:
+                if j == 0 and kind == KIND_LTF1 and behind_abort:
+                    gap = 0
+                elif j == 0:
                     # The HDR symbol is read between LTF2 and MLTF1
                     gap = len(p.tones) + 200 if kind == KIND_MLTF1 else 20
                 elif case.gaps:
@@ -431,7 +442,11 @@ def write_vectors(out):
                                   for l in range(2) for a in range(N_ANT))
                 stim.write(f"T {gap} {kind} {offset} {int(j == 0)} {int(j == n_pairs - 1)} "
                            f"{int(tones[i])} {values}\n")
-        stim.write("E 200\n")
+        if cut_after_ltf2:
+            stim.write(f"E {case.abort_after_ltf2}\nA\n")
+        else:
+            stim.write("E 200\n")
+        behind_abort = cut_after_ltf2
         if ppdu == 2:
             stim.write(f"S {KIND_LTF1} {-p.k_max - ICFO_SPAN} {len(ltf1_tones) // 2}\nE 100\n")
             stim.write(f"S {KIND_MLTF1 + 3} {-p.k_max} {len(p.tones) // 2}\nE 100\n")
@@ -441,13 +456,15 @@ def write_vectors(out):
         prior_file.write(f"{ppdu} {phase0} {omega} {ramp_prior} {eps} 2 {3 * 2 ** (16 - p.log2_n)} "
                          f"3 {3 * (EPS_SCALE[case.bw] >> 16) + 1}\n")
         passes = [(0, p.h_hdr, p.hdr_tol, 1, bound)]
-        if not case.abort:
+        if not case.abort and not cut_after_ltf2:
             passes.append((1, p.h_mimo, p.mimo_tol, case.n_ss, bound))
         for pass_id, h, tol, n_ss, nmse_bound in passes:
             # Both passes carry the noise pass's sigma^2, the header pass on its last record
             sig_exp, sig_man = p.sigma2_mimo
             n_pairs = len(p.tones) // 2
-            for j in range(n_pairs):
+            # An abort after LTF2 drops the header pass's last pair, which waits for the noise pass
+            n_sent = n_pairs - 1 if cut_after_ltf2 else n_pairs
+            for j in range(n_sent):
                 first = j == 0
                 last = j == n_pairs - 1
                 with_sigma = pass_id == 1 or last

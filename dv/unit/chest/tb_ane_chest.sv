@@ -368,6 +368,12 @@ module tb_ane_chest;
                sig_exp
                ));
         end
+        // A header pass cut short by an abort has no last record, so the
+        // sums restart at every first one
+        if (first != 0 && lane == 0) begin
+          err_sum = '{0.0, 0.0, 0.0};
+          ref_sum = 0.0;
+        end
         for (int i = 0; i < N_H; i++) begin
           int got_re, got_im;
           real diff_re, diff_im;
