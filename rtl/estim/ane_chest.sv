@@ -567,7 +567,6 @@ module ane_chest
     for (int unsigned l = 0; l < N_LANES; l++) begin
       logic side;
       side = (l == 1) ^ out_tone[0];
-      hrec_r[l].valid <= 1'b0;
       hrec_r[l].pass <= out_hdr ? PASS_HDR : PASS_MIMO;
       hrec_r[l].first <= out_first;
       hrec_r[l].last <= out_last;
