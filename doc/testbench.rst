@@ -108,15 +108,19 @@ because the specification saturates the rounded soft bit to +-127. The factor
 of two leaves room for the design's SINR and equalizer errors. A soft bit of
 -128 is outside the specification's range and is always an error.
 
-The summary's ``sat_mismatch_max`` is one in a thousand of ``sat_bits``,
-which counts every DATA symbol of the case, but a PPDU aborted by an overflow
-delivers only its first symbols. The testbench therefore scales the bound by
-the share of ``sat_bits`` (times ``repeat``) that it compared. For example,
-``test-top_overflow_80`` compares 55680 of the model's 339648 such soft bits
-and allows 55 unsaturated ones, where the whole case would allow 339. When
-every PPDU with DATA lines ends with reason 0 and the run has no abort beat
-and no reset, the testbench must compare all of them, and no run may compare
-more.
+Both bounds are one in a thousand of a count that the model takes over the
+whole case: ``sure_mismatch_max`` of ``sure_bits`` (the sure soft bits of
+every HDR and DATA line) and ``sat_mismatch_max`` of ``sat_bits``. An
+aborted PPDU delivers only its first symbols, or nothing when the abort
+comes before its header request, so the testbench scales each bound by the
+share of its count (times ``repeat``) that it compared. For example,
+``test-top_overflow_80`` compares 56608 of the model's 340576 sure soft bits
+and allows 56 of the wrong sign, where the whole case would allow 340, and
+55680 of 339648 soft bits at twice the limit with 55 left unsaturated
+instead of 339. When every PPDU with DATA lines ends with reason 0 and the
+run has no abort beat and no reset, the testbench must compare every soft
+bit at twice the limit, and every sure soft bit as well if every PPDU made
+its header request. No run may compare more than the model's count.
 
 **Report reader.** ``i_rpt_tready`` is high in ``RPT_READY_PCT`` percent of
 the cycles. When the summary sets ``rpt_hold``, it stays low until the front
@@ -220,7 +224,8 @@ Checks and bounds
      - Bound
    * - Sure soft bits of the wrong sign, summed over the run (a design 0
        is of neither sign)
-     - ``sure_mismatch_max`` of the summary, times ``repeat``
+     - ``sure_mismatch_max`` of the summary (one in a thousand), times
+       ``repeat`` and the share of ``sure_bits`` compared
    * - The same in each symbol and stream, under
        ``+SYMBOL_SURE_PER_MILLE=n``
      - n per mille of the symbol's sure soft bits, plus 4

@@ -348,6 +348,7 @@ def write(case, out):
         "smooth_off": case["smooth_off"], "n_ppdu": index, "cycles": cycles,
         "repeat": case["repeat"], "evm_model_db": round(evm, 2),
         "evm_limit_db": round(evm + EVM_MARGIN_DB, 2), "sure_margin": SURE_MARGIN,
+        "sure_bits": sure_bits,
         "sure_mismatch_max": int(math.floor(SURE_MISMATCH_FRACTION * sure_bits)),
         "sat_bits": sat_bits,
         "sat_mismatch_max": int(math.floor(SURE_MISMATCH_FRACTION * sat_bits)),

@@ -474,7 +474,9 @@ module tb_ane_ofdmrx;
     logic [31:0] data;
     real evm_db;
     real limit_db;
-    int mismatch_max;
+    longint mismatch_max;
+    longint model_sure;
+    bit all_requested;
     longint model_saturated;
     longint saturation_max;
 
@@ -507,11 +509,13 @@ module tb_ane_ofdmrx;
     expected_ok = expected_with_reason(REASON_OK);
     $display("samples played %0d, drained %0d cycles after the last one", sample_count,
              cycle - done_cycle);
+    all_requested = 1'b1;
     for (int pass = 0; pass < play_repeat; pass++) begin
       foreach (ppdu_table[i]) begin
         bit found;
         found = 1'b0;
         foreach (ppdu_index[ppdu]) if (ppdu_index[ppdu] == i && ppdu_pass[ppdu] == pass) found = 1'b1;
+        if (!found) all_requested = 1'b0;
 
         // An overflow can abort a waiting PPDU before its header request
         if (expected_outcome(i, pass) != REASON_OVERFLOW)
@@ -536,11 +540,24 @@ module tb_ane_ofdmrx;
                       summary_int("abort_beats", 0) * play_repeat));
     if (summary_int("overlap", 0) != 0) check_overlap();
 
-    // Hard decisions
-    mismatch_max = summary_int("sure_mismatch_max", 0) * play_repeat;
-    $display("soft bits compared %0d in %0d symbols, sure %0d, sure of the wrong sign %0d (bound %0d)",
-             soft_bits_checked, symbols_compared, sure_bits_checked, sure_mismatches,
+    // Hard decisions. The wrong-sign bound is scaled to the sure soft bits
+    // compared, like the saturation bound below.
+    model_sure = longint'(summary_int("sure_bits", 0)) * play_repeat;
+    mismatch_max = 0;
+    if (model_sure > 0)
+      mismatch_max = longint'(summary_int("sure_mismatch_max", 0)) * play_repeat
+          * sure_bits_checked / model_sure;
+    $display("soft bits compared %0d in %0d symbols, sure %0d of %0d in the model, sure of the wrong sign %0d (bound %0d)",
+             soft_bits_checked, symbols_compared, sure_bits_checked, model_sure, sure_mismatches,
              mismatch_max);
+    check(summary.exists("sure_bits"), "summary without sure_bits");
+    check(sure_bits_checked <= model_sure,
+          $sformatf("%0d sure soft bits compared, the model has %0d", sure_bits_checked,
+                    model_sure));
+    if (reset_at == 0 && ppdus_aborted == 0 && data_ppdus_complete() && all_requested)
+      check(sure_bits_checked == model_sure,
+            $sformatf("%0d sure soft bits compared without an abort, expected %0d",
+                      sure_bits_checked, model_sure));
     $display("hard-decision errors against the bits sent: design %0d, model %0d",
              design_bit_errors, model_bit_errors);
     check(sure_mismatches <= mismatch_max, "too many sure soft bits of the wrong sign");
