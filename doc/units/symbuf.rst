@@ -83,14 +83,13 @@ Read order
      - the verdict
      - ``o_ytone``
 
-The CFO verdict (``i_icfo``) is kept per context entry with its PPDU number,
-and ``shift`` is its value (-1, 0 or +1). On ``o_train`` the read's lower
-tone is in ``tone``, with its bin in ``y[0]`` and the next tone's bin in
-``y[1]``, and the first and last pairs carry ``first`` and ``last``. The top
-tone of the last LTF1 pair, ``k_max + 17``, only completes the pair. On
-``o_ytone`` the first pilot carries ``first``, every pilot carries ``pilot``
-and its index ``pidx``, and the last data tone carries ``last``, so the
-pilots end where ``pilot`` falls.
+Here ``shift`` is the PPDU's CFO verdict (see below). On ``o_train`` the
+read's lower tone is in ``tone``, with its bin in ``y[0]`` and the next
+tone's bin in ``y[1]``, and the first and last pairs carry ``first`` and
+``last``. The top tone of the last LTF1 pair, ``k_max + 17``, only
+completes the pair. On ``o_ytone`` the first pilot carries ``first``, every
+pilot carries ``pilot`` and its index ``pidx``, and the last data tone
+carries ``last``, so the pilots end where ``pilot`` falls.
 
 Because the bin offset is a multiple of 16, a pair keeps the parity of its
 tones. On the positive side the lower bin of a pair is even and both bins
@@ -104,6 +103,46 @@ The data tones step over pilots and the DC gap without a bubble, so a read
 issues one pair or one tone per cycle. While ``i_pause`` is high nothing is
 issued. The pause acts between reads, and reads already issued still come
 out.
+
+CFO verdict
+-----------
+
+The estimator sends one verdict (``i_icfo``) per PPDU once it has read the
+PPDU's LTF1, and ``shift`` is its value (-1, 0 or +1). We keep it in the
+PPDU's context entry (``ppdu[0]``) with the full 8-bit number, and a read
+after LTF1 waits until that entry holds the verdict of its own PPDU.
+
+A verdict is kept only while the entry holds its PPDU live, that is valid,
+with the same number and not aborted. This is the same test that drops a
+symbol, and it defines the end of a PPDU at this unit:
+
+.. list-table::
+   :header-rows: 1
+
+   * - End
+     - Seen in the context entry
+   * - Done
+     - ``valid`` falls when the sequencer frees the entry, after the
+       framer's done for the PPDU has been served
+   * - Abort
+     - ``aborted`` rises, in the same cycle as the sequencer's abort
+       broadcast, so the buffer needs no port for the broadcast
+   * - Reuse
+     - the entry holds another number (the sequencer frees an entry before
+       it reuses it, so this case is only a guard)
+
+An abort of a PPDU that is still in the acquisition register never reaches
+the table, but such a PPDU has neither symbols nor a verdict. The verdict is
+cleared in the cycle after its PPDU ends. A verdict that arrives after its
+PPDU has ended is held for one cycle only, and nothing uses it, because
+that PPDU's symbols are dropped.
+
+The clearing matters because PPDU numbers wrap after 256. Say PPDU 14 gets
+its verdict and ends, and every even PPDU after it is lost before its LTF1
+is read, for example to an overflow while it waits in the acquisition
+register. PPDU 270 then takes entry 0 with the number 14. If entry 0 still
+held the verdict of PPDU 14, the LTF2 of PPDU 270 would be read at once
+with the shift of PPDU 14 instead of waiting for its own.
 
 Ports
 -----
@@ -135,7 +174,7 @@ Ports
    * - ``i_ctx``
      - in
      - ``ctx_table_t``
-     - drop check
+     - drop check and the life of each CFO verdict
    * - ``i_icfo``
      - in
      - ``icfo_t``
@@ -205,30 +244,71 @@ above, and that nothing is issued during a pause. ``a_hdr_after_pass`` and
 ``a_data_after_pass`` fire when the HDR read, or the read of DATA 0, starts
 without its bank's pass flag, and ``a_hdr_pass_kept`` and
 ``a_data_pass_kept`` when an HDR or DATA tone is issued while that flag is
-clear.
+clear. ``a_issue_with_verdict`` fires when a tone after LTF1 is issued
+without the verdict of its own PPDU.
 
 Verification
 ------------
 
 ``make test-symbuf`` runs ``tb_ane_symbuf``. A behavioral FFT writer writes
 each symbol as pairs in bit-reversed order with random gaps, and keeps the
-feeder's credits from ``o_bank_release``. Models of the estimator and the
-weight former give the CFO verdict after each LTF1 read and the weight flags
-after the LTF2 and MLTF4 reads, each after a random delay. ``i_pause``
-toggles at random, with an occasional stall of 500 to 3000 cycles, so the
-writer often waits for a release. The run covers thirteen PPDUs at 512, 1024
-and 2048 points, every shift at every size and a return from 2048 to 512
-points, three of them aborted part way. The NumPy script writes the expected
-reads (tone, bins, flags) from the specification, and the testbench checks
-every read's order, flags and data (each bin carries a hash of its symbol
-and bin), that every symbol is released once, in order and from its own
-bank, that no tone of a symbol comes out more than a cycle after its
-release, that no bubble appears inside a read except behind a pause, that
-no symbol is read before its gate opens, and that the aborted PPDUs only
-lose reads. The testbench fails if the writer never had to wait for a
-release. The last run made 68221 reads with 766335 checks and passed, with
-every assertion active.
+feeder's credits from ``o_bank_release``. The context table gives each PPDU
+its entry at its LTF1, marks it aborted halfway through the symbol where
+the PPDU is aborted, and frees it up to 40 cycles after the last symbol of
+the PPDU is released. As in the sequencer, a PPDU waits for its entry to be
+free. Models of the estimator and the weight former give the CFO verdict
+after each LTF1 read and the weight flags after the LTF2 and MLTF4 reads,
+each after a random delay. ``i_pause`` toggles at random, with an
+occasional stall of 500 to 3000 cycles, so the writer often waits for a
+release.
+
+The run has two parts. The first covers thirteen PPDUs at 512, 1024 and
+2048 points, every shift at every size and a return from 2048 to 512
+points, three of them aborted part way. The second, at 512 points, takes
+the PPDU number round twice while the even PPDUs are lost, and the odd
+PPDUs keep running (most are aborted in their HDR, one in eight runs to
+the end).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Wrap
+     - Older PPDU of the number
+     - Even PPDUs in between
+     - Wrapped PPDU
+   * - 1
+     - 14, shift -1, ends and is freed
+     - 16 to 268, lost before the table
+     - 270 (number 14), shift +1
+   * - 2
+     - 272, shift 0, aborted in its last symbol
+     - 274 to 526, aborted during LTF1
+     - 528 (number 16), shift -1
+
+The NumPy script writes the expected reads (tone, bins, flags) from the
+specification, and the testbench checks every read's order, flags and data
+(each bin carries a hash of its symbol and bin), that every symbol is
+released once, in order and from its own bank, that no tone of a symbol
+comes out more than a cycle after its release, that no bubble appears
+inside a read except behind a pause, that no HDR or DATA 0 is read before
+its pass flag, and that the aborted PPDUs only lose reads.
+
+The testbench also keeps its own model of the verdict rule above, and logs
+for each PPDU the cycles in which its verdict was taken and cleared. Every
+tone after LTF1 must come out at least four cycles after the verdict of its
+own PPDU was taken (the gate opens in the next cycle and the tone needs
+three more), and no more than one cycle after that verdict was cleared.
+Since the bins of the wrapped PPDUs are checked with their own shift, a
+stale shift shows up twice. A buffer that keeps a verdict past its PPDU
+fails this run: the LTF2 of PPDU 270 comes out before its verdict, with the
+bins of PPDU 14's shift. The testbench fails if the writer never had to
+wait for a release, if either wrapped PPDU was not read, or if no verdict
+was cleared by a free or by an abort. The last run made 219,220 reads with
+2,437,696 checks and passed, with every assertion active, and cleared 45
+verdicts by a free and 229 by an abort.
 
 The proof ``symbuf`` (``make formal-symbuf``, at 512 points) covers the read
-order, the bins and halves of every pair and tone, and the bank rule with a
-free writer that keeps the credit rule.
+order, the bins and halves of every pair and tone, the verdict rule and the
+bank rule, with a free writer that keeps the credit rule and a free context
+table. Its model of the verdict registers is cleared by the rule above, and
+every read after LTF1 must find the verdict of its own PPDU there.

@@ -191,7 +191,8 @@ module ane_symbuf_formal
     end
   end
 
-  // CFO verdicts: one per PPDU, after its LTF1 has been read out
+  // CFO verdicts: one per PPDU, after its LTF1 has been read out. A verdict
+  // is held while its entry keeps the PPDU live and is lost for good after.
   logic [1:0] ltf1_read_r;
   logic [PPDU_W-1:0] ltf1_ppdu_r[2];
   logic [1:0] icfo_known_r;
@@ -203,10 +204,14 @@ module ane_symbuf_formal
       icfo_known_r <= '0;
       ltf1_read_r  <= '0;
     end else begin
-      if (i_icfo.valid) begin
-        icfo_known_r[i_icfo.ppdu[0]] <= 1'b1;
-        icfo_ppdu_r[i_icfo.ppdu[0]]  <= i_icfo.ppdu;
-        icfo_shift_r[i_icfo.ppdu[0]] <= i_icfo.shift;
+      for (int e = 0; e < 2; e++) begin
+        if (i_icfo.valid && i_icfo.ppdu[0] == 1'(e)) begin
+          icfo_known_r[e] <= 1'b1;
+          icfo_ppdu_r[e]  <= i_icfo.ppdu;
+          icfo_shift_r[e] <= i_icfo.shift;
+        end else if (!live(i_ctx, icfo_ppdu_r[e])) begin
+          icfo_known_r[e] <= 1'b0;
+        end
       end
       if (train.valid && train.last && train.tag.kind == KIND_LTF1) begin
         ltf1_read_r[train.tag.ppdu[0]] <= 1'b1;
@@ -458,6 +463,7 @@ module ane_symbuf_formal
       assert (u_dut.icfo_known_r == icfo_known_r);
       for (int e = 0; e < 2; e++) begin
         if (icfo_known_r[e]) begin
+          assert (icfo_ppdu_r[e][0] == 1'(e));
           assert (u_dut.icfo_ppdu_r[e] == icfo_ppdu_r[e] && u_dut.icfo_shift_r[e] == icfo_shift_r[e]);
         end
       end

@@ -124,16 +124,28 @@ module ane_symbuf
     end
   end
 
-  // Integer CFO verdict per context entry
+  // Integer CFO verdict per context entry. A verdict is dropped once its entry
+  // no longer holds the PPDU live, because the 8-bit number comes round again
+  // and a later PPDU of that number must wait for its own verdict.
   logic [N_CTX-1:0] icfo_known_r;
+  logic [N_CTX-1:0] icfo_known_nxt;
   logic [PPDU_W-1:0] icfo_ppdu_r[N_CTX];
   logic signed [SHIFT_W-1:0] icfo_shift_r[N_CTX];
+
+  always_comb begin
+    for (int e = 0; e < N_CTX; e++) begin
+      logic entry_kept;
+      entry_kept = i_ctx[e].valid && !i_ctx[e].aborted && i_ctx[e].ppdu == icfo_ppdu_r[e];
+      icfo_known_nxt[e] = (i_icfo.valid && i_icfo.ppdu[0] == 1'(e))
+          || (icfo_known_r[e] && entry_kept);
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       icfo_known_r <= '0;
-    end else if (i_icfo.valid) begin
-      icfo_known_r[i_icfo.ppdu[0]] <= 1'b1;
+    end else begin
+      icfo_known_r <= icfo_known_nxt;
     end
   end
 
@@ -406,6 +418,11 @@ module ane_symbuf
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     issue && rd_tag.kind == KIND_DATA |-> i_wflag.mimo_done[rd_entry])
   else $error("ane_symbuf: MIMO flag of PPDU %0d clear in DATA %0d", rd_tag.ppdu, rd_tag.dsym);
+
+  a_issue_with_verdict :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    issue && rd_tag.kind != KIND_LTF1 |-> icfo_known_r[rd_entry] && icfo_ppdu_r[rd_entry] == rd_tag.ppdu)
+  else $error("ane_symbuf: PPDU %0d read without its own CFO verdict", rd_tag.ppdu);
 
   a_no_same_bank :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -1,12 +1,19 @@
 // Symbol buffer testbench: two-bin FFT writer under the feeder's credit rule,
-// CFO and weight-flag models, random pauses and aborts, reads checked against
-// the NumPy list
+// CFO and weight-flag models, random pauses and aborts, a context table that
+// frees each entry after its PPDU, reads checked against the NumPy list
 module tb_ane_symbuf;
   import ane_pkg::*;
 
   localparam int unsigned WATCHDOG_CYCLES = 3000000;
-  localparam int unsigned MAX_READS = 200000;
-  localparam int unsigned MAX_SYMBOLS = 512;
+  localparam int unsigned MAX_READS = 600000;
+  localparam int unsigned MAX_SYMBOLS = 2048;
+  localparam int unsigned MAX_SEQ = 1024;
+  localparam int unsigned N_NUMBERS = 2 ** PPDU_W;
+  localparam int unsigned FREE_DELAY_MAX = 40;
+  // A verdict sampled in cycle t opens the gate at t + 1, and the first tone
+  // of that read leaves the output register three cycles later
+  localparam int unsigned VERDICT_TO_OUT = 4;
+  localparam int unsigned N_TRAPS = 2;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -49,14 +56,15 @@ module tb_ane_symbuf;
     return result;
   endfunction
 
-  // Expected reads
-  int exp_ppdu[MAX_READS], exp_kind[MAX_READS], exp_dsym[MAX_READS], exp_tone[MAX_READS];
-  int exp_bin0[MAX_READS], exp_bin1[MAX_READS], exp_pilot[MAX_READS], exp_pidx[MAX_READS];
-  int exp_first[MAX_READS], exp_last[MAX_READS], exp_aborted[MAX_READS];
+  // Expected reads. A PPDU is known here by its sequence number, of which the
+  // tag carries the low 8 bits.
+  int exp_seq[MAX_READS], exp_ppdu[MAX_READS], exp_kind[MAX_READS], exp_dsym[MAX_READS];
+  int exp_tone[MAX_READS], exp_bin0[MAX_READS], exp_bin1[MAX_READS], exp_pilot[MAX_READS];
+  int exp_pidx[MAX_READS], exp_first[MAX_READS], exp_last[MAX_READS], exp_aborted[MAX_READS];
   int n_expected = 0;
   int ptr = 0;
-  int shift_of[256];
-  bit icfo_sent[256];
+  int shift_of[MAX_SEQ];
+  int ltf1_seq_of[N_NUMBERS];
 
   int checks = 0;
   int errors = 0;
@@ -85,26 +93,52 @@ module tb_ane_symbuf;
 
   // Symbols by write order: bank, PPDU and symbol key of each, and their release
   int n_written = 0;
-  int sym_bank[MAX_SYMBOLS], sym_ppdu[MAX_SYMBOLS], sym_kind[MAX_SYMBOLS], sym_dsym[MAX_SYMBOLS];
+  int sym_bank[MAX_SYMBOLS], sym_seq[MAX_SYMBOLS], sym_kind[MAX_SYMBOLS], sym_dsym[MAX_SYMBOLS];
   longint sym_release[MAX_SYMBOLS];
   int n_released = 0;
   longint cycle = 0;
 
   always @(posedge clk) cycle <= cycle + 1;
 
+  // Context entries: the PPDU in each, whether all its symbols are written,
+  // and how many of them still hold a bank. The writer frees an entry a
+  // random time after its PPDU's last symbol is released, as the framer's
+  // done would, and a new PPDU takes only a free entry.
+  int entry_seq  [2] = '{-1, -1};
+  bit entry_final[2];
+  int entry_held [2];
+  int free_wait  [2];
+  int frees = 0;
+
+  task automatic tick();
+    @(posedge clk);
+    for (int e = 0; e < 2; e++) begin
+      if (ctx[e].valid && entry_final[e] && entry_held[e] == 0) begin
+        if (free_wait[e] == 0) begin
+          ctx[e].valid <= 1'b0;
+          entry_final[e] = 1'b0;
+          frees++;
+        end else begin
+          free_wait[e]--;
+        end
+      end
+    end
+  endtask
+
   // Writer
   initial begin
     string dir;
     int fd;
-    int ppdu, kind, dsym, last, bw, shift, abort_here;
+    int seq, ppdu, kind, dsym, last, bw, shift, abort_here, final_symbol;
     int pairs, bits, gap;
     logic wr_bank;
     if (!$value$plusargs("VEC_DIR=%s", dir)) $fatal(1, "VEC_DIR not given");
     fd = $fopen({dir, "/expected.txt"}, "r");
     if (fd == 0) $fatal(1, "vectors missing in %s", dir);
-    while ($fscanf(
+    while (n_expected < MAX_READS && $fscanf(
         fd,
-        "%d %d %d %d %d %d %d %d %d %d %d",
+        "%d %d %d %d %d %d %d %d %d %d %d %d",
+        exp_seq[n_expected],
         exp_ppdu[n_expected],
         exp_kind[n_expected],
         exp_dsym[n_expected],
@@ -116,8 +150,10 @@ module tb_ane_symbuf;
         exp_first[n_expected],
         exp_last[n_expected],
         exp_aborted[n_expected]
-    ) == 11)
+    ) == 12)
     n_expected++;
+    if (n_expected == 0 || n_expected == MAX_READS)
+      $fatal(1, "%0d expected reads, of at most %0d", n_expected, MAX_READS - 1);
     $fclose(fd);
     fd = $fopen({dir, "/symbols.txt"}, "r");
     wr_bank = 1'b0;
@@ -127,39 +163,58 @@ module tb_ane_symbuf;
     carrier.ant_mask = 4'hf;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
-    @(posedge clk);
+    tick();
     // Valid is dropped only where the writer waits, so that no cycle holds two
     // writes of it. Verilator 5.052 can keep the first of two writes to one
     // variable in a loop like this one.
     while ($fscanf(
-        fd, "%d %d %d %d %d %d %d", ppdu, kind, dsym, last, bw, shift, abort_here
-    ) == 7) begin
-      shift_of[ppdu] = shift;
+        fd,
+        "%d %d %d %d %d %d %d %d %d",
+        seq,
+        ppdu,
+        kind,
+        dsym,
+        last,
+        bw,
+        shift,
+        abort_here,
+        final_symbol
+    ) == 9) begin
+      if (seq >= MAX_SEQ || n_written >= MAX_SYMBOLS) $fatal(1, "PPDU %0d: tables too small", seq);
+      shift_of[seq] = shift;
       if (bw_e'(bw) != carrier.bw) begin
         fft.valid <= 1'b0;
         take <= 2'b00;
-        while (credit != 2'b11) @(posedge clk);
-        repeat (10) @(posedge clk);
+        while (credit != 2'b11) tick();
+        repeat (10) tick();
         carrier.bw <= bw_e'(bw);
-        @(posedge clk);
+        tick();
       end
       if (kind == KIND_LTF1) begin
-        ctx[ppdu%2].valid <= 1'b1;
-        ctx[ppdu%2].ppdu <= PPDU_W'(ppdu);
-        ctx[ppdu%2].aborted <= 1'b0;
+        while (ctx[seq%2].valid) begin
+          fft.valid <= 1'b0;
+          take <= 2'b00;
+          tick();
+        end
+        ctx[seq%2].valid <= 1'b1;
+        ctx[seq%2].ppdu <= PPDU_W'(ppdu);
+        ctx[seq%2].aborted <= 1'b0;
+        entry_seq[seq%2]  = seq;
+        ltf1_seq_of[ppdu] = seq;
       end
       while (!credit[wr_bank]) begin
         fft.valid <= 1'b0;
         take <= 2'b00;
         credit_waits++;
-        @(posedge clk);
+        tick();
       end
       sym_bank[n_written] = int'(wr_bank);
-      sym_ppdu[n_written] = ppdu;
+      sym_seq[n_written] = seq;
       sym_kind[n_written] = kind;
       sym_dsym[n_written] = dsym;
       sym_release[n_written] = -1;
       n_written++;
+      entry_held[seq%2]++;
       pairs = int'(fft_size(bw_e'(bw))) / 2;
       bits  = int'(fft_log2(bw_e'(bw))) - 1;
       for (int i = 0; i < pairs; i++) begin
@@ -169,7 +224,7 @@ module tb_ane_symbuf;
         repeat (gap) begin
           fft.valid <= 1'b0;
           take <= 2'b00;
-          @(posedge clk);
+          tick();
         end
         k = bit_reverse(i, bits);
         word = '0;
@@ -186,10 +241,14 @@ module tb_ane_symbuf;
         end
         fft  <= word;
         take <= (i == 0) ? (wr_bank ? 2'b10 : 2'b01) : 2'b00;
-        if (abort_here != 0 && i == pairs / 2) ctx[ppdu%2].aborted <= 1'b1;
-        @(posedge clk);
+        if (abort_here != 0 && i == pairs / 2) ctx[seq%2].aborted <= 1'b1;
+        tick();
       end
       wr_bank = !wr_bank;
+      if (final_symbol != 0) begin
+        entry_final[seq%2] = 1'b1;
+        free_wait[seq%2]   = $urandom_range(0, FREE_DELAY_MAX);
+      end
     end
     fft.valid <= 1'b0;
     take <= 2'b00;
@@ -212,25 +271,32 @@ module tb_ane_symbuf;
                ));
         end else begin
           sym_release[n_released] = cycle;
+          entry_held[sym_seq[n_released]%2]--;
           n_released++;
         end
       end
     end
   end
 
-  // Estimator and weight-former models: CFO verdict after LTF1, flags after LTF2 and MLTF4
-  int icfo_timer = -1, hdr_timer = -1, mimo_timer = -1;
-  int icfo_ppdu, hdr_ppdu, mimo_ppdu;
+  // Estimator and weight-former models: CFO verdict after LTF1, flags after
+  // LTF2 and MLTF4. Verdicts of the two entries may be due together, and the
+  // second then waits a cycle.
+  int icfo_timer  [2] = '{-1, -1};
+  int icfo_due_seq[2];
+  int icfo_seq;
+  int hdr_timer = -1, mimo_timer = -1;
+  int hdr_ppdu, mimo_ppdu;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       icfo  <= '0;
       wflag <= '0;
     end else begin
+      bit sent;
       icfo.valid <= 1'b0;
       if (train.valid && train.last && train.tag.kind == KIND_LTF1) begin
-        icfo_timer = $urandom_range(0, 300);
-        icfo_ppdu  = int'(train.tag.ppdu);
+        icfo_timer[train.tag.ppdu[0]]   = $urandom_range(0, 300);
+        icfo_due_seq[train.tag.ppdu[0]] = ltf1_seq_of[train.tag.ppdu];
       end
       if (train.valid && train.first && train.tag.kind == KIND_LTF2)
         wflag.hdr_done[train.tag.ppdu[0]] <= 1'b0;
@@ -244,17 +310,72 @@ module tb_ane_symbuf;
         mimo_timer = $urandom_range(0, 400);
         mimo_ppdu  = int'(train.tag.ppdu);
       end
-      if (icfo_timer == 0) begin
-        icfo.valid <= 1'b1;
-        icfo.ppdu  <= PPDU_W'(icfo_ppdu);
-        icfo.shift <= 2'(shift_of[icfo_ppdu]);
-        icfo_sent[icfo_ppdu] = 1'b1;
+      sent = 1'b0;
+      for (int e = 0; e < 2; e++) begin
+        if (icfo_timer[e] == 0 && !sent) begin
+          icfo.valid <= 1'b1;
+          icfo.ppdu  <= PPDU_W'(icfo_due_seq[e]);
+          icfo.shift <= 2'(shift_of[icfo_due_seq[e]]);
+          icfo_seq   <= icfo_due_seq[e];
+          sent = 1'b1;
+          icfo_timer[e] = -1;
+        end else if (icfo_timer[e] > 0) begin
+          icfo_timer[e]--;
+        end
       end
       if (hdr_timer == 0) wflag.hdr_done[hdr_ppdu%2] <= 1'b1;
       if (mimo_timer == 0) wflag.mimo_done[mimo_ppdu%2] <= 1'b1;
-      if (icfo_timer >= 0) icfo_timer--;
       if (hdr_timer >= 0) hdr_timer--;
       if (mimo_timer >= 0) mimo_timer--;
+    end
+  end
+
+  // Verdict rule of the unit page: an entry's verdict is held from the cycle
+  // it is sampled until the entry no longer holds its PPDU valid and not
+  // aborted. Each verdict is logged against the PPDU's sequence number.
+  bit model_known[2];
+  int model_seq[2];
+  int last_verdict_seq[2] = '{-1, -1};
+  longint verdict_from[MAX_SEQ];
+  longint verdict_until[MAX_SEQ];
+  int prev_verdict_seq[MAX_SEQ];
+  int clears_freed = 0;
+  int clears_aborted = 0;
+  int clears_other = 0;
+
+  initial begin
+    for (int s = 0; s < MAX_SEQ; s++) begin
+      verdict_from[s] = -1;
+      verdict_until[s] = -1;
+      prev_verdict_seq[s] = -1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      model_known = '{1'b0, 1'b0};
+    end else begin
+      for (int e = 0; e < 2; e++) begin
+        if (model_known[e] && !(ctx[e].valid && !ctx[e].aborted
+            && ctx[e].ppdu == PPDU_W'(model_seq[e]))) begin
+          model_known[e] = 1'b0;
+          verdict_until[model_seq[e]] = cycle;
+          if (!ctx[e].valid) clears_freed++;
+          else if (ctx[e].aborted) clears_aborted++;
+          else clears_other++;
+        end
+      end
+      if (icfo.valid) begin
+        int e;
+        e = int'(icfo.ppdu[0]);
+        if (icfo.ppdu != PPDU_W'(icfo_seq)) fail("verdict model out of step");
+        model_known[e] = 1'b1;
+        model_seq[e] = icfo_seq;
+        verdict_from[icfo_seq] = cycle;
+        verdict_until[icfo_seq] = -1;
+        prev_verdict_seq[icfo_seq] = last_verdict_seq[e];
+        last_verdict_seq[e] = icfo_seq;
+      end
     end
   end
 
@@ -299,6 +420,8 @@ module tb_ane_symbuf;
 
   // Checker
   int sym_ptr = 0;
+  bit trap_seen[MAX_SEQ];
+  int traps = 0;
 
   always @(posedge clk) begin
     if (rst_n && (train.valid || ytone.valid)) begin
@@ -388,7 +511,7 @@ module tb_ane_symbuf;
         end
       end
       // The symbol's bank is still held: its release is at most one cycle old
-      while (sym_ptr < n_written && !(sym_ppdu[sym_ptr] == int'(tag.ppdu)
+      while (sym_ptr < n_written && !(PPDU_W'(sym_seq[sym_ptr]) == tag.ppdu
              && sym_kind[sym_ptr] == int'(tag.kind) && sym_dsym[sym_ptr] == int'(tag.dsym)))
       sym_ptr++;
       checks++;
@@ -400,9 +523,34 @@ module tb_ane_symbuf;
              tag.ppdu,
              tag.kind
              ));
-      checks++;
-      if (tag.kind != KIND_LTF1 && !icfo_sent[tag.ppdu])
-        fail($sformatf("ppdu %0d kind %0d read before its CFO verdict", tag.ppdu, tag.kind));
+      // Each tone after LTF1 needs its own PPDU's verdict, held when the read
+      // started and still held when the tone was issued. A trap is a PPDU
+      // whose entry last held the verdict of an older PPDU of the same number.
+      if (sym_ptr < n_written && tag.kind != KIND_LTF1) begin
+        int seq;
+        seq = sym_seq[sym_ptr];
+        checks++;
+        if (verdict_from[seq] < 0 || cycle - verdict_from[seq] < VERDICT_TO_OUT)
+          fail($sformatf(
+               "tone %0d of PPDU %0d (number %0d) kind %0d read before its own CFO verdict",
+               tone,
+               seq,
+               tag.ppdu,
+               tag.kind
+               ));
+        else if (verdict_until[seq] >= 0 && verdict_until[seq] < cycle - 1)
+          fail($sformatf(
+               "tone %0d of PPDU %0d kind %0d read after its verdict was cleared",
+               tone,
+               seq,
+               tag.kind
+               ));
+        if (first == 1 && prev_verdict_seq[seq] >= 0 && prev_verdict_seq[seq] != seq
+            && prev_verdict_seq[seq] % N_NUMBERS == seq % N_NUMBERS && trap_seen[seq] == 0) begin
+          trap_seen[seq] = 1'b1;
+          traps++;
+        end
+      end
       if (tag.kind == KIND_HDR && !wflag.hdr_done[tag.ppdu[0]])
         fail($sformatf("HDR of ppdu %0d read before the header pass", tag.ppdu));
       if (tag.kind == KIND_DATA && tag.dsym == 0 && first == 1 && !wflag.mimo_done[tag.ppdu[0]])
@@ -428,6 +576,13 @@ module tb_ane_symbuf;
           fail($sformatf("%0d symbols written, %0d released", n_written, n_released));
         if (checks == 0) fail("no checks ran");
         if (credit_waits == 0 || long_stalls == 0) fail("the writer never waited for a release");
+        if (traps < N_TRAPS)
+          fail($sformatf("%0d of %0d PPDUs read after a wrap of their number", traps, N_TRAPS));
+        if (clears_freed == 0 || clears_aborted == 0)
+          fail("no verdict was cleared by a free or by an abort");
+        $display(
+            "verdicts cleared: %0d by a free, %0d by an abort, %0d otherwise; %0d entries freed, %0d PPDUs read after a wrap of their number",
+            clears_freed, clears_aborted, clears_other, frees, traps);
         if (errors == 0) begin
           $display(
               "PASS tb_ane_symbuf: %0d reads, %0d symbols released, %0d checks, %0d reads of aborted PPDUs skipped, %0d cycles waiting for a release, %0d long stalls",
