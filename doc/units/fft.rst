@@ -164,6 +164,12 @@ Feeder ports
      - logic
      - no descriptor, read, pair or real symbol in the feeder or the FFT
 
+The descriptor handshake is the usual one. Once ``i_desc_valid`` is high,
+the source must hold it, and ``i_desc`` unchanged, until a cycle with
+``o_desc_ready`` high takes the descriptor. The assertions
+``a_desc_valid_held`` and ``a_desc_stable`` check this at the feeder's
+input.
+
 ``o_idle`` is set when the feeder is at a boundary with an empty slot, no
 real symbol is left in the FFT and, since the last pair left the FIFO,
 enough cycles have passed to cover the derotator and the FFT pipeline
@@ -473,6 +479,11 @@ cycles later. The bench checks:
   cases no window streams, some push the symbol before them out, and with
   the ready never dropping no window has gaps,
 * that no real symbol is left in the FFT at the end.
+
+Two more runs of the bench check the descriptor assertions. In one the
+source withdraws a waiting descriptor for a cycle, and in the other it
+changes its start count, each time once a descriptor has been taken and the
+slot is full. Each run passes only if it fails on the matching assertion.
 
 .. list-table:: Feeder cases, seed 1
    :header-rows: 1

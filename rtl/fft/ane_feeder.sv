@@ -512,6 +512,18 @@ module ane_feeder
 
   // Assertions
 `ifndef SYNTHESIS
+  a_desc_valid_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_desc_valid && !o_desc_ready) |=> i_desc_valid)
+  else $error("ane_feeder: descriptor withdrawn before it was taken");
+
+  a_desc_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_desc_valid && !o_desc_ready) |=> $stable(
+      i_desc
+  ))
+  else $error("ane_feeder: descriptor changed before it was taken");
+
   a_rd_request_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (o_rd_valid && !i_rd_ready) |=> (o_rd_valid && $stable(

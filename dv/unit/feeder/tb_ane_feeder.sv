@@ -201,10 +201,16 @@ module tb_ane_feeder;
     end
   end
 
-  // Descriptor source with the MLTF4 hold and the context table
+  // Descriptor source with the MLTF4 hold and the context table. With
+  // +DESC_BREAK=valid or +DESC_BREAK=payload it withdraws or changes one
+  // waiting descriptor before the feeder takes it, which the feeder's
+  // assertions must report.
   int     next_desc;
   logic   desc_ready_q;
-  longint take_cycle   [MAX_DESC];
+  longint take_cycle         [MAX_DESC];
+  string  desc_break = "";
+  bit     desc_broken = 1'b0;
+  longint break_cycle;
 
   always @(posedge i_clk) desc_ready_q <= desc_ready;
 
@@ -231,6 +237,14 @@ module tb_ane_feeder;
             ctx[d_ppdu[i]%2] <= '0;
             ctx[d_ppdu[i]%2].valid <= 1'b1;
             ctx[d_ppdu[i]%2].ppdu <= PPDU_W'(d_ppdu[i]);
+          end
+          if (desc_break != "" && !desc_broken && next_desc > 0 && desc_valid && !desc_ready_q) begin
+            desc_broken = 1'b1;
+            break_cycle = cycle;
+            if (desc_break == "valid") desc_valid <= 1'b0;
+            else desc.start_cnt <= d_start[i] + 1;
+            $display("descriptor %0d %s on purpose before it was taken, cycle %0d", i,
+                     desc_break == "valid" ? "withdrawn" : "changed", cycle);
           end
         end
       end
@@ -501,8 +515,12 @@ module tb_ane_feeder;
     return !ctx[ppdu%2].valid || ctx[ppdu%2].ppdu != PPDU_W'(ppdu) || ctx[ppdu%2].aborted;
   endfunction
 
-  // Watchdog
+  // Watchdog, and the end of a run with a broken handshake
   always @(posedge i_clk) begin
+    if (desc_broken && cycle > break_cycle + 20) begin
+      $display("end of the run with a broken descriptor handshake");
+      $finish;
+    end
     if (cycle > WATCHDOG_CYCLES) begin
       $error("watchdog: no finish after %0d cycles", WATCHDOG_CYCLES);
       $finish;
@@ -518,6 +536,10 @@ module tb_ane_feeder;
       $finish;
     end
     void'($fscanf(fd, "%d", case_count));
+    if ($value$plusargs(
+            "DESC_BREAK=%s", desc_break
+        ) && desc_break != "valid" && desc_break != "payload")
+      $fatal(1, "DESC_BREAK must be valid or payload, not %s", desc_break);
     carrier = '0;
     carrier.ant_mask = '1;
     desc_valid = 1'b0;
