@@ -469,14 +469,12 @@ and streams ``0 .. n_ss - 1`` for DATA. For pilot ``p`` (tone ``k_p``,
 ``g[s][p]`` its SINR from the weight bank (the value the demapper gets).
 The estimate of a symbol with offset ``t`` is, in this order:
 
-1. **Stream weights.** The streams are combined with weights in proportion
-   to their SINR, because the noise variance of an unbiased MMSE output is
-   ``1 / SINR``. Per pilot, ``E[p]`` is the largest ``floor(log2 g[s][p])``
-   over the active streams whose SINR is not zero (the mini-float's
-   exponent), and ``w[s][p] = g[s][p] 2^-E[p]``, so the strongest stream
-   has a weight in ``[1, 2)``. A stream whose SINR is zero, or whose
-   ``floor(log2 g[s][p])`` is more than 15 below ``E[p]``, has the weight
-   0, and a pilot whose active streams all have zero SINR is 0.
+1. **Stream weights.** Each stream's pilot is weighted by its own SINR,
+   ``w[s][p] = g[s][p]``, because the noise variance of an unbiased MMSE
+   output is ``1 / SINR``. The weights are absolute, not relative within a
+   pilot, so a pilot on which every stream has faded counts less in the
+   steps below than a strong one. Only the ratios of the weights matter,
+   because every later step takes an angle.
 2. **Combining.** ``z[p] = sum_s w[s][p] c[s][p] x[s][p]`` over the active
    streams, derotated by the prior,
    ``z'[p] = z[p] exp(-j 2 pi prior(k_p))`` with
@@ -493,9 +491,17 @@ The estimate of a symbol with offset ``t`` is, in this order:
 6. **Correction.** Every active stream of data tone ``k`` is multiplied by
    ``exp(-j (2 pi prior(k) + phi + m k))``. The pilots are not passed on.
 
-The design takes the angles with 14-iteration CORDICs (16-bit results),
-keeps phases to ``2^-40`` of a turn and rounds each weighted stream down to
-the Q8 grid before the streams are added.
+The design takes the angles with 14-iteration CORDICs (16-bit results) and
+keeps phases to ``2^-40`` of a turn. It refers the weights of a symbol to one
+exponent ``E``, the largest ``floor(log2 g[s][p])`` (the mini-float's
+exponent) over the symbol's pilots and active streams with a nonzero SINR,
+so the strongest stream of the strongest pilot has a weight in ``[1, 2)``.
+It weights in two steps. With ``E[p]`` the largest exponent of pilot ``p``,
+each stream is first multiplied by ``g[s][p] 2^-E[p]`` and rounded down to
+the Q8 grid, and the signed streams are added. That sum is then multiplied
+by ``2^-(E - E[p])`` and rounded half up on each axis. A stream more than
+15 octaves below ``E[p]``, a pilot more than 15 octaves below ``E`` and a
+pilot whose active streams all have zero SINR count as 0.
 
 Fixed-point conventions
 -----------------------

@@ -17,7 +17,7 @@ PPDU number or is aborted, and each passes on only HDR and DATA tones.
      - 10
    * - Pilot tracker
      - ``ane_pilot_track``
-     - 182 for a data tone
+     - 248 for a data tone
    * - Demapper
      - ``ane_demapper``
      - 9
@@ -79,21 +79,41 @@ specification's pilot-tracking section. We combine the streams, since both
 effects are common to all of them, and weight each by its SINR, because an
 unbiased MMSE output has the noise variance ``1 / SINR``. Without the
 weights, a stream that the channel cannot resolve (more streams than the
-channel's rank) brings large, noisy pilots that lead the common phase.
+channel's rank) brings large, noisy pilots that lead the common phase. The
+weights are absolute over the whole symbol, so a pilot in a deep fade of
+the channel, where every stream has a low SINR, adds little. In release 1.0
+the weights were relative within each pilot, and such a pilot counted as
+much as any other.
 
 Each pilot is multiplied by its known sign ``L[k_p] (1 - 2 b7((u + s) mod
 127))`` (``u = 0`` for HDR, ``dsym + 1`` for DATA) and weighted in three
-stages. The first multiplies each stream by its 12-bit SINR mantissa and
-finds the largest SINR exponent ``E`` over the active streams with a
-nonzero mantissa. The second shifts each product right by ``11 + E - e``
-(``e`` the stream's exponent), which rounds it down to the Q8 grid, and
-zeroes a stream with ``E - e > 15``, a zero mantissa or no activity. The
-strongest stream then carries a weight in ``[1, 2)``, and the sum of four
-such streams still fits the 19-bit pilot. The third adds the streams with
-their signs. The sum is derotated by the estimator's prior for the symbol's
+stages, relative to the pilot's own largest SINR exponent ``E[p]`` first.
+The first stage multiplies each stream by its 12-bit SINR mantissa and
+finds ``E[p]`` over the active streams with a nonzero mantissa. The second
+shifts each product right by ``11 + E[p] - e`` (``e`` the stream's
+exponent), which rounds it down to the Q8 grid, and zeroes a stream with
+``E[p] - e > 15``, a zero mantissa or no activity. The third adds the
+streams with their signs into a 19-bit pilot.
+
+The symbol's exponent ``E``, the largest ``E[p]``, is known only after the
+last pilot, so the pilots wait in a pilot store (``ane_ram_1r1w``, 64 words
+of the two axes, ``E[p]`` and a flag for a pilot with no live stream) while
+a running maximum finds ``E``. The last pilot starts a replay at one pilot a
+cycle. Each replayed pilot is shifted right by ``E - E[p]`` with rounding
+half up (one bit more is kept, one is added and the sum is halved), and a
+pilot with ``E - E[p] > 15`` or no live stream becomes 0. The strongest
+stream of the strongest pilot then carries a weight in ``[1, 2)``, and the
+sum of four such streams still fits the 19-bit pilot. For example, at 40 dB
+(``E = 13``) a pilot whose streams are all near 0 dB (``E[p] = 0``) is
+shifted by 13 and weighs about 2^-13 of a strong one, where release 1.0 gave
+it the same weight. The replay delays the estimate by the pilot count plus
+two cycles, so the data delay line is 66 cycles longer than in release 1.0
+to cover 64 pilots.
+
+The replayed pilots are derotated by the estimator's prior for the symbol's
 offset ``t`` (``tag.offset``), ``phase0 + omega t + (ramp + eps t) k``,
-computed once per symbol in a three-stage pipeline that runs alongside the
-weighting stages.
+computed once per symbol at the first pilot in a three-stage pipeline, well
+before the replay begins.
 
 The residual slope is found in two steps. The coarse slope is the angle of
 the summed products of neighbouring pilots (30 tones apart, the pair across
@@ -118,7 +138,7 @@ then
 ``theta(k) = prior(k) + phase + slope * k``
 
 Phases are kept in 40 bits (2^40 per turn), so the running sum does not
-drift over 1856 tones. Data tones pass through a delay line of 162 cycles
+drift over 1856 tones. Data tones pass through a delay line of 228 cycles
 (``ane_ram_1r1w``, 256 words), and at 64 pilots the estimate is ready 8
 cycles before the first data tone leaves it. At the first data tone the
 corrector loads ``theta(-k_max)`` and the slope, then adds ``slope``,
@@ -128,7 +148,11 @@ streams by ``-theta(k)``. Pilots are consumed, and the output carries
 ``first`` on the first and ``last`` on the last data tone of the symbol.
 ``a_estimate_ready`` checks that the estimate in use belongs to the symbol
 whose data tones are being corrected, and ``a_store_port_free`` that the
-partner reads never meet the second pass on the pilot store.
+partner reads never meet the second pass on the estimator's pilot store.
+``a_pilots_stored_in_order``, ``a_first_pilot_stored`` and
+``a_store_free`` check that every pilot of a symbol is written, in order,
+and never during a replay, and ``a_reference_largest`` that no replayed
+pilot lies above ``E``.
 
 .. list-table::
    :header-rows: 1
@@ -231,26 +255,34 @@ Verification
        each read's bank and tone.
      - pass, 2378 tones, 14268 checks, exact
    * - ``make test-tracker``
-     - Eight PPDUs at 512, 1024 and 2048 points, 1 to 4 streams, BPSK to
+     - Eleven PPDUs at 512, 1024 and 2048 points, 1 to 4 streams, BPSK to
        4096-QAM, HDR and DATA symbols with a random prior, residual phase
        (+-pi) and residual slope (up to two samples of timing), and random
        gaps. Six PPDUs have every stream near 38 dB. Two have data symbols
        with unequal streams (36, -3, 12 and -13 dB, and -2, 39, -1 dB), as
        past the channel's rank, where the weakest stream is often more than
        15 octaves below the best and three pilots of stream 0 have zero SINR.
-       Every tone's SINR lies within 3 dB of its stream's level and matches
-       its noise. The NumPy model
-       follows the specification's pilot-tracking steps in floating point,
-       and every corrected tone must lie within 8 + 0.008 ``|x|`` of it.
-       It takes about 8 seconds.
-     - pass, 24592 tones, largest error 7.6 LSB
+       Three have faded pilots (10 of 32, 20 of 64 and 5 of 16), on which
+       every stream lies 4 to 12 dB below its noise, while the other tones
+       are near 27 to 35 dB. Every tone's SINR lies within 3 dB of its
+       stream's level and matches its noise. The NumPy model follows the
+       specification's pilot-tracking steps in floating point, with the
+       design's two weighting steps, and every corrected tone must lie
+       within 8 + 0.008 ``|x|`` of it. It takes about 7 seconds.
+     - pass, 35728 tones, largest error 7.8 LSB
 
 The tracker's model in ``dv/unit/tracker/gen.py`` follows the same steps in
-floating point. Its estimate lies within 0.032 rad of the applied residual
+floating point. Its estimate lies within 0.012 rad of the applied residual
 phase and slope at the band edge on every symbol of the test. With equal
 stream weights the same model is up to 0.50 rad off on the two PPDUs of
-unequal streams, and a copy of the tracker without the weights fails the
-test on 13566 of 122960 checks.
+unequal streams. With the weights of release 1.0, relative within each
+pilot, it is up to 6.3 rad off on the faded-pilot PPDUs, and the test
+fails unless that error is at least four times the model's own. The
+release 1.0 tracker, run as a copy on the same vectors, fails 29454 of
+178640 checks, all on the faded-pilot PPDUs and on one PPDU of unequal
+streams, where pilots with a zero SINR on stream 0 had their weaker streams
+raised to full weight. On the earlier eight-PPDU vectors a copy without
+any weights failed 13566 of 122960 checks.
 
 Equalized-symbol EVM
 --------------------
@@ -265,9 +297,9 @@ and 1.84 dB on the cases of ``make test-top_bpsk_80``,
 0.02 and 0.02 dB before the streams were weighted by their SINR. Measured
 again with the weighting by ``make study-tracker``, against a data-aided
 fit of phase and slope per symbol, the same cases give 0.34, 0.19 and
-0.20 dB, and the accuracy target's 4x4 conditions give 0.03 dB. The two
-measurements differ in their reference, so they are not a like-for-like
-comparison. Once the tracker is out of the way, a per-symbol fit of
+0.20 dB, and the accuracy target's 4x4 conditions give 0.03 dB, all with
+the weights of release 1.0 in the model. The two measurements differ in
+their reference, so they are not a like-for-like comparison. Once the tracker is out of the way, a per-symbol fit of
 phase and slope leaves the design within -49 dB of the model's equalized
 points at 80 MHz. That comparison was made before the model took over the
 estimator's 1/4, 1/2, 1/4 smoothing, which then accounted for about 0.05 dB

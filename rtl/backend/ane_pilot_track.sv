@@ -1,9 +1,11 @@
 // Pilot tracker: common phase and sampling-offset slope of each symbol from
 // its own equalized pilots, applied to the same symbol's data tones. Pilots
 // are combined over the streams with weights in proportion to each stream's
-// SINR, derotated by the estimator's prior for the symbol's offset and handed
-// to the residual estimator. Data tones wait in a
-// delay line long enough for the estimate, then a running phase adder and
+// SINR, first relative to the pilot's strongest stream. They wait in a pilot
+// store until the last pilot gives the symbol's largest SINR exponent, and
+// are then replayed, scaled to that one exponent, derotated by the
+// estimator's prior and handed to the residual estimator. Data tones wait in
+// a delay line long enough for the estimate, then a running phase adder and
 // one rotation per stream remove phase(k) = phase + slope * k.
 module ane_pilot_track
   import ane_pkg::*;
@@ -25,18 +27,21 @@ module ane_pilot_track
   localparam int unsigned CORDIC_ITER = 14;
   localparam int unsigned CORDIC_LATENCY = CORDIC_ITER + 3;
   localparam int unsigned PILOT_MAX = 64;
-  localparam int unsigned SETUP_DELAY = 1;
   localparam int unsigned PRODUCT_W = SIG_W + MAN_W + 1;
   localparam int unsigned WEIGHTED_W = SIG_W + 1;
   localparam int unsigned GAP_W = EXP_W + 1;
   localparam int unsigned SHIFT_W = 5;
-  // Streams further below the strongest than this many octaves are left out
+  localparam int unsigned SCALE_SHIFT_W = 4;
+  // Streams and pilots further below the strongest than this many octaves are left out
   localparam int unsigned GAP_MAX = 15;
+  localparam int unsigned STORE_W = 2 * Z_W + EXP_W + 1;
+  // Delay that the replay adds to the last of 64 pilots
+  localparam int unsigned REPLAY_LATENCY = PILOT_MAX + 2;
   localparam int unsigned ANGLE_TO_PHASE = PHASE_W - ANGLE_W;
   localparam int unsigned DELAY_DEPTH = 256;
   localparam int unsigned DELAY_AW = $clog2(DELAY_DEPTH);
   // Longest estimate after the last pilot, with margin; checked by a_estimate_ready
-  localparam int unsigned DATA_DELAY = 4 * CORDIC_LATENCY + PILOT_MAX + 30;
+  localparam int unsigned DATA_DELAY = 4 * CORDIC_LATENCY + PILOT_MAX + REPLAY_LATENCY + 30;
   localparam int unsigned S7_LEN = 127;
   localparam int unsigned S9_LEN = 511;
 
@@ -99,6 +104,7 @@ module ane_pilot_track
   // Carrier numerology
   logic [6:0] pilot_count;
   logic [PILOT_IDX_W-1:0] pilot_mid;
+  logic [PILOT_IDX_W-1:0] pilot_last;
   logic signed [TONE_W-1:0] pilot_low;
   logic signed [TONE_W-1:0] data_low;
   logic [PILOT_MAX-1:0] ltf_bits;
@@ -106,6 +112,7 @@ module ane_pilot_track
   always_comb begin
     pilot_count = n_pilots(i_carrier.bw);
     pilot_mid = PILOT_IDX_W'(pilot_count >> 1);
+    pilot_last = PILOT_IDX_W'(pilot_count - 7'd1);
     pilot_low = -TONE_W'(PILOT_FIRST + PILOT_STEP * ((int'(pilot_count) >> 1) - 1));
     data_low = -TONE_W'(tone_max(i_carrier.bw));
     case (i_carrier.bw)
@@ -262,25 +269,28 @@ module ane_pilot_track
   logic [SHIFT_W-1:0] weight_shift_r[N_SS_MAX];
   logic [N_SS_MAX-1:0] weight_used_r;
   logic [N_SS_MAX-1:0] weight_negate_r;
+  logic signed [EXP_W-1:0] weight_exp_r;
+  logic weight_live_r;
   logic weight_valid_r;
   logic weight_first_r;
   logic [PILOT_IDX_W-1:0] weight_pidx_r;
   logic [N_SS_MAX-1:0] stream_used;
   logic [GAP_W-1:0] stream_gap[N_SS_MAX];
+  logic signed [EXP_W-1:0] strongest_exp;
+  logic any_live;
 
   always_comb begin
-    logic signed [EXP_W-1:0] top_exp;
-    logic any;
-    top_exp = '0;
-    any = 1'b0;
+    strongest_exp = '0;
+    any_live = 1'b0;
     for (int s = 0; s < N_SS_MAX; s++) begin
-      if (active_r[s] && eq_r.sinr[s].man != '0 && (!any || eq_r.sinr[s].exp > top_exp)) begin
-        top_exp = eq_r.sinr[s].exp;
-        any = 1'b1;
+      if (active_r[s] && eq_r.sinr[s].man != '0
+          && (!any_live || eq_r.sinr[s].exp > strongest_exp)) begin
+        strongest_exp = eq_r.sinr[s].exp;
+        any_live = 1'b1;
       end
     end
     for (int s = 0; s < N_SS_MAX; s++) begin
-      stream_gap[s] = GAP_W'($signed({top_exp[EXP_W-1], top_exp}) -
+      stream_gap[s] = GAP_W'($signed({strongest_exp[EXP_W-1], strongest_exp}) -
                              $signed({eq_r.sinr[s].exp[EXP_W-1], eq_r.sinr[s].exp}));
       stream_used[s] = active_r[s] && eq_r.sinr[s].man != '0 && stream_gap[s] <= GAP_W'(GAP_MAX);
     end
@@ -294,6 +304,8 @@ module ane_pilot_track
     end
     weight_used_r   <= stream_used;
     weight_negate_r <= negate_r;
+    weight_exp_r    <= strongest_exp;
+    weight_live_r   <= any_live;
     weight_first_r  <= eq_r.first;
     weight_pidx_r   <= eq_r.pidx;
   end
@@ -302,6 +314,8 @@ module ane_pilot_track
   logic signed [WEIGHTED_W-1:0] weighted_re_r[N_SS_MAX];
   logic signed [WEIGHTED_W-1:0] weighted_im_r[N_SS_MAX];
   logic [N_SS_MAX-1:0] weighted_negate_r;
+  logic signed [EXP_W-1:0] weighted_exp_r;
+  logic weighted_live_r;
   logic weighted_valid_r;
   logic weighted_first_r;
   logic [PILOT_IDX_W-1:0] weighted_pidx_r;
@@ -314,6 +328,8 @@ module ane_pilot_track
           ? WEIGHTED_W'(product_im_r[s] >>> weight_shift_r[s]) : '0;
     end
     weighted_negate_r <= weight_negate_r;
+    weighted_exp_r    <= weight_exp_r;
+    weighted_live_r   <= weight_live_r;
     weighted_first_r  <= weight_first_r;
     weighted_pidx_r   <= weight_pidx_r;
   end
@@ -331,6 +347,8 @@ module ane_pilot_track
   // Pilot combining over the streams
   logic signed [Z_W-1:0] combined_re_r;
   logic signed [Z_W-1:0] combined_im_r;
+  logic signed [EXP_W-1:0] combined_exp_r;
+  logic combined_live_r;
   logic combined_valid_r;
   logic combined_first_r;
   logic [PILOT_IDX_W-1:0] combined_pidx_r;
@@ -350,6 +368,8 @@ module ane_pilot_track
     end
     combined_re_r <= sum_re;
     combined_im_r <= sum_im;
+    combined_exp_r <= weighted_exp_r;
+    combined_live_r <= weighted_live_r;
     combined_first_r <= weighted_first_r;
     combined_pidx_r <= weighted_pidx_r;
   end
@@ -362,48 +382,167 @@ module ane_pilot_track
     end
   end
 
-  // Pilots wait for the prior, then a running phase adder gives each its angle
-  logic signed [Z_W-1:0] waiting_re;
-  logic signed [Z_W-1:0] waiting_im;
-  logic waiting_first;
-  logic [PILOT_IDX_W-1:0] waiting_pidx;
-  logic [SETUP_DELAY-1:0] waiting_valid_r;
+  // Symbol exponent: the largest pilot exponent, known at the last pilot
+  logic symbol_start;
+  logic replay_start;
+  logic signed [EXP_W-1:0] symbol_exp_nxt;
+  logic symbol_live_nxt;
+  logic signed [EXP_W-1:0] symbol_exp_r;
+  logic symbol_live_r;
+  logic signed [EXP_W-1:0] reference_exp_r;
+
+  assign symbol_start = combined_valid_r && combined_first_r;
+  assign replay_start = combined_valid_r && combined_pidx_r == pilot_last;
+
+  always_comb begin
+    symbol_exp_nxt  = symbol_exp_r;
+    symbol_live_nxt = symbol_live_r;
+    if (symbol_start) begin
+      symbol_exp_nxt  = combined_exp_r;
+      symbol_live_nxt = combined_live_r;
+    end else if (combined_live_r && (!symbol_live_r || combined_exp_r > symbol_exp_r)) begin
+      symbol_exp_nxt  = combined_exp_r;
+      symbol_live_nxt = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      symbol_live_r <= 1'b0;
+    end else if (combined_valid_r) begin
+      symbol_live_r <= symbol_live_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (combined_valid_r) begin
+      symbol_exp_r <= symbol_exp_nxt;
+    end
+    if (replay_start) begin
+      reference_exp_r <= symbol_exp_nxt;
+    end
+  end
+
+  // Pilot store and replay
+  logic replay_run_r;
+  logic [PILOT_IDX_W-1:0] replay_idx_r;
+  logic replay_valid_r;
+  logic [PILOT_IDX_W-1:0] replay_pidx_r;
+  logic [STORE_W-1:0] stored;
+  logic signed [Z_W-1:0] stored_re;
+  logic signed [Z_W-1:0] stored_im;
+  logic signed [EXP_W-1:0] stored_exp;
+  logic stored_live;
+
+  ane_ram_1r1w #(
+      .DEPTH(PILOT_MAX),
+      .WIDTH(STORE_W)
+  ) u_pilot_store (
+      .i_clk    (i_clk),
+      .i_wr_en  (combined_valid_r),
+      .i_wr_addr(combined_pidx_r),
+      .i_wr_data({combined_re_r, combined_im_r, combined_exp_r, combined_live_r}),
+      .i_rd_en  (replay_run_r),
+      .i_rd_addr(replay_idx_r),
+      .o_rd_data(stored)
+  );
+
+  assign {stored_re, stored_im, stored_exp, stored_live} = stored;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      replay_run_r   <= 1'b0;
+      replay_idx_r   <= '0;
+      replay_valid_r <= 1'b0;
+    end else begin
+      replay_valid_r <= replay_run_r;
+      if (replay_start) begin
+        replay_run_r <= 1'b1;
+        replay_idx_r <= '0;
+      end else if (replay_run_r) begin
+        replay_idx_r <= replay_idx_r + 1'b1;
+        if (replay_idx_r == pilot_last) begin
+          replay_run_r <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    replay_pidx_r <= replay_idx_r;
+  end
+
+  // Shift to the symbol exponent
+  logic [GAP_W-1:0] pilot_gap;
+  logic signed [Z_W-1:0] scale_re_r;
+  logic signed [Z_W-1:0] scale_im_r;
+  logic [SCALE_SHIFT_W-1:0] scale_shift_r;
+  logic scale_used_r;
+  logic scale_valid_r;
+  logic [PILOT_IDX_W-1:0] scale_pidx_r;
+
+  assign pilot_gap = GAP_W'(reference_exp_r) - GAP_W'(stored_exp);
+
+  always_ff @(posedge i_clk) begin
+    scale_re_r    <= stored_re;
+    scale_im_r    <= stored_im;
+    scale_shift_r <= SCALE_SHIFT_W'(pilot_gap);
+    scale_used_r  <= stored_live && pilot_gap <= GAP_W'(GAP_MAX);
+    scale_pidx_r  <= replay_pidx_r;
+  end
+
+  // Rounded half up: one extra bit below the point, plus one, then halved
+  logic signed [Z_W-1:0] scaled_re_r;
+  logic signed [Z_W-1:0] scaled_im_r;
+  logic scaled_valid_r;
+  logic [PILOT_IDX_W-1:0] scaled_pidx_r;
+
+  always_ff @(posedge i_clk) begin
+    logic signed [Z_W:0] half_re;
+    logic signed [Z_W:0] half_im;
+    half_re = ($signed({scale_re_r, 1'b0}) >>> scale_shift_r) + $signed((Z_W + 1)'(1));
+    half_im = ($signed({scale_im_r, 1'b0}) >>> scale_shift_r) + $signed((Z_W + 1)'(1));
+    scaled_re_r   <= scale_used_r ? Z_W'(half_re >>> 1) : '0;
+    scaled_im_r   <= scale_used_r ? Z_W'(half_im >>> 1) : '0;
+    scaled_pidx_r <= scale_pidx_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      scale_valid_r  <= 1'b0;
+      scaled_valid_r <= 1'b0;
+    end else begin
+      scale_valid_r  <= replay_valid_r;
+      scaled_valid_r <= scale_valid_r;
+    end
+  end
+
+  // Running phase adder gives each pilot its angle of the prior
   phase_t pilot_phase_r;
   logic signed [Z_W-1:0] pilot_re_r;
   logic signed [Z_W-1:0] pilot_im_r;
   logic [PILOT_IDX_W-1:0] pilot_pidx_r;
   logic pilot_valid_r;
 
-  ane_delay #(
-      .WIDTH(2 * Z_W + 1 + PILOT_IDX_W),
-      .DELAY(SETUP_DELAY)
-  ) u_pilot_delay (
-      .i_clk(i_clk),
-      .i_d  ({combined_re_r, combined_im_r, combined_first_r, combined_pidx_r}),
-      .o_q  ({waiting_re, waiting_im, waiting_first, waiting_pidx})
-  );
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      waiting_valid_r <= '0;
-      pilot_valid_r   <= 1'b0;
+      pilot_valid_r <= 1'b0;
     end else begin
-      waiting_valid_r <= SETUP_DELAY'({waiting_valid_r, combined_valid_r});
-      pilot_valid_r   <= waiting_valid_r[SETUP_DELAY-1];
+      pilot_valid_r <= scaled_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (waiting_valid_r[SETUP_DELAY-1]) begin
-      if (waiting_first) begin
+    if (scaled_valid_r) begin
+      if (scaled_pidx_r == '0) begin
         pilot_phase_r <= pilot_start;
       end else begin
-        pilot_phase_r <= pilot_phase_r + (waiting_pidx == pilot_mid ? step_long_r : step_short_r);
+        pilot_phase_r <= pilot_phase_r + (scaled_pidx_r == pilot_mid ? step_long_r : step_short_r);
       end
     end
-    pilot_re_r   <= waiting_re;
-    pilot_im_r   <= waiting_im;
-    pilot_pidx_r <= waiting_pidx;
+    pilot_re_r   <= scaled_re_r;
+    pilot_im_r   <= scaled_im_r;
+    pilot_pidx_r <= scaled_pidx_r;
   end
 
   // Pilots against the prior
@@ -645,6 +784,38 @@ module ane_pilot_track
 
   // Assertions
 `ifndef SYNTHESIS
+  logic [PILOT_IDX_W-1:0] written_pidx_r;
+
+  always_ff @(posedge i_clk) begin
+    if (combined_valid_r) begin
+      written_pidx_r <= combined_pidx_r;
+    end
+  end
+
+  initial begin
+    assert (DATA_DELAY < DELAY_DEPTH)
+    else $error("ane_pilot_track: data delay of %0d past the delay line", DATA_DELAY);
+  end
+
+  a_pilots_stored_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    combined_valid_r && !combined_first_r |-> combined_pidx_r == written_pidx_r + 1'b1)
+  else $error("ane_pilot_track: pilot %0d stored after %0d", combined_pidx_r, written_pidx_r);
+
+  a_first_pilot_stored :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    combined_valid_r && combined_first_r |-> combined_pidx_r == '0)
+  else $error("ane_pilot_track: symbol starts at pilot %0d", combined_pidx_r);
+
+  a_store_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) combined_valid_r |-> !replay_run_r)
+  else $error("ane_pilot_track: pilot %0d stored during a replay", combined_pidx_r);
+
+  a_reference_largest :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    replay_valid_r && stored_live |-> stored_exp <= reference_exp_r)
+  else $error("ane_pilot_track: pilot exponent %0d above %0d", stored_exp, reference_exp_r);
+
   a_estimate_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     data_valid && data_out.first |-> param_tag_r.ppdu == data_out.tag.ppdu

@@ -63,31 +63,45 @@ def to_mfloat(value):
     return man, min(exp, 31)
 
 
-def weighted_pilots(pilot_x, sinr, n_active):
-    """Stream weights g 2^-E per pilot, E the largest SINR exponent, each weighted stream rounded
-    down to the Q8 grid; zero SINR or more than 15 octaves below E leaves a stream out."""
-    out = np.zeros(pilot_x.shape, dtype=complex)
+def combined_pilots(pilot_x, sinr, signs, n_active, per_symbol=True):
+    """Pilots combined over the streams with SINR weights. Each pilot is weighted first relative
+    to E[p], its largest SINR exponent, each weighted stream rounded down to the Q8 grid (zero
+    SINR or more than 15 octaves below E[p] leaves a stream out). The sum is then shifted right
+    by E - E[p] with rounding half up, E the largest E[p] of the symbol, and a pilot more than 15
+    octaves below E is 0. per_symbol=False gives the former rule, which stops at E[p]."""
+    z_rel = np.zeros(pilot_x.shape[0], dtype=complex)
+    top = np.full(pilot_x.shape[0], None)
     for p in range(pilot_x.shape[0]):
         used = [s for s in range(n_active) if sinr[p][s][0] != 0]
         if not used:
             continue
-        top = max(sinr[p][s][1] for s in used)
+        top[p] = max(sinr[p][s][1] for s in used)
         for s in used:
             man, exp = sinr[p][s]
-            if top - exp > 15:
+            if top[p] - exp > 15:
                 continue
-            scale = 2.0 ** (11 + top - exp)
-            out[p, s] = complex(np.floor(pilot_x[p, s].real * man / scale),
-                                np.floor(pilot_x[p, s].imag * man / scale))
-    return out
+            scale = 2.0 ** (11 + top[p] - exp)
+            z_rel[p] += signs[p, s] * complex(np.floor(pilot_x[p, s].real * man / scale),
+                                              np.floor(pilot_x[p, s].imag * man / scale))
+    live = [e for e in top if e is not None]
+    if not per_symbol or not live:
+        return z_rel
+    reference = max(live)
+    z = np.zeros_like(z_rel)
+    for p in range(len(z)):
+        if top[p] is None or reference - top[p] > 15:
+            continue
+        step = 2.0 ** (reference - top[p])
+        z[p] = complex(np.floor(z_rel[p].real / step + 0.5), np.floor(z_rel[p].imag / step + 0.5))
+    return z
 
 
-def track_model(pilot_x, sinr, pilots, ltf, u, n_active, prior, offset, data_tones, data_x):
+def track_model(pilot_x, sinr, pilots, ltf, u, n_active, prior, offset, data_tones, data_x,
+                per_symbol=True):
     """Tracker reference: SINR-weighted combining, derotation by the prior, coarse slope from
     neighbours, fine slope from pilots half the grid apart, phase from the sum."""
     signs = np.array([[ltf[k] * (1 - 2 * S7[(u + s) % 127]) for s in range(4)] for k in pilots])
-    weighted = weighted_pilots(pilot_x, sinr, n_active)
-    z = (weighted[:, :n_active] * signs[:, :n_active]).sum(axis=1)
+    z = combined_pilots(pilot_x, sinr, signs, n_active, per_symbol)
     z = z * np.exp(-2j * np.pi * prior_phase(prior, offset, pilots))
     mid = len(pilots) // 2
     pairs = [p for p in range(1, len(pilots)) if p != mid]
@@ -114,17 +128,25 @@ def main():
     ppdu = 0
     even = [38.0] * 4
     # Unequal streams: one column the channel resolves and others it cannot, as past its rank,
-    # one stream more than 15 octaves below the best and some pilots with zero SINR
-    plan = [(0, 2, 1, 3, even), (0, 6, 4, 3, even), (1, 4, 2, 2, even), (2, 6, 4, 2, even),
-            (2, 1, 3, 2, even), (0, 3, 1, 2, even), (1, 2, 4, 3, [36.0, -3.0, 12.0, -13.0]),
-            (0, 1, 3, 3, [-2.0, 39.0, -1.0, 0.0])]
+    # one stream more than 15 octaves below the best and some pilots with zero SINR.
+    # Faded pilots: on the last number of pilots every stream lies 4 to 12 dB below its noise,
+    # as in a deep fade of a frequency-selective channel, in HDR and DATA alike.
+    plan = [(0, 2, 1, 3, even, 0), (0, 6, 4, 3, even, 0), (1, 4, 2, 2, even, 0),
+            (2, 6, 4, 2, even, 0), (2, 1, 3, 2, even, 0), (0, 3, 1, 2, even, 0),
+            (1, 2, 4, 3, [36.0, -3.0, 12.0, -13.0], 0), (0, 1, 3, 3, [-2.0, 39.0, -1.0, 0.0], 0),
+            (1, 3, 2, 3, [30.0, 27.0, 0.0, 0.0], 10), (2, 2, 4, 2, [33.0] * 4, 20),
+            (0, 4, 3, 3, [32.0, 35.0, 29.0, 0.0], 5)]
     unweighted_worst = 0.0
-    for bw, mod, n_ss, n_sym, snr_db in plan:
+    faded_worst = 0.0
+    former_worst = 0.0
+    for bw, mod, n_ss, n_sym, snr_db, n_faded in plan:
         pilots, data, ltf = tone_plan(bw)
         n = FFT_SIZE[bw]
         prior = (int(rng.integers(0, 2 ** 16)), int(rng.integers(-2 ** 22, 2 ** 22)),
                  int(rng.integers(-2 ** 15, 2 ** 15)), int(rng.integers(-16000, 16000)))
         priors.append(f"{ppdu} " + " ".join(str(v) for v in prior))
+        unequal = snr_db is not even and n_faded == 0
+        faded = rng.choice(len(pilots), n_faded, replace=False) if n_faded else []
         symbols = [(KIND_HDR, 0)] + [(KIND_DATA, d) for d in range(n_sym)]
         for kind, dsym in symbols:
             u = 0 if kind == KIND_HDR else dsym + 1
@@ -152,20 +174,31 @@ def main():
             # Per-tone SINR within 3 dB of the stream's level, with noise to match
             levels = even if kind == KIND_HDR else snr_db
             snr = np.array(levels)[None, :] + rng.uniform(-3.0, 3.0, (len(tones), 4))
+            for t in faded:
+                snr[t] = rng.uniform(-12.0, -4.0, 4)
             noise = grid * 10 ** (-snr / 20) / np.sqrt(2)
             rx = x * np.exp(1j * theta)[:, None]
             rx[:, :active] += noise[:, :active] * (rng.standard_normal((len(tones), active))
                                                    + 1j * rng.standard_normal((len(tones), active)))
             rx = np.clip(np.round(rx.real), -32768, 32767) + 1j * np.clip(np.round(rx.imag), -32768, 32767)
             sinr = [[to_mfloat(10 ** (snr[t, s] / 10)) for s in range(4)] for t in range(len(tones))]
-            if levels is not even:
+            if unequal and kind == KIND_DATA:
                 for t in rng.choice(len(pilots), 3, replace=False):
                     sinr[t][0] = to_mfloat(0.0)
             corrected, phase, slope = track_model(rx[:len(pilots)], sinr, pilots, ltf, u, active,
                                                   prior, offset, data, rx[len(pilots):])
-            worst = max(worst, abs(np.angle(np.exp(1j * (phase - residual_phase)))),
+            error = max(abs(np.angle(np.exp(1j * (phase - residual_phase)))),
                         abs(slope - residual_slope) * K_MAX[bw])
-            if levels is not even:
+            worst = max(worst, error)
+            if n_faded:
+                faded_worst = max(faded_worst, error)
+                _, phase_former, slope_former = track_model(rx[:len(pilots)], sinr, pilots, ltf, u,
+                                                            active, prior, offset, data,
+                                                            rx[len(pilots):], per_symbol=False)
+                former_worst = max(former_worst,
+                                   abs(np.angle(np.exp(1j * (phase_former - residual_phase)))),
+                                   abs(slope_former - residual_slope) * K_MAX[bw])
+            if unequal and kind == KIND_DATA:
                 flat = [[(2048, 0)] * 4 for _ in pilots]
                 _, phase_flat, slope_flat = track_model(rx[:len(pilots)], flat, pilots, ltf, u,
                                                         active, prior, offset, data,
@@ -196,8 +229,12 @@ def main():
     (out / "priors.txt").write_text("\n".join(priors) + "\n")
     print(f"{len(stimulus)} tones in, {len(expected)} out; model estimate error up to {worst:.4f} rad"
           f" ({unweighted_worst:.4f} rad with equal stream weights on the unequal-SINR PPDUs)")
+    print(f"faded-pilot PPDUs: model estimate error up to {faded_worst:.4f} rad, "
+          f"{former_worst:.4f} rad with weights relative to each pilot's strongest stream")
     if worst > 0.1:
         raise SystemExit("model estimate far from the applied residual")
+    if former_worst < 4 * faded_worst:
+        raise SystemExit("the faded-pilot PPDUs no longer tell the two weightings apart")
 
 
 if __name__ == "__main__":
