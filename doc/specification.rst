@@ -210,8 +210,13 @@ samples ahead of the window that holds the most energy is not followed
 whatever its share, so ``T0`` can then sit after strong early paths. The
 backoff absorbs these errors together with the drift (see the operating
 limits above and the accuracy page). The verdict leaves fine timing after
-the label ``p + N + W - 1`` has been seen, that is about W samples after
-the confirmation.
+both the label ``p + N + W - 1`` and the end of the search window have been
+seen. For a true LTF peak with the recommended ``FT_WINDOW`` the window ends
+first, so the verdict comes about W samples after the confirmation. A peak
+more than ``N + W - 1`` samples before the window's end waits for the end of
+the window, which comes at most ``FT_WINDOW * N/64 - N - W + 1`` samples
+after the label ``p + N + W - 1`` (86, 172 and 343 samples with the
+recommended 77).
 
 A window is placed N/64 samples before the useful part of each field (see
 the air interface page), and it is never slipped. The tag's offset is the

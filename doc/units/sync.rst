@@ -202,25 +202,40 @@ trail the live samples by 255 samples and about 20 cycles, while the run end
 leaves the detector 29 cycles after sample ``e``, so no label at or after
 the new start has been searched yet. A run end beyond the window, or none at
 all, leaves the window at the detection. The largest metric of each
-hypothesis in the window is its peak, and we follow the hypothesis with the
-larger peak (the coarse one on a tie). Its peak is ``p``, and from here on
-``m`` is the metric of that hypothesis. When the label ``p + N`` arrives,
-the peak is confirmed if ``m[p + N]`` lies between 3/4 and 4/3 of ``m[p]``.
-Otherwise the verdict is a false alarm, and so is a window that ends without
-any metric above zero. A new record of the followed hypothesis on ``p + N``
-moves the peak there, and so does a record of the other hypothesis that
-takes over the choice. A record of the other hypothesis that leaves the
-choice as it was does not delay the confirmation. An earlier version waited
-on any record there and then never saw its label again, so it stayed busy
-until the sample count wrapped. ``a_second_label_not_passed`` now fires if
-the search passes the label ``p + N`` of its peak.
+hypothesis in the whole window is its peak, and we follow the hypothesis
+with the larger peak (the coarse one on a tie). Its peak is ``p``, and from
+here on ``m`` is the metric of that hypothesis. The peak is confirmed if
+``m[p + N]`` lies between 3/4 and 4/3 of ``m[p]``. Otherwise the verdict is
+a false alarm, and so is a window that ends without any metric above zero.
 
-The search decides on the label ``p + N`` even when the window goes on
-beyond it, while the specification takes the largest metric of the whole
-window. The two differ only when ``p + N`` lies inside the window. With the
-reset value of ``FT_WINDOW`` a true LTF peak gets there only when the
-detection comes less than about 0.2 N before ``T0``, and a false detection
-can (see the known issues).
+While the window is open, the choice (the followed hypothesis and its peak)
+can still move. It moves only on a new record, and a new record lies on the
+label being searched, so every label that the final ``p`` needs comes after
+the label at which ``p`` became the choice. These are ``p + N`` for the
+confirmation and the fine CFO, ``p + N/4`` to ``p + 3N/4 - 1`` for the floor
+and ``p + N - W + 1`` to ``p + N + W - 1`` for the energy windows. Nothing
+seen before the present choice is ever needed, so the search only keeps
+what the present choice has seen so far, and starts afresh each time the
+choice moves:
+
+* at the label ``p + N`` it takes ``m[p + N]``, the confirmation and the
+  correlations, even inside the window, unless a record on that label moves
+  the choice there,
+* when the energy rule finishes on ``p + N + W - 1`` it takes ``T0``, again
+  even inside the window,
+* a move of the choice drops both.
+
+The first label past the window ends the search. If the second label has
+been taken by then, the confirmation is decided there, and otherwise on the
+label ``p + N`` when it comes, where no record can move the choice any more.
+A record of the other hypothesis that leaves the choice as it was changes
+nothing. ``a_second_label_not_passed`` fires if a label passes ``p + N``
+before it has been taken, so the search cannot run on past its peak.
+
+A result of the energy rule comes with the label of the peak that it
+belongs to, and only a result for the present peak is taken. This matters
+when the choice moves just after ``p + N + W - 1``, because the result of
+the old peak then leaves the energy pipe up to seven cycles after the move.
 
 ``T0`` follows the specification's energy rule. From each new peak on, the
 chosen metric goes through a pipe that shifts it by ``sh`` (from the bit
@@ -229,9 +244,9 @@ of its own stage, which gives ``q``. An accumulator sums ``q`` over the N/2
 labels from ``p + N/4`` on, and its top bits (a shift by ``log2 N - 1``)
 give the floor ``F``. The peak metric itself goes through a second
 multiplier for ``q[p]``, and the clip level ``c`` is the larger of ``4F`` and
-``q[p] / 16``. A new peak of the chosen hypothesis, or a change of
-hypothesis, clears the accumulator and recomputes ``sh``, and nothing is
-lost, because the floor span starts N/4 labels after the new peak. From the
+``q[p] / 16``. A move of the choice clears the accumulator and recomputes
+``sh``, and nothing is lost, because the floor span starts N/4 labels after
+the new peak. From the
 label ``p + N - W + 1`` on, ``r = max(q - c, 0)`` enters a running sum and
 a delay line of ``W`` words, so that the sum holds the last ``W`` values of
 ``r``. From the label ``p + N`` to ``p + N + W - 1`` each sum is the window
@@ -300,11 +315,24 @@ and the metric sums, ``ane_fine_energy`` the energy rule, and
 ``ane_fine_cfo`` the solve pipe of the fine CFO. The latencies below are
 those of ``ane_fine_timing`` at its ports.
 
-``o_rssi_latch`` pulses when the second peak confirms, 23 cycles after the
-live sample ``p + N + 255``, so the ingress buffer's last N samples then
-lie on the LTF. The solve pipe for the fine CFO starts when the energy
-window has seen its last label ``p + N + W - 1``, 7 cycles after that label's
-metric, and ``o_sync`` follows 31 cycles later. ``o_busy`` is
+``o_rssi_latch`` pulses one cycle after the metric of the label that
+decides a confirmation. That label is normally ``p + N``, and the pulse then
+comes 23 cycles after the live sample ``p + N + 255``, so the ingress
+buffer's last N samples lie on the LTF. When ``p + N`` lies inside the
+window, the decision and the pulse wait for the first label past the window,
+and the RSSI then also covers the samples after the LTF up to that label.
+
+The solve pipe for the fine CFO starts 7 cycles after the metric of
+``p + N + W - 1``, or 1 cycle after the metric of the first label past the
+window if that comes later, and ``o_sync`` follows 31 cycles after the
+start. With the recommended window every true LTF peak has ``p + N + W - 1``
+past the window (the window ends at most ``0.953 N`` after ``T0``), so the
+verdict leaves 38 cycles after the metric of ``p + N + W - 1``, as before
+the whole-window rule. Only a peak that lies more than ``N + W - 1`` labels
+before the window's end waits longer, for the end of the window. Its verdict
+then comes up to ``WINDOW * N/64 - N - W + 1`` labels later, less 6 cycles,
+than a decision on ``p + N`` would have given it (86, 172 and 343 labels
+with the recommended 77, about 1.1 us at every size). ``o_busy`` is
 high from the detection to the verdict, and a detection that arrives while
 busy is ignored, so the arming logic should keep the detector disarmed
 meanwhile.
@@ -541,11 +569,16 @@ cases, and checks:
    * - ``make test-fine_timing``
      - ``ane_fine_timing`` on metrics played by a stand-in for
        ``ane_fine_metric``, against the model's peak choice, confirmation
-       and energy rule (verification page), seeds 1, 2 and 3
+       and energy rule (verification page), and the cycles of the RSSI
+       latch and the verdict given above, seeds 1, 2 and 3
      - PASS, about 15 s
    * - ``make test-fine_timing_late``
-     - a new record inside the window after an earlier choice's ``p + N``
-     - FAIL, a known issue
+     - as above, on twelve cases whose ``p + N`` or whole energy window
+       lies inside the search window: later records of either hypothesis
+       after a confirmed or failed ``p + N``, the window ending before, on
+       and after ``p + N`` and after ``p + N + W - 1``, and a record just
+       before, on and after the last energy label of the earlier choice
+     - PASS, about 5 s
 
 ``make study-sync`` runs the golden model's energy rule (not the RTL) on
 random channels, 40 of each at 30 and 40 dB SNR. The peak is taken as the

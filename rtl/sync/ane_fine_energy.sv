@@ -17,6 +17,7 @@ module ane_fine_energy
     input  logic [METRIC_W-1:0] i_peak_val,
     input  logic [  SCNT_W-1:0] i_peak_pos,
     output logic                o_done,
+    output logic [  SCNT_W-1:0] o_peak,
     output logic [  SCNT_W-1:0] o_t0
 );
 
@@ -213,6 +214,7 @@ module ane_fine_energy
   logic e4_ready_r;
   logic e4_peak_r;
   logic e4_last_r;
+  logic [SCNT_W-1:0] e4_label_r;
   logic [SCNT_W-1:0] e4_start_r;
   logic e3_step;
 
@@ -255,6 +257,7 @@ module ane_fine_energy
     e4_ready_r <= e3_step && e3_full_r;
     e4_peak_r  <= e3_peak_r;
     e4_last_r  <= e3_last_r;
+    e4_label_r <= e3_label_r;
     e4_start_r <= e3_label_r - i_lag_n - SCNT_W'(energy_len_r) + 1'b1;
   end
 
@@ -263,6 +266,7 @@ module ane_fine_energy
   logic e5_ready_r;
   logic e5_peak_r;
   logic e5_last_r;
+  logic [SCNT_W-1:0] e5_label_r;
   logic [SCNT_W-1:0] e5_start_r;
   logic [ENERGY_W-1:0] e5_energy_r;
   logic [ENERGY_X16_W-1:0] e5_energy_x15_r;
@@ -279,6 +283,7 @@ module ane_fine_energy
     e5_ready_r <= e4_ready_r;
     e5_peak_r <= e4_peak_r;
     e5_last_r <= e4_last_r;
+    e5_label_r <= e4_label_r;
     e5_start_r <= e4_start_r;
     e5_energy_r <= window_sum_r;
     e5_energy_x15_r <= (ENERGY_X16_W'(window_sum_r) << 4) - ENERGY_X16_W'(window_sum_r);
@@ -288,6 +293,7 @@ module ane_fine_energy
   logic [ENERGY_W-1:0] energy_max_r;
   logic [ENERGY_X16_W-1:0] energy_max_x15_r;
   logic [SCNT_W-1:0] energy_start_r;
+  logic [SCNT_W-1:0] energy_peak_r;
   logic energy_done_r;
   logic energy_above;
   logic energy_near;
@@ -299,6 +305,7 @@ module ane_fine_energy
     if (e5_valid_r && e5_peak_r) begin
       energy_max_r <= '0;
       energy_max_x15_r <= '0;
+      energy_peak_r <= e5_label_r;
     end else if (e5_valid_r && e5_ready_r) begin
       if (energy_above) begin
         energy_max_r <= e5_energy_r;
@@ -318,7 +325,9 @@ module ane_fine_energy
     end
   end
 
+  // The peak goes with the result, so the caller can tell a result of an earlier peak
   assign o_done = energy_done_r;
+  assign o_peak = energy_peak_r;
   assign o_t0   = energy_start_r;
 
   // Assertions

@@ -1,9 +1,11 @@
 // Fine timing and CFO from the ane_fine_metric values of two hypotheses, the
 // coarse CFO and, near the CFO wrap, the one 16 tones away on its other side.
 // After a detection we keep the largest metric of each hypothesis in the
-// search window, follow the larger of the two and confirm it by a metric of
-// about the same size N samples later, and then ane_fine_energy places T0 and
-// ane_fine_cfo measures the fine CFO between the two peaks. When the packet
+// whole search window, follow the larger of the two and confirm it by a metric
+// of about the same size N samples later, which may still lie inside the
+// window, so the present choice keeps its second label and its T0 from
+// ane_fine_energy until the window ends. ane_fine_cfo then measures the fine
+// CFO between the two peaks. When the packet
 // detector reports the end of its run inside the window, the window restarts
 // 3N/32 samples after it, because a sidelobe in the LTF guard could otherwise
 // be taken for the peak.
@@ -185,7 +187,6 @@ module ane_fine_timing
   // Peak tests per hypothesis
   logic [HYPS-1:0] hyp_en;
   logic [HYPS-1:0] new_peak;
-  metric_t next_val[HYPS];
   logic any_new_peak;
   logic sel_nxt;
   logic in_window;
@@ -204,12 +205,30 @@ module ane_fine_timing
   always_comb begin
     for (int unsigned h = 0; h < HYPS; h++) begin
       new_peak[h] = in_window && hyp_en[h] && metric_r[h] > peak_val_r[h];
-      next_val[h] = new_peak[h] ? metric_r[h] : peak_val_r[h];
     end
   end
 
+  // The choice compares the two values that will be held. Every pair is
+  // compared in parallel with the record tests, and sel_r already holds the
+  // compare of the two held peaks, so only a select follows the record tests.
+  logic other_over_coarse_peak;
+  logic other_peak_over_coarse;
+  logic other_over_coarse;
+
+  assign other_over_coarse_peak = metric_r[1] > peak_val_r[0];
+  assign other_peak_over_coarse = peak_val_r[1] > metric_r[0];
+  assign other_over_coarse = metric_r[1] > metric_r[0];
+
+  always_comb begin
+    case (new_peak)
+      2'b01:   sel_nxt = other_peak_over_coarse;
+      2'b10:   sel_nxt = other_over_coarse_peak;
+      2'b11:   sel_nxt = other_over_coarse;
+      default: sel_nxt = sel_r;
+    endcase
+  end
+
   assign any_new_peak = |new_peak;
-  assign sel_nxt = next_val[1] > next_val[0];
 
   // Confirmation on the chosen hypothesis
   metric_t sel_metric;
@@ -235,18 +254,35 @@ module ane_fine_timing
   assign no_peak = !peak_found && past_window;
 
   logic search_step;
-  logic second_seen;
+  logic choice_moves;
+  logic second_take;
+  logic second_have_r;
+  logic decide;
+  logic decide_confirm;
   logic energy_done;
+  logic [SCNT_W-1:0] energy_peak;
+  logic energy_take;
+  logic energy_have_r;
   logic solve_start;
   logic solve_done;
   logic false_alarm;
 
+  // A new choice always lies on the present label, because it needs a new record
   assign search_step = state_r == SEARCH && metric_valid_r && !restart_search;
-  // A record of the other hypothesis on the second label leaves the chosen peak standing
-  // unless it takes over the choice, so only those two cases defer the confirmation.
-  assign second_seen = search_step && at_second && !new_peak[sel_r] && sel_nxt == sel_r;
-  assign solve_start = state_r == TAIL && energy_done;
+  assign choice_moves = search_step && new_peak[sel_nxt];
+
+  // The second label is taken whenever it comes, inside the window or after it, and
+  // held until the choice moves. The window's end decides once the label is taken.
+  assign second_take = search_step && at_second && !choice_moves;
+  assign decide = search_step && past_window && peak_found && (second_have_r || second_take);
+  assign decide_confirm = second_have_r ? confirm_r : confirm;
   assign false_alarm = search_step && no_peak;
+
+  // The energy rule may finish inside the window. A result counts only for the
+  // present choice, since a stale one can still leave the pipe after the choice moved.
+  assign energy_take = energy_done && (state_r == SEARCH || state_r == TAIL)
+      && energy_peak == peak_pos_r[sel_r];
+  assign solve_start = state_r == TAIL && (energy_have_r || energy_take);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -269,7 +305,7 @@ module ane_fine_timing
           end else if (search_step) begin
             peak_found_r <= peak_found_r | new_peak;
             sel_r <= sel_nxt;
-            if (second_seen) begin
+            if (decide) begin
               state_r <= TAIL;
             end else if (false_alarm) begin
               state_r <= IDLE;
@@ -277,7 +313,7 @@ module ane_fine_timing
           end
         end
         TAIL: begin
-          if (energy_done) begin
+          if (solve_start) begin
             state_r <= SOLVE;
           end
         end
@@ -288,6 +324,24 @@ module ane_fine_timing
         end
         default: state_r <= IDLE;
       endcase
+    end
+  end
+
+  // What the present choice has seen of its second label and its energy rule
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      second_have_r <= 1'b0;
+      energy_have_r <= 1'b0;
+    end else if ((state_r == IDLE && i_det.valid) || restart_search || choice_moves) begin
+      second_have_r <= 1'b0;
+      energy_have_r <= 1'b0;
+    end else begin
+      if (second_take) begin
+        second_have_r <= 1'b1;
+      end
+      if (energy_take) begin
+        energy_have_r <= 1'b1;
+      end
     end
   end
 
@@ -316,13 +370,13 @@ module ane_fine_timing
           second_pos_r[h] <= metric_label_r + lag_n_r;
         end
       end
-      if (second_seen) begin
+      if (second_take) begin
         second_vec_r <= metric_vec_r[sel_r];
         confirm_r <= confirm;
         hyp_cfo_r <= sel_r ? coarse_cfo_r + wrap_offset : coarse_cfo_r;
       end
     end
-    if (solve_start) begin
+    if (energy_take) begin
       t0_r <= energy_t0;
     end
   end
@@ -348,6 +402,7 @@ module ane_fine_timing
       .i_peak_val(sel_peak_val),
       .i_peak_pos(peak_pos_r[sel_r]),
       .o_done    (energy_done),
+      .o_peak    (energy_peak),
       .o_t0      (energy_t0)
   );
 
@@ -377,7 +432,7 @@ module ane_fine_timing
     end else begin
       o_sync.valid <= solve_done || false_alarm;
       o_sync.found <= solve_done && confirm_r;
-      o_rssi_latch <= second_seen && confirm;
+      o_rssi_latch <= decide && decide_confirm;
     end
   end
 
@@ -422,13 +477,23 @@ module ane_fine_timing
   else $error("ane_fine_timing: window sample entered the correlators before the reference");
 
   a_energy_after_second :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) energy_done |-> state_r == TAIL)
-  else $error("ane_fine_timing: energy window ended before the confirmation");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) energy_take |-> second_have_r)
+  else $error("ane_fine_timing: energy window ended before the second label");
 
   a_t0_not_after_peak :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      solve_start |-> !t0_lead[SCNT_W-1] && t0_lead < SCNT_W'(WIN_MAX))
+      energy_take |-> !t0_lead[SCNT_W-1] && t0_lead < SCNT_W'(WIN_MAX))
   else $error("ane_fine_timing: T0 outside the energy window before the peak");
+
+  a_solve_on_present_choice :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      solve_start |-> second_have_r && state_r == TAIL)
+  else $error("ane_fine_timing: solve without the second label of the choice");
+
+  a_choice_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == SEARCH |-> sel_r == (peak_val_r[1] > peak_val_r[0]))
+  else $error("ane_fine_timing: choice differs from the larger held peak");
 
   a_restart_ahead_of_labels :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -439,14 +504,14 @@ module ane_fine_timing
   assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r != IDLE && sel_r |-> alt_en)
   else $error("ane_fine_timing: other hypothesis chosen away from the wrap");
 
-  // The search ends at the latest on the chosen peak's second label
+  // No label passes the chosen peak's second label before it is taken
   logic [SCNT_W-1:0] past_second;
 
   assign past_second = metric_label_r - second_pos_r[sel_r];
 
   a_second_label_not_passed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      search_step && peak_found |-> past_second[SCNT_W-1] || past_second == '0)
+      search_step && peak_found && !second_have_r |-> past_second[SCNT_W-1] || past_second == '0)
   else $error("ane_fine_timing: search went past the second label of its peak");
 `endif
 

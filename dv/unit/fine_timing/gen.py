@@ -103,8 +103,8 @@ def expected(case):
 def late_record(case):
     """Whether the choice changes after the label p + N of an earlier choice, inside the window.
 
-    A search that decides at p + N misses such a record, which the model's
-    peak of the whole window takes.
+    The search must then drop what it held for the earlier choice, as the
+    model's peak of the whole window does.
     """
     n_fft = case.num.n_fft
     first = case.det
@@ -241,21 +241,57 @@ def named_cases(rng):
 
 
 def late_cases(rng):
-    """Records after an earlier choice's p + N inside the window, at 80 MHz."""
+    """Second labels and energy windows inside the search window, at 80 MHz.
+
+    With the reset window (labels 64 to 679) and N = 512, W = 19, a peak
+    before label 168 has its second label inside the window, and one before
+    label 150 its whole energy window. A window of 140 ends at label 1183.
+    """
     cases = []
     base = 2_000_000
     peak = 20_000
-    for name, second, late_hyp in (("own_record_after_confirmation", peak, 0),
-                                   ("own_record_after_failed_confirmation", peak // 2, 0),
-                                   ("other_record_after_confirmation", peak, 1)):
-        case = Case(name=name, bw=80, coarse=tones(80, 7.9), base=base)
+
+    def new(name, window=WINDOW):
+        nonlocal base
+        case = Case(name=name, bw=80, coarse=tones(80, 7.9), base=base, window=window)
         base += 20_000
         background(rng, case, 40, 120)
+        cases.append(case)
+        return case
+
+    # A later record of either hypothesis replaces a choice whose second label has passed
+    for name, second, late_hyp, late_second in (
+            ("own_record_after_confirmation", peak, 0, peak * 7 // 5),
+            ("own_record_after_failed_confirmation", peak // 2, 0, peak * 7 // 5),
+            ("other_record_after_confirmation", peak, 1, peak * 7 // 5),
+            ("other_record_after_confirmation_unconfirmed", peak, 1, 0)):
+        case = new(name)
         case.metric[0][84] = peak
         case.metric[0][84 + 512] = second
         case.metric[late_hyp][650] = peak * 3 // 2
-        case.metric[late_hyp][650 + 512] = peak * 7 // 5
-        cases.append(case)
+        if late_second:
+            case.metric[late_hyp][650 + 512] = late_second
+
+    # The window ends after the whole energy window, or inside it, or on the second label
+    for name, label in (("window_ends_after_energy", 100), ("window_ends_in_energy", 160),
+                        ("window_ends_on_second", 168), ("window_ends_before_second", 169)):
+        case = new(name, window=140 if label == 100 else WINDOW)
+        case.metric[0][label - 3] = peak * 2 // 5
+        case.metric[0][label] = peak
+        case.metric[0][label + 512 - 3] = peak * 2 // 5
+        case.metric[0][label + 512] = peak * 19 // 20
+
+    # A record close to the last label (614) of the earlier choice's energy
+    # window, whose result leaves the energy pipe after the choice has moved
+    for name, label in (("record_in_energy_window", 609), ("record_on_energy_last", 614),
+                        ("record_after_energy_last", 615), ("record_soon_after_energy", 618)):
+        case = new(name)
+        case.metric[0][81] = peak * 2 // 5
+        case.metric[0][84] = peak
+        case.metric[0][81 + 512] = peak * 2 // 5
+        case.metric[0][84 + 512] = peak
+        case.metric[0][label] = peak * 3 // 2
+        case.metric[0][label + 512] = peak * 7 // 5
     return cases
 
 
@@ -281,9 +317,15 @@ def random_case(rng, bw, index, base):
     if case.run_end >= 0:
         first = min(case.run_end + 3 * n_fft // 32, case.window_end - width)
 
-    # Paths of the followed hypothesis, a third of them early enough that p + N falls in the window
+    # Paths of the followed hypothesis, a third of them early enough that p + N
+    # falls in the window, and some after a smaller peak whose p + N does
     follow = int(rng.integers(0, 2))
-    if rng.random() < 0.35 and case.window_end - n_fft - width > first:
+    decoy = -1
+    draw = rng.random()
+    if draw < 0.3 and case.window_end - n_fft - width - 1 > first:
+        decoy = int(rng.integers(first, case.window_end - n_fft - width - 1))
+        start = int(rng.integers(decoy + n_fft + 1, case.window_end - width))
+    elif draw < 0.6 and case.window_end - n_fft - width > first:
         start = int(rng.integers(first, case.window_end - n_fft - width))
     else:
         start = int(rng.integers(first, case.window_end - width))
@@ -297,6 +339,11 @@ def random_case(rng, bw, index, base):
         labels = start + copy * n_fft + np.arange(width)
         case.metric[follow][labels] = np.maximum(case.metric[follow][labels],
                                                  (peak * scale * paths).astype(np.int64))
+
+    if decoy >= 0:
+        level = peak * rng.uniform(0.4, 0.9)
+        case.metric[follow][decoy] = int(level)
+        case.metric[follow][decoy + n_fft] = int(level * rng.choice([rng.uniform(0.8, 1.25), 0.5]))
 
     # Sidelobes on the followed hypothesis, and strong ones on the other
     for hyp, level in ((follow, 0.3), (1 - follow, rng.choice([0.5, 0.9, 1.1], p=[0.45, 0.45, 0.1]))):
@@ -327,11 +374,7 @@ def main():
         bases = [2**31 - 1500, 2**32 - 700] + [3_000_000 + 20_000 * k for k in range(3 * args.draws)]
         for index in range(args.draws):
             for bw in (80, 160, 320):
-                case = random_case(rng, bw, index, bases[0])
-                while late_record(case):
-                    case = random_case(rng, bw, index, bases[0])
-                cases.append(case)
-                bases.pop(0)
+                cases.append(random_case(rng, bw, index, bases.pop(0)))
 
     case_lines = [str(len(cases))]
     metric_lines = []
@@ -354,7 +397,8 @@ def main():
         handle.write("\n".join(case_lines) + "\n")
     with open(os.path.join(args.out, "metrics.txt"), "w") as handle:
         handle.write(f"{len(metric_lines)}\n" + "\n".join(metric_lines) + "\n")
-    print(f"{len(cases)} cases, {found} confirmed")
+    late = sum(late_record(case) for case in cases)
+    print(f"{len(cases)} cases, {found} confirmed, {late} with a record after an earlier p + N")
 
 
 if __name__ == "__main__":

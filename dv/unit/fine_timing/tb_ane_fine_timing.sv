@@ -10,6 +10,12 @@ module tb_ane_fine_timing;
   // Latency from the metric of label p + N + W - 1 to the verdict, 7 cycles
   // to the solve pipe and 31 through it
   localparam int unsigned VERDICT_LATENCY = 7 + 31;
+  // From the metric of the first label past the window to the verdict, when
+  // the energy rule has finished by then
+  localparam int unsigned CLOSE_LATENCY = 1 + 31;
+  // From the metric of the later of p + N and the first label past the window
+  // to the RSSI latch
+  localparam int unsigned LATCH_LATENCY = 1;
   localparam int unsigned SECOND_DET_AT = 300;
   localparam int unsigned DRAIN_CYCLES = 64;
   localparam int unsigned WATCHDOG_CYCLES = 2_000_000;
@@ -73,6 +79,8 @@ module tb_ane_fine_timing;
   logic [2:0] searching_pipe = '0;
   logic [SCNT_W-1:0] bound_label;
   logic [SCNT_W-1:0] last_label;
+  logic [SCNT_W-1:0] second_label;
+  logic [SCNT_W-1:0] close_label;
   int sync_count;
   int latch_count;
   int idle_count;
@@ -80,28 +88,39 @@ module tb_ane_fine_timing;
   longint sync_cycle;
   longint bound_cycle;
   longint last_cycle;
+  longint second_cycle;
+  longint close_cycle;
+  longint latch_cycle;
 
   // Busy is judged from two cycles after the detection
   always @(posedge clk) searching_pipe <= {searching_pipe[1:0], searching};
 
   always @(posedge clk) begin
     if (clear_events) begin
-      sync_count  <= 0;
-      latch_count <= 0;
-      idle_count  <= 0;
-      bound_cycle <= -1;
-      last_cycle  <= -1;
+      sync_count   <= 0;
+      latch_count  <= 0;
+      idle_count   <= 0;
+      bound_cycle  <= -1;
+      last_cycle   <= -1;
+      second_cycle <= -1;
+      close_cycle  <= -1;
+      latch_cycle  <= -1;
     end else begin
       if (sync.valid) begin
         sync_count <= sync_count + 1;
         sync_seen  <= sync;
         sync_cycle <= cycle;
       end
-      if (rssi_latch) latch_count <= latch_count + 1;
+      if (rssi_latch) begin
+        latch_count <= latch_count + 1;
+        latch_cycle <= cycle;
+      end
       if (searching_pipe[2] && !busy && sync_count == 0 && !sync.valid)
         idle_count <= idle_count + 1;
       if (label_valid && label == bound_label) bound_cycle <= cycle;
       if (label_valid && label == last_label) last_cycle <= cycle;
+      if (label_valid && label == second_label) second_cycle <= cycle;
+      if (label_valid && label == close_label) close_cycle <= cycle;
     end
   end
 
@@ -129,7 +148,7 @@ module tb_ane_fine_timing;
     int bw, mask, win, rate, second_det, length, bound, found, peak, hyp, fields;
     longint base, det_rel, run_end_at, coarse, t0, cfo;
     int log2_n, n_fft, width;
-    longint cfo_slack, err, t0_got, t0_want;
+    longint cfo_slack, err, t0_got, t0_want, decide_cycle, verdict_cycle;
     logic [SCNT_W-1:0] cnt;
     bit det_now, run_end_now, second_now;
 
@@ -176,6 +195,8 @@ module tb_ane_fine_timing;
     window <= 12'(win);
     bound_label <= SCNT_W'(base + bound);
     last_label <= SCNT_W'(base + peak + n_fft + width - 1);
+    second_label <= SCNT_W'(base + peak + n_fft);
+    close_label <= SCNT_W'(base + det_rel + win * n_fft / 64);
     clear_events <= 1'b1;
     @(posedge clk);
     clear_events <= 1'b0;
@@ -257,14 +278,24 @@ module tb_ane_fine_timing;
     err = signed_diff(sync_seen.cfo, NCO_W'(cfo));
     check(err >= -cfo_slack && err <= cfo_slack, $sformatf(
           "%s: CFO %0d, expected %0d", name, sync_seen.cfo, cfo));
-    check(last_cycle >= 0 && sync_cycle > last_cycle, $sformatf(
-          "%s: verdict before label p + N + W - 1", name));
-    check(last_cycle < 0 || sync_cycle <= last_cycle + VERDICT_LATENCY, $sformatf(
-          "%s: verdict %0d cycles after label p + N + W - 1", name, sync_cycle - last_cycle));
-    if (last_cycle >= 0) begin
-      $display("%s: found, T0 %0d, CFO error %0d, verdict %0d cycles after label p + N + W - 1",
-               name, t0_got, err, sync_cycle - last_cycle);
-    end
+    // The verdict waits for the energy rule and for the end of the window, the
+    // RSSI latch for the second label and for the end of the window
+    check(last_cycle >= 0 && second_cycle >= 0 && close_cycle >= 0, $sformatf(
+          "%s: label p + N, p + N + W - 1 or the window end not seen", name));
+    decide_cycle  = (second_cycle > close_cycle) ? second_cycle : close_cycle;
+    verdict_cycle = last_cycle + VERDICT_LATENCY;
+    if (close_cycle + CLOSE_LATENCY > verdict_cycle) verdict_cycle = close_cycle + CLOSE_LATENCY;
+    check(latch_cycle == decide_cycle + LATCH_LATENCY, $sformatf(
+          "%s: RSSI latch %0d cycles after the decision", name, latch_cycle - decide_cycle));
+    check(sync_cycle == verdict_cycle, $sformatf(
+          "%s: verdict %0d cycles after label p + N + W - 1 and %0d after the window, expected %0d",
+          name,
+          sync_cycle - last_cycle,
+          sync_cycle - close_cycle,
+          verdict_cycle - last_cycle
+          ));
+    $display("%s: found, T0 %0d, CFO error %0d, verdict %0d cycles after label p + N + W - 1",
+             name, t0_got, err, sync_cycle - last_cycle);
   endtask
 
   initial begin
@@ -279,6 +310,8 @@ module tb_ane_fine_timing;
     window = '0;
     bound_label = '0;
     last_label = '0;
+    second_label = '0;
+    close_label = '0;
     fd = $fopen({vec_dir, "/cases.txt"}, "r");
     if (fd == 0) begin
       $error("no cases.txt in %s", vec_dir);

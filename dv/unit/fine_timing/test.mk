@@ -10,7 +10,7 @@ test-fine_timing:
 	  $(call SIM_RUN,dv/unit/fine_timing/files.f,tb_ane_fine_timing,$$seed,+VEC_DIR=$(BUILD)/fine_timing/seed$$seed) || exit 1; \
 	done)
 
-# A new record inside the window after an earlier choice's label p + N
+# Second labels and energy windows inside the search window, and records after them
 test-fine_timing_late:
 	@$(call RECORD,fine_timing_late,$(PYTHON) dv/unit/fine_timing/gen.py --late --out $(BUILD)/fine_timing_late && \
 	  $(call SIM_RUN,dv/unit/fine_timing/files.f,tb_ane_fine_timing,1,+VEC_DIR=$(BUILD)/fine_timing_late))
