@@ -257,7 +257,10 @@ energy ``E[s]`` of one start ``s``, oldest first. We keep the largest sum
 starts always win, the last candidate is the latest start that holds 15/16
 of the final ``Emax``, exactly as the rule asks, without storing the sums.
 ``15 Emax`` is kept in a register next to ``Emax``, so the compare is one
-40-bit subtraction.
+40-bit subtraction. The sum holds the last ``W`` values only if every label
+of the span enters once and in order. ``a_sum_starts_at_first`` checks that
+the first label into the sum after a peak is ``p + N - W + 1``, and
+``a_sum_labels_in_order`` that each later one is the one after the last.
 
 .. list-table:: Energy window
    :header-rows: 1

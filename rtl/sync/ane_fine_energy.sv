@@ -332,9 +332,40 @@ module ane_fine_energy
 
   // Assertions
 `ifndef SYNTHESIS
-  a_ready_in_span :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) e4_ready_r |-> e4_valid_r)
-  else $error("ane_fine_energy: window sum ready without a label");
+  // Labels into the running sum since the last peak
+  logic sum_open_r;
+  logic [SCNT_W-1:0] sum_label_r;
+  logic [SCNT_W-1:0] e2_offset_r;
+  logic [SCNT_W-1:0] e3_offset_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sum_open_r <= 1'b0;
+    end else if (e3_valid_r && e3_peak_r) begin
+      sum_open_r <= 1'b0;
+    end else if (e3_step) begin
+      sum_open_r <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    e2_offset_r <= e1_offset_r;
+    e3_offset_r <= e2_offset_r;
+    if (e3_step) begin
+      sum_label_r <= e3_label_r;
+    end
+  end
+
+  // The sum holds the last W labels only if every label enters once and in order
+  a_sum_labels_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      e3_step && sum_open_r |-> e3_label_r == sum_label_r + 1'b1)
+  else $error("ane_fine_energy: label %0d into the sum out of order", $sampled(e3_label_r));
+
+  a_sum_starts_at_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      e3_step && !sum_open_r |-> e3_offset_r == energy_first_r)
+  else $error("ane_fine_energy: sum starts %0d labels after the peak", $sampled(e3_offset_r));
 `endif
 
 endmodule
