@@ -50,10 +50,14 @@ identity at ``2^22``, which is the scale that the normalized matrix already
 has, so padding never changes the conditioning of the active part.
 
 **Weight former.** ``H`` is delayed to meet ``P^-1`` in a 128-deep 1R1W
-RAM that is written every cycle. The RAM is built as one wrapper per macro
-column (64 bits), each with its own write pointer and a read pointer that
-runs ``GRAM_LAT + INV_LAT - 1`` entries behind it, so no address net drives
-more than one macro. For stream ``i`` we form
+RAM. The RAM is built as one wrapper per macro column (64 bits, nine columns
+a lane), each with its own write pointer and a read pointer that runs
+``GRAM_LAT + INV_LAT - 1`` entries behind it, so no address net drives more
+than one macro. The pointers run freely, but a column is written only in a
+cycle that brings a tone (``i_hrec.valid``) and read only in the cycle that
+tone is due, ``GRAM_LAT + INV_LAT - 1`` cycles later, from a shift register
+of the valid bit whose last stage is copied into each column. Between passes
+the macros are not enabled at all. For stream ``i`` we form
 ``b = s [P^-1]_ii`` with ``s = sigma^2`` on the MIMO pass and ``s = 1`` on
 the header pass, and ``c = 1 - b`` on a 30-bit grid (``c = 1`` on the header
 pass). The weight row is ``G_i = q c^-1 [P^-1 H^H]_i`` and the SINR is
@@ -210,8 +214,10 @@ occupied tones, that lane 0 writes only even tones and lane 1 only odd ones,
 that the two lanes run in step, and that a flag rises only once both lanes
 have ended their pass. The proof ``wstore`` (``make formal-wstore``) shows
 the ping-pong rule and the flag rule for both lanes driven independently. The weight former asserts that the delayed ``H`` carries the tone of
-the ``P^-1`` that meets it, and the inverter and weight former check the
-latency of every reciprocal.
+the ``P^-1`` that meets it, and that each H delay column is written only
+with an incoming tone and read only while a tone is in flight, with its
+``P^-1`` in the next cycle (``a_h_write_in_flight``, ``a_h_read_in_flight``).
+The inverter and weight former check the latency of every reciprocal.
 
 Verification
 ------------

@@ -93,25 +93,42 @@ module ane_wform
 
   assign h_wr_data = {i_hrec.h, i_hrec.tone, i_hrec.valid};
 
-  // One RAM per macro column, each with its own write and read pointers,
-  // because a shared read address into all nine macros missed the clock by
-  // 2 ns. The read pointer runs H_DELAY - 1 entries behind the write
-  // pointer. keep stops synthesis from joining the copies again.
+  // Reads due: a tone written now is read H_DELAY - 1 cycles later. The last
+  // stage sits in each column below.
+  logic [H_DELAY-3:0] h_due_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      h_due_r <= '0;
+    end else begin
+      h_due_r <= {h_due_r[H_DELAY-4:0], i_hrec.valid};
+    end
+  end
+
+  // One RAM per macro column, each with its own write and read pointers and
+  // read enable, because a shared read address into all nine macros missed
+  // the clock by 2 ns. The read pointer runs H_DELAY - 1 entries behind the
+  // write pointer. The macros are enabled only to write an incoming tone and
+  // to read it back, so they stay idle between passes. keep stops synthesis
+  // from joining the copies again.
   for (genvar g = 0; g < H_GROUPS; g++) begin : g_h_group
     localparam int unsigned LSB = g * H_GROUP_W;
     localparam int unsigned WIDTH = (H_LINE_W - LSB < H_GROUP_W) ? H_LINE_W - LSB : H_GROUP_W;
 
     logic [H_DELAY_AW-1:0] wr_ptr_r;
     logic [H_DELAY_AW-1:0] rd_ptr_r;
+    logic rd_en_r;
 
     (* keep *)
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         wr_ptr_r <= '0;
         rd_ptr_r <= -H_DELAY_AW'(H_DELAY - 1);
+        rd_en_r  <= 1'b0;
       end else begin
         wr_ptr_r <= wr_ptr_r + 1'b1;
         rd_ptr_r <= rd_ptr_r + 1'b1;
+        rd_en_r  <= h_due_r[H_DELAY-3];
       end
     end
 
@@ -120,10 +137,10 @@ module ane_wform
         .WIDTH(WIDTH)
     ) u_h_delay (
         .i_clk    (i_clk),
-        .i_wr_en  (i_rst_n),
+        .i_wr_en  (i_hrec.valid),
         .i_wr_addr(wr_ptr_r),
         .i_wr_data(h_wr_data[LSB+:WIDTH]),
-        .i_rd_en  (i_rst_n),
+        .i_rd_en  (rd_en_r),
         .i_rd_addr(rd_ptr_r),
         .o_rd_data(h_rd_data[LSB+:WIDTH])
     );
@@ -607,12 +624,37 @@ module ane_wform
       i_pinv.side.valid |-> h_valid_d && h_tone_d == i_pinv.side.tone)
   else $error("ane_wform: delayed H out of step with P^-1");
 
+  // Tones between their H write and their P^-1
+  logic [H_DELAY_AW-1:0] h_in_flight_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      h_in_flight_r <= '0;
+    end else begin
+      h_in_flight_r <= h_in_flight_r + H_DELAY_AW'(i_hrec.valid) - H_DELAY_AW'(i_pinv.side.valid);
+    end
+  end
+
+  a_h_in_flight_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) h_in_flight_r <= H_DELAY_AW'(H_DELAY))
+  else $error("ane_wform: %0d tones between H and P^-1", h_in_flight_r);
+
   for (genvar g = 0; g < H_GROUPS; g++) begin : g_h_checks
     a_h_pointers :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         g_h_group[g].wr_ptr_r == g_h_group[0].wr_ptr_r
         && g_h_group[g].rd_ptr_r == g_h_group[0].wr_ptr_r - H_DELAY_AW'(H_DELAY - 1))
     else $error("ane_wform: H delay pointers of column %0d out of step", g);
+
+    a_h_write_in_flight :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        g_h_group[g].u_h_delay.i_wr_en |-> i_hrec.valid)
+    else $error("ane_wform: H delay column %0d written with no tone", g);
+
+    a_h_read_in_flight :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        g_h_group[g].u_h_delay.i_rd_en |-> h_in_flight_r != '0 ##1 i_pinv.side.valid)
+    else $error("ane_wform: H delay column %0d read with no tone in flight", g);
   end
 
   a_recip_b_in_step :
