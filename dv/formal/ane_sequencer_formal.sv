@@ -329,25 +329,94 @@ module ane_sequencer_formal
   end
 
   //--------------------------------------------------------------------------
-  // Header gate: while MLTF4 is held for the verdict, the wait count names
-  // its window start from the next cycle on
+  // Header gate: MLTF4 is due once the feeder has taken MLTF3, until the
+  // feeder takes it or the PPDU is aborted or freed. It is held if its entry
+  // has no header verdict while it is due, and from the next cycle on the
+  // wait count names the held window for as long as it stays due.
   //--------------------------------------------------------------------------
+  logic desc_take;
+  logic due_r;
+  logic [PPDU_W-1:0] due_ppdu_r;
+  logic [SCNT_W-1:0] due_cnt_r;
+  logic due_live;
+  logic gate_held_r;
+  logic held;
   logic held_r;
   logic [SCNT_W-1:0] held_cnt_r;
+  logic [SCNT_W-1:0] n_samples;
+  logic [OFFSET_W-1:0] field_offset;
+
+  assign desc_take = desc_valid && i_desc_ready;
+  assign n_samples = SCNT_W'(fft_size(carrier.bw));
+
+  // Offset of the issuer's field up to MLTF4, from the field table
+  always_comb begin
+    logic [OFFSET_W-1:0] n;
+    n = OFFSET_W'(fft_size(carrier.bw));
+    case (u_dut.u_issue.kind_r)
+      KIND_LTF1: field_offset = '0;
+      KIND_LTF2: field_offset = n;
+      default:
+      field_offset = (n << 1) + (n >> 2)
+          + OFFSET_W'(3'(u_dut.u_issue.kind_r) - 3'd2) * (n + (n >> 2));
+    endcase
+  end
+  assign due_live = ctx[due_ppdu_r[0]].valid && ctx[due_ppdu_r[0]].ppdu == due_ppdu_r
+      && !ctx[due_ppdu_r[0]].aborted;
+  assign held = due_r && due_live && (gate_held_r || !ctx[due_ppdu_r[0]].hdr_ok);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      due_r <= 1'b0;
+      due_ppdu_r <= '0;
+      due_cnt_r <= '0;
+      gate_held_r <= 1'b0;
       held_r <= 1'b0;
       held_cnt_r <= '0;
     end else begin
-      held_r <= u_dut.issue_held;
-      held_cnt_r <= u_dut.issue_held_cnt;
+      if (desc_take && desc.tag.kind == KIND_MLTF3) begin
+        due_r <= 1'b1;
+        due_ppdu_r <= desc.tag.ppdu;
+        due_cnt_r <= desc.start_cnt + n_samples + (n_samples >> 2);
+        gate_held_r <= 1'b0;
+      end else if ((desc_take && desc.tag.kind == KIND_MLTF4) || !due_live) begin
+        due_r <= 1'b0;
+        gate_held_r <= 1'b0;
+      end else begin
+        gate_held_r <= held;
+      end
+      held_r <= held;
+      held_cnt_r <= due_cnt_r;
     end
   end
 
   always_comb begin
     if (check) begin
       assert (!u_dut.issue_fresh || u_dut.u_issue.kind_r == KIND_LTF1);
+      // The issuer's PPDU sits in its own slot, and only live entries wait
+      if (u_dut.u_issue.state_r != 2'd0) begin
+        assert (u_dut.u_issue.slot_r == u_dut.u_issue.ppdu_r[0]);
+      end
+      for (int e = 0; e < 2; e++) begin
+        if (u_dut.pending_r[e]) begin
+          assert (ctx[e].valid && !ctx[e].aborted);
+        end
+      end
+      if (u_dut.u_issue.kind_r != KIND_DATA) begin
+        assert (u_dut.u_issue.offset_r == field_offset);
+      end
+      // The offered descriptor is the issuer's present one
+      if (desc_valid) begin
+        assert (desc.tag.ppdu == u_dut.u_issue.ppdu_r && desc.tag.kind == u_dut.u_issue.kind_r);
+        assert (desc.start_cnt == u_dut.issue_held_cnt);
+      end
+      // A due MLTF4 of a live PPDU is the issuer's
+      if (due_r && due_live) begin
+        assert (u_dut.u_issue.state_r != 2'd0);
+        assert (u_dut.u_issue.ppdu_r == due_ppdu_r && u_dut.u_issue.kind_r == KIND_MLTF4);
+        assert (u_dut.issue_held_cnt == due_cnt_r);
+        assert (!gate_held_r || u_dut.issue_held);
+      end
       if (held_r) begin
         assert (wait_valid && wait_cnt == held_cnt_r);
       end

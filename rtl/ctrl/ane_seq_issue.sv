@@ -1,9 +1,9 @@
 // Symbol descriptors of one PPDU at a time, in air order. The window offset
 // after T0 - N/64 grows by a fixed step per field, so each descriptor is one
 // add away from the last. MLTF4 waits until the header fields are in the
-// context entry, and an aborted PPDU gets no further descriptors. While MLTF4
-// waits we put out its window start, so that the ingress overflow check can
-// cover it.
+// context entry, and an aborted PPDU gets no further descriptors. From the
+// moment MLTF4 waits until the feeder takes it we put out its window start,
+// so that the ingress overflow check can cover it.
 module ane_seq_issue
   import ane_pkg::*;
 (
@@ -41,6 +41,7 @@ module ane_seq_issue
   logic [OFFSET_W-1:0] offset_nxt;
   logic [SCNT_W-1:0] base_r;
   logic fresh_r;
+  logic held_r;
   desc_t desc_r;
 
   ctx_t entry;
@@ -52,6 +53,7 @@ module ane_seq_issue
   logic last_data;
   logic accept;
   logic gate_open;
+  logic held;
   logic [SCNT_W-1:0] start_cnt;
 
   assign entry = i_ctx[slot_r];
@@ -64,6 +66,11 @@ module ane_seq_issue
   assign gate_open = (kind_r != KIND_MLTF4) || entry.hdr_ok;
   assign last_data = (kind_r == KIND_DATA) && (NSYM_W'(dsym_r) + 1'b1 == entry.hdr.n_sym);
   assign start_cnt = base_r + SCNT_W'(offset_r);
+
+  // The feeder's slot is empty while MLTF4 waits at the gate, so the window
+  // stays held after the gate opens until the feeder takes the descriptor.
+  assign held = (state_r != ISSUE_IDLE) && live && (kind_r == KIND_MLTF4)
+      && (held_r || !entry.hdr_ok);
 
   // Field steps: N, N + N/4, N + C
   assign n_samples = OFFSET_W'(fft_size(i_carrier.bw));
@@ -133,6 +140,7 @@ module ane_seq_issue
       ppdu_r   <= '0;
       base_r   <= '0;
       fresh_r  <= 1'b0;
+      held_r   <= 1'b0;
     end else begin
       state_r  <= state_nxt;
       kind_r   <= kind_nxt;
@@ -146,6 +154,7 @@ module ane_seq_issue
       end else if (accept || state_nxt == ISSUE_IDLE) begin
         fresh_r <= 1'b0;
       end
+      held_r <= held && !accept;
     end
   end
 
@@ -166,7 +175,7 @@ module ane_seq_issue
   assign o_desc = desc_r;
   assign o_idle = (state_r == ISSUE_IDLE);
   assign o_fresh = fresh_r;
-  assign o_held = (state_r == ISSUE_PREP) && live && !gate_open;
+  assign o_held = held;
   assign o_held_cnt = start_cnt;
   assign o_ppdu = ppdu_r;
 
@@ -201,6 +210,11 @@ module ane_seq_issue
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_held |-> (kind_r == KIND_MLTF4) && !o_fresh)
   else $error("ane_seq_issue: descriptor held other than MLTF4");
+
+  a_held_until_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_held && !accept && live) |=> o_held || !live)
+  else $error("ane_seq_issue: held MLTF4 released before the feeder took it");
 `endif
 
 endmodule

@@ -303,9 +303,9 @@ module ane_sequencer
 
   // Oldest sample that the feeder's keep count does not cover: the first
   // window of the oldest PPDU the feeder has not taken, or the MLTF4 window
-  // held at the header gate. No later PPDU can wait beside a held one, as the
-  // detector stays disarmed until that header is decoded, and if one did the
-  // held window would still be the older one.
+  // held at the header gate until the feeder takes it. No later PPDU can wait
+  // beside a held one, as the detector stays disarmed until that header is
+  // decoded, and if one did the held window would still be the older one.
   logic wait_valid;
   logic wait_held;
   logic [SCNT_W-1:0] wait_ltf;

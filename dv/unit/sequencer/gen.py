@@ -46,10 +46,10 @@ def wait_named(issuer, in_entry, in_acq):
     """Oldest sample the ingress buffer must keep, first case that applies.
 
     issuer is (state, sample) with state "fresh" before LTF1 is taken,
-    "held" while MLTF4 waits at the header gate (until it is offered) and
-    "fed" otherwise. in_entry
-    and in_acq are the first samples of a PPDU waiting in its entry and of
-    the PPDU in the acquisition register, or None.
+    "held" from the moment MLTF4 waits at the header gate until the feeder
+    takes it, and "fed" otherwise. in_entry and in_acq are the first samples
+    of a PPDU waiting in its entry and of the PPDU in the acquisition
+    register, or None.
     """
     if issuer is not None and issuer[0] in ("fresh", "held"):
         return issuer[1]
@@ -79,9 +79,11 @@ def held_and_waiting(scenarios, variant, scen_a, scen_b, scen_c):
              f"{t0[ROLE_B]} {t0[ROLE_C]} {ingress_start}"]
     waits = []
     if variant == "release":
-        # A's done moves C into its entry; B's verdict lets MLTF4 go
+        # A's done moves C into its entry; B's verdict lets MLTF4 go, and
+        # the window stays held while the feeder has not taken it
         waits.append(("acq", wait_named(("held", held), None, first_c)))
         waits.append(("entry", wait_named(("held", held), first_c, None)))
+        waits.append(("offered", wait_named(("held", held), first_c, None)))
         waits.append(("released", wait_named(("fed", None), first_c, None)))
         waits.append(("fed", wait_named(("fed", None), None, None)))
         reports = [(ROLE_A, REASON_NONE), (ROLE_B, REASON_NONE), (ROLE_C, REASON_NONE)]

@@ -8,6 +8,7 @@ module tb_ane_sequencer;
   localparam int unsigned MAX_PPDUS = 32;
   localparam int unsigned SAT_PULSES = 3;
   localparam int unsigned SAT_EACH = 40;
+  localparam int unsigned MAX_WAIT_PHASES = 8;
 
   // Header outcomes, as in gen.py
   localparam int MODE_OK = 0;
@@ -156,9 +157,9 @@ module tb_ane_sequencer;
     longint t0_b;
     longint t0_c;
     longint ingress_start;
-    string wait_phase[4];
-    bit wait_valid[4];
-    longint wait_cnt[4];
+    string wait_phase[MAX_WAIT_PHASES];
+    bit wait_valid[MAX_WAIT_PHASES];
+    longint wait_cnt[MAX_WAIT_PHASES];
     int n_wait;
     int abort_role[2];
     int abort_reason[2];
@@ -275,6 +276,7 @@ module tb_ane_sequencer;
           "wait": begin
             int k;
             k = held_run[v].n_wait++;
+            if (k >= MAX_WAIT_PHASES) $fatal(1, "too many wait phases in held_wait");
             void'($fscanf(
                 fd,
                 "%s %d %d",
@@ -374,8 +376,8 @@ module tb_ane_sequencer;
 
   // Wait count against the expected value of the present phase. The watch
   // ends by itself when the phase's PPDU has its given descriptor taken (or
-  // offered, for MLTF4 out of the header gate), or with its abort (kind -1),
-  // because the count may then move at once.
+  // offered, if so asked), or with its abort (kind -1), because the count may
+  // then move at once.
   bit wait_watch;
   int wait_stop_ppdu;
   int wait_stop_kind;
@@ -830,15 +832,26 @@ module tb_ane_sequencer;
       pulse_done(a);
       wait_entry(c);
       check(ctx[c%2].valid && ctx[c%2].ppdu == PPDU_W'(c), "waiting PPDU not moved into its entry");
-      expect_wait(v, base, "entry", 2, b, int'(KIND_MLTF4), 1'b1);
+      expect_wait(v, base, "entry", 2, b, int'(KIND_MLTF4), 1'b0);
       wait_cycles(20);
       check(desc_got[c].size() == 0 && !aborted[b] && !aborted[c],
             "waiting PPDU issued while MLTF4 is held");
       check_wait_phase("entry");
 
-      // The verdict releases MLTF4. The feeder then stops so that B stays
-      // the issuer's PPDU while the wait count moves to C.
+      // The verdict opens the gate while the feeder stops, so MLTF4 is
+      // offered but not taken, and its window must stay covered
+      feeder_hold = 1'b1;
       respond(b, 1'b1, scen[held_run[v].scen[1]].info);
+      wait (desc_valid && desc.tag.kind == KIND_MLTF4);
+      expect_wait(v, base, "offered", 0, b, int'(KIND_MLTF4), 1'b0);
+      wait_cycles(20);
+      check(desc_valid && desc_got[b].size() == int'(KIND_MLTF4),
+            "MLTF4 not offered, or taken while the feeder stopped");
+      check_wait_phase("offered");
+
+      // Once the feeder takes MLTF4 it stops again, so that B stays the
+      // issuer's PPDU while the wait count moves to C
+      feeder_hold = 1'b0;
       wait_desc(b, KIND_MLTF4);
       feeder_hold = 1'b1;
       expect_wait(v, base, "released", 3, c, int'(KIND_LTF1), 1'b0);
