@@ -30,15 +30,20 @@ The first case that applies is taken:
 #. The issuer's PPDU before the feeder has taken its LTF1 descriptor.
    ``o_wait_cnt`` is its LTF index less N/64, the first sample of its LTF1
    window.
-#. The issuer's PPDU while MLTF4 is held at the header gate (see
-   Descriptors). ``o_wait_cnt`` is the start count of the MLTF4 window.
+#. The issuer's PPDU from the moment MLTF4 is held at the header gate (see
+   Descriptors) until the feeder takes the MLTF4 descriptor.
+   ``o_wait_cnt`` is the start count of the MLTF4 window.
 #. A PPDU waiting in its entry for the issuer, then the PPDU in the
    acquisition register, again with the LTF index less N/64.
 
 From LTF1 on, the feeder's own keep count covers the PPDU, except while
 MLTF4 is held, because the feeder's slot is then empty. Case 2 closes that
 gap, so a late header verdict ends in an overflow abort before any sample
-of the MLTF4 window is overwritten (see Header timing).
+of the MLTF4 window is overwritten (see Header timing). Case 2 lasts until
+the feeder takes MLTF4, not until the gate opens, because a feeder that is
+not ready can leave the offered descriptor waiting for any number of
+cycles. The feeder's keep count names the window two cycles after it takes
+the descriptor, and the registered wait count covers it until then.
 
 The issuer's PPDU is always the oldest, and its MLTF4 window starts before
 any later PPDU's samples. In fact no later PPDU can be found while MLTF4 is
@@ -408,7 +413,11 @@ In every scenario that reaches the header gate, ``o_wait_cnt`` must name
 the MLTF4 window start from the field table. Directed cases follow for a
 PPDU waiting in the acquisition register (its ``o_wait_cnt``, an overflow
 while waiting, and a move into its entry when that frees), the overflow of the
-fed PPDU, five reports into a blocked report FIFO, and a commit while busy.
+fed PPDU, a PPDU held at the header gate while a newer one waits (once with
+a verdict, once without), five reports into a blocked report FIFO, and a
+commit while busy. In the held case with a verdict the feeder stops before
+the verdict, so MLTF4 is offered and not taken for 20 cycles, and the wait
+count must still name its window until the feeder takes it.
 Descriptors, reports (reason, flags, header info, LTF index, total CFO, RSSI
 and SNR within 0.25 dB, saturation count), abort broadcasts, stale counts
 and arming are checked.
@@ -422,8 +431,11 @@ abort must carry the overflow reason and come at a lag of 4080 to 4088
 samples (so below 4096, before the window's first sample is overwritten),
 no MLTF4 descriptor may follow, and a good verdict sent after the abort must
 count as stale. The sequencer proof (``make formal-sequencer``) shows the
-same cover for every input sequence of its harness. While MLTF4 is held,
-``o_wait_cnt`` names its window start from the next cycle on.
+same cover for every input sequence of its harness. The harness finds the
+held window from the descriptors alone: MLTF4 is due once the feeder has
+taken MLTF3, held if the entry has no header verdict while it is due, and
+from the next cycle on ``o_wait_cnt`` must name its start (the MLTF3 start
+plus 5N/4) until the feeder takes it or the PPDU is aborted.
 
 The register testbench drives an APB host task. It checks the reset values,
 RW and RO behavior with all ones, all zeros and single byte strobes,
@@ -438,7 +450,7 @@ a transfer in the first cycle.
    * - Target
      - Result
    * - ``make test-sequencer``
-     - PASS, 854 checks, 22 PPDUs
+     - PASS, 1139 checks, 28 PPDUs
    * - ``make test-csr``
      - PASS, 343 checks
 
