@@ -115,14 +115,14 @@ is 10, 20 or 39 beats, with 32, 16 or 32 soft bits in the last one at 80,
 Pause threshold
 ---------------
 
-Up to 200 tones can still arrive after ``o_pause`` rises, because the
-tracker holds a symbol's data tones for 182 cycles while it measures the
-pilots, and the reader (2), detector (10), demapper (9) and the pause
-register add the rest. We allow 208 (``TONES_IN_FLIGHT``). At 12 soft bits a
-tone that is 52 beats per stream. Four more beats cover the input register,
-a packer's held-back beat, the output register and the registered pause, so
-``o_pause`` is high while any stream FIFO holds more than 72 of its 128
-beats (fewer than 56 free). The
+Up to 270 tones can still arrive after ``o_pause`` rises, because the
+tracker holds a symbol's data tones for 248 cycles while it measures and
+weights the pilots, and the reader (2), detector (10), demapper (9) and the
+pause register add the rest. We allow 278 (``TONES_IN_FLIGHT``). At 12 soft
+bits a tone that is 70 beats per stream, rounded up. Four more beats cover
+the input register, a packer's held-back beat, the output register and the
+registered pause, so ``o_pause`` is high while any stream FIFO holds more
+than 54 of its 128 beats (fewer than 74 free). The
 header FIFO is 64 beats deep, holds one whole request and does not take part
 in the pause.
 

@@ -34,10 +34,10 @@ module ane_llr_framer
 );
 
   // Tones that may still arrive after o_pause rises. The tracker holds a
-  // symbol's data tones for 182 cycles while it measures the pilots, so the
-  // reader (2), detector (10), tracker (182), demapper (9) and the pause
-  // register together leave up to 200 tones on their way here.
-  localparam int unsigned TONES_IN_FLIGHT = 208;
+  // symbol's data tones for 248 cycles while it measures the pilots, so the
+  // reader (2), detector (10), tracker (248), demapper (9) and the pause
+  // register together leave up to 270 tones on their way here.
+  localparam int unsigned TONES_IN_FLIGHT = 278;
   localparam int unsigned PAUSE_SLACK = 4;
   localparam int unsigned PAUSE_FREE = (TONES_IN_FLIGHT * MAX_BITS + BEAT_LLRS - 1) / BEAT_LLRS
       + PAUSE_SLACK;
