@@ -61,7 +61,7 @@ Read order
      - ``k mod N`` and ``(k + 1) mod N``
      - nothing
      - ``o_train``
-   * - LTF2, MLTF1 to MLTF4
+   * - LTF2, MLTF1 to MLTF4, MID
      - occupied pairs ascending, ``(-k_max, -k_max + 1)`` to ``(-3, -2)``, then
        ``(2, 3)`` to ``(k_max - 1, k_max)``
      - ``(k + 16 shift) mod N`` and the next bin
@@ -77,7 +77,12 @@ Read order
      - as HDR
      - the verdict and ``mimo_done`` of the bank ``ppdu[0]``
      - ``o_ytone``
-   * - DATA 1 and later
+   * - DATA ``j M``, ``j >= 1``
+     - as HDR
+     - as HDR
+     - the verdict and ``mid_done >= j`` of the bank ``ppdu[0]``
+     - ``o_ytone``
+   * - other DATA
      - as HDR
      - as HDR
      - the verdict
@@ -103,6 +108,32 @@ The data tones step over pilots and the DC gap without a bubble, so a read
 issues one pair or one tone per cycle. While ``i_pause`` is high nothing is
 issued. The pause acts between reads, and reads already issued still come
 out.
+
+Midamble gate
+-------------
+
+A MID symbol is read like an MLTF symbol, and its tag (``dsym = j M`` and
+``mid = m``) goes to the estimator with it. The data symbol that follows
+midamble ``j`` has ``dsym = j M`` and waits at the gate until the weight
+store's count ``mid_done`` of the bank ``ppdu[0]`` is at least ``j``, that
+is until the midamble's own weight pass has written its last tone. We take
+``M`` from the header in the PPDU's context entry (``hdr.mid_period``), so
+the gate applies when ``M > 0``, ``dsym > 0`` and ``dsym mod M = 0``, and
+``j = dsym >> log2(M)``. With ``M = 16``, DATA 16 waits for a count of 1,
+DATA 32 for 2 and DATA 17 waits for nothing. A PPDU without midambles
+(``M = 0``) never waits on the count.
+
+The count belongs to the PPDU that holds the context entry. The weight store
+clears it, with the other flags, in the cycle after the entry is given to a
+new PPDU, and it never drops while the PPDU lives, so a count left by the
+previous PPDU of the bank is gone long before any of the new PPDU's data
+symbols is written. The buffer keeps no copy of it and compares the live
+count on every cycle that the symbol waits.
+
+A midamble pass may leave ``mimo_done`` clear, because the weight store
+clears that flag at the first record of every pass. So during the read of
+data symbol ``d`` the reader expects ``mimo_done`` only before the first
+midamble, and ``mid_done >= floor(d / M)`` after it.
 
 CFO verdict
 -----------
@@ -174,7 +205,7 @@ Ports
    * - ``i_ctx``
      - in
      - ``ctx_table_t``
-     - drop check and the life of each CFO verdict
+     - drop check, the life of each CFO verdict, midamble period ``M``
    * - ``i_icfo``
      - in
      - ``icfo_t``
@@ -182,7 +213,7 @@ Ports
    * - ``i_wflag``
      - in
      - ``wflag_t``
-     - weight-pass flags per bank
+     - weight-pass flags and midamble count ``mid_done`` per bank
    * - ``i_pause``
      - in
      - logic
@@ -190,7 +221,7 @@ Ports
    * - ``o_train``
      - out
      - ``train_t``
-     - LTF1, LTF2 and MLTF pairs to the estimator
+     - LTF1, LTF2, MLTF and MID pairs to the estimator
    * - ``o_ytone``
      - out
      - ``ytone_t``
@@ -202,7 +233,10 @@ Timing
 A pair or tone appears on the output two cycles after it is issued (RAM
 read, then output register). A read starts in the cycle after its bank is
 full and its gate is open, and issues its first pair or tone one cycle
-later. The release pulse comes one cycle after the last issue.
+later. The release pulse comes one cycle after the last issue. The flags
+and the midamble count are not registered at the input, so a data symbol
+held by the count is started at the clock edge that first sees the count
+reach ``j``.
 
 .. list-table::
    :header-rows: 1
@@ -215,7 +249,7 @@ later. The release pulse comes one cycle after the last issue.
      - 258
      - 498
      - 978
-   * - LTF2 and MLTF (cycles)
+   * - LTF2, MLTF and MID (cycles)
      - 240
      - 480
      - 960
@@ -244,8 +278,13 @@ above, and that nothing is issued during a pause. ``a_hdr_after_pass`` and
 ``a_data_after_pass`` fire when the HDR read, or the read of DATA 0, starts
 without its bank's pass flag, and ``a_hdr_pass_kept`` and
 ``a_data_pass_kept`` when an HDR or DATA tone is issued while that flag is
-clear. ``a_issue_with_verdict`` fires when a tone after LTF1 is issued
-without the verdict of its own PPDU.
+clear. After the first midamble of a PPDU the MIMO flag gives way to the
+count: ``a_mid_after_pass`` fires when the read of DATA ``j M`` starts with
+``mid_done`` below ``j``, and ``a_mid_pass_kept`` when a tone of data symbol
+``d`` is issued with ``mid_done`` below ``floor(d / M)``.
+``a_issue_with_verdict`` fires when a tone after LTF1 is issued without the
+verdict of its own PPDU, and ``a_kind_known`` when the FFT writes a symbol
+whose kind is past MID.
 
 Verification
 ------------
@@ -256,18 +295,113 @@ feeder's credits from ``o_bank_release``. The context table gives each PPDU
 its entry at its LTF1, marks it aborted halfway through the symbol where
 the PPDU is aborted, and frees it up to 40 cycles after the last symbol of
 the PPDU is released. As in the sequencer, a PPDU waits for its entry to be
-free. Models of the estimator and the weight former give the CFO verdict
-after each LTF1 read and the weight flags after the LTF2 and MLTF4 reads,
-each after a random delay. ``i_pause`` toggles at random, with an
-occasional stall of 500 to 3000 cycles, so the writer often waits for a
-release.
+free, and its header fields (the midamble period) reach the entry when its
+first data symbol is written. Models of the estimator and the weight store
+give the CFO verdict after each LTF1 read and the weight flags after the
+LTF2 and MLTF4 reads, each after a random delay. The weight-store model also
+counts a midamble after the last MID symbol of a midamble is read, clears
+the MIMO flag when that symbol's read begins, and clears the flags and the
+count of an entry in the cycle after it is given to a new PPDU. Every other
+count comes within 100 cycles of the start of that read, before the next
+data symbol is written, and the others 600 to 2000 cycles after it.
+``i_pause`` toggles at random, with an occasional stall of 500 to 3000
+cycles, so the writer often waits for a release.
 
-The run has two parts. The first covers thirteen PPDUs at 512, 1024 and
+The run has three parts. The first covers thirteen PPDUs at 512, 1024 and
 2048 points, every shift at every size and a return from 2048 to 512
 points, three of them aborted part way. The second, at 512 points, takes
 the PPDU number round twice while the even PPDUs are lost, and the odd
 PPDUs keep running (most are aborted in their HDR, one in eight runs to
-the end).
+the end). The third holds the thirteen midamble PPDUs below, in this order,
+so that each takes the other entry from the one before it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Points
+     - n_ss (n_mid)
+     - M
+     - n_sym
+     - Midambles
+     - Case
+   * - 512
+     - 1 (1)
+     - 16
+     - 97
+     - 6
+     -
+   * - 512
+     - 2 (2)
+     - 16
+     - 81
+     - 5
+     - the other entry holds a count of 6
+   * - 512
+     - 4 (4)
+     - 16
+     - 18
+     - 1
+     - the entry's previous PPDU left a count of 6
+   * - 512
+     - 2 (2)
+     - 32
+     - 33
+     - 1
+     -
+   * - 512
+     - 3 (4)
+     - 64
+     - 66
+     - 1
+     -
+   * - 512
+     - 2 (2)
+     - 16
+     - 32
+     - 1
+     - ``n_sym`` a multiple of ``M``
+   * - 512
+     - 1 (1)
+     - 16
+     - 16
+     - 0
+     - ``n_sym = M``
+   * - 512
+     - 2 (2)
+     - 0
+     - 40
+     - 0
+     - DATA 16 and 32 must not wait
+   * - 512
+     - 4 (4)
+     - 16
+     - 40
+     - 1
+     - aborted in MID symbol 2 of midamble 2
+   * - 512
+     - 1 (1)
+     - 16
+     - 20
+     - 1
+     -
+   * - 1024
+     - 4 (4)
+     - 16
+     - 34
+     - 2
+     - the entry's previous PPDU was aborted with a count of 1
+   * - 2048
+     - 2 (2)
+     - 16
+     - 17
+     - 1
+     -
+   * - 512
+     - 1 (1)
+     - 0
+     - 3
+     - 0
+     - back to 512 points
 
 .. list-table::
    :header-rows: 1
@@ -285,9 +419,10 @@ the end).
      - 274 to 526, aborted during LTF1
      - 528 (number 16), shift -1
 
-The NumPy script writes the expected reads (tone, bins, flags) from the
-specification, and the testbench checks every read's order, flags and data
-(each bin carries a hash of its symbol and bin), that every symbol is
+The NumPy script writes the expected reads (tone, bins, flags, and the
+midamble count that each read needs) from the specification and from this
+page's rules, and the testbench checks every read's order, tag, flags and
+data (each bin carries a hash of its symbol and bin), that every symbol is
 released once, in order and from its own bank, that no tone of a symbol
 comes out more than a cycle after its release, that no bubble appears
 inside a read except behind a pause, that no HDR or DATA 0 is read before
@@ -303,9 +438,32 @@ stale shift shows up twice. A buffer that keeps a verdict past its PPDU
 fails this run: the LTF2 of PPDU 270 comes out before its verdict, with the
 bins of PPDU 14's shift. The testbench fails if the writer never had to
 wait for a release, if either wrapped PPDU was not read, or if no verdict
-was cleared by a free or by an abort. The last run made 219,220 reads with
-2,437,696 checks and passed, with every assertion active, and cleared 45
-verdicts by a free and 229 by an abort.
+was cleared by a free or by an abort.
+
+For the midamble gate the model logs the cycle in which each PPDU's count
+reached each value. The first tone of DATA ``j M`` must come out at least
+four cycles after the count reached ``j`` (the gate sees the count in the
+next cycle and the tone needs three more), and every tone of data symbol
+``d`` must come out with a count of at least ``floor(d / M)``. When the
+count is the last thing the symbol waits for, that is when it is set after
+the symbol is full and the symbol before it has been released, the first
+tone must come out exactly four cycles later, or later only behind a pause.
+The testbench fails if fewer than five data symbols were held until their
+count or if none found its count already set.
+
+On copies of the design, each of these faults failed the run: no midamble
+gate, a wait for ``j + 1`` or for ``j - 1``, the other entry's count, the
+count of the bank being read instead of the PPDU's entry, a period one step
+too long, no exception for ``M = 0`` (the run then hangs at DATA 8 of the
+PPDU without midambles), and MID read as one tone a cycle. A testbench whose
+model does not clear the count for a new PPDU fails at DATA 16 of the third
+midamble PPDU, so that case does see a stale count. The buffer keeps no copy
+of the count and relies on the weight store to clear it.
+
+The last run made 541,614 reads with 5,502,045 checks and passed, with
+every assertion active. It cleared 57 verdicts by a free and 230 by an
+abort, counted 20 midambles, and held 8 of the 20 gated data symbols until
+their count.
 
 The proof ``symbuf`` (``make formal-symbuf``, at 512 points) covers the read
 order, the bins and halves of every pair and tone, the verdict rule and the

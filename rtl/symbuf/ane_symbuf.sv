@@ -1,10 +1,11 @@
 // Symbol buffer: two banks of one symbol, each split into an even-bin and an
 // odd-bin half, so the FFT writes a pair of bins per cycle in bit-reversed
 // order and the reader takes either an ascending pair of tones (training
-// symbols, to the estimator) or one tone (HDR and DATA, pilots first, to the
-// detector). The PPDU's integer CFO is added to the bin, the reader waits for
-// the CFO verdict and the weight flags, pauses between reads on request, and
-// pulses o_bank_release when a bank's read ends or its symbol is dropped.
+// symbols and midambles, to the estimator) or one tone (HDR and DATA, pilots
+// first, to the detector). The PPDU's integer CFO is added to the bin, the
+// reader waits for the CFO verdict, the weight flags and the midamble count,
+// pauses between reads on request, and pulses o_bank_release when a bank's
+// read ends or its symbol is dropped.
 module ane_symbuf
   import ane_pkg::*;
 (
@@ -175,10 +176,39 @@ module ane_symbuf
     rd_full = bank_state_r[rd_bank_r] == BANK_FULL;
     rd_drop = !rd_ctx.valid || rd_ctx.aborted || rd_ctx.ppdu != rd_tag.ppdu;
     verdict_known = icfo_known_r[rd_entry] && icfo_ppdu_r[rd_entry] == rd_tag.ppdu;
+  end
+
+  // Midambles before a data symbol, floor(dsym / M), and whether the last
+  // of them comes right before it
+  logic [MID_CNT_W-1:0] mids_before;
+  logic mid_boundary;
+  logic mid_ready;
+
+  always_comb begin
+    logic [2:0] period_log2;
+    logic [DSYM_W-1:0] phase;
+    period_log2 = mid_log2(rd_ctx.hdr.mid_period);
+    phase = rd_tag.dsym & ~(DSYM_W'('1) << period_log2);
+    mids_before = rd_ctx.hdr.mid_period == MID_NONE ? '0 : MID_CNT_W'(rd_tag.dsym >> period_log2);
+    mid_boundary = mids_before != '0 && phase == '0;
+    mid_ready = i_wflag.mid_done[rd_entry] >= mids_before;
+  end
+
+  // Read gate
+  always_comb begin
     case (rd_tag.kind)
       KIND_LTF1: gate_open = 1'b1;
       KIND_HDR:  gate_open = verdict_known && i_wflag.hdr_done[rd_entry];
-      KIND_DATA: gate_open = verdict_known && (rd_tag.dsym != '0 || i_wflag.mimo_done[rd_entry]);
+      KIND_DATA: begin
+        if (rd_tag.dsym == '0) begin
+          gate_open = verdict_known && i_wflag.mimo_done[rd_entry];
+        end else if (mid_boundary) begin
+          gate_open = verdict_known && mid_ready;
+        end else begin
+          gate_open = verdict_known;
+        end
+      end
+      // LTF2, MLTF1 to MLTF4 and MID
       default:   gate_open = verdict_known;
     endcase
   end
@@ -241,6 +271,7 @@ module ane_symbuf
           seq_r  <= SEQ_PILOTS;
           tone_r <= pilot_low;
         end
+        // LTF2, MLTF1 to MLTF4 and MID
         default: begin
           seq_r  <= SEQ_OCCUPIED;
           tone_r <= -k_max;
@@ -407,8 +438,21 @@ module ane_symbuf
     start && rd_tag.kind == KIND_DATA && rd_tag.dsym == '0 |-> i_wflag.mimo_done[rd_entry])
   else $error("ane_symbuf: DATA 0 read of PPDU %0d began before its MIMO pass ended", rd_tag.ppdu);
 
+  a_mid_after_pass :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    start && rd_tag.kind == KIND_DATA && mid_boundary |-> i_wflag.mid_done[rd_entry] >= mids_before)
+  else
+    $error(
+        "ane_symbuf: DATA %0d read of PPDU %0d began with %0d midamble passes ended",
+        rd_tag.dsym,
+        rd_tag.ppdu,
+        i_wflag.mid_done[rd_entry]
+    );
+
   // A flag that is clear during a read means that another pass may be
-  // writing the weights the detector is about to use for this symbol
+  // writing the weights the detector is about to use for this symbol. After
+  // the first midamble the count stands for the MIMO flag, which a midamble
+  // pass may clear.
   a_hdr_pass_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     issue && rd_tag.kind == KIND_HDR |-> i_wflag.hdr_done[rd_entry])
@@ -416,8 +460,19 @@ module ane_symbuf
 
   a_data_pass_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    issue && rd_tag.kind == KIND_DATA |-> i_wflag.mimo_done[rd_entry])
+    issue && rd_tag.kind == KIND_DATA && mids_before == '0 |-> i_wflag.mimo_done[rd_entry])
   else $error("ane_symbuf: MIMO flag of PPDU %0d clear in DATA %0d", rd_tag.ppdu, rd_tag.dsym);
+
+  a_mid_pass_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    issue && rd_tag.kind == KIND_DATA |-> i_wflag.mid_done[rd_entry] >= mids_before)
+  else
+    $error(
+        "ane_symbuf: %0d midamble passes of PPDU %0d ended in DATA %0d",
+        i_wflag.mid_done[rd_entry],
+        rd_tag.ppdu,
+        rd_tag.dsym
+    );
 
   a_issue_with_verdict :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -428,6 +483,11 @@ module ane_symbuf
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_fft.valid && issue |-> wr_bank_r != rd_bank_r)
   else $error("ane_symbuf: write and read on the same bank");
+
+  a_kind_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_fft.valid |-> i_fft.tag.kind <= KIND_MID)
+  else $error("ane_symbuf: symbol of unknown kind %0d", i_fft.tag.kind);
 
   a_pair_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -8,9 +8,12 @@ import numpy as np
 K_MAX = {0: 241, 1: 481, 2: 961}
 N_PILOTS = {0: 16, 1: 32, 2: 64}
 FFT_SIZE = {0: 512, 1: 1024, 2: 2048}
-LTF1, LTF2, HDR, MLTF1, MLTF4, DATA = 0, 1, 2, 3, 6, 7
+LTF1, LTF2, HDR, MLTF1, MLTF4, DATA, MID = 0, 1, 2, 3, 6, 7, 8
 CFO_STEP = 16
 PPDU_NUMBERS = 256
+# Header code of the midamble period M, and n_mid per stream count
+PERIOD = {0: 0, 1: 16, 2: 32, 3: 64}
+N_MID = {1: 1, 2: 2, 3: 4, 4: 4}
 
 
 def pilot_tones(bw):
@@ -45,9 +48,28 @@ def read_order(bw, kind, shift):
     return [(int(k), int((k + offset) % n), int((k + 1 + offset) % n), 0, 0) for k in lower]
 
 
-def symbol_kinds(n_sym):
-    kinds = [(LTF1, 0), (LTF2, 0), (HDR, 0)] + [(MLTF1 + m, 0) for m in range(4)]
-    return kinds + [(DATA, d) for d in range(n_sym)]
+def symbol_kinds(n_sym, period=0, n_ss=1):
+    """(kind, dsym, mid) of each symbol in air order, with the n_mid MID
+    symbols of midamble j after data symbol j M - 1 while data follows."""
+    kinds = [(LTF1, 0, 0), (LTF2, 0, 0), (HDR, 0, 0)] + [(MLTF1 + m, 0, 0) for m in range(4)]
+    m_period = PERIOD[period]
+    for d in range(n_sym):
+        kinds.append((DATA, d, 0))
+        if m_period > 0 and (d + 1) % m_period == 0 and d + 1 < n_sym:
+            kinds += [(MID, d + 1, m) for m in range(N_MID[n_ss])]
+    return kinds
+
+
+def mid_gate(kind, dsym, period):
+    """Midamble count that a read needs before it starts (the first data
+    symbol after midamble j needs j) and the count it needs throughout
+    (floor(dsym / M) for data), both 0 where the count does not matter."""
+    m_period = PERIOD[period]
+    if kind != DATA or m_period == 0:
+        return 0, 0
+    before = dsym // m_period
+    start = before if dsym > 0 and dsym % m_period == 0 else 0
+    return start, before
 
 
 def wrap_plan(rng, first):
@@ -62,38 +84,74 @@ def wrap_plan(rng, first):
     it take the entry and are aborted during their LTF1, so they never get a
     verdict. The odd PPDUs keep running: most are aborted in their HDR, which
     comes before or after their own verdict, and one in eight runs to the end.
-    (sequence number, bandwidth, shift, n_sym, abort index or -1) per PPDU.
+    (sequence number, bandwidth, shift, n_sym, abort index or -1, midamble
+    period code, n_ss) per PPDU.
     """
     plan = []
     seq = first
     if seq % 2 == 1:
-        plan.append((seq, 0, 0, 1, -1))
+        plan.append((seq, 0, 0, 1, -1, 0, 1))
         seq += 1
 
     def odd(number):
         shift = int(rng.integers(-1, 2))
         if (number // 2) % 8 == 0:
-            return (number, 0, shift, 1, -1)
-        return (number, 0, shift, 1, HDR)
+            return (number, 0, shift, 1, -1, 0, 1)
+        return (number, 0, shift, 1, HDR, 0, 1)
 
     # First wrap: holder freed, later even PPDUs lost in acquisition
     holder = seq
-    plan.append((holder, 0, -1, 1, -1))
+    plan.append((holder, 0, -1, 1, -1, 0, 1))
     for number in range(holder + 1, holder + PPDU_NUMBERS, 2):
         plan.append(odd(number))
     trap = holder + PPDU_NUMBERS
-    plan.append((trap, 0, 1, 1, -1))
+    plan.append((trap, 0, 1, 1, -1, 0, 1))
     plan.append(odd(trap + 1))
 
     # Second wrap: holder aborted after its verdict, later even PPDUs dropped
     holder = trap + 2
-    plan.append((holder, 0, 0, 1, len(symbol_kinds(1)) - 1))
+    plan.append((holder, 0, 0, 1, len(symbol_kinds(1)) - 1, 0, 1))
     for number in range(holder + 1, holder + PPDU_NUMBERS - 1, 2):
         plan.append(odd(number))
-        plan.append((number + 1, 0, int(rng.integers(-1, 2)), 1, 0))
+        plan.append((number + 1, 0, int(rng.integers(-1, 2)), 1, 0, 0, 1))
     plan.append(odd(holder + PPDU_NUMBERS - 1))
     trap = holder + PPDU_NUMBERS
-    plan.append((trap, 0, -1, 1, -1))
+    plan.append((trap, 0, -1, 1, -1, 0, 1))
+    return plan
+
+
+def midamble_plan(first):
+    """PPDUs with midambles from sequence number `first` on: n_mid 1, 2 and
+    4, every period, n_sym a multiple of M and equal to M, no midambles with
+    data past symbol 16, an abort inside a midamble, 1024 and 2048 points.
+    Where a data symbol waits for its count, the other entry or the entry's
+    previous PPDU has often left a count at least as high. Rows as in
+    wrap_plan.
+    """
+    # (bandwidth, shift, n_sym, period code, n_ss, abort in midamble j or 0).
+    # Consecutive PPDUs take the two entries in turn.
+    cases = [(0, 0, 97, 1, 1, 0),   # n_mid 1, six midambles
+             (0, 1, 81, 1, 2, 0),   # n_mid 2, five, while the other entry holds 6
+             (0, -1, 18, 1, 4, 0),  # n_mid 4, after a count of 6 in its own entry
+             (0, 0, 33, 2, 2, 0),   # M = 32
+             (0, 1, 66, 3, 3, 0),   # M = 64, n_mid 4 at three streams
+             (0, -1, 32, 1, 2, 0),  # n_sym a multiple of M, one midamble
+             (0, 0, 16, 1, 1, 0),   # n_sym = M, none
+             (0, 1, 40, 0, 2, 0),   # no midambles, DATA 16 and 32 not held
+             (0, 0, 40, 1, 4, 2),   # aborted in its second midamble, count 1
+             (0, -1, 20, 1, 1, 0),  # one midamble
+             (1, 1, 34, 1, 4, 0),   # 1024 points, after the aborted count of 1
+             (2, 0, 17, 1, 2, 0),   # 2048 points, one midamble
+             (0, 0, 3, 0, 1, 0)]    # back to 512 points
+    plan = []
+    for index, (bw, shift, n_sym, period, n_ss, abort_mid) in enumerate(cases):
+        abort_at = -1
+        if abort_mid:
+            kinds = symbol_kinds(n_sym, period, n_ss)
+            mids = [i for i, (kind, dsym, mid) in enumerate(kinds)
+                    if kind == MID and dsym == abort_mid * PERIOD[period]]
+            abort_at = mids[len(mids) // 2]
+        plan.append((first + index, bw, shift, n_sym, abort_at, period, n_ss))
     return plan
 
 
@@ -115,27 +173,34 @@ def main():
     plan = []
     for seq, (bw, shift, n_sym, aborted) in enumerate(mixed):
         abort_at = int(rng.integers(1, len(symbol_kinds(n_sym)))) if aborted else -1
-        plan.append((seq, bw, shift, n_sym, abort_at))
+        plan.append((seq, bw, shift, n_sym, abort_at, 0, 1))
     plan += wrap_plan(rng, len(mixed))
+    plan += midamble_plan(plan[-1][0] + 1)
 
-    # Symbol lines: sequence number, 8-bit number, kind, dsym, tag.last,
-    # bandwidth, shift, abort during this symbol, last symbol of the PPDU
+    # Symbol lines: sequence number, 8-bit number, kind, dsym, mid, tag.last,
+    # bandwidth, shift, abort during this symbol, last symbol of the PPDU,
+    # midamble period code, n_mid, midamble count awaited at the start. Read
+    # lines: the symbol's key, tone, bins, flags, whether the PPDU is
+    # aborted, and the midamble counts that the read needs at its start and
+    # throughout.
     symbols, expected = [], []
-    for seq, bw, shift, n_sym, abort_at in plan:
-        kinds = symbol_kinds(n_sym)
+    for seq, bw, shift, n_sym, abort_at, period, n_ss in plan:
+        kinds = symbol_kinds(n_sym, period, n_ss)
         if abort_at >= 0:
             kinds = kinds[:abort_at + 1]
-        for index, (kind, dsym) in enumerate(kinds):
+        for index, (kind, dsym, mid) in enumerate(kinds):
             last = int(kind == DATA and dsym == n_sym - 1)
             final = int(index == len(kinds) - 1)
-            symbols.append(f"{seq} {seq % PPDU_NUMBERS} {kind} {dsym} {last} {bw} {shift} "
-                           f"{int(index == abort_at)} {final}")
+            wait, held = mid_gate(kind, dsym, period)
+            symbols.append(f"{seq} {seq % PPDU_NUMBERS} {kind} {dsym} {mid} {last} {bw} {shift} "
+                           f"{int(index == abort_at)} {final} {period} {N_MID[n_ss]} {wait}")
             order = read_order(bw, kind, shift)
             for position, (tone, bin0, bin1, pilot, pidx) in enumerate(order):
                 first = int(position == 0)
                 end = int(position == len(order) - 1)
-                expected.append(f"{seq} {seq % PPDU_NUMBERS} {kind} {dsym} {tone} {bin0} {bin1} "
-                                f"{pilot} {pidx} {first} {end} {int(abort_at >= 0)}")
+                expected.append(f"{seq} {seq % PPDU_NUMBERS} {kind} {dsym} {mid} {tone} {bin0} "
+                                f"{bin1} {pilot} {pidx} {first} {end} {int(abort_at >= 0)} "
+                                f"{wait} {held}")
     (out / "symbols.txt").write_text("\n".join(symbols) + "\n")
     (out / "expected.txt").write_text("\n".join(expected) + "\n")
     print(f"{len(plan)} PPDUs up to number {plan[-1][0]}, {len(symbols)} symbols, "

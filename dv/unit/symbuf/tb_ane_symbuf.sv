@@ -1,11 +1,12 @@
 // Symbol buffer testbench: two-bin FFT writer under the feeder's credit rule,
-// CFO and weight-flag models, random pauses and aborts, a context table that
-// frees each entry after its PPDU, reads checked against the NumPy list
+// CFO, weight-flag and midamble-count models, random pauses and aborts, a
+// context table that frees each entry after its PPDU, reads checked against
+// the NumPy list
 module tb_ane_symbuf;
   import ane_pkg::*;
 
   localparam int unsigned WATCHDOG_CYCLES = 3000000;
-  localparam int unsigned MAX_READS = 600000;
+  localparam int unsigned MAX_READS = 800000;
   localparam int unsigned MAX_SYMBOLS = 2048;
   localparam int unsigned MAX_SEQ = 1024;
   localparam int unsigned N_NUMBERS = 2 ** PPDU_W;
@@ -13,7 +14,18 @@ module tb_ane_symbuf;
   // A verdict sampled in cycle t opens the gate at t + 1, and the first tone
   // of that read leaves the output register three cycles later
   localparam int unsigned VERDICT_TO_OUT = 4;
+  // A count set in cycle t is seen by the gate in cycle t + 1 and the first
+  // tone of the read it lets go leaves the output register in cycle t + 4
+  localparam int unsigned COUNT_TO_OUT = 4;
   localparam int unsigned N_TRAPS = 2;
+  localparam int unsigned MID_COUNTS = 2 ** MID_CNT_W;
+  // Cycles from the first pair of a midamble's last MID symbol to its count.
+  // Every other count comes before the next data symbol is written, which
+  // no pass could do, and the others well after.
+  localparam int unsigned MID_DELAY_SHORT = 100;
+  localparam int unsigned MID_DELAY_LONG = 600;
+  localparam int unsigned MID_DELAY_MAX = 2000;
+  localparam int unsigned MIN_COUNTS_LAST = 5;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -43,9 +55,10 @@ module tb_ane_symbuf;
       .o_ytone       (ytone)
   );
 
-  function automatic cs16_t bin_word(int ppdu, int kind, int dsym, int bin, int ant);
+  function automatic cs16_t bin_word(int ppdu, int kind, int dsym, int mid, int bin, int ant);
     logic [31:0] h;
-    h = 32'(ppdu * 1000003 + kind * 7919 + dsym * 104729 + bin * 40503 + ant * 977 + 12345);
+    h = 32'(ppdu * 1000003 + kind * 7919 + dsym * 104729 + mid * 3571 + bin * 40503 + ant * 977
+        + 12345);
     h = h * 32'd2654435761;
     return {h[15:0], h[31:16]};
   endfunction
@@ -59,11 +72,13 @@ module tb_ane_symbuf;
   // Expected reads. A PPDU is known here by its sequence number, of which the
   // tag carries the low 8 bits.
   int exp_seq[MAX_READS], exp_ppdu[MAX_READS], exp_kind[MAX_READS], exp_dsym[MAX_READS];
-  int exp_tone[MAX_READS], exp_bin0[MAX_READS], exp_bin1[MAX_READS], exp_pilot[MAX_READS];
-  int exp_pidx[MAX_READS], exp_first[MAX_READS], exp_last[MAX_READS], exp_aborted[MAX_READS];
+  int exp_mid[MAX_READS], exp_tone[MAX_READS], exp_bin0[MAX_READS], exp_bin1[MAX_READS];
+  int exp_pilot[MAX_READS], exp_pidx[MAX_READS], exp_first[MAX_READS], exp_last[MAX_READS];
+  int exp_aborted[MAX_READS], exp_mid_wait[MAX_READS], exp_mid_held[MAX_READS];
   int n_expected = 0;
   int ptr = 0;
   int shift_of[MAX_SEQ];
+  int n_mid_of[MAX_SEQ];
   int ltf1_seq_of[N_NUMBERS];
 
   int checks = 0;
@@ -94,6 +109,8 @@ module tb_ane_symbuf;
   // Symbols by write order: bank, PPDU and symbol key of each, and their release
   int n_written = 0;
   int sym_bank[MAX_SYMBOLS], sym_seq[MAX_SYMBOLS], sym_kind[MAX_SYMBOLS], sym_dsym[MAX_SYMBOLS];
+  int sym_mid[MAX_SYMBOLS], sym_wait[MAX_SYMBOLS];
+  longint sym_full[MAX_SYMBOLS];
   longint sym_release[MAX_SYMBOLS];
   int n_released = 0;
   longint cycle = 0;
@@ -129,7 +146,8 @@ module tb_ane_symbuf;
   initial begin
     string dir;
     int fd;
-    int seq, ppdu, kind, dsym, last, bw, shift, abort_here, final_symbol;
+    int seq, ppdu, kind, dsym, mid, last, bw, shift, abort_here, final_symbol, period, n_mid;
+    int mid_wait;
     int pairs, bits, gap;
     logic wr_bank;
     if (!$value$plusargs("VEC_DIR=%s", dir)) $fatal(1, "VEC_DIR not given");
@@ -137,11 +155,12 @@ module tb_ane_symbuf;
     if (fd == 0) $fatal(1, "vectors missing in %s", dir);
     while (n_expected < MAX_READS && $fscanf(
         fd,
-        "%d %d %d %d %d %d %d %d %d %d %d %d",
+        "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
         exp_seq[n_expected],
         exp_ppdu[n_expected],
         exp_kind[n_expected],
         exp_dsym[n_expected],
+        exp_mid[n_expected],
         exp_tone[n_expected],
         exp_bin0[n_expected],
         exp_bin1[n_expected],
@@ -149,8 +168,10 @@ module tb_ane_symbuf;
         exp_pidx[n_expected],
         exp_first[n_expected],
         exp_last[n_expected],
-        exp_aborted[n_expected]
-    ) == 12)
+        exp_aborted[n_expected],
+        exp_mid_wait[n_expected],
+        exp_mid_held[n_expected]
+    ) == 15)
     n_expected++;
     if (n_expected == 0 || n_expected == MAX_READS)
       $fatal(1, "%0d expected reads, of at most %0d", n_expected, MAX_READS - 1);
@@ -169,19 +190,24 @@ module tb_ane_symbuf;
     // variable in a loop like this one.
     while ($fscanf(
         fd,
-        "%d %d %d %d %d %d %d %d %d",
+        "%d %d %d %d %d %d %d %d %d %d %d %d %d",
         seq,
         ppdu,
         kind,
         dsym,
+        mid,
         last,
         bw,
         shift,
         abort_here,
-        final_symbol
-    ) == 9) begin
+        final_symbol,
+        period,
+        n_mid,
+        mid_wait
+    ) == 13) begin
       if (seq >= MAX_SEQ || n_written >= MAX_SYMBOLS) $fatal(1, "PPDU %0d: tables too small", seq);
       shift_of[seq] = shift;
+      n_mid_of[seq] = n_mid;
       if (bw_e'(bw) != carrier.bw) begin
         fft.valid <= 1'b0;
         take <= 2'b00;
@@ -212,6 +238,9 @@ module tb_ane_symbuf;
       sym_seq[n_written] = seq;
       sym_kind[n_written] = kind;
       sym_dsym[n_written] = dsym;
+      sym_mid[n_written] = mid;
+      sym_wait[n_written] = mid_wait;
+      sym_full[n_written] = -1;
       sym_release[n_written] = -1;
       n_written++;
       entry_held[seq%2]++;
@@ -234,16 +263,23 @@ module tb_ane_symbuf;
         word.tag.ppdu = PPDU_W'(ppdu);
         word.tag.kind = kind_e'(kind);
         word.tag.dsym = DSYM_W'(dsym);
+        word.tag.mid = MID_IDX_W'(mid);
         word.tag.last = last[0];
         for (int a = 0; a < N_ANT; a++) begin
-          word.y[0][a] = bin_word(ppdu, kind, dsym, 2 * k, a);
-          word.y[1][a] = bin_word(ppdu, kind, dsym, 2 * k + 1, a);
+          word.y[0][a] = bin_word(ppdu, kind, dsym, mid, 2 * k, a);
+          word.y[1][a] = bin_word(ppdu, kind, dsym, mid, 2 * k + 1, a);
         end
         fft  <= word;
         take <= (i == 0) ? (wr_bank ? 2'b10 : 2'b01) : 2'b00;
         if (abort_here != 0 && i == pairs / 2) ctx[seq%2].aborted <= 1'b1;
+        // The header is in the entry by the time data is fed; before that
+        // the entry keeps the previous PPDU's fields
+        if (kind == KIND_DATA && dsym == 0 && i == 0) begin
+          ctx[seq%2].hdr.mid_period <= mid_period_e'(period);
+        end
         tick();
       end
+      sym_full[n_written-1] = cycle;
       wr_bank = !wr_bank;
       if (final_symbol != 0) begin
         entry_final[seq%2] = 1'b1;
@@ -278,19 +314,65 @@ module tb_ane_symbuf;
     end
   end
 
-  // Estimator and weight-former models: CFO verdict after LTF1, flags after
-  // LTF2 and MLTF4. Verdicts of the two entries may be due together, and the
-  // second then waits a cycle.
+  // Midamble gate watch. When the count that a data symbol awaits is set
+  // while the symbol is already full and the one before it released, the
+  // count was the last thing it waited for, and its first tone must leave
+  // exactly COUNT_TO_OUT cycles later, or later only behind a pause.
+  bit watch_active = 1'b0;
+  int watch_symbol;
+  longint watch_from;
+  int counts_last = 0;
+  int counts_early = 0;
+
+  task automatic watch_count(int seq, int count, longint raised);
+    int idx;
+    idx = n_released;
+    if (idx < n_written && sym_seq[idx] == seq && sym_kind[idx] == KIND_DATA
+        && sym_wait[idx] == count) begin
+      if (sym_full[idx] >= 0 && raised >= sym_full[idx] + 2
+          && (idx == 0 || raised >= sym_release[idx-1] + 2)) begin
+        watch_active = 1'b1;
+        watch_symbol = idx;
+        watch_from   = raised + COUNT_TO_OUT;
+      end else begin
+        counts_early++;
+      end
+    end else begin
+      counts_early++;
+    end
+  endtask
+
+  // Estimator and weight-store models: CFO verdict after LTF1, flags after
+  // LTF2 and MLTF4, and the midamble count after the last MID symbol of each
+  // midamble. Verdicts of the two entries may be due together, and the
+  // second then waits a cycle. As in the weight store, a pass clears the MIMO
+  // flag when it starts, a midamble pass of a PPDU no longer live is not
+  // counted, and an entry given to a new PPDU has its flags and count
+  // cleared in the next cycle. mid_raise holds the cycle in which each PPDU's
+  // count was set to each value.
   int icfo_timer  [2] = '{-1, -1};
   int icfo_due_seq[2];
   int icfo_seq;
   int hdr_timer = -1, mimo_timer = -1;
   int hdr_ppdu, mimo_ppdu;
+  int mid_timer[2] = '{-1, -1};
+  bit mid_long = 1'b0;
+  bit entry_was_valid[2];
+  logic [PPDU_W-1:0] entry_was_ppdu[2];
+  longint mid_raise[MAX_SEQ][MID_COUNTS];
+  int mid_passes = 0;
+
+  initial begin
+    for (int s = 0; s < MAX_SEQ; s++) begin
+      for (int c = 0; c < MID_COUNTS; c++) mid_raise[s][c] = -1;
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
       icfo  <= '0;
       wflag <= '0;
+      entry_was_valid = '{1'b0, 1'b0};
     end else begin
       bit sent;
       icfo.valid <= 1'b0;
@@ -327,6 +409,35 @@ module tb_ane_symbuf;
       if (mimo_timer == 0) wflag.mimo_done[mimo_ppdu%2] <= 1'b1;
       if (hdr_timer >= 0) hdr_timer--;
       if (mimo_timer >= 0) mimo_timer--;
+      if (train.valid && train.tag.kind == KIND_MID
+          && int'(train.tag.mid) == n_mid_of[entry_seq[train.tag.ppdu[0]]] - 1) begin
+        if (train.first) begin
+          wflag.mimo_done[train.tag.ppdu[0]] <= 1'b0;
+          mid_timer[train.tag.ppdu[0]] = mid_long ? $urandom_range(MID_DELAY_LONG, MID_DELAY_MAX) :
+              $urandom_range(0, MID_DELAY_SHORT);
+          mid_long = !mid_long;
+        end
+      end
+      for (int e = 0; e < 2; e++) begin
+        if (ctx[e].valid && (!entry_was_valid[e] || entry_was_ppdu[e] != ctx[e].ppdu)) begin
+          wflag.hdr_done[e]  <= 1'b0;
+          wflag.mimo_done[e] <= 1'b0;
+          wflag.mid_done[e]  <= '0;
+          mid_timer[e] = -1;
+        end else if (mid_timer[e] == 0) begin
+          if (ctx[e].valid && !ctx[e].aborted && ctx[e].ppdu == PPDU_W'(entry_seq[e])) begin
+            wflag.mid_done[e] <= wflag.mid_done[e] + 1'b1;
+            mid_raise[entry_seq[e]][int'(wflag.mid_done[e])+1] = cycle;
+            mid_passes++;
+            watch_count(entry_seq[e], int'(wflag.mid_done[e]) + 1, cycle);
+          end
+          mid_timer[e] = -1;
+        end else if (mid_timer[e] > 0) begin
+          mid_timer[e]--;
+        end
+        entry_was_valid[e] = ctx[e].valid;
+        entry_was_ppdu[e]  = ctx[e].ppdu;
+      end
     end
   end
 
@@ -422,6 +533,7 @@ module tb_ane_symbuf;
   int sym_ptr = 0;
   bit trap_seen[MAX_SEQ];
   int traps = 0;
+  int gated_reads = 0;
 
   always @(posedge clk) begin
     if (rst_n && (train.valid || ytone.valid)) begin
@@ -443,7 +555,8 @@ module tb_ane_symbuf;
       matched = 1'b0;
       while (!matched && ptr < n_expected) begin
         if (int'(tag.ppdu) == exp_ppdu[ptr] && int'(tag.kind) == exp_kind[ptr]
-            && int'(tag.dsym) == exp_dsym[ptr] && tone == exp_tone[ptr]) begin
+            && int'(tag.dsym) == exp_dsym[ptr] && int'(tag.mid) == exp_mid[ptr]
+            && tone == exp_tone[ptr]) begin
           matched = 1'b1;
         end else if (exp_aborted[ptr] != 0) begin
           do begin
@@ -456,14 +569,17 @@ module tb_ane_symbuf;
       end
       if (!matched) begin
         fail($sformatf(
-             "tone %0d of ppdu %0d kind %0d dsym %0d out of order (expected tone %0d of ppdu %0d kind %0d)",
+             "tone %0d of ppdu %0d kind %0d dsym %0d mid %0d out of order (expected tone %0d of ppdu %0d kind %0d dsym %0d mid %0d)",
              tone,
              tag.ppdu,
              tag.kind,
              tag.dsym,
+             tag.mid,
              exp_tone[ptr],
              exp_ppdu[ptr],
-             exp_kind[ptr]
+             exp_kind[ptr],
+             exp_dsym[ptr],
+             exp_mid[ptr]
              ));
         $finish;
       end
@@ -486,7 +602,9 @@ module tb_ane_symbuf;
         cs16_t got;
         got = train.valid ? train.y[0][a] : ytone.y[a];
         checks++;
-        if (got !== bin_word(int'(tag.ppdu), int'(tag.kind), int'(tag.dsym), exp_bin0[ptr], a))
+        if (got !== bin_word(
+                int'(tag.ppdu), int'(tag.kind), int'(tag.dsym), int'(tag.mid), exp_bin0[ptr], a
+            ))
           fail($sformatf(
                "data of tone %0d antenna %0d ppdu %0d kind %0d: not bin %0d",
                tone,
@@ -498,7 +616,7 @@ module tb_ane_symbuf;
         if (train.valid) begin
           checks++;
           if (train.y[1][a] !== bin_word(
-                  int'(tag.ppdu), int'(tag.kind), int'(tag.dsym), exp_bin1[ptr], a
+                  int'(tag.ppdu), int'(tag.kind), int'(tag.dsym), int'(tag.mid), exp_bin1[ptr], a
               ))
             fail($sformatf(
                  "data of tone %0d antenna %0d ppdu %0d kind %0d: not bin %0d",
@@ -512,7 +630,8 @@ module tb_ane_symbuf;
       end
       // The symbol's bank is still held: its release is at most one cycle old
       while (sym_ptr < n_written && !(PPDU_W'(sym_seq[sym_ptr]) == tag.ppdu
-             && sym_kind[sym_ptr] == int'(tag.kind) && sym_dsym[sym_ptr] == int'(tag.dsym)))
+             && sym_kind[sym_ptr] == int'(tag.kind) && sym_dsym[sym_ptr] == int'(tag.dsym)
+             && sym_mid[sym_ptr] == int'(tag.mid)))
       sym_ptr++;
       checks++;
       if (sym_ptr >= n_written) fail("read of a symbol that was never written");
@@ -555,7 +674,53 @@ module tb_ane_symbuf;
         fail($sformatf("HDR of ppdu %0d read before the header pass", tag.ppdu));
       if (tag.kind == KIND_DATA && tag.dsym == 0 && first == 1 && !wflag.mimo_done[tag.ppdu[0]])
         fail($sformatf("DATA 0 of ppdu %0d read before the MIMO pass", tag.ppdu));
+      // Midamble gate: the count awaited was set at least COUNT_TO_OUT
+      // cycles before the first tone, and the count of every midamble
+      // before the symbol holds through the read
+      if (first == 1 && exp_mid_wait[ptr] > 0 && sym_ptr < n_written) begin
+        longint raised;
+        raised = mid_raise[sym_seq[sym_ptr]][exp_mid_wait[ptr]];
+        checks++;
+        gated_reads++;
+        if (raised < 0 || cycle - raised < COUNT_TO_OUT)
+          fail($sformatf(
+               "DATA %0d of PPDU %0d read before its midamble count reached %0d",
+               tag.dsym,
+               sym_seq[sym_ptr],
+               exp_mid_wait[ptr]
+               ));
+      end
+      if (exp_mid_held[ptr] > 0) begin
+        checks++;
+        if (int'(wflag.mid_done[tag.ppdu[0]]) < exp_mid_held[ptr])
+          fail($sformatf(
+               "tone %0d of DATA %0d of ppdu %0d read with a midamble count of %0d",
+               tone,
+               tag.dsym,
+               tag.ppdu,
+               wflag.mid_done[tag.ppdu[0]]
+               ));
+      end
+      if (watch_active && watch_symbol == sym_ptr && first == 1) begin
+        watch_active = 1'b0;
+        counts_last++;
+      end
       ptr++;
+    end
+    // The watched symbol is waiting only for its first issue after a pause
+    if (rst_n && watch_active) begin
+      checks++;
+      if (ctx[sym_seq[watch_symbol]%2].aborted) begin
+        watch_active = 1'b0;
+      end else if (cycle >= watch_from && !pause_d[1]) begin
+        fail($sformatf(
+             "DATA %0d of PPDU %0d still held %0d cycles after its midamble count",
+             sym_dsym[watch_symbol],
+             sym_seq[watch_symbol],
+             cycle - watch_from + COUNT_TO_OUT
+             ));
+        watch_active = 1'b0;
+      end
     end
   end
 
@@ -580,6 +745,17 @@ module tb_ane_symbuf;
           fail($sformatf("%0d of %0d PPDUs read after a wrap of their number", traps, N_TRAPS));
         if (clears_freed == 0 || clears_aborted == 0)
           fail("no verdict was cleared by a free or by an abort");
+        if (watch_active) fail("a data symbol was still held after its midamble count at the end");
+        if (gated_reads == 0 || counts_last < MIN_COUNTS_LAST || counts_early == 0)
+          fail($sformatf(
+               "%0d data symbols read after a midamble, %0d held until their count, %0d not",
+               gated_reads,
+               counts_last,
+               counts_early
+               ));
+        $display(
+            "midambles: %0d passes counted, %0d data symbols read after one, %0d held until their count, %0d found their count set",
+            mid_passes, gated_reads, counts_last, counts_early);
         $display(
             "verdicts cleared: %0d by a free, %0d by an abort, %0d otherwise; %0d entries freed, %0d PPDUs read after a wrap of their number",
             clears_freed, clears_aborted, clears_other, frees, traps);
