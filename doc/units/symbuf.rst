@@ -469,4 +469,15 @@ The proof ``symbuf`` (``make formal-symbuf``, at 512 points) covers the read
 order, the bins and halves of every pair and tone, the verdict rule and the
 bank rule, with a free writer that keeps the credit rule and a free context
 table. Its model of the verdict registers is cleared by the rule above, and
-every read after LTF1 must find the verdict of its own PPDU there.
+every read after LTF1 must find the verdict of its own PPDU there. MID
+symbols, and the unused kind codes past MID, are read as training there.
+
+The proof also covers the read gate. A reader that waits on a full symbol of
+a live PPDU must start in the next cycle exactly when the gate of the read
+order table is open. The flags, the count and the midamble period in the
+context entry are free in every cycle, and the tag's ``dsym`` is free, so
+the midamble gate is proved for every ``dsym``, ``M`` and count, in both
+directions (never early and never late). Each of the faults above, and an
+HDR read that ignores ``hdr_done``, fails the proof. The assertions that a
+flag or the count holds during a read check the weight store, which is free
+in the proof, so they are left to the simulations.

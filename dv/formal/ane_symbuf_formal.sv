@@ -1,6 +1,6 @@
 // Formal harness of the symbol buffer at 512 points. The FFT writer is free
-// but keeps the feeder's credit rule, and context, CFO verdicts, flags and
-// pause are free within the rules of the interface page.
+// but keeps the feeder's credit rule, and context, CFO verdicts, flags,
+// midamble counts and pause are free within the rules of the interface page.
 module ane_symbuf_formal
   import ane_pkg::*;
 (
@@ -92,6 +92,7 @@ module ane_symbuf_formal
         : tone_t'(17) + tone_t'(30) * (tone_t'(p) - tone_t'(N_PILOT / 2));
   endfunction
 
+  // LTF2, MLTF1 to MLTF4, MID and the unused codes past MID read as training
   function automatic logic [1:0] first_region(input kind_e kind);
     case (kind)
       KIND_LTF1: return R_EXT;
@@ -444,6 +445,66 @@ module ane_symbuf_formal
       if (ytone.valid) begin
         assert (ytone.pilot == out_pilot_r[1]);
       end
+    end
+  end
+
+  // Read gate of the unit page. A reader that waits on a full symbol of a
+  // live PPDU starts in the next cycle exactly when the gate is open: LTF1
+  // at once, HDR on the verdict and hdr_done, DATA 0 on the verdict and
+  // mimo_done, DATA j M (j >= 1) on the verdict and mid_done >= j, every
+  // other symbol on the verdict.
+  function automatic logic gate_of(input tag_t tag, input ctx_t ctx, input wflag_t wflag,
+                                   input logic verdict);
+    logic after_mid;
+    logic [DSYM_W-1:0] count;
+    logic open;
+    case (ctx.hdr.mid_period)
+      MID_16: begin
+        after_mid = tag.dsym % 16 == 0;
+        count = tag.dsym / 16;
+      end
+      MID_32: begin
+        after_mid = tag.dsym % 32 == 0;
+        count = tag.dsym / 32;
+      end
+      MID_64: begin
+        after_mid = tag.dsym % 64 == 0;
+        count = tag.dsym / 64;
+      end
+      default: begin
+        after_mid = 1'b0;
+        count = '0;
+      end
+    endcase
+    open = verdict;
+    if (tag.kind == KIND_LTF1) begin
+      open = 1'b1;
+    end else if (tag.kind == KIND_HDR) begin
+      open = verdict && wflag.hdr_done[tag.ppdu[0]];
+    end else if (tag.kind == KIND_DATA && tag.dsym == '0) begin
+      open = verdict && wflag.mimo_done[tag.ppdu[0]];
+    end else if (tag.kind == KIND_DATA && after_mid) begin
+      open = verdict && DSYM_W'(wflag.mid_done[tag.ppdu[0]]) >= count;
+    end
+    return open;
+  endfunction
+
+  logic waiting_r;
+  logic gate_r;
+
+  always_ff @(posedge i_clk) begin
+    waiting_r <= i_rst_n && u_dut.read_state_r == 0 && rd_full && !rd_dead;
+    gate_r <= gate_of(
+        rd_tag,
+        i_ctx[rd_tag.ppdu[0]],
+        i_wflag,
+        icfo_known_r[rd_tag.ppdu[0]] && icfo_ppdu_r[rd_tag.ppdu[0]] == rd_tag.ppdu
+    );
+  end
+
+  always_comb begin
+    if (check && waiting_r) begin
+      assert ((u_dut.read_state_r == 1) == gate_r);
     end
   end
 
