@@ -438,7 +438,7 @@ module ane_ofdmrx
     dbg_nxt.x = eq_trk.x;
     dbg_nxt.tone = eq_trk.tone;
     dbg_nxt.dsym = eq_trk.tag.dsym;
-    dbg_nxt.kind = eq_trk.tag.kind;
+    dbg_nxt.kind = DBG_KIND_W'(eq_trk.tag.kind);
     dbg_nxt.ppdu = eq_trk.tag.ppdu;
   end
 
