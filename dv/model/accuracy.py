@@ -1,5 +1,6 @@
-"""Accuracy budget runs: EVM with quantization points and the P x P^-1 residual."""
+"""Accuracy budget runs: EVM with quantization points, the P x P^-1 residual, channel tracking."""
 import argparse
+import math
 import sys
 
 import numpy as np
@@ -7,8 +8,38 @@ import numpy as np
 from . import channel, rx, tx
 
 
+BLOCK_SYMBOLS = 32
+
+
 def evm_db(result, ppdu):
     return 10.0 * np.log10(np.mean(np.abs(result.x - ppdu.points) ** 2))
+
+
+class BlockEvm:
+    """Error and reference power of equalized tones, whole and per block of data symbols."""
+
+    def __init__(self):
+        self.error = {}
+        self.power = {}
+
+    def add(self, symbol, x, ideal):
+        block = symbol // BLOCK_SYMBOLS
+        self.error[block] = self.error.get(block, 0.0) + float(np.sum(np.abs(x - ideal) ** 2))
+        self.power[block] = self.power.get(block, 0.0) + float(np.sum(np.abs(ideal) ** 2))
+
+    def whole_db(self):
+        return 10.0 * math.log10(sum(self.error.values()) / sum(self.power.values()))
+
+    def blocks_db(self):
+        return [10.0 * math.log10(self.error[b] / self.power[b]) for b in sorted(self.power)]
+
+
+def ppdu_block_evm(result, ppdu):
+    """Double-precision EVM of one PPDU, whole and per block of BLOCK_SYMBOLS data symbols."""
+    evm = BlockEvm()
+    for symbol in range(ppdu.n_sym):
+        evm.add(symbol, result.x[symbol], ppdu.points[symbol])
+    return evm.whole_db(), evm.blocks_db()
 
 
 VARIANTS = {
@@ -99,13 +130,42 @@ def residual_table(bits_list, snr_db, tones=4000, seed=7):
     return rows
 
 
+def tracking_table(channels, bw, snr_db, n_ss, modulation, cp, n_sym, period, doppler_hz):
+    """EVM of genie receptions on Doppler channels, midambles used and ignored."""
+    rows = {"midambles used": [], "midambles ignored": []}
+    for seed in range(channels):
+        ppdu = tx.build(bw, n_ss, modulation, cp=cp, n_sym=n_sym, seed=200 + seed, mid=period)
+        rng = np.random.default_rng(200 + seed)
+        taps = channel.FadingTaps(rng, doppler_hz, ppdu.num.sample_rate, 16)
+        samples, truths, _ = channel.front_end([ppdu], rng, [taps], [16.0], snr_db=snr_db)
+        for name, used in (("midambles used", True), ("midambles ignored", False)):
+            result = rx.receive(samples, bw, {"midambles": used}, genie=[truths[0]])[0]
+            rows[name].append(ppdu_block_evm(result, ppdu))
+    return rows
+
+
 def main(argv=None):
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--channels", type=int, default=4)
     parser.add_argument("--bw", type=int, default=80)
     parser.add_argument("--snr", type=float, default=40.0)
     parser.add_argument("--n-sym", type=int, default=6)
+    parser.add_argument("--doppler", type=float, default=None,
+                        help="Doppler frequency in Hz: run the tracking table instead")
+    parser.add_argument("--mid", type=int, default=16, help="midamble period of the tracking table")
+    parser.add_argument("--n-ss", type=int, default=4)
     args = parser.parse_args(argv)
+
+    if args.doppler is not None:
+        rows = tracking_table(args.channels, args.bw, args.snr, args.n_ss, 6, 0, args.n_sym,
+                              args.mid, args.doppler)
+        print(f"EVM in dB, {args.n_ss} streams, 4096-QAM, {args.snr} dB SNR, 16 taps, {args.bw} MHz, "
+              f"{args.n_sym} symbols, M = {args.mid}, Doppler {args.doppler} Hz, "
+              f"per block of {BLOCK_SYMBOLS} symbols")
+        for name, values in rows.items():
+            for whole, blocks in values:
+                print(f"  {name:18s} whole {whole:7.2f}  blocks " + " ".join(f"{v:7.2f}" for v in blocks))
+        return 0
 
     for level in (-15.0, -30.0):
         rows = evm_table(args.channels, args.bw, args.snr, level, args.n_sym)

@@ -14,6 +14,9 @@ BW_CODES = {80: 0, 160: 1, 320: 2}
 MOD_BITS = {0: 1, 1: 2, 2: 4, 3: 6, 4: 8, 5: 10, 6: 12}
 MOD_NAMES = {"bpsk": 0, "qpsk": 1, "qam16": 2, "qam64": 3, "qam256": 4, "qam1024": 5, "qam4096": 6}
 CP_FRACTION = {0: 16, 1: 8, 2: 4}
+MID_PERIODS = {0: 0, 1: 16, 2: 32, 3: 64}
+MID_CODES = {period: code for code, period in MID_PERIODS.items()}
+N_MID = {1: 1, 2: 2, 3: 4, 4: 4}
 
 # Hadamard cover of the MLTF symbols, A[stream][symbol]
 HADAMARD = np.array([[1, 1, 1, 1],
@@ -111,12 +114,36 @@ class Numerology:
     def mltf_start(self, m):
         return 2 * self.n_fft + (m + 1) * 5 * self.n_fft // 4 + self.n_fft // 4
 
-    def data_start(self, d, cp_code):
+    def data_start(self, d, cp_code, period=0, n_ss=1):
         c = self.cp_len(cp_code)
-        return 2 * self.n_fft + 25 * self.n_fft // 4 + d * (self.n_fft + c) + c
+        before = midambles_before(d, period) * N_MID[n_ss] * 5 * self.n_fft // 4
+        return 2 * self.n_fft + 25 * self.n_fft // 4 + d * (self.n_fft + c) + before + c
 
-    def ppdu_end(self, n_sym, cp_code):
-        return 2 * self.n_fft + 25 * self.n_fft // 4 + n_sym * (self.n_fft + self.cp_len(cp_code))
+    def mid_start(self, j, m, cp_code, period, n_ss):
+        """Useful part of MID symbol m of midamble j (from 1), after data symbol j M - 1."""
+        symbol = self.n_fft + self.cp_len(cp_code)
+        return (2 * self.n_fft + 25 * self.n_fft // 4 + j * period * symbol +
+                ((j - 1) * N_MID[n_ss] + m) * 5 * self.n_fft // 4 + self.n_fft // 4)
+
+    def payload(self, n_sym, cp_code, period=0, n_ss=1):
+        """Data and midamble samples of a PPDU."""
+        return (n_sym * (self.n_fft + self.cp_len(cp_code)) +
+                midamble_count(n_sym, period) * N_MID[n_ss] * 5 * self.n_fft // 4)
+
+    def payload_fits(self, n_sym, cp_code, period=0, n_ss=1):
+        """The header's length rule: at most 512 data symbols' worth of samples at the CP."""
+        return self.payload(n_sym, cp_code, period, n_ss) <= 512 * (self.n_fft + self.cp_len(cp_code))
+
+    def ppdu_end(self, n_sym, cp_code, period=0, n_ss=1):
+        return 2 * self.n_fft + 25 * self.n_fft // 4 + self.payload(n_sym, cp_code, period, n_ss)
+
+
+def midambles_before(d, period):
+    return d // period if period else 0
+
+
+def midamble_count(n_sym, period):
+    return max(0, (n_sym - 1) // period) if period else 0
 
 
 NUMEROLOGY = {
@@ -202,13 +229,15 @@ def header_crc(info_bits):
     return np.array([(register >> (15 - i)) & 1 for i in range(16)], dtype=np.uint8)
 
 
-def header_bits(n_ss, modulation, cp, n_sym, ldpc):
+def header_bits(n_ss, modulation, cp, n_sym, ldpc, mid=0):
+    """Header bits; mid is the midamble period's code (0 none, 1 to 3 for 16, 32, 64)."""
     info = 0
     info |= (n_ss - 1) & 0x3
     info |= (modulation & 0x7) << 2
     info |= (cp & 0x3) << 5
     info |= (n_sym & 0x3FF) << 7
-    info |= (ldpc & 0x7FFF) << 17
+    info |= (mid & 0x3) << 17
+    info |= (ldpc & 0x1FFF) << 19
     bits = np.array([(info >> i) & 1 for i in range(HDR_INFO_BITS)], dtype=np.uint8)
     return np.concatenate([bits, header_crc(bits)])
 
@@ -220,7 +249,8 @@ def header_fields(bits):
         "modulation": (info >> 2) & 0x7,
         "cp": (info >> 5) & 0x3,
         "n_sym": (info >> 7) & 0x3FF,
-        "ldpc": (info >> 17) & 0x7FFF,
+        "mid": (info >> 17) & 0x3,
+        "ldpc": (info >> 19) & 0x1FFF,
         "crc_ok": bool(np.array_equal(header_crc(bits), bits[HDR_INFO_BITS:])),
     }
 

@@ -6,6 +6,19 @@ from . import air
 FULL_SCALE = 2048
 SAMPLE_MAX = 2047
 RESAMPLE_HALF = 64
+DOPPLER_SINES = 32
+DOPPLER_BLOCK = 32
+
+
+def tap_powers(n_taps=16, profile="exponential", decay_db=1.0):
+    """Tap powers summing to one; profile may also be a list of powers, zeros allowed."""
+    if not isinstance(profile, str):
+        power = np.asarray(profile, dtype=float)
+    elif profile == "uniform":
+        power = np.ones(n_taps)
+    else:
+        power = 10.0 ** (-decay_db * np.arange(n_taps) / 10.0)
+    return power / power.sum()
 
 
 def rayleigh_taps(rng, n_taps=16, profile="exponential", decay_db=1.0, n_rx=4, n_tx=4,
@@ -16,25 +29,80 @@ def rayleigh_taps(rng, n_taps=16, profile="exponential", decay_db=1.0, n_rx=4, n
     profile may also be a list of tap powers, zeros allowed. With fading "phase"
     every tap keeps its power exactly and only its phase is random.
     """
-    # Repeated columns are turned by a quarter turn, because an exact copy would
-    # cancel the Hadamard-coded MLTF symbols and look like a lost signal.
-    if not isinstance(profile, str):
-        power = np.asarray(profile, dtype=float)
-        n_taps = len(power)
-    elif profile == "uniform":
-        power = np.ones(n_taps)
-    else:
-        power = 10.0 ** (-decay_db * np.arange(n_taps) / 10.0)
-    power /= power.sum()
+    power = tap_powers(n_taps, profile, decay_db)
+    n_taps = len(power)
     if fading == "phase":
         taps = np.exp(2j * np.pi * rng.random((n_rx, n_tx, n_taps))) * np.sqrt(power)
     else:
         taps = (rng.standard_normal((n_rx, n_tx, n_taps)) +
                 1j * rng.standard_normal((n_rx, n_tx, n_taps))) * np.sqrt(power / 2.0)
+    return limit_rank(taps, rank)
+
+
+def limit_rank(taps, rank):
+    """Repeat tx columns (axis -2) from column rank on.
+
+    Repeated columns are turned by a quarter turn, because an exact copy would
+    cancel the Hadamard-coded MLTF symbols and look like a lost signal.
+    """
+    n_tx = taps.shape[-2]
     if rank is not None and rank < n_tx:
         for tx in range(rank, n_tx):
-            taps[:, tx, :] = 1j * taps[:, tx % rank, :]
+            taps[..., tx, :] = 1j * taps[..., tx % rank, :]
     return taps
+
+
+class FadingTaps:
+    """Rayleigh taps that change with time under a classic (Jakes) Doppler spectrum.
+
+    Each tap of each antenna pair is a sum of DOPPLER_SINES sinusoids at
+    fd cos(a), with the arrival angles a spread over the circle (one in each of
+    equal sectors, at a random place) and random phases, so its autocorrelation
+    tends to J0(2 pi fd tau). The power profile is that of rayleigh_taps.
+    """
+
+    def __init__(self, rng, doppler_hz, sample_rate, n_taps=16, profile="exponential",
+                 decay_db=1.0, n_rx=4, n_tx=4, rank=None):
+        self.power = tap_powers(n_taps, profile, decay_db)
+        shape = (n_rx, n_tx, len(self.power), DOPPLER_SINES)
+        angle = 2.0 * np.pi * (np.arange(DOPPLER_SINES) + rng.random(shape)) / DOPPLER_SINES
+        self.frequency = doppler_hz / sample_rate * np.cos(angle)
+        self.phase = 2.0 * np.pi * rng.random(shape)
+        self.rank = rank
+
+    @property
+    def n_taps(self):
+        return len(self.power)
+
+    def at(self, times):
+        """Taps (time, rx, tx, tap) at sample times on the transmitter's axis."""
+        times = np.asarray(times, dtype=float)
+        taps = np.zeros((len(times),) + self.frequency.shape[:3], complex)
+        for sine in range(DOPPLER_SINES):
+            turn = self.frequency[None, ..., sine] * times[:, None, None, None]
+            taps += np.exp(1j * (2.0 * np.pi * turn + self.phase[None, ..., sine]))
+        taps *= np.sqrt(self.power / DOPPLER_SINES)
+        return limit_rank(taps, self.rank)
+
+    def apply(self, waveform, origin, spacing=1, block=DOPPLER_BLOCK):
+        """Convolve like apply_taps, the taps held over blocks of samples.
+
+        The taps of each block are those at its centre, origin being the time of
+        the waveform's first sample.
+        """
+        n_tx = waveform.shape[0]
+        lead = (self.n_taps - 1) * spacing
+        length = waveform.shape[1] + lead
+        n_blocks = -(-length // block)
+        padded = np.zeros((n_tx, lead + n_blocks * block), complex)
+        padded[:, lead:lead + waveform.shape[1]] = waveform
+        taps = self.at(origin + np.arange(n_blocks) * block + (block - 1) / 2.0)
+        out = np.zeros((taps.shape[1], n_blocks, block), complex)
+        for tap in range(self.n_taps):
+            begin = lead - tap * spacing
+            chunk = padded[:, begin:begin + n_blocks * block].reshape(n_tx, n_blocks, block)
+            out += np.einsum("brt,tbn->rbn", taps[..., tap], chunk)
+        return out.reshape(taps.shape[1], -1)[:, :length]
 
 
 def apply_taps(waveform, taps, spacing=1):
@@ -132,7 +200,7 @@ def front_end(ppdus, rng, channels, gaps_us, lead_us=8.0, tail_us=8.0, cfo_hz=0.
               tap_spacing=1):
     """Run PPDUs through channels and the front end into one 12-bit sample stream.
 
-    channels holds one tap array per PPDU, gaps_us the gap after each PPDU,
+    channels holds one tap array or FadingTaps per PPDU, gaps_us the gap after each PPDU,
     cfo_hz one value or one per PPDU, truncate a per-PPDU count of samples kept
     (None keeps all). Returns the samples (4, n) as complex integers and the truth.
     """
@@ -153,7 +221,10 @@ def front_end(ppdus, rng, channels, gaps_us, lead_us=8.0, tail_us=8.0, cfo_hz=0.
     powers = []
     truths = []
     for index, ppdu in enumerate(ppdus):
-        received = apply_taps(ppdu.waveform, channels[index], tap_spacing)
+        if isinstance(channels[index], FadingTaps):
+            received = channels[index].apply(ppdu.waveform, starts[index], tap_spacing)
+        else:
+            received = apply_taps(ppdu.waveform, channels[index], tap_spacing)
         received = rotate(received, cfos[index], fs, starts[index])
         if truncate[index] is not None:
             received[:, truncate[index]:] = 0.0
@@ -179,7 +250,7 @@ def front_end(ppdus, rng, channels, gaps_us, lead_us=8.0, tail_us=8.0, cfo_hz=0.
         t0_tx = starts[index] + ppdu.t0
         truth["t0"] = int(round(t0_tx / ratio))
         truth["t0_exact"] = t0_tx / ratio
-        truth["last"] = int(np.floor((t0_tx + ppdu.num.ppdu_end(ppdu.n_sym, ppdu.cp) - 1) / ratio))
+        truth["last"] = int(np.floor((t0_tx + ppdu.end - 1) / ratio))
         truth["cfo"] = cfos[index] * ratio / fs
     info = {"gain": gain, "noise_variance": variance * gain ** 2,
             "signal_power": signal_power * gain ** 2, "clipped": clipped,

@@ -31,6 +31,7 @@ DEFAULT_OPTIONS = {
     "fft_scale": None,          # bins rounded to 16 bits after this gain
     "weight_bits": None,        # G mantissa bits per tone and stream
     "q8": False,                # round equalized tones to the Q8 grid
+    "midambles": True,          # False keeps the preamble's weights through a midamble
 }
 
 
@@ -48,7 +49,8 @@ class RxPpdu:
     hdr_soft: np.ndarray = None
     hdr_sinr: np.ndarray = None
     x: np.ndarray = None        # (n_sym, n_ss, n_data) unit-power equalized data tones
-    sinr: np.ndarray = None     # (n_ss, n_data)
+    sinr: np.ndarray = None     # (n_ss, n_data) of the preamble's MIMO pass
+    sinr_sym: np.ndarray = None  # (n_sym, n_ss, n_data) of the pass each symbol used
     soft: np.ndarray = None     # (n_sym, n_ss, n_data * m) soft bits before saturation
     margin: np.ndarray = None   # distance of each bit's tone from its decision boundary
     llr: np.ndarray = None      # saturated 8-bit soft bits
@@ -393,6 +395,24 @@ def q8(x, m, enabled):
     return (np.rint(x.real * unit) + 1j * np.rint(x.imag * unit)) / unit
 
 
+def training_pass(windows, num, prior, starts, n_ss, smoothing):
+    """H (rx, n_ss, tones) from Hadamard-coded training symbols at the given offsets.
+
+    Each symbol is turned back by the phase predicted for its own window, then the
+    symbols are despread with the first len(starts) columns of A and smoothed.
+    """
+    occ = num.occupied
+    ltf = air.ltf_at(num.bw_mhz, occ)
+    scale = 1.0 / len(starts)
+    h = np.zeros((4, n_ss, len(occ)), complex)
+    for symbol, start in enumerate(starts):
+        y = windows.tones(start, occ)
+        y *= np.exp(-1j * predicted_phase(prior, start, occ, num.n_fft))[None, :]
+        for stream in range(n_ss):
+            h[:, stream, :] += scale * air.HADAMARD[stream, symbol] * y * ltf[None, :]
+    return smooth(h, num, smoothing)
+
+
 # One PPDU
 def receive_ppdu(samples, num, t0, cfo, options, known=None):
     """Process one acquired PPDU from T0; known holds header truth for genie runs."""
@@ -466,28 +486,24 @@ def receive_ppdu(samples, num, t0, cfo, options, known=None):
             result.reason = REASON_CRC
             return result
         if (fields["n_ss"] > len(ants) or fields["modulation"] == 7 or fields["cp"] == 3 or
-                not 1 <= fields["n_sym"] <= 512):
+                not 1 <= fields["n_sym"] <= 512 or
+                not num.payload_fits(fields["n_sym"], fields["cp"],
+                                     air.MID_PERIODS[fields["mid"]], fields["n_ss"])):
             result.reason = REASON_RANGE
             return result
     n_ss, m, cp, n_sym = fields["n_ss"], air.MOD_BITS[fields["modulation"]], fields["cp"], fields["n_sym"]
+    period = air.MID_PERIODS[fields.get("mid", 0)]
+    n_mid = air.N_MID[n_ss]
 
-    # MLTF derotation and despreading
-    h = np.zeros((4, n_ss, len(occ)), complex)
-    for symbol in range(4):
-        start = num.mltf_start(symbol)
-        y = windows.tones(start, occ)
-        y *= np.exp(-1j * predicted_phase(prior, start, occ, n_fft))[None, :]
-        for stream in range(n_ss):
-            h[:, stream, :] += 0.25 * air.HADAMARD[stream, symbol] * y * ltf[None, :]
-    h = smooth(h, num, smoothing)
-
-    # MMSE weights per tone
+    # MIMO pass on MLTF1 to MLTF4
+    starts = [num.mltf_start(symbol) for symbol in range(4)]
+    h = training_pass(windows, num, prior, starts, n_ss, smoothing)
     g, bias, sinr = mmse(np.transpose(h, (2, 0, 1)), sigma2, options["weight_bits"])
     result.sinr = sinr[data_index].T
     result.snr_qdb = [qdb(np.mean(result.sinr[i])) if i < n_ss else 0 for i in range(4)]
 
     # Signal loss over one-symbol blocks
-    end = t0 + num.ppdu_end(n_sym, cp)
+    end = t0 + num.ppdu_end(n_sym, cp, period, n_ss)
     floor = 10.0 ** (rssi / 40.0) / 2.0 ** options["loss_shift"]
     for first in range(t0, end - n_fft + 1, n_fft):
         block = np.mean(np.sum(np.abs(samples[ants, first:first + n_fft]) ** 2, axis=0))
@@ -496,10 +512,18 @@ def receive_ppdu(samples, num, t0, cfo, options, known=None):
             result.info["loss_at"] = first
             return result
 
-    # Data symbols with pilot tracking
+    # Data symbols with pilot tracking, new weights after each midamble
     x_all = np.zeros((n_sym, n_ss, len(data_tones)), complex)
+    sinr_sym = np.zeros((n_sym, n_ss, len(data_tones)))
+    result.info["midambles"] = 0
     for symbol in range(n_sym):
-        start = num.data_start(symbol, cp)
+        if period and symbol and symbol % period == 0 and options["midambles"]:
+            starts = [num.mid_start(symbol // period, mid, cp, period, n_ss) for mid in range(n_mid)]
+            h = training_pass(windows, num, prior, starts, n_ss, smoothing)
+            g, bias, sinr = mmse(np.transpose(h, (2, 0, 1)), sigma2, options["weight_bits"])
+            result.info["midambles"] += 1
+        sinr_sym[symbol] = sinr[data_index].T
+        start = num.data_start(symbol, cp, period, n_ss)
         y = windows.tones(start, occ)
         x = np.einsum("tsr,rt->st", g, y) / bias.T
         x *= np.exp(-1j * predicted_phase(prior, start, occ, n_fft))[None, :]
@@ -508,8 +532,9 @@ def receive_ppdu(samples, num, t0, cfo, options, known=None):
                            sinr[pilot_index].T)
         x = x * np.exp(-1j * correction)[None, :]
         x_all[symbol] = q8(x[:, data_index], m, options["q8"])
-    soft, margin = soft_bits(x_all, np.broadcast_to(result.sinr, x_all.shape), m, options["llr_shift"])
+    soft, margin = soft_bits(x_all, sinr_sym, m, options["llr_shift"])
     result.x = x_all
+    result.sinr_sym = sinr_sym
     result.soft = soft
     result.margin = margin
     result.llr = saturate(soft)

@@ -10,7 +10,7 @@ from pathlib import Path
 
 import numpy as np
 
-from . import air, channel, rx, tx
+from . import accuracy, air, channel, rx, tx
 
 DEFAULTS = {
     "bw": 80,
@@ -40,10 +40,12 @@ DEFAULTS = {
     "overlap": 0,           # each PPDU's STF must arrive before the previous one's TLAST
     "irq_enable": None,     # IRQ_ENABLE of the run, PPDU_DONE when None
     "abort_beats": None,    # abort beats the run must show
+    "doppler_hz": 0.0,      # maximum Doppler frequency of a time-varying channel, 0 static
 }
 PPDU_DEFAULTS = {"n_ss": 1, "modulation": "bpsk", "cp": 2, "n_sym": 4, "ldpc": 0,
                  "bad_crc": False, "keep_symbols": None, "hdr_answer": "on_time",
-                 "may_overflow": False, "must_overflow": False, "hdr_fields": None}
+                 "may_overflow": False, "must_overflow": False, "hdr_fields": None,
+                 "mid": 0}  # midamble period in data symbols (0, 16, 32 or 64)
 CP_CODES = {"1/16": 0, "1/8": 1, "1/4": 2}
 NO_ANSWER = -1
 HDR_TIMEOUT_CYCLES = 1440
@@ -100,15 +102,23 @@ def generate(case):
         if spec["bad_crc"]:
             hdr[40] ^= 1
         ppdu = tx.build(bw, spec["n_ss"], modulation, cp, spec["n_sym"], spec["ldpc"],
-                        seed=case["seed"] * 1000 + index, hdr_bits=hdr)
+                        seed=case["seed"] * 1000 + index, hdr_bits=hdr, mid=spec["mid"])
         ppdus.append(ppdu)
-        channels.append(channel.rayleigh_taps(rng, case["taps"], case["profile"],
-                                              case["decay_db"], rank=case["rank"],
-                                              fading=case["fading"]))
+        if case["doppler_hz"] and case["fading"] != "rayleigh":
+            raise ValueError("a Doppler channel fades as Rayleigh only")
+        if case["doppler_hz"]:
+            channels.append(channel.FadingTaps(rng, case["doppler_hz"], ppdu.num.sample_rate,
+                                               case["taps"], case["profile"], case["decay_db"],
+                                               rank=case["rank"]))
+        else:
+            channels.append(channel.rayleigh_taps(rng, case["taps"], case["profile"],
+                                                  case["decay_db"], rank=case["rank"],
+                                                  fading=case["fading"]))
         if spec["keep_symbols"] is None:
             truncate.append(None)
         else:
-            truncate.append(ppdu.t0 + ppdu.num.data_start(spec["keep_symbols"], cp))
+            truncate.append(ppdu.t0 + ppdu.num.data_start(spec["keep_symbols"], cp, spec["mid"],
+                                                          spec["n_ss"]))
     gaps = [case["gap_us"]] * len(ppdus)
     samples, truths, info = channel.front_end(
         ppdus, rng, channels, gaps, lead_us=case["lead_us"], cfo_hz=case["cfo_hz"],
@@ -123,7 +133,19 @@ def generate(case):
     info["ideal"] = [rx.receive_ideal(samples, bw, truth["t0"], result, options)
                      if result is not None and result.reason == rx.REASON_OK else None
                      for truth, result in zip(truths, paired)]
+
+    # And as acquired, with the preamble's weights kept through every midamble
+    if tracking(case):
+        options = dict(options, midambles=False)
+        info["no_midambles"] = [rx.receive_ideal(samples, bw, result.t0, result, options)
+                                if result is not None and result.reason == rx.REASON_OK else None
+                                for result in paired]
     return ppdus, truths, samples, results, info
+
+
+def tracking(case):
+    """A case with midambles or a time-varying channel, which reports EVM per block."""
+    return bool(case["doppler_hz"]) or any(spec["mid"] for spec in case["ppdus"])
 
 
 def ideal_check(case):
@@ -138,20 +160,24 @@ def ideal_check(case):
 def header_fields(spec, modulation, cp):
     """Header fields sent, where hdr_fields replaces the PPDU's own over the same waveform."""
     fields = {"n_ss": spec["n_ss"], "modulation": modulation, "cp": cp, "n_sym": spec["n_sym"],
-              "ldpc": spec["ldpc"]}
+              "ldpc": spec["ldpc"], "mid": spec["mid"]}
     if spec["hdr_fields"] is not None:
         fields.update(spec["hdr_fields"])
         fields["modulation"] = code(fields["modulation"], air.MOD_NAMES)
         fields["cp"] = code(fields["cp"], CP_CODES)
+    fields["mid"] = air.MID_CODES[fields["mid"]]
     return fields
 
 
-def header_in_range(fields, ant_mask):
-    return (fields["n_ss"] <= bin(ant_mask & 0xF).count("1") and fields["modulation"] != 7
-            and fields["cp"] != 3 and 1 <= fields["n_sym"] <= 512)
+def header_in_range(fields, ant_mask, bw=80):
+    if not (fields["n_ss"] <= bin(ant_mask & 0xF).count("1") and fields["modulation"] != 7
+            and fields["cp"] != 3 and 1 <= fields["n_sym"] <= 512):
+        return False
+    return air.NUMEROLOGY[bw].payload_fits(fields["n_sym"], fields["cp"],
+                                           air.MID_PERIODS[fields["mid"]], fields["n_ss"])
 
 
-def expected_reason(spec, ant_mask=0xF):
+def expected_reason(spec, ant_mask=0xF, bw=80):
     if spec["must_overflow"]:
         return rx.REASON_OVERFLOW
     if spec["hdr_answer"] != "on_time":
@@ -159,7 +185,7 @@ def expected_reason(spec, ant_mask=0xF):
     if spec["bad_crc"]:
         return rx.REASON_CRC
     fields = header_fields(spec, code(spec["modulation"], air.MOD_NAMES), code(spec["cp"], CP_CODES))
-    if not header_in_range(fields, ant_mask):
+    if not header_in_range(fields, ant_mask, bw):
         return rx.REASON_RANGE
     if spec["keep_symbols"] is not None:
         return rx.REASON_SIG_LOSS
@@ -228,8 +254,11 @@ def write(case, out):
     error_power = ideal_power = 0.0
     timed_error_power = 0.0
     timed_complete = True
+    blocks, blocks_kept = accuracy.BlockEvm(), accuracy.BlockEvm()
+    kept_complete = True
     sure_bits = 0
     sat_bits = 0
+    midambles = 0
     smoothed = 0
     warnings = []
     cycles = 0
@@ -261,7 +290,7 @@ def write(case, out):
 
         for local, (ppdu, truth, result, spec) in enumerate(zip(ppdus, truths, paired,
                                                                 carrier["ppdus"])):
-            reason = expected_reason(spec, carrier["ant_mask"])
+            reason = expected_reason(spec, carrier["ant_mask"], carrier["bw"])
             alternative = rx.REASON_OVERFLOW if spec["may_overflow"] else -1
             fields = air.header_fields(ppdu.hdr_bits)
             ppdu_lines.append(f"{index} {air.bits_to_hex(ppdu.hdr_bits)} {fields['n_ss']} "
@@ -305,18 +334,24 @@ def write(case, out):
                 continue
 
             # DATA soft bits and equalized tones
+            if reason == rx.REASON_OK:
+                midambles += air.midamble_count(ppdu.n_sym, ppdu.mid)
             timed = info["ideal"][local]
             if timed is None or timed.reason != rx.REASON_OK:
                 timed_complete = False
                 warnings.append(f"PPDU {index - 1}: the ideal-timing model did not receive it")
             m = ppdu.bits_per_tone
             scale = unit(m)
-            noise = np.sqrt(1.0 / (2.0 * np.maximum(result.sinr, 1e-30)))
+            noise = np.sqrt(1.0 / (2.0 * np.maximum(result.sinr_sym, 1e-30)))
+            kept = info["no_midambles"][local] if "no_midambles" in info else None
+            if "no_midambles" in info and (kept is None or kept.reason != rx.REASON_OK):
+                kept_complete = False
+                warnings.append(f"PPDU {index - 1}: the model without midambles did not receive it")
             for symbol in range(ppdu.n_sym):
                 for stream_index in range(ppdu.n_ss):
                     llr = result.llr[symbol, stream_index]
                     sure = ((result.margin[symbol, stream_index]
-                             >= SURE_MARGIN * np.repeat(noise[stream_index], m)) & (llr != 0))
+                             >= SURE_MARGIN * np.repeat(noise[symbol, stream_index], m)) & (llr != 0))
                     sure_bits += int(sure.sum())
 
                     # Soft bits far enough past the limit must come out saturated
@@ -332,6 +367,9 @@ def write(case, out):
                 ideal[:ppdu.n_ss] = np.round(ppdu.points[symbol] * scale)
                 error_power += np.sum(np.abs(x - ideal) ** 2)
                 ideal_power += np.sum(np.abs(ideal) ** 2)
+                blocks.add(symbol, x, ideal)
+                if kept_complete and kept is not None:
+                    blocks_kept.add(symbol, np.round(kept.x[symbol] * scale), ideal[:ppdu.n_ss])
                 if timed_complete:
                     on_time = np.round(timed.x[symbol] * scale)
                     timed_error_power += np.sum(np.abs(on_time - ideal[:ppdu.n_ss]) ** 2)
@@ -365,6 +403,18 @@ def write(case, out):
     if case["t0_truth_check"]:
         summary["t0_truth_early"] = T0_EARLY_TOL
         summary["t0_truth_late"] = T0_LATE_TOL
+
+    # Channel tracking figures, with midambles used and kept out
+    if any(tracking(carrier) for carrier in carriers):
+        summary["doppler_hz"] = case["doppler_hz"]
+        summary["midambles"] = midambles
+        summary["evm_blocks"] = len(blocks.power)
+        for block, value in enumerate(blocks.blocks_db()):
+            summary[f"evm_block{block}_db"] = round(value, 2)
+        if kept_complete and blocks_kept.power:
+            summary["evm_nomid_db"] = round(blocks_kept.whole_db(), 2)
+            for block, value in enumerate(blocks_kept.blocks_db()):
+                summary[f"evm_nomid_block{block}_db"] = round(value, 2)
 
     # Second EVM bound, against the model with its windows on the true first path
     if timed_complete and ideal_power:

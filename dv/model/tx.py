@@ -23,6 +23,7 @@ class Ppdu:
     waveform: np.ndarray        # (4, samples), unit mean power per active chain
     t0: int                     # first sample of LTF copy 1 in the waveform
     info: dict = field(default_factory=dict)
+    mid: int = 0                # midamble period in data symbols, 0 for none
 
     @property
     def num(self):
@@ -36,6 +37,11 @@ class Ppdu:
     def length(self):
         return self.waveform.shape[1]
 
+    @property
+    def end(self):
+        """Samples from T0 to the end of the PPDU."""
+        return self.num.ppdu_end(self.n_sym, self.cp, self.mid, self.n_ss)
+
 
 def ofdm(freq, num, cp_len):
     """Turn (..., N) bins into time symbols with a cyclic prefix in front."""
@@ -46,8 +52,11 @@ def ofdm(freq, num, cp_len):
 
 
 def build(bw_mhz=80, n_ss=1, modulation=0, cp=2, n_sym=4, ldpc=0, seed=0,
-          hdr_bits=None):
-    """Build one PPDU; hdr_bits overrides the header (for bad-header cases)."""
+          hdr_bits=None, mid=0):
+    """Build one PPDU; hdr_bits overrides the header (for bad-header cases).
+
+    mid is the midamble period in data symbols (0, 16, 32 or 64).
+    """
     rng = np.random.default_rng(seed)
     num = air.NUMEROLOGY[bw_mhz]
     n_fft = num.n_fft
@@ -72,7 +81,7 @@ def build(bw_mhz=80, n_ss=1, modulation=0, cp=2, n_sym=4, ldpc=0, seed=0,
 
     # Header symbol
     if hdr_bits is None:
-        hdr_bits = air.header_bits(n_ss, modulation, cp, n_sym, ldpc)
+        hdr_bits = air.header_bits(n_ss, modulation, cp, n_sym, ldpc, air.MID_CODES[mid])
     hdr_bits = np.asarray(hdr_bits, dtype=np.uint8)
     hdr_coded = air.header_encode(hdr_bits, n_data)
     hdr = np.zeros((N_CHAINS, n_fft), complex)
@@ -97,10 +106,19 @@ def build(bw_mhz=80, n_ss=1, modulation=0, cp=2, n_sym=4, ldpc=0, seed=0,
         for stream in range(n_ss):
             data[symbol, stream, pilot_bins] = air.pilot_values(bw_mhz, symbol + 1, stream) * occ_gain
     data_time = ofdm(data, num, num.cp_len(cp))
-    data_time = np.concatenate(list(data_time), axis=1) if n_sym else np.zeros((N_CHAINS, 0))
+
+    # Midambles of n_mid MLTF symbols after every mid data symbols
+    n_mid = air.N_MID[n_ss]
+    pieces = []
+    for symbol in range(n_sym):
+        pieces.append(data_time[symbol])
+        if mid and (symbol + 1) % mid == 0 and symbol + 1 < n_sym:
+            pieces += [mltf_time[:, m * 5 * n_fft // 4:(m + 1) * 5 * n_fft // 4] for m in range(n_mid)]
+    data_time = np.concatenate(pieces, axis=1) if n_sym else np.zeros((N_CHAINS, 0))
 
     waveform = np.concatenate([stf_time, ltf_time, hdr_time, mltf_time, data_time], axis=1)
     t0 = n_fft + n_fft // 4
-    assert waveform.shape[1] == t0 + num.ppdu_end(n_sym, cp)
-    return Ppdu(bw_mhz, n_ss, modulation, cp, n_sym, ldpc, hdr_bits, hdr_coded,
-                bits, points, waveform, t0)
+    ppdu = Ppdu(bw_mhz, n_ss, modulation, cp, n_sym, ldpc, hdr_bits, hdr_coded,
+                bits, points, waveform, t0, mid=mid)
+    assert waveform.shape[1] == t0 + ppdu.end
+    return ppdu

@@ -5,6 +5,7 @@ import time
 from pathlib import Path
 
 import numpy as np
+from scipy.special import j0
 
 from dv.model import air, channel, rx, stimulus, tx
 
@@ -39,7 +40,7 @@ rng = np.random.default_rng(5)
 for trial in range(20):
     fields = {"n_ss": int(rng.integers(1, 5)), "modulation": int(rng.integers(0, 7)),
               "cp": int(rng.integers(0, 3)), "n_sym": int(rng.integers(1, 513)),
-              "ldpc": int(rng.integers(0, 2 ** 15))}
+              "ldpc": int(rng.integers(0, 2 ** 13)), "mid": int(rng.integers(0, 4))}
     bits = air.header_bits(**fields)
     n_tones = len(air.NUMEROLOGY[(80, 160, 320)[trial % 3]].data)
     coded = air.header_encode(bits, n_tones)
@@ -88,6 +89,104 @@ for bw in (80, 160, 320):
             errors = int(np.sum((results[0].soft < 0) != ppdu.bits.astype(bool)))
             check(errors == 0, f"loopback {bw} MHz modulation {modulation}: {errors} bit errors")
             check(results[0].t0 == truths[0]["t0"], f"loopback T0 at {bw} MHz")
+
+# Midamble positions against the air interface page's table
+for bw, n_ss, cp, period, n_sym in ((80, 1, 2, 16, 33), (80, 2, 0, 16, 32), (160, 3, 1, 32, 70),
+                                    (80, 4, 0, 64, 64), (80, 4, 1, 16, 16), (80, 2, 2, 32, 20)):
+    num = air.NUMEROLOGY[bw]
+    n_fft, c = num.n_fft, num.cp_len(cp)
+    n_mid = {1: 1, 2: 2, 3: 4, 4: 4}[n_ss]
+    count = (n_sym - 1) // period
+    ppdu = tx.build(bw, n_ss, 1, cp=cp, n_sym=n_sym, seed=4, mid=period)
+    mltf = tx.build(bw, n_ss, 1, cp=cp, n_sym=1, seed=4).waveform
+    plain = tx.build(bw, n_ss, 1, cp=cp, n_sym=n_sym, seed=4).waveform
+    check(air.header_fields(ppdu.hdr_bits)["mid"] == {16: 1, 32: 2, 64: 3}[period], "header M")
+    check(ppdu.length == ppdu.t0 + 2 * n_fft + 25 * n_fft // 4 + n_sym * (n_fft + c)
+          + count * n_mid * 5 * n_fft // 4, f"PPDU length, {n_ss} streams, M = {period}")
+    placed = True
+    for j in range(1, count + 1):
+        for m in range(n_mid):
+            first = (2 * n_fft + 25 * n_fft // 4 + j * period * (n_fft + c)
+                     + ((j - 1) * n_mid + m) * 5 * n_fft // 4)
+            placed &= num.mid_start(j, m, cp, period, n_ss) == first + n_fft // 4
+            mltf_first = 2 * n_fft + (m + 1) * 5 * n_fft // 4
+            placed &= np.array_equal(ppdu.waveform[:, ppdu.t0 + first:ppdu.t0 + first + 5 * n_fft // 4],
+                                     mltf[:, ppdu.t0 + mltf_first:ppdu.t0 + mltf_first + 5 * n_fft // 4])
+    for d in range(n_sym):
+        first = 2 * n_fft + 25 * n_fft // 4 + d * (n_fft + c) + (d // period) * n_mid * 5 * n_fft // 4
+        plain_first = 2 * n_fft + 25 * n_fft // 4 + d * (n_fft + c)
+        placed &= num.data_start(d, cp, period, n_ss) == first + c
+        placed &= np.array_equal(ppdu.waveform[:, ppdu.t0 + first:ppdu.t0 + first + n_fft + c],
+                                 plain[:, ppdu.t0 + plain_first:ppdu.t0 + plain_first + n_fft + c])
+    check(placed, f"MID and DATA symbols placed, {n_ss} streams, CP code {cp}, M = {period}, {n_sym} symbols")
+
+# Midamble pass: a channel that changes at the midamble is followed only with it
+num = air.NUMEROLOGY[80]
+rng = np.random.default_rng(21)
+ppdu = tx.build(80, 2, 2, cp=0, n_sym=24, seed=21, mid=16)
+before, after = flat_channel(rng, 2), flat_channel(rng, 2)
+switch = ppdu.t0 + num.mid_start(1, 0, 0, 16, 2) - num.n_fft // 4
+waveform = np.concatenate([before[:, :, 0] @ ppdu.waveform[:, :switch],
+                           after[:, :, 0] @ ppdu.waveform[:, switch:]], axis=1)
+samples = np.concatenate([np.zeros((4, 1000)), waveform, np.zeros((4, 1000))], axis=1)
+samples = channel.quantize(samples + channel.awgn(rng, samples.shape, 1e-5),
+                           channel.level_gain(np.mean(np.abs(waveform) ** 2), -15.0))[0]
+found = rx.receive(samples, 80)
+check(len(found) == 1 and found[0].reason == rx.REASON_OK and found[0].info["midambles"] == 1,
+      "PPDU with a midamble received")
+if found:
+    kept = rx.receive_ideal(samples, 80, found[0].t0, found[0], {"midambles": False})
+    errors = [int(np.sum((r.soft[16:] < 0) != ppdu.bits[16:].astype(bool))) for r in (found[0], kept)]
+    early = int(np.sum((found[0].soft[:16] < 0) != ppdu.bits[:16].astype(bool)))
+    print(f"bit errors on a channel switched at the midamble: before it {early}, after it "
+          f"{errors[0]} with the midamble, {errors[1]} without")
+    check(early == 0 and errors[0] == 0, "no bit errors with the midamble's weights")
+    check(errors[1] > 100, "the preamble's weights fail after the switch")
+    check(np.allclose(found[0].sinr_sym[0], found[0].sinr)
+          and not np.allclose(found[0].sinr_sym[16], found[0].sinr), "SINR of the pass each symbol used")
+
+# Header length rule at the limit and one symbol past it, at each CP
+for cp, limit in ((0, 399), (1, 400), (2, 412)):
+    num = air.NUMEROLOGY[80]
+    c = num.cp_len(cp)
+    fits = [n * (num.n_fft + c) + ((n - 1) // 16) * 4 * 5 * num.n_fft // 4 <= 512 * (num.n_fft + c)
+            for n in (limit, limit + 1)]
+    check(fits == [True, False], f"length limit {limit} at CP code {cp} from the formula")
+    for n_sym, reason in ((limit, rx.REASON_OK), (limit + 1, rx.REASON_RANGE)):
+        spec = dict(stimulus.PPDU_DEFAULTS, n_ss=4, cp=cp, n_sym=n_sym, mid=16)
+        check(stimulus.expected_reason(spec, 0xF, 80) == reason, f"expected reason, {n_sym} symbols")
+        ppdu = tx.build(80, 4, 0, cp=cp, n_sym=n_sym, seed=cp, mid=16)
+        rng = np.random.default_rng(cp)
+        samples, truths, _ = channel.front_end([ppdu], rng, [flat_channel(rng, 4)], [16.0])
+        found = rx.receive(samples, 80)
+        ok = len(found) == 1 and found[0].reason == reason
+        check(ok, f"reason {reason} for {n_sym} symbols at CP code {cp}")
+        if ok and reason == rx.REASON_OK:
+            errors = int(np.sum((found[0].soft < 0) != ppdu.bits.astype(bool)))
+            check(errors == 0 and found[0].info["last"] == truths[0]["last"],
+                  f"{n_sym} symbols at CP code {cp}: {errors} bit errors, last sample")
+
+# Doppler channel: autocorrelation of every tap against J0, and the block hold
+doppler = 100.0
+fading = channel.FadingTaps(np.random.default_rng(8), doppler, 80e6, 16)
+step = 80e6 / (40 * doppler)
+lags = np.arange(0, 81, 4)
+taps = fading.at(np.arange(4000 + lags[-1]) * step) / np.sqrt(fading.power)
+power = np.mean(np.abs(taps) ** 2)
+corr = np.array([np.mean(taps[lag:lag + 4000] * np.conj(taps[:4000])) for lag in lags]) / power
+ideal = j0(2 * np.pi * doppler * lags * step / 80e6)
+print(f"Doppler autocorrelation, worst distance to J0: {np.max(np.abs(corr - ideal)):.3f}")
+check(abs(power - 1.0) < 0.05, f"Doppler tap power {power:.3f}")
+check(np.max(np.abs(corr - ideal)) < 0.05, "Doppler autocorrelation follows J0(2 pi fd tau)")
+waveform = tx.build(80, 4, 6, cp=0, n_sym=4, seed=8).waveform
+fast = channel.FadingTaps(np.random.default_rng(9), doppler, 80e6, 16)
+exact = fast.apply(waveform, 1e6, block=1)
+held = fast.apply(waveform, 1e6)
+error_db = 10 * np.log10(np.sum(np.abs(held - exact) ** 2) / np.sum(np.abs(exact) ** 2))
+print(f"Doppler channel held over {channel.DOPPLER_BLOCK} samples at 80 MHz, {doppler} Hz: {error_db:.1f} dB")
+check(error_db < -60.0, "block hold of the Doppler channel negligible")
+static = channel.FadingTaps(np.random.default_rng(9), 0.0, 80e6, 16)
+check(np.allclose(static.apply(waveform, 0.0), static.apply(waveform, 5e6)), "zero Doppler is static")
 
 # Genie EVM at 40 dB, one stream on one antenna
 evms = []
