@@ -265,9 +265,10 @@ Checks and bounds
        to the decoder's on-time answer, info zero after a timeout
    * - Reports and PPDUs closed at the end
      - every PPDU sent has a report (the first four only when the reader is
-       held), every received PPDU its TLAST, no PPDU whose beats have
-       started is left open, and a PPDU whose header is out of range has no
-       beat
+       held), every PPDU that ends in neither an overflow nor a signal loss
+       a header request, every received PPDU its TLAST, no PPDU whose beats
+       have started is left open, and a PPDU whose header is out of range
+       has no beat
    * - Counters at the end
      - ``CNT_PPDU_OK``, ``CNT_HDR_CRC``, ``CNT_HDR_RANGE``, ``CNT_SIG_LOSS``,
        ``CNT_HDR_TIMEOUT`` and ``CNT_OVERFLOW`` equal the PPDUs of each
@@ -287,6 +288,10 @@ Checks and bounds
    * - Overlap, when the summary sets ``overlap``
      - the first STF sample of every PPDU but the first (``T0 - 5N/4``) is
        accepted in an earlier cycle than the TLAST of the PPDU before it
+   * - Abort timing, under ``+ABORT_PPDU=i``
+     - PPDU ``i`` made no header request, and its report arrived when the
+       front end had played between ``+ABORT_FROM`` and ``+ABORT_TO``
+       samples past its ``T0``
 
 The traffic flow ends when the front end has played the file, every report
 has arrived and the soft-bit stream has been idle for 64 cycles, or 150,000
@@ -436,7 +441,8 @@ plusargs are ``CASE_DIR``, ``RUN_DIR`` (for the wall-clock file), ``TEST``
 ``MAX_CYCLES``, ``HDR_LATENCY`` (300), ``HDR_READY_PCT``, ``HDR_TIMEOUT``
 (written to the register when given), ``LLR_READY_PCT``,
 ``LLR_STALL_PER_MILLE``, ``LLR_STALL_CYCLES`` (2000), ``RPT_READY_PCT``,
-``TAP_DETAIL`` and the target monitor's, with 100 % ready by default. Under Verilator, ``$error`` stops the run unless
+``TAP_DETAIL``, ``ABORT_PPDU``, ``ABORT_FROM``, ``ABORT_TO`` and the target
+monitor's, with 100 % ready by default. Under Verilator, ``$error`` stops the run unless
 ``+verilator+error+limit+1000`` is given.
 
 Results
@@ -1149,6 +1155,61 @@ page.
 
 The stimulus of a two-lane case takes about 11 s to generate. On the design
 before the two-lane change every two-lane test failed.
+
+Release tests
+~~~~~~~~~~~~~
+
+The cases of ``dv/tests/cases/release.py`` are in ``dv/top/test_release.mk``.
+A case can cut a PPDU short with ``cut_at``, the samples that it keeps from
+its ``T0``, and give ``gap_us`` one value per PPDU, so that the next PPDU
+can start while the cut one would still have been on the air.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Make target
+     - Case, seed
+     - Stimulus and checks
+   * - ``test-top_abort_ltf2_320``
+     - ``release.abort_ltf2_320``, 111
+     - PPDU A (one QPSK stream) stops 5600 samples after its ``T0``, inside
+       its HDR, so it is aborted for the signal loss while the estimator's
+       noise pass after LTF2 runs. Its report must arrive 7055 to 7979
+       samples after ``T0``, the 1039 cycles of the noise pass before the
+       header-pass flag, which rose 4369 cycles after A's last LTF2 sample
+       in a run of the same case without the cut. A must make no header
+       request.
+       PPDU B (two 16-QAM streams) starts its STF 8448 samples after A's
+       ``T0``, about 3 us after the abort, and must be received with the
+       model's SNR
+
+The known-issues page has the next PPDU's LTF1 reaching the estimator
+during an aborted PPDU's noise pass. The arming rule keeps the detector
+off until A is aborted, so B can only start after the abort, and B's LTF1
+leaves the feeder only after B's fine-timing verdict, about N + W + 256
+samples after B's ``T0``. That puts at least B's STF, LTF1 and half of its
+LTF2 (about 4900 samples at 2048 points) between the abort and B's LTF1,
+and in this case B's verdict comes about 5400 samples after A's header-pass
+flag. The case therefore shows the abort inside the noise pass with the next
+PPDU right behind it, but not the overlap itself.
+
+The table gives the run of ``make test-<name> JOBS=2`` on the committed
+design with the release tests added. Cycles and wall time come from the
+speed line.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Make target
+     - Cycles
+     - Wall time (s)
+     - Result
+   * - ``test-top_abort_ltf2_320``
+     - 50,729
+     - 27.5
+     - pass, A's report (reason 5) 7440 samples after its ``T0`` and no
+       header request, B received with SNR 161 and 161 qdB (model 161 and
+       161)
 
 Verilator
 ---------

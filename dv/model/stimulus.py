@@ -15,7 +15,7 @@ from . import air, channel, rx, tx
 DEFAULTS = {
     "bw": 80,
     "ppdus": [{}],          # per PPDU: n_ss, modulation, cp, n_sym, ldpc, bad_crc, keep_symbols
-    "gap_us": 16.0,
+    "gap_us": 16.0,         # one value, or one per PPDU
     "lead_us": 8.0,
     "snr_db": 40.0,
     "taps": 4,
@@ -43,7 +43,8 @@ DEFAULTS = {
 }
 PPDU_DEFAULTS = {"n_ss": 1, "modulation": "bpsk", "cp": 2, "n_sym": 4, "ldpc": 0,
                  "bad_crc": False, "keep_symbols": None, "hdr_answer": "on_time",
-                 "may_overflow": False, "must_overflow": False, "hdr_fields": None}
+                 "may_overflow": False, "must_overflow": False, "hdr_fields": None,
+                 "cut_at": None}     # samples kept from T0, the rest of the PPDU silent
 CP_CODES = {"1/16": 0, "1/8": 1, "1/4": 2}
 NO_ANSWER = -1
 HDR_TIMEOUT_CYCLES = 1440
@@ -105,11 +106,13 @@ def generate(case):
         channels.append(channel.rayleigh_taps(rng, case["taps"], case["profile"],
                                               case["decay_db"], rank=case["rank"],
                                               fading=case["fading"]))
-        if spec["keep_symbols"] is None:
-            truncate.append(None)
-        else:
+        if spec["keep_symbols"] is not None:
             truncate.append(ppdu.t0 + ppdu.num.data_start(spec["keep_symbols"], cp))
-    gaps = [case["gap_us"]] * len(ppdus)
+        elif spec["cut_at"] is not None:
+            truncate.append(ppdu.t0 + spec["cut_at"])
+        else:
+            truncate.append(None)
+    gaps = np.broadcast_to(np.asarray(case["gap_us"], dtype=float), (len(ppdus),)).tolist()
     samples, truths, info = channel.front_end(
         ppdus, rng, channels, gaps, lead_us=case["lead_us"], cfo_hz=case["cfo_hz"],
         offset_ppm=case["offset_ppm"], snr_db=case["snr_db"], level_dbfs=case["level_dbfs"],
@@ -161,7 +164,7 @@ def expected_reason(spec, ant_mask=0xF):
     fields = header_fields(spec, code(spec["modulation"], air.MOD_NAMES), code(spec["cp"], CP_CODES))
     if not header_in_range(fields, ant_mask):
         return rx.REASON_RANGE
-    if spec["keep_symbols"] is not None:
+    if spec["keep_symbols"] is not None or spec["cut_at"] is not None:
         return rx.REASON_SIG_LOSS
     return rx.REASON_OK
 

@@ -83,6 +83,7 @@ package ane_tb_pkg;
   longint samples_played;
   int ppdu_index[int];
   int ppdu_pass[int];
+  bit hdr_requested[int];
   hdr_answer_t hdr_answers[int];
   longint samples_per_pass;
   int reports_seen;
@@ -90,6 +91,7 @@ package ane_tb_pkg;
   int ppdus_aborted;
   int stale_answers;
   bit reported[int];
+  longint report_sample[int];
 
   // Reasons reported where the case allows a second outcome, by pass and PPDU
   int outcome[longint];
@@ -250,11 +252,13 @@ package ane_tb_pkg;
     hdr_answers.delete();
     ppdu_index.delete();
     ppdu_pass.delete();
+    hdr_requested.delete();
     reports_seen = 0;
     ppdus_closed = 0;
     ppdus_aborted = 0;
     stale_answers = 0;
     reported.delete();
+    report_sample.delete();
     outcome.delete();
   endfunction
 
@@ -275,6 +279,7 @@ package ane_tb_pkg;
     end
     ppdu_index[ppdu] = index;
     ppdu_pass[ppdu] = pass;
+    hdr_requested[ppdu] = 1'b1;
     if (index != ppdu % ppdu_table.size() || pass != ppdu / ppdu_table.size())
       $display("PPDU number %0d is PPDU %0d of pass %0d", ppdu, index, pass);
   endfunction

@@ -41,10 +41,11 @@ module ane_tb_rpt_sink
                sent.alt_reason);
     end
     record_outcome(index, case_pass(ppdu), int'(report.reason));
-    $display("report PPDU %0d: reason %0d flags %h info %h rssi %0d snr %0d %0d %0d %0d cfo %0d ltf %0d sat %0d",
+    if (case_pass(ppdu) == 0) report_sample[index] = samples_played;
+    $display("report PPDU %0d: reason %0d flags %h info %h rssi %0d snr %0d %0d %0d %0d cfo %0d ltf %0d sat %0d at sample %0d",
              ppdu, report.reason, report.flags, report.hdr_info, report.rssi_qdb,
              report.snr_qdb[0], report.snr_qdb[1], report.snr_qdb[2], report.snr_qdb[3],
-             $signed(report.cfo), report.ltf_cnt, report.sat_count);
+             $signed(report.cfo), report.ltf_cnt, report.sat_count, samples_played);
 
     // Identity and verdict
     check(!reported.exists(ppdu), $sformatf("second report for PPDU %0d", ppdu));

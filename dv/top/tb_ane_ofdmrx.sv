@@ -450,6 +450,37 @@ module tb_ane_ofdmrx;
     end
   endtask
 
+  // Under +ABORT_PPDU=i the report of case PPDU i must arrive between
+  // +ABORT_FROM and +ABORT_TO samples after its T0, and the PPDU must have
+  // made no header request, so that the abort is known to have come in the
+  // stretch of the preamble that the case aims at.
+  task automatic check_abort_window();
+    int index;
+    longint from;
+    longint to;
+    longint offset;
+    bit requested;
+    if (!$value$plusargs("ABORT_PPDU=%d", index) || !$value$plusargs("ABORT_FROM=%d", from)
+        || !$value$plusargs("ABORT_TO=%d", to) || index < 0 || index >= ppdu_table.size()) begin
+      check(0, "+ABORT_PPDU needs a case PPDU, +ABORT_FROM and +ABORT_TO");
+      return;
+    end
+    requested = 1'b0;
+    foreach (hdr_requested[ppdu])
+      if (ppdu_index[ppdu] == index && ppdu_pass[ppdu] == 0) requested = 1'b1;
+    check(!requested, $sformatf("PPDU %0d made a header request before its abort", index));
+    if (!report_sample.exists(index)) begin
+      check(0, $sformatf("no report of PPDU %0d to time its abort", index));
+      return;
+    end
+    offset = report_sample[index] - ppdu_table[index].t0;
+    $display("abort of PPDU %0d reported %0d samples after its T0, window %0d to %0d", index,
+             offset, from, to);
+    check(offset >= from && offset <= to,
+          $sformatf("abort of PPDU %0d reported %0d samples after its T0, outside %0d to %0d",
+                    index, offset, from, to));
+  endtask
+
   // Overflow status and interrupt, then PPDU_DONE enabled again
   task automatic check_overflow_irq();
     logic [31:0] flags;
@@ -514,11 +545,12 @@ module tb_ane_ofdmrx;
       foreach (ppdu_table[i]) begin
         bit found;
         found = 1'b0;
-        foreach (ppdu_index[ppdu]) if (ppdu_index[ppdu] == i && ppdu_pass[ppdu] == pass) found = 1'b1;
+        foreach (hdr_requested[ppdu])
+          if (ppdu_index[ppdu] == i && ppdu_pass[ppdu] == pass) found = 1'b1;
         if (!found) all_requested = 1'b0;
 
-        // An overflow can abort a waiting PPDU before its header request
-        if (expected_outcome(i, pass) != REASON_OVERFLOW)
+        // An overflow or a signal loss can abort a PPDU before its header request
+        if (!(expected_outcome(i, pass) inside {REASON_OVERFLOW, REASON_SIG_LOSS}))
           check(found, $sformatf("PPDU %0d of pass %0d made no header request", i, pass));
       end
     end
@@ -539,6 +571,7 @@ module tb_ane_ofdmrx;
             $sformatf("%0d abort beats, expected %0d", ppdus_aborted,
                       summary_int("abort_beats", 0) * play_repeat));
     if (summary_int("overlap", 0) != 0) check_overlap();
+    if ($test$plusargs("ABORT_PPDU=")) check_abort_window();
 
     // Hard decisions. The wrong-sign bound is scaled to the sure soft bits
     // compared, like the saturation bound below.

@@ -1,0 +1,12 @@
+# Release 1.0.1 tests
+TOP_TESTS += top_abort_ltf2_320
+
+# PPDU A cut short in its HDR, aborted for the signal loss while the
+# estimator's noise pass runs, then PPDU B right behind it, received with the
+# model's SNR. Without the cut, A's header-pass flag rises 4369 cycles after
+# its last LTF2 sample (T0 + 4095), and the noise pass takes at most the 1039
+# cycles before it, so A's report must arrive 7055 to 7979 samples after its
+# T0 (8 samples in 9 cycles), and A must make no header request.
+test-top_abort_ltf2_320:
+	@$(call TOP_CASE,top_abort_ltf2_320,release.abort_ltf2_320,111,+ABORT_PPDU=0 \
+	+ABORT_FROM=7055 +ABORT_TO=7979)
