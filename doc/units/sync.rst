@@ -618,5 +618,10 @@ last synthesis before the reference was turned).
 the four register-file macros for the packet detector, with a setup slack
 of 163 ps at the slow corner and 2 ps by the synthesis estimate. Its 97 pins
 over the slew limit at the slow corner lie on the 16 nets that drive pins of
-the register-file macros, whose buffers synthesis leaves to layout. Line
-coverage has not been measured since the reference was turned.
+the register-file macros, whose buffers synthesis leaves to layout. Both
+syntheses predate the delay lines that read ahead (about 190 more registers
+in the detector) and the search over the whole window (two flags in the
+search, a select in place of the second peak compare, and two more 32-bit
+label registers and the peak label in the energy rule). They have not been
+rerun since. Line coverage has not been measured since the reference was
+turned.

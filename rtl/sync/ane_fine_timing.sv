@@ -5,10 +5,9 @@
 // of about the same size N samples later, which may still lie inside the
 // window, so the present choice keeps its second label and its T0 from
 // ane_fine_energy until the window ends. ane_fine_cfo then measures the fine
-// CFO between the two peaks. When the packet
-// detector reports the end of its run inside the window, the window restarts
-// 3N/32 samples after it, because a sidelobe in the LTF guard could otherwise
-// be taken for the peak.
+// CFO between the two peaks. When the packet detector reports the end of its
+// run inside the window, the window restarts 3N/32 samples after it, because
+// a sidelobe in the LTF guard could otherwise be taken for the peak.
 module ane_fine_timing
   import ane_pkg::*;
 (
@@ -279,8 +278,9 @@ module ane_fine_timing
   assign false_alarm = search_step && no_peak;
 
   // The energy rule may finish inside the window. A result counts only for the
-  // present choice, since a stale one can still leave the pipe after the choice moved.
-  assign energy_take = energy_done && (state_r == SEARCH || state_r == TAIL)
+  // present choice, since a stale one can still leave the pipe after the choice
+  // moved or the window restarted.
+  assign energy_take = energy_done && (state_r == SEARCH || state_r == TAIL) && peak_found
       && energy_peak == peak_pos_r[sel_r];
   assign solve_start = state_r == TAIL && (energy_have_r || energy_take);
 
