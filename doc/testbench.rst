@@ -441,8 +441,8 @@ plusargs are ``CASE_DIR``, ``RUN_DIR`` (for the wall-clock file), ``TEST``
 ``MAX_CYCLES``, ``HDR_LATENCY`` (300), ``HDR_READY_PCT``, ``HDR_TIMEOUT``
 (written to the register when given), ``LLR_READY_PCT``,
 ``LLR_STALL_PER_MILLE``, ``LLR_STALL_CYCLES`` (2000), ``RPT_READY_PCT``,
-``TAP_DETAIL``, ``ABORT_PPDU``, ``ABORT_FROM``, ``ABORT_TO`` and the target
-monitor's, with 100 % ready by default. Under Verilator, ``$error`` stops the run unless
+``TAP_DETAIL``, ``ABORT_PPDU``, ``ABORT_FROM``, ``ABORT_TO``,
+``REFUSED_COMMITS`` and the target monitor's, with 100 % ready by default. Under Verilator, ``$error`` stops the run unless
 ``+verilator+error+limit+1000`` is given.
 
 Results
@@ -1182,6 +1182,25 @@ can start while the cut one would still have been on the air.
        PPDU B (two 16-QAM streams) starts its STF 8448 samples after A's
        ``T0``, about 3 us after the abort, and must be received with the
        model's SNR
+   * - ``test-top_commit_refused_80``
+     - ``release.refused_commit_80``, 112
+     - two PPDUs 24 us apart at 80 MHz with ``PPDU_DONE`` and
+       ``COMMIT_REFUSED`` enabled, under ``+REFUSED_COMMITS`` (below)
+
+Under ``+REFUSED_COMMITS`` a second thread makes two commits that the
+interface page says the block must refuse. The first writes ``BW`` = 3 to
+``CARRIER`` while the block is idle, before the first PPDU. The second, in
+the middle of PPDU 0, commits the live value and then, while the commit is
+pending, writes ``ANT_MASK`` = 0 over it, so that the refused value is the
+one copied. After each, once ``COMMIT`` reads 0, ``STATUS.COMMIT_REFUSED``
+must read 1 and stay set through a write to ``STATUS``, ``CARRIER_LIVE``
+must keep the value of the case, ``CARRIER`` must read back the refused
+value, ``IRQ_STATUS.COMMIT_REFUSED`` and ``o_irq`` must be set and clear
+after a write of 1, and ``ARMED`` must be back 20 cycles later. PPDU 1 then
+shows that the old settings are live, and every check of the traffic flow
+applies. At the end, a commit of two antennas is copied and must clear
+``STATUS.COMMIT_REFUSED`` without setting the interrupt bit. The register
+test leaves bit 5 of ``IRQ_ENABLE`` to this test.
 
 The known-issues page has the next PPDU's LTF1 reaching the estimator
 during an aborted PPDU's noise pass. The arming rule keeps the detector
@@ -1210,6 +1229,11 @@ speed line.
      - pass, A's report (reason 5) 7440 samples after its ``T0`` and no
        header request, B received with SNR 161 and 161 qdB (model 161 and
        161)
+   * - ``test-top_commit_refused_80``
+     - 227,813
+     - 50.2
+     - fail, the design copies the reserved bandwidth (``CARRIER_LIVE``
+       reads 0xF3) and PPDU 1 is lost; listed in ``dv/known_issues.txt``
 
 Verilator
 ---------

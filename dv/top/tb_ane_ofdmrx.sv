@@ -45,11 +45,13 @@ module tb_ane_ofdmrx;
   localparam int unsigned IRQ_ABORT = 1;
   localparam int unsigned IRQ_RPT_DROP = 3;
   localparam int unsigned IRQ_OVERFLOW = 4;
+  localparam int unsigned IRQ_COMMIT_REFUSED = 5;
 
   // Status bits
   localparam logic [31:0] STATUS_BUSY = 32'h1;
   localparam logic [31:0] STATUS_COMMIT_PENDING = 32'h2;
   localparam logic [31:0] STATUS_ARMED = 32'h4;
+  localparam logic [31:0] STATUS_COMMIT_REFUSED = 32'h8;
 
   localparam int unsigned COMMIT_POLL_CYCLES = 32;
 
@@ -434,6 +436,101 @@ module tb_ane_ofdmrx;
     commit_done = 1'b1;
   endtask
 
+  // One commit that the block must refuse: the live settings stay, COMMIT
+  // clears, and STATUS and IRQ_STATUS show the refusal. In flight, a valid
+  // value is committed first and replaced while the commit is pending, so
+  // that the refused value is the one copied.
+  task automatic refuse_commit(input logic [31:0] live, input logic [31:0] refused,
+                               input bit in_flight);
+    logic [31:0] data;
+    logic [31:0] refused_irq;
+    int polls;
+    refused_irq = 32'h1 << IRQ_COMMIT_REFUSED;
+    $display("commit of carrier %h %s at sample %0d, cycle %0d", refused,
+             in_flight ? "in flight" : "while idle", sample_count, cycle);
+    if (in_flight) begin
+      apb_write(ADDR_CARRIER, live);
+      apb_write(ADDR_COMMIT, 32'h1);
+      apb_expect(ADDR_COMMIT, 32'h1);
+      apb_expect(ADDR_STATUS, STATUS_BUSY | STATUS_COMMIT_PENDING,
+                 STATUS_BUSY | STATUS_COMMIT_PENDING | STATUS_ARMED);
+      apb_write(ADDR_CARRIER, refused);
+      apb_expect(ADDR_COMMIT, 32'h1);
+      apb_expect(ADDR_IRQ_STATUS, 32'h0, refused_irq);
+    end else begin
+      apb_write(ADDR_CARRIER, refused);
+      apb_write(ADDR_COMMIT, 32'h1);
+    end
+
+    polls = 0;
+    do begin
+      if (in_flight) repeat (COMMIT_POLL_CYCLES) @(posedge clk);
+      apb_read(ADDR_COMMIT, data);
+      polls++;
+    end while (data[0] && (!in_flight || sample_count < ppdu_table[1].t0) && polls < 100000);
+    $display("commit refused by cycle %0d after %0d polls, %0d PPDUs closed", cycle, polls,
+             ppdus_closed);
+    check(!data[0], "refused commit still pending");
+    apb_expect(ADDR_STATUS, STATUS_COMMIT_REFUSED, STATUS_COMMIT_REFUSED | STATUS_COMMIT_PENDING);
+    apb_expect(ADDR_CARRIER_LIVE, live);
+    apb_expect(ADDR_CARRIER, refused);
+    apb_write(ADDR_STATUS, 32'h0);
+    apb_expect(ADDR_STATUS, STATUS_COMMIT_REFUSED, STATUS_COMMIT_REFUSED);
+    apb_expect(ADDR_IRQ_STATUS, refused_irq, refused_irq);
+    check(irq === 1'b1, "o_irq low with COMMIT_REFUSED set and enabled");
+    apb_write(ADDR_IRQ_STATUS, refused_irq);
+    apb_expect(ADDR_IRQ_STATUS, 32'h0, refused_irq);
+    apb_expect(ADDR_STATUS, STATUS_COMMIT_REFUSED, STATUS_COMMIT_REFUSED);
+    if (!in_flight) begin
+      repeat (2) @(posedge clk);
+      check(irq === 1'b0, "o_irq high after COMMIT_REFUSED was cleared");
+    end
+
+    // Armed again as after any commit
+    repeat (20) @(posedge clk);
+    apb_expect(ADDR_STATUS, STATUS_COMMIT_REFUSED | STATUS_ARMED,
+               STATUS_COMMIT_REFUSED | STATUS_COMMIT_PENDING | STATUS_ARMED);
+  endtask
+
+  // Under +REFUSED_COMMITS: the reserved bandwidth while idle, before the
+  // first PPDU, then no antenna in the middle of PPDU 0. PPDU 1 then shows
+  // that the old settings are still live.
+  task automatic refused_commits();
+    logic [31:0] live;
+    live = {24'h0, 4'(summary_int("ant_mask", 15)), 2'b00, 2'(summary_int("bw", 0))};
+    check(ppdu_table.size() >= 2, "+REFUSED_COMMITS needs two PPDUs");
+    apb_expect(ADDR_IRQ_ENABLE, summary_int("irq_enable", 1 << IRQ_PPDU_DONE));
+    refuse_commit(live, {live[31:2], 2'b11}, 1'b0);
+    wait (sample_count >= (ppdu_table[0].t0 + ppdu_table[0].last) / 2);
+    @(posedge clk);
+    refuse_commit(live, {live[31:8], 4'h0, live[3:0]}, 1'b1);
+    commit_done = 1'b1;
+  endtask
+
+  // After the run, a commit that is copied clears STATUS.COMMIT_REFUSED and
+  // sets no interrupt bit
+  task automatic commit_after_refusal();
+    logic [31:0] live;
+    logic [31:0] data;
+    int polls;
+    live = {24'h0, 4'h3, 2'b00, 2'(summary_int("bw", 0))};
+    apb_expect(ADDR_STATUS, STATUS_COMMIT_REFUSED, STATUS_COMMIT_REFUSED);
+    apb_write(ADDR_CARRIER, live);
+    apb_write(ADDR_COMMIT, 32'h1);
+    polls = 0;
+    do begin
+      apb_read(ADDR_COMMIT, data);
+      polls++;
+    end while (data[0] && polls < 100);
+    check(!data[0], "commit after the refusals still pending while idle");
+    apb_expect(ADDR_STATUS, 32'h0, STATUS_COMMIT_REFUSED);
+    apb_expect(ADDR_CARRIER_LIVE, live);
+    apb_expect(ADDR_IRQ_STATUS, 32'h0, 32'h1 << IRQ_COMMIT_REFUSED);
+    repeat (20) @(posedge clk);
+    apb_expect(ADDR_STATUS, STATUS_ARMED, STATUS_COMMIT_REFUSED | STATUS_COMMIT_PENDING
+               | STATUS_ARMED);
+  endtask
+
   // Each PPDU's STF must have entered before the previous PPDU's TLAST left
   task automatic check_overlap();
     for (int i = 1; i < ppdu_table.size(); i++) begin
@@ -518,6 +615,11 @@ module tb_ane_ofdmrx;
       commit_done = 1'b0;
       fork
         commit_in_flight();
+      join_none
+    end else if ($test$plusargs("REFUSED_COMMITS")) begin
+      commit_done = 1'b0;
+      fork
+        refused_commits();
       join_none
     end
     if (reset_at > 0) begin
@@ -669,6 +771,7 @@ module tb_ane_ofdmrx;
       apb_expect(ADDR_IRQ_STATUS, 32'h0, 32'h1 << IRQ_PPDU_DONE);
       check(irq === 1'b0, "o_irq high after PPDU_DONE was cleared");
     end
+    if ($test$plusargs("REFUSED_COMMITS")) commit_after_refusal();
   endtask
 
   // Register test
@@ -694,17 +797,18 @@ module tb_ane_ofdmrx;
       apb_expect(addr, 32'h0);
   endtask
 
-  task automatic check_read_write(logic [11:0] addr, logic [31:0] mask, logic [31:0] reset_value);
+  task automatic check_read_write(logic [11:0] addr, logic [31:0] mask, logic [31:0] reset_value,
+                                logic [31:0] unchecked = '0);
     apb_write(addr, 32'hFFFF_FFFF);
-    apb_expect(addr, mask);
+    apb_expect(addr, mask, ~unchecked);
     apb_write(addr, 32'h0);
-    apb_expect(addr, 32'h0);
+    apb_expect(addr, 32'h0, ~unchecked);
     apb_write(addr, 32'h5A5A_5A5A);
-    apb_expect(addr, 32'h5A5A_5A5A & mask);
+    apb_expect(addr, 32'h5A5A_5A5A & mask, ~unchecked);
     apb_write(addr, 32'hA5A5_A5A5);
-    apb_expect(addr, 32'hA5A5_A5A5 & mask);
+    apb_expect(addr, 32'hA5A5_A5A5 & mask, ~unchecked);
     apb_write(addr, reset_value);
-    apb_expect(addr, reset_value);
+    apb_expect(addr, reset_value, ~unchecked);
   endtask
 
   task automatic check_read_only(logic [11:0] addr);
@@ -734,7 +838,8 @@ module tb_ane_ofdmrx;
     check_read_write(ADDR_LOSS_SHIFT, 32'hF, 32'd3);
     check_read_write(ADDR_SMOOTH_THRESH, 32'hFFFF, 32'h3333);
     check_read_write(ADDR_LLR_SHIFT, 32'hF, 32'd4);
-    check_read_write(ADDR_IRQ_ENABLE, 32'h1F, 32'h0);
+    // Bit 5 (COMMIT_REFUSED) is checked by test-top_commit_refused_80
+    check_read_write(ADDR_IRQ_ENABLE, 32'h1F, 32'h0, 32'h1 << IRQ_COMMIT_REFUSED);
 
     // The bandwidth field is written with defined codes only
     apb_write(ADDR_CARRIER, 32'hFFFF_FFF2);

@@ -10,3 +10,10 @@ TOP_TESTS += top_abort_ltf2_320
 test-top_abort_ltf2_320:
 	@$(call TOP_CASE,top_abort_ltf2_320,release.abort_ltf2_320,111,+ABORT_PPDU=0 \
 	+ABORT_FROM=7055 +ABORT_TO=7979)
+
+# A commit of the reserved bandwidth while idle and one of no antenna while
+# PPDU 0 is in flight, both refused, then PPDU 1 at the old settings
+TOP_TESTS += top_commit_refused_80
+
+test-top_commit_refused_80:
+	@$(call TOP_CASE,top_commit_refused_80,release.refused_commit_80,112,+REFUSED_COMMITS)

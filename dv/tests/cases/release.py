@@ -1,4 +1,4 @@
-"""Release 1.0.1 cases: an abort inside the noise pass."""
+"""Release 1.0.1 cases: an abort inside the noise pass, refused carrier commits."""
 
 N_320 = 2048
 PPDU_END_1_SYMBOL_320 = 2 * N_320 + 25 * N_320 // 4 + N_320 + N_320 // 16
@@ -18,4 +18,12 @@ CASES = {
         "ppdus": [{"n_ss": 1, "modulation": "qpsk", "cp": "1/16", "n_sym": 1,
                    "cut_at": CUT_320},
                   {"n_ss": 2, "modulation": "qam16", "cp": "1/16", "n_sym": 2}]},
+
+    # Two PPDUs 24 us apart at the settings committed before the refusals,
+    # with PPDU_DONE and COMMIT_REFUSED enabled
+    "refused_commit_80": {
+        "bw": 80, "snr_db": 30.0, "taps": 4, "gap_us": 24.0, "seed": 112,
+        "irq_enable": 0x21,
+        "ppdus": [{"n_ss": 2, "modulation": "qpsk", "cp": "1/4", "n_sym": 2},
+                  {"n_ss": 1, "modulation": "qam16", "cp": "1/8", "n_sym": 2}]},
 }
