@@ -143,7 +143,9 @@ It is bounded twice, by the model's EVM and, where the summary gives
 The distance to the model's own equalized tones and the EVM of the HDR
 symbols are printed, but not bounded. With ``+TAP_DETAIL`` the tap also
 prints the EVM of every DATA symbol over the tones below and above DC,
-next to the model's.
+next to the model's. With ``+TAP_DUMP=file`` it writes every DATA tone of
+the received PPDUs to the file, one line per tone: case index, data symbol,
+tone, then I and Q of streams 0 to 3.
 
 **Target monitor.** Under ``+TARGETS`` it measures the weight time and the
 latency of every PPDU as the verification page defines them and checks
@@ -441,7 +443,7 @@ plusargs are ``CASE_DIR``, ``RUN_DIR`` (for the wall-clock file), ``TEST``
 ``MAX_CYCLES``, ``HDR_LATENCY`` (300), ``HDR_READY_PCT``, ``HDR_TIMEOUT``
 (written to the register when given), ``LLR_READY_PCT``,
 ``LLR_STALL_PER_MILLE``, ``LLR_STALL_CYCLES`` (2000), ``RPT_READY_PCT``,
-``TAP_DETAIL``, ``ABORT_PPDU``, ``ABORT_FROM``, ``ABORT_TO``,
+``TAP_DETAIL``, ``TAP_DUMP``, ``ABORT_PPDU``, ``ABORT_FROM``, ``ABORT_TO``,
 ``REFUSED_COMMITS`` and the target monitor's, with 100 % ready by default. Under Verilator, ``$error`` stops the run unless
 ``+verilator+error+limit+1000`` is given.
 
@@ -1186,6 +1188,12 @@ can start while the cut one would still have been on the air.
      - ``release.refused_commit_80``, 112
      - two PPDUs 24 us apart at 80 MHz with ``PPDU_DONE`` and
        ``COMMIT_REFUSED`` enabled, under ``+REFUSED_COMMITS`` (below)
+   * - ``study-top_tracker``
+     - ``release.tracker_80``, 113
+     - six PPDUs of six data symbols at the accuracy target's conditions
+       (4x4 4096-QAM, CP 1/16, 16 Rayleigh taps, 40 dB), with every check
+       of the traffic flow and ``+TAP_DUMP``, then the tracker's share
+       (below). Not part of ``make test``
 
 Under ``+REFUSED_COMMITS`` a second thread makes two commits that the
 interface page says the block must refuse. The first writes ``BW`` = 3 to
@@ -1202,6 +1210,17 @@ applies. At the end, a commit of two antennas is copied and must clear
 ``STATUS.COMMIT_REFUSED`` without setting the interrupt bit. The register
 test leaves bit 5 of ``IRQ_ENABLE`` to this test.
 
+``study-top_tracker`` measures the pilot tracker's share of the EVM on the
+design. ``dv/top/tracker_share.py`` takes each DATA symbol of the tap dump,
+fits a common phase and a slope over its tones and streams to the ideal
+points (the data-aided fit of ``make study-tracker``), removes them and
+sums the error again. The share is the EVM as tracked less the EVM after
+the fit, for the design and, from ``eq.txt``, for the model. The fit also
+takes out two degrees of freedom of noise per symbol, about 0.005 dB at
+1856 stream tones a symbol. In the run below the design's EVM is -26.47 dB
+as tracked and -26.50 dB after the fit, and the model's -26.50 and -26.52
+dB, so the design's tracked output lies 0.050 dB above the fitted model.
+
 The known-issues page has the next PPDU's LTF1 reaching the estimator
 during an aborted PPDU's noise pass. The arming rule keeps the detector
 off until A is aborted, so B can only start after the abort, and B's LTF1
@@ -1212,7 +1231,7 @@ and in this case B's verdict comes about 5400 samples after A's header-pass
 flag. The case therefore shows the abort inside the noise pass with the next
 PPDU right behind it, but not the overlap itself.
 
-The table gives the run of ``make test-<name> JOBS=2`` on the committed
+The table gives the run of each target with ``JOBS=2`` on the committed
 design with the release tests added. Cycles and wall time come from the
 speed line.
 
@@ -1233,7 +1252,11 @@ speed line.
      - 227,813
      - 50.2
      - fail, the design copies the reserved bandwidth (``CARRIER_LIVE``
-       reads 0xF3) and PPDU 1 is lost; listed in ``dv/known_issues.txt``
+       reads 0xF3) and one PPDU is lost; listed in ``dv/known_issues.txt``
+   * - ``study-top_tracker``
+     - 259,814
+     - 38.9
+     - pass, tracker share 0.029 dB on the design and 0.028 dB in the model
 
 Verilator
 ---------

@@ -23,6 +23,18 @@ module ane_tb_dbg_tap
   real band_model_error[2];
   real band_ideal[2];
 
+  // DATA tones of received PPDUs as the tap shows them, under +TAP_DUMP=file:
+  // case index, data symbol, tone, then I and Q of streams 0 to 3
+  int dump = 0;
+  string dump_path;
+
+  initial begin
+    if ($value$plusargs("TAP_DUMP=%s", dump_path)) begin
+      dump = $fopen(dump_path, "w");
+      if (dump == 0) $fatal(1, "cannot open %s", dump_path);
+    end
+  end
+
   function automatic bw_e symbol_bw();
     if (ppdu_table.size() == 0) return bw_e'(summary_int("bw", 0));
     return ppdu_bw(case_index(int'(ppdu)));
@@ -44,6 +56,7 @@ module ane_tb_dbg_tap
                ppdu, dsym, db10(band_error[0], band_ideal[0]), db10(band_error[1], band_ideal[1]),
                db10(band_model_error[0], band_ideal[0]), db10(band_model_error[1], band_ideal[1]));
     in_symbol = 1'b0;
+    if (dump != 0) $fflush(dump);
   endfunction
 
   function automatic void add_tone(dbg_t record);
@@ -64,6 +77,11 @@ module ane_tb_dbg_tap
     end
     expected = eq_table[key];
     present = (record.kind == KIND_DATA) ? ppdu_table[index].n_ss : 1;
+    if (dump != 0 && record.kind == KIND_DATA)
+      $fdisplay(dump, "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", index, record.dsym,
+                $signed(record.tone), $signed(record.x[0].re), $signed(record.x[0].im),
+                $signed(record.x[1].re), $signed(record.x[1].im), $signed(record.x[2].re),
+                $signed(record.x[2].im), $signed(record.x[3].re), $signed(record.x[3].im));
     band = $signed(record.tone) > 0;
     for (int i = 0; i < present; i++) begin
       ideal_i = real'($signed(expected.ideal[2*i]));

@@ -17,3 +17,12 @@ TOP_TESTS += top_commit_refused_80
 
 test-top_commit_refused_80:
 	@$(call TOP_CASE,top_commit_refused_80,release.refused_commit_80,112,+REFUSED_COMMITS)
+
+# The pilot tracker's share of the EVM measured on the design, against the
+# same data-aided fit of phase and slope per symbol as study-tracker. Kept
+# out of make test for its length.
+.PHONY: study-top_tracker
+study-top_tracker:
+	@$(call TOP_CASE,top_tracker_80,release.tracker_80,113,+TAP_DUMP=$(BUILD)/top_tracker_80/tap.txt)
+	$(PYTHON) -m dv.top.tracker_share $(BUILD)/top_tracker_80 $(BUILD)/top_tracker_80/tap.txt \
+	  > $(BUILD)/top_tracker_80/tracker.txt && cat $(BUILD)/top_tracker_80/tracker.txt

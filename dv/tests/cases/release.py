@@ -1,4 +1,4 @@
-"""Release 1.0.1 cases: an abort inside the noise pass, refused carrier commits."""
+"""Release 1.0.1 cases: an abort inside the noise pass, refused carrier commits, tracker share."""
 
 N_320 = 2048
 PPDU_END_1_SYMBOL_320 = 2 * N_320 + 25 * N_320 // 4 + N_320 + N_320 // 16
@@ -26,4 +26,10 @@ CASES = {
         "irq_enable": 0x21,
         "ppdus": [{"n_ss": 2, "modulation": "qpsk", "cp": "1/4", "n_sym": 2},
                   {"n_ss": 1, "modulation": "qam16", "cp": "1/8", "n_sym": 2}]},
+
+    # The accuracy target's conditions (4x4 4096-QAM, CP 1/16, 16 taps, 40 dB)
+    # on six channels of six data symbols, for the tracker's share on the design
+    "tracker_80": {"bw": 80, "snr_db": 40.0, "taps": 16, "seed": 113,
+                   "ppdus": [{"n_ss": 4, "modulation": "qam4096", "cp": "1/16",
+                              "n_sym": 6}] * 6},
 }
