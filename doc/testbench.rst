@@ -143,7 +143,9 @@ It is bounded twice, by the model's EVM and, where the summary gives
 The distance to the model's own equalized tones and the EVM of the HDR
 symbols are printed, but not bounded. With ``+TAP_DETAIL`` the tap also
 prints the EVM of every DATA symbol over the tones below and above DC,
-next to the model's.
+next to the model's. With ``+TAP_DUMP=file`` it writes every DATA tone of
+the received PPDUs to the file, one line per tone: case index, data symbol,
+tone, then I and Q of streams 0 to 3.
 
 **Target monitor.** Under ``+TARGETS`` it measures the weight time and the
 latency of every PPDU as the verification page defines them and checks
@@ -265,9 +267,10 @@ Checks and bounds
        to the decoder's on-time answer, info zero after a timeout
    * - Reports and PPDUs closed at the end
      - every PPDU sent has a report (the first four only when the reader is
-       held), every received PPDU its TLAST, no PPDU whose beats have
-       started is left open, and a PPDU whose header is out of range has no
-       beat
+       held), every PPDU that ends in neither an overflow nor a signal loss
+       a header request, every received PPDU its TLAST, no PPDU whose beats
+       have started is left open, and a PPDU whose header is out of range
+       has no beat
    * - Counters at the end
      - ``CNT_PPDU_OK``, ``CNT_HDR_CRC``, ``CNT_HDR_RANGE``, ``CNT_SIG_LOSS``,
        ``CNT_HDR_TIMEOUT`` and ``CNT_OVERFLOW`` equal the PPDUs of each
@@ -287,6 +290,10 @@ Checks and bounds
    * - Overlap, when the summary sets ``overlap``
      - the first STF sample of every PPDU but the first (``T0 - 5N/4``) is
        accepted in an earlier cycle than the TLAST of the PPDU before it
+   * - Abort timing, under ``+ABORT_PPDU=i``
+     - PPDU ``i`` made no header request, and its report arrived when the
+       front end had played between ``+ABORT_FROM`` and ``+ABORT_TO``
+       samples past its ``T0``
 
 The traffic flow ends when the front end has played the file, every report
 has arrived and the soft-bit stream has been idle for 64 cycles, or 150,000
@@ -436,7 +443,8 @@ plusargs are ``CASE_DIR``, ``RUN_DIR`` (for the wall-clock file), ``TEST``
 ``MAX_CYCLES``, ``HDR_LATENCY`` (300), ``HDR_READY_PCT``, ``HDR_TIMEOUT``
 (written to the register when given), ``LLR_READY_PCT``,
 ``LLR_STALL_PER_MILLE``, ``LLR_STALL_CYCLES`` (2000), ``RPT_READY_PCT``,
-``TAP_DETAIL`` and the target monitor's, with 100 % ready by default. Under Verilator, ``$error`` stops the run unless
+``TAP_DETAIL``, ``TAP_DUMP``, ``ABORT_PPDU``, ``ABORT_FROM``, ``ABORT_TO``,
+``REFUSED_COMMITS`` and the target monitor's, with 100 % ready by default. Under Verilator, ``$error`` stops the run unless
 ``+verilator+error+limit+1000`` is given.
 
 Results
@@ -1149,6 +1157,106 @@ page.
 
 The stimulus of a two-lane case takes about 11 s to generate. On the design
 before the two-lane change every two-lane test failed.
+
+Release tests
+~~~~~~~~~~~~~
+
+The cases of ``dv/tests/cases/release.py`` are in ``dv/top/test_release.mk``.
+A case can cut a PPDU short with ``cut_at``, the samples that it keeps from
+its ``T0``, and give ``gap_us`` one value per PPDU, so that the next PPDU
+can start while the cut one would still have been on the air.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Make target
+     - Case, seed
+     - Stimulus and checks
+   * - ``test-top_abort_ltf2_320``
+     - ``release.abort_ltf2_320``, 111
+     - PPDU A (one QPSK stream) stops 5600 samples after its ``T0``, inside
+       its HDR, so it is aborted for the signal loss while the estimator's
+       noise pass after LTF2 runs. Its report must arrive 7055 to 7979
+       samples after ``T0``, the 1039 cycles of the noise pass before the
+       header-pass flag, which rose 4369 cycles after A's last LTF2 sample
+       in a run of the same case without the cut. A must make no header
+       request.
+       PPDU B (two 16-QAM streams) starts its STF 8448 samples after A's
+       ``T0``, about 3 us after the abort, and must be received with the
+       model's SNR
+   * - ``test-top_commit_refused_80``
+     - ``release.refused_commit_80``, 112
+     - two PPDUs 24 us apart at 80 MHz with ``PPDU_DONE`` and
+       ``COMMIT_REFUSED`` enabled, under ``+REFUSED_COMMITS`` (below)
+   * - ``study-top_tracker``
+     - ``release.tracker_80``, 113
+     - six PPDUs of six data symbols at the accuracy target's conditions
+       (4x4 4096-QAM, CP 1/16, 16 Rayleigh taps, 40 dB), with every check
+       of the traffic flow and ``+TAP_DUMP``, then the tracker's share
+       (below). Not part of ``make test``
+
+Under ``+REFUSED_COMMITS`` a second thread makes two commits that the
+interface page says the block must refuse. The first writes ``BW`` = 3 to
+``CARRIER`` while the block is idle, before the first PPDU. The second, in
+the middle of PPDU 0, commits the live value and then, while the commit is
+pending, writes ``ANT_MASK`` = 0 over it, so that the refused value is the
+one copied. After each, once ``COMMIT`` reads 0, ``STATUS.COMMIT_REFUSED``
+must read 1 and stay set through a write to ``STATUS``, ``CARRIER_LIVE``
+must keep the value of the case, ``CARRIER`` must read back the refused
+value, ``IRQ_STATUS.COMMIT_REFUSED`` and ``o_irq`` must be set and clear
+after a write of 1, and ``ARMED`` must be back 20 cycles later. PPDU 1 then
+shows that the old settings are live, and every check of the traffic flow
+applies. At the end, a commit of two antennas is copied and must clear
+``STATUS.COMMIT_REFUSED`` without setting the interrupt bit. The register
+test leaves bit 5 of ``IRQ_ENABLE`` to this test.
+
+``study-top_tracker`` measures the pilot tracker's share of the EVM on the
+design. ``dv/top/tracker_share.py`` takes each DATA symbol of the tap dump,
+fits a common phase and a slope over its tones and streams to the ideal
+points (the data-aided fit of ``make study-tracker``), removes them and
+sums the error again. The share is the EVM as tracked less the EVM after
+the fit, for the design and, from ``eq.txt``, for the model. The fit also
+takes out two degrees of freedom of noise per symbol, about 0.005 dB at
+1856 stream tones a symbol. In the run below the design's EVM is -26.47 dB
+as tracked and -26.50 dB after the fit, and the model's -26.50 and -26.52
+dB, so the design's tracked output lies 0.050 dB above the fitted model.
+
+The known-issues page has the next PPDU's LTF1 reaching the estimator
+during an aborted PPDU's noise pass. The arming rule keeps the detector
+off until A is aborted, so B can only start after the abort, and B's LTF1
+leaves the feeder only after B's fine-timing verdict, about N + W + 256
+samples after B's ``T0``. That puts at least B's STF, LTF1 and half of its
+LTF2 (about 4900 samples at 2048 points) between the abort and B's LTF1,
+and in this case B's verdict comes about 5400 samples after A's header-pass
+flag. The case therefore shows the abort inside the noise pass with the next
+PPDU right behind it, but not the overlap itself.
+
+The table gives the run of each target with ``JOBS=2`` on the committed
+design with the release tests added. Cycles and wall time come from the
+speed line.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Make target
+     - Cycles
+     - Wall time (s)
+     - Result
+   * - ``test-top_abort_ltf2_320``
+     - 50,729
+     - 27.5
+     - pass, A's report (reason 5) 7440 samples after its ``T0`` and no
+       header request, B received with SNR 161 and 161 qdB (model 161 and
+       161)
+   * - ``test-top_commit_refused_80``
+     - 227,813
+     - 50.2
+     - fail, the design copies the reserved bandwidth (``CARRIER_LIVE``
+       reads 0xF3) and one PPDU is lost; listed in ``dv/known_issues.txt``
+   * - ``study-top_tracker``
+     - 259,814
+     - 38.9
+     - pass, tracker share 0.029 dB on the design and 0.028 dB in the model
 
 Verilator
 ---------
