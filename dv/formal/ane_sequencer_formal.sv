@@ -38,6 +38,7 @@ module ane_sequencer_formal
   localparam int unsigned EVENT_GAP = 16;
 
   logic commit_pending;
+  logic commit_refused;
   carrier_t carrier;
   logic det_arm;
   logic det_restart;
@@ -61,6 +62,7 @@ module ane_sequencer_formal
       .i_cfg           (i_cfg),
       .i_commit_req    (1'b0),
       .o_commit_pending(commit_pending),
+      .o_commit_refused(commit_refused),
       .o_carrier       (carrier),
       .o_det_arm       (det_arm),
       .o_det_restart   (det_restart),

@@ -22,6 +22,7 @@ module ane_csr
     output cfg_t                      o_cfg,
     output logic                      o_commit_req,
     input  logic                      i_commit_pending,
+    input  logic                      i_commit_refused,
     input  carrier_t                  i_carrier_live,
     input  logic                      i_busy,
     input  logic                      i_armed,
@@ -49,7 +50,7 @@ module ane_csr
   localparam int unsigned WORD_AW = APB_AW - 2;
   localparam int unsigned N_CNT = 10;
   localparam int unsigned CNT_INDEX_W = $clog2(N_CNT);
-  localparam int unsigned N_IRQ = 5;
+  localparam int unsigned N_IRQ = 6;
 
   // Word addresses
   localparam logic [WORD_AW-1:0] ADDR_ID = WORD_AW'('h000 >> 2);
@@ -89,6 +90,7 @@ module ane_csr
   localparam int unsigned IRQ_FALSE_ALARM = 2;
   localparam int unsigned IRQ_RPT_DROP = 3;
   localparam int unsigned IRQ_OVERFLOW = 4;
+  localparam int unsigned IRQ_COMMIT_REFUSED = 5;
 
   // Field positions
   localparam int unsigned CTRL_ENABLE = 0;
@@ -183,7 +185,7 @@ module ane_csr
       ADDR_ID: read_data = ANE_ID;
       ADDR_VERSION: read_data = ANE_VERSION;
       ADDR_INSTANCE: read_data = APB_DW'(i_instance_id);
-      ADDR_STATUS: read_data = APB_DW'({i_armed, i_commit_pending, i_busy});
+      ADDR_STATUS: read_data = APB_DW'({i_commit_refused, i_armed, i_commit_pending, i_busy});
       ADDR_CTRL: read_data = APB_DW'(ctrl_r);
       ADDR_COMMIT: read_data = APB_DW'(i_commit_pending);
       ADDR_CARRIER: read_data = APB_DW'(carrier_r);
@@ -324,6 +326,7 @@ module ane_csr
   assign irq_event[IRQ_FALSE_ALARM] = i_stat.false_alarm;
   assign irq_event[IRQ_RPT_DROP] = i_stat.rpt_drop;
   assign irq_event[IRQ_OVERFLOW] = i_stat.overflow;
+  assign irq_event[IRQ_COMMIT_REFUSED] = i_stat.commit_refused;
 
   always_comb begin
     irq_status_nxt = irq_status_r;

@@ -12,6 +12,7 @@ module ane_sequencer
     input  cfg_t                         i_cfg,
     input  logic                         i_commit_req,
     output logic                         o_commit_pending,
+    output logic                         o_commit_refused,
     output carrier_t                     o_carrier,
     output logic                         o_det_arm,
     output logic                         o_det_restart,
@@ -76,6 +77,7 @@ module ane_sequencer
   // Registers
   carrier_t carrier_r;
   logic commit_pending_r;
+  logic commit_refused_r;
   logic restart_r;
   logic [PPDU_W-1:0] ppdu_next_r;
   logic search_r;
@@ -499,6 +501,7 @@ module ane_sequencer
   // Arming and commit
   logic idle_all;
   logic commit_now;
+  logic carrier_ok;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -514,17 +517,25 @@ module ane_sequencer
       && !i_det.valid && !i_sync.valid && i_feeder_idle;
   assign commit_now = (commit_pending_r || i_commit_req) && idle_all;
 
+  // A commit of the reserved bandwidth or of no antenna is refused in place
+  // of the copy, and the live settings stay.
+  assign carrier_ok = (i_cfg.carrier.bw != BW_RSVD) && (i_cfg.carrier.ant_mask != '0);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       carrier_r.bw <= BW_80;
       carrier_r.ant_mask <= '1;
       commit_pending_r <= 1'b0;
+      commit_refused_r <= 1'b0;
       restart_r <= 1'b0;
       armed_r <= 1'b0;
     end else begin
-      restart_r <= commit_now;
+      restart_r <= commit_now && carrier_ok;
       if (commit_now) begin
-        carrier_r <= i_cfg.carrier;
+        if (carrier_ok) begin
+          carrier_r <= i_cfg.carrier;
+        end
+        commit_refused_r <= !carrier_ok;
         commit_pending_r <= 1'b0;
       end else if (i_commit_req) begin
         commit_pending_r <= 1'b1;
@@ -536,6 +547,7 @@ module ane_sequencer
 
   assign o_carrier = carrier_r;
   assign o_commit_pending = commit_pending_r;
+  assign o_commit_refused = commit_refused_r;
   assign o_det_restart = restart_r;
   assign o_det_arm = armed_r;
   assign o_armed = armed_r;
@@ -599,6 +611,7 @@ module ane_sequencer
       stat_r.sig_loss <= take_abort && (take_reason == ABORT_SIG_LOSS);
       stat_r.rpt_drop <= report_drop;
       stat_r.hdr_stale <= rsp_accept && !rsp_match;
+      stat_r.commit_refused <= commit_now && !carrier_ok;
     end
   end
 
@@ -672,6 +685,27 @@ module ane_sequencer
   a_commit_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_det_restart |-> !o_busy)
   else $error("ane_sequencer: carrier changed with a PPDU in flight");
+
+  a_carrier_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_carrier.bw != BW_RSVD) && (o_carrier.ant_mask != '0))
+  else $error("ane_sequencer: live carrier holds the reserved bandwidth or no antenna");
+
+  carrier_t sva_carrier_r;
+
+  always_ff @(posedge i_clk) begin
+    sva_carrier_r <= carrier_r;
+  end
+
+  a_refused_keeps_carrier :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_stat.commit_refused |-> (o_carrier == sva_carrier_r))
+  else $error("ane_sequencer: refused commit changed the live carrier");
+
+  a_refused_flagged :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_stat.commit_refused |-> o_commit_refused && !o_det_restart)
+  else $error("ane_sequencer: refused commit without its status, or with a restart");
 
   // Return to search: each queued event is served within N_EV cycles, and a
   // served abort of the newest PPDU or a false alarm arms the detector two

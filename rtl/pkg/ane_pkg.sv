@@ -424,6 +424,7 @@ package ane_pkg;
     logic rpt_drop;
     logic hdr_stale;
     logic detect;
+    logic commit_refused;
   } stat_ev_t;
 
   // Numerology helpers

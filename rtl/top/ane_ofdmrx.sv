@@ -68,6 +68,7 @@ module ane_ofdmrx
   stat_ev_t stat;
   logic commit_req;
   logic commit_pending;
+  logic commit_refused;
   logic busy;
   logic armed;
 
@@ -363,6 +364,7 @@ module ane_ofdmrx
       .i_cfg           (cfg),
       .i_commit_req    (commit_req),
       .o_commit_pending(commit_pending),
+      .o_commit_refused(commit_refused),
       .o_carrier       (carrier),
       .o_det_arm       (det_arm),
       .o_det_restart   (det_restart),
@@ -422,6 +424,7 @@ module ane_ofdmrx
       .o_cfg           (cfg),
       .o_commit_req    (commit_req),
       .i_commit_pending(commit_pending),
+      .i_commit_refused(commit_refused),
       .i_carrier_live  (carrier),
       .i_busy          (busy),
       .i_armed         (armed),

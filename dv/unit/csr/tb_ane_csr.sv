@@ -18,6 +18,7 @@ module tb_ane_csr;
   cfg_t cfg;
   logic commit_req;
   logic commit_pending;
+  logic commit_refused;
   carrier_t carrier_live;
   logic busy;
   logic armed;
@@ -41,6 +42,7 @@ module tb_ane_csr;
       .o_cfg           (cfg),
       .o_commit_req    (commit_req),
       .i_commit_pending(commit_pending),
+      .i_commit_refused(commit_refused),
       .i_carrier_live  (carrier_live),
       .i_busy          (busy),
       .i_armed         (armed),
@@ -151,6 +153,7 @@ module tb_ane_csr;
     stat = '0;
     busy = 1'b1;
     armed = 1'b0;
+    commit_refused = 1'b0;
     carrier_live = '0;
     carrier_live.bw = BW_160;
     carrier_live.ant_mask = 4'h5;
@@ -176,7 +179,7 @@ module tb_ane_csr;
         '{12'h030, 32'd3, 32'hF, "LOSS_SHIFT"},
         '{12'h034, 32'h00003333, 32'hFFFF, "SMOOTH_THRESH"},
         '{12'h038, 32'd4, 32'hF, "LLR_SHIFT"},
-        '{12'h044, 32'h0, 32'h1F, "IRQ_ENABLE"}
+        '{12'h044, 32'h0, 32'h3F, "IRQ_ENABLE"}
     };
     foreach (regs[i]) rd(regs[i].addr, regs[i].value, regs[i].name);
     rd(12'h00C, 32'h1, "STATUS");
@@ -242,23 +245,57 @@ module tb_ane_csr;
     end
 
     // IRQ: W1C, enable, registered output, set wins
-    rd(12'h040, 32'h1F, "IRQ_STATUS after every event");
+    rd(12'h040, 32'h3F, "IRQ_STATUS after every event");
     check(!irq, "IRQ without enable");
     wr(12'h044, 32'h02);
     @(posedge clk);
     #0.5;
     check(irq, "IRQ with ABORT enabled");
     wr(12'h040, 32'h02);
-    rd(12'h040, 32'h1D, "IRQ_STATUS after W1C");
+    rd(12'h040, 32'h3D, "IRQ_STATUS after W1C");
     @(posedge clk);
     #0.5;
     check(!irq, "IRQ after clearing");
     ev = '0;
     ev.false_alarm = 1'b1;
     apb(1'b1, 12'h040, 32'h04, 4'hF, value, err, ev);
-    rd(12'h040, 32'h1D, "IRQ_STATUS bit stays set when W1C meets its event");
-    wr(12'h040, 32'h1F);
+    rd(12'h040, 32'h3D, "IRQ_STATUS bit stays set when W1C meets its event");
+    wr(12'h040, 32'h3F);
     rd(12'h040, 32'h0, "IRQ_STATUS cleared");
+
+    // Refused commit: STATUS bit 3 shows the sequencer's level and ignores
+    // writes, the pulse sets IRQ_STATUS bit 5 a cycle later and o_irq a
+    // cycle after that
+    commit_refused = 1'b1;
+    rd(12'h00C, 32'h9, "STATUS with the last commit refused");
+    wr(12'h00C, 32'hFFFF_FFFF);
+    rd(12'h00C, 32'h9, "STATUS.COMMIT_REFUSED after a write to STATUS");
+    wr(12'h044, 32'h20);
+    ev = '0;
+    ev.commit_refused = 1'b1;
+    @(negedge clk);
+    stat = ev;
+    check(u_dut.irq_status_r == 6'h00 && !irq, "IRQ_STATUS.COMMIT_REFUSED set in the pulse cycle");
+    @(posedge clk);
+    #0.5;
+    check(u_dut.irq_status_r == 6'h20 && !irq,
+          "IRQ_STATUS.COMMIT_REFUSED one cycle after the pulse");
+    @(negedge clk);
+    stat = '0;
+    @(posedge clk);
+    #0.5;
+    check(irq, "IRQ one cycle after IRQ_STATUS.COMMIT_REFUSED");
+    rd(12'h040, 32'h20, "IRQ_STATUS after a refused commit");
+    apb(1'b1, 12'h040, 32'h20, 4'hF, value, err, ev);
+    rd(12'h040, 32'h20, "COMMIT_REFUSED stays set when W1C meets its event");
+    wr(12'h040, 32'h20);
+    rd(12'h040, 32'h0, "COMMIT_REFUSED cleared by W1C");
+    @(posedge clk);
+    #0.5;
+    check(!irq, "IRQ after clearing COMMIT_REFUSED");
+    rd(12'h00C, 32'h9, "STATUS.COMMIT_REFUSED kept after W1C of the interrupt bit");
+    commit_refused = 1'b0;
+    rd(12'h00C, 32'h1, "STATUS after a good commit");
 
     // Reset in the middle of traffic, then a transfer in the first cycle
     rst_n <= 1'b0;

@@ -30,6 +30,7 @@ module tb_ane_sequencer;
   cfg_t cfg;
   logic commit_req;
   logic commit_pending;
+  logic commit_refused;
   carrier_t carrier;
   logic det_arm;
   logic det_restart;
@@ -78,6 +79,7 @@ module tb_ane_sequencer;
       .i_cfg           (cfg),
       .i_commit_req    (commit_req),
       .o_commit_pending(commit_pending),
+      .o_commit_refused(commit_refused),
       .o_carrier       (carrier),
       .o_det_arm       (det_arm),
       .o_det_restart   (det_restart),
@@ -191,6 +193,8 @@ module tb_ane_sequencer;
   int stale_count;
   int drop_count;
   int restart_count;
+  int refused_count;
+  carrier_t carrier_d;
   int next_ppdu;
   string vec_dir;
 
@@ -363,6 +367,12 @@ module tb_ane_sequencer;
       if (stat.hdr_stale) stale_count++;
       if (stat.rpt_drop) drop_count++;
       if (det_restart) restart_count++;
+      if (stat.commit_refused) begin
+        refused_count++;
+        check(commit_refused && carrier == carrier_d && !det_restart,
+              "refused commit pulse without its status bit, or with a carrier change");
+      end
+      carrier_d = carrier;
     end
   end
 
@@ -956,6 +966,7 @@ module tb_ane_sequencer;
     stale_count = 0;
     drop_count = 0;
     restart_count = 0;
+    refused_count = 0;
     next_ppdu = 0;
     load_vectors();
 
@@ -1100,8 +1111,65 @@ module tb_ane_sequencer;
     check(!commit_pending && carrier.bw == BW_160 && carrier.ant_mask == 4'h3,
           "commit copied the latest shadow value once idle");
     check(restart_count == 1, "one detector restart per commit");
+    check(!commit_refused && refused_count == 0, "good commit flagged as refused");
     wait_cycles(3);
     check(armed, "armed again after the commit");
+
+    // Commits of the reserved bandwidth and of no antenna are refused while
+    // idle, and the next good commit clears the status
+    cfg.carrier.bw <= BW_RSVD;
+    cfg.carrier.ant_mask <= 4'hF;
+    commit_req <= 1'b1;
+    @(posedge clk);
+    commit_req <= 1'b0;
+    wait_cycles(3);
+    check(!commit_pending && commit_refused && refused_count == 1,
+          "reserved bandwidth commit not refused");
+    check(carrier.bw == BW_160 && carrier.ant_mask == 4'h3 && restart_count == 1,
+          "refused commit changed the live carrier or restarted the detector");
+    wait_cycles(3);
+    check(armed, "armed again after a refused commit");
+    cfg.carrier.bw <= BW_320;
+    cfg.carrier.ant_mask <= 4'h0;
+    commit_req <= 1'b1;
+    @(posedge clk);
+    commit_req <= 1'b0;
+    wait_cycles(3);
+    check(
+        commit_refused && refused_count == 2 && restart_count == 1
+            && carrier.bw == BW_160 && carrier.ant_mask == 4'h3,
+        "zero antenna mask commit not refused");
+    cfg.carrier.bw <= BW_80;
+    cfg.carrier.ant_mask <= 4'h7;
+    commit_req <= 1'b1;
+    @(posedge clk);
+    commit_req <= 1'b0;
+    wait_cycles(3);
+    check(
+        !commit_refused && refused_count == 2 && restart_count == 2
+            && carrier.bw == BW_80 && carrier.ant_mask == 4'h7,
+        "good commit after a refused one");
+
+    // A commit pending while busy is judged on the shadow value at the copy
+    run_ppdu(0, 1'b1, first);
+    cfg.carrier.bw <= BW_160;
+    cfg.carrier.ant_mask <= 4'hF;
+    commit_req <= 1'b1;
+    @(posedge clk);
+    commit_req <= 1'b0;
+    wait_cycles(5);
+    cfg.carrier.ant_mask <= 4'h0;
+    wait_cycles(5);
+    check(commit_pending && !commit_refused && refused_count == 2, "commit refused while pending");
+    pulse_done(first);
+    check_report(first, ABORT_NONE);
+    wait_cycles(5);
+    check(
+        !commit_pending && commit_refused && refused_count == 3 && restart_count == 2
+            && carrier.bw == BW_80 && carrier.ant_mask == 4'h7,
+        "pending commit of a zero mask not refused at the copy");
+    wait_cycles(3);
+    check(armed, "armed again after a refused pending commit");
     cfg.enable <= 1'b0;
     wait_cycles(3);
     check(!armed, "armed with the block disabled");
