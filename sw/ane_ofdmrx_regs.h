@@ -45,6 +45,10 @@
 #define ANE_STATUS_COMMIT_PENDING_MASK  0x00000002u
 #define ANE_STATUS_ARMED_SHIFT          2u
 #define ANE_STATUS_ARMED_MASK           0x00000004u
+/* Outcome of the last commit, read once COMMIT is back at 0. The next
+ * commit that is copied clears it. */
+#define ANE_STATUS_COMMIT_REFUSED_SHIFT 3u
+#define ANE_STATUS_COMMIT_REFUSED_MASK  0x00000008u
 
 /* CTRL */
 #define ANE_CTRL_ENABLE_SHIFT     0u
@@ -64,6 +68,8 @@
 #define ANE_CARRIER_BW_80          0u
 #define ANE_CARRIER_BW_160         1u
 #define ANE_CARRIER_BW_320         2u
+/* A commit of this bandwidth or of an antenna mask of zero is refused */
+#define ANE_CARRIER_BW_RESERVED    3u
 #define ANE_CARRIER_ANT_MASK_SHIFT 4u
 #define ANE_CARRIER_ANT_MASK_MASK  0x000000F0u
 
@@ -84,15 +90,17 @@
 #define ANE_LLR_SHIFT_MASK      0x0000000Fu
 
 /* IRQ_STATUS and IRQ_ENABLE */
-#define ANE_IRQ_PPDU_DONE_SHIFT   0u
-#define ANE_IRQ_PPDU_DONE_MASK    0x00000001u
-#define ANE_IRQ_ABORT_SHIFT       1u
-#define ANE_IRQ_ABORT_MASK        0x00000002u
-#define ANE_IRQ_FALSE_ALARM_SHIFT 2u
-#define ANE_IRQ_FALSE_ALARM_MASK  0x00000004u
-#define ANE_IRQ_RPT_DROP_SHIFT    3u
-#define ANE_IRQ_RPT_DROP_MASK     0x00000008u
-#define ANE_IRQ_OVERFLOW_SHIFT    4u
-#define ANE_IRQ_OVERFLOW_MASK     0x00000010u
+#define ANE_IRQ_PPDU_DONE_SHIFT      0u
+#define ANE_IRQ_PPDU_DONE_MASK       0x00000001u
+#define ANE_IRQ_ABORT_SHIFT          1u
+#define ANE_IRQ_ABORT_MASK           0x00000002u
+#define ANE_IRQ_FALSE_ALARM_SHIFT    2u
+#define ANE_IRQ_FALSE_ALARM_MASK     0x00000004u
+#define ANE_IRQ_RPT_DROP_SHIFT       3u
+#define ANE_IRQ_RPT_DROP_MASK        0x00000008u
+#define ANE_IRQ_OVERFLOW_SHIFT       4u
+#define ANE_IRQ_OVERFLOW_MASK        0x00000010u
+#define ANE_IRQ_COMMIT_REFUSED_SHIFT 5u
+#define ANE_IRQ_COMMIT_REFUSED_MASK  0x00000020u
 
 #endif /* ANE_OFDMRX_REGS_H */
