@@ -196,6 +196,19 @@ the acquisition register or the context table, no detection is being
 confirmed and ``i_feeder_idle`` is high. ``o_det_restart`` pulses in the
 next cycle. A request in the same cycle as the copy is merged into it.
 
+The shadow value is checked in that same cycle. If it holds the reserved
+bandwidth (``BW_RSVD``) or an antenna mask of zero, the commit is refused.
+The live settings keep their value and the detector is not restarted, but
+``o_commit_pending`` clears as after a copy, so the detector is armed
+again. ``o_commit_refused`` is set in the next cycle, together with the
+``commit_refused`` pulse of ``o_stat``, and stays set until the next
+commit that is copied. Checking at the copy rather than at the request
+matters, because software may rewrite ``CARRIER`` while a commit is
+pending, and the value copied is the one of the copy cycle. The live
+settings therefore never hold a value that the rest of the receiver
+cannot run (a reserved size would act as 2048 points with no LTF
+reference, and a zero mask would fail every header on range).
+
 Reports
 ~~~~~~~
 
@@ -248,8 +261,8 @@ Event pulses
 ``o_stat`` carries one-cycle pulses: ``detect`` for each ``i_det``,
 ``false_alarm`` for each verdict without ``found``, ``ppdu_ok`` for each
 served done of a live PPDU, one pulse per served abort on the field of its
-reason (``overflow`` covers both overflow sources), ``rpt_drop`` and
-``hdr_stale``.
+reason (``overflow`` covers both overflow sources), ``rpt_drop``,
+``hdr_stale`` and ``commit_refused``.
 
 Sequencer ports
 ~~~~~~~~~~~~~~~
@@ -266,6 +279,9 @@ Sequencer ports
    * - ``i_commit_req``, ``o_commit_pending``
      - in, out
      - commit request pulse, pending level
+   * - ``o_commit_refused``
+     - out
+     - the last commit was refused, cleared by the next one copied
    * - ``o_carrier``
      - out
      - live carrier settings, reset value 80 MHz with all four antennas
@@ -356,6 +372,8 @@ strobes, and a write of 1 to ``COMMIT`` bit 0 needs strobe 0.
      - ``rpt_drop``
    * - 4 OVERFLOW
      - ``overflow``
+   * - 5 COMMIT_REFUSED
+     - ``commit_refused``
 
 An event sets its bit even in a cycle in which software writes 1 to it.
 ``o_irq`` is a register that follows ``IRQ_STATUS & IRQ_ENABLE`` one cycle
@@ -385,7 +403,7 @@ explain.
    * - ``o_commit_req``, ``i_commit_pending``
      - out, in
      - commit handshake with the sequencer
-   * - ``i_carrier_live``, ``i_busy``, ``i_armed``
+   * - ``i_carrier_live``, ``i_busy``, ``i_armed``, ``i_commit_refused``
      - in
      - read back in ``CARRIER_LIVE`` and ``STATUS``
    * - ``i_stat``
@@ -414,8 +432,13 @@ the MLTF4 window start from the field table. Directed cases follow for a
 PPDU waiting in the acquisition register (its ``o_wait_cnt``, an overflow
 while waiting, and a move into its entry when that frees), the overflow of the
 fed PPDU, a PPDU held at the header gate while a newer one waits (once with
-a verdict, once without), five reports into a blocked report FIFO, and a
-commit while busy. In the held case with a verdict the feeder stops before
+a verdict, once without), five reports into a blocked report FIFO, a
+commit while busy, and refused commits. These are a reserved bandwidth and
+a zero mask while idle, a good commit after them, and a commit made while
+busy whose shadow mask is cleared while it is pending. A refused commit
+must leave the live carrier, give no restart, clear the pending level,
+raise ``o_commit_refused`` with its ``o_stat`` pulse and let the detector
+arm again. In the held case with a verdict the feeder stops before
 the verdict, so MLTF4 is offered and not taken for 20 cycles, and the wait
 count must still name its window until the feeder takes it.
 Descriptors, reports (reason, flags, header info, LTF index, total CFO, RSSI
@@ -442,7 +465,10 @@ RW and RO behavior with all ones, all zeros and single byte strobes,
 PSLVERR on unmapped addresses, the commit pulse and readback, the counters
 with every concurrent case of the interface page, W1C with the set-wins
 case, the interrupt level and a reset in the middle of traffic followed by
-a transfer in the first cycle.
+a transfer in the first cycle. For refused commits it checks that
+``STATUS`` bit 3 follows ``i_commit_refused`` and ignores writes, that the
+``commit_refused`` pulse sets ``IRQ_STATUS`` bit 5 one cycle later and
+``o_irq`` one cycle after that, and that the bit keeps the set-wins rule.
 
 .. list-table:: Results
    :header-rows: 1
@@ -450,9 +476,9 @@ a transfer in the first cycle.
    * - Target
      - Result
    * - ``make test-sequencer``
-     - PASS, 1139 checks, 28 PPDUs
+     - PASS, 1206 checks, 29 PPDUs
    * - ``make test-csr``
-     - PASS, 343 checks
+     - PASS, 375 checks
 
 Both testbenches also pass when built with Verilator 5.052 (``--binary
 --timing --assert``), which is the build that measures coverage.
