@@ -447,6 +447,7 @@ package ane_pkg;
     logic rpt_drop;
     logic hdr_stale;
     logic detect;
+    logic commit_refused;
     logic midamble;
   } stat_ev_t;
 
