@@ -3,8 +3,9 @@
 // delay ramp and the smoothing decision. While LTF2 streams in, the header
 // pass averages the two copies and the residual CFO and sampling-offset slope
 // are summed, and a second pass over both stored copies then gives the noise
-// variance. MLTF1 to MLTF4 are derotated by the predicted phase and slope, and
-// the MIMO pass despreads them while MLTF4 streams in.
+// variance. MLTF1 to MLTF4, and later the symbols of each midamble, are
+// derotated by the predicted phase and slope, and the MIMO and midamble
+// passes despread them while the last symbol of the group streams in.
 module ane_chest
   import ane_pkg::*;
   import ane_chest_pkg::*;
@@ -21,7 +22,6 @@ module ane_chest
     output prior_t                            o_prior
 );
   localparam int unsigned HDR_W = BIN_W + 2;
-  localparam int unsigned N_STORE = 3;
 
   // Input stage
   logic                           ctx_valid;
@@ -35,12 +35,19 @@ module ane_chest
   kind_e                          kind_r;
   logic        [      PPDU_W-1:0] ppdu_r;
   logic        [    OFFSET_W-1:0] offset_r;
+  logic        [   MID_IDX_W-1:0] in_symbol;
+  logic        [   MID_IDX_W-1:0] in_last_symbol;
+  logic        [   MID_IDX_W-1:0] symbol_r;
+  logic        [   MID_IDX_W-1:0] last_symbol_r;
   ant16_pair_t                    y_r;
   logic        [   ANT_CNT_W-1:0] n_act;
   logic        [  TONE_MAX_W-1:0] k_max;
   logic                           ltf1_valid;
   logic                           ltf2_valid;
   logic                           mltf_valid;
+  logic                           mid_valid;
+  logic                           cover_valid;
+  logic                           despread_first;
 
   // LTF1
   logic                           icfo_done;
@@ -62,8 +69,8 @@ module ane_chest
   logic                           noise_busy;
   logic                           noise_valid;
   mfloat_t                        noise_sigma2;
-  mfloat_t                        mimo_sigma2_r;
-  logic                           mimo_sigma2_ready_r;
+  mfloat_t                        sigma2_r;
+  logic                           sigma2_ready_r;
   logic                           ltf2_s1_r;
   logic                           first_s1_r;
   logic                           last_s1_r;
@@ -86,21 +93,21 @@ module ane_chest
   logic                           hsum_first_r;
   logic                           hsum_last_r;
   logic signed [      TONE_W-1:0] hsum_tone_r;
-  logic signed [       HDR_W-1:0] hsum_re_r           [N_LANES] [N_ANT];
-  logic signed [       HDR_W-1:0] hsum_im_r           [N_LANES] [N_ANT];
+  logic signed [       HDR_W-1:0] hsum_re_r          [N_LANES] [N_ANT];
+  logic signed [       HDR_W-1:0] hsum_im_r          [N_LANES] [N_ANT];
   logic                           hrot_valid;
   logic                           hrot_first;
   logic                           hrot_last;
   logic signed [      TONE_W-1:0] hrot_tone;
-  logic signed [       HDR_W-1:0] hrot_re             [N_LANES] [N_ANT];
-  logic signed [       HDR_W-1:0] hrot_im             [N_LANES] [N_ANT];
+  logic signed [       HDR_W-1:0] hrot_re            [N_LANES] [N_ANT];
+  logic signed [       HDR_W-1:0] hrot_im            [N_LANES] [N_ANT];
   logic                           hdr_valid;
   logic                           hdr_first;
   logic                           hdr_last;
   logic signed [      TONE_W-1:0] hdr_tone;
-  logic signed [       BIN_W-1:0] hdr_re              [N_LANES] [N_ANT];
-  logic signed [       BIN_W-1:0] hdr_im              [N_LANES] [N_ANT];
-  hrow_t       [       N_ANT-1:0] hdr_h               [N_LANES];
+  logic signed [       BIN_W-1:0] hdr_re             [N_LANES] [N_ANT];
+  logic signed [       BIN_W-1:0] hdr_im             [N_LANES] [N_ANT];
+  hrow_t       [       N_ANT-1:0] hdr_h              [N_LANES];
   logic        [      PPDU_W-1:0] ltf2_ppdu_r;
   logic                           ltf2_live_r;
   logic                           prior_ready_r;
@@ -111,20 +118,23 @@ module ane_chest
   logic signed [       EPS_W-1:0] prior_eps;
   prior_t                         prior_r;
 
-  // MLTF
+  // MLTF and MID
   logic        [     N_STORE-1:0] store_wr_en;
   logic signed [      TONE_W-1:0] store_wr_tone;
   ant16_pair_t                    store_wr_data;
   logic                           store_rd_en;
   logic signed [      TONE_W-1:0] store_rd_tone;
-  ant16_pair_t                    store_rd_data       [N_STORE];
+  ant16_pair_t                    store_rd_data      [N_STORE];
   logic        [             1:0] n_ss_m1_r;
-  logic        [      PPDU_W-1:0] mltf_ppdu_r;
+  logic        [      PPDU_W-1:0] pass_ppdu_r;
+  pass_e                          pass_r;
+  logic        [      PPDU_W-1:0] cover_ppdu_r;
+  logic                           cover_live_r;
   logic                           mimo_valid;
   logic                           mimo_first;
   logic                           mimo_last;
   logic signed [      TONE_W-1:0] mimo_tone;
-  hrow_t       [       N_ANT-1:0] mimo_h              [N_LANES];
+  hrow_t       [       N_ANT-1:0] mimo_h             [N_LANES];
   logic                           hrec_valid_r;
   hrec_lanes_t                    hrec_r;
 
@@ -144,6 +154,17 @@ module ane_chest
   assign ctx_aborted = i_ctx[i_train.tag.ppdu[0]].aborted;
   assign in_ok = i_train.valid && ctx_valid && (ctx_ppdu == i_train.tag.ppdu) && !ctx_aborted;
 
+  // Place of an MLTF or MID symbol in its group, and the group's last symbol
+  always_comb begin
+    if (i_train.tag.kind == KIND_MID) begin
+      in_symbol = i_train.tag.mid;
+      in_last_symbol = MID_IDX_W'(n_mid(i_ctx[i_train.tag.ppdu[0]].hdr.n_ss_m1) - 3'd1);
+    end else begin
+      in_symbol = MID_IDX_W'(4'(i_train.tag.kind) - 4'(KIND_MLTF1));
+      in_last_symbol = MID_IDX_W'(N_MLTF - 1);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       valid_r <= 1'b0;
@@ -153,12 +174,14 @@ module ane_chest
   end
 
   always_ff @(posedge i_clk) begin
-    first_r  <= i_train.first;
-    last_r   <= i_train.last;
-    tone_r   <= i_train.tone;
-    kind_r   <= i_train.tag.kind;
-    ppdu_r   <= i_train.tag.ppdu;
+    first_r <= i_train.first;
+    last_r <= i_train.last;
+    tone_r <= i_train.tone;
+    kind_r <= i_train.tag.kind;
+    ppdu_r <= i_train.tag.ppdu;
     offset_r <= i_train.tag.offset;
+    symbol_r <= in_symbol;
+    last_symbol_r <= in_last_symbol;
     for (int unsigned l = 0; l < N_LANES; l++) begin
       for (int unsigned a = 0; a < N_ANT; a++) begin
         y_r[l][a] <= i_carrier.ant_mask[a] ? i_train.y[l][a] : '0;
@@ -169,6 +192,9 @@ module ane_chest
   assign ltf1_valid = valid_r && (kind_r == KIND_LTF1);
   assign ltf2_valid = valid_r && (kind_r == KIND_LTF2);
   assign mltf_valid = valid_r && (kind_r inside {KIND_MLTF1, KIND_MLTF2, KIND_MLTF3, KIND_MLTF4});
+  assign mid_valid = valid_r && (kind_r == KIND_MID);
+  assign cover_valid = mltf_valid || mid_valid;
+  assign despread_first = cover_valid && first_r && (symbol_r == last_symbol_r);
 
   // LTF1: integer CFO, ramp and smoothing decision
   ane_chest_icfo u_icfo (
@@ -314,13 +340,13 @@ module ane_chest
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      mimo_sigma2_ready_r <= 1'b0;
-      mimo_sigma2_r <= '0;
+      sigma2_ready_r <= 1'b0;
+      sigma2_r <= '0;
     end else if (ltf2_valid && first_r) begin
-      mimo_sigma2_ready_r <= 1'b0;
+      sigma2_ready_r <= 1'b0;
     end else if (noise_valid) begin
-      mimo_sigma2_ready_r <= 1'b1;
-      mimo_sigma2_r <= noise_sigma2;
+      sigma2_ready_r <= 1'b1;
+      sigma2_r <= noise_sigma2;
     end
   end
 
@@ -404,44 +430,64 @@ module ane_chest
     end
   end
 
-  // MLTF
+  // MLTF and MID: the pass takes its stream count at the first pair of the
+  // group's last symbol
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      n_ss_m1_r   <= '0;
-      mltf_ppdu_r <= '0;
-    end else if (valid_r && first_r && kind_r == KIND_MLTF4) begin
-      n_ss_m1_r   <= i_ctx[ppdu_r[0]].hdr.n_ss_m1;
-      mltf_ppdu_r <= ppdu_r;
+      n_ss_m1_r <= '0;
+      pass_ppdu_r <= '0;
+      pass_r <= PASS_MIMO;
+    end else if (despread_first) begin
+      n_ss_m1_r <= i_ctx[ppdu_r[0]].hdr.n_ss_m1;
+      pass_ppdu_r <= ppdu_r;
+      pass_r <= mid_valid ? PASS_MID : PASS_MIMO;
+    end
+  end
+
+  // An abort of the PPDU whose MLTF or MID was taken last, seen in its
+  // context entry, stops the pass's store writes, reads and records
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cover_ppdu_r <= '0;
+      cover_live_r <= 1'b0;
+    end else begin
+      if (cover_valid) begin
+        cover_ppdu_r <= ppdu_r;
+      end
+      cover_live_r <= i_ctx[cover_ppdu_r[0]].valid &&
+          (i_ctx[cover_ppdu_r[0]].ppdu == cover_ppdu_r) && !i_ctx[cover_ppdu_r[0]].aborted;
     end
   end
 
   ane_chest_mimo u_mimo (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_valid  (mltf_valid),
-      .i_first  (first_r),
-      .i_last   (last_r),
-      .i_tone   (tone_r),
-      .i_symbol (2'(kind_r - KIND_MLTF1)),
-      .i_offset (offset_r),
-      .i_y      (y_r),
-      .i_bw     (i_carrier.bw),
-      .i_omega  (prior_omega),
-      .i_eps    (prior_eps),
-      .i_ramp   (ramp_r),
-      .i_smooth (smooth_r),
-      .i_n_ss_m1(n_ss_m1_r),
-      .o_wr_en  (store_wr_en),
-      .o_wr_tone(store_wr_tone),
-      .o_wr_data(store_wr_data),
-      .o_rd_en  (store_rd_en),
-      .o_rd_tone(store_rd_tone),
-      .i_rd_data(store_rd_data),
-      .o_valid  (mimo_valid),
-      .o_first  (mimo_first),
-      .o_last   (mimo_last),
-      .o_tone   (mimo_tone),
-      .o_h      (mimo_h)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_valid      (cover_valid),
+      .i_first      (first_r),
+      .i_last       (last_r),
+      .i_tone       (tone_r),
+      .i_symbol     (symbol_r),
+      .i_last_symbol(last_symbol_r),
+      .i_offset     (offset_r),
+      .i_y          (y_r),
+      .i_bw         (i_carrier.bw),
+      .i_omega      (prior_omega),
+      .i_eps        (prior_eps),
+      .i_ramp       (ramp_r),
+      .i_smooth     (smooth_r),
+      .i_n_ss_m1    (n_ss_m1_r),
+      .i_live       (cover_live_r),
+      .o_wr_en      (store_wr_en),
+      .o_wr_tone    (store_wr_tone),
+      .o_wr_data    (store_wr_data),
+      .o_rd_en      (store_rd_en),
+      .o_rd_tone    (store_rd_tone),
+      .i_rd_data    (store_rd_data),
+      .o_valid      (mimo_valid),
+      .o_first      (mimo_first),
+      .o_last       (mimo_last),
+      .o_tone       (mimo_tone),
+      .o_h          (mimo_h)
   );
 
   // Training stores
@@ -501,7 +547,7 @@ module ane_chest
   logic signed [TONE_W-1:0] out_tone;
   hrow_t       [ N_ANT-1:0] out_h        [N_LANES];
 
-  assign release_held = held_r && mimo_sigma2_ready_r && !mimo_valid;
+  assign release_held = held_r && sigma2_ready_r && !mimo_valid;
 
   always_comb begin
     for (int unsigned l = 0; l < N_LANES; l++) begin
@@ -567,14 +613,14 @@ module ane_chest
     for (int unsigned l = 0; l < N_LANES; l++) begin
       logic side;
       side = (l == 1) ^ out_tone[0];
-      hrec_r[l].pass <= out_hdr ? PASS_HDR : PASS_MIMO;
+      hrec_r[l].pass <= out_hdr ? PASS_HDR : pass_r;
       hrec_r[l].first <= out_first;
       hrec_r[l].last <= out_last;
-      hrec_r[l].ppdu <= out_hdr ? ltf2_ppdu_r : mltf_ppdu_r;
+      hrec_r[l].ppdu <= out_hdr ? ltf2_ppdu_r : pass_ppdu_r;
       hrec_r[l].n_ss_m1 <= out_hdr ? '0 : n_ss_m1_r;
       hrec_r[l].tone <= out_tone + TONE_W'(side);
       hrec_r[l].h <= out_h[side];
-      hrec_r[l].sigma2 <= (out_hdr && !release_held) ? '0 : mimo_sigma2_r;
+      hrec_r[l].sigma2 <= (out_hdr && !release_held) ? '0 : sigma2_r;
     end
   end
 
@@ -609,11 +655,11 @@ module ane_chest
 `ifndef SYNTHESIS
   a_store0_one_writer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(ltf1_valid && store_wr_en[0]))
-  else $error("ane_chest: LTF1 and an MLTF symbol both write store 0");
+  else $error("ane_chest: LTF1 and an MLTF or MID symbol both write store 0");
 
   a_store0_one_reader :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(ltf2_valid && store_rd_en))
-  else $error("ane_chest: LTF2 and the MIMO pass both read store 0");
+  else $error("ane_chest: LTF2 and a despreading symbol both read store 0");
 
   a_held_before_next_header :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) held_r |-> !hdr_valid)
@@ -621,16 +667,70 @@ module ane_chest
 
   a_passes_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(hdr_valid && mimo_valid))
-  else $error("ane_chest: header and MIMO passes overlap");
+  else $error("ane_chest: header pass overlaps a MIMO or midamble pass");
 
-  // MLTF derotation needs the LTF estimates, which the HDR read leaves ample time for
-  a_mltf_after_prior :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) mltf_valid |-> prior_ready_r)
-  else $error("ane_chest: MLTF of PPDU %0d before the LTF estimates", ppdu_r);
+  // MLTF and MID derotation needs the PPDU's own LTF estimates, which the HDR
+  // read leaves ample time for
+  a_training_after_prior :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      cover_valid |-> prior_ready_r && (ppdu_r == ltf2_ppdu_r))
+  else $error("ane_chest: MLTF or MID of PPDU %0d before its LTF estimates", ppdu_r);
 
-  a_mimo_after_noise :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) mimo_valid |-> mimo_sigma2_ready_r)
-  else $error("ane_chest: MIMO pass of PPDU %0d before the noise variance", mltf_ppdu_r);
+  // A midamble comes after at least one data symbol, long after the noise pass
+  a_mid_after_noise :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) mid_valid |-> sigma2_ready_r)
+  else $error("ane_chest: MID of PPDU %0d before the noise variance", ppdu_r);
+
+  a_pass_after_noise :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) mimo_valid |-> sigma2_ready_r)
+  else $error("ane_chest: pass of PPDU %0d before the noise variance", pass_ppdu_r);
+
+  // The stores are free for the next PPDU's LTF1 from the edge after the
+  // abort is registered
+  a_abort_ends_pass :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !cover_live_r |-> !store_rd_en && !mimo_valid ##1 store_wr_en == '0)
+  else $error("ane_chest: pass of PPDU %0d goes on after its abort", cover_ppdu_r);
+
+  // The symbols of an MLTF group or a midamble come in order, from one PPDU
+  // and one midamble, and nothing else starts while the group is open and
+  // its PPDU live
+  logic                 sva_cover_in;
+  logic                 sva_group_open_r;
+  logic [   PPDU_W-1:0] sva_group_ppdu_r;
+  logic                 sva_group_mid_r;
+  logic [   DSYM_W-1:0] sva_group_dsym_r;
+  logic [MID_IDX_W-1:0] sva_group_next_r;
+  logic                 sva_group_live;
+
+  assign sva_cover_in = in_ok && i_train.first &&
+      (i_train.tag.kind inside {KIND_MLTF1, KIND_MLTF2, KIND_MLTF3, KIND_MLTF4, KIND_MID});
+  assign sva_group_live = sva_group_open_r && i_ctx[sva_group_ppdu_r[0]].valid &&
+      (i_ctx[sva_group_ppdu_r[0]].ppdu == sva_group_ppdu_r) && !i_ctx[sva_group_ppdu_r[0]].aborted;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sva_group_open_r <= 1'b0;
+    end else if (sva_cover_in) begin
+      sva_group_open_r <= in_symbol != in_last_symbol;
+      sva_group_ppdu_r <= i_train.tag.ppdu;
+      sva_group_mid_r  <= i_train.tag.kind == KIND_MID;
+      sva_group_dsym_r <= i_train.tag.dsym;
+      sva_group_next_r <= in_symbol + MID_IDX_W'(1);
+    end
+  end
+
+  a_group_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      sva_cover_in && in_symbol != '0 |-> sva_group_open_r &&
+      (i_train.tag.ppdu == sva_group_ppdu_r) && ((i_train.tag.kind == KIND_MID) == sva_group_mid_r)
+      && (i_train.tag.dsym == sva_group_dsym_r) && (in_symbol == sva_group_next_r))
+  else $error("ane_chest: symbol %0d of PPDU %0d out of its group", in_symbol, i_train.tag.ppdu);
+
+  a_group_whole :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      in_ok && i_train.first && sva_group_live |-> sva_cover_in && in_symbol != '0)
+  else $error("ane_chest: symbol of PPDU %0d inside an open group", i_train.tag.ppdu);
 
   // The noise pass runs from its first LTF2 read to its last LTF1 read,
   // which comes DEROT_LATENCY cycles after noise_busy falls

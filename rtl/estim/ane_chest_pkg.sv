@@ -19,6 +19,11 @@ package ane_chest_pkg;
   localparam int unsigned DEROT_LATENCY = ROT_ITER + 8;
   localparam int unsigned SCALE_W = 16;
 
+  // Training groups: four MLTF symbols, or 1, 2 or 4 MID symbols, all but
+  // the last of them stored
+  localparam int unsigned N_MLTF = 4;
+  localparam int unsigned N_STORE = N_MLTF - 1;
+
   typedef struct packed {
     logic [SCALE_W-1:0] man;
     logic signed [7:0]  exp;

@@ -7,11 +7,14 @@ module tb_ane_chest;
   localparam int unsigned N_H = N_ANT * N_SS_MAX;
   localparam real SIGMA2_REL_TOL = 0.01;
   localparam real PI = 3.14159265358979;
+  localparam int N_KINDS = 1 << $bits(kind_e);
   // Edges from the one that samples the input pair to the one after which
   // the output shows it
   localparam int HDR_LATENCY = 31;
   localparam int MIMO_LATENCY = 34;
   localparam int MIMO_LAST_LATENCY = 34;
+  localparam int MID_LATENCY = 34;
+  localparam int MID_LAST_LATENCY = 34;
   localparam int ICFO_LATENCY = 34;
   localparam int PRIOR_LATENCY = 41;
 
@@ -65,9 +68,18 @@ module tb_ane_chest;
   // The prior can come before or after the header pass's last record
   int prior_removed;
   bit prior_removed_valid = 1'b0;
-  int last_in_cycle[8];
-  int first_in_cycle[8];
+  int last_in_cycle[N_KINDS];
+  int first_in_cycle[N_KINDS];
+  // The first pair leaves when the second arrives, so its latency holds only
+  // when the second pair follows it directly
+  bit second_next[N_KINDS];
   int latency_checks = 0;
+  // Each PPDU's prior as the estimator gave it, which the midamble's truth
+  // needs, and whether it equals the model's
+  int prior_omega_of[int];
+  int prior_eps_of[int];
+  bit prior_exact_of[int];
+  int tight_records = 0;
 
   task automatic fail(input string message);
     $error("%s", message);
@@ -79,7 +91,7 @@ module tb_ane_chest;
     string dir;
     string word;
     int fd;
-    int gap, kind, offset, first, last, tone;
+    int gap, kind, offset, first, last, tone, mid, dsym;
     int bw, mask, n_ss_m1, thresh, off, ppdu, idle;
     int value[2*N_LANES*N_ANT];
     if (!$value$plusargs("VEC_DIR=%s", dir)) $fatal(1, "VEC_DIR not given");
@@ -151,7 +163,9 @@ module tb_ane_chest;
         repeat (idle) @(posedge clk);
       end else begin
         train_t next;
-        void'($fscanf(fd, "%d %d %d %d %d %d", gap, kind, offset, first, last, tone));
+        void'($fscanf(
+            fd, "%d %d %d %d %d %d %d %d", gap, kind, offset, first, last, tone, mid, dsym
+        ));
         for (int i = 0; i < 2 * N_LANES * N_ANT; i++) void'($fscanf(fd, "%d", value[i]));
         if (gap > 0) begin
           train.valid <= 1'b0;
@@ -165,6 +179,8 @@ module tb_ane_chest;
         next.tag.ppdu = PPDU_W'(ppdu);
         next.tag.kind = kind_e'(kind);
         next.tag.offset = OFFSET_W'(offset);
+        next.tag.mid = MID_IDX_W'(mid);
+        next.tag.dsym = DSYM_W'(dsym);
         for (int l = 0; l < N_LANES; l++) begin
           for (int a = 0; a < N_ANT; a++) begin
             next.y[l][a].re = BIN_W'(value[2*(l*N_ANT+a)]);
@@ -174,6 +190,7 @@ module tb_ane_chest;
         train <= next;
         @(posedge clk);
         if (first != 0) first_in_cycle[kind] = edge_count();
+        else if (edge_count() - first_in_cycle[kind] == 1 + gap) second_next[kind] = gap == 0;
         if (last != 0) last_in_cycle[kind] = edge_count();
       end
     end
@@ -266,6 +283,11 @@ module tb_ane_chest;
       // The removed ramp is the prior's ramp plus eps N / 2 in its units
       prior_removed = int'(prior.ramp) + (int'(prior.eps) >>> (16 - int'(carrier.bw)));
       prior_removed_valid = 1'b1;
+      prior_omega_of[int'(prior.ppdu)] = int'(prior.omega);
+      prior_eps_of[int'(prior.ppdu)] = int'(prior.eps);
+      prior_exact_of[int'(prior.ppdu)] = int'(prior.omega) == omega && int'(prior.eps) == eps;
+      $display("ppdu %0d: prior omega %0d and eps %0d, model %0d and %0d", prior.ppdu,
+               int'(prior.omega), int'(prior.eps), omega, eps);
       if (hdr_pending) judge_header();
       prior_seen++;
     end
@@ -301,13 +323,14 @@ module tb_ane_chest;
   task automatic check_record(input hrec_t rec, input int lane);
     begin
       int pass_id, ppdu, first, last, tone, n_ss_m1, sig_exp, sig_man, tol, model_ramp;
-      real bound, noise_var;
+      int dt, tol_tight;
+      real bound, noise_var, omega_true, eps_true, error_turns;
       int  model[2*N_H];
       real truth[2*N_H];
       hrec_seen++;
       if ($fscanf(
               hrec_fd,
-              "%d %d %d %d %d %d %d %d %d %f %f %d",
+              "%d %d %d %d %d %d %d %d %d %f %f %d %d %f %f %d",
               pass_id,
               ppdu,
               first,
@@ -319,12 +342,40 @@ module tb_ane_chest;
               tol,
               bound,
               noise_var,
-              model_ramp
-          ) != 12) begin
+              model_ramp,
+              dt,
+              omega_true,
+              eps_true,
+              tol_tight
+          ) != 16) begin
         fail($sformatf("unexpected channel record %0d", hrec_seen));
       end else begin
         for (int i = 0; i < 2 * N_H; i++) void'($fscanf(hrec_fd, "%d", model[i]));
         for (int i = 0; i < 2 * N_H; i++) void'($fscanf(hrec_fd, "%f", truth[i]));
+        // A midamble keeps the phase error of the prior at its own time, so its
+        // truth is turned by what the estimator's prior misses there. The
+        // tolerance is the plain one when the prior equals the model's.
+        error_turns = 0.0;
+        if (pass_id == 2) begin
+          if (!prior_omega_of.exists(ppdu)) begin
+            fail($sformatf("ppdu %0d: midamble pass before its prior", ppdu));
+          end else begin
+            error_turns = (omega_true - real'(prior_omega_of[ppdu]) / (2.0 ** 32)) * real'(dt) +
+                (eps_true - real'(prior_eps_of[ppdu]) / (2.0 ** 40)) * real'(dt) * real'(tone);
+            if (prior_exact_of[ppdu] && ramp_step == 0) begin
+              tol = tol_tight;
+              tight_records++;
+            end
+          end
+        end
+        for (int i = 0; i < N_H; i++) begin
+          real turn, re, im;
+          turn = 2.0 * PI * error_turns;
+          re = truth[2*i] * $cos(turn) - truth[2*i+1] * $sin(turn);
+          im = truth[2*i] * $sin(turn) + truth[2*i+1] * $cos(turn);
+          truth[2*i] = re;
+          truth[2*i+1] = im;
+        end
         checks++;
         if (int'(rec.pass) != pass_id || int'(rec.ppdu) != ppdu || int'(rec.first) != first ||
             int'(rec.last) != last || int'(rec.tone) != tone || int'(rec.n_ss_m1) != n_ss_m1)
@@ -405,15 +456,23 @@ module tb_ane_chest;
           end
           ref_sum += truth[2*i] * truth[2*i] + truth[2*i+1] * truth[2*i+1];
         end
-        if (first != 0 && pass_id == 0 && lane == 0) begin
+        if (first != 0 && pass_id == 0 && lane == 0 && second_next[KIND_LTF2]) begin
           check_latency("header pass", edge_count() - 1 - first_in_cycle[KIND_LTF2], HDR_LATENCY);
         end
-        if (first != 0 && pass_id == 1 && lane == 0) begin
+        if (first != 0 && pass_id == 1 && lane == 0 && second_next[KIND_MLTF4]) begin
           check_latency("MIMO pass", edge_count() - 1 - first_in_cycle[KIND_MLTF4], MIMO_LATENCY);
         end
         if (last != 0 && pass_id == 1 && lane == 0) begin
           check_latency("MIMO pass, last pair", edge_count() - 1 - last_in_cycle[KIND_MLTF4],
                         MIMO_LAST_LATENCY);
+        end
+        // The last MID symbol of the midamble was the latest MID on the input
+        if (first != 0 && pass_id == 2 && lane == 0 && second_next[KIND_MID]) begin
+          check_latency("midamble pass", edge_count() - 1 - first_in_cycle[KIND_MID], MID_LATENCY);
+        end
+        if (last != 0 && pass_id == 2 && lane == 0) begin
+          check_latency("midamble pass, last pair", edge_count() - 1 - last_in_cycle[KIND_MID],
+                        MID_LAST_LATENCY);
         end
         if (last != 0 && pass_id == 0 && lane == 0) begin
           $display("ppdu %0d: header pass's last pair %0d cycles after the last LTF2 pair", ppdu,
@@ -433,7 +492,7 @@ module tb_ane_chest;
             hdr_pending = 1'b1;
             if (prior_removed_valid) judge_header();
           end else begin
-            check_nmse(ppdu, 1, err_sum[ramp_step+1], ref_sum, bound);
+            check_nmse(ppdu, pass_id, err_sum[ramp_step+1], ref_sum, bound);
           end
           err_sum = '{0.0, 0.0, 0.0};
           ref_sum = 0.0;
@@ -483,8 +542,9 @@ module tb_ane_chest;
       if ($fscanf(prior_fd, "%d", extra) == 1) fail("priors missing");
       if (checks == 0) fail("no checks ran");
       if (errors == 0) begin
-        $display("PASS tb_ane_chest: %0d checks, %0d records, %0d verdicts, %0d priors", checks,
-                 hrec_seen, icfo_seen, prior_seen);
+        $display(
+            "PASS tb_ane_chest: %0d checks, %0d records (%0d midamble records at the plain tolerance), %0d verdicts, %0d priors",
+            checks, hrec_seen, tight_records, icfo_seen, prior_seen);
       end else begin
         $display("FAIL tb_ane_chest: %0d errors in %0d checks", errors, checks);
       end
