@@ -3,13 +3,14 @@ Channel estimator
 
 The channel estimator (``ane_chest`` in ``rtl/estim/``) turns the six
 training symbols of a PPDU into channel estimates for the two MMSE lanes and
-a phase prior for the pilot tracker. It sees each symbol once, as the symbol
+a phase prior for the pilot tracker, and estimates the channel again from
+each midamble. It sees each symbol once, as the symbol
 buffer reads it, two adjacent tones per cycle in ascending pairs, and it has
 no stall input. Every stage works on the whole pair in the same cycle, so a
 pass of ``n_occ`` tones takes ``n_occ / 2`` cycles. It drops every pair whose
 context entry is not valid, holds another PPDU number or is aborted.
 
-The pairs of LTF2 and MLTF1 to MLTF4 are ``(-k_max, -k_max + 1)`` up to
+The pairs of LTF2, MLTF1 to MLTF4 and MID are ``(-k_max, -k_max + 1)`` up to
 ``(-3, -2)``, then ``(2, 3)`` up to ``(k_max - 1, k_max)``. Below DC the
 lower tone of a pair is odd and above DC it is even. The records leave in
 the same pairs, with the even tone on lane 0 (``o_hrec[0]``) and the odd tone
@@ -73,6 +74,37 @@ in, the three stored pairs are read back at the same tones, the Hadamard
 cover is removed by adds only, the columns at and above ``n_ss`` are zeroed,
 and the result is smoothed and sent as ``PASS_MIMO`` records with
 ``n_ss_m1`` from the context entry, read at the first MLTF4 pair.
+
+**Midambles.** A midamble is handled like MLTF1 to MLTF4, with ``n_mid``
+symbols in place of four (1, 2, 4 and 4 for ``n_ss`` of 1 to 4, from
+``n_ss_m1`` of the context entry). MID symbol ``m`` (``tag.mid``) is turned
+back by the phase predicted for its own window offset and multiplied by
+``L[k]``. The symbols before the last are written to stores 0 to
+``n_mid - 2``, which are free by then. The last one (``tag.mid = n_mid - 1``)
+reads them back while it streams in, is despread with the first ``n_mid``
+columns of the Hadamard matrix and a scale of ``1/n_mid``, and leaves as
+``PASS_MID`` records. The ramp, the smoothing decision and ``sigma2`` are
+those of the LTF, and the prior sent to the pilot tracker is unchanged.
+
+The despreading keeps ``4 H`` for every group size, so it shares the MIMO
+pass's adders and smoother. Two symbols enter the four-point transform twice
+(``Y0, Y1, Y0, Y1``) and a single one four times. Column 0 then holds
+``2 (Y0 + Y1) L`` or ``4 Y0 L``, column 1 of a pair holds ``2 (Y0 - Y1) L``,
+and the other columns come out zero. Since a midamble of one symbol stores
+nothing, it reads nothing either.
+
+Each midamble gives a new estimate referred to the LTF midpoint by the
+prediction. Whatever phase and slope error the prediction has at the
+midamble's time stays in the new ``H``. The pilot tracker measures each data
+symbol against the weights in use, so it follows that error.
+
+**Aborts.** The MIMO and midamble passes belong to the PPDU of the last
+MLTF or MID pair taken. We watch its context entry through a register, as
+for the noise pass. Once the entry shows an abort or holds another PPDU, the
+pass stops writing and reading the stores and drops its records at the next
+edge, including those of pairs still in the derotators. Store 0 is then free
+for the next PPDU's LTF1 under the rule given under Timing, whether the
+abort came during an MLTF or during a midamble.
 
 **Derotation.** Both tones of a pair are turned in the same cycle. The
 upper tone's phase is the lower tone's plus one slope, so one product
@@ -164,7 +196,7 @@ antennas only.
 
    * - Quantity
      - Format
-   * - Stored LTF1, LTF2 and derotated MLTF
+   * - Stored LTF1, LTF2 and derotated MLTF and MID
      - 16-bit I and Q, saturated after rotation
    * - Adjacent-tone products, ``Z``
      - 32 bits per antenna, exact
@@ -178,7 +210,7 @@ antennas only.
      - 17 bits (MLTF, noise pass) and 18 bits (header pass), 16 iterations
    * - Header ``H`` before smoothing
      - ``2 H`` in 18 bits
-   * - MIMO ``H`` before smoothing
+   * - MIMO and midamble ``H`` before smoothing
      - ``4 H`` in 19 bits
    * - Output ``H``
      - rounded half up, saturated to 16 bits
@@ -212,11 +244,13 @@ Ports
    * - ``i_train``
      - in
      - ``train_t``
-     - LTF1, LTF2 and MLTF1 to MLTF4 as ascending pairs of adjacent tones
+     - LTF1, LTF2, MLTF1 to MLTF4 and MID as ascending pairs of adjacent
+       tones
    * - ``i_ctx``
      - in
      - ``ctx_table_t``
-     - context table, ``n_ss`` valid by the first MLTF4 pair
+     - context table, ``n_ss`` valid by the first MLTF4 pair and held
+       through every midamble
    * - ``i_smooth_thresh``
      - in
      - ``logic [15:0]``
@@ -232,8 +266,8 @@ Ports
    * - ``o_hrec``
      - out
      - ``hrec_lanes_t``
-     - header pass and MIMO pass records, both lanes valid in the same
-       cycle, the even tone on lane 0 and the odd tone on lane 1
+     - header, MIMO and midamble pass records, both lanes valid in the
+       same cycle, the even tone on lane 0 and the odd tone on lane 1
    * - ``o_prior``
      - out
      - ``prior_t``
@@ -241,8 +275,8 @@ Ports
 
 Both lanes carry the same ``pass``, ``ppdu``, ``n_ss_m1``, ``first``,
 ``last`` and ``sigma2``. On the header pass ``sigma2`` is valid on the last
-pair only and is zero on the others. On the MIMO pass every record carries
-it. The header pass's last pair leaves only when the noise pass has ended,
+pair only and is zero on the others. On the MIMO and midamble passes every
+record carries it. The header pass's last pair leaves only when the noise pass has ended,
 and never if the PPDU is aborted before that.
 
 Timing
@@ -266,17 +300,23 @@ Latencies are counted from the clock edge that takes a pair from
      - 34
    * - MIMO pass, last pair, from the last MLTF4 pair
      - 34
+   * - Midamble pass, first pair, from the first pair of the last MID
+       symbol
+     - 34
+   * - Midamble pass, last pair, from the last pair of the last MID symbol
+     - 34
    * - Noise variance ready, and the header pass's last pair, from the last
        LTF2 pair
      - ``n_occ / 2 + 79``: 319, 559 and 1039 at 512, 1024 and 2048 points
-   * - Noise pass stopped by an abort, from the edge after which ``i_ctx``
-       shows it
+   * - Noise pass, MIMO pass or midamble pass stopped by an abort, from
+       the edge after which ``i_ctx`` shows it
      - 2
 
 A pair leaves the smoother when the next pair arrives, so the latencies of
 the two passes hold while the pairs come every cycle. A gap in the input
-delays the pair before it by the same gap. The last pair of the MIMO pass is
-flushed, so it keeps the latency in the table whatever the gaps.
+delays the pair before it by the same gap. The last pair of the MIMO and
+midamble passes is flushed, so it keeps the latency in the table whatever
+the gaps.
 
 At 2048 points a pass reads 960 pairs. The MIMO pass therefore ends 34
 cycles after the last MLTF4 pair, and 993 cycles after the first one when
@@ -285,21 +325,39 @@ same rate, and its last pair waits 1039 cycles after the last LTF2 pair for
 the noise variance, well inside the HDR symbol that the symbol buffer writes
 meanwhile.
 
+The midamble pass has the MIMO pass's latency, because it runs through the
+same pipeline. Its last record leaves 34 cycles after the last pair of the
+last MID symbol, so the estimator adds no more to the midamble's weight
+timing than it does after MLTF4, and the one-symbol bound of the
+specification holds for a midamble wherever it holds for MLTF4. The
+top-level figure for midambles has not been measured yet.
+
 The unit relies on the symbol order of the specification. MLTF1 must come
 after the noise pass has read LTF1 back, which the HDR read's wait for the
-header pass ensures. The next PPDU's LTF1 must come after the noise pass, or
-after the PPDU has been aborted. An abort reaches the pass through a
+header pass ensures. The symbols of an MLTF group or a midamble must come in
+order and whole, and the next PPDU's LTF1 must come after the noise pass, or
+after the PPDU has been aborted. An abort reaches each pass through a
 register, which compares the context entry with the PPDU number of the last
-LTF2, and the pass stops at the edge after it. Its last reads of stores 0 and
-1 are in the cycle after the entry changes. The next PPDU's first LTF1 pair
-may therefore be on ``i_train`` in that same cycle, to be taken at the second
-edge after the entry changed. This adds nothing to the latencies of a PPDU
-that is not aborted.
+LTF2 (noise pass) or of the last MLTF or MID pair (MIMO and midamble
+passes), and the pass stops at the edge after it. Its last reads and writes
+of the stores are in the cycle after the entry changes. The next PPDU's
+first LTF1 pair may therefore be on ``i_train`` in that same cycle, to be
+taken at the second edge after the entry changed. This adds nothing to the
+latencies of a PPDU that is not aborted.
 
 ``a_noise_alone`` checks the order over the whole pass, including the LTF1
 reads that go on for about 24 cycles after ``o_busy`` falls, and
 ``a_abort_ends_noise`` checks that the pass reads nothing and gives no result
-from the cycle after an abort is registered. The unit test leaves the length
+from the cycle after an abort is registered. ``a_abort_ends_pass`` does the
+same for the MIMO and midamble passes, and ``a_store0_one_writer`` catches
+an LTF1 that meets one of their writes. ``a_group_in_order`` and
+``a_group_whole`` check that every symbol of a group continues the group of
+its PPDU and midamble in order, and that nothing else starts while the group
+is open and its PPDU live. ``a_training_after_prior`` and
+``a_mid_after_noise`` check that an MLTF or MID symbol comes after its own
+PPDU's prior, and a MID symbol after its noise variance.
+``a_no_store_during_despread`` checks that no store is written while the
+last symbol of a group reads them. The unit test leaves the length
 of the HDR read plus 200 cycles between LTF2 and MLTF1 for the same reason.
 
 Memories
@@ -324,13 +382,13 @@ both symbols.
      - Contents
    * - Store 0
      - even and odd halves, 1024 x 128 each, 1R1W
-     - LTF1, then MLTF1
+     - LTF1, then MLTF1, then MID 0 of each midamble of two or four
    * - Store 1
      - even and odd halves, 1024 x 128 each, 1R1W
-     - LTF2, then MLTF2
+     - LTF2, then MLTF2, then MID 1 of each midamble of four
    * - Store 2
      - even and odd halves, 1024 x 128 each, 1R1W
-     - MLTF3
+     - MLTF3, then MID 2 of each midamble of four
    * - Phase and slope RAMs
      - two of 512 x 80, 1R1W
      - lower half of ``Z``, one pair per row, read at the mirror pair and at
@@ -369,7 +427,15 @@ with a random value, as the symbol buffer reads it. The same script holds a
 NumPy model of the estimator, which works tone by tone over the occupied
 band and knows nothing of pairs or lanes. The model is exact in integers
 except where the RTL uses a CORDIC, where it rotates in floating point and
-rounds. The testbench checks both lanes of every output pair against the
+rounds.
+
+Midambles are sent as MID symbols at the window offsets of the air
+interface page's symbol positions, for the case's CP, period and data
+symbol count, over a channel that has moved since the preamble (60 % of its
+amplitude drawn afresh for each midamble). The reference receiver model has
+no midamble pass yet, so the generator's model computes it with the same
+function as its MIMO pass, which turns each symbol back for its own window
+and despreads over the first ``n_mid`` columns with a scale of ``4 / n_mid``. The testbench checks both lanes of every output pair against the
 model and each pass against the true channel. Every occupied tone is
 checked at 512, 1024 and 2048 points, which covers the band edges, the
 pairs on both sides of DC and the smoothing across every pair boundary.
@@ -386,16 +452,22 @@ pairs on both sides of DC and the smoothing across every pair boundary.
      - exact
    * - Each ``H`` entry against the model
      - 4 LSB plus the change that one angle step of the ramp, common phase
-       or slope would make at that tone
+       or slope would make at that tone, and 4 LSB alone on a midamble pass
+       whose ``omega``, ``eps`` and removed ramp equal the model's
    * - ``sigma2`` of both passes against the model
      - 1 %
    * - NMSE of each pass against the true channel, with the ramp that the
        estimator removed (read back from the prior)
      - ``-SNR + 2`` dB, 3 dB more on the two-path channel
+   * - The same for a midamble pass, against the channel of the midamble
+       turned by the phase and slope that the estimator's prior misses at
+       the midamble's mean window offset
+     - ``-SNR + 2`` dB
    * - Prior against the model
      - 2 (``phase0``), 3 (``ramp``) and 3 angle steps (``omega``, ``eps``),
        and the removed ramp within one step
-   * - Latencies in the table above
+   * - Latencies in the table above, the first pair's where the second
+       pair follows it directly
      - exact
    * - Pairs with a stale PPDU number (LTF1 and MLTF4), and the rest of a
        PPDU aborted during MLTF2
@@ -405,6 +477,11 @@ pairs on both sides of DC and the smoothing across every pair boundary.
        that the rule under Timing allows
      - header records up to the last pair only, no ``sigma2``, and the next
        PPDU checked as above
+   * - A PPDU aborted during MLTF1, one during MID 0 of a midamble of four,
+       and one during the last MID symbol of a midamble of two, each with
+       the next PPDU's first LTF1 pair at the earliest edge allowed
+     - no record of the group cut, no store write after the abort, and the
+       next PPDU, midambles included, checked as above
 
 The model itself is checked by the generator before any vector is written.
 Its tone grid, LTF signs and smoothing end tones must equal those of the
@@ -507,11 +584,127 @@ angle steps.
      - -47.2
      - -49.1
      - 0.982
+   * - 17
+     - 80 MHz, 1 stream, shift 0, +20 ppm, midambles
+     - -46.8
+     - -47.3
+     - 1.026
+   * - 18
+     - 160 MHz, 2 streams, shift -16, -20 ppm, midambles, input gaps
+     - -46.5
+     - -49.8
+     - 0.999
+   * - 19
+     - 80 MHz, 3 streams, shift +16, 15 ppm, midamble
+     - -47.1
+     - -50.1
+     - 0.988
+   * - 20
+     - 80 MHz, 4 streams, shift 0, -15 ppm, aborted during MID 0 of its
+       second midamble
+     - -46.3
+     - -49.0
+     - 1.018
+   * - 21
+     - 80 MHz, 2 streams, shift +16, 10 ppm, LTF1 right behind the abort,
+       aborted during the last MID symbol of its second midamble
+     - -46.7
+     - -49.6
+     - 0.971
+   * - 22
+     - 80 MHz, 4 streams, shift -16, 20 ppm, 35 dB, LTF1 right behind the
+       abort, midamble
+     - -42.1
+     - -45.4
+     - 1.006
+   * - 23
+     - 320 MHz, 4 streams, shift 0, +20 ppm, midambles up to the length
+       limit
+     - -46.4
+     - -49.7
+     - 1.020
+   * - 24
+     - 80 MHz, 2 streams, shift 0, -10 ppm, aborted during MLTF1
+     - -47.2
+     - no pass
+     - 1.014
+   * - 25
+     - 160 MHz, 1 stream, shift +16, -20 ppm, 35 dB, LTF1 right behind the
+       abort, midambles
+     - -43.4
+     - -45.8
+     - 0.999
+
+The midamble passes of the same run are below. The offset is the window
+offset of the midamble's last MID symbol. PPDU 23 carries 412 data symbols
+at CP 1/4 with ``M = 16``, exactly 512 (N + C) of data and midamble samples,
+and its 25th midamble is the last one such a PPDU can have, so its offset
+is close to the largest that the length limit allows. The last column says
+whether the estimator's prior equalled the model's, which holds the pass to
+4 LSB of the model.
+
+.. list-table:: Midamble passes of ``make test-chest``
+   :header-rows: 1
+
+   * - PPDU
+     - ``n_mid``
+     - CP, ``M``
+     - Midamble, offset
+     - NMSE (dB)
+     - Prior as the model's
+   * - 17
+     - 1
+     - 1/16, 16
+     - 1 at 13,056, 2 at 22,400
+     - -44.7, -44.7
+     - no (ramp one step off)
+   * - 18
+     - 2
+     - 1/8, 32
+     - 1 at 46,848, 3 at 125,696
+     - -47.1, -46.7
+     - yes
+   * - 19
+     - 4
+     - 1/4, 16
+     - 1 at 16,512
+     - -49.7
+     - no
+   * - 20
+     - 4
+     - 1/16, 16
+     - 1 at 14,976, 2 aborted
+     - -49.5
+     - no
+   * - 21
+     - 2
+     - 1/16, 16
+     - 1 at 13,696, 2 aborted
+     - -47.1
+     - no (ramp one step off)
+   * - 22
+     - 4
+     - 1/16, 16
+     - 1 at 14,976
+     - -45.5
+     - no (ramp one step off)
+   * - 23
+     - 4
+     - 1/4, 16
+     - 1 at 66,048, 25 at 1,294,848
+     - -50.1, -50.1
+     - yes
+   * - 25
+     - 1
+     - 1/16, 64
+     - 1 at 78,336, 3 at 220,160
+     - -40.4, -40.4
+     - yes
 
 PPDU 9 drives the bins into saturation on purpose, so only its agreement
 with the model is checked, which covers the saturation of ``Z``, of the
-rotators and of the stored MLTF tones. The test makes about 542,000 checks
-and runs in about 20 seconds, 15 of them in the generator.
+rotators and of the stored MLTF tones. The test makes about 977,000 checks
+and runs in about 50 seconds, 35 of them in the generator.
 
 The same testbench runs under Verilator for the line and branch coverage
 of ``make coverage``. PPDU 5 puts noise on its masked antenna, which the
