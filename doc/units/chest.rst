@@ -328,9 +328,9 @@ meanwhile.
 The midamble pass has the MIMO pass's latency, because it runs through the
 same pipeline. Its last record leaves 34 cycles after the last pair of the
 last MID symbol, so the estimator adds no more to the midamble's weight
-timing than it does after MLTF4, and the one-symbol bound of the
-specification holds for a midamble wherever it holds for MLTF4. The
-top-level figure for midambles has not been measured yet.
+timing than it does to the MIMO pass's after MLTF4. The top-level figure
+for midambles, against the specification's bound of one data symbol
+period, has not been measured yet.
 
 The unit relies on the symbol order of the specification. MLTF1 must come
 after the noise pass has read LTF1 back, which the HDR read's wait for the
