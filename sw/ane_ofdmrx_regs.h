@@ -29,6 +29,8 @@
 #define ANE_CNT_SIG_LOSS_OFFSET    0x09Cu
 #define ANE_CNT_RPT_DROP_OFFSET    0x0A0u
 #define ANE_CNT_HDR_STALE_OFFSET   0x0A4u
+/* Midambles received, counted when the last MID symbol of each is taken */
+#define ANE_CNT_MIDAMBLE_OFFSET    0x0A8u
 
 /* ID and VERSION */
 #define ANE_ID_VALUE      0x414E4558u

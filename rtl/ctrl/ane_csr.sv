@@ -48,7 +48,7 @@ module ane_csr
   localparam logic [LLR_SHIFT_W-1:0] LLR_SHIFT_RESET = 4'd4;
 
   localparam int unsigned WORD_AW = APB_AW - 2;
-  localparam int unsigned N_CNT = 10;
+  localparam int unsigned N_CNT = 11;
   localparam int unsigned CNT_INDEX_W = $clog2(N_CNT);
   localparam int unsigned N_IRQ = 6;
 
@@ -83,6 +83,7 @@ module ane_csr
   localparam int unsigned CNT_SIG_LOSS = 7;
   localparam int unsigned CNT_RPT_DROP = 8;
   localparam int unsigned CNT_HDR_STALE = 9;
+  localparam int unsigned CNT_MIDAMBLE = 10;
 
   // Interrupt bits
   localparam int unsigned IRQ_PPDU_DONE = 0;
@@ -298,6 +299,7 @@ module ane_csr
   assign cnt_event[CNT_SIG_LOSS] = i_stat.sig_loss;
   assign cnt_event[CNT_RPT_DROP] = i_stat.rpt_drop;
   assign cnt_event[CNT_HDR_STALE] = i_stat.hdr_stale;
+  assign cnt_event[CNT_MIDAMBLE] = i_stat.midamble;
 
   // A write clears the counter whatever the strobes, and an event in the
   // same cycle is still counted.

@@ -3,6 +3,9 @@ module tb_ane_csr;
   import ane_pkg::*;
 
   localparam int unsigned WATCHDOG_CYCLES = 20_000;
+  localparam int unsigned N_COUNTERS = 11;
+  localparam logic [11:0] CNT_FIRST = 12'h080;
+  localparam logic [11:0] CNT_MIDAMBLE = 12'h0A8;
 
   logic clk;
   logic rst_n;
@@ -136,8 +139,9 @@ module tb_ane_csr;
 
   initial begin
     reg_t regs[$];
-    static logic [11:0] unmapped[5] = '{12'h03C, 12'h048, 12'h07C, 12'h0A8, 12'hFFC};
+    static logic [11:0] unmapped[5] = '{12'h03C, 12'h048, 12'h07C, 12'h0AC, 12'hFFC};
     logic [31:0] value;
+    logic [31:0] counts[N_COUNTERS];
     logic err;
     stat_ev_t ev;
 
@@ -183,7 +187,7 @@ module tb_ane_csr;
     };
     foreach (regs[i]) rd(regs[i].addr, regs[i].value, regs[i].name);
     rd(12'h00C, 32'h1, "STATUS");
-    for (int c = 0; c < 10; c++) rd(12'h080 + 12'(4 * c), 32'h0, "counter");
+    for (int c = 0; c < N_COUNTERS; c++) rd(CNT_FIRST + 12'(4 * c), 32'h0, "counter");
 
     // RW and RO: all ones, then a byte at a time
     foreach (regs[i]) begin
@@ -241,7 +245,9 @@ module tb_ane_csr;
       all = '1;
       pulse(all);
       pulse(all);
-      for (int c = 0; c < 10; c++) rd(12'h080 + 12'(4 * c), 32'd2, $sformatf("counter %0d", c));
+      for (int c = 0; c < N_COUNTERS; c++) begin
+        rd(CNT_FIRST + 12'(4 * c), 32'd2, $sformatf("counter %0d", c));
+      end
     end
 
     // IRQ: W1C, enable, registered output, set wins
@@ -262,6 +268,30 @@ module tb_ane_csr;
     rd(12'h040, 32'h3D, "IRQ_STATUS bit stays set when W1C meets its event");
     wr(12'h040, 32'h3F);
     rd(12'h040, 32'h0, "IRQ_STATUS cleared");
+
+    // Midamble counter: counts its own pulse only, sets no interrupt bit,
+    // and keeps an event that meets the clearing write
+    for (int c = 0; c < N_COUNTERS - 1; c++) begin
+      apb(1'b0, CNT_FIRST + 12'(4 * c), '0, 4'h0, counts[c], err);
+    end
+    ev = '0;
+    ev.midamble = 1'b1;
+    repeat (3) pulse(ev);
+    rd(CNT_MIDAMBLE, 32'd5, "CNT_MIDAMBLE after three midambles");
+    for (int c = 0; c < N_COUNTERS - 1; c++) begin
+      rd(CNT_FIRST + 12'(4 * c), counts[c], $sformatf("counter %0d after midambles", c));
+    end
+    rd(12'h040, 32'h0, "IRQ_STATUS after midambles");
+    apb(1'b0, CNT_MIDAMBLE, '0, 4'h0, value, err, ev);
+    check(!err && value == 32'd5, "CNT_MIDAMBLE read in its increment cycle returns the old value");
+    apb(1'b1, CNT_MIDAMBLE, 32'h0, 4'h0, value, err, ev);
+    rd(CNT_MIDAMBLE, 32'd1, "CNT_MIDAMBLE cleared with a midamble in the same cycle");
+    wr(CNT_MIDAMBLE, 32'h0);
+    rd(CNT_MIDAMBLE, 32'd0, "CNT_MIDAMBLE cleared");
+    ev = '0;
+    ev.detect = 1'b1;
+    pulse(ev);
+    rd(CNT_MIDAMBLE, 32'd0, "CNT_MIDAMBLE after another event");
 
     // Refused commit: STATUS bit 3 shows the sequencer's level and ignores
     // writes, the pulse sets IRQ_STATUS bit 5 a cycle later and o_irq a
