@@ -118,7 +118,7 @@ module ane_tb_dbg_tap
       if (!in_symbol) begin
         in_symbol = 1'b1;
         ppdu = record.ppdu;
-        kind = record.kind;
+        kind = kind_e'(record.kind);
         dsym = record.dsym;
         tones = 0;
         last_tone = -100000;
