@@ -59,10 +59,14 @@ Descriptors
 ~~~~~~~~~~~
 
 The issuer ``ane_seq_issue`` sends the descriptors of one PPDU at a time in
-the order LTF1, LTF2, HDR, MLTF1 to MLTF4, DATA 0 to ``n_sym - 1``. A PPDU
+the order LTF1, LTF2, HDR, MLTF1 to MLTF4, DATA 0 to ``n_sym - 1``, with the
+MID descriptors of each midamble between the data symbols around it. A PPDU
 allocated while the issuer is busy waits for it. Each descriptor's window
 starts N/64 samples before the useful part of its field, and ``tag.offset``
-is the start less ``T0 - N/64``. The offset grows by a fixed step per field:
+is the start less ``T0 - N/64``. The offset grows by a fixed step per field,
+which depends only on the next descriptor: N + C before a DATA, 5N/4 before
+any field with CP 1/4, and N before LTF2. No descriptor needs a multiply,
+midambles included.
 
 .. list-table::
    :header-rows: 1
@@ -83,17 +87,34 @@ is the start less ``T0 - N/64``. The offset grows by a fixed step per field:
      - 2N + 5mN/4 + N/4
      - 5N/4, after MLTF4 N + C
    * - DATA d
-     - 2N + 25N/4 + d (N + C) + C
-     - N + C
+     - 2N + 25N/4 + d (N + C) + b(d) n_mid 5N/4 + C
+     - 5N/4 before a MID, otherwise N + C
+   * - MID m of midamble j
+     - 2N + 25N/4 + j M (N + C) + ((j - 1) n_mid + m) 5N/4 + N/4
+     - 5N/4, after MID ``n_mid - 1`` N + C
 
-For example at 80 MHz with CP 1/8 (N = 512, C = 64) DATA 0 has the offset
-4288 and starts at ``T0 + 4280``. MLTF4 is held until the context entry has
-``hdr_ok`` (the header gate), and DATA uses the header's CP. ``tag.last``
-is set on DATA ``n_sym - 1`` and ``tag.dsym`` is zero outside DATA. A
-descriptor already offered stays until the feeder takes it, even if its
-PPDU is aborted meanwhile (the feeder drops it by its tag), and no further
-descriptor of an aborted PPDU is sent. There is one idle cycle between two
-descriptors.
+Here ``b(d) = floor(d / M)`` counts the midambles before DATA d, as on the
+air interface page. For example at 80 MHz with CP 1/8 (N = 512, C = 64)
+DATA 0 has the offset 4288 and starts at ``T0 + 4280``. With CP 1/16, two
+streams and M = 16, DATA 15 has the offset 12416, the two MID descriptors
+13056 and 13696, and DATA 16 14240.
+
+MLTF4 is held until the context entry has ``hdr_ok`` (the header gate), and
+DATA uses the header's CP. After DATA d the issuer sends a midamble when the
+header's period M is not zero, the low ``log2 M`` bits of d are all ones
+(so ``(d + 1) mod M = 0``) and d is not the last data symbol. The midamble
+is ``n_mid`` MID descriptors (1, 2, 4 and 4 for one to four streams) with
+``tag.dsym = d + 1``, which is ``j M``, and ``tag.mid = m``. A PPDU whose
+``n_sym`` is a multiple of M therefore ends without a midamble. ``tag.last``
+is set on DATA ``n_sym - 1``, ``tag.dsym`` is zero outside DATA and MID,
+and ``tag.mid`` is zero outside MID. A descriptor already offered stays
+until the feeder takes it, even if its PPDU is aborted meanwhile (the feeder
+drops it by its tag), and no further descriptor of an aborted PPDU is sent.
+There is one idle cycle between two descriptors.
+
+When the feeder takes the last MID descriptor of a midamble of a live PPDU,
+the issuer counts the midamble. ``o_stat.midamble`` pulses in the next
+cycle, and the PPDU's report count ``mid_count`` goes up by one.
 
 Header request
 ~~~~~~~~~~~~~~
@@ -113,7 +134,66 @@ every field in range the entry gets ``hdr_ok`` and the fields. Otherwise the
 PPDU is aborted for a CRC failure (reason 1) or a field out of range
 (reason 2). A field is out of range when ``n_ss`` exceeds the number of
 bits set in the live antenna mask, the modulation or CP code is reserved,
-or ``n_sym`` is outside 1 to 512.
+``n_sym`` is zero, or the PPDU is too long. The length rule of the air
+interface page lets the data and midamble samples,
+``n_sym (N + C) + n_midambles n_mid 5N/4``, reach at most ``512 (N + C)``.
+In units of N/16 a data symbol takes 17, 18 or 20 units and a MID symbol
+20, so the longest PPDU that fits does not depend on N. The decode compares
+``n_sym`` with the largest length that fits, read from a 64-entry constant
+table indexed by the CP, M and ``n_ss - 1``. A function of the sequencer
+fills the table at elaboration, searching the lengths midamble by midamble.
+The entry for M = 0 is 512, so the same compare also rejects ``n_sym``
+above 512. The compare sits beside the other field checks, and the bad
+header still rearms the detector four cycles after the response is
+accepted, as the abort table of the specification gives.
+
+.. list-table:: Longest ``n_sym`` with midambles
+   :header-rows: 1
+
+   * - M, ``n_ss``
+     - CP 1/16
+     - CP 1/8
+     - CP 1/4
+   * - 16, 1
+     - 477
+     - 479
+     - 482
+   * - 16, 2
+     - 448
+     - 449
+     - 456
+   * - 16, 3 or 4
+     - 399
+     - 400
+     - 412
+   * - 32, 1
+     - 494
+     - 495
+     - 497
+   * - 32, 2
+     - 479
+     - 480
+     - 482
+   * - 32, 3 or 4
+     - 448
+     - 449
+     - 456
+   * - 64, 1
+     - 503
+     - 504
+     - 505
+   * - 64, 2
+     - 495
+     - 496
+     - 498
+   * - 64, 3 or 4
+     - 479
+     - 480
+     - 484
+
+For example at CP 1/4 with four streams and M = 16, 412 data symbols and
+25 midambles of four MID symbols fill exactly ``512 (N + C)``, and 413 are
+rejected.
 
 Header timing
 ~~~~~~~~~~~~~
@@ -174,7 +254,12 @@ Arming
 
 The sequencer tracks the newest acquired PPDU. Its last sample is unknown
 from the sync verdict until the header has been decoded, and then it is
-``T0 + 2N + 25N/4 + n_sym (N + C) - 1``, computed with shifts. The detector
+``T0 + 2N + 25N/4 + n_sym (N + C) + n_midambles n_mid 5N/4 - 1``, computed
+with shifts and adds in three stages. The first takes the data part and the
+number of MID symbols, ``(n_sym - 1) >> log2 M`` shifted left by
+``log2 n_mid``, the second adds 5N/4 samples for each MID symbol, and the
+third adds ``T0``. The last sample is therefore known four cycles after the
+response is accepted, long before the PPDU ends. The detector
 is armed while ``ENABLE`` is set, no commit is pending, the acquisition
 register is empty, no detection is being confirmed, and the newest PPDU has
 either ended by abort or its last sample lies behind ``i_wr_cnt``. A false
@@ -217,7 +302,8 @@ Every served abort and every done of a PPDU that was not aborted writes a
 served. A report that finds the FIFO full is dropped and pulses
 ``o_stat.rpt_drop``. A false alarm gives no report. The report of a PPDU
 aborted in the acquisition register has only the number, reason, aborted
-flag, RSSI, CFO and LTF index.
+flag, RSSI, CFO and LTF index. A PPDU aborted after a midamble reports the
+midambles taken up to the abort.
 
 .. list-table:: Report sources
    :header-rows: 1
@@ -239,6 +325,9 @@ flag, RSSI, CFO and LTF index.
        of 16 tones
    * - ``sat_count``
      - sum of ``i_sat_count`` over the PPDU, saturating at 65535
+   * - ``mid_count``
+     - midambles of the PPDU whose last MID descriptor the feeder has
+       taken, as counted by ``o_stat.midamble``
 
 The report fields and the report FIFO sit in ``ane_seq_report``. The
 quarter-dB values come from ``ane_seq_qdb``, which computes
@@ -262,7 +351,7 @@ Event pulses
 ``false_alarm`` for each verdict without ``found``, ``ppdu_ok`` for each
 served done of a live PPDU, one pulse per served abort on the field of its
 reason (``overflow`` covers both overflow sources), ``rpt_drop``,
-``hdr_stale`` and ``commit_refused``.
+``hdr_stale``, ``commit_refused`` and ``midamble`` (see Descriptors).
 
 Sequencer ports
 ~~~~~~~~~~~~~~~
@@ -418,15 +507,28 @@ Verification
 
 The sequencer testbench plays fine timing, the feeder (random
 ``i_desc_ready``), the header decoder and the framer. Each found verdict
-comes 30 cycles after its RSSI, as in the top level. ``gen.py`` computes
-the expected descriptor start counts and offsets from the field table of the
-air interface page, and the exact quarter-dB values of RSSI and SNR in
-floating point. Ten scenarios run one PPDU each: a good PPDU,
+comes 30 cycles after its RSSI, as in the top level. ``gen.py`` takes the
+expected field positions, last samples and header verdicts from the
+reference model (``dv/model``), and computes the exact quarter-dB values of
+RSSI and SNR in floating point. It also checks the model against the air
+interface page's own example of the length rule (399 symbols at CP 1/16,
+four streams, M = 16). Ten scenarios run one PPDU each: a good PPDU,
 a header timeout with a response one cycle late, a response in the expiry
 cycle, a CRC failure, an out-of-range ``n_sym``, an overflow after MLTF2,
 a signal loss, a second good PPDU, a good PPDU with a zero RSSI and zero
 SINR mantissas (with large and small exponents) on three of its four
 streams, and a verdict held back past the overflow of the MLTF4 window.
+Twenty more cover midambles, each at its own carrier size, committed
+between PPDUs. Ten are good PPDUs with every stream count and every
+period: ``n_sym`` a multiple of M (48 with M = 16, 64 with M = 16, 128
+with M = 64), equal to M (16), below M (17 with M = 32, 40 with M = 64),
+in between (70 with M = 32, 130 with M = 64), 33 with M = 16, whose second
+midamble comes right before the last data symbol, and 512 symbols without
+midambles. The other ten take the length rule at its limit and one past
+it: four streams with M = 16 at each CP (399, 400 and 412 symbols, at 80,
+160 and 320 MHz), two streams with M = 32 at CP 1/16 (479) and one stream
+with M = 64 at CP 1/4 (505). The PPDU at the limit must be received in
+full and the one past it aborted as a bad header (reason 2).
 In every scenario that reaches the header gate, ``o_wait_cnt`` must name
 the MLTF4 window start from the field table. Directed cases follow for a
 PPDU waiting in the acquisition register (its ``o_wait_cnt``, an overflow
@@ -441,9 +543,14 @@ raise ``o_commit_refused`` with its ``o_stat`` pulse and let the detector
 arm again. In the held case with a verdict the feeder stops before
 the verdict, so MLTF4 is offered and not taken for 20 cycles, and the wait
 count must still name its window until the feeder takes it.
-Descriptors, reports (reason, flags, header info, LTF index, total CFO, RSSI
-and SNR within 0.25 dB, saturation count), abort broadcasts, stale counts
-and arming are checked.
+Descriptors (kind, ``dsym``, ``mid``, ``last``, start count and offset),
+reports (reason, flags, header info, LTF index, total CFO, RSSI and SNR
+within 0.25 dB, saturation count, midamble count), abort broadcasts, stale
+counts and arming are checked. The ``midamble`` pulse must come exactly in
+the cycle after the feeder takes the last MID descriptor of a midamble, and
+in no other cycle. For every good PPDU the detector must stay disarmed
+with ``i_wr_cnt`` at the last sample and be armed two cycles after it
+passes, which checks the last sample with its midambles.
 
 For the held-back verdict the timeout is set to 20,000 cycles, and the
 testbench runs its own model of the ingress overflow rule: one sample a
@@ -469,6 +576,8 @@ a transfer in the first cycle. For refused commits it checks that
 ``STATUS`` bit 3 follows ``i_commit_refused`` and ignores writes, that the
 ``commit_refused`` pulse sets ``IRQ_STATUS`` bit 5 one cycle later and
 ``o_irq`` one cycle after that, and that the bit keeps the set-wins rule.
+``CNT_MIDAMBLE`` must count its own pulse only, leave the other counters
+and ``IRQ_STATUS`` alone, and keep a pulse that meets a clearing write.
 
 .. list-table:: Results
    :header-rows: 1
@@ -476,9 +585,11 @@ a transfer in the first cycle. For refused commits it checks that
    * - Target
      - Result
    * - ``make test-sequencer``
-     - PASS, 1206 checks, 29 PPDUs
+     - PASS, 13080 checks, 49 PPDUs
    * - ``make test-csr``
-     - PASS, 375 checks
+     - PASS, 441 checks
+   * - ``make formal-sequencer``
+     - PASS, both proofs
 
 Both testbenches also pass when built with Verilator 5.052 (``--binary
 --timing --assert``), which is the build that measures coverage.

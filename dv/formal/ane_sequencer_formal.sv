@@ -360,7 +360,7 @@ module ane_sequencer_formal
       KIND_LTF2: field_offset = n;
       default:
       field_offset = (n << 1) + (n >> 2)
-          + OFFSET_W'(3'(u_dut.u_issue.kind_r) - 3'd2) * (n + (n >> 2));
+          + OFFSET_W'($bits(kind_e)'(u_dut.u_issue.kind_r) - $bits(kind_e)'(2)) * (n + (n >> 2));
     endcase
   end
   assign due_live = ctx[due_ppdu_r[0]].valid && ctx[due_ppdu_r[0]].ppdu == due_ppdu_r
@@ -404,7 +404,7 @@ module ane_sequencer_formal
           assert (ctx[e].valid && !ctx[e].aborted);
         end
       end
-      if (u_dut.u_issue.kind_r != KIND_DATA) begin
+      if (u_dut.u_issue.kind_r != KIND_DATA && u_dut.u_issue.kind_r != KIND_MID) begin
         assert (u_dut.u_issue.offset_r == field_offset);
       end
       // The offered descriptor is the issuer's present one

@@ -31,6 +31,8 @@ module ane_seq_report
     input  logic       [     PPDU_W-1:0] i_report_ppdu,
     input  logic                         i_report_acq,
     input  abort_e                       i_report_reason,
+    input  logic                         i_midamble,
+    input  logic       [     PPDU_W-1:0] i_midamble_ppdu,
     output logic                         o_rpt_tvalid,
     output logic       [      RPT_W-1:0] o_rpt_tdata,
     input  logic                         i_rpt_tready,
@@ -38,6 +40,7 @@ module ane_seq_report
 );
 
   localparam int unsigned RPT_DEPTH = 4;
+  localparam int unsigned MID_COUNT_W = 8;
 
   // Report fields kept per context entry
   typedef struct packed {
@@ -48,6 +51,7 @@ module ane_seq_report
     logic signed [1:0] icfo;
     logic [N_SS_MAX-1:0][7:0] snr_qdb;
     logic [15:0] sat_count;
+    logic [MID_COUNT_W-1:0] mid_count;
   } slot_info_t;
 
   function automatic logic ctx_hit(input ctx_table_t ctx, input logic [PPDU_W-1:0] ppdu);
@@ -163,6 +167,10 @@ module ane_seq_report
         if (i_sat_valid && ctx_live(i_ctx, i_sat_ppdu) && i_sat_ppdu[0] == SLOT) begin
           info_r[k].sat_count <= sat_sum[16] ? '1 : sat_sum[15:0];
         end
+        // The issuer counts midambles of live PPDUs only
+        if (i_midamble && i_midamble_ppdu[0] == SLOT) begin
+          info_r[k].mid_count <= info_r[k].mid_count + 1'b1;
+        end
       end
     end
   end
@@ -205,6 +213,7 @@ module ane_seq_report
       endcase
       rpt.ltf_cnt   = i_ctx[i_report_ppdu[0]].ltf_cnt;
       rpt.sat_count = slot_info.sat_count;
+      rpt.mid_count = slot_info.mid_count;
     end
   end
 

@@ -57,7 +57,64 @@ module ane_sequencer
 
   localparam int unsigned TIMER_W = 17;
   localparam int unsigned LOG2_N_W = 4;
-  localparam logic [NSYM_W-1:0] NSYM_MAX = NSYM_W'(512);
+  localparam int unsigned NSYM_MAX = 512;
+
+  // Length rule of the header: the data and midamble samples must fit in
+  // NSYM_MAX (N + C). In units of N/16 a data symbol takes 17, 18 or 20 and a
+  // MID symbol 20 at every size, so the largest n_sym that fits depends only
+  // on the CP, the midamble period and the stream count. The header check
+  // therefore compares n_sym with a constant table of those three fields.
+  typedef struct packed {
+    cp_e cp;
+    mid_period_e period;
+    logic [1:0] n_ss_m1;
+  } length_key_t;
+
+  localparam int unsigned LENGTH_KEYS = 2 ** $bits(length_key_t);
+
+  typedef logic [LENGTH_KEYS-1:0][NSYM_W-1:0] length_table_t;
+
+  function automatic int unsigned length_limit(input length_key_t key);
+    int unsigned symbol_units;
+    int unsigned budget;
+    int unsigned period;
+    int unsigned midamble_units;
+    int unsigned limit;
+    symbol_units = 16 + (1 << key.cp);
+    budget = NSYM_MAX * symbol_units;
+    if (key.period == MID_NONE) begin
+      return NSYM_MAX;
+    end
+    period = 1 << mid_log2(key.period);
+    midamble_units = 20 * n_mid(key.n_ss_m1);
+    limit = 0;
+    // Each n_sym in (k M, (k + 1) M] carries k midambles
+    for (int unsigned k = 0; k * period < NSYM_MAX; k++) begin
+      int unsigned fit;
+      int unsigned top;
+      if (budget >= k * midamble_units) begin
+        fit = (budget - k * midamble_units) / symbol_units;
+        top = ((k + 1) * period < NSYM_MAX) ? (k + 1) * period : NSYM_MAX;
+        if (fit > top) begin
+          fit = top;
+        end
+        if (fit > k * period) begin
+          limit = fit;
+        end
+      end
+    end
+    return limit;
+  endfunction
+
+  function automatic length_table_t length_table();
+    length_table_t table_out;
+    for (int unsigned index = 0; index < LENGTH_KEYS; index++) begin
+      table_out[index] = NSYM_W'(length_limit(length_key_t'($bits(length_key_t)'(index))));
+    end
+    return table_out;
+  endfunction
+
+  localparam length_table_t LENGTH_LIMIT = length_table();
 
   // Event sources, lowest index served first
   localparam int unsigned EV_DONE = 0;
@@ -108,6 +165,10 @@ module ane_sequencer
   logic span_valid_r;
   logic [PPDU_W-1:0] span_ppdu_r;
   logic [SCNT_W-1:0] span_r;
+  logic [NSYM_W-1:0] mid_syms_r;
+  logic end_valid_r;
+  logic [PPDU_W-1:0] end_ppdu_r;
+  logic [SCNT_W-1:0] end_span_r;
 
   logic [N_EV-1:0] ev_r;
   logic [PPDU_W-1:0] ev_ppdu_r[N_EV];
@@ -198,6 +259,7 @@ module ane_sequencer
   logic [PPDU_W-1:0] issue_ppdu;
   logic issue_start;
   logic issue_slot;
+  logic issue_midamble;
   logic desc_accept;
 
   assign found = i_sync.valid && i_sync.found;
@@ -226,13 +288,19 @@ module ane_sequencer
 
   // Header verdict decode
   hdr_fields_t verdict_fields;
+  length_key_t verdict_key;
   logic verdict_range_ok;
   logic verdict_live;
 
   assign verdict_fields = hdr_fields_t'(verdict_info_r);
+  assign verdict_key = '{
+          cp: verdict_fields.cp,
+          period: verdict_fields.mid_period,
+          n_ss_m1: verdict_fields.n_ss_m1
+      };
   assign verdict_range_ok = (ANT_CNT_W'(verdict_fields.n_ss_m1) < active_ants)
       && (verdict_fields.modulation != MOD_RSVD) && (verdict_fields.cp != CP_RSVD)
-      && (verdict_fields.n_sym != '0) && (verdict_fields.n_sym <= NSYM_MAX);
+      && (verdict_fields.n_sym != '0) && (verdict_fields.n_sym <= LENGTH_LIMIT[verdict_key]);
   assign verdict_live = verdict_r && ctx_live(ctx_r, verdict_ppdu_r);
 
   always_ff @(posedge i_clk) begin
@@ -290,7 +358,8 @@ module ane_sequencer
       .o_ppdu      (issue_ppdu),
       .o_desc_valid(o_desc_valid),
       .o_desc      (o_desc),
-      .i_desc_ready(i_desc_ready)
+      .i_desc_ready(i_desc_ready),
+      .o_midamble  (issue_midamble)
   );
 
   assign desc_accept = o_desc_valid && i_desc_ready;
@@ -443,8 +512,12 @@ module ane_sequencer
     end
   end
 
-  // Newest PPDU end
+  // Newest PPDU end, in three stages: the data span and the count of MID
+  // symbols, then the midamble samples added, then the last sample
   logic [SCNT_W-1:0] span;
+  logic [NSYM_W-1:0] mid_syms;
+  logic [NSYM_W-1:0] midambles;
+  logic [SCNT_W-1:0] mid_span;
   logic [SCNT_W-1:0] wr_past_last;
   logic [SCNT_W-1:0] wr_past_loss_end;
 
@@ -456,15 +529,41 @@ module ane_sequencer
         + (n_samples << 3) + (n_samples >> 2) - 1'b1;
   end
 
+  // floor((n_sym - 1) / M) midambles of n_mid symbols
+  assign midambles = (verdict_fields.n_sym - 1'b1) >> mid_log2(verdict_fields.mid_period);
+
+  always_comb begin
+    if (verdict_fields.mid_period == MID_NONE) begin
+      mid_syms = '0;
+    end else begin
+      case (verdict_fields.n_ss_m1)
+        2'd0: mid_syms = midambles;
+        2'd1: mid_syms = midambles << 1;
+        default: mid_syms = midambles << 2;
+      endcase
+    end
+  end
+
+  // 5N/4 samples per MID symbol
+  assign mid_span = (SCNT_W'(mid_syms_r) << log2_n) + (SCNT_W'(mid_syms_r) << (log2_n - LOG2_N_W'(2)));
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       span_valid_r <= 1'b0;
       span_ppdu_r <= '0;
       span_r <= '0;
+      mid_syms_r <= '0;
+      end_valid_r <= 1'b0;
+      end_ppdu_r <= '0;
+      end_span_r <= '0;
     end else begin
       span_valid_r <= verdict_live && verdict_crc_r && verdict_range_ok;
       span_ppdu_r <= verdict_ppdu_r;
       span_r <= span;
+      mid_syms_r <= mid_syms;
+      end_valid_r <= span_valid_r;
+      end_ppdu_r <= span_ppdu_r;
+      end_span_r <= span_r + mid_span;
     end
   end
 
@@ -484,10 +583,10 @@ module ane_sequencer
         newest_ppdu_r <= ppdu_next_r;
       end else if (take_abort && (ev_ppdu == newest_ppdu_r)) begin
         newest_r <= NEWEST_NONE;
-      end else if (span_valid_r && (span_ppdu_r == newest_ppdu_r) && (newest_r == NEWEST_OPEN)) begin
+      end else if (end_valid_r && (end_ppdu_r == newest_ppdu_r) && (newest_r == NEWEST_OPEN)) begin
         newest_r <= NEWEST_KNOWN;
-        newest_last_r <= ctx_r[span_ppdu_r[0]].ltf_cnt + span_r;
-        newest_loss_end_r <= ctx_r[span_ppdu_r[0]].ltf_cnt + span_r - n_samples;
+        newest_last_r <= ctx_r[end_ppdu_r[0]].ltf_cnt + end_span_r;
+        newest_loss_end_r <= ctx_r[end_ppdu_r[0]].ltf_cnt + end_span_r - n_samples;
       end else if ((newest_r == NEWEST_KNOWN) && !wr_past_last[SCNT_W-1] && (wr_past_last != '0)) begin
         newest_r <= NEWEST_NONE;
       end
@@ -586,6 +685,8 @@ module ane_sequencer
       .i_report_ppdu      (ev_ppdu),
       .i_report_acq       (take_abort && ev_acq),
       .i_report_reason    (take_done ? ABORT_NONE : take_reason),
+      .i_midamble         (issue_midamble),
+      .i_midamble_ppdu    (issue_ppdu),
       .o_rpt_tvalid       (o_rpt_tvalid),
       .o_rpt_tdata        (o_rpt_tdata),
       .i_rpt_tready       (i_rpt_tready),
@@ -612,6 +713,7 @@ module ane_sequencer
       stat_r.rpt_drop <= report_drop;
       stat_r.hdr_stale <= rsp_accept && !rsp_match;
       stat_r.commit_refused <= commit_now && !carrier_ok;
+      stat_r.midamble <= issue_midamble;
     end
   end
 

@@ -2,11 +2,20 @@
 """PPDU scenarios and expected descriptors and report values for the sequencer testbench."""
 import argparse
 import math
+import os
+import sys
 from pathlib import Path
 
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", ".."))
+
+from dv.model import air, stimulus  # noqa: E402
+
 FFT_N = {0: 512, 1: 1024, 2: 2048}
+BW_MHZ = {0: 80, 1: 160, 2: 320}
 CP_DIV = {0: 16, 1: 8, 2: 4}
-KIND_LTF1, KIND_LTF2, KIND_HDR, KIND_MLTF1, KIND_DATA = 0, 1, 2, 3, 7
+KIND_LTF1, KIND_LTF2, KIND_HDR, KIND_MLTF1, KIND_DATA, KIND_MID = 0, 1, 2, 3, 7, 8
+LDPC = 0x48D
+ANT_MASK = 0xF
 
 # Header outcomes driven by the testbench
 OK, CRC, RANGE, TIMEOUT, EXPIRY, OVERFLOW, SIG_LOSS, HELD_OVERFLOW = range(8)
@@ -24,22 +33,37 @@ ABORT_LATENCY = 8
 ROLE_A, ROLE_B, ROLE_C = range(3)
 
 
-def descriptors(bw, t0, cp, n_sym):
-    """Window starts from the air interface table: useful-part start less N/64."""
-    n = FFT_N[bw]
-    c = n // CP_DIV[cp]
-    fields = [(KIND_LTF1, 0, 0), (KIND_LTF2, 0, n), (KIND_HDR, 0, 2 * n + n // 4)]
+def descriptors(bw, t0, cp, n_sym, mid=0, n_ss=1):
+    """Windows N/64 before the useful part of each field, positions from the model.
+
+    Returns the descriptors (kind, dsym, mid, last, start, offset) in air
+    order and the PPDU's last sample.
+    """
+    num = air.NUMEROLOGY[BW_MHZ[bw]]
+    n = num.n_fft
+    period = air.MID_PERIODS[mid]
+    fields = [(KIND_LTF1, 0, 0, 0), (KIND_LTF2, 0, 0, n), (KIND_HDR, 0, 0, num.hdr_start())]
     for m in range(4):
-        fields.append((KIND_MLTF1 + m, 0, 2 * n + (m + 1) * 5 * n // 4 + n // 4))
+        fields.append((KIND_MLTF1 + m, 0, 0, num.mltf_start(m)))
     for d in range(n_sym):
-        fields.append((KIND_DATA, d, 2 * n + 25 * n // 4 + d * (n + c) + c))
+        fields.append((KIND_DATA, d, 0, num.data_start(d, cp, period, n_ss)))
+        j = (d + 1) // period if period else 0
+        if period and (d + 1) % period == 0 and d + 1 < n_sym:
+            for m in range(air.N_MID[n_ss]):
+                fields.append((KIND_MID, j * period, m, num.mid_start(j, m, cp, period, n_ss)))
     out = []
-    for kind, dsym, useful in fields:
+    for kind, dsym, m, useful in fields:
         start = (t0 + useful - n // 64) % 2**32
-        offset = start - (t0 - n // 64)
+        offset = useful
         last = int(kind == KIND_DATA and dsym == n_sym - 1)
-        out.append((kind, dsym, last, start, offset))
-    return out, (t0 + 2 * n + 25 * n // 4 + n_sym * (n + c) - 1) % 2**32
+        out.append((kind, dsym, m, last, start, offset))
+    return out, (t0 + num.ppdu_end(n_sym, cp, period, n_ss) - 1) % 2**32
+
+
+def length_limit(bw, cp, mid, n_ss):
+    """Largest n_sym that the model's header rule lets through."""
+    return max(n for n in range(1, 513) if stimulus.header_in_range(
+        {"n_ss": n_ss, "modulation": 1, "cp": cp, "n_sym": n, "mid": mid}, ANT_MASK, BW_MHZ[bw]))
 
 
 def wait_named(issuer, in_entry, in_acq):
@@ -70,7 +94,7 @@ def held_and_waiting(scenarios, variant, scen_a, scen_b, scen_c):
     _, last_a = descriptors(0, t0[ROLE_A], scenarios[scen_a][6], scenarios[scen_a][7])
     t0[ROLE_B] = last_a + 2000
     desc_b, _ = descriptors(0, t0[ROLE_B], scenarios[scen_b][6], scenarios[scen_b][7])
-    held = [start for kind, _, _, start, _ in desc_b if kind == KIND_MLTF1 + 3][0]
+    held = [start for kind, _, _, _, start, _ in desc_b if kind == KIND_MLTF1 + 3][0]
     t0[ROLE_C] = held + 300
     first_c = t0[ROLE_C] - n // 64
     ingress_start = held + 2000
@@ -130,7 +154,8 @@ def main():
     out = Path(args.out)
     out.mkdir(parents=True, exist_ok=True)
 
-    # mode, T0, cfo, rssi, n_ss_m1, modulation, cp, n_sym, icfo, sinr (man, exp) per stream
+    # mode, T0, cfo, rssi, n_ss_m1, modulation, cp, n_sym, icfo, sinr (man, exp) per stream,
+    # then optionally bandwidth code and midamble period code (80 MHz, none)
     scenarios = [
         (OK, 20000, 0x0123_4567, 123456, 1, 3, 1, 3, 1, [(0xC00, 5), (0x900, 4), (0, 0), (0, 0)]),
         (TIMEOUT, 80000, 0x0000_1000, 5000, 0, 0, 0, 2, 0, [(0x800, 0)] * 4),
@@ -146,12 +171,50 @@ def main():
         # Header verdict held back until the MLTF4 window's samples would be overwritten
         (HELD_OVERFLOW, 560000, 0x70, 4000, 1, 2, 1, 3, 0, [(0x800, 0)] * 4),
     ]
+
+    # Midambles: every stream count and period, n_sym a multiple of M, equal
+    # to M and below it, at each size
+    sinr = [(0x800, 0)] * 4
+    midamble_cases = [
+        # bw, cp, n_ss, M code, n_sym
+        (0, 0, 1, 1, 48),
+        (1, 1, 2, 2, 70),
+        (2, 2, 3, 3, 130),
+        (2, 0, 4, 1, 33),
+        (0, 1, 4, 3, 40),
+        (1, 2, 2, 1, 16),
+        (0, 2, 1, 3, 128),
+        (1, 0, 3, 2, 17),
+        (0, 1, 3, 1, 64),
+        # No midamble: the rule's entry for M = 0 is n_sym 512 at any CP
+        (2, 0, 4, 0, 512),
+    ]
+    for bw, cp, n_ss, mid, n_sym in midamble_cases:
+        scenarios.append((OK, 0, 0x80 + len(scenarios), 5000, n_ss - 1, 1, cp, n_sym, 0, sinr, bw, mid))
+
+    # Length rule at the limit and one past it, at each CP with the largest
+    # midamble share (four streams, M = 16), and for two other shares
+    for bw, cp, n_ss, mid in [(0, 0, 4, 1), (1, 1, 4, 1), (2, 2, 4, 1), (0, 0, 2, 2), (2, 2, 1, 3)]:
+        limit = length_limit(bw, cp, mid, n_ss)
+        scenarios.append((OK, 0, 0x90, 5000, n_ss - 1, 1, cp, limit, 0, sinr, bw, mid))
+        scenarios.append((RANGE, 0, 0x91, 5000, n_ss - 1, 1, cp, limit + 1, 0, sinr, bw, mid))
+
+    # The air interface page's own example of the rule
+    assert length_limit(2, 0, 1, 4) == 399
+
     lines = [str(len(scenarios))]
     desc_lines = []
-    for index, (mode, t0, cfo, rssi, n_ss_m1, mod, cp, n_sym, icfo, sinr) in enumerate(scenarios):
-        bw = 0
-        desc, last = descriptors(bw, t0, cp, n_sym)
+    for index, scenario in enumerate(scenarios):
+        mode, t0, cfo, rssi, n_ss_m1, mod, cp, n_sym, icfo, sinr = scenario[:10]
+        bw, mid = scenario[10:] if len(scenario) > 10 else (0, 0)
+        n_ss = n_ss_m1 + 1
+        desc, last = descriptors(bw, t0, cp, n_sym, mid, n_ss)
         n = FFT_N[bw]
+        in_range = stimulus.header_in_range(
+            {"n_ss": n_ss, "modulation": mod, "cp": cp, "n_sym": n_sym, "mid": mid}, ANT_MASK, BW_MHZ[bw])
+        assert in_range == (mode != RANGE), f"scenario {index}: header range {in_range} against its mode"
+        midambles = air.midamble_count(n_sym, air.MID_PERIODS[mid])
+        assert midambles == sum(1 for d in desc if d[0] == KIND_MID) // air.N_MID[n_ss]
         cfo_total = (cfo + icfo * (2**32 * 16 // n)) % 2**32
         # Exact values in hundredths of a quarter dB; the design must be within 0.25 dB
         rssi_qdb = round(100 * min(max(qdb(rssi), 0), 0xFFFF))
@@ -160,13 +223,13 @@ def main():
             value = man * 2.0 ** (exp - 11)
             q = 0 if s > n_ss_m1 else round(100 * min(max(qdb(value), 0), 255))
             snr.append(q)
-        info = n_ss_m1 | mod << 2 | cp << 5 | n_sym << 7 | (0x1234 << 17)
+        info = n_ss_m1 | mod << 2 | cp << 5 | n_sym << 7 | mid << 17 | LDPC << 19
         sinr_words = " ".join(f"{man} {exp}" for man, exp in sinr)
         snr_words = " ".join(str(q) for q in snr)
         lines.append(f"{index} {mode} {t0} {cfo} {rssi} {info} {icfo} {n_ss_m1} {last} "
-                     f"{cfo_total} {rssi_qdb} {snr_words} {sinr_words} {len(desc)}")
-        for kind, dsym, last_flag, start, offset in desc:
-            desc_lines.append(f"{index} {kind} {dsym} {last_flag} {start} {offset}")
+                     f"{cfo_total} {rssi_qdb} {snr_words} {sinr_words} {bw} {midambles} {len(desc)}")
+        for kind, dsym, m, last_flag, start, offset in desc:
+            desc_lines.append(f"{index} {kind} {dsym} {m} {last_flag} {start} {offset}")
     (out / "scenarios.txt").write_text("\n".join(lines) + "\n")
     (out / "descriptors.txt").write_text(f"{len(desc_lines)}\n" + "\n".join(desc_lines) + "\n")
 

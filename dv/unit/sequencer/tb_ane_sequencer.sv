@@ -3,9 +3,9 @@
 module tb_ane_sequencer;
   import ane_pkg::*;
 
-  localparam int unsigned WATCHDOG_CYCLES = 200_000;
+  localparam int unsigned WATCHDOG_CYCLES = 400_000;
   localparam int unsigned HDR_TIMEOUT = 100;
-  localparam int unsigned MAX_PPDUS = 32;
+  localparam int unsigned MAX_PPDUS = 64;
   localparam int unsigned SAT_PULSES = 3;
   localparam int unsigned SAT_EACH = 40;
   localparam int unsigned MAX_WAIT_PHASES = 8;
@@ -140,6 +140,8 @@ module tb_ane_sequencer;
     int snr_qdb[4];
     int sinr_man[4];
     int sinr_exp[4];
+    int bw;
+    int mids;
     int n_desc;
     int desc_first;
   } scenario_t;
@@ -147,6 +149,7 @@ module tb_ane_sequencer;
   typedef struct {
     int kind;
     int dsym;
+    int mid;
     int last;
     longint start;
     longint offset;
@@ -173,7 +176,7 @@ module tb_ane_sequencer;
     int n_report;
   } held_run_t;
 
-  scenario_t scen[16];
+  scenario_t scen[32];
   int n_scen;
   held_run_t held_run[2];
   int n_held_run;
@@ -193,6 +196,7 @@ module tb_ane_sequencer;
   int stale_count;
   int drop_count;
   int restart_count;
+  int restart_base;
   int refused_count;
   carrier_t carrier_d;
   int next_ppdu;
@@ -233,14 +237,16 @@ module tb_ane_sequencer;
       for (int s = 0; s < 4; s++) void'($fscanf(fd, "%d", scen[i].snr_qdb[s]));
       for (int s = 0; s < 4; s++)
       void'($fscanf(fd, "%d %d", scen[i].sinr_man[s], scen[i].sinr_exp[s]));
-      void'($fscanf(fd, "%d", scen[i].n_desc));
+      void'($fscanf(fd, "%d %d %d", scen[i].bw, scen[i].mids, scen[i].n_desc));
     end
     $fclose(fd);
     fd = $fopen({vec_dir, "/descriptors.txt"}, "r");
     if (fd == 0) $fatal(1, "cannot open descriptors");
     void'($fscanf(fd, "%d", count));
     for (int i = 0; i < count; i++) begin
-      void'($fscanf(fd, "%d %d %d %d %d %d", index, d.kind, d.dsym, d.last, d.start, d.offset));
+      void'($fscanf(
+          fd, "%d %d %d %d %d %d %d", index, d.kind, d.dsym, d.mid, d.last, d.start, d.offset
+      ));
       desc_exp.push_back(d);
     end
     $fclose(fd);
@@ -323,11 +329,31 @@ module tb_ane_sequencer;
       desc_exp_t d;
       d.kind   = int'(desc.tag.kind);
       d.dsym   = int'(desc.tag.dsym);
+      d.mid    = int'(desc.tag.mid);
       d.last   = int'(desc.tag.last);
       d.start  = longint'(desc.start_cnt);
       d.offset = longint'(desc.tag.offset);
       desc_got[desc.tag.ppdu].push_back(d);
       check(desc.cfo == NCO_W'(scen[scen_of[desc.tag.ppdu]].cfo), "descriptor CFO");
+    end
+  end
+
+  // The midamble event pulses in the cycle after the feeder takes the last
+  // MID descriptor of a midamble, and in no other cycle
+  bit mid_pulse_due;
+  int mid_pulses;
+  int mid_pulse_errors;
+
+  always @(posedge clk) begin
+    int mid_size;
+    mid_size = int'(n_mid(2'(scen[scen_of[desc.tag.ppdu]].n_ss_m1)));
+    if (!rst_n) begin
+      mid_pulse_due <= 1'b0;
+    end else begin
+      if (stat.midamble) mid_pulses++;
+      if (stat.midamble != mid_pulse_due) mid_pulse_errors++;
+      mid_pulse_due <= desc_valid && desc_ready && desc.tag.kind == KIND_MID
+          && int'(desc.tag.mid) == mid_size - 1;
     end
   end
 
@@ -509,6 +535,19 @@ module tb_ane_sequencer;
     sat_valid <= 1'b0;
   endtask
 
+  // Commit a carrier while idle and wait until the detector is armed on it
+  task automatic set_carrier(input bw_e bw, input logic [N_ANT-1:0] ant_mask);
+    cfg.carrier.bw <= bw;
+    cfg.carrier.ant_mask <= ant_mask;
+    @(posedge clk);
+    commit_req <= 1'b1;
+    @(posedge clk);
+    commit_req <= 1'b0;
+    wait_cycles(4);
+    check(!commit_pending && carrier.bw == bw && carrier.ant_mask == ant_mask,
+          "carrier commit while idle");
+  endtask
+
   task automatic respond(input int ppdu, input bit crc_ok, input longint info);
     hdr_rsp_valid  <= 1'b1;
     hdr_rsp_ppdu   <= PPDU_W'(ppdu);
@@ -665,6 +704,8 @@ module tb_ane_sequencer;
       wait_cycles(3);
       check(!armed, "armed on the PPDU's last sample");
       wr_cnt <= SCNT_W'(scen[i].last - scen[i].t0 + t0_of[ppdu] + 1);
+      wait_cycles(3);
+      check(armed, $sformatf("PPDU %0d: not armed two cycles after its last sample", ppdu));
     end else begin
       wr_cnt <= SCNT_W'(t0_of[ppdu] + 2000);
     end
@@ -684,6 +725,7 @@ module tb_ane_sequencer;
     bit done_ok;
     bit has_hdr;
     int wait_count;
+    int mids;
     s = scen[scen_of[ppdu]];
     wait_count = 0;
     while (reports.size() == 0 && wait_count < 200) begin
@@ -704,6 +746,9 @@ module tb_ane_sequencer;
     check(r.flags[2] == !done_ok, "report flag aborted");
     check(r.hdr_info == (has_hdr ? HDR_INFO_W'(s.info) : '0), "report header info");
     check(r.ltf_cnt == SCNT_W'(t0_of[ppdu]), "report LTF count");
+    mids = done_ok ? s.mids : 0;
+    check(r.mid_count == 8'(mids), $sformatf(
+          "PPDU %0d report midamble count %0d, expected %0d", ppdu, r.mid_count, mids));
     check(close_qdb(int'(r.rssi_qdb), s.rssi_qdb), $sformatf(
           "PPDU %0d RSSI %0d qdB, expected %0d/100", ppdu, r.rssi_qdb, s.rssi_qdb));
     if (done_ok) begin
@@ -734,15 +779,17 @@ module tb_ane_sequencer;
       if (j >= s.n_desc) break;
       e = desc_exp[s.desc_first+j];
       g = desc_got[ppdu][j];
-      check(g.kind == e.kind && g.dsym == e.dsym && g.last == e.last, $sformatf(
-            "PPDU %0d descriptor %0d tag %0d/%0d/%0d, expected %0d/%0d/%0d",
+      check(g.kind == e.kind && g.dsym == e.dsym && g.mid == e.mid && g.last == e.last, $sformatf(
+            "PPDU %0d descriptor %0d tag %0d/%0d/%0d/%0d, expected %0d/%0d/%0d/%0d",
             ppdu,
             j,
             g.kind,
             g.dsym,
+            g.mid,
             g.last,
             e.kind,
             e.dsym,
+            e.mid,
             e.last
             ));
       check(SCNT_W'(g.start - t0_of[ppdu]) == SCNT_W'(e.start - s.t0) && g.offset == e.offset,
@@ -1014,12 +1061,21 @@ module tb_ane_sequencer;
     rst_n <= 1'b1;
     @(posedge clk);
 
-    // Every scenario once, one PPDU at a time
+    // Every scenario once, one PPDU at a time, each at its own size
     for (int i = 0; i < n_scen; i++) begin
-      stale_before = stale_count;
+      int pulses_before;
+      stale_before  = stale_count;
+      pulses_before = mid_pulses;
+      if (carrier.bw != bw_e'(scen[i].bw)) set_carrier(bw_e'(scen[i].bw), 4'hF);
       cfg.hdr_timeout <= 16'((scen[i].mode == MODE_HELD_OVERFLOW) ? HELD_TIMEOUT : HDR_TIMEOUT);
       run_ppdu(i, 1'b0, ppdu);
       check_report(ppdu, reason_of(scen[i].mode));
+      check(mid_pulses - pulses_before == (aborted[ppdu] ? 0 : scen[i].mids), $sformatf(
+            "PPDU %0d: %0d midamble events, expected %0d",
+            ppdu,
+            mid_pulses - pulses_before,
+            aborted[ppdu] ? 0 : scen[i].mids
+            ));
       if (scen[i].mode == MODE_TIMEOUT || scen[i].mode == MODE_HELD_OVERFLOW) begin
         check(stale_count == stale_before + 1, "late response not counted as stale");
       end else begin
@@ -1032,6 +1088,11 @@ module tb_ane_sequencer;
       check(!busy, "busy after the PPDU ended");
     end
     cfg.hdr_timeout <= 16'(HDR_TIMEOUT);
+    set_carrier(BW_80, 4'hF);
+    check(mid_pulse_errors == 0, $sformatf(
+          "%0d cycles with the midamble event out of step with the last MID descriptor",
+          mid_pulse_errors
+          ));
 
     // Acquisition register: two PPDUs held by the framer, a third waits
     run_ppdu(0, 1'b1, first);
@@ -1096,6 +1157,7 @@ module tb_ane_sequencer;
     check(reports.size() == 0, "more reports than PPDUs");
 
     // Commit while busy stays pending and keeps the detector disarmed
+    restart_base = restart_count;
     run_ppdu(0, 1'b1, first);
     cfg.carrier.bw <= BW_160;
     commit_req <= 1'b1;
@@ -1110,7 +1172,7 @@ module tb_ane_sequencer;
     wait_cycles(5);
     check(!commit_pending && carrier.bw == BW_160 && carrier.ant_mask == 4'h3,
           "commit copied the latest shadow value once idle");
-    check(restart_count == 1, "one detector restart per commit");
+    check(restart_count - restart_base == 1, "one detector restart per commit");
     check(!commit_refused && refused_count == 0, "good commit flagged as refused");
     wait_cycles(3);
     check(armed, "armed again after the commit");
@@ -1125,7 +1187,7 @@ module tb_ane_sequencer;
     wait_cycles(3);
     check(!commit_pending && commit_refused && refused_count == 1,
           "reserved bandwidth commit not refused");
-    check(carrier.bw == BW_160 && carrier.ant_mask == 4'h3 && restart_count == 1,
+    check(carrier.bw == BW_160 && carrier.ant_mask == 4'h3 && restart_count - restart_base == 1,
           "refused commit changed the live carrier or restarted the detector");
     wait_cycles(3);
     check(armed, "armed again after a refused commit");
@@ -1136,7 +1198,7 @@ module tb_ane_sequencer;
     commit_req <= 1'b0;
     wait_cycles(3);
     check(
-        commit_refused && refused_count == 2 && restart_count == 1
+        commit_refused && refused_count == 2 && restart_count - restart_base == 1
             && carrier.bw == BW_160 && carrier.ant_mask == 4'h3,
         "zero antenna mask commit not refused");
     cfg.carrier.bw <= BW_80;
@@ -1146,7 +1208,7 @@ module tb_ane_sequencer;
     commit_req <= 1'b0;
     wait_cycles(3);
     check(
-        !commit_refused && refused_count == 2 && restart_count == 2
+        !commit_refused && refused_count == 2 && restart_count - restart_base == 2
             && carrier.bw == BW_80 && carrier.ant_mask == 4'h7,
         "good commit after a refused one");
 
@@ -1165,7 +1227,7 @@ module tb_ane_sequencer;
     check_report(first, ABORT_NONE);
     wait_cycles(5);
     check(
-        !commit_pending && commit_refused && refused_count == 3 && restart_count == 2
+        !commit_pending && commit_refused && refused_count == 3 && restart_count - restart_base == 2
             && carrier.bw == BW_80 && carrier.ant_mask == 4'h7,
         "pending commit of a zero mask not refused at the copy");
     wait_cycles(3);
