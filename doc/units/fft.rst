@@ -68,6 +68,15 @@ A window that has started is fed to its end even if its context is aborted
 meanwhile, because the ingress buffer keeps writing, and the boundary after
 it then flushes.
 
+The feeder never looks at the symbol kind. Every window is N samples from
+the descriptor's start count, turned by the phase of its offset, and the
+tag goes through unchanged. MID windows of a midamble therefore need
+nothing of their own. The sequencer places them N/64 before the useful part
+with CP 1/4, as it places MLTF windows, and their ``dsym`` and ``mid`` ride
+in the tag. Their offsets are whole multiples of N/16 samples like every
+other window's, so the 16-tone bin offset of an integer CFO needs no NCO
+correction for them either (specification, operating limits).
+
 Bank credits
 ~~~~~~~~~~~~
 
@@ -448,7 +457,9 @@ samples per 9 cycles (or has everything written at the start, to build a
 backlog), returns each pair ``INGRESS_RD_LAT`` cycles after its request and
 in some cases drops its ready for 1 to 4 cycles at random. Descriptor
 streams follow the air interface for one or two PPDUs per case, with aborts
-at LTF2, MLTF2 and MLTF3. The MLTF4 descriptor is held back until 200
+at LTF2, MLTF2 and MLTF3. Two cases carry midambles: 33 data symbols with
+M = 16 and four MID windows per midamble, and 18 data symbols with M = 16,
+two MID windows and an abort at the second of them. The MLTF4 descriptor is held back until 200
 samples after its window is complete, as the header verdict would hold it.
 A symbol-buffer model counts real windows as they reach the FFT, gives
 window k bank k mod 2, reads it once N/2 more pairs have pushed it out and
@@ -459,7 +470,8 @@ cycles later. The bench checks:
   NumPy window (3 LSB per sample and 1 LSB rms per window), which checks
   the pairing, the window cut and both NCO phases across windows and CP
   skips,
-* the tags, the window order, and that dropped windows never appear,
+* the tags (with ``dsym`` and ``mid`` of MID windows), the window order,
+  and that dropped windows never appear,
 * that no pair is read before its second sample is written and no read
   falls below the keep count, so no window starts before its sample N/2,
 * that a dummy window only follows a real symbol, and never when the next
@@ -544,6 +556,20 @@ slot is full. Each run passes only if it fails on the matching assertion.
      - 5
      - 0
      - backlog
+   * - 512
+     - 48
+     - 47
+     - 0
+     - 48
+     - 0
+     - two midambles of four MID windows
+   * - 512
+     - 25
+     - 24
+     - 0
+     - 25
+     - 0
+     - abort at the second MID window, ready drops
 
 A window counts as streamed when its first pair reaches the FFT before its
 last sample is written. Credit wait cycles are cycles in which a window

@@ -2,8 +2,8 @@
 module tb_ane_feeder;
   import ane_pkg::*;
 
-  localparam int unsigned MAX_DESC = 40;
-  localparam int unsigned MAX_FED = 40;
+  localparam int unsigned MAX_DESC = 64;
+  localparam int unsigned MAX_FED = 64;
   localparam int unsigned N_MAX = FFT_N_MAX;
   localparam int unsigned EXP_FRAC = 16;
   localparam int unsigned DECISION_LAG = 64;
@@ -76,6 +76,7 @@ module tb_ane_feeder;
   int d_ppdu[MAX_DESC];
   int d_kind[MAX_DESC];
   int d_dsym[MAX_DESC];
+  int d_mid[MAX_DESC];
   int d_last[MAX_DESC];
   int d_offset[MAX_DESC];
   int d_abort[MAX_DESC];
@@ -112,12 +113,13 @@ module tb_ane_feeder;
     for (int i = 0; i < desc_count; i++) begin
       code = $fscanf(
           fd,
-          "%d %d %d %d %d %d %d %d %d %d",
+          "%d %d %d %d %d %d %d %d %d %d %d",
           d_start[i],
           d_cfo[i],
           d_ppdu[i],
           d_kind[i],
           d_dsym[i],
+          d_mid[i],
           d_last[i],
           d_offset[i],
           d_abort[i],
@@ -231,6 +233,7 @@ module tb_ane_feeder;
           desc.tag.ppdu <= PPDU_W'(d_ppdu[i]);
           desc.tag.kind <= kind_e'(d_kind[i]);
           desc.tag.dsym <= DSYM_W'(d_dsym[i]);
+          desc.tag.mid <= MID_IDX_W'(d_mid[i]);
           desc.tag.last <= d_last[i] != 0;
           desc.tag.offset <= OFFSET_W'(d_offset[i]);
           if (!ctx[d_ppdu[i]%2].valid || ctx[d_ppdu[i]%2].ppdu != PPDU_W'(d_ppdu[i])) begin
@@ -425,7 +428,8 @@ module tb_ane_feeder;
             i = fed_desc[out_window];
             bank = real_windows % 2;
             if (fft_in.tag.ppdu != PPDU_W'(d_ppdu[i]) || fft_in.tag.kind != kind_e'(d_kind[i])
-                || fft_in.tag.dsym != DSYM_W'(d_dsym[i]) || fft_in.tag.offset != OFFSET_W'(d_offset[i])
+                || fft_in.tag.dsym != DSYM_W'(d_dsym[i]) || fft_in.tag.mid != MID_IDX_W'(d_mid[i])
+                || fft_in.tag.offset != OFFSET_W'(d_offset[i])
                 || fft_in.tag.last != (d_last[i] != 0)) begin
               $error("window %0d carries the wrong tag", out_window);
               errors++;
