@@ -482,8 +482,8 @@ apply to every writable register. Fields not listed read zero.
    * - 0x0A8
      - CNT_MIDAMBLE
      - RO, WC
-     - midambles received (counted when the feeder takes a midamble's last
-       MID symbol)
+     - midambles received, each counted when the feeder takes the window of
+       its last MID symbol, unless the PPDU has been aborted
 
 Counters are 32 bits and wrap. Reading leaves them unchanged and any write
 (WC) clears them. The sync page explains how the detector and fine-timing
