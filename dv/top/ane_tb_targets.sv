@@ -130,12 +130,10 @@ module ane_tb_targets
   // sample shows, since the case only carries T0 and the last sample
   function automatic longint from_t0(int index, longint offset);
     longint n;
-    longint c;
     longint ppdu_end;
     real stretch;
     n = fft_points(index);
-    c = cp_samples(index);
-    ppdu_end = 2 * n + 25 * n / 4 + longint'(ppdu_table[index].n_sym) * (n + c);
+    ppdu_end = 2 * n + 25 * n / 4 + ane_tb_mid_pkg::payload_samples(index);
     stretch = real'(ppdu_table[index].last + 1 - ppdu_table[index].t0) / real'(ppdu_end);
     return ppdu_table[index].t0 + longint'(real'(offset) * stretch);
   endfunction
@@ -159,7 +157,9 @@ module ane_tb_targets
     longint c;
     n = fft_points(index);
     c = cp_samples(index);
-    return from_t0(index, 2 * n + 25 * n / 4 + c + n - 1 + longint'(dsym) * (n + c));
+    return from_t0(index, 2 * n + 25 * n / 4 + c + n - 1 + longint'(dsym) * (n + c)
+                   + longint'(ane_tb_mid_pkg::midambles_before(index, dsym))
+                   * ane_tb_mid_pkg::midamble_samples(index));
   endfunction
 
   function automatic void place_points();

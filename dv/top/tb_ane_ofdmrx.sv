@@ -34,6 +34,7 @@ module tb_ane_ofdmrx;
   localparam logic [11:0] ADDR_CNT_SIG_LOSS = 12'h09C;
   localparam logic [11:0] ADDR_CNT_RPT_DROP = 12'h0A0;
   localparam logic [11:0] ADDR_CNT_HDR_STALE = 12'h0A4;
+  localparam logic [11:0] ADDR_CNT_MIDAMBLE = 12'h0A8;
 
   // Reset values of the sync thresholds (sync unit page)
   localparam logic [31:0] DET_THRESH_RESET = 32'h0000_8000;
@@ -223,6 +224,21 @@ module tb_ane_ofdmrx;
     .i_hdr_req_tlast  (hdr_req_tlast),
     .i_hdr_done       (u_dut.wflag.hdr_done),
     .i_mimo_done      (u_dut.wflag.mimo_done)
+  );
+
+  // Midamble passes under +TARGETS, midamble counts and EVM per block. The
+  // banks' midamble-pass counts are the third probe inside the block.
+  ane_tb_midamble u_midamble (
+    .i_clk        (clk),
+    .i_rst_n      (rst_n),
+    .i_s_tvalid   (s_tvalid),
+    .i_s_tready   (s_tready),
+    .i_mid_done   (u_dut.wflag.mid_done),
+    .i_rpt_tvalid (rpt_tvalid),
+    .i_rpt_tready (rpt_tready),
+    .i_rpt_tdata  (rpt_tdata),
+    .i_dbg_valid  (dbg_valid),
+    .i_dbg_data   (dbg_data)
   );
 
   ane_tb_cover u_cover (.*);
@@ -756,6 +772,10 @@ module tb_ane_ofdmrx;
     apb_expect(ADDR_CNT_OVERFLOW, expected_with_reason(REASON_OVERFLOW));
     apb_expect(ADDR_CNT_RPT_DROP, ppdu_table.size() * play_repeat - expected_reports);
     apb_expect(ADDR_CNT_HDR_STALE, stale_answers);
+    if (summary.exists("midambles")) begin
+      apb_read(ADDR_CNT_MIDAMBLE, data);
+      u_midamble.check_counter(data, reports_seen == ppdu_table.size() * play_repeat);
+    end
     if (expected_reports < ppdu_table.size() * play_repeat)
       apb_expect(ADDR_IRQ_STATUS, 32'h1 << IRQ_RPT_DROP, 32'h1 << IRQ_RPT_DROP);
     apb_read(ADDR_CNT_DETECT, data);
@@ -793,7 +813,7 @@ module tb_ane_ofdmrx;
     apb_expect(ADDR_LLR_SHIFT, 32'd4);
     apb_expect(ADDR_IRQ_STATUS, 32'h0);
     apb_expect(ADDR_IRQ_ENABLE, 32'h0);
-    for (logic [11:0] addr = ADDR_CNT_DETECT; addr <= ADDR_CNT_HDR_STALE; addr += 4)
+    for (logic [11:0] addr = ADDR_CNT_DETECT; addr <= ADDR_CNT_MIDAMBLE; addr += 4)
       apb_expect(addr, 32'h0);
   endtask
 
@@ -820,7 +840,7 @@ module tb_ane_ofdmrx;
 
   task automatic run_registers();
     logic [31:0] data;
-    logic [11:0] unmapped[] = '{12'h03C, 12'h048, 12'h04C, 12'h07C, 12'h0A8, 12'h0FC, 12'h100,
+    logic [11:0] unmapped[] = '{12'h03C, 12'h048, 12'h04C, 12'h07C, 12'h0AC, 12'h0FC, 12'h100,
                                 12'h400, 12'hFFC};
 
     reset_dut(8);
@@ -893,7 +913,7 @@ module tb_ane_ofdmrx;
     check(irq === 1'b0, "o_irq high with IRQ_STATUS zero");
 
     // Counters are cleared by any write and read zero
-    for (logic [11:0] addr = ADDR_CNT_DETECT; addr <= ADDR_CNT_HDR_STALE; addr += 4) begin
+    for (logic [11:0] addr = ADDR_CNT_DETECT; addr <= ADDR_CNT_MIDAMBLE; addr += 4) begin
       apb_write(addr, 32'hFFFF_FFFF);
       apb_expect(addr, 32'h0);
     end
@@ -925,6 +945,7 @@ module tb_ane_ofdmrx;
     $display("speed: %0d cycles in %0.1f s of wall time, %0.0f cycles per second", cycle,
              real'(elapsed_ns) * 1.0e-9, rate);
     u_targets.report();
+    u_midamble.report();
     if (checks == 0) begin
       $error("no check ran");
       errors++;
