@@ -567,6 +567,18 @@ taken MLTF3, held if the entry has no header verdict while it is due, and
 from the next cycle on ``o_wait_cnt`` must name its start (the MLTF3 start
 plus 5N/4) until the feeder takes it or the PPDU is aborted.
 
+Both proofs also cover the midamble rule for every header, so for every
+``n_sym``, M and stream count. From MLTF4 on, each DATA or MID descriptor
+of a live PPDU must be the one due after the descriptor that the feeder
+took before it: the rule of the air interface page, under the header in
+the entry at that take, with the kind, ``dsym``, ``mid`` and the offset
+step of the field table, and nothing after the last data symbol. The
+harness computes the next field on its own, with ``(d + 1) mod M`` and the
+stream count's ``n_mid``, and the issuer's registers are tied to it by
+invariants. It assumes that the framer requests each header once, so no
+request of a PPDU comes after its verdict. A copy of the issuer that steps
+from one MID symbol to the next by N + C fails the proof on this check.
+
 The register testbench drives an APB host task. It checks the reset values,
 RW and RO behavior with all ones, all zeros and single byte strobes,
 PSLVERR on unmapped addresses, the commit pulse and readback, the counters

@@ -185,6 +185,11 @@ module ane_sequencer_formal
       if (i_ppdu_done) begin
         assume (ctx[i_ppdu_done_ppdu[0]].valid && ctx[i_ppdu_done_ppdu[0]].ppdu == i_ppdu_done_ppdu);
       end
+      // The framer requests each header once, so never after its verdict
+      if (i_hdr_done && ctx[i_hdr_done_ppdu[0]].valid
+          && ctx[i_hdr_done_ppdu[0]].ppdu == i_hdr_done_ppdu) begin
+        assume (!ctx[i_hdr_done_ppdu[0]].hdr_ok);
+      end
     end
   end
 
@@ -421,6 +426,190 @@ module ane_sequencer_formal
       end
       if (held_r) begin
         assert (wait_valid && wait_cnt == held_cnt_r);
+      end
+    end
+  end
+
+  //--------------------------------------------------------------------------
+  // Midambles: from MLTF4 on, every descriptor of a live PPDU follows the
+  // one the feeder took before it by the midamble rule of the air interface
+  // page, with the offset step of the field table, and none follows the
+  // last data symbol. The header in force is the one of the take, because
+  // the issuer chooses its next field then.
+  //--------------------------------------------------------------------------
+  typedef struct packed {
+    kind_e kind;
+    logic [DSYM_W-1:0] dsym;
+    logic [MID_IDX_W-1:0] mid;
+    logic [OFFSET_W-1:0] offset;
+  } field_t;
+
+  logic taken_valid_r;
+  logic [PPDU_W-1:0] taken_ppdu_r;
+  field_t taken_r;
+  hdr_fields_t taken_hdr_r;
+  logic issue_stale_r;
+  logic issue_live;
+  logic issue_busy;
+  logic issue_payload;
+  field_t next_field;
+  field_t issue_field;
+  field_t offered_field;
+  logic next_exists;
+
+  // Next field after the one taken, from the header of the take
+  always_comb begin
+    logic [OFFSET_W-1:0] n;
+    logic [OFFSET_W-1:0] data_step;
+    logic [OFFSET_W-1:0] train_step;
+    logic [NSYM_W-1:0] following;
+    logic [NSYM_W-1:0] period;
+    logic [MID_IDX_W:0] mids;
+    n = OFFSET_W'(fft_size(carrier.bw));
+    case (taken_hdr_r.cp)
+      CP_1_16: data_step = n + (n >> 4);
+      CP_1_8:  data_step = n + (n >> 3);
+      default: data_step = n + (n >> 2);
+    endcase
+    train_step = n + (n >> 2);
+    case (taken_hdr_r.mid_period)
+      MID_16:  period = NSYM_W'(16);
+      MID_32:  period = NSYM_W'(32);
+      MID_64:  period = NSYM_W'(64);
+      default: period = '0;
+    endcase
+    case (taken_hdr_r.n_ss_m1)
+      2'd0:    mids = 3'd1;
+      2'd1:    mids = 3'd2;
+      default: mids = 3'd4;
+    endcase
+    following = NSYM_W'(taken_r.dsym) + 1'b1;
+    next_field = '{kind: KIND_DATA, dsym: taken_r.dsym, mid: '0,
+                   offset: taken_r.offset + data_step};
+    next_exists = 1'b1;
+    case (taken_r.kind)
+      KIND_MLTF4: begin
+        next_exists = (taken_hdr_r.n_sym != '0);
+        next_field.dsym = '0;
+      end
+      KIND_DATA: begin
+        next_exists = (following < taken_hdr_r.n_sym);
+        next_field.dsym = DSYM_W'(following);
+        if ((period != '0) && ((following & (period - 1'b1)) == '0)) begin
+          next_field.kind = KIND_MID;
+          next_field.offset = taken_r.offset + train_step;
+        end
+      end
+      KIND_MID: begin
+        next_exists = (NSYM_W'(taken_r.dsym) < taken_hdr_r.n_sym);
+        if ((MID_IDX_W + 1)'(taken_r.mid) + 1'b1 < mids) begin
+          next_field.kind = KIND_MID;
+          next_field.mid = taken_r.mid + 1'b1;
+          next_field.offset = taken_r.offset + train_step;
+        end
+      end
+      default: next_exists = 1'b0;
+    endcase
+  end
+
+  assign issue_busy = (u_dut.u_issue.state_r != 2'd0);
+  assign issue_live = ctx[u_dut.u_issue.ppdu_r[0]].valid
+      && ctx[u_dut.u_issue.ppdu_r[0]].ppdu == u_dut.u_issue.ppdu_r
+      && !ctx[u_dut.u_issue.ppdu_r[0]].aborted;
+  assign issue_payload = (u_dut.u_issue.kind_r == KIND_DATA) || (u_dut.u_issue.kind_r == KIND_MID);
+  assign issue_field = '{
+          kind: u_dut.u_issue.kind_r,
+          dsym: u_dut.u_issue.dsym_r,
+          mid: u_dut.u_issue.mid_r,
+          offset: u_dut.u_issue.offset_r
+      };
+  assign offered_field = '{
+          kind: desc.tag.kind,
+          dsym: desc.tag.dsym,
+          mid: desc.tag.mid,
+          offset: desc.tag.offset
+      };
+
+  // The last take counts from the issuer's start of a PPDU. A PPDU that the
+  // issuer has seen dead stays out of the check until the issuer is idle,
+  // as an offered descriptor is kept until the feeder takes it.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      taken_valid_r <= 1'b0;
+      taken_ppdu_r <= '0;
+      taken_r <= '0;
+      taken_hdr_r <= '0;
+      issue_stale_r <= 1'b0;
+    end else begin
+      if (u_dut.issue_start) begin
+        taken_valid_r <= 1'b0;
+      end else if (desc_take) begin
+        taken_valid_r <= 1'b1;
+        taken_ppdu_r <= desc.tag.ppdu;
+        taken_r <= offered_field;
+        taken_hdr_r <= ctx[desc.tag.ppdu[0]].hdr;
+      end
+      issue_stale_r <= issue_busy && (issue_stale_r || !issue_live);
+    end
+  end
+
+  always_comb begin
+    if (check) begin
+      // The descriptor offered is the issuer's present field
+      if (desc_valid) begin
+        assert (desc.tag.offset == u_dut.u_issue.offset_r);
+        assert (desc.tag.dsym == (issue_payload ? u_dut.u_issue.dsym_r : '0));
+        assert (desc.tag.mid == ((u_dut.u_issue.kind_r == KIND_MID) ? u_dut.u_issue.mid_r : '0));
+      end
+      // The issuer holds a defined kind
+      assert ($bits(kind_e)'(u_dut.u_issue.kind_r) <= $bits(kind_e)'(KIND_MID));
+      // The last take is the field before the issuer's own up to MLTF4
+      if (issue_busy && u_dut.u_issue.kind_r == KIND_LTF1) begin
+        assert (!taken_valid_r);
+      end
+      if (issue_busy && !issue_payload && u_dut.u_issue.kind_r != KIND_LTF1) begin
+        assert (taken_valid_r && taken_ppdu_r == u_dut.u_issue.ppdu_r);
+        assert ($bits(kind_e)'(taken_r.kind) + 1'b1 == $bits(kind_e)'(u_dut.u_issue.kind_r));
+      end
+      // A header is accepted with n_sym in range only
+      for (int e = 0; e < 2; e++) begin
+        if (ctx[e].valid && ctx[e].hdr_ok) begin
+          assert (ctx[e].hdr.n_sym != '0);
+        end
+      end
+      // A header is decoded once per PPDU, so it stays for the PPDU's data
+      if (u_dut.hdr_wait_r && ctx[u_dut.hdr_ppdu_r[0]].valid
+          && ctx[u_dut.hdr_ppdu_r[0]].ppdu == u_dut.hdr_ppdu_r) begin
+        assert (!ctx[u_dut.hdr_ppdu_r[0]].hdr_ok);
+      end
+      if (u_dut.verdict_r && ctx[u_dut.verdict_ppdu_r[0]].valid
+          && ctx[u_dut.verdict_ppdu_r[0]].ppdu == u_dut.verdict_ppdu_r) begin
+        assert (!ctx[u_dut.verdict_ppdu_r[0]].hdr_ok);
+      end
+      if (issue_busy && issue_live && !issue_stale_r
+          && (issue_payload || (desc_valid && u_dut.u_issue.kind_r == KIND_MLTF4))) begin
+        assert (ctx[u_dut.u_issue.ppdu_r[0]].hdr_ok);
+      end
+      if (issue_busy && issue_payload && issue_live && !issue_stale_r && taken_valid_r) begin
+        assert (ctx[u_dut.u_issue.ppdu_r[0]].hdr == taken_hdr_r);
+      end
+      // Symbol and MID indices are zero outside their fields
+      if (issue_busy && !issue_payload) begin
+        assert (u_dut.u_issue.dsym_r == '0);
+      end
+      if (issue_busy && u_dut.u_issue.kind_r != KIND_MID) begin
+        assert (u_dut.u_issue.mid_r == '0);
+      end
+      // The issuer's DATA or MID field is the one due after the last take
+      if (issue_busy && issue_payload && issue_live && !issue_stale_r) begin
+        assert (taken_valid_r && taken_ppdu_r == u_dut.u_issue.ppdu_r);
+        assert (next_exists && issue_field == next_field);
+      end
+      // So is the descriptor offered
+      if (desc_valid && issue_live && !issue_stale_r && taken_valid_r
+          && taken_ppdu_r == desc.tag.ppdu
+          && (taken_r.kind == KIND_MLTF4 || taken_r.kind == KIND_DATA || taken_r.kind == KIND_MID)) begin
+        assert (next_exists && offered_field == next_field);
       end
     end
   end
