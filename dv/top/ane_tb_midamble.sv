@@ -61,6 +61,7 @@ module ane_tb_midamble
 
   // Tap sums per block of data symbols
   real design_error[int];
+  real model_error[int];
   real ideal_power[int];
   int last_symbol[int];
 
@@ -183,6 +184,7 @@ module ane_tb_midamble
         block = int'(record.dsym) / BLOCK_SYMBOLS;
         if (!ideal_power.exists(block)) begin
           design_error[block] = 0.0;
+          model_error[block] = 0.0;
           ideal_power[block] = 0.0;
           last_symbol[block] = 0;
         end
@@ -192,6 +194,8 @@ module ane_tb_midamble
           ideal_q = real'($signed(expected.ideal[2*i+1]));
           design_error[block] += (real'($signed(record.x[i].re)) - ideal_i) ** 2
                                + (real'($signed(record.x[i].im)) - ideal_q) ** 2;
+          model_error[block] += (real'($signed(expected.x[2*i])) - ideal_i) ** 2
+                              + (real'($signed(expected.x[2*i+1])) - ideal_q) ** 2;
           ideal_power[block] += ideal_i ** 2 + ideal_q ** 2;
         end
       end
@@ -214,6 +218,7 @@ module ane_tb_midamble
     int index;
     int pass;
     int expected;
+    string bound;
     if (reports_checked) return;
     reports_checked = 1'b1;
     reported_total = 0;
@@ -239,10 +244,11 @@ module ane_tb_midamble
               $sformatf("report of PPDU %0d: mid_count %0d after reason %0d, at most %0d by the report's time",
                         reports[k].ppdu, reports[k].count, reports[k].reason, expected));
       end
+      bound = "expected";
+      if (reports[k].reason inside {REASON_OVERFLOW, REASON_SIG_LOSS}) bound = "at most";
       if (reports[k].count != 0 || midamble_count(index) != 0)
         $display("midambles: PPDU %0d (case PPDU %0d pass %0d) reason %0d, mid_count %0d, %s %0d",
-                 reports[k].ppdu, index, pass, reports[k].reason, reports[k].count,
-                 reports[k].reason inside {REASON_OVERFLOW, REASON_SIG_LOSS} ? "at most" : "expected",
+                 reports[k].ppdu, index, pass, reports[k].reason, reports[k].count, bound,
                  expected);
     end
   endfunction
@@ -288,13 +294,14 @@ module ane_tb_midamble
     foreach (ideal_power[b]) begin
       without = summary.exists($sformatf("evm_nomid_block%0d_db", b))
           ? $sformatf("%0.2f", summary[$sformatf("evm_nomid_block%0d_db", b)]) : "-";
-      $display("blocks: symbols %0d to %0d: design %0.2f dB, model %0.2f dB, model with the preamble's weights %s dB",
+      $display("blocks: symbols %0d to %0d: design %0.2f dB, model %0.2f dB (%0.2f dB within 16 bits), model with the preamble's weights %s dB",
                b * BLOCK_SYMBOLS, last_symbol[b], db10(design_error[b], ideal_power[b]),
-               summary[$sformatf("evm_block%0d_db", b)], without);
+               summary[$sformatf("evm_block%0d_db", b)], db10(model_error[b], ideal_power[b]),
+               without);
       if (fd != 0)
-        $fdisplay(fd, "%0d %0d %0.2f %0.2f %s", b * BLOCK_SYMBOLS, last_symbol[b],
-                  db10(design_error[b], ideal_power[b]),
-                  summary[$sformatf("evm_block%0d_db", b)], without);
+        $fdisplay(fd, "%0d %0d %0.2f %0.2f %0.2f %s", b * BLOCK_SYMBOLS, last_symbol[b],
+                  db10(design_error[b], ideal_power[b]), summary[$sformatf("evm_block%0d_db", b)],
+                  db10(model_error[b], ideal_power[b]), without);
     end
     if (fd != 0) $fclose(fd);
   endfunction

@@ -227,8 +227,9 @@ package ane_tb_pkg;
                    values[4], values[5], values[6], values[7], values[8], values[9],
                    values[10], values[11], values[12], values[13], values[14],
                    values[15]) == 20) begin
+      // The model's tones are not bounded, while the tap saturates to 16 bits
       for (int i = 0; i < 8; i++) begin
-        entry.x[i] = 16'(values[i]);
+        entry.x[i] = 16'((values[i] > 32767) ? 32767 : (values[i] < -32768) ? -32768 : values[i]);
         entry.ideal[i] = 16'(values[8 + i]);
       end
       eq_table[eq_key(index, kind, dsym, tone)] = entry;

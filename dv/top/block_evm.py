@@ -5,11 +5,14 @@ from pathlib import Path
 
 
 def blocks(folder):
-    """(first, last) symbol to (design, model, model with the preamble's weights)."""
+    """(first, last) symbol to the design's, the model's, the model's within 16 bits and the
+    model's with the preamble's weights."""
     rows = {}
     for line in (Path(folder) / "blocks.txt").read_text().splitlines():
-        first, last, design, model, kept = line.split()
-        rows[int(first), int(last)] = (design, model, kept)
+        first, last, *values = line.split()
+        if len(values) != 4:
+            raise ValueError(f"{folder}/blocks.txt: {line}")
+        rows[int(first), int(last)] = values
     return rows
 
 
@@ -27,14 +30,17 @@ def main(argv=None):
         print(f"block EVM: blocks {sorted(used)} with midambles, {sorted(unused)} without")
         return 1
 
-    print("EVM in dB per block of 32 data symbols, with midambles and on the same channel with M = 0")
-    print(f"{'symbols':>10} {'model':>8} {'model M=0':>10} {'design':>8} {'design M=0':>11}"
-          f" {'model, preamble weights':>24}")
+    print("EVM in dB per block of 32 data symbols, with midambles and on the same channel "
+          "with M = 0. The model's tones are also given within the tap's 16 bits, as the "
+          "design's are.")
+    print(f"{'':10} {'with midambles':>29}   {'M = 0':>29}   {'preamble weights':>16}")
+    print(f"{'symbols':>10} {'model':>9} {'16 bits':>9} {'design':>9}   {'model':>9} {'16 bits':>9} "
+          f"{'design':>9}   {'model':>16}")
     for first, last in sorted(used):
-        design, model, kept = used[first, last]
-        design_unused, model_unused, _ = unused[first, last]
-        print(f"{first:>4} to {last:<3} {model:>8} {model_unused:>10} "
-              f"{design:>8} {design_unused:>11} {kept:>24}")
+        design, model, model_16, kept = used[first, last]
+        design_0, model_0, model_16_0, _ = unused[first, last]
+        print(f"{first:>4} to {last:<3} {model:>9} {model_16:>9} {design:>9}   {model_0:>9} "
+              f"{model_16_0:>9} {design_0:>9}   {kept:>16}")
     return 0
 
 
