@@ -37,6 +37,15 @@ the running counts through ``ane_tb_pkg``.
    * - ``ane_tb_targets.sv``
      - target monitor under ``+TARGETS``: weight time, latency, dropped
        samples, delivered beats and the wrong signs of each symbol
+   * - ``ane_tb_mid_pkg.sv``
+     - each PPDU's midamble period, midamble count and sample positions,
+       from its header
+   * - ``ane_tb_midamble.sv``
+     - midamble monitor: weight time of every midamble pass under
+       ``+TARGETS``, ``mid_count`` of every report, ``CNT_MIDAMBLE`` and
+       the tap EVM per block of 32 data symbols
+   * - ``block_evm.py``
+     - prints the block EVM of two runs of one channel side by side
    * - ``tb_ane_ofdmrx.sv``
      - clock, reset, APB host, the two test flows, assertions, watchdog
    * - ``tb.f``, ``files.f``
@@ -141,7 +150,8 @@ received PPDUs and the present streams, as the verification page defines it.
 It is bounded twice, by the model's EVM and, where the summary gives
 ``evm_ideal_limit_db``, by the ideal-timing model's EVM, each plus 0.5 dB.
 The distance to the model's own equalized tones and the EVM of the HDR
-symbols are printed, but not bounded. With ``+TAP_DETAIL`` the tap also
+symbols are printed, but not bounded. The model's equalized tones are
+saturated to 16 bits as they are loaded, as the tap's are. With ``+TAP_DETAIL`` the tap also
 prints the EVM of every DATA symbol over the tones below and above DC,
 next to the model's. With ``+TAP_DUMP=file`` it writes every DATA tone of
 the received PPDUs to the file, one line per tone: case index, data symbol,
@@ -212,6 +222,18 @@ one cycle. At 2048 points the HDR window leaves the FFT about N/2 + 32
 cycles after its last sample, so the read waits about 430 cycles at its
 gate, and the specification's header timing includes that wait.
 
+The midamble passes are timed by ``ane_tb_midamble.sv`` under the same
+plusargs. The weight time of midamble ``j`` runs from the last sample of its
+last MID symbol to the cycle in which the midamble-pass count of the PPDU's
+bank (``wflag.mid_done``) reaches ``j``. Its limit is one data symbol period
+at the PPDU's CP, as for the MIMO pass. A count that rises belongs to the
+latest midamble ``j`` whose last sample has arrived and that has no pass yet.
+The monitor checks that every midamble of a received PPDU has its pass, on
+the bank of its PPDU number, that no pass comes without a midamble, and that
+a count only rises by one or returns to zero. The target monitor places each
+data symbol after the midambles before it, so the first data symbol after a
+midamble has its latency checked like every other.
+
 **APB host.** ``apb_write`` and ``apb_read`` run a setup and an access phase,
 drive a random PPROT, require PREADY in the access phase and compare PSLVERR
 with the expected value.
@@ -278,6 +300,16 @@ Checks and bounds
        ``CNT_RPT_DROP`` the reports not delivered (and ``IRQ_STATUS.RPT_DROP``
        set if any), ``CNT_DETECT`` at least the PPDUs sent; a counter keeps
        its value when read and reads 0 after a write
+   * - Report ``mid_count``
+     - ``floor((n_sym - 1) / M)`` of the header for a received PPDU, 0
+       after a CRC failure, a header out of range or a timeout, and after
+       an overflow or a signal loss at most the midambles whose window
+       before the last MID symbol had ended when the report arrived (the
+       feeder takes the last MID symbol only after that window)
+   * - ``CNT_MIDAMBLE`` at the end, when the summary gives ``midambles``
+     - the sum of the reports' ``mid_count`` (at least that sum when a
+       report was dropped). When every PPDU ended with the reason of its
+       line, the received PPDUs' sum equals ``midambles`` times ``repeat``
    * - Status and interrupt at the end
      - ``STATUS`` reads ARMED only, ``PPDU_DONE`` is set, ``o_irq`` is high,
        and both clear after a write of 1 to ``PPDU_DONE``
@@ -1257,6 +1289,303 @@ speed line.
      - 259,814
      - 38.9
      - pass, tracker share 0.029 dB on the design and 0.028 dB in the model
+
+Midamble tests
+~~~~~~~~~~~~~~
+
+The cases of ``dv/tests/cases/midamble.py`` are in ``dv/top/test_midamble.mk``.
+A PPDU of a case takes ``mid``, its midamble period in data symbols, and a
+case takes ``doppler_hz``, the maximum Doppler frequency of a Rayleigh
+channel that changes during the PPDU. Every check of the traffic flow
+applies, and in every case with midambles the midamble monitor checks each
+report's ``mid_count`` and ``CNT_MIDAMBLE``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Make target
+     - Case, seed
+     - Stimulus and checks
+   * - ``test-top_mid_targets_80``, ``test-top_mid_targets_160``,
+       ``test-top_mid_targets_320``
+     - ``midamble.timing_80``, ``timing_160``, ``timing_320``, 121 to 123
+     - one PPDU per CP (4 streams of 64-QAM at CP 1/16, 2 of 16-QAM at CP
+       1/8, 1 of QPSK at CP 1/4), each of 18 data symbols with M = 16, so
+       one midamble and two data symbols after it. Under ``+TARGETS`` the
+       weight time of the MIMO pass and of the midamble pass and the latency
+       of every data symbol are checked
+   * - ``test-top_mid_throughput_320``
+     - ``midamble.throughput_320``, 125
+     - ten copies of one PPDU of 200 data symbols, 4x4 4096-QAM at CP 1/16
+       with M = 16 (12 midambles each), 40 dB on 16 Rayleigh taps, 16 us
+       apart as in ``targets.throughput``. No sample may be dropped, every
+       beat and soft bit of every data symbol is checked, and so are the
+       weight times and the latency
+   * - ``test-top_mid_accuracy_320``
+     - ``midamble.accuracy_320``, 124
+     - the accuracy target's conditions (4x4 4096-QAM, CP 1/16, 16 taps,
+       40 dB) over 200 data symbols with M = 32 on a static channel. The
+       tap EVM is bounded by the model's and the ideal-timing model's, each
+       plus 0.5 dB
+   * - ``test-top_mid_doppler_320``
+     - ``midamble.doppler_320``, ``doppler_nomid_320``, 124
+     - the same at 100 Hz maximum Doppler, then the same channel with M = 0.
+       The log ends with the table of block EVM below
+   * - ``test-top_mid_range_80``
+     - ``midamble.range_80``, 126
+     - six short PPDUs whose headers give one data symbol more than the
+       length limit (4 streams with M = 16 at each CP, 1 stream with M = 64
+       at CP 1/16, 2 with M = 32 at CP 1/4, 3 with M = 16 at CP 1/8). Each
+       must end with reason 2, no beat and ``mid_count`` 0, and
+       ``CNT_HDR_RANGE`` must read 6. A PPDU with a midamble is received
+       after them
+   * - ``test-top_mid_limit_fast_80``, ``test-top_mid_limit_slow_80``
+     - ``midamble.limit_fast_80``, ``limit_slow_80``, 127 and 128
+     - one PPDU at the length limit, 4 streams of 16-QAM at CP 1/16 with
+       M = 16 (399 data symbols, 24 midambles), at -20 and +20 ppm on 19
+       equal Rayleigh taps (the delay-spread limit of 18 samples), 35 dB.
+       The tap EVM is bounded as in the accuracy test
+   * - ``test-top_mid_limit_cp8_80``
+     - ``midamble.limit_cp8_80``, 129
+     - the same at CP 1/8 (400 data symbols) and -20 ppm, on a first path
+       with two thirds of the power and an echo 50 samples later
+   * - ``test-top_mid_limit_cp4_80``
+     - ``midamble.limit_cp4_80``, 130
+     - the same at CP 1/4 (412 data symbols, 25 midambles) and +20 ppm,
+       with the echo 113 samples later
+   * - ``test-top_mid_streams_80``
+     - ``midamble.streams_80``, 131
+     - 1 to 4 streams with M = 16, 32, 64 and 16 (33, 33, 65 and 33 data
+       symbols) at 512 points
+   * - ``test-top_mid_streams_320``
+     - ``midamble.streams_320``, 132
+     - 1 to 4 streams with M = 64, 16, 32 and 16 (65, 17, 33 and 17 data
+       symbols) at 2048 points
+   * - ``test-top_mid_edges_80``
+     - ``midamble.edges_80``, 133
+     - 32 data symbols with M = 16 (one midamble, none at the end), 40 with
+       M = 64 and 16 with M = 16 (none), and 33 with M = 32 (one midamble,
+       then only the last data symbol)
+   * - ``test-top_mid_abort_80``
+     - ``midamble.abort_80``, 134
+     - PPDU A (4 streams, M = 16, 24 data symbols) stops a quarter into the
+       useful part of the first MID symbol of its first midamble, so it is
+       aborted for the signal loss inside the midamble: reason 5, one abort
+       beat and ``mid_count`` 0. PPDU B's STF starts 896 samples after the
+       cut, and B must be received
+   * - ``test-top_mid_stall_80``
+     - ``midamble.stall_80``, 135
+     - the decoder is held for 30 us from the first sample of data symbol
+       15 of a 2-stream PPDU with M = 16, so the reader stops while the two
+       MID symbols and data symbol 16 arrive. The PPDU must be received.
+       Weight times and latency are printed, not checked
+   * - ``test-top_mid_overlap_80``
+     - ``midamble.overlap_80``, 136
+     - three PPDUs of 17 data symbols with M = 16 and no gap, so each STF
+       enters while the midamble and the last data symbol of the PPDU
+       before it are in flight (overlap check)
+
+The length limits come from the model's copy of the air interface page's
+rule. With four streams and M = 16 a PPDU may carry 399, 400 and 412 data
+symbols at CP 1/16, 1/8 and 1/4. The rejected headers are sent over a
+waveform of two data symbols, since the header alone decides. The echo
+channels at CP 1/8 and 1/4 keep the first path the stronger one, so that
+fine timing follows it, and they run with ``SMOOTH_OFF``. Smoothing would
+turn the echo's phase slope of 35 and 80 degrees a tone into an EVM far
+above the drift's share.
+
+A PPDU that is aborted may have counted the midambles that the feeder took
+before the abort. For an overflow or a signal loss the monitor therefore
+bounds ``mid_count`` by the midambles whose window before the last MID
+symbol had ended when the report arrived, and ``CNT_MIDAMBLE`` must equal
+the sum of the reports' counts. In ``test-top_mid_abort_80`` that bound is
+0, because the report comes about 2.2 N samples before the window ahead of
+the last MID symbol ends.
+
+At 100 Hz the EVM is set by the channel's ageing, raised by the MMSE's
+noise enhancement, so the Doppler test compares design and model and holds
+neither to a target. The run with M = 0 only supplies the table. Its EVM
+passes 0 dB after about 100 symbols, where the soft-bit signs of design and
+model no longer agree to one in a thousand (113,759 sure soft bits of the
+wrong sign against a bound of 14,462, nearly half of them in two symbols whose
+every stream had about 7000 wrong), so its verdict is printed and not
+counted. The hard decisions of the two differ by 0.1 %.
+The tap carries 16-bit tones, and the testbench saturates the model's
+equalized tones to 16 bits when it loads them. Where the EVM is poor, the
+saturated tones make the design's tap EVM better than the model's, so the
+table also gives the model within 16 bits, which the design follows to within
+0.2 dB with midambles and 0.4 dB without.
+
+For example, ``test-top_mid_doppler_320`` printed this table (EVM in dB). In
+the last column the model keeps the preamble's weights through every
+midamble of the first run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Data symbols
+     - Model
+     - Model, 16 bits
+     - Design
+     - Model, M = 0
+     - Model, M = 0, 16 bits
+     - Design, M = 0
+     - Model, preamble's weights
+   * - 0 to 31
+     - -10.49
+     - -10.86
+     - -10.95
+     - -10.49
+     - -10.86
+     - -10.93
+     - -10.49
+   * - 32 to 63
+     - -11.02
+     - -11.25
+     - -11.31
+     - -2.64
+     - -3.89
+     - -4.06
+     - -1.87
+   * - 64 to 95
+     - -10.48
+     - -10.71
+     - -10.76
+     - 1.52
+     - -0.50
+     - -0.74
+     - 2.43
+   * - 96 to 127
+     - -7.34
+     - -8.76
+     - -8.95
+     - 4.28
+     - 1.52
+     - 1.21
+     - 5.24
+   * - 128 to 159
+     - -8.27
+     - -9.15
+     - -9.29
+     - 6.24
+     - 2.90
+     - 2.54
+     - 7.24
+   * - 160 to 191
+     - -9.24
+     - -9.70
+     - -9.82
+     - 7.91
+     - 3.95
+     - 3.71
+     - 8.94
+   * - 192 to 199
+     - -16.75
+     - -16.77
+     - -16.76
+     - 8.57
+     - 4.72
+     - 4.30
+     - 9.52
+
+The table gives the run of every midamble test with ``JOBS=2`` on the
+working tree of the midamble branch, two simulations at a time beside other
+jobs. Cycles and wall time come from the speed line, the EVM is the tap's
+(model in brackets).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Make target
+     - Cycles
+     - Wall time (s)
+     - Result
+   * - ``test-top_mid_targets_80``
+     - 251,464
+     - 67.2
+     - pass, -23.53 (-23.54); weight time 624 cycles for the MIMO pass and the
+       midamble pass at every CP, worst latency 1039
+   * - ``test-top_mid_targets_160``
+     - 251,466
+     - 122.8
+     - pass, -23.86 (-23.86); weight time 1125 cycles for both passes, worst
+       latency 1780
+   * - ``test-top_mid_targets_320``
+     - 251,467
+     - 76.9
+     - pass, -27.36 (-27.38); weight time 2118 cycles for both passes against
+       2448 at CP 1/16, worst latency 3253 against 5256
+   * - ``test-top_mid_throughput_320``
+     - 6,555,361
+     - 755.8
+     - pass, -24.04 (-24.07); no sample dropped, 8010 symbols and 178 million
+       soft bits compared with no sure soft bit of the wrong sign, 120
+       midambles, every weight time 2118, worst latency 3253
+   * - ``test-top_mid_accuracy_320``
+     - 592,171
+     - 114.4
+     - pass, -22.94 (-22.96, ideal-timing model -22.96), every block within
+       0.04 dB of the model
+   * - ``test-top_mid_doppler_320``
+     - 592,171 and 523,051
+     - 74.7 and 68.1
+     - pass, -10.23 (-9.41); with M = 0 0.77 (4.33), not counted
+   * - ``test-top_mid_range_80``
+     - 280,840
+     - 89.5
+     - pass, six headers rejected with reason 2 and counted, the last PPDU
+       received
+   * - ``test-top_mid_limit_fast_80``
+     - 1,286,703
+     - 143.7
+     - pass, -20.29 (-20.30, ideal-timing model -20.29), last block -20.18
+       (-20.17)
+   * - ``test-top_mid_limit_slow_80``
+     - 1,286,653
+     - 140.9
+     - pass, -23.06 (-23.07, ideal-timing model -23.09)
+   * - ``test-top_mid_limit_cp8_80``
+     - 1,346,751
+     - 160.0
+     - pass, -14.35 (-14.36)
+   * - ``test-top_mid_limit_cp4_80``
+     - 1,507,977
+     - 163.7
+     - pass, -18.07 (-18.08)
+   * - ``test-top_mid_streams_80``
+     - 596,776
+     - 100.3
+     - pass, -20.99 (-20.99), 6 midambles
+   * - ``test-top_mid_streams_320``
+     - 487,915
+     - 139.7
+     - pass, -27.25 (-27.26), 4 midambles
+   * - ``test-top_mid_edges_80``
+     - 449,896
+     - 72.4
+     - pass, -24.80 (-24.79), 2 midambles
+   * - ``test-top_mid_abort_80``
+     - 152,104
+     - 49.2
+     - pass, A aborted with reason 5, one abort beat and ``mid_count`` 0, B
+       received with -33.30 (-33.31)
+   * - ``test-top_mid_stall_80``
+     - 134,248
+     - 35.8
+     - pass, -35.62 (-35.62); the midamble's weight time was 3990 cycles and
+       data symbol 14's latency 10,911 behind the stall
+   * - ``test-top_mid_overlap_80``
+     - 232,456
+     - 85.1
+     - pass, -24.92 (-24.94), each STF entered about 1030 cycles before the
+       previous TLAST
+
+The model takes about 4 minutes to generate each 200-symbol case at 2048
+points and about 1.5 minutes for each PPDU at the length limit, and the
+stimulus is kept while its key holds. With a fresh stimulus
+``test-top_mid_throughput_320`` therefore takes about 17 minutes and
+``test-top_mid_doppler_320`` about 11. Under Verilator,
+``verilate-test-top_mid_abort_80`` printed the same lines as the simulator.
 
 Verilator
 ---------
