@@ -1,7 +1,9 @@
 // One-port RAM wrapper: flops up to 4,096 bits, ASAP7 fakeram tiles above
 module ane_ram_sp #(
     parameter int unsigned DEPTH = 256,
-    parameter int unsigned WIDTH = 32
+    parameter int unsigned WIDTH = 32,
+    // Deep arrays in rows of 256-word tiles instead of 2048-word ones
+    parameter bit SHALLOW_TILES = 1'b0
 ) (
     input  logic                     i_clk,
     input  logic                     i_en,
@@ -15,11 +17,14 @@ module ane_ram_sp #(
   localparam int unsigned FLOP_MAX_BITS = 4096;
   localparam bit USE_FLOPS = DEPTH * WIDTH <= FLOP_MAX_BITS;
 
-  // Deep arrays on 2048x39, shallow narrow ones on 256x32, shallow wide ones on 256x256
+  // Deep arrays on 2048x39, shallow narrow ones on 256x32, shallow wide ones
+  // on 256x256. A deep array of wide words that fills only half of 2048 rows
+  // takes about half the area in rows of 256x256 tiles.
   localparam int unsigned KIND_DEEP = 0;
   localparam int unsigned KIND_NARROW = 1;
   localparam int unsigned KIND_WIDE = 2;
-  localparam int unsigned KIND = (DEPTH > 256) ? KIND_DEEP : (WIDTH < 128) ? KIND_NARROW : KIND_WIDE;
+  localparam int unsigned KIND = (DEPTH > 256 && !SHALLOW_TILES) ? KIND_DEEP :
+      (WIDTH < 128) ? KIND_NARROW : KIND_WIDE;
   localparam int unsigned TILE_DEPTH = (KIND == KIND_DEEP) ? 2048 : 256;
   localparam int unsigned TILE_WIDTH = (KIND == KIND_DEEP) ? 39 : (KIND == KIND_NARROW) ? 32 : 256;
   localparam int unsigned TILE_AW = $unsigned($clog2(TILE_DEPTH));
