@@ -110,7 +110,34 @@ package ane_mmse_pkg;
   typedef wwr_t [N_LANES-1:0] wwr_lanes_t;
   typedef herm_t [N_LANES-1:0] herm_lanes_t;
 
+  // Tone stores: an even-tone and an odd-tone half of 960 words each
+  localparam int unsigned HALF_DEPTH = 960;
+  localparam int unsigned HALF_AW = $clog2(HALF_DEPTH);
+  localparam int unsigned HSTORE_RD_LAT = 2;
+
+  typedef hrow_t [N_ANT-1:0] hmat_t;
+
+  // H store read: one pair word, per-half enables ([0] even half)
+  typedef struct packed {
+    logic [N_LANES-1:0] valid;
+    logic [HALF_AW-1:0] word;
+  } hrd_t;
+
+  typedef struct packed {
+    logic [N_LANES-1:0]  valid;
+    hmat_t [N_LANES-1:0] h;
+  } hwords_t;
+
   localparam mfloat_t MFLOAT_ONE = '{exp: '0, man: MAN_W'(1) << (MAN_W - 1)};
+
+  // Tones -961..-2 count 0..959 and 2..961 count 960..1919, and tone k sits
+  // at word count / 2 of half k mod 2, so both tones of an ascending pair
+  // share one word
+  function automatic logic [HALF_AW-1:0] tone_word(input logic signed [TONE_W-1:0] tone);
+    logic signed [TONE_W-1:0] count;
+    count = (tone < 0) ? tone + TONE_W'(961) : tone + TONE_W'(958);
+    return HALF_AW'(count >>> 1);
+  endfunction
 
   // Four partial products of a complex multiply
   function automatic inv_cprod_t inv_cmul_parts(input mcplx_t a, input mcplx_t b);

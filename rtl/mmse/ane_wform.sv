@@ -43,8 +43,6 @@ module ane_wform
     hx_t ir;
   } cprod_t;
 
-  typedef hrow_t [N_ANT-1:0] hmat_t;
-
   // Grid scale 256 sqrt(2 (M - 1) / 3) as mantissa and exponent
   function automatic logic [Q_W+5:0] grid_scale(input mod_e modulation);
     case (modulation)

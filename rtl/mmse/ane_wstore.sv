@@ -2,10 +2,12 @@
 // half of 960 tones, so the two MMSE lanes (lane 0 even, lane 1 odd) write
 // in the same cycle and the detector reads one tone WSTORE_RD_LAT cycles
 // after its request. Each bank keeps an SINR scale that multiplies the SINR
-// at read, 1 / sigma^2 after a header pass and one after a MIMO pass. A pass
-// flag rises once both lanes have written their last tone, and both flags of
-// a bank are cleared when its context entry is given to a new PPDU, so a
-// flag left by the PPDU two back never opens a read gate.
+// at read, 1 / sigma^2 after a header pass and one after the others. The
+// header and MIMO flags rise, and the midamble count steps, once both lanes
+// have written the last tone of their pass. A midamble pass rewrites the
+// PPDU's own bank in place. Every flag of a bank is cleared when its context
+// entry is given to a new PPDU, so a flag left by the PPDU two back never
+// opens a read gate.
 module ane_wstore
   import ane_pkg::*;
   import ane_mmse_pkg::*;
@@ -23,22 +25,11 @@ module ane_wstore
 );
 
   localparam int unsigned N_BANKS = 2;
-  localparam int unsigned DEPTH = 960;
-  localparam int unsigned ADDR_W = $clog2(DEPTH);
   localparam int unsigned WREC_W = $bits(wrec_t);
   localparam logic signed [TONE_W-1:0] TONE_EDGE = 961;
   localparam logic signed [TONE_W-1:0] TONE_LOW = -961;
-  localparam logic signed [TONE_W-1:0] TONE_POS_BASE = 958;
   localparam logic signed [5:0] EXP_MAX = 6'sd31;
   localparam logic signed [5:0] EXP_MIN = -6'sd32;
-
-  // Tones -961..-2 count 0..959 and 2..961 count 960..1919, and a tone
-  // goes to half tone[0] at half its count
-  function automatic logic [ADDR_W-1:0] tone_addr(input logic signed [TONE_W-1:0] tone);
-    logic signed [TONE_W-1:0] count;
-    count = (tone < 0) ? tone + TONE_EDGE : tone + TONE_POS_BASE;
-    return ADDR_W'(count >>> 1);
-  endfunction
 
   // Banks, half h written by lane h
   logic [WREC_W-1:0] bank_rdata[N_BANKS][N_LANES];
@@ -51,13 +42,13 @@ module ane_wstore
       assign read_here  = i_wrd.valid && i_wrd.bank == 1'(b) && i_wrd.tone[0] == 1'(h);
 
       ane_ram_sp #(
-          .DEPTH(DEPTH),
+          .DEPTH(HALF_DEPTH),
           .WIDTH(WREC_W)
       ) u_ram (
           .i_clk  (i_clk),
           .i_en   (write_here || read_here),
           .i_we   (write_here),
-          .i_addr (write_here ? tone_addr(i_wwr[h].tone) : tone_addr(i_wrd.tone)),
+          .i_addr (write_here ? tone_word(i_wwr[h].tone) : tone_word(i_wrd.tone)),
           .i_wdata(i_wwr[h].w),
           .o_rdata(bank_rdata[b][h])
       );
@@ -65,6 +56,12 @@ module ane_wstore
   end
 
   // Pass flags, SINR scale, lanes in a pass and lanes done per bank
+  typedef struct packed {
+    logic hdr;
+    logic mimo;
+    logic mid;
+  } pass_end_t;
+
   wflag_t flag_nxt;
   wflag_t flag_r;
   mfloat_t [N_BANKS-1:0] scale_nxt;
@@ -77,6 +74,7 @@ module ane_wstore
   logic [N_BANKS-1:0][PPDU_W-1:0] entry_ppdu_r;
   logic [N_BANKS-1:0] entry_valid_r;
   logic [N_BANKS-1:0] reassigned;
+  pass_end_t [N_BANKS-1:0] pass_end;
 
   // An entry given to a new PPDU
   always_comb begin
@@ -102,16 +100,20 @@ module ane_wstore
   end
 
   // A first record of either lane opens a new pass on the bank, so the ends
-  // that count towards a flag are those written since the latest first
+  // that count towards a flag are those written since the latest first. The
+  // header and MIMO passes open a PPDU's weights, and a midamble pass leaves
+  // the flags of the passes before it alone.
   always_comb begin
     flag_nxt = flag_r;
     scale_nxt = scale_r;
     writing_nxt = writing_r;
     ended_nxt = ended_r;
+    pass_end = '0;
     for (int b = 0; b < N_BANKS; b++) begin
       if (reassigned[b]) begin
         flag_nxt.hdr_done[b] = 1'b0;
         flag_nxt.mimo_done[b] = 1'b0;
+        flag_nxt.mid_done[b] = '0;
         ended_nxt[b] = '0;
       end
     end
@@ -119,7 +121,10 @@ module ane_wstore
       if (i_wwr[l].valid && i_wwr[l].first) begin
         writing_nxt[i_wwr[l].bank][l] = 1'b1;
         ended_nxt[i_wwr[l].bank] = '0;
-        flag_nxt.mimo_done[i_wwr[l].bank] = 1'b0;
+        if (i_wwr[l].pass != PASS_MID) begin
+          flag_nxt.mimo_done[i_wwr[l].bank] = 1'b0;
+          flag_nxt.mid_done[i_wwr[l].bank]  = '0;
+        end
         if (i_wwr[l].pass == PASS_HDR) begin
           flag_nxt.hdr_done[i_wwr[l].bank] = 1'b0;
         end else begin
@@ -138,11 +143,25 @@ module ane_wstore
     end
     for (int l = 0; l < N_LANES; l++) begin
       if (i_wwr[l].valid && i_wwr[l].last && ended_nxt[i_wwr[l].bank] == '1) begin
-        if (i_wwr[l].pass == PASS_HDR) begin
-          flag_nxt.hdr_done[i_wwr[l].bank] = 1'b1;
-        end else begin
-          flag_nxt.mimo_done[i_wwr[l].bank] = 1'b1;
-        end
+        case (i_wwr[l].pass)
+          PASS_HDR:  pass_end[i_wwr[l].bank].hdr = 1'b1;
+          PASS_MIMO: pass_end[i_wwr[l].bank].mimo = 1'b1;
+          PASS_MID:  pass_end[i_wwr[l].bank].mid = 1'b1;
+          default:   ;
+        endcase
+      end
+    end
+
+    // Both lanes may end in one cycle, and the count steps once
+    for (int b = 0; b < N_BANKS; b++) begin
+      if (pass_end[b].hdr) begin
+        flag_nxt.hdr_done[b] = 1'b1;
+      end
+      if (pass_end[b].mimo) begin
+        flag_nxt.mimo_done[b] = 1'b1;
+      end
+      if (pass_end[b].mid) begin
+        flag_nxt.mid_done[b] = flag_nxt.mid_done[b] + 1'b1;
       end
     end
   end
@@ -240,15 +259,6 @@ module ane_wstore
       && (i_wrd.tone > 1 || i_wrd.tone < -1))
   else $error("ane_wstore: read of tone %0d outside the occupied range", i_wrd.tone);
 
-  a_flags_cleared_on_reassign :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      reassigned != '0 |=> (o_wflag.hdr_done & $past(
-      reassigned
-  )) == '0 && (o_wflag.mimo_done & $past(
-      reassigned
-  )) == '0)
-  else $error("ane_wstore: pass flag left set when its entry took a new PPDU");
-
   // Both lanes carry the two tones of one pair
   a_lanes_in_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -269,6 +279,11 @@ module ane_wstore
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_wwr[l].valid |-> i_wwr[l].tone[0] == 1'(l))
     else $error("ane_wstore: lane %0d write of tone %0d", l, i_wwr[l].tone);
+
+    a_pass_known :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_wwr[l].valid |-> i_wwr[l].pass inside {PASS_HDR, PASS_MIMO, PASS_MID})
+    else $error("ane_wstore: lane %0d write of unknown pass %0d", l, i_wwr[l].pass);
 
     a_pass_one_ppdu :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -291,15 +306,28 @@ module ane_wstore
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_wwr[l].valid && !i_wwr[l].first |-> writing_r[i_wwr[l].bank][l])
     else $error("ane_wstore: lane %0d write to bank %0d outside a pass", l, i_wwr[l].bank);
+
+    // The reader finishes the data symbol before a midamble before it reads
+    // the MID symbols, and waits for the count before the next one
+    a_mid_write_no_read :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_wwr[l].valid && i_wwr[l].pass == PASS_MID |-> !(i_wrd.valid
+        && i_wrd.bank == i_wwr[l].bank))
+    else $error("ane_wstore: midamble write of bank %0d during a data read", i_wwr[l].bank);
   end
 
-  // Pass flags rise only with a last record of their pass, once both lanes
-  // have written their last record since the bank's latest first one, and
-  // fall with a first one
+  // Flags rise, and the midamble count steps, only with a last record of
+  // their pass, once both lanes have written their last record since the
+  // bank's latest first one. A first record of a header or MIMO pass clears
+  // the MIMO flag and the count, and a midamble pass keeps both.
   logic [N_BANKS-1:0][N_LANES-1:0] last_hdr;
   logic [N_BANKS-1:0][N_LANES-1:0] last_mimo;
+  logic [N_BANKS-1:0][N_LANES-1:0] last_mid;
+  logic [N_BANKS-1:0][N_LANES-1:0] last_any;
   logic [N_BANKS-1:0][N_LANES-1:0] opens;
   logic [N_BANKS-1:0][N_LANES-1:0] opens_hdr;
+  logic [N_BANKS-1:0][N_LANES-1:0] opens_ppdu;
+  logic [N_BANKS-1:0][N_LANES-1:0] opens_mid;
 
   always_comb begin
     for (int b = 0; b < N_BANKS; b++) begin
@@ -308,18 +336,28 @@ module ane_wstore
         here = i_wwr[l].valid && i_wwr[l].bank == 1'(b);
         last_hdr[b][l] = here && i_wwr[l].last && i_wwr[l].pass == PASS_HDR;
         last_mimo[b][l] = here && i_wwr[l].last && i_wwr[l].pass == PASS_MIMO;
+        last_mid[b][l] = here && i_wwr[l].last && i_wwr[l].pass == PASS_MID;
+        last_any[b][l] = here && i_wwr[l].last;
         opens[b][l] = here && i_wwr[l].first;
         opens_hdr[b][l] = here && i_wwr[l].first && i_wwr[l].pass == PASS_HDR;
+        opens_ppdu[b][l] = here && i_wwr[l].first && i_wwr[l].pass != PASS_MID;
+        opens_mid[b][l] = here && i_wwr[l].first && i_wwr[l].pass == PASS_MID;
       end
     end
   end
 
   for (genvar b = 0; b < N_BANKS; b++) begin : g_flag_check
+    a_flags_cleared_on_reassign :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        reassigned[b] |=> !o_wflag.hdr_done[b] && !o_wflag.mimo_done[b]
+        && o_wflag.mid_done[b] == '0)
+    else $error("ane_wstore: flag of bank %0d left set when its entry took a new PPDU", b);
+
     a_hdr_flag_rise :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
         flag_r.hdr_done[b]
     ) |-> $past(
-        last_hdr[b] != '0 && (ended_r[b] | last_hdr[b] | last_mimo[b]) == '1 && (opens[b] & ~last_hdr[b]) == '0
+        last_hdr[b] != '0 && (ended_r[b] | last_any[b]) == '1 && (opens[b] & ~last_hdr[b]) == '0
     ))
     else $error("ane_wstore: header flag of bank %0d rose before both lanes ended", b);
 
@@ -327,17 +365,44 @@ module ane_wstore
     assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
         flag_r.mimo_done[b]
     ) |-> $past(
-        last_mimo[b] != '0 && (ended_r[b] | last_hdr[b] | last_mimo[b]) == '1 && (opens[b] & ~last_mimo[b]) == '0
+        last_mimo[b] != '0 && (ended_r[b] | last_any[b]) == '1 && (opens[b] & ~last_mimo[b]) == '0
     ))
     else $error("ane_wstore: MIMO flag of bank %0d rose before both lanes ended", b);
 
+    a_mid_count_step :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) flag_r.mid_done[b] != $past(
+        flag_r.mid_done[b]
+    ) |-> flag_r.mid_done[b] == '0 && $past(
+        reassigned[b] || opens_ppdu[b] != '0
+    ) || flag_r.mid_done[b] == $past(
+        flag_r.mid_done[b]
+    ) + 1'b1 && $past(
+        last_mid[b] != '0 && (ended_r[b] | last_any[b]) == '1 && (opens[b] & ~last_mid[b]) == '0
+    ))
+    else $error("ane_wstore: midamble count of bank %0d stepped before both lanes ended", b);
+
+    a_mid_count_no_wrap :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        pass_end[b].mid && !reassigned[b] |-> flag_r.mid_done[b] != '1)
+    else $error("ane_wstore: midamble count of bank %0d wrapped", b);
+
     a_flag_clear :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        opens[b] != '0 && (last_hdr[b] | last_mimo[b]) == '0 |=> !flag_r.mimo_done[b]
-        && !($past(
+        opens_ppdu[b] != '0 && (last_hdr[b] | last_mimo[b]) == '0 |=> !flag_r.mimo_done[b]
+        && flag_r.mid_done[b] == '0 && !($past(
         opens_hdr[b] != '0
     ) && flag_r.hdr_done[b]))
     else $error("ane_wstore: flag of bank %0d still set after a pass began", b);
+
+    a_mid_keeps_flags :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        opens_mid[b] != '0 && opens_ppdu[b] == '0 && !reassigned[b]
+        && (last_hdr[b] | last_mimo[b]) == '0 |=> $stable(
+        flag_r.hdr_done[b]
+    ) && $stable(
+        flag_r.mimo_done[b]
+    ))
+    else $error("ane_wstore: midamble pass changed the header or MIMO flag of bank %0d", b);
   end
 `endif
 

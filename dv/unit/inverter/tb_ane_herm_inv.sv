@@ -82,6 +82,19 @@ module tb_ane_herm_inv;
     return $sqrt(re * re + im * im);
   endfunction
 
+  // Side information is carried through untouched, whatever the pass
+  function automatic pass_e case_pass(input int id);
+    case (id % 3)
+      0: return PASS_HDR;
+      1: return PASS_MIMO;
+      default: return PASS_MID;
+    endcase
+  endfunction
+
+  function automatic mfloat_t case_sigma2(input int id);
+    return '{exp: 6'(id % 32), man: 12'(id)};
+  endfunction
+
   // Drive
   int sent_cycle[MAX_CASES];
   int cycle = 0;
@@ -107,13 +120,13 @@ module tb_ane_herm_inv;
         herm_t p;
         p = '0;
         p.side.valid = 1'b1;
-        p.side.pass = PASS_MIMO;
+        p.side.pass = case_pass(next_case);
         p.side.first = (next_case == 0);
         p.side.last = (next_case == n_cases - 1);
         p.side.ppdu = PPDU_W'(next_case);
         p.side.n_ss_m1 = 2'(case_nss[next_case]);
         p.side.tone = TONE_W'(next_case);
-        p.side.sigma2 = '{exp: 6'(next_case % 32), man: 12'(next_case)};
+        p.side.sigma2 = case_sigma2(next_case);
         p.exp = mexp_t'(case_ein[next_case]);
         for (int i = 0; i < 4; i++) begin
           p.diag[i] = mval_t'(case_p[next_case][i]);
@@ -173,7 +186,12 @@ module tb_ane_herm_inv;
         n_errors++;
         $error("case %0d latency %0d, expected %0d", id, cycle - sent_cycle[id] - 1, INV_LAT);
       end
-      if (pinv.side.ppdu != PPDU_W'(id) || pinv.side.n_ss_m1 != 2'(case_nss[id])) begin
+      if (pinv.side.ppdu != PPDU_W'(id) || pinv.side.n_ss_m1 != 2'(case_nss[id])
+          || pinv.side.pass != case_pass(
+              id
+          ) || pinv.side.sigma2 != case_sigma2(
+              id
+          ) || pinv.side.first != (id == 0) || pinv.side.last != (id == n_cases - 1)) begin
         n_errors++;
         $error("case %0d side information changed", id);
       end

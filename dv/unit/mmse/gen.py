@@ -15,18 +15,19 @@ KAPPA_BOUNDS = [(10.0, 2.0**-14), (1e2, 2.0**-12), (1e3, 2.0**-9), (1e4, 2.0**-6
 ONE_STREAM_BOUND = 2.0**-16
 DEGENERATE_BOUND = 2.0**-3
 
-# PPDU number, streams, modulation code, channel amplitude in LSB, SNR in dB, FFT size.
-# PPDUs 4 and 5 fill both banks with the 1920 tones of 2048 points.
+# PPDU number, streams, modulation code, channel amplitude in LSB, SNR in dB, FFT size,
+# midamble passes. PPDUs 4 and 5 fill both banks with the 1920 tones of 2048 points.
 PPDUS = [
-    (0, 4, 6, 2000.0, 40.0, 512),
-    (1, 2, 2, 16000.0, 30.0, 512),
-    (2, 3, 1, 6.0, 25.0, 512),
-    (3, 1, 0, 500.0, 20.0, 512),
-    (4, 4, 4, 3000.0, 35.0, 2048),
-    (5, 2, 3, 1000.0, 30.0, 2048),
-    (6, 3, 2, 800.0, 30.0, 512),
-    (7, 1, 1, 400.0, 25.0, 512),
+    (0, 4, 6, 2000.0, 40.0, 512, 2),
+    (1, 2, 2, 16000.0, 30.0, 512, 1),
+    (2, 3, 1, 6.0, 25.0, 512, 0),
+    (3, 1, 0, 500.0, 20.0, 512, 1),
+    (4, 4, 4, 3000.0, 35.0, 2048, 1),
+    (5, 2, 3, 1000.0, 30.0, 2048, 2),
+    (6, 3, 2, 800.0, 30.0, 512, 0),
+    (7, 1, 1, 400.0, 25.0, 512, 0),
 ]
+PASS_HDR, PASS_MIMO, PASS_MID = 0, 1, 2
 
 
 def occupied_pairs(n_fft):
@@ -95,16 +96,21 @@ def main():
     out = Path(args.out)
     out.mkdir(parents=True, exist_ok=True)
     rng = np.random.default_rng(args.seed)
+    # Midamble channels come from a stream of their own
+    mid_rng = np.random.default_rng(args.seed + 1)
 
     recs, golds, passes, rpts = [], [], [], []
-    for ppdu, n_ss, modulation, amp, snr_db, n_fft in PPDUS:
+    for ppdu, n_ss, modulation, amp, snr_db, n_fft, n_mid_passes in PPDUS:
         tones = [t for pair in occupied_pairs(n_fft) for t in pair]
         sigma2 = n_ss * amp**2 / 10 ** (snr_db / 10)
         s_exp, s_man, sigma2_q = to_mfloat(sigma2)
         hmats = [channel(rng, n_ss, amp, i) for i in range(len(tones))]
-        for pass_id in (0, 1):
-            streams = 1 if pass_id == 0 else n_ss
-            grid = 256.0 * np.sqrt(GRID[0 if pass_id == 0 else modulation])
+        for pass_id in [PASS_HDR, PASS_MIMO] + [PASS_MID] * n_mid_passes:
+            pass_rng = mid_rng if pass_id == PASS_MID else rng
+            if pass_id == PASS_MID:
+                hmats = [channel(mid_rng, n_ss, amp, i) for i in range(len(tones))]
+            streams = 1 if pass_id == PASS_HDR else n_ss
+            grid = 256.0 * np.sqrt(GRID[0 if pass_id == PASS_HDR else modulation])
             sinr_sum = np.zeros(4)
             passes.append([len(recs), len(tones), ppdu, pass_id, n_fft])
             for i, tone in enumerate(tones):
@@ -114,8 +120,8 @@ def main():
                 hs = h[:, :streams]
                 g = np.zeros((4, 4), dtype=complex)
                 sinr = np.zeros(4)
-                special = int(pass_id == 1 and degenerate(n_ss, i))
-                if pass_id == 0:
+                special = int(pass_id != PASS_HDR and degenerate(n_ss, i))
+                if pass_id == PASS_HDR:
                     p = hs.conj().T @ hs
                     energy = np.real(p[0, 0])
                     g[0, :] = hs[:, 0].conj() / energy * grid
@@ -129,15 +135,16 @@ def main():
                     sinr_sum += sinr
                 bound = residual_bound(streams, special, p)
                 sym = np.zeros(4, dtype=complex)
-                sym[:streams] = constellation(rng, 0 if pass_id == 0 else modulation, streams)
-                noise = crandn(rng, 4) * np.sqrt(sigma2_q)
+                sym[:streams] = constellation(pass_rng, 0 if pass_id == PASS_HDR else modulation,
+                                              streams)
+                noise = crandn(pass_rng, 4) * np.sqrt(sigma2_q)
                 y = hs @ sym[:streams] + noise
                 x = g @ y
 
                 # Each lane has its own first and last record
                 first = int(i < 2)
                 last = int(i >= len(tones) - 2)
-                sig = (s_exp, s_man) if (pass_id == 1 or last) else (0, 0)
+                sig = (s_exp, s_man) if (pass_id != PASS_HDR or last) else (0, 0)
                 hint = []
                 for r in range(4):
                     for s in range(4):
@@ -161,7 +168,7 @@ def main():
                 for a, c in ((0, 1), (0, 2), (0, 3), (1, 2), (1, 3), (2, 3)):
                     row += [full[a, c].real, full[a, c].imag]
                 golds.append(row)
-            if pass_id == 1:
+            if pass_id == PASS_MIMO:
                 rpts.append([ppdu] + list(sinr_sum / len(tones)))
 
     with open(out / "mmse_recs.txt", "w") as f:

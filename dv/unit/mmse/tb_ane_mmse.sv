@@ -4,7 +4,7 @@ module tb_ane_mmse;
   import ane_pkg::*;
   import ane_mmse_pkg::*;
 
-  localparam int MAX_RECS = 16384;
+  localparam int MAX_RECS = 24576;
   localparam int MAX_PASSES = 32;
   localparam int MAX_RPTS = 16;
   // Reads in this stride share no factor with 480 or 1920 tones
@@ -12,6 +12,10 @@ module tb_ane_mmse;
   localparam int N_REC = 42;
   localparam int N_GOLD = 77;
   localparam int WATCHDOG = 400000;
+  localparam int N_KINDS = 5;
+  localparam int PASS_ID_HDR = 0;
+  localparam int PASS_ID_MIMO = 1;
+  localparam int PASS_ID_MID = 2;
 
   // Gold columns
   localparam int G_BOUND_COL = 0;
@@ -237,6 +241,7 @@ module tb_ane_mmse;
   longint wwr_last_at[N_LANES];
   longint hdr_rise_at[2];
   longint mimo_rise_at[2];
+  longint mid_step_at[2];
   wflag_t wflag_before;
   int n_p_seen[N_LANES];
   int n_pinv_seen[N_LANES];
@@ -378,6 +383,7 @@ module tb_ane_mmse;
       for (int b = 0; b < 2; b++) begin
         if (wflag.hdr_done[b] && !wflag_before.hdr_done[b]) hdr_rise_at[b] = now;
         if (wflag.mimo_done[b] && !wflag_before.mimo_done[b]) mimo_rise_at[b] = now;
+        if (wflag.mid_done[b] == wflag_before.mid_done[b] + 1'b1) mid_step_at[b] = now;
       end
     end
     wflag_before = wflag;
@@ -390,9 +396,17 @@ module tb_ane_mmse;
   real sig_energy[MAX_PASSES];
   real err_hw[MAX_PASSES];
   real err_gold[MAX_PASSES];
-  real worst_w[3];
-  real worst_sinr[3];
+  real worst_w[N_KINDS];
+  real worst_sinr[N_KINDS];
   int pass_of_read = 0;
+  int latest_weights[2] = '{-1, -1};
+  string kind_name[N_KINDS] = '{
+      "header pass                 ",
+      "MIMO pass, i.i.d.           ",
+      "MIMO pass, dead or equal    ",
+      "midamble pass, i.i.d.       ",
+      "midamble pass, dead or equal"
+  };
 
   task automatic check_read(input int n);
     int  streams;
@@ -400,7 +414,8 @@ module tb_ane_mmse;
     real w_bound;
     real sinr_bound;
     streams = f_streams(n);
-    kind = f_pass(n) + special[n];
+    // Header, MIMO i.i.d., MIMO degenerate, midamble i.i.d., midamble degenerate
+    kind = (f_pass(n) == PASS_ID_HDR) ? 0 : 1 + special[n] + ((f_pass(n) == PASS_ID_MID) ? 2 : 0);
     w_bound = special[n] ? W_BOUND_DEGENERATE : W_BOUND;
     sinr_bound = special[n] ? SINR_BOUND_DEGENERATE : SINR_BOUND;
     for (int s = 0; s < 4; s++) begin
@@ -537,14 +552,57 @@ module tb_ane_mmse;
     return h;
   endfunction
 
+  // Midamble passes of each bank's present PPDU, which its count must reach
+  int mid_target[2] = '{0, 0};
+
+  function automatic logic pass_done(input int pass_id, input int bank);
+    case (pass_id)
+      PASS_ID_HDR:  return wflag.hdr_done[bank];
+      PASS_ID_MIMO: return wflag.mimo_done[bank];
+      default:      return int'(wflag.mid_done[bank]) == mid_target[bank];
+    endcase
+  endfunction
+
+  function automatic string pass_name(input int pass_id);
+    return pass_id == PASS_ID_HDR ? "HDR" : pass_id == PASS_ID_MIMO ? "MIMO" : "MID";
+  endfunction
+
+  // Flags of the bank during a pass: a header pass finds them cleared by the
+  // new PPDU, and a midamble pass must leave the MIMO and header flags set
+  // and the count one short
+  task automatic check_flags_in_pass(input int pass_id, input int bank, input int ppdu);
+    string seen;
+    logic  ok;
+    seen = $sformatf(
+        "header %0d, MIMO %0d, midamble count %0d",
+        wflag.hdr_done[bank],
+        wflag.mimo_done[bank],
+        wflag.mid_done[bank]
+    );
+    case (pass_id)
+      PASS_ID_HDR:
+      ok = !wflag.hdr_done[bank] && !wflag.mimo_done[bank] && wflag.mid_done[bank] == '0;
+      PASS_ID_MIMO:
+      ok = wflag.hdr_done[bank] && !wflag.mimo_done[bank] && wflag.mid_done[bank] == '0;
+      default:
+      ok = wflag.hdr_done[bank] && wflag.mimo_done[bank]
+          && int'(wflag.mid_done[bank]) == mid_target[bank] - 1;
+    endcase
+    if (!ok)
+      fail($sformatf("PPDU %0d %s pass: flags %s during the pass", ppdu, pass_name(pass_id), seen));
+    n_checks++;
+  endtask
+
   // Pair c holds records first + 2c and first + 2c + 1, one on each lane
   task automatic run_pass(input int pass);
     int first;
     int n_pairs;
     int ppdu;
+    int pass_id;
     first = pass_first[pass];
     n_pairs = pass_tones[pass] / 2;
     ppdu = f_ppdu(first);
+    pass_id = f_pass(first);
 
     rec_of_tone.delete();
     for (int n = first; n < first + pass_tones[pass]; n++) rec_of_tone[f_tone(n)] = n;
@@ -555,12 +613,16 @@ module tb_ane_mmse;
     end
     hdr_rise_at  = '{-1, -1};
     mimo_rise_at = '{-1, -1};
-    if (f_pass(first) == 0) begin
+    mid_step_at  = '{-1, -1};
+    if (pass_id == PASS_ID_HDR) begin
       ctx[ppdu%2].valid <= 1'b1;
       ctx[ppdu%2].ppdu <= PPDU_W'(ppdu);
       ctx[ppdu%2].aborted <= 1'b0;
       ctx[ppdu%2].hdr.n_ss_m1 <= 2'(rec[first+pass_tones[pass]][3]);
       ctx[ppdu%2].hdr.modulation <= mod_e'(rec[first][4]);
+      mid_target[ppdu%2] = 0;
+    end else if (pass_id == PASS_ID_MID) begin
+      mid_target[ppdu%2]++;
     end
 
     for (int c = 0; c < n_pairs; c++) begin
@@ -573,39 +635,35 @@ module tb_ane_mmse;
       end
       hrec <= h;
       @(posedge clk);
-      if (c == 100) begin
-        logic done;
-        done = f_pass(first) ? wflag.mimo_done[ppdu%2] : wflag.hdr_done[ppdu%2];
-        if (done)
-          fail($sformatf("PPDU %0d pass %0d: flag still set during a new pass", ppdu, f_pass(first)
-               ));
-        n_checks++;
-      end
+      if (c == 100) check_flags_in_pass(pass_id, ppdu % 2, ppdu);
     end
     hrec <= '0;
   endtask
 
-  // The flag must rise in the cycle after the later lane's last write, and
-  // that is the page's latency after the later lane's last record
+  // The flag must rise (the count step) in the cycle after the later lane's
+  // last write, and that is the page's latency after the later lane's last
+  // record
   task automatic wait_flag(input int pass);
     int first;
     int ppdu;
+    int pass_id;
     int waited;
     logic done;
     longint rise;
     longint last_record;
     longint last_write;
-    first  = pass_first[pass];
-    ppdu   = f_ppdu(first);
+    first = pass_first[pass];
+    ppdu = f_ppdu(first);
+    pass_id = f_pass(first);
     waited = 0;
     do begin
       @(posedge clk);
       waited++;
-      done = f_pass(first) ? wflag.mimo_done[ppdu%2] : wflag.hdr_done[ppdu%2];
+      done = pass_done(pass_id, ppdu % 2);
     end while (!done && waited < 1000);
     n_checks++;
     if (!done) begin
-      fail($sformatf("PPDU %0d pass %0d: flag never set", ppdu, f_pass(first)));
+      fail($sformatf("PPDU %0d %s pass: flag never set", ppdu, pass_name(pass_id)));
       return;
     end
     waited = 0;
@@ -613,40 +671,56 @@ module tb_ane_mmse;
       @(posedge clk);
       waited++;
     end while ((wwr_last_at[0] < 0 || wwr_last_at[1] < 0) && waited < 200);
-    rise = f_pass(first) ? mimo_rise_at[ppdu%2] : hdr_rise_at[ppdu%2];
+    rise = pass_id == PASS_ID_HDR ? hdr_rise_at[ppdu%2] :
+        pass_id == PASS_ID_MIMO ? mimo_rise_at[ppdu%2] : mid_step_at[ppdu%2];
     last_record = hrec_last_at[0] > hrec_last_at[1] ? hrec_last_at[0] : hrec_last_at[1];
     last_write = wwr_last_at[0] > wwr_last_at[1] ? wwr_last_at[0] : wwr_last_at[1];
     if (wwr_last_at[0] < 0 || wwr_last_at[1] < 0) begin
       fail($sformatf(
-           "PPDU %0d pass %0d: last write seen on lane 0 at %0d, lane 1 at %0d",
+           "PPDU %0d %s pass: last write seen on lane 0 at %0d, lane 1 at %0d",
            ppdu,
-           f_pass(
-               first
+           pass_name(
+               pass_id
            ),
            wwr_last_at[0],
            wwr_last_at[1]
            ));
     end else if (rise != last_write + 1) begin
       fail($sformatf(
-           "PPDU %0d pass %0d: flag rose %0d cycles after the later lane's last write, expected 1",
+           "PPDU %0d %s pass: flag rose %0d cycles after the later lane's last write, expected 1",
            ppdu,
-           f_pass(
-               first
+           pass_name(
+               pass_id
            ),
            rise - last_write
            ));
     end
     if (rise - last_record != LAST_TO_FLAG)
       fail($sformatf(
-           "PPDU %0d pass %0d: flag rose %0d cycles after the last record, expected %0d",
+           "PPDU %0d %s pass: flag rose %0d cycles after the last record, expected %0d",
            ppdu,
-           f_pass(
-               first
+           pass_name(
+               pass_id
            ),
            rise - last_record,
            LAST_TO_FLAG
            ));
     n_checks += 2;
+
+    // The count steps once per pass, and the flags of the passes before stay
+    if (pass_id == PASS_ID_MID) begin
+      if (!(wflag.hdr_done[ppdu%2] && wflag.mimo_done[ppdu%2]
+            && int'(wflag.mid_done[ppdu%2]) == mid_target[ppdu%2]))
+        fail($sformatf(
+             "PPDU %0d after midamble pass %0d: header %0d, MIMO %0d, count %0d",
+             ppdu,
+             mid_target[ppdu%2],
+             wflag.hdr_done[ppdu%2],
+             wflag.mimo_done[ppdu%2],
+             wflag.mid_done[ppdu%2]
+             ));
+      n_checks++;
+    end
   endtask
 
   task automatic read_pass(input int pass, input int stride);
@@ -680,8 +754,8 @@ module tb_ane_mmse;
       err_gold[k] = 0.0;
       sig_energy[k] = 0.0;
     end
-    worst_w = '{0.0, 0.0, 0.0};
-    worst_sinr = '{0.0, 0.0, 0.0};
+    worst_w = '{default: 0.0};
+    worst_sinr = '{default: 0.0};
     worst_res = '{0.0, 0.0};
     worst_p = 0.0;
     res_fails = 0;
@@ -698,22 +772,26 @@ module tb_ane_mmse;
 
     for (int pass = 0; pass < n_passes; pass++) begin
       int first;
+      int bank;
       first = pass_first[pass];
+      bank  = f_ppdu(first) % 2;
+      if (f_pass(first) == PASS_ID_HDR) latest_weights[bank] = -1;
       run_pass(pass);
       wait_flag(pass);
-      read_pass(pass, f_pass(first) ? READ_STRIDE : 1);
+      read_pass(pass, f_pass(first) != PASS_ID_HDR ? READ_STRIDE : 1);
 
-      // The other bank must still hold the MIMO weights of the PPDU before
-      if (f_pass(first) == 1 && pass >= 3) read_pass(pass - 2, READ_STRIDE);
+      // The other bank must still hold the latest weights of its PPDU
+      if (f_pass(first) != PASS_ID_HDR) begin
+        latest_weights[bank] = pass;
+        if (latest_weights[1-bank] >= 0) read_pass(latest_weights[1-bank], READ_STRIDE);
+      end
       repeat (20) @(posedge clk);
     end
     repeat (50) @(posedge clk);
 
-    $display("tones                      worst weight error   worst SINR error");
-    for (int k = 0; k < 3; k++) begin
-      $display("%s  %18.3e   %16.3e",
-               k == 0 ? "header pass" : k == 1 ? "MIMO pass, i.i.d." : "MIMO pass, dead or equal",
-               worst_w[k], worst_sinr[k]);
+    $display("tones                          worst weight error   worst SINR error");
+    for (int k = 0; k < N_KINDS; k++) begin
+      $display("%s   %18.3e   %16.3e", kind_name[k], worst_w[k], worst_sinr[k]);
     end
     $display("worst Gram error %.3e of the largest diagonal", worst_p);
     $display("worst residual |P P^-1 - I|: %.3e (2^%.1f), dead or equal %.3e (2^%.1f), %0d over",
@@ -733,8 +811,8 @@ module tb_ane_mmse;
       first = pass_first[k];
       loss  = 10.0 * $log10(err_hw[k] / err_gold[k]);
       $display("pass %0d (PPDU %0d %s): EVM model %.2f dB, design %.2f dB, loss %.3f dB", k,
-               f_ppdu(first), f_pass(first) ? "MIMO" : "HDR", 10.0 * $log10
-               (err_gold[k] / sig_energy[k]), 10.0 * $log10(err_hw[k] / sig_energy[k]), loss);
+               f_ppdu(first), pass_name(f_pass(first)), 10.0 * $log10(err_gold[k] / sig_energy[k]),
+               10.0 * $log10(err_hw[k] / sig_energy[k]), loss);
       if (!(loss <= EVM_LOSS_DB))
         fail($sformatf("pass %0d: EVM loss %.3f dB over the model", k, loss));
       n_checks++;
