@@ -10,3 +10,4 @@ rtl/mmse/ane_gram.sv
 rtl/mmse/ane_wform_rpt.sv
 rtl/mmse/ane_wform.sv
 rtl/mmse/ane_wstore.sv
+rtl/mmse/ane_hstore.sv
