@@ -1405,7 +1405,7 @@ the last MID symbol ends.
 At 100 Hz the EVM is set by the channel's ageing, raised by the MMSE's
 noise enhancement, so the Doppler test compares design and model and holds
 neither to a target. The run with M = 0 only supplies the table. Its EVM
-passes 0 dB after about 100 symbols, where the soft-bit signs of design and
+passes 0 dB after about 80 symbols, where the soft-bit signs of design and
 model no longer agree to one in a thousand (113,759 sure soft bits of the
 wrong sign against a bound of 14,462, nearly half of them in two symbols whose
 every stream had about 7000 wrong), so its verdict is printed and not

@@ -32,7 +32,7 @@ test-top_mid_accuracy_320:
 
 # The same at 100 Hz Doppler, then the same channel with M = 0. The log ends
 # with the EVM of each block of 32 symbols of both runs. The second run only
-# supplies the table: its EVM passes 0 dB after about 100 symbols, where the
+# supplies the table: its EVM passes 0 dB after about 80 symbols, where the
 # soft-bit signs of design and model no longer agree to one in a thousand, so
 # its verdict is printed and not counted.
 test-top_mid_doppler_320:
