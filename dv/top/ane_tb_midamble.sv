@@ -53,7 +53,6 @@ module ane_tb_midamble
   longint weight_cycles[longint];
   int weight_bank[longint];
   int stray_passes;
-  int count_jumps;
   mid_report_t reports[$];
   bit reports_checked;
   int reported_total;
@@ -137,7 +136,6 @@ module ane_tb_midamble
       weight_cycles.delete();
       weight_bank.delete();
       stray_passes = 0;
-      count_jumps = 0;
       if (!placed && case_loaded) place_points();
     end else if (enabled) begin
       if (i_s_tvalid && i_s_tready) take_sample();
@@ -145,7 +143,6 @@ module ane_tb_midamble
         if (i_mid_done[b] == mid_done_r[b] + 1'b1) begin
           take_pass(b, int'(i_mid_done[b]));
         end else if (i_mid_done[b] != mid_done_r[b] && i_mid_done[b] != '0) begin
-          count_jumps++;
           check(0, $sformatf("targets: midamble count of bank %0d went from %0d to %0d, cycle %0d",
                              b, mid_done_r[b], i_mid_done[b], cycle));
         end
