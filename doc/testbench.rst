@@ -1384,6 +1384,12 @@ report's ``mid_count`` and ``CNT_MIDAMBLE``.
      - three PPDUs of 17 data symbols with M = 16 and no gap, so each STF
        enters while the midamble and the last data symbol of the PPDU
        before it are in flight (overlap check)
+   * - ``test-top_mid_cfo_wrap_80``
+     - ``midamble.cfo_wrap_80``, 137
+     - two PPDUs of 2 QPSK streams with one midamble at +1.25 and -1.26
+       MHz of CFO, where the STF angle wraps. The model resolves both
+       without the 16-tone offset, so the MID reads with a bin offset are
+       not reached
 
 The length limits come from the model's copy of the air interface page's
 rule. With four streams and M = 16 a PPDU may carry 399, 400 and 412 data
@@ -1579,6 +1585,11 @@ jobs. Cycles and wall time come from the speed line, the EVM is the tap's
      - 85.1
      - pass, -24.92 (-24.94), each STF entered about 1030 cycles before the
        previous TLAST
+   * - ``test-top_mid_cfo_wrap_80``
+     - 161,896
+     - 33.9
+     - pass, -30.51 (-30.52), both received without the integer offset
+       (flag bit 3 clear)
 
 The model takes about 4 minutes to generate each 200-symbol case at 2048
 points and about 1.5 minutes for each PPDU at the length limit, and the

@@ -3,7 +3,8 @@
 TOP_TESTS += top_mid_targets_80 top_mid_targets_160 top_mid_targets_320 top_mid_throughput_320 \
 	top_mid_accuracy_320 top_mid_doppler_320 top_mid_range_80 top_mid_limit_fast_80 \
 	top_mid_limit_slow_80 top_mid_limit_cp8_80 top_mid_limit_cp4_80 top_mid_streams_80 \
-	top_mid_streams_320 top_mid_edges_80 top_mid_abort_80 top_mid_stall_80 top_mid_overlap_80
+	top_mid_streams_320 top_mid_edges_80 top_mid_abort_80 top_mid_stall_80 top_mid_overlap_80 \
+	top_mid_cfo_wrap_80
 
 # $(call MID_RUN,folder,case,seed,plusargs): one case in its own folder
 MID_RUN = $(PYTHON) -m dv.model.stimulus --case $(2) --out $(1) --cache && \
@@ -82,3 +83,7 @@ test-top_mid_stall_80:
 # Each STF arrives while the previous PPDU's midamble and last symbol are in flight
 test-top_mid_overlap_80:
 	@$(call TOP_CASE,top_mid_overlap_80,midamble.overlap_80,136,)
+
+# Midambles at +1.25 and -1.26 MHz of CFO, where the STF angle wraps
+test-top_mid_cfo_wrap_80:
+	@$(call TOP_CASE,top_mid_cfo_wrap_80,midamble.cfo_wrap_80,137,)

@@ -137,6 +137,12 @@ CASES = {
                  "ppdus": [STALL_PPDU,
                            {"n_ss": 1, "modulation": "qam16", "cp": "1/4", "n_sym": 3}]},
 
+    # CFO at the limit and just past it, where the STF angle wraps
+    "cfo_wrap_80": {"bw": 80, "snr_db": 30.0, "taps": 4, "cfo_hz": [1.25e6, -1.26e6],
+                    "gap_us": 4.0, "seed": 137,
+                    "ppdus": [{"n_ss": 2, "modulation": "qpsk", "cp": "1/4", "n_sym": 17,
+                               "mid": 16}] * 2},
+
     # No gap: each STF enters while the previous PPDU's midamble and last data
     # symbol are still in the pipeline
     "overlap_80": {"bw": 80, "snr_db": 35.0, "taps": 8, "gap_us": 0.0, "overlap": 1, "seed": 136,
