@@ -285,6 +285,23 @@ module ane_ofdmrx
       .o_sinr_rpt(sinr_rpt)
   );
 
+  // H store of the present PPDU. Its reader, the decision-directed update,
+  // is not built yet, so the read port is idle and the words unused.
+  hrd_t hstore_rd;
+  /* verilator lint_off UNUSEDSIGNAL */
+  hwords_t hstore_words;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign hstore_rd = '0;
+
+  ane_hstore u_hstore (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_hrec  (hrec),
+      .i_hrd   (hstore_rd),
+      .o_hwords(hstore_words)
+  );
+
   ane_wstore u_wstore (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
