@@ -167,8 +167,7 @@ module ane_seq_report
         if (i_sat_valid && ctx_live(i_ctx, i_sat_ppdu) && i_sat_ppdu[0] == SLOT) begin
           info_r[k].sat_count <= sat_sum[16] ? '1 : sat_sum[15:0];
         end
-        // The issuer counts midambles of live PPDUs only
-        if (i_midamble && i_midamble_ppdu[0] == SLOT) begin
+        if (i_midamble && ctx_live(i_ctx, i_midamble_ppdu) && i_midamble_ppdu[0] == SLOT) begin
           info_r[k].mid_count <= info_r[k].mid_count + 1'b1;
         end
       end
