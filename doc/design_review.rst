@@ -4,7 +4,10 @@ Design review
 The architecture was reviewed before design work by reviewers who had only
 the requirements and the plan, and a second reading of the plan added four
 cases. The later change to a two-lane training path (two-path FFT, two MMSE
-lanes) was reviewed the same way, and its findings are R12 to R14. Each row is a failing case that was shown step by step, the fix that
+lanes) was reviewed the same way, and its findings are R12 to R14. The
+channel-tracking change (midambles and the decision-directed update) was
+reviewed by one reviewer with the requirements and the plan, and its one
+finding is R15. Each row is a failing case that was shown step by step, the fix that
 the design carries, and the make target that covers it. A covering run
 marked *not run* has no make target yet and is listed with the known
 issues.
@@ -179,6 +182,25 @@ issues.
      - ``test-chest`` (two tones per cycle over every occupied tone at 512,
        1024 and 2048 points, band edges and the pairs around DC, against
        the model)
+   * - R15
+     - Midambles lengthen the PPDU past the drift budget. At 2048 points,
+       four streams, ``M = 16`` and 512 data symbols, 31 midambles add 155 N
+       samples, so 20 ppm moves the window by 29 samples at CP 1/16 and 33
+       at CP 1/4, against the 0.013 N (27) that the backoff and the
+       delay-spread limit were set for. At CP 1/4 the last windows reach a
+       sample into the next symbol, and at CP 1/16 a channel at the stated
+       delay-spread limit gets ISI from about data symbol 395.
+     - major
+     - The header check rejects, as a bad header, a PPDU whose data and
+       midamble samples exceed ``512 (N + C)`` at its own CP (399 data
+       symbols at CP 1/16 with four streams and ``M = 16``).
+     - ``test-sequencer`` (the limit and one symbol past it at each CP and
+       stream count), ``test-top_mid_range_80`` (headers one symbol past
+       the limit at each CP, rejected and counted),
+       ``test-top_mid_limit_fast_80``, ``test-top_mid_limit_slow_80``,
+       ``test-top_mid_limit_cp8_80`` and ``test-top_mid_limit_cp4_80``
+       (PPDUs at the limit received, at +20 and -20 ppm on a channel at the
+       delay-spread limit, EVM against the model)
    * - S1
      - The window follows the strongest path. With a path of a third of the
        power 60 samples before the strongest at 2048 points and CP 1/16,
