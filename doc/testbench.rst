@@ -1410,12 +1410,14 @@ the last MID symbol ends.
 
 At 100 Hz the EVM is set by the channel's ageing, raised by the MMSE's
 noise enhancement, so the Doppler test compares design and model and holds
-neither to a target. The run with M = 0 only supplies the table. Its EVM
-passes 0 dB after about 80 symbols, where the soft-bit signs of design and
-model no longer agree to one in a thousand (113,759 sure soft bits of the
-wrong sign against a bound of 14,462, nearly half of them in two symbols whose
-every stream had about 7000 wrong), so its verdict is printed and not
-counted. The hard decisions of the two differ by 0.1 %.
+neither to a target. In the run with M = 0 the EVM passes 0 dB after about
+80 symbols, where the soft-bit signs of design and model no longer agree to
+one in a thousand (113,759 sure soft bits of the wrong sign against a bound
+of 14,462, nearly half of them in two symbols whose every stream had about
+7000 wrong), and the model's saturated soft bits no longer mark the
+design's. That run therefore gets ``+SOFT_BITS_PRINTED_ONLY``, which prints
+those two counts instead of checking them, and every other check of it
+counts. The hard decisions of the two differ by 0.1 %.
 The tap carries 16-bit tones, and the testbench saturates the model's
 equalized tones to 16 bits when it loads them. Where the EVM is poor, the
 saturated tones make the design's tap EVM better than the model's, so the
@@ -1535,7 +1537,8 @@ jobs. Cycles and wall time come from the speed line, the EVM is the tap's
    * - ``test-top_mid_doppler_320``
      - 592,171 and 523,051
      - 74.7 and 68.1
-     - pass, -10.23 (-9.41); with M = 0 0.77 (4.33), not counted
+     - pass, -10.23 (-9.41); with M = 0 0.77 (4.33), soft-bit counts
+       printed only
    * - ``test-top_mid_range_80``
      - 280,840
      - 89.5
