@@ -230,7 +230,8 @@ been taken by then, the confirmation is decided there, and otherwise on the
 label ``p + N`` when it comes, where no record can move the choice any more.
 A record of the other hypothesis that leaves the choice as it was changes
 nothing. ``a_second_label_not_passed`` fires if a label passes ``p + N``
-before it has been taken, so the search cannot run on past its peak.
+before it has been taken, so a search never waits for a label that has
+already gone by.
 
 A result of the energy rule comes with the label of the peak that it
 belongs to, and only a result for the present peak is taken. This matters
