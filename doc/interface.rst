@@ -370,7 +370,8 @@ apply to every writable register. Fields not listed read zero.
    * - 0x004
      - VERSION
      - RO
-     - 0x00010000
+     - 0x00010001, release 1.0.1 (major in bits 31:16, minor in 15:8,
+       patch in 7:0)
    * - 0x008
      - INSTANCE
      - RO
