@@ -6,7 +6,7 @@ test of ``make test`` passes. No data corruption or hang is known. The items
 below are weaknesses found by tests, proofs or reasoning, and work that was
 not run.
 ``make test`` reads failing tests from ``dv/known_issues.txt``, which holds
-one, ``test-fine_timing_late`` (first row below).
+none at present.
 
 Targets
 -------
@@ -28,21 +28,6 @@ Weaknesses
 
    * - Unit
      - Weakness and reason
-   * - Fine timing
-     - When the label ``p + N`` of the current choice falls inside the
-       search window, the search decides there and ignores a later record
-       in the window, while the specification and the model take the
-       largest metric of the whole window. With the reset value of
-       ``FT_WINDOW`` a true LTF peak gets there only when the detection
-       comes less than about 0.2 N before ``T0``, but a false detection can.
-       ``make test-fine_timing_late`` fails on three such cases and is
-       listed in ``dv/known_issues.txt``.
-   * - Packet detector
-     - Both 128-deep delay lines read and write the same address in one
-       cycle and rely on the register-file macro returning the old word,
-       which only the project's macro model defines. The FFT's delay lines
-       read one entry ahead and assert that they never collide; the
-       detector has no such assertion.
    * - Fine timing
      - On channels longer than the CP 1/16 delay-spread limit, which CP 1/8
        and 1/4 allow, a path more than W - 1 samples (18, 36, 73) ahead of
@@ -67,10 +52,6 @@ Weaknesses
        drive nets of about 128 readers, which synthesis leaves over the slew
        limit for layout to buffer.
    * - Pilot tracker
-     - The stream weights are relative within each pilot, so a pilot at
-       which every stream has faded still counts fully in the phase and
-       slope fit.
-   * - Pilot tracker
      - ``make synth SYN_TOP=ane_pilot_track`` stops in its report check on
        a synthesis note that ``o_eq`` carries x from ``data_phase_r`` before
        the first data tone after reset. The value is never valid then, and
@@ -85,12 +66,6 @@ Weaknesses
        the integer-CFO verdict of LTF1 (about 1250 cycles) and the noise
        pass (1039 cycles); this split is inferred, not traced.
    * - Channel estimator
-     - An abort does not stop the noise pass. If a PPDU is aborted just
-       after LTF2 while the feeder catches up, the next PPDU's LTF1 could
-       reach store 0 during the pass. That would spoil only the aborted
-       PPDU's noise value, and ``a_noise_alone`` would report it. No test
-       makes this case.
-   * - Channel estimator
      - The 48-bit accumulators of the integer-CFO metric add in one stage
        behind the ``first`` select, the worst path of the synthesis
        estimate, and the same unit's 17 x 20 multiply and the qdB
@@ -98,19 +73,10 @@ Weaknesses
        Static timing meets the clock with margin (implementation page), but
        these stages break the one-stage-per-multiplier habit of the rest.
    * - Channel estimator
-     - ``hrec_r[l].valid`` in ``ane_chest.sv`` is written but never read,
-       because the output's valid comes from ``hrec_valid_r``. Removing it
-       changes the elaborated netlist, so it stayed in the release RTL.
-   * - Channel estimator
      - The reset value of ``SMOOTH_THRESH`` keeps smoothing on up to about
        50 samples of rms delay spread at 512 points, where the three-tone
        bias is far above the noise at high SNR. Such systems should write a
        lower value.
-   * - Symbol buffer
-     - ``icfo_known_r`` is never cleared and is matched on the 8-bit PPDU
-       number only, so a PPDU 256 numbers later could take a stale shift if
-       every PPDU of the same parity in between was dropped before its LTF1
-       verdict.
    * - Symbol buffer
      - The reader does not start the next symbol's pilots while the current
        data tones finish, so after a 45 us decoder stall the soft-bit stream
@@ -125,9 +91,6 @@ Weaknesses
        one-lane design, each about half full (16 and 64 macros by
        ``make synth SYN_TOP=ane_symbuf`` and ``SYN_TOP=ane_wstore``). The
        platform has no 1024-word macro.
-   * - Weight former
-     - The H delay RAMs (nine macro columns a lane) are enabled in every
-       cycle, whether or not a tone is in flight, which costs idle power.
    * - SINR report
      - The report adds the two lanes' SINR tone by tone and relies on the
        lanes running in step, which an assertion checks but the logic does
@@ -142,15 +105,18 @@ Weaknesses
        honours its arm input. ``test-sequencer`` forces that state and
        checks the wait-count order, the overflow aborts and the release, and
        the ``sequencer.order`` proof covers it with detections allowed while
-       MLTF4 is held. While MLTF4 is offered but not yet taken, neither the
-       wait count nor the feeder's keep count covers its window. That lasts
-       one cycle with a feeder that takes at once, well inside the
-       16-sample margin.
-   * - Registers
-     - ``CARRIER`` accepts the reserved bandwidth 3 and an antenna mask of
-       zero. After a commit the reserved bandwidth acts as 2048 points with
-       a zero LTF reference, so nothing is ever detected, and a zero mask
-       fails every header on range. Neither is flagged.
+       MLTF4 is held.
+   * - Fine timing
+     - When ``p + N`` lies inside the search window, the RSSI is latched at
+       the window's end, so it also covers samples after the LTF up to that
+       label. This happens only for a detection less than about 0.2 N
+       before ``T0``, or a false one (sync page).
+   * - Sequencer
+     - The issuer recognises its PPDU by the 8-bit number alone. A
+       descriptor of an aborted PPDU that the feeder held while 256 newer
+       PPDUs were numbered would be taken as live. It needs the feeder to hold
+       one offered descriptor while 256 PPDUs are acquired, and no test
+       makes it.
    * - Interface
      - The readies come from flops, so a transfer at the clock edge that
        first samples reset low is accepted and lost with the rest of the
@@ -169,13 +135,6 @@ Verification limits
        rank. The model calls many soft bits sure from its SINR while its own
        EVM on those streams is about +15 dB. The test passes with 16
        wrong-sign sure soft bits against a bound of 31.
-   * - Sign check on aborted PPDUs
-     - The bound on sure soft bits of the wrong sign counts the whole case,
-       HDR symbols included, even when a PPDU is aborted early, so it is
-       loose in ``test-top_overflow_80`` (340 allowed for the 56,608 sure
-       soft bits compared). The saturation bound is scaled to the soft bits
-       compared, but the model's summary has no count of sure soft bits to
-       scale this one by.
    * - Header-pass noise variance
      - The top-level tests use the header's SINR only to choose the sure
        soft bits, so they cannot tell the present estimate from the former
@@ -192,7 +151,10 @@ Verification limits
        and assumes the feeder's bank-release rule. The sequencer is proved
        with ENABLE set, no carrier commits, and each event source pulsing at
        most once in 16 cycles. Four planted faults break their proofs only
-       in the induction step, with no concrete trace.
+       in the induction step, with no concrete trace. The refusal of a
+       carrier commit is covered by ``test-sequencer``, ``test-csr`` and
+       ``test-top_commit_refused_80`` only, because the sequencer proof
+       makes no commits.
    * - Coverage
      - The model's self-test and four top-level tests that were measured to
        add no point are left out of ``make coverage`` (verification page).
@@ -222,18 +184,17 @@ Verification limits
        black boxes that are compared only at their instances. The team's
        equivalence checker gave no answer on it within 1500 s in two runs,
        so the proof rests on the open tools alone.
+   * - Pilot tracker weighting
+     - The top-level EVM cases cannot tell the SINR weighting of release
+       1.0.1 from the former one: the two rules move the model's EVM by at
+       most 0.01 dB on them. ``test-tracker`` tells them apart on PPDUs
+       whose pilots are faded on every stream, where a copy of the former
+       tracker fails 29,454 of 178,640 checks.
    * - Fine-timing unit test
      - The metric stand-in does not check the reference taps or the timing
        of the second hypothesis's enable, the CFO is checked only for phase
        steps of 0 and pi, and only the number of RSSI latches is checked,
        not their timing.
-   * - Assertions
-     - The energy rule's assertion that a window sum is ready only with a
-       label (``ane_fine_energy``) holds by construction,
-       and the order of labels into its running sum is not asserted. The
-       feeder does not assert that its descriptor input stays stable until
-       taken, and the packet detector's latency assertion checks a constant
-       rather than the pipeline.
    * - Two-lane stall tests
      - The stall and header-hold placements of ``test-top_two_lane_*`` and
        ``test-top_catchup_*``/``test-top_hdr_hold_*`` come from timing
@@ -265,3 +226,8 @@ Not built or not run
        ``test-top_overlap_80``, ``test-top_spread_limit_80``,
        ``test-top_cfo_wrap``, ``test-top_accuracy_*_320``,
        ``test-top_throughput``) use their own cases.
+   * - Same-address reads of other one-read, one-write RAMs
+     - ``test-sync_collide`` runs the packet detector with a register-file
+       model that returns an unknown word when a read meets a write of its
+       address. The other users of the one-read, one-write wrapper were not
+       run with that model.
