@@ -106,6 +106,16 @@ Weaknesses
        checks the wait-count order, the overflow aborts and the release, and
        the ``sequencer.order`` proof covers it with detections allowed while
        MLTF4 is held.
+   * - Channel estimator
+     - An abort during an MLTF symbol stops new pairs, but the pairs already
+       in the derotator (about 20) still write store 0 for the aborted
+       PPDU. LTF1 of the next PPDU wins that store's write port, so its data
+       could be lost only if it reached the estimator within those cycles
+       and paused after writing the same row. At the top level the next
+       LTF1 reaches the estimator at least N + 60 cycles after the abort
+       (feed, flush and write of its window), so this is a hazard of the
+       unit's input contract, shown by a unit case on the estimator, and no
+       top-level traffic can make it.
    * - Fine timing
      - When ``p + N`` lies inside the search window, the RSSI is latched at
        the window's end, so it also covers samples after the LTF up to that
