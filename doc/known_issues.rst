@@ -114,8 +114,9 @@ Weaknesses
        and paused after writing the same row. At the top level the next
        LTF1 reaches the estimator at least N + 60 cycles after the abort
        (feed, flush and write of its window), so this is a hazard of the
-       unit's input contract, shown by a unit case on the estimator, and no
-       top-level traffic can make it.
+       unit's input contract that no top-level traffic can make. A unit
+       case that puts the next LTF1 at the earliest edge that the unit's
+       rule allows found it, and that case is not in this release's tests.
    * - Fine timing
      - When ``p + N`` lies inside the search window, the RSSI is latched at
        the window's end, so it also covers samples after the LTF up to that
