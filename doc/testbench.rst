@@ -1207,8 +1207,7 @@ value, ``IRQ_STATUS.COMMIT_REFUSED`` and ``o_irq`` must be set and clear
 after a write of 1, and ``ARMED`` must be back 20 cycles later. PPDU 1 then
 shows that the old settings are live, and every check of the traffic flow
 applies. At the end, a commit of two antennas is copied and must clear
-``STATUS.COMMIT_REFUSED`` without setting the interrupt bit. The register
-test leaves bit 5 of ``IRQ_ENABLE`` to this test.
+``STATUS.COMMIT_REFUSED`` without setting the interrupt bit.
 
 ``study-top_tracker`` measures the pilot tracker's share of the EVM on the
 design. ``dv/top/tracker_share.py`` takes each DATA symbol of the tap dump,
@@ -1249,10 +1248,11 @@ speed line.
        header request, B received with SNR 161 and 161 qdB (model 161 and
        161)
    * - ``test-top_commit_refused_80``
-     - 227,813
-     - 50.2
-     - fail, the design copies the reserved bandwidth (``CARRIER_LIVE``
-       reads 0xF3) and one PPDU is lost; listed in ``dv/known_issues.txt``
+     - 77,834
+     - 19.9
+     - pass, the idle commit refused 6 cycles after it was written, the
+       one in flight when PPDU 0 had ended, PPDU 1 received. The design
+       before the refusal failed it (``CARRIER_LIVE`` read 0xF3)
    * - ``study-top_tracker``
      - 259,814
      - 38.9

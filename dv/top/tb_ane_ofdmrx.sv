@@ -797,18 +797,17 @@ module tb_ane_ofdmrx;
       apb_expect(addr, 32'h0);
   endtask
 
-  task automatic check_read_write(logic [11:0] addr, logic [31:0] mask, logic [31:0] reset_value,
-                                logic [31:0] unchecked = '0);
+  task automatic check_read_write(logic [11:0] addr, logic [31:0] mask, logic [31:0] reset_value);
     apb_write(addr, 32'hFFFF_FFFF);
-    apb_expect(addr, mask, ~unchecked);
+    apb_expect(addr, mask);
     apb_write(addr, 32'h0);
-    apb_expect(addr, 32'h0, ~unchecked);
+    apb_expect(addr, 32'h0);
     apb_write(addr, 32'h5A5A_5A5A);
-    apb_expect(addr, 32'h5A5A_5A5A & mask, ~unchecked);
+    apb_expect(addr, 32'h5A5A_5A5A & mask);
     apb_write(addr, 32'hA5A5_A5A5);
-    apb_expect(addr, 32'hA5A5_A5A5 & mask, ~unchecked);
+    apb_expect(addr, 32'hA5A5_A5A5 & mask);
     apb_write(addr, reset_value);
-    apb_expect(addr, reset_value, ~unchecked);
+    apb_expect(addr, reset_value);
   endtask
 
   task automatic check_read_only(logic [11:0] addr);
@@ -838,8 +837,7 @@ module tb_ane_ofdmrx;
     check_read_write(ADDR_LOSS_SHIFT, 32'hF, 32'd3);
     check_read_write(ADDR_SMOOTH_THRESH, 32'hFFFF, 32'h3333);
     check_read_write(ADDR_LLR_SHIFT, 32'hF, 32'd4);
-    // Bit 5 (COMMIT_REFUSED) is checked by test-top_commit_refused_80
-    check_read_write(ADDR_IRQ_ENABLE, 32'h1F, 32'h0, 32'h1 << IRQ_COMMIT_REFUSED);
+    check_read_write(ADDR_IRQ_ENABLE, 32'h3F, 32'h0);
 
     // The bandwidth field is written with defined codes only
     apb_write(ADDR_CARRIER, 32'hFFFF_FFF2);
@@ -886,8 +884,8 @@ module tb_ane_ofdmrx;
     apb_expect(ADDR_STATUS, 32'h0);
 
     // W1C cannot set a bit, and no bit means no interrupt
-    apb_write(ADDR_IRQ_ENABLE, 32'h1F);
-    apb_write(ADDR_IRQ_STATUS, 32'h1F);
+    apb_write(ADDR_IRQ_ENABLE, 32'h3F);
+    apb_write(ADDR_IRQ_STATUS, 32'h3F);
     apb_expect(ADDR_IRQ_STATUS, 32'h0);
     repeat (2) @(posedge clk);
     check(irq === 1'b0, "o_irq high with IRQ_STATUS zero");
@@ -905,7 +903,7 @@ module tb_ane_ofdmrx;
       apb_write(unmapped[i], 32'hFFFF_FFFF, 4'hF, 1'b1);
     end
     apb_expect(ADDR_CTRL, 32'h0);
-    apb_expect(ADDR_IRQ_ENABLE, 32'h1F);
+    apb_expect(ADDR_IRQ_ENABLE, 32'h3F);
 
     // Reset in the middle of a setting, then an access in the first cycle after it
     apb_write(ADDR_CTRL, 32'h7);
