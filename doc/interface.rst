@@ -198,7 +198,7 @@ A header request carries the HDR symbol's data tones, one BPSK soft bit each
 in ascending tone order: 464, 928 or 1856 soft bits in 10, 20 or 39 beats.
 Only one request is outstanding at a time. The decoder must answer within
 ``HDR_TIMEOUT`` cycles (reset value 1440, 4 us) of the request's last beat
-being accepted. The specification's response bound is 6700 cycles (18.6 us),
+being accepted. The specification's response bound is 6650 cycles (18.5 us),
 and ``HDR_TIMEOUT`` must not be set above it. Up to the bound a verdict
 never delays the MLTF4 window. A later one first holds the feeder, then
 lets the ingress buffer overflow (about 10,100 cycles at 2048 points), and

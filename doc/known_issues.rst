@@ -59,7 +59,7 @@ Weaknesses
    * - Channel estimator
      - At 2048 points the header pass ends 4367 cycles after the last sample
        of LTF2, 1487 cycles after the HDR's last sample, so the HDR read
-       waits about 430 cycles at its gate and the header request ends 3614
+       waits about 430 cycles at its gate and the header request ends 3680
        cycles after the HDR (``make test-top_targets_320``). The
        specification's header timing includes this wait. By the unit
        pages' latencies most of the time is the wait of the LTF2 read for

@@ -228,10 +228,10 @@ header verdict, because the MIMO weight pass runs while MLTF4 is read and
 needs the stream count and the modulation from the header. At 2048 points
 the header pass ends about 1490 cycles after the HDR's last sample, so the
 HDR read waits at its gate, and the header request's last beat leaves about
-3600 cycles after that sample when the decoder is ready (3614 by
+3700 cycles after that sample when the decoder is ready (3680 by
 ``make test-top_targets_320``), and the MLTF4 feed cannot start before the
 window's sample N/2 arrives, 4.5 N samples (10,368 cycles at every size)
-after the HDR's last sample. A verdict within about 6700 cycles of the
+after the HDR's last sample. A verdict within about 6650 cycles of the
 request's last beat therefore costs nothing, and the reset value of
 ``HDR_TIMEOUT`` (1440 cycles) leaves a wide margin.
 

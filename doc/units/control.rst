@@ -131,18 +131,18 @@ timing).
    * - Event
      - After the HDR window's last sample
    * - Header request's last beat (``i_hdr_done``)
-     - about 3600 cycles (3614 by ``make test-top_targets_320``)
+     - about 3700 cycles (3680 by ``make test-top_targets_320``)
    * - MLTF4's sample N/2 arrives, its feed can start
      - 4.5 N samples, 10,368 cycles
    * - The lag of the MLTF4 window's first sample reaches 4080
      - 4 N + 4081 samples, 13,807 cycles
 
-A verdict within about 6700 cycles of the request's last beat therefore
+A verdict within about 6650 cycles of the request's last beat therefore
 costs nothing. A later one delays the MLTF4 feed, and the feeder catches up
 afterwards, because the windows that are then complete in the buffer go in
 at one pair per cycle. The reset value of ``HDR_TIMEOUT`` (1440 cycles)
-fires about 5060 cycles after the HDR window's last sample, which leaves
-some 5300 cycles of margin against the verdict that costs nothing.
+fires about 5120 cycles after the HDR window's last sample, which leaves
+some 5200 cycles of margin against the verdict that costs nothing.
 
 A timeout of up to about 10,100 cycles still fires before any overflow, so
 such a PPDU ends as a header timeout. With a longer timeout (the register

@@ -202,27 +202,27 @@ for the next window to push it out.
    * - Header request's last beat, after the HDR's last sample
      - the HDR read starts at the later of the HDR in the symbol buffer
        (about 1170) and the header-pass flag (1487), then 64 pilots, the
-       tracker, 1856 tones and the framer (2127), decoder always ready
-     - about 3600 cycles (3614 by ``make test-top_targets_320``)
+       tracker, 1856 tones and the framer (2193), decoder always ready
+     - about 3700 cycles (3680 by ``make test-top_targets_320``)
    * - Latest header verdict that costs nothing
      - MLTF4's sample N/2 arrives 4.5 N samples (10,368 cycles) after the
-       HDR's last sample, less 3614, less about 10 cycles of decode,
+       HDR's last sample, less 3680, less about 10 cycles of decode,
        descriptor issue and start phases
-     - about 6700 cycles after the request's last beat
+     - about 6650 cycles after the request's last beat
    * - Latest header timeout ahead of an ingress overflow
      - while MLTF4 is withheld nothing keeps its samples, and its first
        sample reaches the 4080-sample lag 4 N + 4081 samples (13,807 cycles)
-       after the HDR's last sample, less 3614, less 14 cycles of the
+       after the HDR's last sample, less 3680, less 14 cycles of the
        timeout and abort
      - about 10,100 cycles of ``HDR_TIMEOUT``
    * - Return to search after a header timeout
-     - 3614 + ``HDR_TIMEOUT`` + 4, 5058 cycles with the reset value 1440
-     - about 14.1 us after the HDR's last sample
+     - 3680 + ``HDR_TIMEOUT`` + 4, 5124 cycles with the reset value 1440
+     - about 14.2 us after the HDR's last sample
 
 At 512 and 1024 points the same windows are 10,368 and 13,807 or more
 cycles long, while the header request ends earlier (fewer tones, a
 shorter flush), so the 2048-point figures bound every size. The reset
-value of ``HDR_TIMEOUT`` (1440 cycles, 4 us) leaves about 5,400 cycles of
+value of ``HDR_TIMEOUT`` (1440 cycles, 4 us) leaves about 5,200 cycles of
 margin against the verdict that costs nothing.
 
 FFT
