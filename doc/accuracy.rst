@@ -101,15 +101,15 @@ that step on its own, either in the model run above or on the unit named.
      - ``make test-mmse``, design weights against the model's on the same
        received vectors
    * - Pilot tracker
-     - 40-bit phases, two-step slope, streams weighted by SINR
+     - 40-bit phases, two-step slope, pilots weighted by each stream's
+       SINR against one exponent per symbol
      - 0.03
-     - ``make study-tracker``: the model's tracked output against a
-       data-aided fit of phase and slope per symbol, 0.026 dB at the
-       accuracy target's conditions (4x4 4096-QAM, 16 taps, 40 dB, six
-       channels). The one-stream cases of ``test-top_bpsk_80``,
-       ``test-top_mixed_80`` and ``test-top_mixed_160``, at lower SNR, give
-       0.34, 0.19 and 0.20 dB. The model runs the same tracker, so the share
-       bounds the tracker's loss, not a difference between design and model
+     - ``make study-top_tracker``: the design's tracked DATA tones (debug
+       tap) against a data-aided fit of phase and slope per symbol applied
+       to the same tones, 0.029 dB at the accuracy target's conditions (4x4
+       4096-QAM, 16 taps, 40 dB, 80 MHz, six PPDUs of six symbols). The
+       model's tracker gives 0.028 dB on the same PPDUs, and the design's
+       tracked output lies 0.050 dB above the model's fitted output
    * - Total
      -
      - 0.20
