@@ -184,10 +184,6 @@ Verification limits
        run is kept out of it. The top-level tests run twice, once in the
        simulator and once under Verilator for coverage, and together take
        about 59 of the 64 minutes.
-   * - Pilot tracker budget
-     - ``make study-tracker`` measures the tracker against a data-aided fit
-       in the model, not the design's tracker, which the top-level EVM tests
-       cover against the model.
    * - Fine-timing split
      - The split of the fine-timing unit into four modules is proved equal
        to the former single module by ``make equiv-fine-timing`` with
