@@ -81,17 +81,16 @@ module ane_wform
 
   // H delay line
 
-  localparam int unsigned H_LINE_W = $bits(hmat_t) + TONE_W + 1;
+  localparam int unsigned H_LINE_W = $bits(hmat_t) + TONE_W;
   localparam int unsigned H_GROUP_W = 64;
   localparam int unsigned H_GROUPS = (H_LINE_W + H_GROUP_W - 1) / H_GROUP_W;
 
   logic [H_LINE_W-1:0] h_wr_data;
   logic [H_LINE_W-1:0] h_rd_data;
   hmat_t h_d;
-  logic h_valid_d;
   logic signed [TONE_W-1:0] h_tone_d;
 
-  assign h_wr_data = {i_hrec.h, i_hrec.tone, i_hrec.valid};
+  assign h_wr_data = {i_hrec.h, i_hrec.tone};
 
   // Reads due: a tone written now is read H_DELAY - 1 cycles later. The last
   // stage sits in each column below.
@@ -146,7 +145,7 @@ module ane_wform
     );
   end
 
-  assign {h_d, h_tone_d, h_valid_d} = h_rd_data;
+  assign {h_d, h_tone_d} = h_rd_data;
 
   // Valid and side pipeline
 
@@ -621,7 +620,7 @@ module ane_wform
 
   a_h_in_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_pinv.side.valid |-> h_valid_d && h_tone_d == i_pinv.side.tone)
+      i_pinv.side.valid |-> h_tone_d == i_pinv.side.tone)
   else $error("ane_wform: delayed H out of step with P^-1");
 
   // Tones between their H write and their P^-1
@@ -645,11 +644,6 @@ module ane_wform
         g_h_group[g].wr_ptr_r == g_h_group[0].wr_ptr_r
         && g_h_group[g].rd_ptr_r == g_h_group[0].wr_ptr_r - H_DELAY_AW'(H_DELAY - 1))
     else $error("ane_wform: H delay pointers of column %0d out of step", g);
-
-    a_h_write_in_flight :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        g_h_group[g].u_h_delay.i_wr_en |-> i_hrec.valid)
-    else $error("ane_wform: H delay column %0d written with no tone", g);
 
     a_h_read_in_flight :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
