@@ -210,11 +210,6 @@ module ane_seq_issue
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_held |-> (kind_r == KIND_MLTF4) && !o_fresh)
   else $error("ane_seq_issue: descriptor held other than MLTF4");
-
-  a_held_until_taken :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_held && !accept && live) |=> o_held || !live)
-  else $error("ane_seq_issue: held MLTF4 released before the feeder took it");
 `endif
 
 endmodule

@@ -682,6 +682,45 @@ module ane_sequencer
       sva_held_r |-> o_wait_valid && (o_wait_cnt == sva_held_cnt_r))
   else $error("ane_sequencer: MLTF4 held at the header gate without overflow cover");
 
+  // MLTF4 is due from the feeder's take of MLTF3 until its own take. Once its
+  // gate has been seen shut, and up to the cycle the feeder takes it, the wait
+  // count must not pass the window start on the descriptor port.
+  logic sva_due_r;
+  logic [PPDU_W-1:0] sva_due_ppdu_r;
+  logic sva_due_live;
+  logic sva_shut;
+  logic sva_shut_r;
+  logic sva_shut_d_r;
+  logic [SCNT_W-1:0] sva_wait_lead;
+
+  assign sva_due_live = sva_due_r && ctx_live(ctx_r, sva_due_ppdu_r);
+  assign sva_shut = sva_due_live && (sva_shut_r || !ctx_r[sva_due_ppdu_r[0]].hdr_ok);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sva_due_r <= 1'b0;
+      sva_due_ppdu_r <= '0;
+      sva_shut_r <= 1'b0;
+      sva_shut_d_r <= 1'b0;
+    end else begin
+      if (desc_accept && o_desc.tag.kind == KIND_MLTF3) begin
+        sva_due_r <= 1'b1;
+        sva_due_ppdu_r <= o_desc.tag.ppdu;
+      end else if ((desc_accept && o_desc.tag.kind == KIND_MLTF4) || !sva_due_live) begin
+        sva_due_r <= 1'b0;
+      end
+      sva_shut_r   <= sva_shut && !desc_accept;
+      sva_shut_d_r <= sva_shut;
+    end
+  end
+
+  assign sva_wait_lead = o_desc.start_cnt - o_wait_cnt;
+
+  a_held_window_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      sva_shut_d_r |-> o_wait_valid && (o_desc.tag.kind == KIND_MLTF4) && !sva_wait_lead[SCNT_W-1])
+  else $error("ane_sequencer: wait count passed the held MLTF4 window");
+
   a_commit_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_det_restart |-> !o_busy)
   else $error("ane_sequencer: carrier changed with a PPDU in flight");
