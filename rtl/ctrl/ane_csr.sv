@@ -93,6 +93,10 @@ module ane_csr
   localparam int unsigned IRQ_COMMIT_REFUSED = 5;
 
   // Field positions
+  localparam int unsigned STATUS_BUSY = 0;
+  localparam int unsigned STATUS_COMMIT_PENDING = 1;
+  localparam int unsigned STATUS_ARMED = 2;
+  localparam int unsigned STATUS_COMMIT_REFUSED = 3;
   localparam int unsigned CTRL_ENABLE = 0;
   localparam int unsigned CTRL_SMOOTH_OFF = 1;
   localparam int unsigned CTRL_DBG_EN = 2;
@@ -115,6 +119,7 @@ module ane_csr
   logic [APB_DW-1:0] read_data;
   logic [APB_DW-1:0] cnt_read;
   logic [APB_DW-1:0] wr_value;
+  logic [APB_DW-1:0] status;
 
   logic [CTRL_W-1:0] ctrl_r;
   logic [CTRL_W-1:0] ctrl_nxt;
@@ -168,6 +173,14 @@ module ane_csr
   endfunction
 
   // Read mux
+  always_comb begin
+    status = '0;
+    status[STATUS_BUSY] = i_busy;
+    status[STATUS_COMMIT_PENDING] = i_commit_pending;
+    status[STATUS_ARMED] = i_armed;
+    status[STATUS_COMMIT_REFUSED] = i_commit_refused;
+  end
+
   assign carrier_live = {i_carrier_live.ant_mask, (CARRIER_MASK_LSB - BW_W)'(0), i_carrier_live.bw};
 
   always_comb begin
@@ -185,7 +198,7 @@ module ane_csr
       ADDR_ID: read_data = ANE_ID;
       ADDR_VERSION: read_data = ANE_VERSION;
       ADDR_INSTANCE: read_data = APB_DW'(i_instance_id);
-      ADDR_STATUS: read_data = APB_DW'({i_commit_refused, i_armed, i_commit_pending, i_busy});
+      ADDR_STATUS: read_data = status;
       ADDR_CTRL: read_data = APB_DW'(ctrl_r);
       ADDR_COMMIT: read_data = APB_DW'(i_commit_pending);
       ADDR_CARRIER: read_data = APB_DW'(carrier_r);

@@ -224,6 +224,15 @@ module tb_ane_csr;
     @(posedge clk);
     rd(12'h014, 32'h0, "COMMIT after the copy");
 
+    // STATUS.ARMED alone, then with BUSY
+    busy = 1'b0;
+    rd(12'h00C, 32'h0, "STATUS idle");
+    armed = 1'b1;
+    rd(12'h00C, 32'h4, "STATUS.ARMED");
+    busy = 1'b1;
+    rd(12'h00C, 32'h5, "STATUS.ARMED with BUSY");
+    armed = 1'b0;
+
     // Counters: events, wrap-free count, read in the increment cycle, write clear
     ev = '0;
     ev.detect = 1'b1;
