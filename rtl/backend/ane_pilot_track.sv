@@ -27,6 +27,7 @@ module ane_pilot_track
   localparam int unsigned CORDIC_ITER = 14;
   localparam int unsigned CORDIC_LATENCY = CORDIC_ITER + 3;
   localparam int unsigned PILOT_MAX = 64;
+  localparam int unsigned PILOT_COUNT_W = PILOT_IDX_W + 1;
   localparam int unsigned PRODUCT_W = SIG_W + MAN_W + 1;
   localparam int unsigned WEIGHTED_W = SIG_W + 1;
   localparam int unsigned GAP_W = EXP_W + 1;
@@ -35,13 +36,27 @@ module ane_pilot_track
   // Streams and pilots further below the strongest than this many octaves are left out
   localparam int unsigned GAP_MAX = 15;
   localparam int unsigned STORE_W = 2 * Z_W + EXP_W + 1;
-  // Delay that the replay adds to the last of 64 pilots
-  localparam int unsigned REPLAY_LATENCY = PILOT_MAX + 2;
   localparam int unsigned ANGLE_TO_PHASE = PHASE_W - ANGLE_W;
   localparam int unsigned DELAY_DEPTH = 256;
   localparam int unsigned DELAY_AW = $clog2(DELAY_DEPTH);
-  // Longest estimate after the last pilot, with margin; checked by a_estimate_ready
-  localparam int unsigned DATA_DELAY = 4 * CORDIC_LATENCY + PILOT_MAX + REPLAY_LATENCY + 30;
+
+  // Pilot path from the input register to the parameter registers
+  localparam int unsigned COMBINE_STAGES = 3;
+  localparam int unsigned REPLAY_LATENCY = PILOT_MAX + 1;
+  localparam int unsigned SCALE_STAGES = 3;
+  // Estimator latency less its second pass, checked by the estimator itself
+  localparam int unsigned EST_LATENCY = 3 * CORDIC_LATENCY + 18;
+  localparam int unsigned PARAM_STAGES = 1;
+  localparam int unsigned ESTIMATE_READY = COMBINE_STAGES + REPLAY_LATENCY + SCALE_STAGES
+      + CORDIC_LATENCY + EST_LATENCY + PILOT_MAX + PARAM_STAGES;
+
+  // The first data tone leaves the input register a cycle after the last
+  // pilot at the earliest, so it may reach the read port one cycle short of
+  // ESTIMATE_READY. The margin keeps the delay line at the 228 cycles that
+  // the header timing was measured with, and leaves the estimator room for
+  // that many more stages.
+  localparam int unsigned DATA_MARGIN = 7;
+  localparam int unsigned DATA_DELAY = ESTIMATE_READY - 1 + DATA_MARGIN;
   localparam int unsigned S7_LEN = 127;
   localparam int unsigned S9_LEN = 511;
 
@@ -102,7 +117,7 @@ module ane_pilot_track
   localparam logic [PILOT_MAX-1:0] LTF_BITS_320 = pilot_ltf_bits(BW_320);
 
   // Carrier numerology
-  logic [6:0] pilot_count;
+  logic [PILOT_COUNT_W-1:0] pilot_count;
   logic [PILOT_IDX_W-1:0] pilot_mid;
   logic [PILOT_IDX_W-1:0] pilot_last;
   logic signed [TONE_W-1:0] pilot_low;
@@ -112,7 +127,7 @@ module ane_pilot_track
   always_comb begin
     pilot_count = n_pilots(i_carrier.bw);
     pilot_mid = PILOT_IDX_W'(pilot_count >> 1);
-    pilot_last = PILOT_IDX_W'(pilot_count - 7'd1);
+    pilot_last = PILOT_IDX_W'(pilot_count - PILOT_COUNT_W'(1));
     pilot_low = -TONE_W'(PILOT_FIRST + PILOT_STEP * ((int'(pilot_count) >> 1) - 1));
     data_low = -TONE_W'(tone_max(i_carrier.bw));
     case (i_carrier.bw)
@@ -594,7 +609,8 @@ module ane_pilot_track
   ane_track_est #(
       .Z_W        (Z_W),
       .PHASE_W    (PHASE_W),
-      .CORDIC_ITER(CORDIC_ITER)
+      .CORDIC_ITER(CORDIC_ITER),
+      .LATENCY    (EST_LATENCY)
   ) u_estimate (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
@@ -783,6 +799,10 @@ module ane_pilot_track
   end
 
   // Assertions
+  if (DATA_DELAY >= DELAY_DEPTH) begin : g_delay_check
+    $error("ane_pilot_track: data delay of %0d past the delay line", DATA_DELAY);
+  end
+
 `ifndef SYNTHESIS
   logic [PILOT_IDX_W-1:0] written_pidx_r;
 
@@ -790,11 +810,6 @@ module ane_pilot_track
     if (combined_valid_r) begin
       written_pidx_r <= combined_pidx_r;
     end
-  end
-
-  initial begin
-    assert (DATA_DELAY < DELAY_DEPTH)
-    else $error("ane_pilot_track: data delay of %0d past the delay line", DATA_DELAY);
   end
 
   a_pilots_stored_in_order :

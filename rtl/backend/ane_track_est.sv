@@ -10,11 +10,15 @@ module ane_track_est
 #(
     parameter int unsigned Z_W = 19,
     parameter int unsigned PHASE_W = 40,
-    parameter int unsigned CORDIC_ITER = 14
+    parameter int unsigned CORDIC_ITER = 14,
+    // Cycles from the last pilot in to the estimate out, less one a pilot for
+    // the second pass. The default matches no pipeline, so the instance must
+    // state the latency it plans for, and elaboration stops if it differs.
+    parameter int unsigned LATENCY = 0
 ) (
     input  logic                          i_clk,
     input  logic                          i_rst_n,
-    input  logic        [            6:0] i_n_pilots,
+    input  logic        [  PILOT_IDX_W:0] i_n_pilots,
     input  logic signed [     TONE_W-1:0] i_pilot_low,
     input  logic signed [     TONE_W-1:0] i_data_low,
     input  logic                          i_valid,
@@ -35,6 +39,7 @@ module ane_track_est
   localparam int unsigned NORM_SHIFT_W = 6;
   localparam int unsigned SUM_W = Z_W + PILOT_IDX_W + 1;
   localparam int unsigned PILOT_RAM_DEPTH = 1 << PILOT_IDX_W;
+  localparam int unsigned PILOT_COUNT_W = PILOT_IDX_W + 1;
   localparam int unsigned ANGLE_TO_PHASE = PHASE_W - ANGLE_W;
   // round(2^40 / 30) per 2^16 of angle, scaled by 2^8 to keep precision
   localparam logic signed [28:0] INV_SPACING = 29'sd143165577;
@@ -44,6 +49,24 @@ module ane_track_est
   localparam int unsigned INV_LAG_W = 22;
   localparam int unsigned INV_LAG_SHIFT = 12;
   localparam int unsigned FINE_STAGES = 5;
+
+  // Pipeline from the last pilot in, as counted by a_latency: the neighbour
+  // and half-grid sums, two normalize stages, the angle, the fine slope, the
+  // pass start, the pass end, the rotation, the pilot sum, the phase angle
+  // and the totals with the prior
+  localparam int unsigned SUM_STAGES = 4;
+  localparam int unsigned NORM_STAGES = 2;
+  localparam int unsigned PASS_START_STAGES = 2;
+  localparam int unsigned PASS_END_STAGES = 1;
+  localparam int unsigned PILOT_SUM_STAGES = 1;
+  localparam int unsigned TOTAL_STAGES = 3;
+  localparam int unsigned PIPE_LATENCY = SUM_STAGES + NORM_STAGES + CORDIC_LATENCY + FINE_STAGES
+      + PASS_START_STAGES + PASS_END_STAGES + CORDIC_LATENCY + PILOT_SUM_STAGES + CORDIC_LATENCY
+      + TOTAL_STAGES;
+
+  if (LATENCY != PIPE_LATENCY) begin : g_latency_check
+    $error("ane_track_est: latency %0d planned, %0d in the pipeline", LATENCY, PIPE_LATENCY);
+  end
 
   typedef logic [PHASE_W-1:0] phase_t;
   typedef logic signed [ANGLE_W-1:0] signed_angle_t;
@@ -75,7 +98,7 @@ module ane_track_est
   logic [PILOT_IDX_W-1:0] pilot_last;
 
   assign pilot_mid  = PILOT_IDX_W'(i_n_pilots >> 1);
-  assign pilot_last = PILOT_IDX_W'(i_n_pilots - 7'd1);
+  assign pilot_last = PILOT_IDX_W'(i_n_pilots - PILOT_COUNT_W'(1));
 
   always_ff @(posedge i_clk) begin
     if (i_valid) begin
@@ -303,11 +326,11 @@ module ane_track_est
 
   always_comb begin
     case (i_n_pilots)
-      7'd32: begin
+      PILOT_COUNT_W'(32): begin
         lag = LAG_W'(lag_tones(16));
         inv_lag = INV_LAG_32;
       end
-      7'd64: begin
+      PILOT_COUNT_W'(64): begin
         lag = LAG_W'(lag_tones(32));
         inv_lag = INV_LAG_64;
       end
@@ -582,6 +605,34 @@ module ane_track_est
   a_store_port_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(pass_run_r && lag_read))
   else $error("ane_track_est: pass and lag read both use the store");
+
+  // The estimate leaves PIPE_LATENCY cycles after the last pilot, plus one a pilot
+  localparam int unsigned AGE_W = $clog2(PIPE_LATENCY + PILOT_RAM_DEPTH + 1);
+
+  logic sva_pending_r;
+  logic [AGE_W-1:0] sva_age_r;
+  logic [AGE_W-1:0] sva_due;
+
+  assign sva_due = AGE_W'(PIPE_LATENCY) + AGE_W'(i_n_pilots);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sva_pending_r <= 1'b0;
+      sva_age_r <= '0;
+    end else if (i_valid && i_pidx == pilot_last) begin
+      sva_pending_r <= 1'b1;
+      sva_age_r <= AGE_W'(1);
+    end else if (o_valid) begin
+      sva_pending_r <= 1'b0;
+    end else if (sva_pending_r) begin
+      sva_age_r <= sva_age_r + 1'b1;
+    end
+  end
+
+  a_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_valid == (sva_pending_r && sva_age_r == sva_due))
+  else $error("ane_track_est: estimate at %0d, due at %0d", $sampled(sva_age_r), $sampled(sva_due));
 
   a_pilots_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
