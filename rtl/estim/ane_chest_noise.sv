@@ -144,7 +144,7 @@ module ane_chest_noise
       .o_q  ({ltf1_rd_pending, ltf1_rd_tone})
   );
 
-  assign o_ltf1_rd_en = ltf1_rd_pending && live_r;
+  assign o_ltf1_rd_en   = ltf1_rd_pending && live_r;
   assign o_ltf1_rd_tone = ltf1_rd_tone;
 
   // Phase between the copies: omega N and eps N per tone
@@ -251,7 +251,7 @@ module ane_chest_noise
   // o_busy covers the LTF2 reads only. The LTF1 reads go on for
   // DEROT_LATENCY cycles after it falls, so a caller that guards store 0 must
   // watch o_ltf1_rd_en as well.
-  assign o_busy = run_r;
+  assign o_busy  = run_r;
 
   // Assertions
 `ifndef SYNTHESIS
