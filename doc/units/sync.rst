@@ -31,12 +31,17 @@ the terms that leave the running sums. They sit behind the 1R1W RAM wrapper
 on register-file macros, which do not define the word read from an address
 written in the same cycle. Each line therefore reads one entry ahead of its
 write pointer. With every sample the line writes entry ``k`` and reads entry
-``k + 1`` (modulo ``L``), which holds the word the next sample needs, and the
-word waits in the macro's output register until that sample comes. A register
-then takes it beside the sample, so the latency is the same as with a read of
-the written address. ``a_lag_read_ahead`` and ``a_window_read_ahead`` check
-that the two addresses differ in every cycle that writes. The sums are exact
-integers and never drift.
+``k + 1`` (modulo ``L``), which holds the word the next sample needs. The
+macros do not promise to hold a read word either, and at 80 MHz the next
+sample comes four or five cycles later. To avoid relying on the macro, each
+line copies the word into a register in the cycle after the read. The next
+sample takes the read data when it comes in that cycle and the copy
+otherwise, and a register takes the word beside it, so the latency is the
+same as with a read of the written address. ``a_lag_read_ahead`` and
+``a_window_read_ahead`` check that the two addresses differ in every cycle
+that writes. ``a_lag_word`` and ``a_window_word`` compare every word a line
+returns with the sample or term ``L`` entries back in a ring of the last 128
+that only the simulation keeps. The sums are exact integers and never drift.
 
 A vectoring CORDIC takes ``C >> 8`` and gives ``|C|`` and its angle. A sample
 qualifies when ``|C| * 2^16 >= THRESH * P`` and ``P >= 64 L``, so ``THRESH``
@@ -568,7 +573,8 @@ cases, and checks:
      - PASS, about 9 s
    * - ``make test-sync_collide``
      - seed 1 with a testbench copy of the register-file model that returns
-       an unknown word when a read meets a write of its address
+       an unknown word when a read meets a write of its address, and in
+       every cycle after the one that follows a read
      - PASS, about 6 s
    * - ``make test-fine_timing``
      - ``ane_fine_timing`` on metrics played by a stand-in for
@@ -620,9 +626,9 @@ the four register-file macros for the packet detector, with a setup slack
 of 163 ps at the slow corner and 2 ps by the synthesis estimate. Its 97 pins
 over the slew limit at the slow corner lie on the 16 nets that drive pins of
 the register-file macros, whose buffers synthesis leaves to layout. Both
-syntheses predate the delay lines that read ahead (about 190 more registers
-in the detector) and the search over the whole window (two flags in the
-search, a select in place of the second peak compare, and two more 32-bit
-label registers and the peak label in the energy rule). They have not been
-rerun since. Line coverage has not been measured since the reference was
+syntheses predate the delay lines that read ahead and copy the word read
+(about 370 more registers in the detector) and the search over the whole
+window (two flags in the search, a select in place of the second peak
+compare, and two more 32-bit label registers and the peak label in the
+energy rule). They have not been rerun since. Line coverage has not been measured since the reference was
 turned.

@@ -50,7 +50,17 @@ module ane_pkt_det
   localparam int unsigned RHS_W = ACC_P_W + THRESH_W;
   localparam int unsigned RUN_W = 12;
 
-  localparam int unsigned LATENCY = 29;
+  // Stages from i_live to o_det
+  localparam int unsigned INPUT_LAT = 1;
+  localparam int unsigned LAG_LINE_LAT = 1;
+  localparam int unsigned ANT_SUM_LAT = 1;
+  localparam int unsigned WINDOW_LINE_LAT = 1;
+  localparam int unsigned ACC_LAT = 1;
+  localparam int unsigned THRESH_PROD_LAT = 1;
+  localparam int unsigned COMPARE_LAT = 1;
+  localparam int unsigned OUTPUT_LAT = 1;
+  localparam int unsigned LATENCY = INPUT_LAT + LAG_LINE_LAT + CMUL_LAT + ANT_SUM_LAT
+      + WINDOW_LINE_LAT + ACC_LAT + CORDIC_LAT + THRESH_PROD_LAT + COMPARE_LAT + OUTPUT_LAT;
   localparam int unsigned SIDE_W = SCNT_W + ACC_P_W;
 
   typedef struct packed {
@@ -100,13 +110,17 @@ module ane_pkt_det
   end
 
   // Lag delay line. The read runs one entry ahead of the write, so a cycle
-  // never reads the word it writes, and the word waits in the RAM's output
-  // register until its sample comes.
+  // never reads the word it writes. The next sample needs the word four or
+  // five cycles later at 80 MHz, and the macros do not hold their read data,
+  // so we keep a copy from the cycle after the read.
   logic [LAG_AW-1:0] ptr_a_r;
   logic [LAG_AW-1:0] ptr_a_inc_r;
   logic [LAG_AW-1:0] ptr_a_nxt;
   logic [FILL_W-1:0] fill_a_r;
   logic [ANT_W-1:0] lag_rd_data;
+  logic lag_rd_pend_r;
+  logic [ANT_W-1:0] lag_word_r;
+  logic [ANT_W-1:0] lag_word;
   logic a_valid_r;
   logic [SCNT_W-1:0] a_cnt_r;
   ant12_t a_s_r;
@@ -143,11 +157,28 @@ module ane_pkt_det
     end
   end
 
+  // Copy of the word read ahead
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lag_rd_pend_r <= 1'b0;
+    end else begin
+      lag_rd_pend_r <= live_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (lag_rd_pend_r) begin
+      lag_word_r <= lag_rd_data;
+    end
+  end
+
+  assign lag_word = lag_rd_pend_r ? lag_rd_data : lag_word_r;
+
   // Until the line has wrapped once its words are stale, so they read as zero
   always_ff @(posedge i_clk) begin
     a_cnt_r <= live_cnt_r;
     a_s_r   <= live_s_r;
-    a_old_r <= (fill_a_r >= lag) ? ant12_t'(lag_rd_data) : ant12_t'('0);
+    a_old_r <= (fill_a_r >= lag) ? ant12_t'(lag_word) : ant12_t'('0);
   end
 
   // Correlation and power per antenna
@@ -229,12 +260,15 @@ module ane_pkt_det
   end
 
   // Window delay line for the terms that leave the running sums, read ahead
-  // like the lag line
+  // and copied like the lag line
   logic [LAG_AW-1:0] ptr_b_r;
   logic [LAG_AW-1:0] ptr_b_inc_r;
   logic [LAG_AW-1:0] ptr_b_nxt;
   logic [FILL_W:0] fill_b_r;
   logic [TERM_W-1:0] window_rd_data;
+  logic window_rd_pend_r;
+  logic [TERM_W-1:0] window_word_r;
+  logic [TERM_W-1:0] window_word;
   logic b_valid_r;
   logic b_ready_r;
   logic [SCNT_W-1:0] b_cnt_r;
@@ -276,10 +310,27 @@ module ane_pkt_det
     end
   end
 
+  // Copy of the word read ahead
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      window_rd_pend_r <= 1'b0;
+    end else begin
+      window_rd_pend_r <= term_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (window_rd_pend_r) begin
+      window_word_r <= window_rd_data;
+    end
+  end
+
+  assign window_word = window_rd_pend_r ? window_rd_data : window_word_r;
+
   always_ff @(posedge i_clk) begin
     b_cnt_r  <= term_cnt_r;
     b_term_r <= term_r;
-    b_old_r  <= (fill_b_r >= (FILL_W + 1)'(lag)) ? term_t'(window_rd_data) : term_t'('0);
+    b_old_r  <= (fill_b_r >= (FILL_W + 1)'(lag)) ? term_t'(window_word) : term_t'('0);
   end
 
   // Running sums
@@ -535,6 +586,59 @@ module ane_pkt_det
   a_window_read_ahead :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) term_valid_r |-> ptr_b_nxt != ptr_b_r)
   else $error("ane_pkt_det: window line read and write meet at address %0d", ptr_b_r);
+
+  // Rings of the last LAG_MAX samples and terms since the restart
+  ant12_t lag_ring_r[LAG_MAX];
+  term_t window_ring_r[LAG_MAX];
+  logic [LAG_AW-1:0] lag_ring_ptr_r;
+  logic [LAG_AW-1:0] window_ring_ptr_r;
+  logic [FILL_W-1:0] lag_seen_r;
+  logic [FILL_W-1:0] window_seen_r;
+  ant12_t lag_expect_r;
+  term_t window_expect_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || restart) begin
+      lag_ring_ptr_r <= '0;
+      window_ring_ptr_r <= '0;
+      lag_seen_r <= '0;
+      window_seen_r <= '0;
+    end else begin
+      if (live_valid_r) begin
+        lag_ring_ptr_r <= lag_ring_ptr_r + 1'b1;
+        if (lag_seen_r != FILL_W'(LAG_MAX)) begin
+          lag_seen_r <= lag_seen_r + 1'b1;
+        end
+      end
+      if (term_valid_r) begin
+        window_ring_ptr_r <= window_ring_ptr_r + 1'b1;
+        if (window_seen_r != FILL_W'(LAG_MAX)) begin
+          window_seen_r <= window_seen_r + 1'b1;
+        end
+      end
+    end
+  end
+
+  // The sample lag entries back, or zero before there is one
+  always_ff @(posedge i_clk) begin
+    if (live_valid_r) begin
+      lag_ring_r[lag_ring_ptr_r] <= live_s_r;
+      lag_expect_r <= (lag_seen_r >= lag) ? lag_ring_r[lag_ring_ptr_r-LAG_AW'(lag)] : '0;
+    end
+    if (term_valid_r) begin
+      window_ring_r[window_ring_ptr_r] <= term_r;
+      window_expect_r <= (window_seen_r >= lag) ?
+          window_ring_r[window_ring_ptr_r-LAG_AW'(lag)] : '0;
+    end
+  end
+
+  a_lag_word :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) a_valid_r |-> a_old_r == lag_expect_r)
+  else $error("ane_pkt_det: lag line word is not the sample %0d back", lag);
+
+  a_window_word :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) b_valid_r |-> b_old_r == window_expect_r)
+  else $error("ane_pkt_det: window line word is not the term %0d back", lag);
 
   a_one_cycle_det :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_det.valid |=> !o_det.valid)

@@ -1,6 +1,7 @@
-// Testbench copy of the fakeregfile_128x64 model whose read of the address
-// written in the same cycle returns unknown data, as a register file that
-// does not define read-before-write would. Only the collision test uses it.
+// Testbench copy of the fakeregfile_128x64 model that defines no more than
+// the macro promises: a read of the address written in the same cycle
+// returns an unknown word, and so does the output in every cycle after the
+// one that follows a read. Only the collision test uses it.
 module fakeregfile_128x64 (
     input  logic        wclk,
     input  logic        wen_in,
@@ -21,10 +22,12 @@ module fakeregfile_128x64 (
     end
   end
 
-  // Unknown word on a shared address
+  // Unknown word on a shared address or without a read
   always_ff @(posedge rclk) begin
     if (ren_in) begin
       rdata_out <= (wen_in && raddr_in == waddr_in) ? 'x : mem[raddr_in];
+    end else begin
+      rdata_out <= 'x;
     end
   end
 
