@@ -242,6 +242,9 @@ A result of the energy rule comes with the label of the peak that it
 belongs to, and only a result for the present peak is taken. This matters
 when the choice moves just after ``p + N + W - 1``, because the result of
 the old peak then leaves the energy pipe up to seven cycles after the move.
+``a_solve_on_present_choice`` records the peak label of every result that
+is taken and checks, while the fine CFO is solved, that ``T0`` came from a
+result of this search whose peak label is that of the present choice.
 
 ``T0`` follows the specification's energy rule. From each new peak on, the
 chosen metric goes through a pipe that shifts it by ``sh`` (from the bit

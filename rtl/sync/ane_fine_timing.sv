@@ -448,6 +448,11 @@ module ane_fine_timing
 
   assign o_busy = state_r != IDLE;
 
+  // The choice and its compares are written for two hypotheses
+  if (HYPS != 2) begin : g_hyps_check
+    $error("ane_fine_timing: the choice takes two hypotheses, not %0d", HYPS);
+  end
+
   // Assertions
 `ifndef SYNTHESIS
   logic [SCNT_W-1:0] t0_lead;
@@ -485,10 +490,28 @@ module ane_fine_timing
       energy_take |-> !t0_lead[SCNT_W-1] && t0_lead < SCNT_W'(WIN_MAX))
   else $error("ane_fine_timing: T0 outside the energy window before the peak");
 
+  // Peak label of the energy result behind t0_r, taken in this search
+  logic t0_taken_r;
+  logic [SCNT_W-1:0] t0_peak_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || (state_r == IDLE && i_det.valid)) begin
+      t0_taken_r <= 1'b0;
+    end else if (energy_take) begin
+      t0_taken_r <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (energy_take) begin
+      t0_peak_r <= energy_peak;
+    end
+  end
+
   a_solve_on_present_choice :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      solve_start |-> second_have_r && state_r == TAIL)
-  else $error("ane_fine_timing: solve without the second label of the choice");
+      state_r == SOLVE |-> t0_taken_r && t0_peak_r == peak_pos_r[sel_r])
+  else $error("ane_fine_timing: T0 of peak %0d, choice at %0d", t0_peak_r, peak_pos_r[sel_r]);
 
   a_choice_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
