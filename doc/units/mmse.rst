@@ -213,10 +213,12 @@ another" that its ports can see, that writes and reads stay within the
 occupied tones, that lane 0 writes only even tones and lane 1 only odd ones,
 that the two lanes run in step, and that a flag rises only once both lanes
 have ended their pass. The proof ``wstore`` (``make formal-wstore``) shows
-the ping-pong rule and the flag rule for both lanes driven independently. The weight former asserts that the delayed ``H`` carries the tone of
-the ``P^-1`` that meets it, and that each H delay column is written only
-with an incoming tone and read only while a tone is in flight, with its
-``P^-1`` in the next cycle (``a_h_write_in_flight``, ``a_h_read_in_flight``).
+the ping-pong rule and the flag rule for both lanes driven independently.
+The weight former asserts that the delayed ``H`` carries the tone of the
+``P^-1`` that meets it, and that each H delay column is read only while a
+tone is in flight, with its ``P^-1`` in the next cycle
+(``a_h_read_in_flight``). Its write enable is the incoming tone's valid
+itself.
 The inverter and weight former check the latency of every reciprocal.
 
 Verification
