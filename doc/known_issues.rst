@@ -233,8 +233,10 @@ Not built or not run
        ``test-top_overlap_80``, ``test-top_spread_limit_80``,
        ``test-top_cfo_wrap``, ``test-top_accuracy_*_320``,
        ``test-top_throughput``) use their own cases.
-   * - Same-address reads of other one-read, one-write RAMs
+   * - Other users of the one-read, one-write RAMs
      - ``test-sync_collide`` runs the packet detector with a register-file
        model that returns an unknown word when a read meets a write of its
-       address. The other users of the one-read, one-write wrapper were not
-       run with that model.
+       address, and in every cycle after the one that follows a read. The
+       other users of the one-read, one-write wrapper (``ane_fifo`` among
+       them) were not run with that model. By reading, ``ane_fifo`` uses a
+       read word only in the cycle after its read.
