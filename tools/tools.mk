@@ -8,6 +8,9 @@ SYNTH ?= gatesyn
 # $(call SIM_RUN,filelist,top,seed,extra options)
 SIM_RUN = $(SIM) sim -f $(1) --top $(2) --seed $(3) $(4)
 
+# Simulation threads of one run: $(call SIM_THREADS,count)
+SIM_THREADS = --threads $(1)
+
 # Random start state for the device under test
 # $(call SIM_RANDOM_STATE,seed,module)
 SIM_RANDOM_STATE = --two-state=random:$(1) --two-state-module $(2)
