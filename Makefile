@@ -26,7 +26,19 @@ include $(sort $(wildcard dv/top/*.mk))
 include dv/mutants/mutants.mk
 include $(wildcard syn/*.mk pnr/*.mk dv/formal/*.mk dv/coverage/*.mk)
 
-ALL_TESTS := $(UNIT_TESTS) $(TOP_TESTS)
+# Longest tests first, so that every job stays busy to the end
+LONG_TESTS := top_throughput top_drift_slow_320 top_drift_fast_320 top_throughput_short \
+	top_long_fast_80 top_long_slow_80 top_overflow_80
+ALL_TESTS := $(foreach test,$(LONG_TESTS),$(filter $(test),$(TOP_TESTS))) \
+	$(filter-out $(LONG_TESTS),$(TOP_TESTS)) $(UNIT_TESTS)
+
+# The throughput run can simulate on LONG_THREADS threads. make then runs
+# JOBS - LONG_THREADS + 1 tests at a time, so no more than JOBS cores are busy.
+LONG_THREADS ?= 1
+TEST_SLOTS := $(shell echo $$(( $(JOBS) - $(LONG_THREADS) + 1 )))
+ifneq ($(shell [ $(TEST_SLOTS) -ge 1 ] && echo ok),ok)
+$(error LONG_THREADS must not exceed JOBS)
+endif
 
 .PHONY: all lint test elab clean $(addprefix test-,$(ALL_TESTS))
 
@@ -40,7 +52,7 @@ lint:
 # Tests: each test writes its verdict to $(BUILD)/results
 test:
 	@rm -rf $(BUILD)/results && mkdir -p $(BUILD)/results
-	-@$(MAKE) -k -j$(JOBS) --no-print-directory $(addprefix test-,$(ALL_TESTS))
+	-@$(MAKE) -k -j$(TEST_SLOTS) --no-print-directory $(addprefix test-,$(ALL_TESTS))
 	@$(PYTHON) dv/summarize.py $(BUILD)/results dv/known_issues.txt $(ALL_TESTS)
 
 # Structural checks by the synthesis tool

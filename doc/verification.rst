@@ -1004,7 +1004,7 @@ The report goes to ``$(BUILD)/coverage``: ``coverage.dat`` (every point),
 --annotate``), ``uncovered.txt``, ``excluded.txt`` and ``cover_bins.txt``.
 ``COV_KEEP=1`` reruns the binaries already built, whatever changed since.
 
-Five tests stay out of the run, each with its reason. The four top-level
+Six tests stay out of the run, each with its reason. The four top-level
 tests among them were measured on the data files of a full coverage run of
 the two-lane design (commit ``08568fd``, every test of the present list but
 the fine-timing unit tests): together they hit no line, branch or cover bin
@@ -1028,12 +1028,11 @@ tracker.
      - 64-symbol drift cases at 512 points, no point of their own
    * - ``top_throughput_short``
      - five back-to-back 4x4 4096-QAM PPDUs, no point of its own
-
-``test-top_throughput`` (26 million cycles, about two hours under coverage)
-is not part of ``make test``, so it is not in this run either. It plays the
-PPDU of ``top_throughput_short`` 50 times with 200 symbols instead of 5
-times with 60, on the same flow, so that it adds no point is reasoned, not
-measured.
+   * - ``top_throughput``
+     - 26 million cycles, about four hours under coverage on a loaded core.
+       It plays the PPDU of ``top_throughput_short`` 50 times with 200
+       symbols instead of 5 times with 60, on the same flow, so that it adds
+       no point is reasoned, not measured
 
 Each coverage binary keeps only itself and its build log, and each test's
 copied stimulus is removed once the test has passed, so that the run fits

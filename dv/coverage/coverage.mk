@@ -5,8 +5,9 @@ COV_RUN := $(COV_DIR)/run
 COV_CHECK := dv/coverage/check_coverage.py
 
 # Tests left out of the coverage run, each with its reason in the verification page
-COV_SKIP ?= model top_drift_fast_320 top_long_fast_80 top_long_slow_80 top_throughput_short
-COV_TESTS = $(filter-out $(COV_SKIP),$(UNIT_TESTS) $(TOP_TESTS))
+COV_SKIP ?= model top_throughput top_drift_fast_320 top_long_fast_80 top_long_slow_80 \
+	top_throughput_short
+COV_TESTS = $(filter-out $(COV_SKIP),$(ALL_TESTS))
 
 # One binary per testbench, named after its top module
 COV_UNIT_DIRS := $(patsubst %/files.f,%,$(wildcard dv/unit/*/files.f))
@@ -66,7 +67,7 @@ define COV_TEST_RECIPE
   done; \
 fi
 @$(MAKE) -f $(firstword $(MAKEFILE_LIST)) --no-print-directory test-$* BUILD=$(COV_RUN) \
-  COV_DIR=$(COV_DIR) COV_TEST=$* SIM_RUN='$$(COV_SIM_RUN)' SIM_RANDOM_STATE=
+  COV_DIR=$(COV_DIR) COV_TEST=$* SIM_RUN='$$(COV_SIM_RUN)' SIM_RANDOM_STATE= SIM_THREADS=
 @cd $(COV_RUN)/$* && rm -f $(COV_STIMULUS)
 endef
 
@@ -76,11 +77,11 @@ $(addprefix cov-test-,$(UNIT_TESTS)): cov-test-%: $(COV_UNIT_BINS)
 $(addprefix cov-test-,$(TOP_TESTS)): cov-test-%: $(COV_TOP_BIN)
 	$(COV_TEST_RECIPE)
 
-# Top-level tests first, since they take longest
+# In the order of ALL_TESTS, longest first
 coverage-run:
 	@rm -rf $(COV_RUN) && mkdir -p $(COV_RUN)/results
 	-@$(MAKE) -f $(firstword $(MAKEFILE_LIST)) -k -j$(JOBS) --no-print-directory \
-	  $(addprefix cov-test-,$(filter $(TOP_TESTS),$(COV_TESTS)) $(filter-out $(TOP_TESTS),$(COV_TESTS)))
+	  $(addprefix cov-test-,$(COV_TESTS))
 
 # A test that fails outside the known issues fails the target, after the
 # figures. dv/coverage/known_issues.txt lists the tests that fail under

@@ -1,8 +1,8 @@
 # Closure tests: three streams, MIMO at 320 MHz, weak channels, overlapping
-# PPDUs, overflow and carrier changes. The full throughput run is kept out of
-# make test for its length and runs on its own.
+# PPDUs, overflow, carrier changes and the full throughput run
 TOP_TESTS += top_streams_3_80 top_streams_2_320 top_dead_antenna_80 top_dead_antenna_low_80 \
-	top_rank_deficient_80 top_rank_deficient_high_80 top_overlap_80 top_overflow_80 top_commit_320_80 top_commit_80_320
+	top_rank_deficient_80 top_rank_deficient_high_80 top_overlap_80 top_overflow_80 \
+	top_commit_320_80 top_commit_80_320 top_throughput
 
 test-top_streams_3_80:
 	@$(call TOP_CASE,top_streams_3_80,closure.streams_3_80,81,)
@@ -43,4 +43,5 @@ test-top_commit_80_320:
 # Sustained throughput, the requirement's run: 50 copies of one PPDU of 200
 # symbols, 4x4 4096-QAM at 320 MHz with 16 us gaps. About 26 million cycles.
 test-top_throughput:
-	@$(call TOP_CASE,top_throughput,targets.throughput,26,+TARGETS +TARGETS_TIMING_REPORT)
+	@$(call TOP_CASE,top_throughput,targets.throughput,26,+TARGETS +TARGETS_TIMING_REPORT \
+	$(call SIM_THREADS,$(LONG_THREADS)))

@@ -34,7 +34,7 @@ verilate-top:
 # One top-level test, with the same stimulus, seed and plusargs as test-<name>
 verilate-test-%: verilate-top
 	@$(MAKE) -f $(firstword $(MAKEFILE_LIST)) --no-print-directory test-$* \
-	  BUILD=$(VL_OUT) VL_TOP_DIR=$(VL_TOP_DIR) VL_TEST=$* SIM_RUN='$$(VL_SIM_RUN)'
+	  BUILD=$(VL_OUT) VL_TOP_DIR=$(VL_TOP_DIR) VL_TEST=$* SIM_RUN='$$(VL_SIM_RUN)' SIM_THREADS=
 
 verilate-test-top:
 	@rm -rf $(VL_OUT)/results && mkdir -p $(VL_OUT)/results
