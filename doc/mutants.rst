@@ -134,7 +134,7 @@ the move. If no line or more than one line holds it, the row reports
 The runner prints a table and the counts, and it fails when a mutant of a unit
 in CI survives without a waiver or runs past the wall-clock limit, because a
 time-out is no kill. At most two waivers are allowed. The make variables
-``MUTANT_JOBS`` (default half the cores) and ``MUTANT_TIMEOUT`` (default 900
+``MUTANT_JOBS`` (default ``JOBS``) and ``MUTANT_TIMEOUT`` (default 900
 seconds per mutant, room for a loaded two-core machine) set the parallel runs
 and the wall-clock limit. When edits leave the old text on several lines, the
 row's line number is moved to the line that holds the original statement, so

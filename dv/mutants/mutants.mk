@@ -1,5 +1,5 @@
 # Planted one-line faults, each run against its unit test
-MUTANT_JOBS ?= $(shell $(PYTHON) -c 'import os; print(max(1, os.cpu_count() // 2))')
+MUTANT_JOBS ?= $(JOBS)
 MUTANT_TIMEOUT ?= 900
 
 .PHONY: mutants
