@@ -1004,35 +1004,67 @@ The report goes to ``$(BUILD)/coverage``: ``coverage.dat`` (every point),
 --annotate``), ``uncovered.txt``, ``excluded.txt`` and ``cover_bins.txt``.
 ``COV_KEEP=1`` reruns the binaries already built, whatever changed since.
 
-Six tests stay out of the run, each with its reason. The four top-level
-tests among them were measured on the data files of a full coverage run of
-the two-lane design (commit ``08568fd``, every test of the present list but
-the fine-timing unit tests): together they hit no line, branch or cover bin
-that the other tests missed, and leaving them out saves about 15 minutes
-of processor time.
-``test-top_drift_slow_320`` stays in because it alone, with its fast twin,
-hits the 320 MHz CP 1/16 single-stream BPSK bin and one branch of the pilot
-tracker.
+Most top-level tests reach the same points, so ``COV_SKIP`` leaves out
+those that add none. We chose them on one coverage run of every test
+(``make coverage COV_SKIP=model``) on commit ``869f5a7``, in which every
+test wrote its own data files. ``make coverage-contribution`` reads these
+files and takes, for each test, the line and branch points of ``rtl/`` that
+it reaches (after the exclusions below) and the cover bins it hits, required
+or not. It lists the points that only one test reaches. Then it takes the
+top-level tests longest first and marks each one whose points the tests not
+yet marked still reach, and these are ``COV_SKIP_LIST``. The same command
+fails when the list would lose a point of the run.
+
+In that run 91 tests reached 2,444 points. The 30 top-level tests below can
+all be left out together without losing one. They are 4.5 of the
+9.3 million cycles of the top-level tests without the throughput run, and
+2,227 of the 4,298 s that the run spent simulating them.
 
 .. list-table::
    :header-rows: 1
 
-   * - Test
-     - Reason
-   * - ``model``
-     - the reference model's self-test, which runs no RTL
+   * - Left out
+     - Cycles
    * - ``top_drift_fast_320``
-     - 1.3 million cycles, the mirror of ``top_drift_slow_320`` at +20 ppm,
-       no point of its own
-   * - ``top_long_fast_80``, ``top_long_slow_80``
-     - 64-symbol drift cases at 512 points, no point of their own
+     - 1,286,850
    * - ``top_throughput_short``
-     - five back-to-back 4x4 4096-QAM PPDUs, no point of its own
-   * - ``top_throughput``
-     - 26 million cycles, about four hours under coverage on a loaded core.
-       It plays the PPDU of ``top_throughput_short`` 50 times with 200
-       symbols instead of 5 times with 60, on the same flow, so that it adds
-       no point is reasoned, not measured
+     - 873,119
+   * - ``top_overflow_80``, ``top_long_fast_80``, ``top_long_slow_80``,
+       ``top_cfo_wrap``, ``top_reset``, ``top_rank_deficient_80``
+     - 111,148 to 216,626 each
+   * - ``top_accuracy_fast_320``, ``top_accuracy_slow_320``,
+       ``top_two_lane_ready_320``, ``top_two_lane_stall_2us_320``,
+       ``top_two_lane_stall_5us_320``, ``top_two_lane_stall_10us_320``,
+       ``top_commit_320_80``, ``top_bpsk_80``, ``top_stall_80``,
+       ``top_mimo_2x2``, ``top_dead_antenna_80``, ``top_stall_recovery_80``
+     - 62,822 to 92,201 each
+   * - ``top_ppm_fast_80``, ``top_ppm_slow_80``, ``top_ppm_fast_320``,
+       ``top_mimo_4x4``, ``top_smooth_on_80``, ``top_smooth_off_80``,
+       ``top_two_path_320``, ``top_sidelobe_320``, ``top_snr_fast_320``,
+       ``top_snr_slow_320``
+     - 35,896 to 43,238 each
+
+The model's self-test stays out as well, because it runs no RTL. Every unit
+test stays in. Together they reach 18 points that no top-level test
+reaches. ``top_drift_slow_320`` (1.3 million cycles) is the longest test
+that stays. With its fast twin out, it alone hits the bin of one stream of
+BPSK at 320 MHz and CP 1/16 in the cross of all four mode fields, and the
+wrap of the pilot tracker's index modulo 127, which only PPDUs of more than
+about 124 data symbols reach. A PPDU of that mode with some 130 data symbols
+would let both drift tests leave the run. Eight of the tests that stay
+have no point of their own but keep points that they share only with tests
+left out, such as ``top_two_lane_overflow_320`` for the two-lane tests.
+
+The list holds on the tree it was measured on. A later change of the RTL or
+of a test can move a point to a test that is left out, which the run does
+not see until the 90 % limits or a required bin fail. Running
+``make coverage COV_SKIP=model``, which includes the throughput run below,
+and then ``make coverage-contribution`` checks the list again.
+
+``top_throughput`` (26 million cycles) is left out as well. Under coverage
+it takes about four hours of a loaded core. It plays the PPDU of
+``top_throughput_short`` 50 times with 200 symbols instead of 5 times with
+60, on the same flow, so that it adds no point is reasoned, not measured.
 
 Each coverage binary keeps only itself and its build log, and each test's
 copied stimulus is removed once the test has passed, so that the run fits

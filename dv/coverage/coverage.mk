@@ -4,9 +4,18 @@ COV_OBJ := $(COV_DIR)/obj
 COV_RUN := $(COV_DIR)/run
 COV_CHECK := dv/coverage/check_coverage.py
 
-# Tests left out of the coverage run, each with its reason in the verification page
-COV_SKIP ?= model top_throughput top_drift_fast_320 top_long_fast_80 top_long_slow_80 \
-	top_throughput_short
+# Tests left out of the coverage run, with the measurement in the verification
+# page. The model's self-test runs no RTL. The others hit no point that the
+# remaining tests miss.
+COV_SKIP_LIST := model top_throughput \
+	top_accuracy_fast_320 top_accuracy_slow_320 top_bpsk_80 top_cfo_wrap top_commit_320_80 \
+	top_dead_antenna_80 top_drift_fast_320 top_long_fast_80 top_long_slow_80 top_mimo_2x2 \
+	top_mimo_4x4 top_overflow_80 top_ppm_fast_320 top_ppm_fast_80 top_ppm_slow_80 \
+	top_rank_deficient_80 top_reset top_sidelobe_320 top_smooth_off_80 top_smooth_on_80 \
+	top_snr_fast_320 top_snr_slow_320 top_stall_80 top_stall_recovery_80 top_throughput_short \
+	top_two_lane_ready_320 top_two_lane_stall_10us_320 top_two_lane_stall_2us_320 \
+	top_two_lane_stall_5us_320 top_two_path_320
+COV_SKIP ?= $(COV_SKIP_LIST)
 COV_TESTS = $(filter-out $(COV_SKIP),$(ALL_TESTS))
 
 # One binary per testbench, named after its top module
@@ -51,7 +60,8 @@ $(foreach dir,$(COV_UNIT_DIRS),$(eval $(call COV_UNIT_RULE,$(dir),$(call cov_tb_
 COV_SIM_RUN = $(COV_OBJ)/$(2)/Vtop +verilator+seed+$(3) +verilator+error+limit+1000 \
 	+verilator+coverage+file+$$(mktemp -u $(COV_RUN)/$(COV_TEST)/coverage_XXXXXX.dat) $(4)
 
-.PHONY: coverage coverage-build coverage-run $(addprefix cov-test-,$(UNIT_TESTS) $(TOP_TESTS))
+.PHONY: coverage coverage-build coverage-run coverage-contribution \
+	$(addprefix cov-test-,$(UNIT_TESTS) $(TOP_TESTS))
 
 coverage-build: $(COV_TOP_BIN) $(COV_UNIT_BINS)
 
@@ -100,3 +110,9 @@ coverage: coverage-run
 	  --exclusions dv/coverage/exclusions.txt --bins dv/coverage/cover_bins.txt \
 	  --out $(COV_DIR) --min-line 90 --min-branch 90 || exit 1; \
 	exit $$status
+
+# After a run of every test (COV_SKIP=model): the points each test alone hits,
+# and whether COV_SKIP_LIST loses any
+coverage-contribution:
+	$(PYTHON) dv/coverage/contribution.py --run $(COV_RUN) --exclusions dv/coverage/exclusions.txt \
+	  --skip $(filter-out model,$(COV_SKIP_LIST))
