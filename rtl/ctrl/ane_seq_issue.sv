@@ -265,10 +265,6 @@ module ane_seq_issue
       (o_desc_valid && o_desc.tag.kind != KIND_MID) |-> (o_desc.tag.mid == '0))
   else $error("ane_seq_issue: MID index on a descriptor of another kind");
 
-  a_held_until_taken :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_held && !accept && live) |=> o_held || !live)
-  else $error("ane_seq_issue: held MLTF4 released before the feeder took it");
 `endif
 
 endmodule

@@ -171,7 +171,7 @@ module tb_ane_csr;
     // Reset values, one transfer in the first cycle after reset
     regs = '{
         '{12'h000, 32'h414E4558, 32'h0, "ID"},
-        '{12'h004, 32'h00010000, 32'h0, "VERSION"},
+        '{12'h004, 32'h00010001, 32'h0, "VERSION"},
         '{12'h008, 32'h0000000A, 32'h0, "INSTANCE"},
         '{12'h010, 32'h00000000, 32'h7, "CTRL"},
         '{12'h018, 32'h000000F0, 32'hF3, "CARRIER"},
@@ -227,6 +227,15 @@ module tb_ane_csr;
     commit_pending <= 1'b0;
     @(posedge clk);
     rd(12'h014, 32'h0, "COMMIT after the copy");
+
+    // STATUS.ARMED alone, then with BUSY
+    busy = 1'b0;
+    rd(12'h00C, 32'h0, "STATUS idle");
+    armed = 1'b1;
+    rd(12'h00C, 32'h4, "STATUS.ARMED");
+    busy = 1'b1;
+    rd(12'h00C, 32'h5, "STATUS.ARMED with BUSY");
+    armed = 1'b0;
 
     // Counters: events, wrap-free count, read in the increment cycle, write clear
     ev = '0;
