@@ -106,17 +106,6 @@ Weaknesses
        checks the wait-count order, the overflow aborts and the release, and
        the ``sequencer.order`` proof covers it with detections allowed while
        MLTF4 is held.
-   * - Channel estimator
-     - An abort during an MLTF symbol stops new pairs, but the pairs already
-       in the derotator (about 20) still write store 0 for the aborted
-       PPDU. LTF1 of the next PPDU wins that store's write port, so its data
-       could be lost only if it reached the estimator within those cycles
-       and paused after writing the same row. At the top level the next
-       LTF1 reaches the estimator at least N + 60 cycles after the abort
-       (feed, flush and write of its window), so this is a hazard of the
-       unit's input contract that no top-level traffic can make. A unit
-       case that puts the next LTF1 at the earliest edge that the unit's
-       rule allows found it, and that case is not in this release's tests.
    * - Fine timing
      - When ``p + N`` lies inside the search window, the RSSI is latched at
        the window's end, so it also covers samples after the LTF up to that
@@ -128,6 +117,23 @@ Weaknesses
        PPDUs were numbered would be taken as live. It needs the feeder to hold
        one offered descriptor while 256 PPDUs are acquired, and no test
        makes it.
+   * - H store
+     - The H store is written by the MIMO pass and every midamble pass, but
+       its reader, the decision-directed update, is not built yet. Its read
+       port is tied off at the top, so synthesis would remove the store, and
+       only ``test-hstore`` shows that it keeps what it is given.
+   * - Sequencer
+     - The issuer ends a PPDU when ``dsym + 1`` equals ``n_sym``. A second
+       header verdict for the same PPDU with a smaller ``n_sym`` would run
+       it past the end. The framer sends one header request per PPDU, so
+       this needs a fault elsewhere, and the sequencer proof assumes it.
+   * - Channel tracking
+     - Midambles alone do not hold a fast channel. At 100 Hz maximum
+       Doppler, 4x4 4096-QAM at 320 MHz and 40 dB with a midamble every 32
+       symbols, the design's EVM over the PPDU is -10.2 dB
+       (``test-top_mid_doppler_320``), set by the channel's ageing between
+       midambles. The decision-directed update is the planned remedy and is
+       not built.
    * - Interface
      - The readies come from flops, so a transfer at the clock edge that
        first samples reset low is accepted and lost with the rest of the
@@ -197,6 +203,38 @@ Verification limits
        most 0.01 dB on them. ``test-tracker`` tells them apart on PPDUs
        whose pilots are faded on every stream, where a copy of the former
        tracker fails 29,454 of 178,640 checks.
+   * - Doppler test
+     - The reference model does not limit its equalized tones to the 16 bits
+       of the design's tap, so where the EVM is poor the design's saturated
+       tones look better than the model's. At 100 Hz the design's EVM is 0.8
+       dB better than the model's with midambles and 3.6 dB better without,
+       which makes the model-plus-0.5-dB bound loose there. Against the
+       model limited to 16 bits the design lies within 0.2 dB (0.4 dB
+       without midambles). In the run without midambles the channel has
+       aged past 0 dB EVM, so that run prints its wrong-sign and saturation
+       counts instead of checking them (testbench page).
+   * - Midamble reads at a CFO wrap
+     - No top-level case reads MID symbols with the 16-tone bin offset,
+       because the model applies the offset only between 1.10 and 1.32 MHz
+       and the CFO-wrap case with midambles does not reach it.
+       ``test-symbuf`` reads MID symbols with both 16-tone offsets.
+   * - Midamble count of aborted PPDUs
+     - The monitor checks a report's ``mid_count`` exactly for received
+       PPDUs, and for an aborted PPDU only that it is no more than the
+       midambles whose preceding window had ended when the report came.
+   * - Midamble weight time under a stall
+     - During a decoder stall the midamble pass waits for the reader, and
+       its weight time (3990 cycles in ``test-top_mid_stall_80``) is printed
+       and not checked.
+   * - Sequencer proof with midambles
+     - The proof harness assumes that the framer requests each header once,
+       which narrows the environment of the sequencer's proved properties.
+   * - Symbol buffer proof
+     - Listing LTF2, MLTF1 to MLTF4 and MID explicitly in the harness's
+       region functions, instead of leaving them to the default branch,
+       makes the induction fail at an HDR start whose values all match. The
+       same functions prove alone, so the harness keeps the default form.
+       The cause was not found.
    * - Fine-timing unit test
      - The metric stand-in does not check the reference taps or the timing
        of the second hypothesis's enable, the CFO is checked only for phase
