@@ -239,6 +239,19 @@ def unit_owners(root):
     return {path: owner[0] for path, owner in owners.items()}
 
 
+def changed_lines(root, relative, since):
+    """Line numbers of the file that differ from its text at commit since."""
+    result = subprocess.run(
+        ["git", "-C", str(root), "diff", "--no-ext-diff", "--unified=0", since, "--", relative],
+        capture_output=True, text=True, check=True,
+    )
+    numbers = set()
+    for m in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", result.stdout, re.M):
+        start, count = int(m.group(1)), int(m.group(2) or 1)
+        numbers.update(range(start, start + count))
+    return numbers
+
+
 def shuffled(keys, seed):
     result = subprocess.run(
         ["bash", "-c", f"shuf --random-source=<(yes {seed})"],
@@ -255,6 +268,7 @@ def main():
     parser.add_argument("--seed", default="1")
     parser.add_argument("--drop", nargs="*", default=[], help="ids that do not build or whose line is gone")
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
+    parser.add_argument("--since", help="draw only from lines added or changed since this commit")
     parser.add_argument("--list", action="store_true", help="print the candidate pool and stop")
     args = parser.parse_args()
 
@@ -280,8 +294,9 @@ def main():
             relative = path.relative_to(root).as_posix()
             if relative.endswith("_pkg.sv") or owners.get(relative) not in units:
                 continue
+            fresh = changed_lines(root, relative, args.since) if args.since else None
             for number, old, kind, name, new in candidates(path):
-                if (relative, str(number)) in taken:
+                if (relative, str(number)) in taken or (fresh is not None and number not in fresh):
                     continue
                 key = f"{relative}:{number}"
                 pool[key] = dict(unit=owners[relative], file=relative, line=str(number),
