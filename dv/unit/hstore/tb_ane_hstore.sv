@@ -110,14 +110,15 @@ module tb_ane_hstore;
       due.valid = '0;
       if (in_flight.size() == HSTORE_RD_LAT) due = in_flight.pop_front();
       for (int h = 0; h < N_LANES; h++) begin
-        if (hwords.valid[h] != due.valid[h]) begin
+        // Case inequality, so that an unknown valid or word fails the check
+        if (hwords.valid[h] !== due.valid[h]) begin
           fail($sformatf(
                "cycle %0d half %0d: valid %0d, expected %0d", now, h, hwords.valid[h], due.valid[h]
                ));
         end else if (due.valid[h] && due.known[h]) begin
           int tone;
           tone = tone_at(due.word, h);
-          if (hwords.h[h] != due.h[h])
+          if (hwords.h[h] !== due.h[h])
             fail($sformatf("word %0d tone %0d: wrong H", due.word, tone));
           if (is_edge(tone)) edge_checks[tone]++;
           n_reads++;
