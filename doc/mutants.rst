@@ -3,7 +3,8 @@ Planted faults
 
 We check that the unit tests find real bugs by planting one-line faults
 (mutants) in a copy of the RTL and running the owning unit test against each
-copy. A mutant is killed when its testbench reports an error, which includes a
+copy. These faults are deliberate bugs for testing the tests, and they never
+reach the product's RTL. A mutant is killed when its testbench reports an error, which includes a
 failed check, a failed assertion and the cycle watchdog. A mutant that does not
 build or that runs into the wall-clock limit counts as neither killed nor
 survived. The product never carries a switch for these faults.
@@ -87,6 +88,12 @@ seeded by ``yes 1``. Walking the shuffled list, we take the first 15 control
 and the first 15 data lines, at most ``ceil(15 / units)`` of each kind from any
 one unit, so the draw is spread over all units. With the 17 units present at
 the first draw, every unit gave at most one line of each kind.
+
+A draw can be limited to the lines that changed since a given commit. With
+``--since COMMIT`` the script asks ``git diff --unified=0 COMMIT`` for each
+file and keeps only the candidates on added or changed lines. Everything else
+(the operators, the kinds, the shuffle and the spread over the units) stays
+the same.
 
 The table is drawn once and committed before any run. Later draws only append
 rows (``draw.py --units NEW --control K --data K``) and never touch the lines
@@ -173,6 +180,34 @@ row 33). Both rows were in the table before they ran. The table below is from
 ``make mutants MUTANT_JOBS=3`` after these changes, which killed 29 mutants,
 the new rows included, and left the waived row 27. No mutant failed to build
 or ran into the limit.
+
+The midamble feature then added and changed many lines in the sequencer,
+symbol buffer, estimator, weight store and the new H store. A fourth draw
+took six rows from those lines only, three control and three data, over the
+unit tests of these blocks:
+
+.. code-block:: sh
+
+   dv/mutants/draw.py --units sequencer symbuf chest mmse hstore \
+       --since 76c857f --control 3 --data 3 --seed 4
+
+Commit ``76c857f`` is the release 1.0 state that the midamble branch started
+from, so the pool also holds the few lines of these units that release 1.0.1
+changed. The pool had 57 sequencer, 60 estimator, 16 weight-store and
+weight-former, 13 H-store and 11 symbol-buffer lines. With five units and
+three rows of each kind, every unit could give one line of each kind, and the
+shuffle picked the sequencer, estimator and H store for both kinds. Rows 34 to
+39 were committed with the script change before they ran. The H store test,
+which passed on its own, joined ``in_ci.txt`` at the same time.
+
+``run.py --ids 34 35 36 37 38 39`` killed rows 34, 35, 36 and 38 and left 37
+and 39. Row 35 was caught by the MIMO estimator's assertion on the symbol
+order of a group, and row 38 by the derotator's assertion that its rotators
+stay in step. Rows 34 and 36 failed checks of their testbenches. Row 39 is now
+killed by a stronger H store check, and row 37 is the second waiver, as
+described under Survivors. The rerun with both changes gave five killed and
+the waived row 37, with no build error or time-out. Each mutant took under a
+minute.
 
 .. list-table::
    :header-rows: 1
@@ -363,6 +398,42 @@ or ran into the limit.
      - ``ane_chest_derot.sv:76``
      - register holds
      - killed
+   * - 34
+     - sequencer
+     - control
+     - ``ane_seq_issue.sv:217``
+     - ``==`` to ``!=``
+     - killed
+   * - 35
+     - chest
+     - control
+     - ``ane_chest.sv:161``
+     - ``-`` to ``+``
+     - killed
+   * - 36
+     - hstore
+     - control
+     - ``ane_hstore.sv:32``
+     - ``!x`` to ``x``
+     - killed
+   * - 37
+     - sequencer
+     - data
+     - ``ane_sequencer.sv:90``
+     - constant plus one
+     - waived
+   * - 38
+     - chest
+     - data
+     - ``ane_chest.sv:180``
+     - register holds
+     - killed
+   * - 39
+     - hstore
+     - data
+     - ``ane_hstore.sv:45``
+     - register holds
+     - killed
 
 Survivors
 ---------
@@ -381,7 +452,16 @@ cores, kept the function and moved it to line 70, and ``make mutant-equiv``
 proved the mutant equivalent again. That run took 11 minutes with synthesis
 on two threads of a loaded machine, about 8 of them in the proof.
 
-The other three were killed by new checks in their unit tests.
+Mutant 37 is equivalent and is waived, the second and last waiver allowed.
+It starts ``limit`` at one instead of zero in ``length_limit``, the function
+that fills the sequencer's constant table of PPDU length limits. The first
+pass of its loop (no midamble yet) always overwrites ``limit`` with the
+smaller of ``NSYM_MAX`` and the midamble period, which is at least one, so no
+entry of the table can change. As a check we elaborated ``ane_sequencer``
+with and without the mutant under a small probe that prints the table, and
+the two tables were the same. The equivalence checker was not run on it.
+
+The other mutants below were killed by new checks in their unit tests.
 
 Mutant 3 resets ``a_valid_r`` in the packet detector to one, so in the first
 cycle after a reset or a restart one extra term, built from whatever sample
@@ -412,3 +492,10 @@ mantissas with exponents 31, -32 and 12 on active streams, and ``gen.py``
 expects 0 for each from the clipping rule of the report record. With the
 fault the converter returns 241 and 12 quarter dB for the exponents 31 and
 12.
+
+Mutant 39 keeps the H store's write register, so every write puts an unknown
+word into the RAM. The H store test compared the words read back with ``!=``,
+which is unknown for an unknown word, so the check never fired. It now
+compares the valid bits and the words with ``!==``, and the mutant fails with
+wrong H on the first read. The same weakness had hidden most of the effect of
+mutant 36, which was caught only by one stray valid bit.
