@@ -235,6 +235,11 @@ Verification limits
        makes the induction fail at an HDR start whose values all match. The
        same functions prove alone, so the harness keeps the default form.
        The cause was not found.
+   * - Unknown values in unit tests
+     - A planted fault that wrote unknown words into the H store survived
+       its unit test, whose compares used ``!=``, which never fires on an
+       unknown value. ``test-hstore`` now compares with ``!==``. The other
+       unit testbenches were not swept for the same weakness.
    * - Fine-timing unit test
      - The metric stand-in does not check the reference taps or the timing
        of the second hypothesis's enable, the CFO is checked only for phase
