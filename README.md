@@ -41,8 +41,12 @@ clock, aimed at ASAP7.
   one tone per cycle: Gram matrix with noise regularization, 4x4 Hermitian
   inversion by 2x2 blocks, block floating point, unbiased per-stream SINR,
   ping-pong weight banks with even-tone and odd-tone halves.
+- Midambles: the MIMO training resent every 16, 32 or 64 data symbols, as
+  the header says, and the weights recomputed from each midamble in place
+  before the next data symbol is read. An H store keeps the estimate of
+  every tone for the decision-directed update, which is not built yet.
 - Pilot tracking of common phase and sampling-offset slope per symbol, with
-  each stream's pilots weighted by its SINR.
+  each pilot weighted by its streams' SINR.
 - Exact max-log soft demapping scaled by SINR, 8-bit saturating soft bits.
 - 384-bit soft-bit stream with TKEEP, TUSER and TLAST, header request and
   response port with timeout, per-PPDU report stream, APB4 registers,
@@ -74,16 +78,15 @@ make lint test elab coverage formal mutants
 
 `make lint test elab coverage formal mutants` is the test command, and CI
 runs both lines through `.ci/run` with one test job per core (`JOBS`).
-`make test` runs every unit and top-level test except the throughput run
-below, and prints a closing line of passed and failed tests. Tests listed in `dv/known_issues.txt` are reported
-as known issues and do not fail the run (one at present,
-`test-fine_timing_late`). The requirement's 50-PPDU throughput run is too
-long for CI and runs on its own as `make test-top_throughput`; CI runs the
-same flow over five PPDUs (`test-top_throughput_short`).
+`make test` runs every unit and top-level test, the requirement's 50-PPDU
+throughput run and the ten-PPDU midamble run included, and prints a closing
+line of passed and failed tests. Tests listed in `dv/known_issues.txt` are
+reported as known issues and do not fail the run (none at present).
 `make coverage` reruns the tests under Verilator for line, branch and
-cover-bin figures, and `make formal` runs the proofs. The reference model
-needs Python 3.11 with NumPy and SciPy. The tools, their versions and which
-one runs each step are in tools/README.rst.
+cover-bin figures, leaving out those that a measurement or a stated reason
+shows to add no point (verification page), and `make formal` runs the
+proofs. The reference model needs Python 3.11 with NumPy and SciPy. The
+tools, their versions and which one runs each step are in tools/README.rst.
 
 `make synth` synthesizes the whole block and times it at the slow and fast
 corners, `make gatesim` runs its netlist in the simulator, `make pnr`
