@@ -459,7 +459,9 @@ pass of its loop (no midamble yet) always overwrites ``limit`` with the
 smaller of ``NSYM_MAX`` and the midamble period, which is at least one, so no
 entry of the table can change. As a check we elaborated ``ane_sequencer``
 with and without the mutant under a small probe that prints the table, and
-the two tables were the same. The equivalence checker was not run on it.
+the two tables were the same. ``make mutant-equiv MUTANT_EQUIV_ID=37
+MUTANT_EQUIV_TOP=ane_sequencer`` then synthesized the sequencer from a copy
+with the mutant applied and proved it equal to the sequencer's RTL (exit 0).
 
 The other mutants below were killed by new checks in their unit tests.
 
