@@ -80,11 +80,11 @@ Results
 ~~~~~~~
 
 The figures below were measured by ``make synth`` on the full-size block
-with the final RTL, commit ``a52860e`` (later RTL commits leave the
-elaborated netlist unchanged, as the layout section below shows). Synthesis
-needs about 14 GB and
-static timing about 10 GB, and runs on the shared machine were stopped for
-lack of memory twice, so the two corners were timed one after the other.
+with the RTL of release 1.0.1, commit ``ded16b7``. Synthesis needs about
+16 GB and static timing about 10 GB, and runs on the shared machine were
+stopped for lack of memory twice before release 1.0, so the two corners are
+timed one after the other. The run took 35 minutes on the shared machine,
+12 in synthesis and 11 at each corner.
 
 .. list-table::
    :header-rows: 1
@@ -92,30 +92,46 @@ lack of memory twice, so the two corners were timed one after the other.
    * - Figure
      - Value
    * - Cells (registers)
-     - 2,329,131 (365,893)
+     - 2,319,186 (369,859)
    * - Cell area
-     - 665,485 um2, macros included
+     - 665,982 um2, macros included
    * - Macros
      - 375: 80 ``fakeram7_2048x39`` and 295 ``fakeregfile_128x64``
    * - Memory bits in macros
      - 8,806,400
    * - Arrays kept as flops
-     - 17 arrays, 20,594 bits
+     - 18 arrays, 23,474 bits
    * - Setup slack, estimate of synthesis (SS)
-     - +54 ps, latest path in ``g_lane[0].u_herm_inv.u_schur``
+     - -7 ps, latest path in ``g_lane[0].u_herm_inv.u_kl`` (missed)
    * - Setup slack, static timing at SS
-     - +294.5 ps, worst end in ``g_lane[0].u_herm_inv.u_kl``
+     - +242.7 ps, worst end in ``g_lane[1].u_herm_inv.u_kl``
    * - Hold slack, static timing at FF
-     - -4.7 ps (TNS -311.8 ps), at the data pins of the H-delay macros of
+     - -4.7 ps (TNS -195.6 ps), at the data pins of the H-delay macros of
        ``u_wform``, left to layout's repair
    * - Pins over the libraries' slew limit (320 ps)
-     - 20,767 at SS, 14,970 at FF, left to layout's buffering
+     - 20,485 at SS, 14,413 at FF, left to layout's buffering
+   * - Pins over the libraries' load limit
+     - 1,130 at SS, 1,131 at FF, left to layout's buffering
 
-``make synth`` passes: both setup figures meet the clock, and the hold miss
-is left to layout, whose unit runs all meet hold at BC. The run before, on
-commit ``30d7e10`` before the fine-timing fix, gave 2,315,428 cells, +14 ps
-in the estimate (in ``u_chest.u_icfo``) and +275.5 ps at SS, so the
-estimate's worst path moves between runs by some tens of picoseconds. One run earlier, on
+``make synth`` fails on this run, on the estimate of synthesis alone. Its
+latest path is the 50-bit subtraction into ``k_part_r`` in the inverter's K
+stage (``ane_herm_inv_kl``), which synthesis built as a chain of 44 full
+adders and puts 7 ps over the clock. Two wide adds of the weight former
+(into ``gg_r``) miss the estimate by 5 and 4 ps. Static timing of the same
+netlist meets the clock at SS by 242.7 ps, and both units meet setup at WC
+after layout, ``ane_herm_inv`` by 147.7 ps and ``ane_wform`` by 197.4 ps
+(Layout section). The inverter's RTL has not changed since release 1.0, whose
+run put the latest path of the whole block, in ``u_schur``, 54 ps inside the
+clock. The miss is therefore the movement of the estimate between runs
+described below and not a slower circuit.
+
+The hold miss is left to layout, whose unit runs all meet hold at BC.
+Release 1.0's run, on commit ``a52860e``, gave 2,329,131 cells (365,893
+registers), +54 ps in the estimate, +294.5 ps at SS and -4.7 ps of hold at
+FF. The run before that, on commit ``30d7e10`` before the fine-timing fix,
+gave 2,315,428 cells, +14 ps in the estimate (in ``u_chest.u_icfo``) and
++275.5 ps at SS, so the estimate's worst path moves between runs by some
+tens of picoseconds. One run earlier, on
 commit ``6796b04``, static timing at SS missed by 517.0 ps at 59 endpoints,
 53 in the ingress buffer's power squares and 6 in the fine-timing metric's
 sample label. Both started at ingress registers whose outputs synthesis left
@@ -212,19 +228,23 @@ top-level testbench probes inside the block have no port, so the wrapper
 ties them to zero and the requirement targets are not measured at gate
 level.
 
-Measured on the netlist of the synthesis run above (RTL of commit
-``a52860e``), both runs pass: the reset check with 172 checks, and the PPDU
-case with 7,469 checks over 28,694 cycles at 43 cycles a second (11 minutes
-on a loaded machine; the same case takes seconds on the RTL).
+Measured on the netlist of the synthesis run above (release 1.0.1, commit
+``ded16b7``), both runs pass: the reset check with 172 checks, and the PPDU
+case with 7,474 checks over 28,694 cycles. The PPDU's tap EVM is -33.59 dB
+against the model's -33.71 dB (limit -33.21 dB), with no wrong hard
+decision. The case ran at 26 cycles a second, so the whole target took 20
+minutes on the loaded machine and about 6 GB, while the same case takes
+seconds on the RTL. Release 1.0's netlist gave 7,469 checks at 43 cycles a
+second.
 
 Layout
 ------
 
-The block is laid out unit by unit. Its 18 units come to about 1.70 million
+The block is laid out unit by unit. Its 18 units come to about 1.71 million
 cells after synthesis (the sum of the table below), far past the 40,000
 cells up to which the requirements expect a layout of the whole block, so
 each unit that the top instantiates is laid out as its own top. The flow
-here takes every unit at its full size (up to 374,000 cells in
+here takes every unit at its full size (up to 375,000 cells in
 ``ane_fine_timing``), so no unit was reduced or split. All units share one
 flow configuration (``pnr/config.mk``) and the block's one SDC
 (``syn/ane_ofdmrx.sdc``), which finds its ports by ``all_inputs`` and
@@ -300,20 +320,36 @@ Results
 ~~~~~~~
 
 Every figure below was measured by ``make pnr PNR_UNIT=<unit>
-PNR_CORES=2`` on a shared machine, with up to three units at once. Area
-counts standard cells and macros, and the cell count leaves out fill and tap
-cells. The run time covers the whole target, synthesis and both proofs
-included, and it depends on the load of the machine. The RTL column gives
-the last commit under ``rtl/`` when the run started. The units run at
-``88b0ec2`` use no file that changed after it, and ``ane_fft`` and
-``ane_chest`` ran on the working tree that became ``9895329``, so every row
-holds for the RTL of commit ``6796b04``. Only ``ane_ingress`` changed after
-that, in ``30d7e10``, and ``ane_fine_timing``, in ``a52860e``, and their
-rows are from runs on those commits. The RTL commits after ``a52860e``
-change names of widths, comments, formatting and assertions only. We read
-both trees with Yosys (``read_slang --ignore-assertions -D SYNTHESIS``,
-macros as black boxes), flattened the block, and the two netlists were the
-same apart from their source-line attributes.
+PNR_CORES=2`` on a shared machine. Area counts standard cells and macros,
+and the cell count leaves out fill and tap cells. The run time covers the
+whole target, synthesis and both proofs included, and it depends on the load
+of the machine. The RTL column gives the last commit under ``rtl/`` when the
+run started.
+
+The nine units whose RTL changed for release 1.0.1 were laid out again on
+its commit ``ded16b7``, two at a time, the first three beside the static
+timing of the whole block. The other rows are from
+release 1.0, whose runs had up to three units at once. The units run at
+``88b0ec2`` use no file that changed after it, and ``ane_fft`` ran on the
+working tree that became ``9895329``, so those rows hold for the RTL of
+commit ``6796b04``. Only ``ane_ingress`` changed after that, in
+``30d7e10``, and its row is from a run on that commit. The later RTL
+commits of release 1.0 change names of widths, comments, formatting and
+assertions only. We read both trees with Yosys (``read_slang
+--ignore-assertions -D SYNTHESIS``, macros as black boxes), flattened the
+block, and the two netlists were the same apart from their source-line
+attributes.
+
+The units that were not laid out again for release 1.0.1 were checked the
+same way, unit by unit, between release 1.0 (``76c857f``) and ``ded16b7``.
+``ane_feeder``, whose only change is two assertions, and the eight units
+whose own files did not change (``ane_ingress``, ``ane_fft``, ``ane_gram``,
+``ane_herm_inv``, ``ane_wform_rpt``, ``ane_wstore``, ``ane_detector`` and
+``ane_demapper``, which read the changed package) each gave the same
+flattened netlist on both commits once the source-line attributes were
+removed. ``ane_chest`` and ``ane_sequencer``, compared the same way as a
+check, differ. The rows of those nine units therefore hold for
+``ded16b7``.
 
 .. list-table:: Layout results (``make pnr``)
    :header-rows: 1
@@ -345,30 +381,30 @@ same apart from their source-line attributes.
      - ``30d7e10``
      - pass
    * - ane_pkt_det
-     - 19,366
-     - 4,169
+     - 18,767
+     - 4,164
      - 32 %
-     - 21,445
+     - 20,708
      - 4
-     - 408.6
-     - 25.0
+     - 445.7
+     - 23.6
      - 0
      - equivalent
      - 3
-     - ``6796b04``
+     - ``ded16b7``
      - pass
    * - ane_fine_timing
-     - 372,130
-     - 51,039
+     - 374,982
+     - 51,416
      - 47 %
-     - 386,110
+     - 391,458
      - 0
-     - 354.6
-     - 24.1
+     - 546.0
+     - 27.6
      - 0
      - equivalent
-     - 25
-     - ``a52860e``
+     - 30
+     - ``ded16b7``
      - pass
    * - ane_feeder
      - 47,375
@@ -397,30 +433,30 @@ same apart from their source-line attributes.
      - ``9895329``
      - pass
    * - ane_symbuf
-     - 2,366
-     - 55,046
+     - 2,399
+     - 55,199
      - 46 %
-     - 4,814
+     - 4,452
      - 16
-     - 1494.2
-     - 27.1
+     - 1535.5
+     - 24.7
      - 0
      - equivalent
      - 2
-     - ``88b0ec2``
+     - ``ded16b7``
      - pass
    * - ane_chest
-     - 256,426
-     - 72,647
+     - 257,128
+     - 72,657
      - 32 %
-     - 291,415
+     - 292,527
      - 112
-     - 289.8
-     - 18.6
+     - 323.6
+     - 24.5
      - 0
      - equivalent
-     - 35
-     - ``9895329``
+     - 29
+     - ``ded16b7``
      - pass
    * - ane_gram
      - 70,203
@@ -449,17 +485,17 @@ same apart from their source-line attributes.
      - ``6796b04``
      - pass
    * - ane_wform
-     - 306,299
-     - 46,607
+     - 304,917
+     - 46,566
      - 32 %
-     - 338,843
+     - 338,500
      - 8
-     - 148.5
-     - 27.5
+     - 197.4
+     - 26.8
      - 0
      - equivalent
-     - 38
-     - ``6796b04``
+     - 36
+     - ``ded16b7``
      - pass
    * - ane_wform_rpt
      - 11,139
@@ -501,17 +537,17 @@ same apart from their source-line attributes.
      - ``88b0ec2``
      - pass
    * - ane_pilot_track
-     - 66,514
-     - 13,588
+     - 74,936
+     - 15,004
      - 32 %
-     - 72,357
+     - 81,454
      - 10
-     - 384.7
-     - 22.8
+     - 392.8
+     - 21.9
      - 0
      - equivalent
-     - 9
-     - ``6796b04``
+     - 10
+     - ``ded16b7``
      - pass
    * - ane_demapper
      - 79,896
@@ -527,43 +563,43 @@ same apart from their source-line attributes.
      - ``88b0ec2``
      - pass
    * - ane_llr_framer
-     - 35,660
-     - 15,940
+     - 35,666
+     - 15,964
      - 32 %
-     - 44,944
+     - 45,273
      - 35
-     - 1208.1
-     - 26.5
+     - 1197.3
+     - 28.5
      - 0
      - equivalent
-     - 5
-     - ``6796b04``
+     - 8
+     - ``ded16b7``
      - pass
    * - ane_sequencer
-     - 7,780
+     - 7,829
      - 1,186
      - 50 %
-     - 9,017
+     - 9,079
      - 0
-     - 958.7
-     - 29.8
+     - 940.9
+     - 29.4
      - 0
      - equivalent
      - 2
-     - ``88b0ec2``
+     - ``ded16b7``
      - pass
    * - ane_csr
-     - 2,050
-     - 268
-     - 50 %
-     - 2,273
+     - 2,073
+     - 269
+     - 51 %
+     - 2,323
      - 0
-     - 1202.3
-     - 30.3
+     - 1191.7
+     - 33.1
      - 0
      - equivalent
      - 1
-     - ``88b0ec2``
+     - ``ded16b7``
      - pass
 
 Every unit passes, at full size and on the present constraints.
@@ -574,9 +610,14 @@ faults at their pins, which the placement on the M3 grid removed (section
 Register-file macros).
 The hold miss at the ingress buffer's outputs and the failed hold repair of
 ``ane_wform`` in earlier runs did not come back under the port reference of
-the present constraints. The hold repair of ``ane_wform`` now inserts 1,386
-buffers. The smallest setup slacks at WC are those of ``ane_herm_inv``
-(147.7 ps) and ``ane_wform`` (148.5 ps).
+the present constraints. On ``ded16b7`` the hold repair of ``ane_wform``
+inserts 1,995 buffers, 930 after the clock tree and 1,065 after global
+routing. The smallest setup slacks at WC are those of ``ane_herm_inv``
+(147.7 ps) and ``ane_wform`` (197.4 ps), and the smallest hold slack at BC
+is that of ``ane_pilot_track`` (21.9 ps). The five units with register-file
+macros that were laid out again for release 1.0.1 (``ane_pkt_det``,
+``ane_pilot_track``, ``ane_llr_framer``, ``ane_chest`` and ``ane_wform``)
+routed with no fault.
 
 Register-file macros
 ~~~~~~~~~~~~~~~~~~~~
