@@ -602,8 +602,10 @@ the integrated design that also gives the timing figures below.
    * - ``test-feeder``
      - pairs against the derotated NumPy window, no read before its second
        sample is written, flush or push-out by the next window, and the
-       bank credit (no window less than 30 cycles after its bank's release)
-     - pass, 7 cases, 101,763 checks
+       bank credit (no window less than 30 cycles after its bank's release),
+       MID windows in two midamble cases, and the descriptor handshake
+       assertions, shown to fire by two runs whose source breaks them
+     - pass, 9 cases, 139,506 checks
    * - ``test-fft``
      - the radix-2 split and the two cores: bins 2k and 2k+1 within 6 LSB,
        pairs in bit-reversed order, N/2 cycles per symbol, dummy windows
@@ -612,21 +614,41 @@ the integrated design that also gives the timing figures below.
    * - ``test-symbuf``
      - even and odd halves, training symbols read as ascending pairs and
        bank release pulses, on 13 PPDUs at every size with integer CFO
-       shifts of -16, 0 and +16 bins, 3 of them aborted
-     - pass, 766,335 checks over 68,221 reads
+       shifts of -16, 0 and +16 bins, 3 of them aborted; two wraps of the
+       8-bit PPDU number while the even PPDUs are lost, entries freed after
+       each PPDU; 13 midamble PPDUs (one, two and four MID symbols, M of 16,
+       32 and 64, the read gate of the first data symbol after each
+       midamble, stale counts, an abort inside a midamble)
+     - pass, 5,502,045 checks over 541,614 reads
    * - ``test-chest``
      - two tones per cycle against the NumPy model on every occupied tone,
        band edges and pairs around DC included, with two added 2048-point
-       cases
-     - pass, 488,527 checks
+       cases; aborts just after LTF2, during the noise pass, during MLTF1
+       and during a midamble, each with the next LTF1 at the earliest edge
+       allowed; midamble passes of one, two and four MID symbols, one at the
+       length limit at 2048 points
+     - pass, 977,004 checks
    * - ``test-mmse``
      - two lanes with the weight store and the SINR report (MMSE page)
      - pass, 161,875 checks
    * - ``test-sequencer``
      - a header verdict held back past the overflow of the MLTF4 window,
-       and a PPDU held at the header gate while a newer one, found with the
-       detector forced past its arm input, waits for its entry
-     - pass, 1140 checks, 28 PPDUs
+       a PPDU held at the header gate while a newer one, found with the
+       detector forced past its arm input, waits for its entry, MLTF4
+       offered and not taken across the verdict, refused carrier commits,
+       and midamble descriptors, positions and last samples against the
+       model for one to four streams and M of 16, 32 and 64, with the length
+       limit and one symbol past it at each CP
+     - pass, 13,080 checks, 49 PPDUs
+   * - ``test-hstore``
+     - writes of a MIMO pass and a midamble pass over every occupied tone at
+       512 and 2048 points, read back against the test's own record
+     - pass, 25,182 checks
+   * - ``test-sync_collide``
+     - the sync cases of seed 1 with a register-file model that returns an
+       unknown word when a read meets a write of its address and in every
+       cycle after the one that follows a read
+     - pass
 
 ``make test-fine_timing`` runs ``ane_fine_timing`` with a testbench
 stand-in for ``ane_fine_metric`` that plays the metrics of both hypotheses
@@ -641,9 +663,10 @@ than by running on. The test passes on three seeds of 32 cases in about
 15 s. The search as it was before its confirmation label was fixed gives no
 verdict in the two cases where only the other hypothesis sets a record on
 p + N. ``make test-fine_timing_late`` plays a new record inside the window
-after an earlier choice's label p + N. The design has decided by then,
-while the model takes the later record, so this test fails (see the known
-issues).
+after an earlier choice's label p + N, on 12 cases, and the search must
+take the later record, as the model does. The testbench checks the cycle of
+the verdict and of the RSSI latch exactly, and the random cases include
+earlier peaks whose p + N falls inside the window.
 
 Formal proofs
 -------------
@@ -766,7 +789,8 @@ depend on by a free stand-in (``dv/formal/stubs/``):
      - 7
      - 62 to 115 s
    * - ``sequencer.gate``: while MLTF4 is held at the header gate, the wait
-       count names its window start from the next cycle on
+       count names its window start from the next cycle on, until the
+       feeder takes MLTF4
      - as ``sequencer.search``
      - as ``sequencer.search``
      - 7
@@ -844,11 +868,17 @@ section, so every simulation checks it:
    * - ``sequencer.context``
      - ``a_free_after_done``, ``a_entries_distinct``
    * - ``sequencer.gate``
-     - ``a_held_covered`` (sequencer), ``a_held_mltf4``, ``a_fresh_ltf1``
-       (issuer)
+     - ``a_held_covered`` and ``a_held_window_kept`` (sequencer),
+       ``a_held_mltf4``, ``a_fresh_ltf1`` (issuer)
    * - ``sequencer.order``
-     - ``a_held_covered`` (sequencer), which the held-and-waiting case of
-       ``test-sequencer`` reaches
+     - ``a_held_covered`` and ``a_held_window_kept`` (sequencer), which the
+       held-and-waiting case of ``test-sequencer`` reaches
+   * - ``sequencer.midamble``
+     - ``a_mid_in_period`` and ``a_mid_tag_zero`` (issuer)
+   * - ``symbuf.cfo``
+     - ``a_issue_with_verdict``
+   * - ``symbuf.gate``
+     - ``a_mid_after_pass``, ``a_hdr_after_pass``, ``a_data_after_pass``
 
 Every test of ``make test`` runs with these assertions in place, and the
 integrated design passed them all. After the two-lane change
