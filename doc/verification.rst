@@ -212,6 +212,18 @@ summary gives it, ``evm_ideal_limit_db``.
        channel), only on cases with ``t0_truth_check``
    * - sure_margin, sure_mismatch_max, sat_bits, sat_mismatch_max
      - as in ``llr.txt``
+   * - sure_bits
+     - the model's sure soft bits over the whole case, to which the testbench
+       scales ``sure_mismatch_max`` by the share it compared
+   * - doppler_hz, midambles
+     - the channel's maximum Doppler and the midambles of the PPDUs that are
+       expected to be received (only when a PPDU has midambles or the
+       channel moves)
+   * - evm_blocks, evm_block<b>_db
+     - the number of blocks of 32 data symbols and the model's EVM over
+       each, with midambles used
+   * - evm_nomid_db, evm_nomid_block<b>_db
+     - the same with the preamble's weights kept for the whole PPDU
    * - t0_tol, cfo_tol, rssi_tol_qdb, snr_tol_qdb
      - allowed absolute differences from ``report.txt``
    * - seed
