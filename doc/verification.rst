@@ -1108,6 +1108,17 @@ it takes about four hours of a loaded core. It plays the PPDU of
 ``top_throughput_short`` 50 times with 200 symbols instead of 5 times with
 60, on the same flow, so that it adds no point is reasoned, not measured.
 
+The seven long midamble tests (``COV_SKIP_REASONED``) are left out by
+reasoning as well, and were not measured: ``top_mid_throughput_320`` (6.6
+million cycles), ``top_mid_doppler_320`` (two runs of about 0.6 million),
+``top_mid_accuracy_320`` and the four ``top_mid_limit_*`` tests (1.3 to 1.5
+million each). They run the same midamble flow as the short midamble tests
+that stay in the run (``top_mid_targets_80``, ``_160`` and ``_320``,
+``top_mid_streams_80`` and ``_320``, ``top_mid_edges_80``,
+``top_mid_abort_80``, ``top_mid_stall_80``, ``top_mid_overlap_80``,
+``top_mid_range_80`` and ``top_mid_cfo_wrap_80``), only over more symbols,
+at the length limit or on a moving channel.
+
 Each coverage binary keeps only itself and its build log, and each test's
 copied stimulus is removed once the test has passed, so that the run fits
 on a machine with little free disk.

@@ -15,7 +15,11 @@ COV_SKIP_LIST := model top_throughput \
 	top_snr_fast_320 top_snr_slow_320 top_stall_80 top_stall_recovery_80 top_throughput_short \
 	top_two_lane_ready_320 top_two_lane_stall_10us_320 top_two_lane_stall_2us_320 \
 	top_two_lane_stall_5us_320 top_two_path_320
-COV_SKIP ?= $(COV_SKIP_LIST)
+# Long midamble tests left out by a reason in the verification page, not by
+# a measurement
+COV_SKIP_REASONED := top_mid_throughput_320 top_mid_doppler_320 top_mid_accuracy_320 \
+	top_mid_limit_fast_80 top_mid_limit_slow_80 top_mid_limit_cp8_80 top_mid_limit_cp4_80
+COV_SKIP ?= $(COV_SKIP_LIST) $(COV_SKIP_REASONED)
 COV_TESTS = $(filter-out $(COV_SKIP),$(ALL_TESTS))
 
 # One binary per testbench, named after its top module
