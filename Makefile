@@ -27,8 +27,10 @@ include dv/mutants/mutants.mk
 include $(wildcard syn/*.mk pnr/*.mk dv/formal/*.mk dv/coverage/*.mk)
 
 # Longest tests first, so that every job stays busy to the end
-LONG_TESTS := top_throughput top_drift_slow_320 top_drift_fast_320 top_throughput_short \
-	top_long_fast_80 top_long_slow_80 top_overflow_80
+LONG_TESTS := top_throughput top_mid_throughput_320 top_mid_doppler_320 top_mid_limit_fast_80 \
+	top_mid_limit_slow_80 top_mid_limit_cp8_80 top_mid_limit_cp4_80 top_drift_slow_320 \
+	top_drift_fast_320 top_mid_accuracy_320 top_throughput_short top_long_fast_80 \
+	top_long_slow_80 top_overflow_80
 ALL_TESTS := $(foreach test,$(LONG_TESTS),$(filter $(test),$(TOP_TESTS))) \
 	$(filter-out $(LONG_TESTS),$(TOP_TESTS)) $(UNIT_TESTS)
 
