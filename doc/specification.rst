@@ -253,7 +253,8 @@ uses them from the next data symbol on.
   into the PPDU's last sample, which rearms the packet detector. It issues
   the MID descriptors between the data symbols (``kind`` 8, ``dsym = j M``,
   ``mid = m``), and counts each midamble in ``CNT_MIDAMBLE`` and in the
-  report's ``mid_count`` when the feeder takes its last MID descriptor.
+  report's ``mid_count`` when the feeder takes its last MID descriptor while
+  the PPDU is live (not aborted).
   The header check rejects a PPDU whose data and midamble samples exceed
   ``512 (N + C)``, because the drift budget of the operating limits assumes
   no more than that span after the LTF. With midambles the span from ``T0``
