@@ -123,7 +123,11 @@ after layout, ``ane_herm_inv`` by 147.7 ps and ``ane_wform`` by 197.4 ps
 (Layout section). The inverter's RTL has not changed since release 1.0, whose
 run put the latest path of the whole block, in ``u_schur``, 54 ps inside the
 clock. The miss is therefore the movement of the estimate between runs
-described below and not a slower circuit.
+described below and not a slower circuit. We tried one repair without
+touching the RTL, a second run of synthesis at its high effort, which
+synthesis itself suggests for a miss this small. It grew past 21 GB in its
+twelfth minute, still mapping, and was stopped before it could run the
+shared machine out of memory, so the figures above stand.
 
 The hold miss is left to layout, whose unit runs all meet hold at BC.
 Release 1.0's run, on commit ``a52860e``, gave 2,329,131 cells (365,893
