@@ -13,12 +13,28 @@ Targets
 
 Every target of the requirements is met: the sustained throughput, weight
 timing and latency by the top-level tests, the accuracy by the EVM tests,
-and 360 MHz by ``make synth`` and by ``make pnr`` on every unit. Before
-layout, synthesis leaves 20,767 pins at SS over the libraries' slew limit,
-almost all macro inputs that it does not buffer, and a hold slack of -4.7 ps
-at the data pins of register-file macros. Layout buffers and repairs both,
-and every routed unit meets setup at WC and hold at BC (implementation
+and 360 MHz by static timing of the synthesized block and by ``make pnr`` on
+every unit. One figure is missed. On the RTL of release 1.0.1,
+``make synth`` exits non-zero because the estimate of synthesis misses the
+clock by 7 ps, on a 50-bit subtraction into ``k_part_r`` in
+``g_lane[0].u_herm_inv.u_kl`` (two adds of ``u_wform`` miss it by 5 and 4
+ps). Static timing of the same netlist meets the clock at SS by 242.7 ps,
+and ``ane_herm_inv`` meets setup at WC by 147.7 ps after layout. The
+inverter's RTL is that of release 1.0, whose run met the estimate by 54 ps,
+so the miss is the estimate's movement between runs. A run at high effort,
+the second attempt, outgrew the machine's memory (21.7 GB) and was stopped.
+Splitting the subtraction over two cycles would need a spare cycle of the
+inverter's schedule and was not done.
+
+Before layout, synthesis leaves 20,485 pins at SS over the libraries' slew
+limit, almost all macro inputs that it does not buffer, and a hold slack of
+-4.7 ps at the data pins of register-file macros. Layout buffers and repairs
+both, and every routed unit meets setup at WC and hold at BC (implementation
 page).
+
+The midamble feature is in the RTL and tested at the top level, but it has
+not been synthesized or laid out. That closure is planned with the
+decision-directed update, which completes channel tracking.
 
 Weaknesses
 ----------
