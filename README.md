@@ -102,17 +102,31 @@ doc/implementation.rst gives the settings and results.
 
 ## Release status
 
-This is release 1.0. Every feature of the requirements is in the RTL and
-tested at the top level, every target is met, lint, test, elab, coverage,
-formal and mutants pass, `make synth` meets 360 MHz at the slow corner,
-every unit passes `make pnr`, and the netlist passes `make gatesim`. Before
-layout, synthesis leaves pins over the slew limit and a 4.7 ps hold miss at
-macro inputs, which layout repairs, as doc/known_issues.rst lists with the
-other weaknesses. A review of the RTL before release found that fine timing
-could stay busy for seconds when the other CFO hypothesis set a record on the
-confirmation label. That was fixed, and the block was synthesized, simulated
-at gate level and the unit laid out again on the fixed RTL. No data
-corruption or hang is known.
+This is release 1.0.1, with the midamble part of channel tracking added
+after it. Release 1.0.1 fixes the weaknesses of release 1.0 that a
+production block should not ship with: the packet detector no longer
+relies on a register file returning old data or holding a read word, fine
+timing takes the largest metric of its whole window, the symbol buffer
+clears a stale CFO verdict, an abort ends the estimator's noise pass, the
+sequencer releases a held window when it is taken, a commit of a reserved
+carrier setting is refused and flagged, the pilot tracker weights each
+pilot by its streams' SINR in absolute terms, and the weight former's H
+delay RAMs idle between tones. Each fix has a test that fails on release
+1.0. The throughput run is back in `make test`. Every feature of the
+requirements is in the RTL and tested at the top level, every target is
+met, and lint, test, elab, coverage, formal and mutants pass. Static timing
+of the synthesized block meets 360 MHz at the slow corner, every unit passes
+`make pnr`, and the netlist passes `make gatesim`. The estimate of
+synthesis misses the clock by 7 ps, so `make synth` fails, as
+doc/known_issues.rst lists with the other weaknesses. No data corruption or
+hang is known.
+
+Midambles are the first later-work feature. They are in the RTL and tested
+at the top level (weight timing, latency, a ten-PPDU back-to-back run,
+accuracy on a static and a 100 Hz channel, the length limit of the design
+review, and the corner cases). They have not been synthesized or laid out
+yet; that comes with the decision-directed update, which completes channel
+tracking.
 
 ## Measured results
 
