@@ -161,7 +161,8 @@ module ane_wstore_formal
 
   // Pass flags: set with a last record of their pass once both lanes have
   // written a last record since the bank's latest first record, cleared by
-  // a first record. Lane ends count per bank from that first record on.
+  // the first record of a header or MIMO pass. A midamble pass keeps them.
+  // Lane ends count per bank from that first record on.
   wflag_t wflag_d_r;
   wwr_lanes_t wwr_d_r;
   logic [1:0] ended_r[2];
@@ -214,7 +215,7 @@ module ane_wstore_formal
           last_mimo[l] = wwr_d_r[l].valid && wwr_d_r[l].bank == 1'(b) && wwr_d_r[l].last
               && wwr_d_r[l].pass == PASS_MIMO;
           first_only[l] = wwr_d_r[l].valid && wwr_d_r[l].bank == 1'(b) && wwr_d_r[l].first
-              && !wwr_d_r[l].last;
+              && !wwr_d_r[l].last && wwr_d_r[l].pass != PASS_MID;
         end
         first_hdr = (first_only[0] && wwr_d_r[0].pass == PASS_HDR)
             || (first_only[1] && wwr_d_r[1].pass == PASS_HDR);
