@@ -242,6 +242,15 @@ Verification limits
      - During a decoder stall the midamble pass waits for the reader, and
        its weight time (3990 cycles in ``test-top_mid_stall_80``) is printed
        and not checked.
+   * - Weight store proof with midambles
+     - The ``wstore`` proof takes records of every pass kind, midamble
+       passes included, and proves the ping-pong rule and the header and
+       MIMO flag rules. It has no model of the reader's training and data
+       phases, so the rule that a bank is written within its own PPDU only
+       while training is read rests on ``a_mid_write_no_read`` and the
+       read-gate assertions in simulation, and the midamble count on the
+       store's assertions. A harness with such a reader model was begun and
+       not finished.
    * - Sequencer proof with midambles
      - The proof harness assumes that the framer requests each header once,
        which narrows the environment of the sequencer's proved properties.
