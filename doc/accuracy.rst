@@ -572,3 +572,36 @@ on the target monitor's count of one dropped sample, as did the four
 ``test-top_targets_*`` runs of the same tree, which is not an accuracy
 check. The multi-channel average of the budget run has not been run at the
 top level.
+
+Midambles
+---------
+
+A midamble pass is computed like the MIMO pass, with the LTF's noise
+variance, ramp and smoothing decision, so it adds no word length of its own
+and no row to the budget. Its accuracy is held to the same bound at the top
+level, against the model running the same midambles.
+
+.. list-table:: Tap EVM with midambles every 32 data symbols, 4x4 4096-QAM, 16 taps, 40 dB, 2048 points, 200 data symbols, dB
+   :header-rows: 1
+
+   * - Channel
+     - Design
+     - Model
+     - Make target
+   * - static
+     - -22.94
+     - -22.96
+     - ``make test-top_mid_accuracy_320``
+   * - 100 Hz maximum Doppler
+     - -10.23
+     - -9.41
+     - ``make test-top_mid_doppler_320``
+
+At 100 Hz the EVM is set by the channel's ageing between midambles, raised
+by the MMSE's noise enhancement, and not by the design's arithmetic. The
+model does not limit its equalized tones to 16 bits as the design's tap
+does, which makes the design look better where the EVM is poor. The block
+EVM of that case, with and without midambles, is in the testbench page.
+The PPDUs at the length limit at +20 and -20 ppm on a channel at the
+delay-spread limit (``make test-top_mid_limit_fast_80`` and ``_slow_80``)
+stay within 0.01 dB of the model.
