@@ -157,6 +157,11 @@ at. The build folder peaked at about 1 GB.
 | 2048-point PPDU of 24 data symbols, 4x4 4096-QAM, decoder ready and stalled for 2, 4.7 and 10 us | no overflow, weight time 2118 cycles, every soft bit against the model; a 30 us stall aborts by overflow | `make test-top_two_lane_ready_320`, `_stall_2us_320`, `_stall_5us_320`, `_stall_10us_320`, `_overflow_320` |
 | Sustained throughput, 50 PPDUs of 200 symbols, 4x4 4096-QAM, 320 MHz, 16 us gaps | no sample dropped, every soft bit delivered, 25.9 million cycles in 1474 s on a loaded machine (outside CI) | `make test-top_throughput` |
 | Header request's end after the HDR's last sample, decoder ready | 970 cycles at 512 points, 3614 at 2048 points (specification: about 3600) | `make test-top_targets_80`, `_320` |
+| Midamble weight time after the last MID sample, every CP | 624, 1125 and 2118 cycles at 512, 1024 and 2048 points, equal to the MIMO pass (limit 2448, 2592, 2880 at CP 1/16, 1/8, 1/4) | `make test-top_mid_targets_80`, `_160`, `_320` |
+| Latency with midambles, every data symbol | worst 1039, 1780 and 3253 cycles at 512, 1024 and 2048 points (limit 5256) | `make test-top_mid_targets_80`, `_160`, `_320` |
+| Ten back-to-back PPDUs of 200 symbols, 4x4 4096-QAM, 2048 points, midambles every 16 | no sample dropped, 120 midambles, every soft bit delivered and compared | `make test-top_mid_throughput_320` |
+| Tap EVM with midambles every 32, 4x4 4096-QAM, 16 taps, 40 dB, 2048 points, 200 symbols | static -22.94 dB (model -22.96); 100 Hz Doppler -10.23 dB (model -9.41) | `make test-top_mid_accuracy_320`, `make test-top_mid_doppler_320` |
+| PPDU length limit with midambles | 399, 400 and 412 data symbols at CP 1/16, 1/8, 1/4 (4 streams, M = 16) received; one symbol more rejected and counted | `make test-top_mid_range_80`, `test-top_mid_limit_*_80`, `test-sequencer` |
 | Simulation speed of the whole block | 2,000 to 34,000 cycles per second, depending on the case and load | every top-level test |
 | Synthesis, whole block, release 1.0.1 | 2,319,186 cells (369,859 registers), 665,982 um2 with macros, 375 macros (80 `fakeram7_2048x39`, 295 `fakeregfile_128x64`) holding 8,806,400 bits | `make synth` |
 | Setup slack at the slow corner, release 1.0.1 | -7 ps in the synthesis estimate (missed, so `make synth` fails, on a 50-bit subtraction in the inverter whose unit meets setup by 147.7 ps after layout), +242.7 ps by static timing before layout | `make synth`, `make pnr` |
