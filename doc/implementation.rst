@@ -86,6 +86,13 @@ stopped for lack of memory twice before release 1.0, so the two corners are
 timed one after the other. The run took 35 minutes on the shared machine,
 12 in synthesis and 11 at each corner.
 
+The final RTL of the release, commit ``644bf8b``, changes the packet
+detector and the weight former after that run (section Layout, where both
+units are synthesized and laid out on it). The whole block was not
+synthesized again on ``644bf8b``, because the shared machine could not spare
+the memory at the time, so the figures of this section are those of
+``ded16b7``.
+
 .. list-table::
    :header-rows: 1
 
@@ -119,11 +126,11 @@ stage (``ane_herm_inv_kl``), which synthesis built as a chain of 44 full
 adders and puts 7 ps over the clock. Two wide adds of the weight former
 (into ``gg_r``) miss the estimate by 5 and 4 ps. Static timing of the same
 netlist meets the clock at SS by 242.7 ps, and both units meet setup at WC
-after layout, ``ane_herm_inv`` by 147.7 ps and ``ane_wform`` by 197.4 ps
-(Layout section). The inverter's RTL has not changed since release 1.0, whose
-run put the latest path of the whole block, in ``u_schur``, 54 ps inside the
-clock. The miss is therefore the movement of the estimate between runs
-described below and not a slower circuit. We tried one repair without
+after layout, ``ane_herm_inv`` by 147.7 ps and ``ane_wform`` by 135.3 ps
+on ``644bf8b`` (Layout section). The inverter's RTL has not changed since
+release 1.0, whose run put the latest path of the whole block, in
+``u_schur``, 54 ps inside the clock. The miss is therefore the movement of
+the estimate between runs described below and not a slower circuit. We tried one repair without
 touching the RTL, a second run of synthesis at its high effort, which
 synthesis itself suggests for a miss this small. It grew past 21 GB in its
 twelfth minute, still mapping, and was stopped before it could run the
@@ -239,12 +246,13 @@ against the model's -33.71 dB (limit -33.21 dB), with no wrong hard
 decision. The case ran at 26 cycles a second, so the whole target took 20
 minutes on the loaded machine and about 6 GB, while the same case takes
 seconds on the RTL. Release 1.0's netlist gave 7,469 checks at 43 cycles a
-second.
+second. The target has not been run on the final RTL, ``644bf8b``, for which
+no netlist of the whole block was made.
 
 Layout
 ------
 
-The block is laid out unit by unit. Its 18 units come to about 1.71 million
+The block is laid out unit by unit. Its 18 units come to about 1.72 million
 cells after synthesis (the sum of the table below), far past the 40,000
 cells up to which the requirements expect a layout of the whole block, so
 each unit that the top instantiates is laid out as its own top. The flow
@@ -327,33 +335,35 @@ Every figure below was measured by ``make pnr PNR_UNIT=<unit>
 PNR_CORES=2`` on a shared machine. Area counts standard cells and macros,
 and the cell count leaves out fill and tap cells. The run time covers the
 whole target, synthesis and both proofs included, and it depends on the load
-of the machine. The RTL column gives the last commit under ``rtl/`` when the
-run started.
+of the machine. The RTL column names the commit of the RTL that the run
+read (``ane_fft`` read the working tree that became ``9895329``).
 
-The nine units whose RTL changed for release 1.0.1 were laid out again on
-its commit ``ded16b7``, two at a time, the first three beside the static
-timing of the whole block. The other rows are from
-release 1.0, whose runs had up to three units at once. The units run at
-``88b0ec2`` use no file that changed after it, and ``ane_fft`` ran on the
-working tree that became ``9895329``, so those rows hold for the RTL of
-commit ``6796b04``. Only ``ane_ingress`` changed after that, in
-``30d7e10``, and its row is from a run on that commit. The later RTL
-commits of release 1.0 change names of widths, comments, formatting and
-assertions only. We read both trees with Yosys (``read_slang
---ignore-assertions -D SYNTHESIS``, macros as black boxes), flattened the
-block, and the two netlists were the same apart from their source-line
-attributes.
+The final RTL of release 1.0.1 is commit ``644bf8b``. ``ane_pkt_det`` and
+``ane_wform``, whose logic changed last, were laid out on it, both at once.
+On ``ded16b7`` they had given 18,767 and 304,917 cells after synthesis,
+445.7 and 197.4 ps of setup slack and 23.6 and 26.8 ps of hold slack. Seven
+more units changed earlier in the release and were laid out on ``ded16b7``,
+two at a time. The other nine rows are from release 1.0 and were shown in
+the same way to hold for its final RTL, commit ``76c857f``.
 
-The units that were not laid out again for release 1.0.1 were checked the
-same way, unit by unit, between release 1.0 (``76c857f``) and ``ded16b7``.
-``ane_feeder``, whose only change is two assertions, and the eight units
-whose own files did not change (``ane_ingress``, ``ane_fft``, ``ane_gram``,
-``ane_herm_inv``, ``ane_wform_rpt``, ``ane_wstore``, ``ane_detector`` and
-``ane_demapper``, which read the changed package) each gave the same
-flattened netlist on both commits once the source-line attributes were
-removed. ``ane_chest`` and ``ane_sequencer``, compared the same way as a
-check, differ. The rows of those nine units therefore hold for
-``ded16b7``.
+A row is carried over to a later commit when the unit's netlist is shown
+unchanged. We read the unit on both commits with Yosys (``read_slang
+--ignore-assertions -D SYNTHESIS``, macros as black boxes), flatten it,
+remove the source-line attributes and compare the two netlists. The nine
+release 1.0 units gave the same netlist on release 1.0 (``76c857f``) and
+on ``ded16b7``, and none of their files changed after that. Between
+``ded16b7`` and ``644bf8b``, ``ane_chest``, ``ane_fine_timing`` and
+``ane_sequencer`` give the same netlist. ``ane_pilot_track`` differs only in
+the name attribute of one wire, which names an unnamed scope of the
+elaborator, and ``ane_csr`` only in the numbering of its nets, because
+STATUS is now a named signal. Those two were proved equal with Yosys's
+equivalence passes instead, with memories mapped to registers and the
+registers paired by name (``equiv_simple`` and ``equiv_induct``). All
+36,131 points of ``ane_pilot_track`` and all 964 of ``ane_csr`` were
+proved, and a copy of ``ane_csr`` with two STATUS bits swapped fails the
+same proof at those two bits. No file of ``ane_llr_framer`` or
+``ane_symbuf`` changed after ``ded16b7``. Every row of the table therefore
+holds for ``644bf8b``.
 
 .. list-table:: Layout results (``make pnr``)
    :header-rows: 1
@@ -385,17 +395,17 @@ check, differ. The rows of those nine units therefore hold for
      - ``30d7e10``
      - pass
    * - ane_pkt_det
-     - 18,767
-     - 4,164
+     - 19,311
+     - 4,254
      - 32 %
-     - 20,708
+     - 21,432
      - 4
-     - 445.7
-     - 23.6
+     - 401.7
+     - 18.4
      - 0
      - equivalent
      - 3
-     - ``ded16b7``
+     - ``644bf8b``
      - pass
    * - ane_fine_timing
      - 374,982
@@ -489,17 +499,17 @@ check, differ. The rows of those nine units therefore hold for
      - ``6796b04``
      - pass
    * - ane_wform
-     - 304,917
-     - 46,566
+     - 308,894
+     - 46,850
      - 32 %
-     - 338,500
+     - 342,179
      - 8
-     - 197.4
-     - 26.8
+     - 135.3
+     - 25.1
      - 0
      - equivalent
-     - 36
-     - ``ded16b7``
+     - 34
+     - ``644bf8b``
      - pass
    * - ane_wform_rpt
      - 11,139
@@ -614,11 +624,16 @@ faults at their pins, which the placement on the M3 grid removed (section
 Register-file macros).
 The hold miss at the ingress buffer's outputs and the failed hold repair of
 ``ane_wform`` in earlier runs did not come back under the port reference of
-the present constraints. On ``ded16b7`` the hold repair of ``ane_wform``
-inserts 1,995 buffers, 930 after the clock tree and 1,065 after global
-routing. The smallest setup slacks at WC are those of ``ane_herm_inv``
-(147.7 ps) and ``ane_wform`` (197.4 ps), and the smallest hold slack at BC
-is that of ``ane_pilot_track`` (21.9 ps). The five units with register-file
+the present constraints. On ``644bf8b`` the hold repair of ``ane_wform``
+inserts 3,486 buffers, 2,217 after the clock tree and 1,269 after global
+routing (1,995 on ``ded16b7``). The smallest setup slacks at WC are those of
+``ane_wform`` (135.3 ps) and ``ane_herm_inv`` (147.7 ps). The latest path of
+``ane_wform`` runs between two stages of a reciprocal (``r_r[4]`` to
+``r_r[5]`` of ``g_recip[1].u_recip_b``), as it did on ``ded16b7`` in
+``u_recip_c``, and that logic did not change, so the 62 ps lost is the
+spread between two layouts. The smallest hold slack at BC is that of
+``ane_pkt_det`` (18.4 ps), at a data pin of its window delay line's
+register-file macro. The five units with register-file
 macros that were laid out again for release 1.0.1 (``ane_pkt_det``,
 ``ane_pilot_track``, ``ane_llr_framer``, ``ane_chest`` and ``ane_wform``)
 routed with no fault.

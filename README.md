@@ -90,7 +90,7 @@ corners, `make gatesim` runs its netlist in the simulator, `make pnr`
 lays the block out unit by unit, and `make equiv-fine-timing` proves the
 split fine-timing unit equal to the single module it replaced. None of
 these is part of CI.
-The 18 distinct units of the top come to about 1.70 million cells after synthesis,
+The 18 distinct units of the top come to about 1.72 million cells after synthesis,
 far past the 40,000 cells up to which the requirements expect one layout of
 the whole block, so each unit is laid out at its full size as its own top,
 from the one flow configuration `pnr/config.mk` and the block's one SDC
@@ -141,11 +141,11 @@ at. The build folder peaked at about 1 GB.
 | Sustained throughput, 50 PPDUs of 200 symbols, 4x4 4096-QAM, 320 MHz, 16 us gaps | no sample dropped, every soft bit delivered, 25.9 million cycles in 1474 s on a loaded machine (outside CI) | `make test-top_throughput` |
 | Header request's end after the HDR's last sample, decoder ready | 970 cycles at 512 points, 3614 at 2048 points (specification: about 3600) | `make test-top_targets_80`, `_320` |
 | Simulation speed of the whole block | 2,000 to 34,000 cycles per second, depending on the case and load | every top-level test |
-| Synthesis, whole block, release 1.0.1 | 2,319,186 cells (369,859 registers), 665,982 um2 with macros, 375 macros (80 `fakeram7_2048x39`, 295 `fakeregfile_128x64`) holding 8,806,400 bits | `make synth` |
-| Setup slack at the slow corner, release 1.0.1 | -7 ps in the synthesis estimate (missed, so `make synth` fails, on a 50-bit subtraction in the inverter whose unit meets setup by 147.7 ps after layout), +242.7 ps by static timing before layout | `make synth`, `make pnr` |
-| Hold slack at the fast corner, release 1.0.1 | -4.7 ps before layout (`fakeregfile` data pins in `u_wform`), left to layout's repair; met after layout in every unit (smallest +21.9 ps) | `make synth`, `make pnr` |
-| Gate-level simulation of the synthesized block, release 1.0.1 | reset from x leaves every control output known (172 checks); one 80 MHz PPDU decoded (7,474 checks, tap EVM -33.59 dB, model -33.71 dB) | `make gatesim` |
+| Synthesis, whole block, release 1.0.1 at `ded16b7` (not rerun on the final `644bf8b`) | 2,319,186 cells (369,859 registers), 665,982 um2 with macros, 375 macros (80 `fakeram7_2048x39`, 295 `fakeregfile_128x64`) holding 8,806,400 bits | `make synth` |
+| Setup slack at the slow corner, release 1.0.1 at `ded16b7` | -7 ps in the synthesis estimate (missed, so `make synth` fails, on a 50-bit subtraction in the inverter whose unit meets setup by 147.7 ps after layout), +242.7 ps by static timing before layout | `make synth`, `make pnr` |
+| Hold slack at the fast corner, release 1.0.1 | -4.7 ps before layout at `ded16b7` (`fakeregfile` data pins in `u_wform`), left to layout's repair; met after layout in every unit on `644bf8b` (smallest +18.4 ps, `ane_pkt_det`) | `make synth`, `make pnr` |
+| Gate-level simulation of the synthesized block, release 1.0.1 at `ded16b7` (not rerun on `644bf8b`) | reset from x leaves every control output known (172 checks); one 80 MHz PPDU decoded (7,474 checks, tap EVM -33.59 dB, model -33.71 dB) | `make gatesim` |
 | Fine-timing split against the former single module | proved equal, unbounded, by the open equivalence passes | `make equiv-fine-timing` |
-| Layout, unit by unit, release 1.0.1 | all 18 units pass at full size, the nine whose RTL changed laid out again and the other nine shown to elaborate unchanged: every net routed, no router or antenna fault, setup at WC and hold at BC met on routed parasitics (smallest +147.7 ps and +21.9 ps), routed netlist proved equal to its RTL | `make pnr` |
+| Layout, unit by unit, release 1.0.1 at `644bf8b` | all 18 units pass at full size, `ane_pkt_det` and `ane_wform` laid out on `644bf8b` and the other units on earlier commits, each shown to elaborate to the same netlist since: every net routed, no router or antenna fault, setup at WC and hold at BC met on routed parasitics (smallest +135.3 ps and +18.4 ps), routed netlist proved equal to its RTL | `make pnr` |
 
 The open items are in doc/known_issues.rst.
