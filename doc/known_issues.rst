@@ -26,6 +26,14 @@ the second attempt, outgrew the machine's memory (21.7 GB) and was stopped.
 Splitting the subtraction over two cycles would need a spare cycle of the
 inverter's schedule and was not done.
 
+The whole block was synthesized (``make synth``) and simulated at gate
+level (``make gatesim``) on commit ``ded16b7``. A review after it changed
+the packet detector (a copy of each delay line's read word) and the weight
+former (one bit fewer in the H delay line). Both units were laid out again
+on the final release RTL and pass, and the netlists of the other changed
+units were shown unchanged (implementation page), but the whole block was
+not synthesized or simulated at gate level again.
+
 Before layout, synthesis leaves 20,485 pins at SS over the libraries' slew
 limit, almost all macro inputs that it does not buffer, and a hold slack of
 -4.7 ps at the data pins of register-file macros. Layout buffers and repairs

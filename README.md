@@ -114,12 +114,15 @@ pilot by its streams' SINR in absolute terms, and the weight former's H
 delay RAMs idle between tones. Each fix has a test that fails on release
 1.0. The throughput run is back in `make test`. Every feature of the
 requirements is in the RTL and tested at the top level, every target is
-met, and lint, test, elab, coverage, formal and mutants pass. Static timing
-of the synthesized block meets 360 MHz at the slow corner, every unit passes
-`make pnr`, and the netlist passes `make gatesim`. The estimate of
-synthesis misses the clock by 7 ps, so `make synth` fails, as
-doc/known_issues.rst lists with the other weaknesses. No data corruption or
-hang is known.
+met, and lint, test, elab, coverage, formal and mutants pass. Every unit
+passes `make pnr` on the final release RTL. `make synth` and `make gatesim`
+ran on the release RTL before a last review, whose fixes changed the packet
+detector and the weight former (both laid out again) and left the other
+units' netlists unchanged. On that run static timing of the synthesized
+block meets 360 MHz at the slow corner and the netlist passes
+`make gatesim`, but the estimate of synthesis misses the clock by 7 ps, so
+`make synth` fails, as doc/known_issues.rst lists with the other
+weaknesses. No data corruption or hang is known.
 
 Midambles are the first later-work feature. They are in the RTL and tested
 at the top level (weight timing, latency, a ten-PPDU back-to-back run,
