@@ -702,7 +702,9 @@ module tb_ane_ofdmrx;
              soft_bits_checked, symbols_compared, sure_bits_checked, model_sure, sure_mismatches,
              mismatch_max);
     check(summary.exists("sure_bits"), "summary without sure_bits");
-    check(sure_bits_checked <= model_sure,
+    // A reset in mid-case adds the symbols compared before it to a whole
+    // case played after it, so such a run may compare up to twice the case
+    check(sure_bits_checked <= model_sure * (reset_at > 0 ? 2 : 1),
           $sformatf("%0d sure soft bits compared, the model has %0d", sure_bits_checked,
                     model_sure));
     if (reset_at == 0 && ppdus_aborted == 0 && data_ppdus_complete() && all_requested)
@@ -731,7 +733,7 @@ module tb_ane_ofdmrx;
           * sat_bits_checked / model_saturated;
     $display("soft bits at twice the limit in the model %0d of %0d, not saturated %0d (bound %0d)",
              sat_bits_checked, model_saturated, sat_mismatches, saturation_max);
-    check(sat_bits_checked <= model_saturated,
+    check(sat_bits_checked <= model_saturated * (reset_at > 0 ? 2 : 1),
           $sformatf("%0d soft bits at twice the limit compared, the model has %0d",
                     sat_bits_checked, model_saturated));
     if (reset_at == 0 && ppdus_aborted == 0 && data_ppdus_complete())
