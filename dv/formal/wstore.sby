@@ -1,14 +1,25 @@
-# Unbounded proof: k-induction at the depth below
+# Unbounded proof by induction: every assertion of the harness, the
+# invariants included, holds one cycle after any state in which they all do
 [options]
 mode prove
-depth 3
+depth 1
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -D SYNTHESIS --top ane_wstore_formal ane_pkg.sv ane_mmse_pkg.sv ane_recip_pkg.sv ane_delay.sv ane_ram_sp.sv ane_ram_1r1w.sv fakeregfile_128x64.sv ane_cmul.sv ane_recip.sv ane_mmse_norm.sv ane_wform_rpt.sv ane_wform.sv ane_wstore.sv ane_detector.sv ane_wstore_formal.sv
-prep -top ane_wstore_formal
+prep -flatten -top ane_wstore_formal
+# Cut the logic that reaches no assertion (the weight and detector data
+# paths) bit by bit, so that the solver sees the control alone, and make
+# registers of the one-entry arrays left
+splitcells
+simplemap t:$dff t:$sdff t:$dffe t:$sdffe t:$sdffce
+opt_clean -purge
+memory_map
+splitcells
+simplemap t:$dff t:$sdff t:$dffe t:$sdffe t:$sdffce
+opt_clean -purge
 
 [files]
 ../../rtl/pkg/ane_pkg.sv
