@@ -12,7 +12,9 @@ former make up one lane, and there are two identical lanes, lane 0 for the
 even tones and lane 1 for the odd tones of each pair that the estimator puts
 out. The store and the SINR report (``ane_wform_rpt``) take both lanes. Each
 tone carries its own block exponent from the Gram unit to the store, so a
-channel at any level from a few LSB to full scale is handled alike.
+channel at any level from a few LSB to full scale is handled alike. Beside
+the lanes, the H store (``ane_hstore``) keeps the channel estimate of every
+occupied tone of the present PPDU for the decision-directed update.
 
 The structure follows the fully pipelined MMSE detector of *Design of Over
 Giga-bit Wireless LSI Systems* (slides "MMSE Detection", "Circuit Structure
@@ -26,7 +28,10 @@ Operation
 
 A pass is a run of ``hrec_t`` records from the estimator, first to last. The
 header pass has one stream and no regularization, and the MIMO pass has
-``n_ss`` streams and ``sigma^2`` on every record. The bank is ``ppdu[0]``.
+``n_ss`` streams and ``sigma^2`` on every record. A midamble pass (``pass``
+2) is a MIMO pass computed from a midamble, and every unit of the lanes
+treats it exactly as the MIMO pass. The bank is ``ppdu[0]``, so a midamble
+pass rewrites the weights of its own PPDU in place.
 
 **Gram and scale-in.** We mask the streams above ``n_ss`` and sum the ten
 unique entries at full precision with 8 fraction bits. Noise is added to the
@@ -73,16 +78,52 @@ one-port RAM of 960 words of ``wrec_t``, so both lanes write in the same
 cycle and the detector reads the half given by its tone's parity. Counting
 the tones from ``-961`` up, with the DC gap left out (``c = k + 961`` for
 negative tones and ``c = k + 958`` for positive ones), tone ``k`` is at word
-``c / 2`` (rounded down) of its half. The pair ``(-961, -960)`` is at word 0
-and the pair ``(2, 3)`` at word 480. A write has priority over a read of the
-same half, which never happens in normal operation (see below).
+``c / 2`` (rounded down) of its half (``tone_word`` in ``ane_mmse_pkg``). The
+pair ``(-961, -960)`` is at word 0 and the pair ``(2, 3)`` at word 480. A
+write has priority over a read of the same half, which never happens in
+normal operation (see below). A midamble pass is written over the bank in
+place. This is safe because the symbol buffer reads one symbol at a time:
+the data symbol before the midamble has been read completely before the MID
+symbols are read, and the data symbol after it waits at the read gate for
+the bank's midamble count.
 
 **Report.** ``ane_wform_rpt`` puts the SINR of every MIMO-pass tone of both
 lanes on a fixed grid with 8 fraction bits, adds the two lanes, and sums the
 pairs with a tone count. At the last pair it multiplies the sums by the
 reciprocal of the count, which gives exactly the mean that one lane over
 all tones would give. The streams above ``n_ss`` of the PPDU's context entry
-read as zero.
+read as zero. Midamble passes are left out, so the report's SNR stays that
+of the MIMO pass.
+
+**H store.** The store has one bank with an even-tone and an odd-tone half
+of 960 words, placed as in the weight store, and each word holds the 16
+complex entries of one tone (``hmat_t``, ``H[rx][stream]``, 512 bits). It
+takes the estimator's two lanes, the same ``hrec_lanes_t`` records that feed
+the Gram units. Records of the MIMO pass and of every midamble pass are
+registered and written in the next cycle, the even tone into the even half
+and the odd tone into the odd half. The header pass is not kept, since it
+has one stream. A read names a pair word and one or both halves
+(``hrd_t``), and the words come out two cycles later (``HSTORE_RD_LAT``)
+with a valid bit per half (``hwords_t``). A read therefore sees a record
+presented two or more cycles before it. One bank is enough because the next
+PPDU's MIMO pass is read after the present PPDU's last data symbol, whose
+update is skipped. The H of a pass is in the store 64 cycles before its
+weight flag rises, so it is always there before the first data read that
+the pass lets through.
+
+Each half is a one-port RAM of 960 x 512 bits. The wrapper's option
+``SHALLOW_TILES`` builds it from four rows of two 256x256 macros (8 macros a
+half, 94 % of their bits used) instead of 14 columns of 2048x39 macros
+(44 % used), which takes less than half the macro area (22,300 against
+47,400 square micrometres a half). Only the row addressed is enabled.
+
+A write and a read of one half in one cycle cannot both be served. The
+write is done and the read of that half is lost: its valid bit stays low
+and its word keeps the previous value, while a read of the other half in
+the same cycle goes on. The update must keep the two apart by the parity
+rule (its read and its write-back of a tone sit at a fixed odd distance, and
+tones are read in cycles of their own parity), and training passes run when
+no update is in flight. ``a_no_read_under_write`` checks it.
 
 Records
 -------
@@ -110,6 +151,16 @@ The records between the four modules are in ``ane_mmse_pkg``.
    * - ``wwr_lanes_t``
      - ``wwr_t`` per lane
      - both lanes' writes of one pair, in the same cycle
+   * - ``hmat_t``
+     - ``hrow_t [4]``
+     - ``H`` of one tone, one H store word
+   * - ``hrd_t``
+     - valid[2], word (10 bits)
+     - H store read: pair word, valid[0] for the even half and valid[1] for
+       the odd half
+   * - ``hwords_t``
+     - valid[2], h[2] (``hmat_t``)
+     - H store words, ``HSTORE_RD_LAT`` cycles after the read
 
 Ports
 -----
@@ -141,6 +192,10 @@ Ports
      - ``i_wwr``, ``i_ctx``, ``o_sinr_rpt``
      - ``wwr_lanes_t``, ``ctx_table_t``, ``sinr_rpt_t``
      - one instance at the top, ``i_ctx`` gives ``n_ss``
+   * - ``ane_hstore``
+     - ``i_hrec``, ``i_hrd``, ``o_hwords``
+     - ``hrec_lanes_t``, ``hrd_t``, ``hwords_t``
+     - one instance at the top, ``i_hrec`` is the estimator's ``o_hrec``
 
 Conventions at the outputs
 --------------------------
@@ -158,17 +213,21 @@ Conventions at the outputs
   saturate to the largest value, and values below it read as zero.
 * ``o_sinr_rpt`` pulses once per MIMO pass, 14 cycles after the last pair is
   written, with the plain mean of the per-tone SINR over all tones of the
-  pass for each active stream.
-* Flags: a first record of a pass on bank ``b`` clears ``mimo_done[b]``, and
-  a header pass also clears ``hdr_done[b]``. A last record sets the pass's
-  flag once both lanes have written their last record since the bank's
+  pass for each active stream. A midamble pass gives no pulse.
+* Flags: a first record of a header or MIMO pass on bank ``b`` clears
+  ``mimo_done[b]`` and ``mid_done[b]``, and a header pass also clears
+  ``hdr_done[b]``. A first record of a midamble pass clears neither. A last
+  record sets the pass's flag, or adds one to ``mid_done[b]`` for a midamble
+  pass, once both lanes have written their last record since the bank's
   latest first record. The lanes run in step, so both last records come in
-  one cycle. A flag is set in the same cycle that the last pair is written,
-  so a read started on the next cycle sees every tone of the pass. Both flags of
-  bank ``b`` are also cleared in the cycle after context entry ``b`` is given
-  to a new PPDU (valid rises or its PPDU number changes). The flags therefore
-  never belong to the PPDU two back, whatever the timing of the new PPDU's
-  passes, and ``a_flags_cleared_on_reassign`` checks it.
+  one cycle and the count steps once. A flag is set in the same cycle that
+  the last pair is written, so a read started on the next cycle sees every
+  tone of the pass. Every flag of bank ``b`` and its count are also cleared
+  in the cycle after context entry ``b`` is given to a new PPDU (valid rises
+  or its PPDU number changes). The flags therefore never belong to the PPDU
+  two back, whatever the timing of the new PPDU's passes, and
+  ``a_flags_cleared_on_reassign`` checks it. A PPDU has at most 31
+  midambles, which the five-bit count holds.
 * Records whose context entry is not valid, holds another PPDU or is aborted
   are dropped before the store, so an aborted pass leaves its flag clear.
 
@@ -190,6 +249,10 @@ Timing
      - 1
    * - Read, ``i_wrd`` to ``o_wrec``
      - 3 (``WSTORE_RD_LAT``)
+   * - H store, ``i_hrec`` to its write
+     - 1
+   * - H store read, ``i_hrd`` to ``o_hwords``
+     - 2 (``HSTORE_RD_LAT``)
 
 A tone's weight can be read 64 cycles after its ``hrec`` record, and the
 pass flag rises 64 cycles after the pass's last record. The latencies follow
@@ -209,11 +272,32 @@ Assertions
 
 The store asserts that a bank is never read while a pass of either lane is
 writing it, which is the form of "never written for one PPDU while read for
-another" that its ports can see, that writes and reads stay within the
-occupied tones, that lane 0 writes only even tones and lane 1 only odd ones,
-that the two lanes run in step, and that a flag rises only once both lanes
-have ended their pass. The proof ``wstore`` (``make formal-wstore``) shows
-the ping-pong rule and the flag rule for both lanes driven independently. The weight former asserts that the delayed ``H`` carries the tone of
+another" that its ports can see, that a midamble write never meets a data
+read of its bank (``a_mid_write_no_read``), that writes and reads stay
+within the occupied tones, that lane 0 writes only even tones and lane 1
+only odd ones, that the two lanes run in step, that a flag rises and the
+midamble count steps only once both lanes have ended their pass, that a
+midamble pass leaves the header and MIMO flags alone, and that the count
+never wraps. The H store asserts that a read never meets a write on one
+half, the read latency, the lanes' parity and the tone range.
+
+The proof ``wstore`` (``make formal-wstore``) shows the ping-pong rule and
+the flag and count rules for both lanes driven independently. It also
+models the symbol buffer's reader: each PPDU goes through training phases
+(the header pass, the MIMO pass, then up to 31 midambles), in each of which
+the two lanes send one pass of that kind in step, and each is followed by a
+data phase that starts only when the read gate sees the pass's flag or
+count. Under that model the proof shows that a bank is written within its
+own PPDU only in a training phase, and that a data read never meets a write
+or an open pass of its bank, midamble writes included. The harness keeps
+the age of each lane's first, last and latest record of the phase, so that
+its invariants tie every record in the weight former's pipeline to the
+reader's state. Logic that reaches no assertion (the weight and detector
+data paths) is cut away before the proof, and every assertion, invariants
+included, is shown to hold one cycle after any state in which they all
+hold.
+
+The weight former asserts that the delayed ``H`` carries the tone of
 the ``P^-1`` that meets it, and that each H delay column is written only
 with an incoming tone and read only while a tone is in flight, with its
 ``P^-1`` in the next cycle (``a_h_write_in_flight``, ``a_h_read_in_flight``).
@@ -240,19 +324,27 @@ of QPSK with ``H`` of a few LSB and 1 stream of BPSK at 20 dB. The other two
 banks with the 1920 tones of 2048 points. Every seventh tone of the
 4-stream PPDUs has a dead antenna and every eleventh tone of the
 multi-stream PPDUs has two equal columns. Each PPDU runs a header pass and
-a MIMO pass. After each pass the testbench waits for the flag and reads
-every tone back through the store, the MIMO pass in a stride of 7 tones so
-that the reads do not follow the write order. After each MIMO pass from the
-second PPDU on, the other bank is read again and must still hold the
-weights of the PPDU before. The model is a double-precision MMSE written
-from the specification.
+a MIMO pass, and five of them then run one or two midamble passes on new
+channels (seven in all, three of them at 2048 points, with 1, 2 and 4
+streams), which the generator draws from a random stream of their own so
+that the other passes keep their values. After each pass the testbench
+waits for the flag or the count and reads every tone back through the
+store, the MIMO and midamble passes in a stride of 7 tones so that the reads
+do not follow the write order. A midamble pass must leave the header and
+MIMO flags set, keep the count one short during the pass, step it by
+exactly one, and rewrite every weight of the bank. After each MIMO or
+midamble pass the other bank is read again and must still hold the latest
+weights of its PPDU. A header pass must find the flags and the count of a
+bank cleared by its new PPDU, after PPDU 0 left a count of two in bank 0.
+The model is a double-precision MMSE written from the specification.
 
 The test also checks the Gram output and the residual ``|P P^-1 - I|`` of
 each lane against the bound of its conditioning class, that each lane
 carries only its own tones, and the flag timing. A pass flag must stay
-clear during the pass and rise one cycle after the later lane's last write,
-64 cycles after the last record, so that a read in the next cycle sees
-every tone.
+clear during the pass and rise (the count step) one cycle after the later
+lane's last write, 64 cycles after the last record, so that a read in the
+next cycle sees every tone. The SINR report must pulse once per MIMO pass
+and never for a midamble pass.
 
 .. list-table::
    :header-rows: 1
@@ -277,6 +369,16 @@ every tone.
      - 1.0e-2
      - 2^-4
      - 1.0e-2
+   * - midamble pass, i.i.d.
+     - 2^-8
+     - 5.8e-4
+     - 2^-7
+     - 6.5e-4
+   * - midamble pass, dead antenna or equal columns
+     - 2^-5
+     - 1.8e-2
+     - 2^-4
+     - 1.8e-2
 
 The equalized-symbol EVM on the i.i.d. tones (design weights against the
 model's weights, same received vectors) was at most 0.002 dB worse than the
@@ -285,8 +387,31 @@ model in every pass, against the 0.5 dB budget. The worst Gram error was
 tones and 2^-8.2 on tones with a dead antenna or equal columns, with no
 tone over its bound. The test also checks the report pulse and its mean
 SINR over both lanes (within 2^-6), and that rows of unused streams are
-zero. ``make test-mmse`` passes with 161,875 checks in about 13 seconds,
-and ``make test-inverter`` in about two seconds.
+zero. ``make test-mmse`` passes with 276,637 checks in about 22 seconds,
+and ``make test-inverter`` in about two seconds. The inverter test also
+sends its matrices as header, MIMO and midamble passes in turn and checks
+that the side information, the pass included, comes out unchanged.
+
+``make test-hstore`` drives the H store alone with the testbench's own
+record of every word written, and places tones by the rule of the
+specification, written again in the testbench. At 2048 points a MIMO pass
+goes in back to back and a midamble pass with idle cycles, in which words
+of pairs already written are read, the pair just written among them. Every
+word is then read back in a random order, and then tone by tone in
+ascending order, each read naming only its tone's half, as the update will
+read. A header pass follows and must
+change nothing. At 512 points a MIMO and a midamble pass go over the same
+words, and the tones outside the band must keep the 2048-point midamble's
+H. After each pass the test requires that the band edges (``+-k_max`` and
+``+-(k_max - 1)``) and the pairs beside DC (``+-2``, ``+-3``) were read back,
+and at 512 points also ``+-242`` and ``+-961``. Every answer must come
+exactly ``HSTORE_RD_LAT`` cycles after its read. Last, a read is made to
+meet a write on the even half (with the assertion held off): the even
+word must be lost, the odd one read, and the write must land at its own
+word. The test passes with 25,174 checks and 13,001 words compared, in
+about a second. Four planted faults on a copy (a wrong word for the top
+tones, the header pass kept, the read address winning the port, a lost read
+reported valid) each failed it.
 
 Known limits
 ------------
