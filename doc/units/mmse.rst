@@ -282,9 +282,21 @@ never wraps. The H store asserts that a read never meets a write on one
 half, the read latency, the lanes' parity and the tone range.
 
 The proof ``wstore`` (``make formal-wstore``) shows the ping-pong rule and
-the header and MIMO flag rules for both lanes driven independently, with
-records of every pass kind, midamble passes included. The midamble count is
-checked by the store's assertions in simulation, not by the proof.
+the flag and count rules for both lanes driven independently. It also
+models the symbol buffer's reader: each PPDU goes through training phases
+(the header pass, the MIMO pass, then up to 31 midambles), in each of which
+the two lanes send one pass of that kind in step, and each is followed by a
+data phase that starts only when the read gate sees the pass's flag or
+count. Under that model the proof shows that a bank is written within its
+own PPDU only in a training phase, and that a data read never meets a write
+or an open pass of its bank, midamble writes included. The harness keeps
+the age of each lane's first, last and latest record of the phase, so that
+its invariants tie every record in the weight former's pipeline to the
+reader's state. Logic that reaches no assertion (the weight and detector
+data paths) is cut away before the proof, and every assertion, invariants
+included, is shown to hold one cycle after any state in which they all
+hold.
+
 The weight former asserts that the delayed ``H`` carries the tone of the
 ``P^-1`` that meets it, and that each H delay column is read only while a
 tone is in flight, with its ``P^-1`` in the next cycle
@@ -386,8 +398,9 @@ record of every word written, and places tones by the rule of the
 specification, written again in the testbench. At 2048 points a MIMO pass
 goes in back to back and a midamble pass with idle cycles, in which words
 of pairs already written are read, the pair just written among them. Every
-word is then read back in a random order, and each half alone in ascending
-tone order as the update will read it. A header pass follows and must
+word is then read back in a random order, and then tone by tone in
+ascending order, each read naming only its tone's half, as the update will
+read. A header pass follows and must
 change nothing. At 512 points a MIMO and a midamble pass go over the same
 words, and the tones outside the band must keep the 2048-point midamble's
 H. After each pass the test requires that the band edges (``+-k_max`` and
