@@ -779,13 +779,21 @@ depend on by a free stand-in (``dv/formal/stubs/``):
        lanes driven independently
      - 3
      - 40 to 121 s
-   * - ``wstore.flags``: a pass flag rises only with its pass's last record
-       once both lanes have written their last record, and falls with a
-       first record
+   * - ``wstore.flags``: a header or MIMO flag rises, or the midamble count
+       steps, only with its pass's last record once both lanes have written
+       their last record; a header or MIMO pass's first record clears them,
+       and a midamble pass keeps them
      - as ``wstore.pingpong``
      - as above
-     - 3
-     - 40 to 121 s
+     - 1 (bitwuzla)
+     - about 200 s with the design's preparation
+   * - ``wstore.reader``: within its own PPDU a bank is written only while
+       training is read, and a data read never meets a write of its bank
+     - as ``wstore.pingpong``, with a model of the symbol buffer's reader
+       (training phases, then a data phase behind the pass's flag or count)
+     - the two lanes in step inside the reader model
+     - 1 (bitwuzla)
+     - as above
    * - ``sequencer.search``: after an abort of the newest PPDU or a false
        alarm the detector is armed within the bound
      - ``ane_sequencer`` with issuer and report side, header timeout cut
@@ -874,7 +882,11 @@ section, so every simulation checks it:
    * - ``wstore.pingpong``
      - ``a_no_read_while_written``
    * - ``wstore.flags``
-     - ``a_hdr_flag_rise``, ``a_mimo_flag_rise``, ``a_flag_clear``
+     - ``a_hdr_flag_rise``, ``a_mimo_flag_rise``, ``a_flag_clear``,
+       ``a_mid_count_step``, ``a_mid_count_no_wrap``, ``a_mid_keeps_flags``
+   * - ``wstore.reader``
+     - ``a_mid_write_no_read`` (store), and the symbol buffer's read-gate
+       assertions
    * - ``sequencer.search``
      - ``a_event_served``, ``a_rearm``
    * - ``sequencer.context``
