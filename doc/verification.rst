@@ -785,14 +785,14 @@ depend on by a free stand-in (``dv/formal/stubs/``):
        and a midamble pass keeps them
      - as ``wstore.pingpong``
      - as above
-     - 1 (bitwuzla)
-     - about 200 s with the design's preparation
+     - 1
+     - about 200 s with the design's preparation (bitwuzla)
    * - ``wstore.reader``: within its own PPDU a bank is written only while
        training is read, and a data read never meets a write of its bank
      - as ``wstore.pingpong``, with a model of the symbol buffer's reader
        (training phases, then a data phase behind the pass's flag or count)
      - the two lanes in step inside the reader model
-     - 1 (bitwuzla)
+     - 1
      - as above
    * - ``sequencer.search``: after an abort of the newest PPDU or a false
        alarm the detector is armed within the bound
