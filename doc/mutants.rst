@@ -221,7 +221,7 @@ minute.
    * - 1
      - chest
      - control
-     - ``ane_chest.sv:309``
+     - ``ane_chest.sv:348``
      - ``1'b1`` to ``1'b0``
      - killed
    * - 2
@@ -233,7 +233,7 @@ minute.
    * - 3
      - sync
      - control
-     - ``ane_pkt_det.sv:129``
+     - ``ane_pkt_det.sv:149``
      - ``1'b0`` to ``1'b1``
      - killed
    * - 4
@@ -245,7 +245,7 @@ minute.
    * - 5
      - tracker
      - control
-     - ``ane_pilot_track.sv:152``
+     - ``ane_pilot_track.sv:174``
      - ``==`` to ``!=``
      - killed
    * - 6
@@ -275,13 +275,13 @@ minute.
    * - 10
      - csr
      - control
-     - ``ane_csr.sv:311``
+     - ``ane_csr.sv:328``
      - ``'0`` to ``'1``
      - killed
    * - 11
      - sequencer
      - control
-     - ``ane_seq_issue.sv:128``
+     - ``ane_seq_issue.sv:166``
      - register holds
      - killed
    * - 12
@@ -329,7 +329,7 @@ minute.
    * - 21
      - tracker
      - data
-     - ``ane_pilot_track.sv:163``
+     - ``ane_pilot_track.sv:185``
      - ``<=`` to ``<``
      - killed
    * - 22
@@ -341,7 +341,7 @@ minute.
    * - 23
      - csr
      - data
-     - ``ane_csr.sv:181``
+     - ``ane_csr.sv:197``
      - ``'0`` to ``'1``
      - killed
    * - 24
