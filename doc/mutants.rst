@@ -209,6 +209,15 @@ described under Survivors. The rerun with both changes gave five killed and
 the waived row 37, with no build error or time-out. Each mutant took under a
 minute.
 
+Release 1.0.1 and the midamble merge moved rows 1, 3, 5, 10, 11, 21 and 23
+by 16 to 39 lines, and they now name their new lines. Row 1's register was
+renamed from ``mimo_sigma2_ready_r`` to ``sigma2_ready_r`` when the
+midamble pass came in. Its statement is otherwise the same line, so the row
+keeps it under the new name. No line was gone. The results in the table
+below are from ``make mutants JOBS=2`` on commit ``9177147``, which killed
+34 mutants and left the waived rows 27 and 37, with no build error or
+time-out. It took 177 seconds on two cores of the loaded machine.
+
 .. list-table::
    :header-rows: 1
 
