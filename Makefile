@@ -36,7 +36,9 @@ ALL_TESTS := $(foreach test,$(LONG_TESTS),$(filter $(test),$(TOP_TESTS))) \
 
 # The throughput run can simulate on LONG_THREADS threads. make then runs
 # JOBS - LONG_THREADS + 1 tests at a time, so no more than JOBS cores are busy.
-LONG_THREADS ?= 1
+# Two threads pay only where the throughput run is the longest path, from
+# four jobs on (verification page).
+LONG_THREADS ?= $(if $(filter 1 2 3,$(JOBS)),1,2)
 TEST_SLOTS := $(shell echo $$(( $(JOBS) - $(LONG_THREADS) + 1 )))
 ifneq ($(shell [ $(TEST_SLOTS) -ge 1 ] && echo ok),ok)
 $(error LONG_THREADS must not exceed JOBS)

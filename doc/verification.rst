@@ -1286,3 +1286,69 @@ left its stimulus in ``$(BUILD)``, the run skips the stimulus generation,
 which this measurement included. The run of the figures above took about 27
 minutes of wall time with three jobs, the builds and the stimulus included,
 while the load stayed between 18 and 30.
+
+Continuous integration
+----------------------
+
+``.ci/run`` installs NumPy and SciPy, checks that every tool is on the path
+and runs ``make lint test elab coverage formal mutants`` with ``JOBS`` set to
+the number of cores. CI must pass within 120 minutes on a machine with two
+cores, and it aims at half an hour.
+
+``make test`` holds every test, the requirement's 50-PPDU throughput run
+included, because every target must be measured by the test target. It
+starts the longest tests first (``LONG_TESTS`` in the Makefile), so the
+throughput run and the long midamble and drift runs begin at once and the
+short tests fill the other jobs to the end. ``make coverage`` and
+``make mutants`` run ``JOBS`` at a time as well, and coverage takes its
+tests in the same order.
+
+Simulator threads
+~~~~~~~~~~~~~~~~~
+
+The simulator can spread one run over several threads (``SIM_THREADS``). We
+ran ``test-top_throughput_short`` (873,119 cycles) on one, two and four
+threads on the shared 8-core machine. The table gives the simulation time
+from the speed line, in seconds, with the machine's load average.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Runs
+     - Load
+     - 1 thread
+     - 2 threads
+     - 4 threads
+   * - three pairs side by side
+     - 13 to 18
+     - 109, 168, 152
+     - 118, 157, 157
+     -
+   * - three pairs, 4 threads first, then 1
+     - 9 to 16
+     - 90, 89, 98
+     -
+     - 84, 123, 119
+   * - on four cores kept free with ``taskset``
+     - 5 to 8
+     - 82.6
+     - 42.6
+     - 46.7
+   * - the same, once the load had risen
+     - 11 to 12
+     - 73.5
+     - 107.8
+     - 118.0
+
+Two threads ran the simulation 1.8 times as fast when two cores were free
+for them, and four threads were no faster than two. When the machine had more
+work than cores, the threads waited for each other, and the run was no
+faster or slower than on one thread.
+
+On two or three cores the throughput run is not the longest path of
+``make test``, since the other tests take longer than it together, so
+threads would only move work from one core to the other. From four jobs on
+it is the longest path, so the Makefile gives it two threads there
+(``LONG_THREADS``) and runs ``JOBS - 1`` tests beside it, which keeps the
+cores in use at ``JOBS``. ``LONG_THREADS=1`` turns this off on a machine
+that other work shares.
