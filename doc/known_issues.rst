@@ -209,11 +209,20 @@ Verification limits
        but does not measure the requirement targets, because the wrapper
        ties the internal weight-pass flags that the testbench reads to zero.
    * - CI time
-     - ``.ci/run`` took 64 minutes on two cores of the shared machine,
-       twice the half hour that CI aims at, although the 50-PPDU throughput
-       run is kept out of it. The top-level tests run twice, once in the
-       simulator and once under Verilator for coverage, and together take
-       about 59 of the 64 minutes.
+     - The throughput run is back in ``make test``, and the midamble tests
+       add about 35 minutes of one core. On the shared machine, with six
+       cores for the run and seven other engineers' jobs on the rest, the
+       test phase of ``.ci/run`` took 64 minutes of wall time. The
+       simulations of the top-level tests alone summed to 231 minutes of
+       wall time there. On release 1.0.1 without the midamble tests,
+       ``make test`` took 44 minutes and ``make coverage`` 41 minutes on two
+       cores of the loaded machine. From these figures, a machine with only
+       two cores would need roughly 120 to 130 minutes for the whole of CI,
+       past its 120-minute limit, while a machine with eight cores needs
+       under an hour. Neither the half-hour aim nor the two-core case is
+       met. The longest items are the 50-PPDU run on one core (about 25
+       minutes unloaded) and the stimulus of the long midamble tests
+       (about 20 minutes of one core).
    * - Fine-timing split
      - The split of the fine-timing unit into four modules is proved equal
        to the former single module by ``make equiv-fine-timing`` with
