@@ -216,10 +216,10 @@ Verification limits
        simulations of the top-level tests alone summed to 231 minutes of
        wall time there. On release 1.0.1 without the midamble tests,
        ``make test`` took 44 minutes and ``make coverage`` 41 minutes on two
-       cores of the loaded machine. From these figures, a machine with only
-       two cores would need roughly 120 to 130 minutes for the whole of CI,
-       past its 120-minute limit, while a machine with eight cores needs
-       under an hour. Neither the half-hour aim nor the two-core case is
+       cores of the loaded machine. From these figures we estimate that a
+       machine with only two cores would need roughly 120 to 130 minutes
+       for the whole of CI, past its 120-minute limit, and one with eight
+       cores under an hour. The whole of CI was not run on two cores. Neither the half-hour aim nor the two-core case is
        met. The longest items are the 50-PPDU run on one core (about 25
        minutes unloaded) and the stimulus of the long midamble tests
        (about 20 minutes of one core).

@@ -134,32 +134,32 @@ tracking.
 ## Measured results
 
 Every figure below was measured by the make target named with it, on this
-machine (eight cores, shared with other jobs). The whole of `.ci/run` took
-64 minutes in a clean clone with an empty HOME, held to two cores (two test
-jobs) while synthesis and the throughput run used other cores: 28 minutes
-of tests, 31 of coverage, 3 of proofs and 1 of planted faults. That is
-about half of the 120-minute limit but twice the half hour that CI aims
-at. The build folder peaked at about 1 GB.
+machine (eight cores, shared with other jobs). In a clean clone with an
+empty HOME, the test phase of `.ci/run` took 64 minutes on six cores while
+other jobs loaded the machine, and coverage, formal and planted faults then
+ran on their own clean clones of the final tree. CI misses its half-hour
+aim, and on a machine with only two cores we estimate it would run past its
+120-minute limit (doc/known_issues.rst).
 
 | Result | Figure | Make target |
 | --- | --- | --- |
-| Unit and top-level tests | 88 pass, 0 fail, 1 known issue (`test-fine_timing_late`) | `make test` |
+| Unit and top-level tests | 112 pass, 0 fail, no known issue | `make test` |
 | Lint, both linters | clean | `make lint` |
 | Structural check (latches, loops, drivers) | clean | `make elab` |
 | Line and branch coverage of `rtl/`, unit and top-level tests | 97.9 % of lines and 98.0 % of branches (limit 90 %), 69 of 69 required cover bins | `make coverage` |
-| Formal proofs (framer, symbol buffer, weight ping-pong, sequencer) | 13 properties in 6 proofs, all unbounded (k-induction) | `make formal` |
-| Planted faults | 29 of 30 killed, 1 proved equivalent by the equivalence checker and waived | `make mutants`, `make mutant-equiv` |
+| Formal proofs (framer, symbol buffer, weight ping-pong, sequencer) | 18 properties in 6 proofs, all unbounded (k-induction) | `make formal` |
+| Planted faults | 34 of 36 killed, 2 proved equivalent by the equivalence checker and waived | `make mutants`, `make mutant-equiv` |
 | FFT SQNR, worst of Gaussian input at -12 dBFS and full scale | 74.0, 76.9, 74.1 dB at 512, 1024, 2048 points (bound 55 dB) | `make test-fft` |
-| Tap EVM, 1 stream, 80 / 160 / 320 MHz | -38.40 / -38.67 / -44.44 dB (model -38.41 / -38.72 / -44.47) | `make test-top_mixed_80`, `_160`, `_320` |
-| Tap EVM, 4x4 4096-QAM, 16 taps, 40 dB, 80 MHz | -25.02 dB (model and ideal-timing model -25.09, limit -24.59) | `make test-top_mimo_4x4` |
-| Tap EVM, 4x4 4096-QAM, 16 taps, 40 dB, 320 MHz, +20 ppm | -25.42 dB (model -25.44, limit -24.94) | `make test-top_accuracy_fast_320` |
+| Tap EVM, 1 stream, 80 / 160 / 320 MHz | -38.41 / -38.75 / -44.45 dB (model -38.44 / -38.76 / -44.49) | `make test-top_mixed_80`, `_160`, `_320` |
+| Tap EVM, 4x4 4096-QAM, 16 taps, 40 dB, 80 MHz | -25.03 dB (model and ideal-timing model -25.10, limit -24.60) | `make test-top_mimo_4x4` |
+| Tap EVM, 4x4 4096-QAM, 16 taps, 40 dB, 320 MHz, +20 ppm | -25.41 dB (model -25.43, limit -24.93) | `make test-top_accuracy_fast_320` |
 | Tap EVM, two paths 60 samples apart, 2048 points | -33.57 dB (ideal-timing model -33.60), `T0` on the first path | `make test-top_two_path_320` |
-| Tap EVM, 512 data symbols at +-20 ppm, 2048 points, delay-spread limit | -32.08 and -32.06 dB (model -32.13 and -32.08) | `make test-top_drift_fast_320`, `_slow_320` |
+| Tap EVM, 512 data symbols at +-20 ppm, 2048 points, delay-spread limit | -32.07 and -32.04 dB (model -32.13 and -32.06) | `make test-top_drift_fast_320`, `_slow_320` |
 | Weight time after the last MLTF sample, every CP | 624, 1125 and 2118 cycles at 512, 1024 and 2048 points (limit 2448, 2592, 2880 at CP 1/16, 1/8, 1/4) | `make test-top_targets_80`, `_160`, `_320` |
-| Latency, last sample of a data symbol to its last soft bit, every CP | 970, 1711 and 3184 cycles at 512, 1024 and 2048 points (limit 5256, 5544, 6120 at CP 1/16, 1/8, 1/4) | `make test-top_targets_80`, `_160`, `_320` |
+| Latency, last sample of a data symbol to its last soft bit, every CP | 1036, 1777 and 3250 cycles at 512, 1024 and 2048 points (limit 5256, 5544, 6120 at CP 1/16, 1/8, 1/4) | `make test-top_targets_80`, `_160`, `_320` |
 | 2048-point PPDU of 24 data symbols, 4x4 4096-QAM, decoder ready and stalled for 2, 4.7 and 10 us | no overflow, weight time 2118 cycles, every soft bit against the model; a 30 us stall aborts by overflow | `make test-top_two_lane_ready_320`, `_stall_2us_320`, `_stall_5us_320`, `_stall_10us_320`, `_overflow_320` |
-| Sustained throughput, 50 PPDUs of 200 symbols, 4x4 4096-QAM, 320 MHz, 16 us gaps | no sample dropped, every soft bit delivered, 25.9 million cycles in 1474 s on a loaded machine (outside CI) | `make test-top_throughput` |
-| Header request's end after the HDR's last sample, decoder ready | 970 cycles at 512 points, 3614 at 2048 points (specification: about 3600) | `make test-top_targets_80`, `_320` |
+| Sustained throughput, 50 PPDUs of 200 symbols, 4x4 4096-QAM, 320 MHz, 16 us gaps | no sample dropped (22,988,800 accepted), every soft bit delivered and 890,972,800 compared, 25.9 million cycles in 3560 s of a loaded machine, in `make test` | `make test-top_throughput` |
+| Header request's end after the HDR's last sample, decoder ready | 1036 cycles at 512 points, 3680 at 2048 points (specification: about 3700) | `make test-top_targets_80`, `_320` |
 | Midamble weight time after the last MID sample, every CP | 624, 1125 and 2118 cycles at 512, 1024 and 2048 points, equal to the MIMO pass (limit 2448, 2592, 2880 at CP 1/16, 1/8, 1/4) | `make test-top_mid_targets_80`, `_160`, `_320` |
 | Latency with midambles, every data symbol | worst 1039, 1780 and 3253 cycles at 512, 1024 and 2048 points (limit 5256) | `make test-top_mid_targets_80`, `_160`, `_320` |
 | Ten back-to-back PPDUs of 200 symbols, 4x4 4096-QAM, 2048 points, midambles every 16 | no sample dropped, 120 midambles, every soft bit delivered and compared | `make test-top_mid_throughput_320` |
