@@ -146,7 +146,7 @@ aim, and on a machine with only two cores we estimate it would run past its
 | Unit and top-level tests | 112 pass, 0 fail, no known issue | `make test` |
 | Lint, both linters | clean | `make lint` |
 | Structural check (latches, loops, drivers) | clean | `make elab` |
-| Line and branch coverage of `rtl/`, unit and top-level tests | 97.9 % of lines and 98.0 % of branches (limit 90 %), 69 of 69 required cover bins | `make coverage` |
+| Line and branch coverage of `rtl/`, unit and top-level tests | 97.6 % of lines and 97.4 % of branches (limit 90 %), 69 of 69 required cover bins | `make coverage` |
 | Formal proofs (framer, symbol buffer, weight ping-pong, sequencer) | 18 properties in 6 proofs, all unbounded (k-induction) | `make formal` |
 | Planted faults | 34 of 36 killed, 2 proved equivalent by the equivalence checker and waived | `make mutants`, `make mutant-equiv` |
 | FFT SQNR, worst of Gaussian input at -12 dBFS and full scale | 74.0, 76.9, 74.1 dB at 512, 1024, 2048 points (bound 55 dB) | `make test-fft` |
