@@ -1233,9 +1233,10 @@ collected and listed in ``cover_bins.txt`` of the report.
 Results
 ~~~~~~~
 
-The figures below come from one ``make coverage JOBS=3`` on the tree of the
-two-lane training path, without stimulus from an earlier ``make test``, and
-86 tests (18 unit and 68 top-level, all but the two left out above).
+The figures below come from one ``make coverage JOBS=6`` on a clean clone
+of the final tree of release 1.0.1 with the midambles, without stimulus
+from an earlier ``make test``, and 73 tests (the unit tests and the
+top-level tests that ``COV_SKIP`` leaves in).
 
 .. list-table::
    :header-rows: 1
@@ -1244,22 +1245,22 @@ two-lane training path, without stimulus from an earlier ``make test``, and
      - Result
      - Target
    * - Lines of ``rtl/``
-     - 1,071 of 1,094, 97.9 %
+     - 1,157 of 1,185, 97.6 %
      - 90 %
    * - Branches of ``rtl/``
-     - 1,093 of 1,116, 97.9 %
+     - 1,206 of 1,238, 97.4 %
      - 90 %
    * - Points excluded
      - 109
      -
    * - Cover bins hit
-     - 195 of 419
+     - 208 of 419
      -
    * - Required cover bins hit
      - 69 of 69
      - all
    * - Tests passed
-     - 86 of 86
+     - 73 of 73
      - all
 
 The required bins that the first run missed (a header field out of range,
