@@ -1,4 +1,4 @@
-# Synthesis of one top at the slow corner, with reports for syn/check_reports.py
+# Synthesis of one top at the slow corner, with reports for tools/check_reports.py
 # gatesyn tools/synth.tcl TOP OUTPUT_FOLDER SDC FILE_LIST THREADS LIBRARY..
 # (standard cell libraries first, macro libraries last)
 
@@ -47,7 +47,10 @@ set_memory_limit 4096
 
 # Buffer trees, also on wide nets to register and macro pins, are built here
 # and kept, so that the netlist can be timed as it stands before layout.
-set_layout_estimate -figures {hand_over 0 pin_trees 4}
+# gatesyn builds each add as the slowest one that it expects to fit, which
+# left the wide adds of the inverter a few ps over the clock in its own
+# estimate (FLOW-040), so it aims at 99% of the period.
+set_layout_estimate -figures {hand_over 0 pin_trees 4 aim 0.99}
 
 read_rtl -top $top {*}[list_sources $file_list]
 read_sdc $sdc_file

@@ -5,8 +5,13 @@ include $(filter-out tools/tools.mk,$(sort $(wildcard tools/*.mk)))
 SIM ?= poppy
 SYNTH ?= gatesyn
 
-# $(call SIM_RUN,filelist,top,seed,extra options)
-SIM_RUN = $(SIM) sim -f $(1) --top $(2) --seed $(3) $(4)
+# Threads for the build and output of one run. More only add CPU time, since
+# make already runs a test per core.
+SIM_BUILD_THREADS ?= 1
+
+# $(call SIM_RUN,filelist,top,seed,extra options). SIM_SLOT, set by the
+# Makefile, may name a command that runs the simulator on CPUs of its own.
+SIM_RUN = $(SIM_SLOT) $(SIM) sim -f $(1) --top $(2) --seed $(3) --build-threads $(SIM_BUILD_THREADS) $(4)
 
 # Simulation threads of one run: $(call SIM_THREADS,count)
 SIM_THREADS = --threads $(1)
