@@ -44,7 +44,7 @@ synth-timing: check-flow-home
 	@$(MAKE) --no-print-directory synth-check
 
 synth-check:
-	@$(PYTHON) syn/check_reports.py $(SYN_DIR) > $(SYN_DIR)/figures.txt; status=$$?; \
+	@$(PYTHON) tools/check_reports.py $(SYN_DIR) > $(SYN_DIR)/figures.txt; status=$$?; \
 	  cat $(SYN_DIR)/figures.txt; exit $$status
 
 synth-netlist: check-flow-home
