@@ -124,13 +124,24 @@ module ane_ram_1r1w #(
     else $error("ane_ram_1r1w: DEPTH must be at least 2");
   end
 
+  // Registers hold their power-up values until the first edge of reset, so
+  // an enable at that edge may carry any address. The range checks start
+  // after it.
+  bit powered_up;
+
+  initial begin
+    powered_up = 1'b0;
+    @(posedge i_clk);
+    powered_up = 1'b1;
+  end
+
   a_wr_addr_range :
-  assert property (@(posedge i_clk) i_wr_en |-> (32'(i_wr_addr) < DEPTH))
-  else $error("ane_ram_1r1w: write address %0d past DEPTH %0d", i_wr_addr, DEPTH);
+  assert property (@(posedge i_clk) powered_up && i_wr_en |-> (32'(i_wr_addr) < DEPTH))
+  else $error("ane_ram_1r1w: write address %0d past DEPTH %0d", $sampled(i_wr_addr), DEPTH);
 
   a_rd_addr_range :
-  assert property (@(posedge i_clk) i_rd_en |-> (32'(i_rd_addr) < DEPTH))
-  else $error("ane_ram_1r1w: read address %0d past DEPTH %0d", i_rd_addr, DEPTH);
+  assert property (@(posedge i_clk) powered_up && i_rd_en |-> (32'(i_rd_addr) < DEPTH))
+  else $error("ane_ram_1r1w: read address %0d past DEPTH %0d", $sampled(i_rd_addr), DEPTH);
 `endif
 
 endmodule

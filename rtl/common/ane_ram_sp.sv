@@ -141,9 +141,20 @@ module ane_ram_sp #(
     else $error("ane_ram_sp: DEPTH must be at least 2");
   end
 
+  // Registers hold their power-up values until the first edge of reset, so
+  // an enable at that edge may carry any address. The range checks start
+  // after it.
+  bit powered_up;
+
+  initial begin
+    powered_up = 1'b0;
+    @(posedge i_clk);
+    powered_up = 1'b1;
+  end
+
   a_addr_range :
-  assert property (@(posedge i_clk) i_en |-> (32'(i_addr) < DEPTH))
-  else $error("ane_ram_sp: address %0d past DEPTH %0d", i_addr, DEPTH);
+  assert property (@(posedge i_clk) powered_up && i_en |-> (32'(i_addr) < DEPTH))
+  else $error("ane_ram_sp: address %0d past DEPTH %0d", $sampled(i_addr), DEPTH);
 `endif
 
 endmodule
