@@ -76,7 +76,7 @@ package ane_pkg;
 
   // Identification
   localparam logic [31:0] ANE_ID = 32'h414E_4558;
-  localparam logic [31:0] ANE_VERSION = 32'h0001_0001;
+  localparam logic [31:0] ANE_VERSION = 32'h0001_0002;
 
   // Carrier and PPDU settings
   typedef enum logic [1:0] {
@@ -199,6 +199,20 @@ package ane_pkg;
     logic [N_ANT-1:0] ant_mask;
   } carrier_t;
 
+  // Decision-directed update settings, latched per PPDU
+  typedef struct packed {
+    logic enable;
+    logic [3:0] mu;
+  } track_cfg_t;
+
+  // Refresh write pointer: the last refresh record that the updater issued
+  typedef struct packed {
+    logic valid;
+    logic [PPDU_W-1:0] ppdu;
+    logic [DSYM_W-1:0] dsym;
+    logic signed [TONE_W-1:0] tone;
+  } refresh_ptr_t;
+
   // Configuration from the register block
   typedef struct packed {
     logic enable;
@@ -212,6 +226,7 @@ package ane_pkg;
     logic smooth_off;
     logic [LLR_SHIFT_W-1:0] llr_shift;
     logic dbg_en;
+    track_cfg_t track;
   } cfg_t;
 
   // Live samples from the ingress buffer
@@ -295,9 +310,10 @@ package ane_pkg;
 
   // Channel estimate per tone, H[rx][stream]
   typedef enum logic [1:0] {
-    PASS_HDR  = 2'd0,
-    PASS_MIMO = 2'd1,
-    PASS_MID  = 2'd2
+    PASS_HDR     = 2'd0,
+    PASS_MIMO    = 2'd1,
+    PASS_MID     = 2'd2,
+    PASS_REFRESH = 2'd3
   } pass_e;
 
   typedef cs16_t [N_SS_MAX-1:0] hrow_t;
