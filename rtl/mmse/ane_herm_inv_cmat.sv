@@ -10,12 +10,14 @@ module ane_herm_inv_cmat
 );
 
   localparam int unsigned N_VAL = 8;
-  localparam int unsigned PROD_LAT = 3;
+  localparam int unsigned PROD_LAT = 4;
 
   inv_cprod_t [1:0] a11_b0_r;
   inv_cprod_t [1:0] a00_b1_r;
   inv_cprod_t [1:0] a01_b1_r;
   inv_cprod_t [1:0] a01_b0_r;
+  inv_split_diff_t [1:0][1:0][1:0] c_split_r;
+  inv_csum_t [1:0][1:0] c_last_early_r;
   inv_csum_t [1:0][1:0] c_part_r;
   inv_csum_t [1:0][1:0] c_last_r;
   inv_csum_t [1:0][1:0] c_r;
@@ -30,18 +32,30 @@ module ane_herm_inv_cmat
   end
 
   // c0j = a11 b0j - a01 b1j, c1j = a00 b1j - conj(a01) b0j. Each three-term
-  // sum takes two stages, because in one it missed the clock in the block.
+  // sum takes three stages, because in one it missed the clock in the block
+  // and the first difference as one 50-bit subtraction missed it alone. That
+  // difference is split at its middle borrow.
   always_ff @(posedge i_clk) begin
     for (int j = 0; j < 2; j++) begin
-      c_part_r[0][j].re <= INV_SUM_W'(a11_b0_r[j].rr) - INV_SUM_W'(a01_b1_r[j].rr);
-      c_part_r[0][j].im <= INV_SUM_W'(a11_b0_r[j].ri) - INV_SUM_W'(a01_b1_r[j].ri);
-      c_part_r[1][j].re <= INV_SUM_W'(a00_b1_r[j].rr) - INV_SUM_W'(a01_b0_r[j].rr);
-      c_part_r[1][j].im <= INV_SUM_W'(a00_b1_r[j].ri) - INV_SUM_W'(a01_b0_r[j].ri);
-      c_last_r[0][j].re <= INV_SUM_W'(a01_b1_r[j].ii);
-      c_last_r[0][j].im <= INV_SUM_W'(a01_b1_r[j].ir);
-      c_last_r[1][j].re <= INV_SUM_W'(a01_b0_r[j].ii);
-      c_last_r[1][j].im <= INV_SUM_W'(a01_b0_r[j].ir);
+      c_split_r[0][j][0] <= inv_diff_low(a11_b0_r[j].rr, a01_b1_r[j].rr);
+      c_split_r[0][j][1] <= inv_diff_low(a11_b0_r[j].ri, a01_b1_r[j].ri);
+      c_split_r[1][j][0] <= inv_diff_low(a00_b1_r[j].rr, a01_b0_r[j].rr);
+      c_split_r[1][j][1] <= inv_diff_low(a00_b1_r[j].ri, a01_b0_r[j].ri);
+      c_last_early_r[0][j].re <= INV_SUM_W'(a01_b1_r[j].ii);
+      c_last_early_r[0][j].im <= INV_SUM_W'(a01_b1_r[j].ir);
+      c_last_early_r[1][j].re <= INV_SUM_W'(a01_b0_r[j].ii);
+      c_last_early_r[1][j].im <= INV_SUM_W'(a01_b0_r[j].ir);
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int i = 0; i < 2; i++) begin
+      for (int j = 0; j < 2; j++) begin
+        c_part_r[i][j].re <= inv_diff_high(c_split_r[i][j][0]);
+        c_part_r[i][j].im <= inv_diff_high(c_split_r[i][j][1]);
+      end
+    end
+    c_last_r <= c_last_early_r;
   end
 
   always_ff @(posedge i_clk) begin

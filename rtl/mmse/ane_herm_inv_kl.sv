@@ -16,7 +16,8 @@ module ane_herm_inv_kl
 
   localparam int unsigned N_K = 8;
   localparam int unsigned N_L = 4;
-  localparam int unsigned PROD_LAT = 3;
+  localparam int unsigned K_LAT = 4;
+  localparam int unsigned L_LAT = 3;
 
   // K = C adj(E)
   cmat2_t c_en;
@@ -25,10 +26,13 @@ module ane_herm_inv_kl
   inv_cprod_t [1:0] c1_e01_r;
   inv_cprod_t [1:0] c1_e00_r;
   inv_cprod_t [1:0] c0_e01_r;
+  inv_split_diff_t [1:0][1:0][1:0] k_split_r;
+  inv_csum_t [1:0][1:0] k_last_early_r;
   inv_csum_t [1:0][1:0] k_part_r;
   inv_csum_t [1:0][1:0] k_last_r;
   inv_csum_t [1:0][1:0] k_r;
   mexp_t ce_exp_r;
+  mexp_t ce_exp_sr;
   mexp_t ce_exp_pr;
   mexp_t ce_exp_kr;
 
@@ -49,23 +53,36 @@ module ane_herm_inv_kl
       c0_e01_r[i] <= inv_cmul_parts(c_en[i][0], i_e.m01);
     end
     ce_exp_r  <= c_exp_en + i_e_exp;
-    ce_exp_pr <= ce_exp_r;
+    ce_exp_sr <= ce_exp_r;
+    ce_exp_pr <= ce_exp_sr;
     ce_exp_kr <= ce_exp_pr;
   end
 
-  // k_i0 = c_i0 e11 - c_i1 conj(e01), k_i1 = c_i1 e00 - c_i0 e01, each
-  // three-term sum over two stages as in the C unit
+  // k_i0 = c_i0 e11 - c_i1 conj(e01), k_i1 = c_i1 e00 - c_i0 e01, each a
+  // three-term sum. The first difference is split at its middle borrow
+  // because as one 50-bit subtraction it missed the clock in synthesis of
+  // the block.
   always_ff @(posedge i_clk) begin
     for (int i = 0; i < 2; i++) begin
-      k_part_r[i][0].re <= INV_SUM_W'(c0_e11_r[i].rr) - INV_SUM_W'(c1_e01_r[i].rr);
-      k_part_r[i][0].im <= INV_SUM_W'(c0_e11_r[i].ir) - INV_SUM_W'(c1_e01_r[i].ir);
-      k_part_r[i][1].re <= INV_SUM_W'(c1_e00_r[i].rr) - INV_SUM_W'(c0_e01_r[i].rr);
-      k_part_r[i][1].im <= INV_SUM_W'(c1_e00_r[i].ir) - INV_SUM_W'(c0_e01_r[i].ri);
-      k_last_r[i][0].re <= INV_SUM_W'(c1_e01_r[i].ii);
-      k_last_r[i][0].im <= INV_SUM_W'(c1_e01_r[i].ri);
-      k_last_r[i][1].re <= INV_SUM_W'(c0_e01_r[i].ii);
-      k_last_r[i][1].im <= INV_SUM_W'(c0_e01_r[i].ir);
+      k_split_r[i][0][0] <= inv_diff_low(c0_e11_r[i].rr, c1_e01_r[i].rr);
+      k_split_r[i][0][1] <= inv_diff_low(c0_e11_r[i].ir, c1_e01_r[i].ir);
+      k_split_r[i][1][0] <= inv_diff_low(c1_e00_r[i].rr, c0_e01_r[i].rr);
+      k_split_r[i][1][1] <= inv_diff_low(c1_e00_r[i].ir, c0_e01_r[i].ri);
+      k_last_early_r[i][0].re <= INV_SUM_W'(c1_e01_r[i].ii);
+      k_last_early_r[i][0].im <= INV_SUM_W'(c1_e01_r[i].ri);
+      k_last_early_r[i][1].re <= INV_SUM_W'(c0_e01_r[i].ii);
+      k_last_early_r[i][1].im <= INV_SUM_W'(c0_e01_r[i].ir);
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int i = 0; i < 2; i++) begin
+      for (int j = 0; j < 2; j++) begin
+        k_part_r[i][j].re <= inv_diff_high(k_split_r[i][j][0]);
+        k_part_r[i][j].im <= inv_diff_high(k_split_r[i][j][1]);
+      end
+    end
+    k_last_r <= k_last_early_r;
   end
 
   always_ff @(posedge i_clk) begin
@@ -187,7 +204,7 @@ module ane_herm_inv_kl
   // Assertions
 `ifndef SYNTHESIS
   initial begin
-    assert (INV_ST_KN == INV_ST_EN + PROD_LAT + NORM_LAT && INV_ST_LN == INV_ST_KN + PROD_LAT + NORM_LAT)
+    assert (INV_ST_KN == INV_ST_EN + K_LAT + NORM_LAT && INV_ST_LN == INV_ST_KN + L_LAT + NORM_LAT)
     else $error("ane_herm_inv_kl: latency does not match the inverter schedule");
   end
 `endif

@@ -28,6 +28,8 @@ module ane_wform
   localparam int unsigned B_W = M_W + MAN_W;
   localparam int unsigned SP_W = C_FRAC + 1 + RECIP_OUT_W + 1;
   localparam int unsigned Q_W = 16;
+  localparam int unsigned K_LOW_W = M_W / 2;
+  localparam int unsigned HALF_PROD_W = M_W + K_LOW_W + 1;
   localparam int unsigned SIDE_W = $bits(mside_t);
   localparam int unsigned W_LAST = WFORM_LAT - 1;
   localparam logic signed [5:0] EXP_MAX = 6'sd31;
@@ -466,6 +468,9 @@ module ane_wform
       g0_packed[i*(2*N_ANT*M_W+MEXP_W)+:MEXP_W] = g0_exp[i];
     end
   end
+  logic signed [HALF_PROD_W-1:0] gg_low_r[N_SS_MAX][2*N_ANT];
+  logic signed [HALF_PROD_W-1:0] gg_high_r[N_SS_MAX][2*N_ANT];
+  mexp_t gg_exp_early_r[N_SS_MAX];
   logic signed [SUM_W-1:0] gg_r[N_SS_MAX][2*N_ANT];
   mexp_t gg_exp_r[N_SS_MAX];
 
@@ -478,15 +483,29 @@ module ane_wform
       .o_q  (g0_k)
   );
 
+  // Each product of k is taken as two half products, one per half of the
+  // mantissa, and added in the next stage, because the whole product
+  // missed the clock in synthesis of the block
   always_ff @(posedge i_clk) begin
     for (int i = 0; i < N_SS_MAX; i++) begin
       logic [2*N_ANT*M_W+MEXP_W-1:0] row;
       row = g0_k[i*(2*N_ANT*M_W+MEXP_W)+:2*N_ANT*M_W+MEXP_W];
       for (int v = 0; v < 2 * N_ANT; v++) begin
-        gg_r[i][v] <= SUM_W'($signed(row[MEXP_W+(2*N_ANT-1-v)*M_W+:M_W])) *
-            $signed({1'b0, k_man_r[i]});
+        logic signed [HALF_PROD_W-1:0] entry;
+        entry = HALF_PROD_W'($signed(row[MEXP_W+(2*N_ANT-1-v)*M_W+:M_W]));
+        gg_low_r[i][v]  <= entry * $signed({1'b0, k_man_r[i][K_LOW_W-1:0]});
+        gg_high_r[i][v] <= entry * $signed({1'b0, k_man_r[i][M_W-1:K_LOW_W]});
       end
-      gg_exp_r[i] <= $signed(row[MEXP_W-1:0]) + k_exp2_r[i];
+      gg_exp_early_r[i] <= $signed(row[MEXP_W-1:0]) + k_exp2_r[i];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int i = 0; i < N_SS_MAX; i++) begin
+      for (int v = 0; v < 2 * N_ANT; v++) begin
+        gg_r[i][v] <= (SUM_W'(gg_high_r[i][v]) <<< K_LOW_W) + SUM_W'(gg_low_r[i][v]);
+      end
+      gg_exp_r[i] <= gg_exp_early_r[i];
     end
   end
 
@@ -612,7 +631,7 @@ module ane_wform
   // Assertions
 `ifndef SYNTHESIS
   initial begin
-    assert (ST_K + 1 + NORM_LAT == W_LAST)
+    assert (ST_K + 2 + NORM_LAT == W_LAST)
     else $error("ane_wform: schedule does not match WFORM_LAT");
   end
 

@@ -297,9 +297,11 @@ module ane_wform_rpt
 
   // Assertions
 `ifndef SYNTHESIS
+  // Refresh records come one tone at a time and are not counted
   a_lanes_in_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_wwr[0].valid || i_wwr[1].valid |-> i_wwr[0].valid && i_wwr[1].valid
+      (i_wwr[0].valid && i_wwr[0].pass != PASS_REFRESH)
+      || (i_wwr[1].valid && i_wwr[1].pass != PASS_REFRESH) |-> i_wwr[0].valid && i_wwr[1].valid
       && i_wwr[0].ppdu == i_wwr[1].ppdu && i_wwr[0].pass == i_wwr[1].pass
       && i_wwr[0].first == i_wwr[1].first && i_wwr[0].last == i_wwr[1].last)
   else $error("ane_wform_rpt: lanes out of step");
