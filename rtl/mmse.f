@@ -11,3 +11,4 @@ rtl/mmse/ane_wform_rpt.sv
 rtl/mmse/ane_wform.sv
 rtl/mmse/ane_wstore.sv
 rtl/mmse/ane_hstore.sv
+rtl/mmse/ane_lane_mux.sv

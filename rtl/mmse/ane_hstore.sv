@@ -2,9 +2,11 @@
 // in an even-tone and an odd-tone half of 960 words, each word the 16 complex
 // entries of one tone. The estimator's two lanes write the MIMO pass and every
 // midamble pass, each lane into the half of its tone's parity, one cycle after
-// the record. A read names one pair word and the halves wanted, and the words
-// come out HSTORE_RD_LAT cycles later. A write takes its half's port from a
-// read in the same cycle, and that read is lost.
+// the record. The channel update reads a tone's word and writes its refresh
+// back into the half of the tone's parity, also one cycle after the record.
+// A read names one pair word and the halves wanted, and the words come out
+// HSTORE_RD_LAT cycles later. A write takes its half's port from a read in
+// the same cycle, and that read is lost.
 module ane_hstore
   import ane_pkg::*;
   import ane_mmse_pkg::*;
@@ -14,6 +16,7 @@ module ane_hstore
     // Only H, the tone, the pass and valid of each record are used
     /* verilator lint_off UNUSEDSIGNAL */
     input  hrec_lanes_t i_hrec,
+    input  hrec_t       i_refresh,
     /* verilator lint_on UNUSEDSIGNAL */
     input  hrd_t        i_hrd,
     output hwords_t     o_hwords
@@ -24,23 +27,36 @@ module ane_hstore
   localparam logic signed [TONE_W-1:0] TONE_LOW = -961;
 
   // Write stage. The header pass has one stream and is not kept.
+  logic [N_LANES-1:0] refresh_here;
   logic [N_LANES-1:0] wr_valid_r;
+  logic [N_LANES-1:0] wr_refresh_r;
   logic [HALF_AW-1:0] wr_word_r[N_LANES];
   hmat_t wr_h_r[N_LANES];
 
+  always_comb begin
+    for (int l = 0; l < N_LANES; l++) begin
+      refresh_here[l] = i_refresh.valid && i_refresh.tone[0] == 1'(l);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      wr_valid_r <= '0;
+      wr_valid_r   <= '0;
+      wr_refresh_r <= '0;
     end else begin
       for (int l = 0; l < N_LANES; l++) begin
-        wr_valid_r[l] <= i_hrec[l].valid && i_hrec[l].pass != PASS_HDR;
+        wr_valid_r[l]   <= (i_hrec[l].valid && i_hrec[l].pass != PASS_HDR) || refresh_here[l];
+        wr_refresh_r[l] <= refresh_here[l];
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
     for (int l = 0; l < N_LANES; l++) begin
-      if (i_hrec[l].valid) begin
+      if (refresh_here[l]) begin
+        wr_word_r[l] <= tone_word(i_refresh.tone);
+        wr_h_r[l] <= i_refresh.h;
+      end else if (i_hrec[l].valid) begin
         wr_word_r[l] <= tone_word(i_hrec[l].tone);
         wr_h_r[l] <= i_hrec[l].h;
       end
@@ -113,12 +129,27 @@ module ane_hstore
     assert property (@(posedge i_clk) disable iff (!i_rst_n) !(wr_valid_r[h] && i_hrd.valid[h]))
     else $error("ane_hstore: read of half %0d lost to a write in the same cycle", h);
 
+    a_refresh_clear_of_read :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !(wr_refresh_r[h] && i_hrd.valid[h]))
+    else $error("ane_hstore: refresh write-back of half %0d met a read", h);
+
     a_read_latency :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) o_hwords.valid[h] == $past(
         read_taken[h], HSTORE_RD_LAT
     ))
     else $error("ane_hstore: half %0d words out of step with their reads", h);
   end
+
+  a_refresh_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_refresh.valid |-> !i_hrec[0].valid && !i_hrec[1].valid)
+  else $error("ane_hstore: refresh of tone %0d with an estimator record", i_refresh.tone);
+
+  a_refresh_tone_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_refresh.valid |-> i_refresh.tone >= TONE_LOW && i_refresh.tone <= TONE_EDGE
+      && (i_refresh.tone > 1 || i_refresh.tone < -1))
+  else $error("ane_hstore: refresh of tone %0d outside the occupied range", i_refresh.tone);
 
   for (genvar l = 0; l < N_LANES; l++) begin : g_lane_check
     a_write_parity :

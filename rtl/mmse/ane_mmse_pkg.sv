@@ -16,22 +16,25 @@ package ane_mmse_pkg;
   localparam int unsigned RECIP_LAT = 8;
   localparam int unsigned NORM_LAT = 2;
   localparam int unsigned GRAM_LAT = 3 + NORM_LAT;
-  localparam int unsigned WFORM_LAT = RECIP_LAT + 7 + NORM_LAT;
+  localparam int unsigned WFORM_LAT = RECIP_LAT + 8 + NORM_LAT;
   localparam int unsigned INV_OUT_LAT = 7 + 2 * NORM_LAT;
 
   // Inverter schedule, in cycles after its input register
   localparam int unsigned INV_ST_CN = 2 + NORM_LAT;
-  localparam int unsigned INV_ST_C = INV_ST_CN + 1;
+  localparam int unsigned INV_ST_C = INV_ST_CN + 2;
   localparam int unsigned INV_ST_FN = INV_ST_C + 4 + NORM_LAT;
   localparam int unsigned INV_ST_RA = INV_ST_CN + RECIP_LAT;
   localparam int unsigned INV_ST_Q = (INV_ST_FN > INV_ST_RA) ? INV_ST_FN : INV_ST_RA;
   localparam int unsigned INV_ST_EN = INV_ST_Q + 3 + NORM_LAT;
   localparam int unsigned INV_ST_DE = INV_ST_EN + 2 + NORM_LAT;
   localparam int unsigned INV_ST_RE = INV_ST_DE + RECIP_LAT;
-  localparam int unsigned INV_ST_KN = INV_ST_EN + 3 + NORM_LAT;
+  localparam int unsigned INV_ST_KN = INV_ST_EN + 4 + NORM_LAT;
   localparam int unsigned INV_ST_LN = INV_ST_KN + 3 + NORM_LAT;
   localparam int unsigned INV_ST_F = (INV_ST_RE > INV_ST_LN) ? INV_ST_RE : INV_ST_LN;
   localparam int unsigned INV_LAT = 1 + INV_ST_F + INV_OUT_LAT;
+
+  // Lane record to its weight write
+  localparam int unsigned LANE_LAT = GRAM_LAT + INV_LAT + WFORM_LAT;
 
   // Identity padding of unused streams after scale-in
   localparam logic signed [M_W-1:0] PAD_ONE = M_W'(1) <<< (M_W - 2);
@@ -72,6 +75,17 @@ package ane_mmse_pkg;
     inv_sum_t re;
     inv_sum_t im;
   } inv_csum_t;
+
+  // Difference of two products over two stages: the low half with its
+  // borrow, then the high half
+  localparam int unsigned INV_LOW_W = INV_SUM_W / 2;
+  localparam int unsigned INV_HIGH_W = INV_SUM_W - INV_LOW_W;
+
+  typedef struct packed {
+    logic [INV_HIGH_W-1:0] a_high;
+    logic [INV_HIGH_W-1:0] b_high;
+    logic [INV_LOW_W:0] low;
+  } inv_split_diff_t;
 
   // Side information of a tone, carried along the pipeline
   typedef struct packed {
@@ -147,6 +161,18 @@ package ane_mmse_pkg;
     p.ri = a.re * b.im;
     p.ir = a.im * b.re;
     return p;
+  endfunction
+
+  function automatic inv_split_diff_t inv_diff_low(input inv_prod_t a, input inv_prod_t b);
+    inv_split_diff_t d;
+    d.a_high = INV_HIGH_W'(a >>> INV_LOW_W);
+    d.b_high = INV_HIGH_W'(b >>> INV_LOW_W);
+    d.low = {1'b0, a[INV_LOW_W-1:0]} - {1'b0, b[INV_LOW_W-1:0]};
+    return d;
+  endfunction
+
+  function automatic inv_sum_t inv_diff_high(input inv_split_diff_t d);
+    return {d.a_high - d.b_high - INV_HIGH_W'(d.low[INV_LOW_W]), d.low[INV_LOW_W-1:0]};
   endfunction
 
   function automatic inv_prod_t inv_mul(input mval_t a, input mval_t b);

@@ -7,7 +7,8 @@
 // have written the last tone of their pass. A midamble pass rewrites the
 // PPDU's own bank in place. Every flag of a bank is cleared when its context
 // entry is given to a new PPDU, so a flag left by the PPDU two back never
-// opens a read gate.
+// opens a read gate. Refresh records of the channel update write one tone
+// each into their PPDU's bank during its data reads and raise no flag.
 module ane_wstore
   import ane_pkg::*;
   import ane_mmse_pkg::*;
@@ -246,12 +247,38 @@ module ane_wstore
 
   // Assertions
 `ifndef SYNTHESIS
+  logic [N_LANES-1:0] pass_write;
+  logic [N_LANES-1:0] refresh_write;
+
+  always_comb begin
+    for (int l = 0; l < N_LANES; l++) begin
+      pass_write[l] = i_wwr[l].valid && i_wwr[l].pass != PASS_REFRESH;
+      refresh_write[l] = i_wwr[l].valid && i_wwr[l].pass == PASS_REFRESH;
+    end
+  end
+
+  // Only a refresh write may land in a bank while it is read, and never on
+  // the half being read
   a_no_read_while_written :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_wrd.valid |-> writing_r[i_wrd.bank] == '0
-      && !(i_wwr[0].valid && i_wwr[0].bank == i_wrd.bank)
-      && !(i_wwr[1].valid && i_wwr[1].bank == i_wrd.bank))
+      && !(pass_write[0] && i_wwr[0].bank == i_wrd.bank)
+      && !(pass_write[1] && i_wwr[1].bank == i_wrd.bank))
   else $error("ane_wstore: bank %0d read while a pass writes it", i_wrd.bank);
+
+  a_refresh_clear_of_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_wrd.valid && refresh_write[i_wrd.tone[0]] |-> i_wwr[i_wrd.tone[0]].bank != i_wrd.bank)
+  else
+    $error("ane_wstore: refresh write met a read of tone %0d in bank %0d", i_wrd.tone, i_wrd.bank);
+
+  a_refresh_one_tone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) refresh_write != '1)
+  else $error("ane_wstore: two refresh writes in one cycle");
+
+  a_refresh_outside_pass :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) refresh_write != '0 |-> pass_write == '0)
+  else $error("ane_wstore: refresh write during a pass");
 
   a_read_tone_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -262,7 +289,7 @@ module ane_wstore
   // Both lanes carry the two tones of one pair
   a_lanes_in_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_wwr[0].valid || i_wwr[1].valid |-> i_wwr[0].valid && i_wwr[1].valid
+      pass_write != '0 |-> i_wwr[0].valid && i_wwr[1].valid
       && i_wwr[0].bank == i_wwr[1].bank && i_wwr[0].pass == i_wwr[1].pass
       && i_wwr[0].first == i_wwr[1].first && i_wwr[0].last == i_wwr[1].last)
   else $error("ane_wstore: lanes out of step");
@@ -282,12 +309,12 @@ module ane_wstore
 
     a_pass_known :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_wwr[l].valid |-> i_wwr[l].pass inside {PASS_HDR, PASS_MIMO, PASS_MID})
+        i_wwr[l].valid |-> i_wwr[l].pass inside {PASS_HDR, PASS_MIMO, PASS_MID, PASS_REFRESH})
     else $error("ane_wstore: lane %0d write of unknown pass %0d", l, i_wwr[l].pass);
 
     a_pass_one_ppdu :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_wwr[l].valid && !i_wwr[l].first |-> i_wwr[l].ppdu == pass_ppdu_r[i_wwr[l].bank][l])
+        pass_write[l] && !i_wwr[l].first |-> i_wwr[l].ppdu == pass_ppdu_r[i_wwr[l].bank][l])
     else
       $error(
           "ane_wstore: lane %0d write of PPDU %0d inside a pass of PPDU %0d",
@@ -304,8 +331,23 @@ module ane_wstore
 
     a_pass_framing :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_wwr[l].valid && !i_wwr[l].first |-> writing_r[i_wwr[l].bank][l])
+        pass_write[l] && !i_wwr[l].first |-> writing_r[i_wwr[l].bank][l])
     else $error("ane_wstore: lane %0d write to bank %0d outside a pass", l, i_wwr[l].bank);
+
+    // A refresh writes its own PPDU's bank, raises no flag and takes no
+    // part in a pass
+    a_refresh_own_bank :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        refresh_write[l] |-> i_ctx[i_wwr[l].bank].valid
+        && i_ctx[i_wwr[l].bank].ppdu == i_wwr[l].ppdu && writing_r[i_wwr[l].bank] == '0
+        && !i_wwr[l].first && !i_wwr[l].last)
+    else
+      $error(
+          "ane_wstore: lane %0d refresh of PPDU %0d into bank %0d, which it does not own",
+          l,
+          i_wwr[l].ppdu,
+          i_wwr[l].bank
+      );
 
     // The reader finishes the data symbol before a midamble before it reads
     // the MID symbols, and waits for the count before the next one
