@@ -6,20 +6,23 @@
 // are then replayed, scaled to that one exponent, derotated by the
 // estimator's prior and handed to the residual estimator. Data tones wait in
 // a delay line long enough for the estimate, then a running phase adder and
-// one rotation per stream remove phase(k) = phase + slope * k.
+// one rotation per stream remove phase(k) = phase + slope * k. With the
+// channel update on, the data pass also carries the pilots again. They take
+// the data tones' path to the updater's output and never reach o_eq.
 module ane_pilot_track
   import ane_pkg::*;
 (
-    input  logic       i_clk,
-    input  logic       i_rst_n,
+    input  logic                     i_clk,
+    input  logic                     i_rst_n,
     // Only the bandwidth matters to the tracker
     /* verilator lint_off UNUSEDSIGNAL */
-    input  carrier_t   i_carrier,
+    input  carrier_t                 i_carrier,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  eq_t        i_eq,
-    input  prior_t     i_prior,
-    input  ctx_table_t i_ctx,
-    output eq_t        o_eq
+    input  eq_t                      i_eq,
+    input  prior_t                   i_prior,
+    input  ctx_table_t               i_ctx,
+    output eq_t                      o_eq,
+    output ane_track_pkg::upd_tone_t o_upd
 );
 
   localparam int unsigned PHASE_W = 40;
@@ -163,6 +166,8 @@ module ane_pilot_track
   /* verilator lint_on UNUSEDSIGNAL */
   logic keep_r;
   logic pilot_seen_r;
+  logic pass_pilot;
+  logic pass_pilot_r;
   logic data_first_r;
   logic [N_SS_MAX-1:0] active_r;
   logic [N_SS_MAX-1:0] negate_r;
@@ -173,6 +178,8 @@ module ane_pilot_track
     ctx = i_ctx[i_eq.tag.ppdu[0]];
     keep = i_eq.valid && ctx.valid && !ctx.aborted && ctx.ppdu == i_eq.tag.ppdu
       && (i_eq.tag.kind == KIND_HDR || i_eq.tag.kind == KIND_DATA);
+    // A pilot after a data tone of its symbol belongs to the data pass
+    pass_pilot = i_eq.pilot && !i_eq.first && !pilot_seen_r;
     symbol = i_eq.tag.kind == KIND_HDR ? '0 : (DSYM_W + 1)'(i_eq.tag.dsym) + 1'b1;
     for (int s = 0; s < N_SS_MAX; s++) begin
       // (u + s) mod 127 by folding, since 128 is 1 modulo 127
@@ -191,12 +198,14 @@ module ane_pilot_track
     if (!i_rst_n) begin
       keep_r <= 1'b0;
       pilot_seen_r <= 1'b0;
+      pass_pilot_r <= 1'b0;
       data_first_r <= 1'b0;
     end else begin
       keep_r <= keep;
+      pass_pilot_r <= keep && pass_pilot;
       data_first_r <= keep && !i_eq.pilot && pilot_seen_r;
       if (keep) begin
-        pilot_seen_r <= i_eq.pilot;
+        pilot_seen_r <= i_eq.pilot && !pass_pilot;
       end
     end
   end
@@ -354,7 +363,7 @@ module ane_pilot_track
       weight_valid_r   <= 1'b0;
       weighted_valid_r <= 1'b0;
     end else begin
-      weight_valid_r   <= keep_r && eq_r.pilot;
+      weight_valid_r   <= keep_r && eq_r.pilot && !pass_pilot_r;
       weighted_valid_r <= weight_valid_r;
     end
   end
@@ -644,6 +653,8 @@ module ane_pilot_track
     logic valid;
     logic first;
     logic last;
+    logic pilot;
+    logic [PILOT_IDX_W-1:0] pidx;
     logic signed [TONE_W-1:0] tone;
     cs16_t [N_SS_MAX-1:0] x;
     sinr_vec_t sinr;
@@ -658,9 +669,11 @@ module ane_pilot_track
   logic primed_d_r;
 
   always_comb begin
-    data_in.valid = keep_r && !eq_r.pilot;
+    data_in.valid = keep_r && (!eq_r.pilot || pass_pilot_r);
     data_in.first = data_first_r;
     data_in.last = eq_r.last;
+    data_in.pilot = pass_pilot_r;
+    data_in.pidx = eq_r.pidx;
     data_in.tone = eq_r.tone;
     data_in.x = eq_r.x;
     data_in.sinr = eq_r.sinr;
@@ -709,6 +722,9 @@ module ane_pilot_track
 
   assign data_valid = data_out.valid && primed_d_r;
 
+  // The adder is reset so that the rotators see a defined angle before the
+  // first data tone. Their output is not valid then, but synthesis would
+  // otherwise let x reach o_eq.
   always_ff @(posedge i_clk) begin
     logic signed [TONE_W-1:0] gap;
     phase_t step;
@@ -718,7 +734,11 @@ module ane_pilot_track
       TONE_W'(2): step = data_slope_r << 1;
       default: step = data_slope_r << 2;
     endcase
-    if (data_valid) begin
+    if (!i_rst_n) begin
+      prev_tone_r  <= '0;
+      data_phase_r <= '0;
+      data_slope_r <= '0;
+    end else if (data_valid) begin
       prev_tone_r <= data_out.tone;
       if (data_out.first) begin
         data_phase_r <= param_phase_r;
@@ -727,6 +747,9 @@ module ane_pilot_track
         data_phase_r <= data_phase_r + step;
       end
     end
+  end
+
+  always_ff @(posedge i_clk) begin
     data_r <= data_out;
   end
 
@@ -779,11 +802,24 @@ module ane_pilot_track
       .o_q  (data_d)
   );
 
+  logic signed [ANGLE_W-1:0] data_angle_d;
+
+  ane_delay #(
+      .WIDTH(ANGLE_W),
+      .DELAY(CORDIC_LATENCY)
+  ) u_angle_delay (
+      .i_clk(i_clk),
+      .i_d  (data_angle),
+      .o_q  (data_angle_d)
+  );
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_eq.valid <= 1'b0;
+      o_eq.valid  <= 1'b0;
+      o_upd.valid <= 1'b0;
     end else begin
-      o_eq.valid <= corrected_valid[0];
+      o_eq.valid  <= corrected_valid[0] && !data_d.pilot;
+      o_upd.valid <= corrected_valid[0] && data_d.tag.kind == KIND_DATA;
     end
   end
 
@@ -796,6 +832,19 @@ module ane_pilot_track
     o_eq.x <= corrected;
     o_eq.sinr <= data_d.sinr;
     o_eq.tag <= data_d.tag;
+  end
+
+  // Data pass to the updater, pilots included, with the applied angle
+  always_ff @(posedge i_clk) begin
+    o_upd.first <= data_d.first;
+    o_upd.last <= data_d.last;
+    o_upd.pilot <= data_d.pilot;
+    o_upd.pidx <= data_d.pilot ? data_d.pidx : '0;
+    o_upd.tone <= data_d.tone;
+    o_upd.tag <= data_d.tag;
+    o_upd.x <= corrected;
+    o_upd.sinr <= data_d.sinr;
+    o_upd.phase <= data_angle_d;
   end
 
   // Assertions
@@ -846,6 +895,20 @@ module ane_pilot_track
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     read_addr_r == write_addr_r - DELAY_AW'(DATA_DELAY - 1))
   else $error("ane_pilot_track: delay line read out of step with its write");
+
+  a_pass_pilot_in_data :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    keep && pass_pilot |-> i_eq.tag.kind == KIND_DATA)
+  else
+    $error(
+        "ane_pilot_track: data-pass pilot %0d in a symbol of kind %0d", i_eq.tone, i_eq.tag.kind
+    );
+
+  // Data tones reach the demapper and the updater in the same cycle
+  a_upd_with_eq :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_eq.valid && o_eq.tag.kind == KIND_DATA |-> o_upd.valid && o_upd.tone == o_eq.tone && !o_upd.pilot)
+  else $error("ane_pilot_track: tone %0d left for the demapper without the updater", o_eq.tone);
 
   a_first_data_tone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
