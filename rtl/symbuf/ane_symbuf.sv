@@ -5,24 +5,34 @@
 // first, to the detector). The PPDU's integer CFO is added to the bin, the
 // reader waits for the CFO verdict, the weight flags and the midamble count,
 // pauses between reads on request, and pulses o_bank_release when a bank's
-// read ends or its symbol is dropped.
+// read ends or its symbol is dropped. With the channel update on, a DATA
+// read issues each tone in a cycle of its own parity, adds every pilot to the
+// data pass and holds a tone until the previous symbol's refresh of it has
+// been issued, and training reads wait for the refresh loop to drain.
 module ane_symbuf
   import ane_pkg::*;
 (
-    input  logic             i_clk,
-    input  logic             i_rst_n,
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
     // Only the bandwidth matters to the reader
     /* verilator lint_off UNUSEDSIGNAL */
-    input  carrier_t         i_carrier,
+    input  carrier_t                  i_carrier,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  fft_out_t         i_fft,
-    output logic       [1:0] o_bank_release,
-    input  ctx_table_t       i_ctx,
-    input  icfo_t            i_icfo,
-    input  wflag_t           i_wflag,
-    input  logic             i_pause,
-    output train_t           o_train,
-    output ytone_t           o_ytone
+    input  fft_out_t                  i_fft,
+    output logic         [       1:0] o_bank_release,
+    input  ctx_table_t                i_ctx,
+    input  icfo_t                     i_icfo,
+    input  wflag_t                    i_wflag,
+    input  logic                      i_pause,
+    // Only the enable matters to the reader
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  track_cfg_t   [       1:0] i_track,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  refresh_ptr_t              i_wptr,
+    input  logic                      i_refresh_busy,
+    output train_t                    o_train,
+    output ytone_t                    o_ytone,
+    output logic         [APB_DW-1:0] o_hold_cycles
 );
 
   localparam int unsigned N_BANKS = 2;
@@ -213,6 +223,34 @@ module ane_symbuf
     endcase
   end
 
+  // Channel update state of the read. The refresh pointer is registered, so
+  // a tone waits one cycle longer than the pointer needs, never less.
+  logic cycle_odd_r;
+  logic track_on_r;
+  logic hold_on_r;
+  logic [DSYM_W-1:0] hold_dsym_r;
+  refresh_ptr_t wptr_r;
+  logic [1:0] flight_r;
+  logic train_blocked;
+  logic slot_open;
+  logic refreshed;
+  logic held;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cycle_odd_r <= 1'b0;
+      wptr_r <= '0;
+    end else begin
+      cycle_odd_r <= !cycle_odd_r;
+      wptr_r <= i_wptr;
+    end
+  end
+
+  // The updater raises i_refresh_busy only once a tone has left o_ytone, so
+  // we cover the data-pass tones in our own two pipeline stages.
+  assign train_blocked = (i_refresh_busy || flight_r != '0) && rd_tag.kind != KIND_HDR
+      && rd_tag.kind != KIND_DATA;
+
   // Tone sequencer. Training reads step by pairs, so tone_r is the lower tone.
   read_state_e read_state_r;
   seq_e seq_r;
@@ -224,10 +262,28 @@ module ane_symbuf
   logic issue;
   logic issue_last;
   logic issue_pair;
+  logic data_pilot;
   logic start;
 
-  assign start = read_state_r == READ_WAIT && rd_full && !rd_drop && gate_open;
-  assign issue = read_state_r == READ_RUN && !rd_drop && !i_pause;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      flight_r <= '0;
+    end else begin
+      flight_r <= {flight_r[0], issue && track_on_r && seq_r == SEQ_DATA};
+    end
+  end
+
+  // Tone k of the previous symbol is refreshed once the pointer has passed it
+  always_comb begin
+    slot_open = !track_on_r || cycle_odd_r == tone_r[0];
+    refreshed = wptr_r.valid && wptr_r.ppdu == rd_tag.ppdu && (wptr_r.dsym > hold_dsym_r
+        || (wptr_r.dsym == hold_dsym_r && wptr_r.tone >= tone_r));
+    held = hold_on_r && !refreshed;
+    data_pilot = track_on_r && seq_r == SEQ_DATA && tone_r == next_pilot_r;
+  end
+
+  assign start = read_state_r == READ_WAIT && rd_full && !rd_drop && gate_open && !train_blocked;
+  assign issue = read_state_r == READ_RUN && !rd_drop && !i_pause && slot_open && !held;
   assign issue_pair = seq_r == SEQ_EXTENDED || seq_r == SEQ_OCCUPIED;
 
   always_comb begin
@@ -252,6 +308,9 @@ module ane_symbuf
       offset_r <= '0;
       pidx_r <= '0;
       first_r <= 1'b0;
+      track_on_r <= 1'b0;
+      hold_on_r <= 1'b0;
+      hold_dsym_r <= '0;
     end else if (release_bank) begin
       read_state_r <= READ_WAIT;
       rd_bank_r <= !rd_bank_r;
@@ -259,6 +318,10 @@ module ane_symbuf
       read_state_r <= READ_RUN;
       first_r <= 1'b1;
       pidx_r <= '0;
+      track_on_r <= rd_tag.kind == KIND_DATA && i_track[rd_entry].enable;
+      hold_on_r <= rd_tag.kind == KIND_DATA && i_track[rd_entry].enable && rd_tag.dsym != '0
+          && !mid_boundary;
+      hold_dsym_r <= rd_tag.dsym - 1'b1;
       next_pilot_r <= pilot_low;
       offset_r <= rd_tag.kind == KIND_LTF1 ? '0
           : tone_t'(CFO_STEP) * tone_t'(icfo_shift_r[rd_entry]);
@@ -291,14 +354,23 @@ module ane_symbuf
           if (pidx_r == pilot_last) begin
             seq_r  <= SEQ_DATA;
             tone_r <= -k_max;
+            pidx_r <= '0;
           end else begin
             tone_r <= tone_r + tone_t'(pidx_r == pilot_mid ? PILOT_DC_GAP : PILOT_GAP);
           end
         end
         default: begin
-          // Step over the pilot or the DC gap without a bubble
+          // Step over the pilot or the DC gap without a bubble. With the
+          // update on the pilots are read again, counted in pidx_r.
+          if (data_pilot) begin
+            pidx_r <= pidx_r + 1'b1;
+            next_pilot_r <= next_pilot_r
+              + tone_t'(next_pilot_r == -tone_t'(PILOT_FIRST) ? PILOT_DC_GAP : PILOT_GAP);
+          end
           if (tone_r == tone_t'(DC_LOW)) begin
             tone_r <= tone_t'(DC_HIGH);
+          end else if (track_on_r) begin
+            tone_r <= tone_r + tone_t'(1);
           end else if (tone_r + tone_t'(1) == next_pilot_r) begin
             tone_r <= tone_r + tone_t'(2);
             next_pilot_r <= next_pilot_r
@@ -380,8 +452,8 @@ module ane_symbuf
     issued_odd_r   <= rd_odd;
     issued_first_r <= first_r;
     issued_last_r  <= issue_last;
-    issued_pilot_r <= seq_r == SEQ_PILOTS;
-    issued_pidx_r  <= seq_r == SEQ_PILOTS ? pidx_r : '0;
+    issued_pilot_r <= seq_r == SEQ_PILOTS || data_pilot;
+    issued_pidx_r  <= seq_r == SEQ_PILOTS || data_pilot ? pidx_r : '0;
     issued_tone_r  <= tone_r;
     issued_tag_r   <= rd_tag;
   end
@@ -413,6 +485,15 @@ module ane_symbuf
     o_ytone.tone <= issued_tone_r;
     o_ytone.y <= issued_odd_r ? word_odd : word_even;
     o_ytone.tag <= issued_tag_r;
+  end
+
+  // Cycles held by the refresh pointer
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_hold_cycles <= '0;
+    end else if (read_state_r == READ_RUN && !rd_drop && !i_pause && held) begin
+      o_hold_cycles <= o_hold_cycles + 1'b1;
+    end
   end
 
   // Assertions
@@ -539,6 +620,55 @@ module ane_symbuf
     issue && issue_last |-> tone_r == k_max + (seq_r == SEQ_EXTENDED ? tone_t'(GUARD_TONES)
     : seq_r == SEQ_OCCUPIED ? -tone_t'(1) : tone_t'(0)))
   else $error("ane_symbuf: read ended at tone %0d", tone_r);
+
+  // Channel update rules, checked against the live tag, flags and pointer
+  refresh_ptr_t sva_wptr_r;
+  logic sva_hold_due;
+  logic sva_refreshed;
+
+  always_ff @(posedge i_clk) begin
+    sva_wptr_r <= i_wptr;
+  end
+
+  always_comb begin
+    sva_hold_due = rd_tag.kind == KIND_DATA && i_track[rd_entry].enable && rd_tag.dsym != '0
+        && !mid_boundary;
+    sva_refreshed = sva_wptr_r.valid && sva_wptr_r.ppdu == rd_tag.ppdu
+        && (sva_wptr_r.dsym >= rd_tag.dsym || (sva_wptr_r.dsym + 1'b1 == rd_tag.dsym
+        && sva_wptr_r.tone >= tone_r));
+  end
+
+  a_slot_parity :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    issue && rd_tag.kind == KIND_DATA && i_track[rd_entry].enable |-> cycle_odd_r == tone_r[0])
+  else $error("ane_symbuf: tone %0d issued in a cycle of the other parity", tone_r);
+
+  a_read_after_refresh :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue && sva_hold_due |-> sva_refreshed)
+  else
+    $error(
+        "ane_symbuf: tone %0d of DATA %0d of PPDU %0d read before its refresh",
+        tone_r,
+        rd_tag.dsym,
+        rd_tag.ppdu
+    );
+
+  a_train_after_refresh :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    start && rd_tag.kind != KIND_HDR && rd_tag.kind != KIND_DATA |-> !i_refresh_busy)
+  else $error("ane_symbuf: training read of PPDU %0d began with a refresh in flight", rd_tag.ppdu);
+
+  a_update_pass_ascends :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    issue && !first_r && track_on_r && seq_r == SEQ_DATA && sva_prev_seq_r == SEQ_DATA
+    |-> tone_r == sva_prev_tone_r + tone_t'(1)
+    || (sva_prev_tone_r == tone_t'(DC_LOW) && tone_r == tone_t'(DC_HIGH)))
+  else $error("ane_symbuf: data pass tone %0d does not follow %0d", tone_r, sva_prev_tone_r);
+
+  a_update_mode_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    issue |-> track_on_r == (rd_tag.kind == KIND_DATA && i_track[rd_entry].enable))
+  else $error("ane_symbuf: update setting of PPDU %0d changed during a read", rd_tag.ppdu);
 
   // Bank rule: a bank is released once per symbol, only when full, and the
   // feeder's credit (set by reset and by a release, taken by the first write
