@@ -17,6 +17,7 @@
 #define ANE_LOSS_SHIFT_OFFSET      0x030u
 #define ANE_SMOOTH_THRESH_OFFSET   0x034u
 #define ANE_LLR_SHIFT_OFFSET       0x038u
+#define ANE_TRACK_OFFSET           0x03Cu
 #define ANE_IRQ_STATUS_OFFSET      0x040u
 #define ANE_IRQ_ENABLE_OFFSET      0x044u
 #define ANE_CNT_DETECT_OFFSET      0x080u
@@ -31,10 +32,14 @@
 #define ANE_CNT_HDR_STALE_OFFSET   0x0A4u
 /* Midambles received, counted when the last MID symbol of each is taken */
 #define ANE_CNT_MIDAMBLE_OFFSET    0x0A8u
+/* Tones that the channel update's gate skipped */
+#define ANE_CNT_TRACK_SKIP_OFFSET  0x0ACu
+/* Cycles in which the symbol buffer reader waited for a channel refresh */
+#define ANE_CNT_TRACK_HOLD_OFFSET  0x0B0u
 
 /* ID and VERSION */
 #define ANE_ID_VALUE      0x414E4558u
-#define ANE_VERSION_VALUE 0x00010001u
+#define ANE_VERSION_VALUE 0x00010002u
 
 /* INSTANCE */
 #define ANE_INSTANCE_ID_SHIFT 0u
@@ -90,6 +95,14 @@
 #define ANE_SMOOTH_THRESH_MASK  0x0000FFFFu
 #define ANE_LLR_SHIFT_SHIFT     0u
 #define ANE_LLR_SHIFT_MASK      0x0000000Fu
+
+/* TRACK, taken by each PPDU when fine timing confirms it. The update is
+ * H <- H + 2^-MU e x^H. */
+#define ANE_TRACK_UPDATE_EN_SHIFT 0u
+#define ANE_TRACK_UPDATE_EN_MASK  0x00000001u
+#define ANE_TRACK_MU_SHIFT        4u
+#define ANE_TRACK_MU_MASK         0x000000F0u
+#define ANE_TRACK_RESET_VALUE     0x00000040u
 
 /* IRQ_STATUS and IRQ_ENABLE */
 #define ANE_IRQ_PPDU_DONE_SHIFT      0u

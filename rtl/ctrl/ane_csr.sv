@@ -1,8 +1,8 @@
 // APB4 register block of the receiver. Every access completes in its access
 // phase with no wait states, reads come straight from the register mux, and
 // writes land at the end of the access phase. Event pulses from the sequencer
-// feed the counters and the interrupt status bits, and a write in the same
-// cycle as an event never loses the event.
+// and the channel update feed the counters and the interrupt status bits, and
+// a write in the same cycle as an event never loses the event.
 module ane_csr
   import ane_pkg::*;
 (
@@ -27,6 +27,8 @@ module ane_csr
     input  logic                      i_busy,
     input  logic                      i_armed,
     input  stat_ev_t                  i_stat,
+    input  logic                      i_track_skip,
+    input  logic                      i_track_hold,
     output logic                      o_irq
 );
 
@@ -46,9 +48,10 @@ module ane_csr
   localparam logic [HDR_TIMEOUT_W-1:0] HDR_TIMEOUT_RESET = 16'd1440;
   localparam logic [LOSS_SHIFT_W-1:0] LOSS_SHIFT_RESET = 4'd3;
   localparam logic [LLR_SHIFT_W-1:0] LLR_SHIFT_RESET = 4'd4;
+  localparam track_cfg_t TRACK_RESET = '{enable: 1'b0, mu: 4'd4};
 
   localparam int unsigned WORD_AW = APB_AW - 2;
-  localparam int unsigned N_CNT = 11;
+  localparam int unsigned N_CNT = 13;
   localparam int unsigned CNT_INDEX_W = $clog2(N_CNT);
   localparam int unsigned N_IRQ = 6;
 
@@ -68,6 +71,7 @@ module ane_csr
   localparam logic [WORD_AW-1:0] ADDR_LOSS_SHIFT = WORD_AW'('h030 >> 2);
   localparam logic [WORD_AW-1:0] ADDR_SMOOTH_THRESH = WORD_AW'('h034 >> 2);
   localparam logic [WORD_AW-1:0] ADDR_LLR_SHIFT = WORD_AW'('h038 >> 2);
+  localparam logic [WORD_AW-1:0] ADDR_TRACK = WORD_AW'('h03C >> 2);
   localparam logic [WORD_AW-1:0] ADDR_IRQ_STATUS = WORD_AW'('h040 >> 2);
   localparam logic [WORD_AW-1:0] ADDR_IRQ_ENABLE = WORD_AW'('h044 >> 2);
   localparam logic [WORD_AW-1:0] ADDR_CNT_FIRST = WORD_AW'('h080 >> 2);
@@ -84,6 +88,8 @@ module ane_csr
   localparam int unsigned CNT_RPT_DROP = 8;
   localparam int unsigned CNT_HDR_STALE = 9;
   localparam int unsigned CNT_MIDAMBLE = 10;
+  localparam int unsigned CNT_TRACK_SKIP = 11;
+  localparam int unsigned CNT_TRACK_HOLD = 12;
 
   // Interrupt bits
   localparam int unsigned IRQ_PPDU_DONE = 0;
@@ -103,6 +109,9 @@ module ane_csr
   localparam int unsigned CTRL_DBG_EN = 2;
   localparam int unsigned CARRIER_BW_LSB = 0;
   localparam int unsigned CARRIER_MASK_LSB = 4;
+  localparam int unsigned TRACK_ENABLE = 0;
+  localparam int unsigned TRACK_MU_LSB = 4;
+  localparam int unsigned TRACK_MU_W = 4;
 
   // All antennas on at 80 MHz, and the two bits between the fields read as zero
   localparam logic [CARRIER_W-1:0] CARRIER_RESET = CARRIER_W'({N_ANT{1'b1}}) << CARRIER_MASK_LSB;
@@ -134,6 +143,8 @@ module ane_csr
   logic [LOSS_SHIFT_W-1:0] loss_shift_r;
   logic [SMOOTH_THRESH_W-1:0] smooth_thresh_r;
   logic [LLR_SHIFT_W-1:0] llr_shift_r;
+  track_cfg_t track_r;
+  logic [APB_DW-1:0] track_read;
   logic [N_IRQ-1:0] irq_status_r;
   logic [N_IRQ-1:0] irq_status_nxt;
   logic [N_IRQ-1:0] irq_enable_r;
@@ -155,7 +166,8 @@ module ane_csr
     case (word_addr)
       ADDR_ID, ADDR_VERSION, ADDR_INSTANCE, ADDR_STATUS, ADDR_CTRL, ADDR_COMMIT, ADDR_CARRIER,
       ADDR_CARRIER_LIVE, ADDR_DET_THRESH, ADDR_DET_PLATEAU, ADDR_FT_WINDOW, ADDR_HDR_TIMEOUT,
-      ADDR_LOSS_SHIFT, ADDR_SMOOTH_THRESH, ADDR_LLR_SHIFT, ADDR_IRQ_STATUS, ADDR_IRQ_ENABLE:
+      ADDR_LOSS_SHIFT, ADDR_SMOOTH_THRESH, ADDR_LLR_SHIFT, ADDR_TRACK, ADDR_IRQ_STATUS,
+      ADDR_IRQ_ENABLE:
       mapped = 1'b1;
       default: mapped = is_counter;
     endcase
@@ -185,6 +197,12 @@ module ane_csr
   assign carrier_live = {i_carrier_live.ant_mask, (CARRIER_MASK_LSB - BW_W)'(0), i_carrier_live.bw};
 
   always_comb begin
+    track_read = '0;
+    track_read[TRACK_ENABLE] = track_r.enable;
+    track_read[TRACK_MU_LSB+:TRACK_MU_W] = track_r.mu;
+  end
+
+  always_comb begin
     cnt_read = '0;
     for (int unsigned c = 0; c < N_CNT; c++) begin
       if (cnt_index == CNT_INDEX_W'(c)) begin
@@ -211,6 +229,7 @@ module ane_csr
       ADDR_LOSS_SHIFT: read_data = APB_DW'(loss_shift_r);
       ADDR_SMOOTH_THRESH: read_data = APB_DW'(smooth_thresh_r);
       ADDR_LLR_SHIFT: read_data = APB_DW'(llr_shift_r);
+      ADDR_TRACK: read_data = track_read;
       ADDR_IRQ_STATUS: read_data = APB_DW'(irq_status_r);
       ADDR_IRQ_ENABLE: read_data = APB_DW'(irq_enable_r);
       default: begin
@@ -254,6 +273,7 @@ module ane_csr
       loss_shift_r <= LOSS_SHIFT_RESET;
       smooth_thresh_r <= SMOOTH_THRESH_RESET;
       llr_shift_r <= LLR_SHIFT_RESET;
+      track_r <= TRACK_RESET;
       irq_enable_r <= '0;
     end else begin
       ctrl_r <= ctrl_nxt;
@@ -267,6 +287,10 @@ module ane_csr
           ADDR_LOSS_SHIFT: loss_shift_r <= LOSS_SHIFT_W'(wr_value);
           ADDR_SMOOTH_THRESH: smooth_thresh_r <= SMOOTH_THRESH_W'(wr_value);
           ADDR_LLR_SHIFT: llr_shift_r <= LLR_SHIFT_W'(wr_value);
+          ADDR_TRACK: begin
+            track_r.enable <= wr_value[TRACK_ENABLE];
+            track_r.mu <= wr_value[TRACK_MU_LSB+:TRACK_MU_W];
+          end
           ADDR_IRQ_ENABLE: irq_enable_r <= N_IRQ'(wr_value);
           default: ;
         endcase
@@ -299,6 +323,7 @@ module ane_csr
     o_cfg.loss_shift = loss_shift_r;
     o_cfg.smooth_thresh = smooth_thresh_r;
     o_cfg.llr_shift = llr_shift_r;
+    o_cfg.track = track_r;
   end
 
   // Event counters
@@ -313,6 +338,8 @@ module ane_csr
   assign cnt_event[CNT_RPT_DROP] = i_stat.rpt_drop;
   assign cnt_event[CNT_HDR_STALE] = i_stat.hdr_stale;
   assign cnt_event[CNT_MIDAMBLE] = i_stat.midamble;
+  assign cnt_event[CNT_TRACK_SKIP] = i_track_skip;
+  assign cnt_event[CNT_TRACK_HOLD] = i_track_hold;
 
   // A write clears the counter whatever the strobes, and an event in the
   // same cycle is still counted.

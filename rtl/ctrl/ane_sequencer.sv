@@ -46,6 +46,7 @@ module ane_sequencer
     input  logic                         i_ppdu_done,
     input  logic       [     PPDU_W-1:0] i_ppdu_done_ppdu,
     output ctx_table_t                   o_ctx,
+    output track_cfg_t [            1:0] o_track,
     output abort_t                       o_abort,
     output logic                         o_rpt_tvalid,
     output logic       [      RPT_W-1:0] o_rpt_tdata,
@@ -144,8 +145,10 @@ module ane_sequencer
   logic [PPDU_W-1:0] acq_ppdu_r;
   logic [SCNT_W-1:0] acq_ltf_r;
   logic [NCO_W-1:0] acq_cfo_r;
+  track_cfg_t acq_track_r;
 
   ctx_table_t ctx_r;
+  track_cfg_t [1:0] track_r;
   logic [1:0] pending_r;
 
   newest_e newest_r;
@@ -272,6 +275,7 @@ module ane_sequencer
       acq_ppdu_r  <= '0;
       acq_ltf_r   <= '0;
       acq_cfo_r   <= '0;
+      acq_track_r <= '0;
       ppdu_next_r <= '0;
     end else begin
       if (found) begin
@@ -279,6 +283,7 @@ module ane_sequencer
         acq_ppdu_r  <= ppdu_next_r;
         acq_ltf_r   <= i_sync.ltf_cnt;
         acq_cfo_r   <= i_sync.cfo;
+        acq_track_r <= i_cfg.track;
         ppdu_next_r <= ppdu_next_r + 1'b1;
       end else if (alloc || (take_abort && ev_acq)) begin
         acq_valid_r <= 1'b0;
@@ -334,6 +339,17 @@ module ane_sequencer
   end
 
   assign o_ctx = ctx_r;
+
+  // Update settings go with the context entry but stay out of ctx_t
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      track_r <= '0;
+    end else if (alloc) begin
+      track_r[alloc_slot] <= acq_track_r;
+    end
+  end
+
+  assign o_track = track_r;
 
   // Descriptor issue
   logic [PPDU_W-1:0] pending_age;
@@ -894,6 +910,13 @@ module ane_sequencer
         end
       end
     end
+  end
+
+  // A write to the tracking register never reaches a PPDU in flight
+  for (genvar k = 0; k < 2; k++) begin : g_track_check
+    a_track_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) ctx_r[k].valid |=> $stable(track_r[k]))
+    else $error("ane_sequencer: update settings of entry %0d changed while it was valid", k);
   end
 
   for (genvar k = 0; k < 2; k++) begin : g_free_check
