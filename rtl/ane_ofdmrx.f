@@ -5,6 +5,7 @@
 -f rtl/symbuf.f
 -f rtl/estim/ane_chest.f
 -f rtl/mmse.f
+-f rtl/track/ane_track.f
 -f rtl/backend.f
 -f rtl/ctrl.f
 rtl/top/ane_ofdmrx.sv

@@ -6,6 +6,7 @@
 module ane_ofdmrx
   import ane_pkg::*;
   import ane_mmse_pkg::*;
+  import ane_track_pkg::*;
 (
     input logic i_clk,
     input logic i_rst_n,
@@ -120,6 +121,27 @@ module ane_ofdmrx
   herm_lanes_t pinv;
   wwr_lanes_t wwr;
 
+  // Channel update settings per PPDU, updater and refresh loop
+  track_cfg_t [1:0] track;
+  upd_tone_t upd;
+  href_t href;
+  refresh_ptr_t upd_wptr;
+  refresh_ptr_t wptr;
+  logic upd_busy;
+  logic refresh_busy;
+  hrec_t hwrite;
+  hrec_t refresh;
+  hrec_lanes_t lane_hrec;
+  hrd_t hstore_rd;
+  hwords_t hstore_words;
+  // Only the count's lowest bit is needed for the hold pulse
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [APB_DW-1:0] hold_cycles;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic hold_toggle_r;
+  logic track_skip;
+  logic track_hold;
+
   // Back end
   eq_t eq_det;
   eq_t eq_trk;
@@ -233,8 +255,12 @@ module ane_ofdmrx
       .i_icfo        (icfo),
       .i_wflag       (wflag),
       .i_pause       (pause),
+      .i_track       (track),
+      .i_wptr        (wptr),
+      .i_refresh_busy(refresh_busy),
       .o_train       (train),
-      .o_ytone       (ytone)
+      .o_ytone       (ytone),
+      .o_hold_cycles (hold_cycles)
   );
 
   // Channel estimator
@@ -251,12 +277,21 @@ module ane_ofdmrx
       .o_prior        (prior)
   );
 
-  // MMSE weights, lane 0 for even tones and lane 1 for odd tones
+  // MMSE weights, lane 0 for even tones and lane 1 for odd tones. Refresh
+  // records of the channel update share the lanes with training passes.
+  ane_lane_mux u_lane_mux (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_hrec   (hrec),
+      .i_refresh(refresh),
+      .o_hrec   (lane_hrec)
+  );
+
   for (genvar lane = 0; lane < N_LANES; lane++) begin : g_lane
     ane_gram u_gram (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
-        .i_hrec (hrec[lane]),
+        .i_hrec (lane_hrec[lane]),
         .o_p    (gram[lane])
     );
 
@@ -270,7 +305,7 @@ module ane_ofdmrx
     ane_wform u_wform (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
-        .i_hrec (hrec[lane]),
+        .i_hrec (lane_hrec[lane]),
         .i_pinv (pinv[lane]),
         .i_ctx  (ctx),
         .o_wwr  (wwr[lane])
@@ -285,21 +320,14 @@ module ane_ofdmrx
       .o_sinr_rpt(sinr_rpt)
   );
 
-  // H store of the present PPDU. Its reader, the decision-directed update,
-  // is not built yet, so the read port is idle and the words unused.
-  hrd_t hstore_rd;
-  /* verilator lint_off UNUSEDSIGNAL */
-  hwords_t hstore_words;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign hstore_rd = '0;
-
+  // H store of the present PPDU, read and written back by the update
   ane_hstore u_hstore (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .i_hrec  (hrec),
-      .i_hrd   (hstore_rd),
-      .o_hwords(hstore_words)
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_hrec   (hrec),
+      .i_refresh(hwrite),
+      .i_hrd    (hstore_rd),
+      .o_hwords (hstore_words)
   );
 
   ane_wstore u_wstore (
@@ -330,8 +358,55 @@ module ane_ofdmrx
       .i_eq     (eq_det),
       .i_prior  (prior),
       .i_ctx    (ctx),
-      .o_eq     (eq_trk)
+      .o_eq     (eq_trk),
+      .o_upd    (upd)
   );
+
+  // Decision-directed channel update
+  ane_chan_update #(
+      .Y_DELAY(TRACK_Y_DELAY)
+  ) u_chan_update (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_carrier(carrier),
+      .i_ctx    (ctx),
+      .i_track  (track),
+      .i_hrec   (hrec[0]),
+      .i_ytone  (ytone),
+      .i_upd    (upd),
+      .o_hrd    (hstore_rd),
+      .i_hwords (hstore_words),
+      .o_href   (href),
+      .o_wptr   (upd_wptr),
+      .o_skip   (track_skip),
+      .o_busy   (upd_busy)
+  );
+
+  ane_refresh_loop u_refresh_loop (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_ctx     (ctx),
+      .i_track   (track),
+      .i_ytone   (ytone),
+      .i_href    (href),
+      .i_wptr    (upd_wptr),
+      .i_upd_busy(upd_busy),
+      .o_hwrite  (hwrite),
+      .o_refresh (refresh),
+      .o_wptr    (wptr),
+      .o_busy    (refresh_busy)
+  );
+
+  // Hold statistic: the reader's count steps by one per held cycle
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hold_toggle_r <= 1'b0;
+    end else begin
+      hold_toggle_r <= hold_cycles[0];
+    end
+  end
+
+  assign track_hold = hold_cycles[0] ^ hold_toggle_r;
 
   // Demapper and framer
   ane_demapper u_demapper (
@@ -415,6 +490,7 @@ module ane_ofdmrx
       .i_ppdu_done     (ppdu_done),
       .i_ppdu_done_ppdu(ppdu_done_ppdu),
       .o_ctx           (ctx),
+      .o_track         (track),
       .o_abort         (abort_ev),
       .o_rpt_tvalid    (o_rpt_tvalid),
       .o_rpt_tdata     (o_rpt_tdata),
@@ -446,6 +522,8 @@ module ane_ofdmrx
       .i_busy          (busy),
       .i_armed         (armed),
       .i_stat          (stat),
+      .i_track_skip    (track_skip),
+      .i_track_hold    (track_hold),
       .o_irq           (o_irq)
   );
 
@@ -485,7 +563,45 @@ module ane_ofdmrx
                        eq_trk.last, eq_trk.tag.last, eq_trk.tag.offset};
 
   // Assertions
+  if (TRACK_WLOOP_LAT % 2 != 1) begin : g_wloop_check
+    $error("ane_ofdmrx: weight loop latency %0d is not odd", TRACK_WLOOP_LAT);
+  end
+
 `ifndef SYNTHESIS
+  // Each refresh write lands a fixed odd number of cycles after the weight
+  // read of its tone, so it never meets a read of its half. The reads of the
+  // last 512 cycles sit in a ring.
+  localparam int unsigned RING_AW = 9;
+
+  wrd_t wrd_ring[2**RING_AW];
+  logic [RING_AW-1:0] ring_cnt_r;
+  wrd_t wrd_then;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ring_cnt_r <= '0;
+      for (int i = 0; i < 2 ** RING_AW; i++) begin
+        wrd_ring[i].valid <= 1'b0;
+      end
+    end else begin
+      ring_cnt_r <= ring_cnt_r + 1'b1;
+      wrd_ring[ring_cnt_r] <= wrd;
+    end
+  end
+
+  assign wrd_then = wrd_ring[ring_cnt_r-RING_AW'(TRACK_WLOOP_LAT)];
+
+  for (genvar lane = 0; lane < N_LANES; lane++) begin : g_wloop
+    a_weight_loop :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        wwr[lane].valid && wwr[lane].pass == PASS_REFRESH |-> wrd_then.valid
+        && wrd_then.tone == wwr[lane].tone && wrd_then.bank == wwr[lane].bank)
+    else
+      $error(
+          "ane_ofdmrx: refresh write of tone %0d out of step with its weight read", wwr[lane].tone
+      );
+  end
+
   a_ready_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |=> !o_s_tready && !o_pready && !o_hdr_rsp_ready)
   else $error("ane_ofdmrx: a ready is high in the cycle after a reset cycle");
