@@ -9,6 +9,7 @@ TONE_HZ = 156.25e3
 HDR_BITS = 48
 HDR_INFO_BITS = 32
 CRC_POLY = 0x1021
+HEX_DIGITS = np.frombuffer(b"0123456789abcdef", dtype=np.uint8)
 
 BW_CODES = {80: 0, 160: 1, 320: 2}
 MOD_BITS = {0: 1, 1: 2, 2: 4, 3: 6, 4: 8, 5: 10, 6: 12}
@@ -285,4 +286,4 @@ def bits_to_hex(bits):
     padded = np.zeros(digits * 4, dtype=np.uint8)
     padded[:len(bits)] = bits
     nibbles = padded.reshape(-1, 4) @ np.array([1, 2, 4, 8])
-    return "".join("%x" % v for v in nibbles[::-1])
+    return HEX_DIGITS[nibbles[::-1]].tobytes().decode()

@@ -8,6 +8,7 @@ SAMPLE_MAX = 2047
 RESAMPLE_HALF = 64
 DOPPLER_SINES = 32
 DOPPLER_BLOCK = 32
+DOPPLER_RUN = 64
 
 
 def tap_powers(n_taps=16, profile="exponential", decay_db=1.0):
@@ -84,6 +85,26 @@ class FadingTaps:
         taps *= np.sqrt(self.power / DOPPLER_SINES)
         return limit_rank(taps, self.rank)
 
+    def at_steps(self, first, step, count, run=DOPPLER_RUN):
+        """Taps like at() at times first + n step, n below count, to within rounding.
+
+        Only the first time of each run of times takes exponentials. The others
+        turn its phasors by a table of each sine's turns within a run, so a run
+        costs one matrix product in place of an exponential per sine and tap.
+        """
+        frequency = self.frequency.reshape(-1, DOPPLER_SINES)
+        phase = self.phase.reshape(-1, DOPPLER_SINES)
+        n_runs = -(-count // run)
+        starts = first + np.arange(n_runs) * (run * step)
+        begin = np.exp(1j * (2.0 * np.pi * frequency[:, None, :] * starts[None, :, None]
+                             + phase[:, None, :]))
+        turns = np.exp(2j * np.pi * frequency[:, :, None] * (np.arange(run) * step)[None, None, :])
+        taps = np.matmul(begin, turns)
+        taps = taps.reshape(len(frequency), -1)[:, :count].T
+        taps = taps.reshape((count,) + self.frequency.shape[:3])
+        taps *= np.sqrt(self.power / DOPPLER_SINES)
+        return limit_rank(taps, self.rank)
+
     def apply(self, waveform, origin, spacing=1, block=DOPPLER_BLOCK):
         """Convolve like apply_taps, the taps held over blocks of samples.
 
@@ -96,7 +117,7 @@ class FadingTaps:
         n_blocks = -(-length // block)
         padded = np.zeros((n_tx, lead + n_blocks * block), complex)
         padded[:, lead:lead + waveform.shape[1]] = waveform
-        taps = self.at(origin + np.arange(n_blocks) * block + (block - 1) / 2.0)
+        taps = self.at_steps(origin + (block - 1) / 2.0, block, n_blocks)
         out = np.zeros((taps.shape[1], n_blocks, block), complex)
         for tap in range(self.n_taps):
             begin = lead - tap * spacing
@@ -132,7 +153,7 @@ def resample(signal, offset_ppm, start=0.0):
                              np.zeros((signal.shape[0], half + 1), complex)], axis=1)
     taps = np.arange(-half + 1, half + 1)
     beta = 8.0
-    chunk = 4096
+    chunk = 1024
     for first in range(0, n_out, chunk):
         n = np.arange(first, min(first + chunk, n_out))
         t = start + n * ratio

@@ -2,9 +2,9 @@
 from dataclasses import dataclass, field
 
 import numpy as np
-from scipy.signal import fftconvolve
 
 from . import air
+from .track import ChannelUpdater, settings as track_settings
 
 REASON_OK = 0
 REASON_CRC = 1
@@ -14,6 +14,8 @@ REASON_OVERFLOW = 4
 REASON_SIG_LOSS = 5
 
 DET_POWER_FLOOR = 64
+TAP_MAX = 32767
+TAP_MIN = -32768
 FT_TAPS = 256
 FT_ENERGY_WINDOW = {80: 19, 160: 37, 320: 74}
 FT_SAFE_TONES = 7
@@ -31,7 +33,9 @@ DEFAULT_OPTIONS = {
     "fft_scale": None,          # bins rounded to 16 bits after this gain
     "weight_bits": None,        # G mantissa bits per tone and stream
     "q8": False,                # round equalized tones to the Q8 grid
+    "tap_limit": True,          # saturate equalized tones to the tap's 16 bits
     "midambles": True,          # False keeps the preamble's weights through a midamble
+    "track": None,              # decision-directed update settings (track.settings)
 }
 
 
@@ -63,12 +67,28 @@ def axis_soft(values, a, scale):
     """Max-log distance difference per axis bit: min over b=1 minus min over b=0."""
     levels = (2.0 * np.arange(2 ** a) - (2 ** a - 1)) * scale
     bits = air.level_bits(a)
-    distance = (values[..., None] - levels) ** 2
+    values = np.ascontiguousarray(values)
+    cell = np.searchsorted(levels, values)
     out = np.empty(values.shape + (a,))
     for t in range(a):
         ones = bits[:, t] == 1
-        out[..., t] = distance[..., ones].min(axis=-1) - distance[..., ~ones].min(axis=-1)
+        out[..., t] = (nearest_distance(values, cell, levels, ones)
+                       - nearest_distance(values, cell, levels, ~ones))
     return out
+
+
+def nearest_distance(values, cell, levels, members):
+    """Squared distance to the nearest level among members.
+
+    A value in cell c lies above level c - 1 and at or below level c, so the
+    nearest member is the last one up to c - 1 or the first one from c on.
+    """
+    index = np.flatnonzero(members)
+    below = np.searchsorted(index, np.arange(len(levels) + 1)) - 1
+    above = np.minimum(below + 1, len(index) - 1)
+    below = np.maximum(below, 0)
+    return np.minimum((values - levels[index[below]][cell]) ** 2,
+                      (values - levels[index[above]][cell]) ** 2)
 
 
 def demap(x, m):
@@ -168,8 +188,21 @@ def timing_references(num, coarse_cfo):
 def correlations(samples, reference, ants):
     """Y[a, s] = sum over j of x[a, s + j] conj(r[j]) for every full window, over 4."""
     kernel = np.conj(reference[::-1])
-    y = np.array([fftconvolve(samples[a], kernel, "valid") for a in ants])
+    y = np.array([convolve_valid(samples[a], kernel) for a in ants])
     return np.floor(np.rint(y.real) / 4.0) + 1j * np.floor(np.rint(y.imag) / 4.0)
+
+
+def convolve_valid(signal, kernel):
+    """The 'valid' part of a linear convolution, by the FFT.
+
+    The samples are integers and the reference is +-1 +-j, so every product sum
+    is a Gaussian integer that the rounding in correlations() recovers exactly,
+    whatever the FFT's length and rounding.
+    """
+    full = len(signal) + len(kernel) - 1
+    size = 1 << (full - 1).bit_length()
+    product = np.fft.fft(signal, size) * np.fft.fft(kernel, size)
+    return np.fft.ifft(product, size)[len(kernel) - 1:len(signal)]
 
 
 def fine_timing(samples, num, options, detected, coarse_cfo, run_end=None):
@@ -395,6 +428,15 @@ def q8(x, m, enabled):
     return (np.rint(x.real * unit) + 1j * np.rint(x.imag * unit)) / unit
 
 
+def tap_limit(x, m, enabled):
+    """Equalized tones saturated to the 16-bit I and Q of the Q8 grid."""
+    if not enabled:
+        return x
+    unit = 256.0 / air.constellation_scale(m)
+    return (np.clip(x.real, TAP_MIN / unit, TAP_MAX / unit)
+            + 1j * np.clip(x.imag, TAP_MIN / unit, TAP_MAX / unit))
+
+
 def training_pass(windows, num, prior, starts, n_ss, smoothing):
     """H (rx, n_ss, tones) from Hadamard-coded training symbols at the given offsets.
 
@@ -460,14 +502,14 @@ def receive_ppdu(samples, num, t0, cfo, options, known=None):
     y_hdr = windows.tones(num.hdr_start(), occ)
     h0 = h_ltf
     gain = np.sum(np.abs(h0) ** 2, axis=0)
-    x_hdr = np.sum(np.conj(h0) * y_hdr, axis=0) / gain
+    x_hdr = tap_limit(np.sum(np.conj(h0) * y_hdr, axis=0) / gain, 1, options["tap_limit"])
     x_hdr *= np.exp(-1j * predicted_phase(prior, num.hdr_start(), occ, n_fft))
     hdr_sinr = gain / max(sigma2, 1e-30)
     correction = track(x_hdr[None, pilot_index], pilot_tones,
                        air.pilot_values(num.bw_mhz, 0, 0)[None, :], occ,
                        hdr_sinr[None, pilot_index])
     x_hdr = x_hdr * np.exp(-1j * correction)
-    x_hdr = q8(x_hdr, 1, options["q8"])
+    x_hdr = tap_limit(q8(x_hdr, 1, options["q8"]), 1, options["tap_limit"])
     hdr_soft, _ = soft_bits(x_hdr[None, data_index], hdr_sinr[None, data_index], 1, options["llr_shift"])
     hdr_soft = hdr_soft[0]
     hdr_bits = air.header_decode(saturate(hdr_soft), len(data_tones))
@@ -513,6 +555,10 @@ def receive_ppdu(samples, num, t0, cfo, options, known=None):
             return result
 
     # Data symbols with pilot tracking, new weights after each midamble
+    cfg = track_settings(options, t0, num)
+    updater = None if cfg is None else ChannelUpdater(
+        cfg, np.transpose(h, (2, 0, 1)), sigma2, num, m, n_sym, period,
+        lambda matrix, noise: mmse(matrix, noise, options["weight_bits"]))
     x_all = np.zeros((n_sym, n_ss, len(data_tones)), complex)
     sinr_sym = np.zeros((n_sym, n_ss, len(data_tones)))
     result.info["midambles"] = 0
@@ -522,16 +568,23 @@ def receive_ppdu(samples, num, t0, cfo, options, known=None):
             h = training_pass(windows, num, prior, starts, n_ss, smoothing)
             g, bias, sinr = mmse(np.transpose(h, (2, 0, 1)), sigma2, options["weight_bits"])
             result.info["midambles"] += 1
+            if updater is not None:
+                updater.restart(np.transpose(h, (2, 0, 1)))
         sinr_sym[symbol] = sinr[data_index].T
         start = num.data_start(symbol, cp, period, n_ss)
         y = windows.tones(start, occ)
-        x = np.einsum("tsr,rt->st", g, y) / bias.T
+        # The detector saturates its tones, and the tracker saturates them again
+        # after its rotation, so a tone far out is clipped twice
+        x = tap_limit(np.einsum("tsr,rt->st", g, y) / bias.T, m, options["tap_limit"])
         x *= np.exp(-1j * predicted_phase(prior, start, occ, n_fft))[None, :]
         expected = np.array([air.pilot_values(num.bw_mhz, symbol + 1, stream) for stream in range(n_ss)])
         correction = track(x[:, pilot_index], pilot_tones, expected, occ,
                            sinr[pilot_index].T)
         x = x * np.exp(-1j * correction)[None, :]
-        x_all[symbol] = q8(x[:, data_index], m, options["q8"])
+        x_all[symbol] = tap_limit(q8(x[:, data_index], m, options["q8"]), m, options["tap_limit"])
+        if updater is not None:
+            theta = predicted_phase(prior, start, occ, n_fft) + correction
+            g, bias, sinr = updater.step(symbol, y, x, theta, (g, bias, sinr))
     soft, margin = soft_bits(x_all, sinr_sym, m, options["llr_shift"])
     result.x = x_all
     result.sinr_sym = sinr_sym
@@ -539,6 +592,10 @@ def receive_ppdu(samples, num, t0, cfo, options, known=None):
     result.margin = margin
     result.llr = saturate(soft)
     result.info["last"] = end - 1
+    if updater is not None:
+        result.info["track_skipped"] = updater.skipped
+        result.info["track_updated"] = updater.updated
+        result.info["track_near"] = updater.near
     return result
 
 

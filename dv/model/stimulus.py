@@ -46,11 +46,16 @@ PPDU_DEFAULTS = {"n_ss": 1, "modulation": "bpsk", "cp": 2, "n_sym": 4, "ldpc": 0
                  "bad_crc": False, "keep_symbols": None, "hdr_answer": "on_time",
                  "may_overflow": False, "must_overflow": False, "hdr_fields": None,
                  "mid": 0,  # midamble period in data symbols (0, 16, 32 or 64)
+                 "track": None,  # decision-directed update: {"enable": 1, "mu": 4}
+                 "track_during": None,  # TRACK written in the middle of the PPDU, not taken
                  "cut_at": None}     # samples kept from T0, the rest of the PPDU silent
 CP_CODES = {"1/16": 0, "1/8": 1, "1/4": 2}
 NO_ANSWER = -1
 HDR_TIMEOUT_CYCLES = 1440
 LATE_INSIDE_NEXT = 150
+
+TAIL_SYMBOLS = 32
+TRACK_MU_RESET = 4
 
 SURE_MARGIN = 1.5
 SURE_MISMATCH_FRACTION = 1e-3
@@ -59,6 +64,7 @@ RSSI_TOL_QDB = 4
 SNR_TOL_QDB = 8
 CFO_TOL_HZ = 2000.0
 EVM_MARGIN_DB = 0.5
+EQ_COLUMNS = 20
 
 # Allowed T0 error against the first path on a compact channel (specification, symbol timing)
 T0_EARLY_TOL = 2
@@ -129,26 +135,48 @@ def generate(case):
         dead=case["dead"], truncate=truncate)
     options = {"ant_mask": case["ant_mask"], "llr_shift": case["llr_shift"],
                "smooth": False if case["smooth_off"] else "auto"}
+    if any(spec["track"] for spec in case["ppdus"]):
+        options["track"] = [(truth["t0"], spec["track"]) for truth, spec in zip(truths, case["ppdus"])]
     results = rx.receive(samples, bw, options)
 
     # The same PPDUs with every window placed from the true first path
     paired = match(results, truths, air.NUMEROLOGY[bw])
-    info["ideal"] = [rx.receive_ideal(samples, bw, truth["t0"], result, options)
+    info["ideal"] = [tones_only(rx.receive_ideal(samples, bw, truth["t0"], result, options))
                      if result is not None and result.reason == rx.REASON_OK else None
                      for truth, result in zip(truths, paired)]
 
     # And as acquired, with the preamble's weights kept through every midamble
     if tracking(case):
         options = dict(options, midambles=False)
-        info["no_midambles"] = [rx.receive_ideal(samples, bw, result.t0, result, options)
+        info["no_midambles"] = [tones_only(rx.receive_ideal(samples, bw, result.t0, result,
+                                                            options))
                                 if result is not None and result.reason == rx.REASON_OK else None
                                 for result in paired]
     return ppdus, truths, samples, results, info
 
 
+def tones_only(result):
+    """A second reception without its soft bits, of which only the tones are written."""
+    result.soft = result.margin = result.llr = None
+    return result
+
+
 def tracking(case):
     """A case with midambles or a time-varying channel, which reports EVM per block."""
     return bool(case["doppler_hz"]) or any(spec["mid"] for spec in case["ppdus"])
+
+
+def updated(case):
+    """A case that sets the decision-directed update of some PPDU."""
+    return any(spec["track"] is not None or spec["track_during"] is not None
+               for spec in case["ppdus"])
+
+
+def track_word(cfg):
+    """TRACK register value of an update setting: UPDATE_EN in bit 0, MU in bits 7:4."""
+    if cfg is None:
+        return TRACK_MU_RESET << 4
+    return (1 if cfg.get("enable") else 0) | (int(cfg.get("mu", TRACK_MU_RESET)) << 4)
 
 
 def ideal_check(case):
@@ -224,6 +252,34 @@ def sample_lines(samples, per_9):
     return lines.tobytes(), cycles
 
 
+def integer_lines(rows, chunk=1 << 16):
+    """Text of integer rows, one line each with single spaces, without the last newline."""
+    return "\n".join(line_block(rows[first:first + chunk]) for first in range(0, len(rows), chunk))
+
+
+def line_block(rows):
+    rows = np.asarray(rows, dtype=np.int64)
+    magnitude = np.abs(rows)
+    places = len(str(int(magnitude.max())))
+    width = places + 2
+
+    # Fixed fields right-aligned, padding as zero bytes that are dropped at the end
+    text = np.zeros(rows.shape + (width,), dtype=np.uint8)
+    text[..., -1] = ord(" ")
+    text[:, -1, -1] = ord("\n")
+    length = np.zeros(rows.shape, dtype=np.int64)
+    rest = magnitude.astype(np.int32) if places < 10 else magnitude
+    for place in range(places):
+        shown = (rest > 0) | (place == 0)
+        length += shown
+        rest, digit = np.divmod(rest, 10)
+        text[..., width - 2 - place] = (digit.astype(np.uint8) + ord("0")) * shown
+    sign = np.where(rows < 0, ord("-"), 0).astype(np.uint8)
+    np.put_along_axis(text, (width - 2 - length)[..., None], sign[..., None], axis=-1)
+    flat = text.reshape(-1)
+    return flat[flat != 0].tobytes().decode()[:-1]
+
+
 def nco_step(cycles_per_sample):
     step = int(round(cycles_per_sample * 2 ** 32))
     return (step + 2 ** 31) % 2 ** 32 - 2 ** 31
@@ -254,6 +310,9 @@ def write(case, out):
     carriers = [case] + ([case["then"]] if case["then"] is not None else [])
 
     stream, ppdu_lines, report_lines, llr_lines, eq_lines = [], [], [], [], []
+    track_lines = []
+    tail_error = tail_power = 0.0
+    samples_per_pass = 0
     error_power = ideal_power = 0.0
     timed_error_power = 0.0
     timed_complete = True
@@ -302,6 +361,14 @@ def write(case, out):
                               f"{truth['last'] + offset} {num.bw_code} {alternative} "
                               f"{header_latency(spec, truths, local, num)}")
             index += 1
+
+            # Update settings and the model's gated tones, -1 where it has no count
+            skipped = near = -1
+            if result is not None and result.reason == rx.REASON_OK:
+                skipped = result.info.get("track_skipped", 0)
+                near = result.info.get("track_near", 0)
+            during = -1 if spec["track_during"] is None else track_word(spec["track_during"])
+            track_lines.append(f"{index - 1} {track_word(spec['track'])} {during} {skipped} {near}")
             if result is None:
                 warnings.append(f"PPDU {index - 1}: the model did not acquire it")
                 continue
@@ -350,6 +417,11 @@ def write(case, out):
             if "no_midambles" in info and (kept is None or kept.reason != rx.REASON_OK):
                 kept_complete = False
                 warnings.append(f"PPDU {index - 1}: the model without midambles did not receive it")
+            eq_rows = np.zeros((ppdu.n_sym, len(data_tones), EQ_COLUMNS), dtype=np.int64)
+            eq_rows[..., 0] = index - 1
+            eq_rows[..., 1] = 7
+            eq_rows[..., 2] = np.arange(ppdu.n_sym)[:, None]
+            eq_rows[..., 3] = data_tones
             for symbol in range(ppdu.n_sym):
                 for stream_index in range(ppdu.n_ss):
                     llr = result.llr[symbol, stream_index]
@@ -370,17 +442,21 @@ def write(case, out):
                 ideal[:ppdu.n_ss] = np.round(ppdu.points[symbol] * scale)
                 error_power += np.sum(np.abs(x - ideal) ** 2)
                 ideal_power += np.sum(np.abs(ideal) ** 2)
+                if symbol >= ppdu.n_sym - TAIL_SYMBOLS:
+                    tail_error += np.sum(np.abs(x - ideal) ** 2)
+                    tail_power += np.sum(np.abs(ideal) ** 2)
                 blocks.add(symbol, x, ideal)
                 if kept_complete and kept is not None:
                     blocks_kept.add(symbol, np.round(kept.x[symbol] * scale), ideal[:ppdu.n_ss])
                 if timed_complete:
                     on_time = np.round(timed.x[symbol] * scale)
                     timed_error_power += np.sum(np.abs(on_time - ideal[:ppdu.n_ss]) ** 2)
-                for t, tone in enumerate(data_tones):
-                    values = " ".join(f"{int(v.real)} {int(v.imag)}" for v in x[:, t])
-                    ideals = " ".join(f"{int(v.real)} {int(v.imag)}" for v in ideal[:, t])
-                    eq_lines.append(f"{index - 1} 7 {symbol} {tone} {values} {ideals}")
+                rows = eq_rows[symbol]
+                rows[:, 4:12:2], rows[:, 5:12:2] = x.real.T, x.imag.T
+                rows[:, 12::2], rows[:, 13::2] = ideal.real.T, ideal.imag.T
+            eq_lines.append(integer_lines(eq_rows.reshape(-1, EQ_COLUMNS)))
         offset += samples.shape[1]
+        samples_per_pass += samples.shape[1]
 
     num = air.NUMEROLOGY[case["bw"]]
     evm = 10.0 * math.log10(error_power / ideal_power) if ideal_power else 0.0
@@ -419,6 +495,14 @@ def write(case, out):
             for block, value in enumerate(blocks_kept.blocks_db()):
                 summary[f"evm_nomid_block{block}_db"] = round(value, 2)
 
+    # Decision-directed update: samples per pass, for the testbench's TRACK
+    # writes, and the EVM of the last data symbols of each PPDU
+    if any(updated(carrier) or tracking(carrier) for carrier in carriers):
+        summary["track_samples"] = samples_per_pass
+        summary["evm_tail_symbols"] = TAIL_SYMBOLS
+        if tail_power:
+            summary["evm_tail_model_db"] = round(10.0 * math.log10(tail_error / tail_power), 2)
+
     # Second EVM bound, against the model with its windows on the true first path
     if timed_complete and ideal_power:
         timed_evm = 10.0 * math.log10(timed_error_power / ideal_power)
@@ -433,6 +517,11 @@ def write(case, out):
     (out / "llr.txt").write_text("\n".join(llr_lines) + "\n" if llr_lines else "")
     (out / "eq.txt").write_text("\n".join(eq_lines) + "\n" if eq_lines else "")
     (out / "summary.txt").write_text("".join(f"{k} {v}\n" for k, v in summary.items()))
+    track_file = out / "track.txt"
+    if any(updated(carrier) for carrier in carriers):
+        track_file.write_text("\n".join(track_lines) + "\n")
+    else:
+        track_file.unlink(missing_ok=True)
     return summary, warnings
 
 
@@ -446,10 +535,12 @@ def stimulus_key(case):
     return digest.hexdigest()
 
 
-def cached(out, key):
+def cached(out, key, case):
     out = Path(out)
     stamp = out / "stimulus.key"
     files = ("samples.hex", "ppdu.txt", "report.txt", "llr.txt", "eq.txt", "summary.txt")
+    if updated(case) or (case["then"] is not None and updated(case["then"])):
+        files += ("track.txt",)
     return (stamp.exists() and stamp.read_text().strip() == key
             and all((out / name).exists() for name in files))
 
@@ -469,7 +560,7 @@ def main(argv=None):
         parser.error("--case and --out are required")
     case = load_case(args.case)
     key = stimulus_key(case)
-    if args.cache and cached(args.out, key):
+    if args.cache and cached(args.out, key, case):
         print(f"{args.case}: stimulus of key {key[:16]} kept in {args.out}")
         return 0
     stamp = Path(args.out) / "stimulus.key"

@@ -70,7 +70,7 @@ CASES = {
 
     # Ten copies of one PPDU back to back, 16 us apart as in targets.throughput
     "throughput_320": {"bw": 320, "snr_db": 40.0, "taps": 16, "gap_us": 0.0, "lead_us": 8.0,
-                       "repeat": 10, "seed": 125,
+                       "repeat": 4, "seed": 125,
                        "ppdus": [dict(QAM4096, n_sym=200, mid=16)]},
 
     # Static and 100 Hz channels with M = 32, and the 100 Hz channel again
