@@ -207,7 +207,9 @@ module tb_ane_chest;
         fail("unexpected integer CFO verdict");
       end else begin
         checks++;
-        if (int'(icfo.ppdu) != ppdu || int'(icfo.shift) != shift) begin
+        if ($isunknown(
+                {icfo.ppdu, icfo.shift}
+            ) || int'(icfo.ppdu) != ppdu || int'(icfo.shift) != shift) begin
           fail($sformatf(
                "icfo ppdu %0d shift %0d, expected ppdu %0d shift %0d",
                icfo.ppdu,
@@ -256,7 +258,9 @@ module tb_ane_chest;
         fail("unexpected prior");
       end else begin
         checks++;
-        if (int'(prior.ppdu) != ppdu || !near(
+        if ($isunknown(
+                {prior.ppdu, prior.phase0, prior.omega, prior.ramp, prior.eps}
+            ) || int'(prior.ppdu) != ppdu || !near(
                 int'(prior.phase0), phase0, tol_phase0, 65536
             ) || !near(
                 int'(prior.omega), omega, tol_omega, 0
@@ -315,7 +319,7 @@ module tb_ane_chest;
   always @(posedge clk) begin
     if (rst_n && (hrec[0].valid || hrec[1].valid)) begin
       checks++;
-      if (!hrec[0].valid || !hrec[1].valid) fail("lanes out of step");
+      if (hrec[0].valid !== 1'b1 || hrec[1].valid !== 1'b1) fail("lanes out of step");
       for (int l = 0; l < N_LANES; l++) check_record(hrec[l], l);
     end
   end
@@ -377,9 +381,11 @@ module tb_ane_chest;
           truth[2*i+1] = im;
         end
         checks++;
-        if (int'(rec.pass) != pass_id || int'(rec.ppdu) != ppdu || int'(rec.first) != first ||
-            int'(rec.last) != last || int'(rec.tone) != tone || int'(rec.n_ss_m1) != n_ss_m1)
-        begin
+        if ($isunknown(
+                {rec.pass, rec.ppdu, rec.first, rec.last, rec.tone, rec.n_ss_m1}
+            ) || int'(rec.pass) != pass_id || int'(rec.ppdu) != ppdu || int'(rec.first) != first ||
+                int'(rec.last) != last || int'(rec.tone) != tone ||
+                int'(rec.n_ss_m1) != n_ss_m1) begin
           fail($sformatf(
                "record %0d lane %0d: pass %0d ppdu %0d first %0d last %0d tone %0d n_ss-1 %0d, expected %0d %0d %0d %0d %0d %0d",
                hrec_seen,
@@ -400,7 +406,9 @@ module tb_ane_chest;
         end
         // The noise pass goes through the rotators and may differ in the last bits
         checks++;
-        if (!close(
+        if ($isunknown(
+                rec.sigma2
+            ) || !close(
                 mfloat_real(
                     rec.sigma2.man, rec.sigma2.exp
                 ),
@@ -431,7 +439,13 @@ module tb_ane_chest;
           got_re = int'(rec.h[i/N_SS_MAX][i%N_SS_MAX].re);
           got_im = int'(rec.h[i/N_SS_MAX][i%N_SS_MAX].im);
           checks++;
-          if (!near(got_re, model[2*i], tol, 0) || !near(got_im, model[2*i+1], tol, 0)) begin
+          if ($isunknown(
+                  rec.h[i/N_SS_MAX][i%N_SS_MAX]
+              ) || !near(
+                  got_re, model[2*i], tol, 0
+              ) || !near(
+                  got_im, model[2*i+1], tol, 0
+              )) begin
             fail($sformatf(
                  "record %0d tone %0d rx %0d stream %0d: h (%0d, %0d), model (%0d, %0d), tol %0d",
                  hrec_seen,

@@ -98,12 +98,12 @@ module tb_fifo_harness #(
       @(posedge i_clk);
 
       // Sample the handshakes of the cycle just ended
-      if (32'(level) != model.size()) begin
+      if (32'(level) !== model.size()) begin
         o_errors++;
         $error("DEPTH %0d: level %0d, model %0d", DEPTH, level, model.size());
       end
       o_checks++;
-      if (in_ready != (model.size() < DEPTH)) begin
+      if (in_ready !== (model.size() < DEPTH)) begin
         o_errors++;
         $error("DEPTH %0d: ready %0b with %0d entries", DEPTH, in_ready, model.size());
       end

@@ -185,11 +185,11 @@ module tb_ane_math;
                 20'((longint'(vec_angle) <<< FRAC) - longint'($signed(vec_data[received*4+3])))))
         );
         radius = longint'(vec_data[received*4+2]) >>> FRAC;
-        if (mag_error > VEC_MAG_BOUND) begin
+        if ($isunknown(vec_mag) || mag_error > VEC_MAG_BOUND) begin
           fail($sformatf(
                "cordic_vec vector %0d: magnitude %0d, error %0d/16", received, vec_mag, mag_error));
         end
-        if (radius >= 1024 && angle_error > VEC_ANGLE_BOUND) begin
+        if ($isunknown(vec_angle) || (radius >= 1024 && angle_error > VEC_ANGLE_BOUND)) begin
           fail($sformatf(
                "cordic_vec vector %0d: angle %0d, error %0d/16", received, vec_angle, angle_error));
         end
@@ -267,7 +267,9 @@ module tb_ane_math;
             abs_int((longint'(rot_out_y) <<< FRAC) - longint'($signed(rot_data[received*5+4])));
         radius = $sqrt($itor(rot_in_x[received]) ** 2 + $itor(rot_in_y[received]) ** 2);
         bound = ROT_BOUND_BASE + radius * ROT_RESIDUAL;
-        if (real'(x_error) > bound || real'(y_error) > bound) begin
+        if ($isunknown(
+                {rot_out_x, rot_out_y}
+            ) || real'(x_error) > bound || real'(y_error) > bound) begin
           fail($sformatf(
                "cordic_rot vector %0d: (%0d, %0d), errors %0d/16 and %0d/16",
                received,
@@ -343,7 +345,7 @@ module tb_ane_math;
         if (rst_n && out_valid) begin
           inverse = data[received*2+1];
           if (data[received*2] == 0) begin
-            if (!zero || man != '1) begin
+            if (zero !== 1'b1 || man !== '1) begin
               fail($sformatf("recip%0d: zero input gave man %h zero %0b", IN_W, man, zero));
             end
           end else begin
@@ -351,7 +353,9 @@ module tb_ane_math;
             shift = 64 + int'(IN_W) + int'(exponent) - (int'(OUT_W) - 1) - int'(FRAC);
             expected = longint'(inverse >> shift);
             error = abs_int((longint'(man) <<< FRAC) - expected);
-            if (zero || error > RECIP_BOUND || !man[OUT_W-1]) begin
+            if (zero !== 1'b0 || $isunknown(
+                    {man, exponent}
+                ) || error > RECIP_BOUND || man[OUT_W-1] !== 1'b1) begin
               fail($sformatf(
                    "recip%0d vector %0d: x %0d gave man %0d exp %0d, error %0d/16",
                    IN_W,

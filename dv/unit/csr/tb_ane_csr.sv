@@ -3,9 +3,13 @@ module tb_ane_csr;
   import ane_pkg::*;
 
   localparam int unsigned WATCHDOG_CYCLES = 20_000;
-  localparam int unsigned N_COUNTERS = 11;
+  localparam int unsigned N_COUNTERS = 13;
+  localparam int unsigned N_STAT_COUNTERS = 11;
   localparam logic [11:0] CNT_FIRST = 12'h080;
   localparam logic [11:0] CNT_MIDAMBLE = 12'h0A8;
+  localparam logic [11:0] CNT_TRACK_SKIP = 12'h0AC;
+  localparam logic [11:0] CNT_TRACK_HOLD = 12'h0B0;
+  localparam logic [11:0] ADDR_TRACK = 12'h03C;
 
   logic clk;
   logic rst_n;
@@ -26,6 +30,8 @@ module tb_ane_csr;
   logic busy;
   logic armed;
   stat_ev_t stat;
+  logic track_skip;
+  logic track_hold;
   logic irq;
 
   ane_csr u_dut (
@@ -50,6 +56,8 @@ module tb_ane_csr;
       .i_busy          (busy),
       .i_armed         (armed),
       .i_stat          (stat),
+      .i_track_skip    (track_skip),
+      .i_track_hold    (track_hold),
       .o_irq           (irq)
   );
 
@@ -72,7 +80,7 @@ module tb_ane_csr;
   // signals. The optional event is raised in the access cycle.
   task automatic apb(input bit write, input logic [11:0] addr, input logic [31:0] data,
                      input logic [3:0] strobe, output logic [31:0] rdata, output logic err,
-                     input stat_ev_t ev = '0);
+                     input stat_ev_t ev = '0, input logic [1:0] track_ev = '0);
     @(negedge clk);
     psel = 1'b1;
     penable = 1'b0;
@@ -83,12 +91,14 @@ module tb_ane_csr;
     @(negedge clk);
     penable = 1'b1;
     stat = ev;
+    {track_hold, track_skip} = track_ev;
     #0.1;
     check(pready, "PREADY low in an access phase");
     rdata = prdata;
     err   = pslverr;
     @(negedge clk);
     stat = '0;
+    {track_hold, track_skip} = 2'b00;
     psel = 1'b0;
     penable = 1'b0;
   endtask
@@ -116,6 +126,17 @@ module tb_ane_csr;
     stat = '0;
   endtask
 
+  // Update statistics: bit 0 skip, bit 1 hold, for the given number of
+  // back-to-back cycles
+  task automatic track_pulses(input logic [1:0] which, input int n);
+    @(negedge clk);
+    for (int k = 0; k < n; k++) begin
+      {track_hold, track_skip} = which;
+      @(negedge clk);
+    end
+    {track_hold, track_skip} = 2'b00;
+  endtask
+
   // Commit model: pending from the request until the test releases it
   always @(posedge clk) begin
     if (!rst_n) commit_pending <= 1'b0;
@@ -139,7 +160,7 @@ module tb_ane_csr;
 
   initial begin
     reg_t regs[$];
-    static logic [11:0] unmapped[5] = '{12'h03C, 12'h048, 12'h07C, 12'h0AC, 12'hFFC};
+    static logic [11:0] unmapped[5] = '{12'h048, 12'h07C, 12'h0B4, 12'h0FC, 12'hFFC};
     logic [31:0] value;
     logic [31:0] counts[N_COUNTERS];
     logic err;
@@ -155,6 +176,8 @@ module tb_ane_csr;
     pwdata = '0;
     pstrb = '0;
     stat = '0;
+    track_skip = 1'b0;
+    track_hold = 1'b0;
     busy = 1'b1;
     armed = 1'b0;
     commit_refused = 1'b0;
@@ -171,7 +194,7 @@ module tb_ane_csr;
     // Reset values, one transfer in the first cycle after reset
     regs = '{
         '{12'h000, 32'h414E4558, 32'h0, "ID"},
-        '{12'h004, 32'h00010001, 32'h0, "VERSION"},
+        '{12'h004, 32'h00010002, 32'h0, "VERSION"},
         '{12'h008, 32'h0000000A, 32'h0, "INSTANCE"},
         '{12'h010, 32'h00000000, 32'h7, "CTRL"},
         '{12'h018, 32'h000000F0, 32'hF3, "CARRIER"},
@@ -183,6 +206,7 @@ module tb_ane_csr;
         '{12'h030, 32'd3, 32'hF, "LOSS_SHIFT"},
         '{12'h034, 32'h00003333, 32'hFFFF, "SMOOTH_THRESH"},
         '{12'h038, 32'd4, 32'hF, "LLR_SHIFT"},
+        '{ADDR_TRACK, 32'h40, 32'hF1, "TRACK"},
         '{12'h044, 32'h0, 32'h3F, "IRQ_ENABLE"}
     };
     foreach (regs[i]) rd(regs[i].addr, regs[i].value, regs[i].name);
@@ -208,6 +232,22 @@ module tb_ane_csr;
     wr(12'h010, 32'h5);
     #0.5;
     check(cfg.enable && !cfg.smooth_off && cfg.dbg_en, "CTRL to cfg");
+
+    // TRACK: fields to cfg, the bits between them read zero, byte strobes
+    check(cfg.track === track_cfg_t'{enable: 1'b0, mu: 4'd0}, "TRACK to cfg after writing zero");
+    wr(ADDR_TRACK, 32'hFFFF_FF7B);
+    rd(ADDR_TRACK, 32'h71, "TRACK after 0xFFFFFF7B");
+    #0.5;
+    check(cfg.track === track_cfg_t'{enable: 1'b1, mu: 4'd7}, "TRACK 0x71 to cfg");
+    wr(ADDR_TRACK, 32'h0000_00F0, 4'b1110);
+    rd(ADDR_TRACK, 32'h71, "TRACK with byte 0 not strobed");
+    wr(ADDR_TRACK, 32'h0000_00F0, 4'b0001);
+    rd(ADDR_TRACK, 32'hF0, "TRACK 0xF0");
+    #0.5;
+    check(cfg.track === track_cfg_t'{enable: 1'b0, mu: 4'd15}, "TRACK 0xF0 to cfg");
+    wr(ADDR_TRACK, 32'h40);
+    #0.5;
+    check(cfg.track === track_cfg_t'{enable: 1'b0, mu: 4'd4}, "TRACK reset value to cfg");
 
     // Unmapped addresses
     foreach (unmapped[i]) begin
@@ -254,9 +294,11 @@ module tb_ane_csr;
       all = '1;
       pulse(all);
       pulse(all);
-      for (int c = 0; c < N_COUNTERS; c++) begin
+      for (int c = 0; c < N_STAT_COUNTERS; c++) begin
         rd(CNT_FIRST + 12'(4 * c), 32'd2, $sformatf("counter %0d", c));
       end
+      rd(CNT_TRACK_SKIP, 32'd0, "CNT_TRACK_SKIP after every sequencer event");
+      rd(CNT_TRACK_HOLD, 32'd0, "CNT_TRACK_HOLD after every sequencer event");
     end
 
     // IRQ: W1C, enable, registered output, set wins
@@ -280,14 +322,14 @@ module tb_ane_csr;
 
     // Midamble counter: counts its own pulse only, sets no interrupt bit,
     // and keeps an event that meets the clearing write
-    for (int c = 0; c < N_COUNTERS - 1; c++) begin
+    for (int c = 0; c < N_STAT_COUNTERS - 1; c++) begin
       apb(1'b0, CNT_FIRST + 12'(4 * c), '0, 4'h0, counts[c], err);
     end
     ev = '0;
     ev.midamble = 1'b1;
     repeat (3) pulse(ev);
     rd(CNT_MIDAMBLE, 32'd5, "CNT_MIDAMBLE after three midambles");
-    for (int c = 0; c < N_COUNTERS - 1; c++) begin
+    for (int c = 0; c < N_STAT_COUNTERS - 1; c++) begin
       rd(CNT_FIRST + 12'(4 * c), counts[c], $sformatf("counter %0d after midambles", c));
     end
     rd(12'h040, 32'h0, "IRQ_STATUS after midambles");
@@ -301,6 +343,49 @@ module tb_ane_csr;
     ev.detect = 1'b1;
     pulse(ev);
     rd(CNT_MIDAMBLE, 32'd0, "CNT_MIDAMBLE after another event");
+
+    // Update statistics: one count per cycle of each pulse, no other
+    // counter and no interrupt bit moves, a read in the increment cycle
+    // returns the old value, and a clearing write keeps the event of its
+    // own cycle
+    for (int c = 0; c < N_STAT_COUNTERS; c++) begin
+      apb(1'b0, CNT_FIRST + 12'(4 * c), '0, 4'h0, counts[c], err);
+    end
+    track_pulses(2'b01, 7);
+    rd(CNT_TRACK_SKIP, 32'd7, "CNT_TRACK_SKIP after seven skip cycles");
+    rd(CNT_TRACK_HOLD, 32'd0, "CNT_TRACK_HOLD after skips only");
+    track_pulses(2'b10, 5);
+    rd(CNT_TRACK_HOLD, 32'd5, "CNT_TRACK_HOLD after five hold cycles");
+    rd(CNT_TRACK_SKIP, 32'd7, "CNT_TRACK_SKIP after holds only");
+    track_pulses(2'b11, 3);
+    rd(CNT_TRACK_SKIP, 32'd10, "CNT_TRACK_SKIP after three cycles of both");
+    rd(CNT_TRACK_HOLD, 32'd8, "CNT_TRACK_HOLD after three cycles of both");
+    for (int c = 0; c < N_STAT_COUNTERS; c++) begin
+      rd(CNT_FIRST + 12'(4 * c), counts[c], $sformatf("counter %0d after update pulses", c));
+    end
+    rd(12'h040, 32'h0, "IRQ_STATUS after update pulses");
+    apb(1'b0, CNT_TRACK_SKIP, '0, 4'h0, value, err, '0, 2'b01);
+    check(!err && value === 32'd10,
+          "CNT_TRACK_SKIP read in its increment cycle returns the old value");
+    rd(CNT_TRACK_SKIP, 32'd11, "CNT_TRACK_SKIP after the read");
+    apb(1'b1, CNT_TRACK_SKIP, 32'hFFFF_FFFF, 4'hF, value, err, '0, 2'b11);
+    check(!err, "write to CNT_TRACK_SKIP answered PSLVERR");
+    rd(CNT_TRACK_SKIP, 32'd1, "CNT_TRACK_SKIP cleared with a skip in the same cycle");
+    rd(CNT_TRACK_HOLD, 32'd9, "CNT_TRACK_HOLD counts while CNT_TRACK_SKIP is cleared");
+    apb(1'b1, CNT_TRACK_HOLD, 32'h0, 4'h0, value, err, '0, 2'b00);
+    rd(CNT_TRACK_HOLD, 32'd0, "CNT_TRACK_HOLD cleared by a write without strobes");
+    wr(CNT_TRACK_SKIP, 32'h0);
+    rd(CNT_TRACK_SKIP, 32'd0, "CNT_TRACK_SKIP cleared");
+
+    // 32-bit wrap, from a value loaded into the counter register
+    @(negedge clk);
+    u_dut.cnt_r[11] = 32'hFFFF_FFFE;
+    u_dut.cnt_r[12] = 32'hFFFF_FFFF;
+    track_pulses(2'b11, 2);
+    rd(CNT_TRACK_SKIP, 32'd0, "CNT_TRACK_SKIP wraps to zero");
+    rd(CNT_TRACK_HOLD, 32'd1, "CNT_TRACK_HOLD wraps past zero");
+    wr(CNT_TRACK_SKIP, 32'h0);
+    wr(CNT_TRACK_HOLD, 32'h0);
 
     // Refused commit: STATUS bit 3 shows the sequencer's level and ignores
     // writes, the pulse sets IRQ_STATUS bit 5 a cycle later and o_irq a
@@ -337,12 +422,17 @@ module tb_ane_csr;
     rd(12'h00C, 32'h1, "STATUS after a good commit");
 
     // Reset in the middle of traffic, then a transfer in the first cycle
+    wr(ADDR_TRACK, 32'h31);
+    track_pulses(2'b11, 2);
     rst_n <= 1'b0;
     @(posedge clk);
     @(posedge clk);
     rst_n <= 1'b1;
     rd(12'h02C, 32'd1440, "HDR_TIMEOUT after reset");
     rd(12'h084, 32'd0, "CNT_PPDU_OK after reset");
+    rd(ADDR_TRACK, 32'h40, "TRACK after reset");
+    rd(CNT_TRACK_SKIP, 32'd0, "CNT_TRACK_SKIP after reset");
+    rd(CNT_TRACK_HOLD, 32'd0, "CNT_TRACK_HOLD after reset");
 
     if (checks == 0) $error("tb_ane_csr: no checks ran");
     if (errors == 0) $display("PASS tb_ane_csr: %0d checks", checks);

@@ -113,8 +113,10 @@ module tb_ane_demapper;
         for (int i = 0; i < N_LLR; i++) void'($fscanf(expected_fd, "%d", gold[i]));
         for (int i = 0; i < N_LLR; i++) void'($fscanf(expected_fd, "%d", tie[i]));
         checks++;
-        if (int'(llr.n_bits) != n_bits || int'(llr.tag.ppdu) != ppdu || int'(llr.tag.dsym) != dsym)
-        begin
+        if ($isunknown(
+                {llr.n_bits, llr.tag.ppdu, llr.tag.dsym}
+            ) || int'(llr.n_bits) != n_bits || int'(llr.tag.ppdu) != ppdu ||
+                int'(llr.tag.dsym) != dsym) begin
           $error("tone %0d: n_bits %0d ppdu %0d dsym %0d, expected %0d %0d %0d", received,
                  llr.n_bits, llr.tag.ppdu, llr.tag.dsym, n_bits, ppdu, dsym);
           errors++;
@@ -125,7 +127,11 @@ module tb_ane_demapper;
           got  = int'(llr.llr[i/MAX_BITS][i%MAX_BITS]);
           diff = got - gold[i];
           checks++;
-          if (diff == 0) begin
+          if ($isunknown(llr.llr[i/MAX_BITS][i%MAX_BITS])) begin
+            $error("tone %0d stream %0d bit %0d: llr %0d, expected %0d", received, i / MAX_BITS,
+                   i % MAX_BITS, llr.llr[i/MAX_BITS][i%MAX_BITS], gold[i]);
+            errors++;
+          end else if (diff == 0) begin
             exact++;
           end else if ((diff == 1 || diff == -1) && tie[i] != 0) begin
             near++;
@@ -136,8 +142,10 @@ module tb_ane_demapper;
           end
         end
         checks++;
-        if (!sat_valid || int'(sat_count) < sat_lo || int'(sat_count) > sat_hi
-            || sat_ppdu != llr.tag.ppdu) begin
+        if (sat_valid !== 1'b1 || $isunknown(
+                sat_count
+            ) || int'(sat_count) < sat_lo || int'(sat_count) > sat_hi ||
+                sat_ppdu !== llr.tag.ppdu) begin
           $error("tone %0d: saturation count %0d, expected %0d to %0d", received, sat_count,
                  sat_lo, sat_hi);
           errors++;

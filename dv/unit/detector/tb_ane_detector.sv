@@ -148,7 +148,7 @@ module tb_ane_detector;
       end else begin
         row  = row_queue.pop_front();
         sent = read_queue.pop_front();
-        if (wrd.bank != sent.tag.ppdu[0] || wrd.tone != sent.tone)
+        if (wrd.bank !== sent.tag.ppdu[0] || wrd.tone !== sent.tone)
           fail($sformatf(
                "weight read bank %0d tone %0d, expected %0d %0d",
                wrd.bank,
@@ -180,7 +180,7 @@ module tb_ane_detector;
         for (int i = 0; i < 2 * N_SS_MAX; i++) void'($fscanf(expected_fd, "%d", x[i]));
         for (int s = 0; s < N_SS_MAX; s++) begin
           checks++;
-          if (int'(eq.x[s].re) != x[2*s] || int'(eq.x[s].im) != x[2*s+1])
+          if ($isunknown(eq.x[s]) || int'(eq.x[s].re) != x[2*s] || int'(eq.x[s].im) != x[2*s+1])
             fail($sformatf(
                  "tone %0d stream %0d: x (%0d, %0d), expected (%0d, %0d)",
                  received,
@@ -192,9 +192,11 @@ module tb_ane_detector;
                  ));
         end
         checks++;
-        if (int'(eq.tone) != tone || eq.tag != sent.tag || eq.first != sent.first
-            || eq.last != sent.last || eq.pilot != sent.pilot || eq.pidx != sent.pidx
-            || eq.sinr != sinr)
+        if ($isunknown(
+                eq.tone
+            ) || int'(eq.tone) != tone || eq.tag !== sent.tag || eq.first !== sent.first ||
+                eq.last !== sent.last || eq.pilot !== sent.pilot || eq.pidx !== sent.pidx ||
+                eq.sinr !== sinr)
           fail($sformatf("tone %0d: side fields not passed on", received));
       end
     end

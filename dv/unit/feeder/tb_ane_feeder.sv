@@ -153,12 +153,12 @@ module tb_ane_feeder;
       for (int i = 1; i < INGRESS_RD_LAT; i++) ret_cnt[i] <= ret_cnt[i-1];
       if (rd_valid && rd_ready) begin
         accepted_reads++;
-        if ($signed(rd_cnt + size / 2 - wr_cnt) >= 0) begin
+        if ($isunknown(rd_cnt) || $signed(rd_cnt + size / 2 - wr_cnt) >= 0) begin
           $error("read of pair %0d before sample %0d was written (%0d written)", rd_cnt,
                  rd_cnt + size / 2, wr_cnt);
           errors++;
         end
-        if (!keep_valid || $signed(rd_cnt - keep_cnt) < 0) begin
+        if (keep_valid !== 1'b1 || $isunknown(keep_cnt) || $signed(rd_cnt - keep_cnt) < 0) begin
           $error("read of sample %0d below the keep count %0d", rd_cnt, keep_cnt);
           errors++;
         end
@@ -362,6 +362,11 @@ module tb_ane_feeder;
     end
 
     if (running && fft_in.valid) begin
+      if ($isunknown({fft_in.first, fft_in.last, fft_in.dummy})) begin
+        $error("unknown first, last or dummy flag at pair %0d", out_sample);
+        errors++;
+      end
+
       // Push-out of a real symbol, by a flush or a complete window at full rate
       if (pushing) begin
         push_pairs++;
@@ -427,10 +432,10 @@ module tb_ane_feeder;
           end else begin
             i = fed_desc[out_window];
             bank = real_windows % 2;
-            if (fft_in.tag.ppdu != PPDU_W'(d_ppdu[i]) || fft_in.tag.kind != kind_e'(d_kind[i])
-                || fft_in.tag.dsym != DSYM_W'(d_dsym[i]) || fft_in.tag.mid != MID_IDX_W'(d_mid[i])
-                || fft_in.tag.offset != OFFSET_W'(d_offset[i])
-                || fft_in.tag.last != (d_last[i] != 0)) begin
+            if (fft_in.tag.ppdu !== PPDU_W'(d_ppdu[i]) || fft_in.tag.kind !== kind_e'(d_kind[i])
+                || fft_in.tag.dsym !== DSYM_W'(d_dsym[i]) || fft_in.tag.mid !== MID_IDX_W'(d_mid[i])
+                || fft_in.tag.offset !== OFFSET_W'(d_offset[i])
+                || fft_in.tag.last !== (d_last[i] != 0)) begin
               $error("window %0d carries the wrong tag", out_window);
               errors++;
             end
@@ -474,7 +479,10 @@ module tb_ane_feeder;
             dr = real'(fft_in.s[p][a].re) - er;
             di = real'(fft_in.s[p][a].im) - ei;
             window_err += dr * dr + di * di;
-            if (dr > SAMPLE_TOL || dr < -SAMPLE_TOL || di > SAMPLE_TOL || di < -SAMPLE_TOL) begin
+            if ($isunknown(
+                    fft_in.s[p][a]
+                ) || dr > SAMPLE_TOL || dr < -SAMPLE_TOL || di > SAMPLE_TOL ||
+                    di < -SAMPLE_TOL) begin
               $error("window %0d sample %0d antenna %0d: %0d %0d, expected %0.2f %0.2f",
                      out_window, n, a, fft_in.s[p][a].re, fft_in.s[p][a].im, er, ei);
               errors++;
@@ -482,12 +490,12 @@ module tb_ane_feeder;
           end
         end
         checks++;
-      end else if (window_dummy && fft_in.s != '0) begin
+      end else if (window_dummy && fft_in.s !== '0) begin
         $error("dummy pair is not zero");
         errors++;
       end
 
-      if (fft_in.last != (out_sample == size / 2 - 1)) begin
+      if (fft_in.last !== (out_sample == size / 2 - 1)) begin
         $error("last flag at pair %0d", out_sample);
         errors++;
       end
@@ -604,7 +612,7 @@ module tb_ane_feeder;
         $error("case %0d: %0d of %0d windows fed", case_index, out_window, fed_count);
         errors++;
       end
-      if (held_real || !idle) begin
+      if (held_real || idle !== 1'b1) begin
         $error("case %0d: a real symbol was left in the FFT", case_index);
         errors++;
       end

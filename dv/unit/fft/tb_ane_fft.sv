@@ -142,16 +142,18 @@ module tb_ane_fft;
     if (i_rst_n && fft_out.valid) begin
       int k;
       k = int'(fft_out.pair);
-      if (fft_out.tag.ppdu != PPDU_W'(case_index) || int'(fft_out.tag.dsym) != out_frame) begin
+      if (fft_out.tag.ppdu !== PPDU_W'(case_index) || $isunknown(
+              fft_out.tag.dsym
+          ) || int'(fft_out.tag.dsym) != out_frame) begin
         $error("case %0d: output of frame %0d while frame %0d expected", case_index,
                fft_out.tag.dsym, out_frame);
         errors++;
       end
-      if (k != bit_reverse(out_index, log2n - 1)) begin
+      if ($isunknown(fft_out.pair) || k != bit_reverse(out_index, log2n - 1)) begin
         $error("case %0d frame %0d: pair %0d at output %0d", case_index, out_frame, k, out_index);
         errors++;
       end
-      if (fft_out.last != (out_index == pairs - 1)) begin
+      if (fft_out.last !== (out_index == pairs - 1)) begin
         $error("case %0d frame %0d: last flag wrong at output %0d", case_index, out_frame,
                out_index);
         errors++;
@@ -191,7 +193,7 @@ module tb_ane_fft;
           real err;
           err = bin_error(2 * k + half, fft_out.y[half][a], a);
           if (err > worst_bin_error) worst_bin_error = err;
-          if (err > MAX_BIN_ERROR) begin
+          if ($isunknown(fft_out.y[half][a]) || err > MAX_BIN_ERROR) begin
             $error("case %0d frame %0d antenna %0d: bin %0d is (%0d, %0d), NumPy (%0.2f, %0.2f)",
                    case_index, out_frame, a, 2 * k + half, fft_out.y[half][a].re,
                    fft_out.y[half][a].im, real'(exp_re[out_frame][2*k+half][a]) / EXP_FRAC,

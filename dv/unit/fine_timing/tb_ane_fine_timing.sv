@@ -106,16 +106,17 @@ module tb_ane_fine_timing;
       close_cycle  <= -1;
       latch_cycle  <= -1;
     end else begin
-      if (sync.valid) begin
+      // An unknown pulse counts, so that the count checks fail on it
+      if (sync.valid !== 1'b0) begin
         sync_count <= sync_count + 1;
         sync_seen  <= sync;
         sync_cycle <= cycle;
       end
-      if (rssi_latch) begin
+      if (rssi_latch !== 1'b0) begin
         latch_count <= latch_count + 1;
         latch_cycle <= cycle;
       end
-      if (searching_pipe[2] && !busy && sync_count == 0 && !sync.valid)
+      if (searching_pipe[2] && busy !== 1'b1 && sync_count == 0 && !sync.valid)
         idle_count <= idle_count + 1;
       if (label_valid && label == bound_label) bound_cycle <= cycle;
       if (label_valid && label == last_label) last_cycle <= cycle;
@@ -274,9 +275,10 @@ module tb_ane_fine_timing;
     end
     t0_got  = signed_diff(sync_seen.ltf_cnt, SCNT_W'(base));
     t0_want = signed_diff(SCNT_W'(t0), SCNT_W'(base));
-    check(t0_got == t0_want, $sformatf("%s: T0 %0d, expected %0d", name, t0_got, t0_want));
+    check(!$isunknown(sync_seen.ltf_cnt) && t0_got == t0_want, $sformatf(
+          "%s: T0 %0d, expected %0d", name, t0_got, t0_want));
     err = signed_diff(sync_seen.cfo, NCO_W'(cfo));
-    check(err >= -cfo_slack && err <= cfo_slack, $sformatf(
+    check(!$isunknown(sync_seen.cfo) && err >= -cfo_slack && err <= cfo_slack, $sformatf(
           "%s: CFO %0d, expected %0d", name, sync_seen.cfo, cfo));
     // The verdict waits for the energy rule and for the end of the window, the
     // RSSI latch for the second label and for the end of the window

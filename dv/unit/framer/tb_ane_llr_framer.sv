@@ -313,7 +313,7 @@ module tb_ane_llr_framer;
               ));
         llr_ppdu++;
       end
-      check(llr_ppdu == int'(llr_tuser.ppdu), $sformatf(
+      check(!$isunknown(llr_tuser.ppdu) && llr_ppdu == int'(llr_tuser.ppdu), $sformatf(
             "beat of PPDU %0d while PPDU %0d is open", llr_tuser.ppdu, llr_ppdu));
       if (llr_tuser.abort) begin
         check(aborted[llr_ppdu], "abort beat for a PPDU that was not aborted");
@@ -358,13 +358,14 @@ module tb_ane_llr_framer;
               ));
         hdr_ppdu++;
       end
-      check(hdr_ppdu == int'(hdr_tuser), "header beat of an unexpected PPDU");
+      check(!$isunknown(hdr_tuser) && hdr_ppdu == int'(hdr_tuser),
+            "header beat of an unexpected PPDU");
       expected = hdr_exp[plan[hdr_ppdu].hdr_first+hdr_index];
       check(hdr_tkeep == expected.keep, $sformatf("header %0d beat %0d TKEEP", hdr_ppdu, hdr_index
             ));
       check(hdr_tlast == expected.last, $sformatf("header %0d beat %0d TLAST", hdr_ppdu, hdr_index
             ));
-      if (hdr_tdata != expected.data) begin
+      if (hdr_tdata !== expected.data) begin
         check(aborted[hdr_ppdu] && hdr_tdata == '0, $sformatf(
               "header %0d beat %0d TDATA", hdr_ppdu, hdr_index));
         hdr_padding = 1'b1;

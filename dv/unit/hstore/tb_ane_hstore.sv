@@ -1,5 +1,6 @@
-// H store: training passes at 512 and 2048 points read back against the
-// testbench's own record of what was written
+// H store: training passes at 512 and 2048 points, and the channel update's
+// reads and write-backs, read back against the testbench's own record of
+// what was written
 module tb_ane_hstore;
 
   import ane_pkg::*;
@@ -13,17 +14,19 @@ module tb_ane_hstore;
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   hrec_lanes_t hrec;
+  hrec_t refresh;
   hrd_t hrd;
   hwords_t hwords;
 
   always #1 clk = ~clk;
 
   ane_hstore u_dut (
-      .i_clk   (clk),
-      .i_rst_n (rst_n),
-      .i_hrec  (hrec),
-      .i_hrd   (hrd),
-      .o_hwords(hwords)
+      .i_clk    (clk),
+      .i_rst_n  (rst_n),
+      .i_hrec   (hrec),
+      .i_refresh(refresh),
+      .i_hrd    (hrd),
+      .o_hwords (hwords)
   );
 
   int n_checks = 0;
@@ -100,8 +103,10 @@ module tb_ane_hstore;
 
   read_t in_flight[$];
   logic [N_LANES-1:0] writing = '0;
+  logic [N_LANES-1:0] refreshing = '0;
   int n_reads = 0;
   int n_lost = 0;
+  int n_refreshed = 0;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -134,7 +139,21 @@ module tb_ane_hstore;
       n_lost += $countones(hrd.valid & writing);
       in_flight.push_back(taken);
 
+      // The write stage marks a refresh write-back apart from a training
+      // write, because only the refresh must never meet a read of its half.
+      // The mark has no port of its own, so it is read inside the store.
+      if (u_dut.wr_refresh_r !== refreshing) begin
+        fail($sformatf(
+             "cycle %0d: refresh write-back mark %b, expected %b",
+             now,
+             u_dut.wr_refresh_r,
+             refreshing
+             ));
+      end
+      if (refreshing != '0) n_checks++;
+
       writing = '0;
+      refreshing = '0;
       for (int l = 0; l < N_LANES; l++) begin
         if (hrec[l].valid && hrec[l].pass != PASS_HDR) begin
           int tone;
@@ -144,6 +163,16 @@ module tb_ane_hstore;
           ready_at[tone] = now + 2;
           writing[l] = 1'b1;
         end
+      end
+      if (refresh.valid) begin
+        int tone;
+        tone = int'(refresh.tone);
+        if (model.exists(tone)) model_before[tone] = model[tone];
+        model[tone] = refresh.h;
+        ready_at[tone] = now + 2;
+        writing[tone%2!=0] = 1'b1;
+        refreshing[tone%2!=0] = 1'b1;
+        n_refreshed++;
       end
     end
     now++;
@@ -266,6 +295,58 @@ module tb_ane_hstore;
     $asserton(0, u_dut.g_half_check[0].a_no_read_under_write);
   endtask
 
+  // The channel update: tone k read in a cycle of parity k mod 2, ascending
+  // with a bubble where two tones of one parity meet, and its refresh
+  // presented LOOP - 1 cycles after the read, so that it lands LOOP cycles
+  // after it. Some tones are skipped and write nothing.
+  localparam int LOOP = 13;
+
+  task automatic refresh_pass(input int k_max, input int skip_pct);
+    int tones[$];
+    int due_tone[int];
+    hmat_t due_h[int];
+    int next;
+    int cycle;
+    int last_due;
+    for (int t = -k_max; t <= k_max; t++) begin
+      if (t < -1 || t > 1) tones.push_back(t);
+    end
+    next = 0;
+    cycle = 0;
+    last_due = -1;
+    while (next < tones.size() || cycle <= last_due) begin
+      hrd_t  read;
+      hrec_t rec;
+      read = '0;
+      rec  = '0;
+      if (next < tones.size() && (((tones[next] % 2) + 2) % 2) == (cycle % 2)) begin
+        read.valid = 2'b01 << (((tones[next] % 2) + 2) % 2);
+        read.word  = HALF_AW'(word_of(tones[next]));
+        if ($urandom_range(99) >= skip_pct) begin
+          due_tone[cycle+LOOP-1] = tones[next];
+          due_h[cycle+LOOP-1] = random_h();
+          last_due = cycle + LOOP - 1;
+        end
+        next++;
+      end
+      if (due_tone.exists(cycle)) begin
+        rec.valid = 1'b1;
+        rec.pass = PASS_REFRESH;
+        rec.ppdu = 8'd6;
+        rec.n_ss_m1 = 2'd3;
+        rec.tone = TONE_W'(due_tone[cycle]);
+        rec.h = due_h[cycle];
+      end
+      hrd <= read;
+      refresh <= rec;
+      @(posedge clk);
+      cycle++;
+    end
+    hrd <= '0;
+    refresh <= '0;
+    repeat (HSTORE_RD_LAT + 1) @(posedge clk);
+  endtask
+
   task automatic read_word(input int tone);
     hrd.valid <= 2'b11;
     hrd.word  <= HALF_AW'(word_of(tone));
@@ -277,7 +358,8 @@ module tb_ane_hstore;
   initial begin
     int reads_before;
     hrec <= '0;
-    hrd  <= '0;
+    refresh <= '0;
+    hrd <= '0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
@@ -309,6 +391,15 @@ module tb_ane_hstore;
     read_alternate(K_512);
     check_edges("512-point midamble pass", K_512);
 
+    // The channel update over the 512-point band, twice, then read back
+    refresh_pass(K_512, 20);
+    refresh_pass(K_512, 0);
+    read_all(2'b11);
+    check_edges("512-point refresh", K_512);
+    if (n_refreshed < 2 * (K_512 - 1) + (K_512 - 1))
+      fail($sformatf("%0d refresh write-backs, expected more", n_refreshed));
+    n_checks++;
+
     // Port conflict: one word of the read, then both pairs read again
     reads_before = n_reads;
     collide();
@@ -323,7 +414,8 @@ module tb_ane_hstore;
     n_checks++;
 
     repeat (10) @(posedge clk);
-    $display("%0d words read back and checked, %0d tones in the record", n_reads, tones_recorded());
+    $display("%0d words read back and checked, %0d tones in the record, %0d refresh write-backs",
+             n_reads, tones_recorded(), n_refreshed);
     if (n_checks == 0) begin
       $error("no checks ran");
     end else if (n_errors != 0) begin

@@ -163,7 +163,7 @@ module tb_ane_ingress;
         @(posedge clk);
         #1;
         rssi_latch = 1'b0;
-        if (!rssi_valid || rssi !== events[3+latch_index]) begin
+        if (rssi_valid !== 1'b1 || rssi !== events[3+latch_index]) begin
           fail($sformatf(
                "RSSI at sample %0d: valid %0b value %0d, expected %0d",
                sent,
@@ -315,7 +315,7 @@ module tb_ane_ingress;
     forever begin
       @(posedge clk);
       #0.5;
-      if (!s_tready || !rd_ready) begin
+      if (s_tready !== 1'b1 || rd_ready !== 1'b1) begin
         fail("tready or read ready low outside reset");
       end
 
@@ -326,7 +326,9 @@ module tb_ane_ingress;
 
       // Live samples in order
       if (live.valid) begin
-        if (int'(live.cnt) != live_expected || live.s !== samples[live_expected]) begin
+        if ($isunknown(
+                live.cnt
+            ) || int'(live.cnt) != live_expected || live.s !== samples[live_expected]) begin
           fail($sformatf(
                "live sample %0d: count %0d data %h, expected %h",
                live_expected,
@@ -340,8 +342,10 @@ module tb_ane_ingress;
       end
 
       // Written count: monotonic, close behind the input
-      if (int'(wr_cnt) < last_wr_cnt || int'(wr_cnt) > sent
-          || sent - int'(wr_cnt) > WR_CNT_LAG_MAX) begin
+      if ($isunknown(
+              wr_cnt
+          ) || int'(wr_cnt) < last_wr_cnt || int'(wr_cnt) > sent ||
+              sent - int'(wr_cnt) > WR_CNT_LAG_MAX) begin
         fail($sformatf("wr_cnt %0d with %0d samples accepted", wr_cnt, sent));
       end
       last_wr_cnt = int'(wr_cnt);
@@ -373,8 +377,9 @@ module tb_ane_ingress;
         end
       end
 
-      // Overflow against the rule, by the count of accepted samples
-      if (overflow) begin
+      // Overflow against the rule, by the count of accepted samples. An unknown
+      // pulse counts, so that the pulse counts fail on it.
+      if (overflow !== 1'b0) begin
         overflow_count++;
         if (!overflow_phase || sent < keep_base + OVERFLOW_LIMIT
             || sent > keep_base + OVERFLOW_LIMIT + 3) begin
@@ -382,7 +387,7 @@ module tb_ane_ingress;
         end
         checks++;
       end
-      if (overflow_wait) begin
+      if (overflow_wait !== 1'b0) begin
         overflow_wait_count++;
         if (!overflow_phase || sent < int'(wait_cnt) + OVERFLOW_LIMIT
             || sent > int'(wait_cnt) + OVERFLOW_LIMIT + 3) begin
@@ -392,7 +397,7 @@ module tb_ane_ingress;
       end
 
       // Signal loss at the golden sub-block boundary
-      if (sig_loss) begin
+      if (sig_loss !== 1'b0) begin
         loss_count++;
         if (sent < int'(events[7]) || sent > int'(events[7]) + LOSS_SLACK) begin
           fail($sformatf("signal loss at %0d samples, expected at %0d", sent, events[7]));

@@ -178,7 +178,7 @@ module tb_ane_herm_inv;
 
       id = int'(pinv.side.tone);
       n  = case_nss[id] + 1;
-      if (id != n_received) begin
+      if ($isunknown(pinv.side.tone) || id != n_received) begin
         n_errors++;
         $error("case %0d came out in place of case %0d", id, n_received);
       end
@@ -186,12 +186,12 @@ module tb_ane_herm_inv;
         n_errors++;
         $error("case %0d latency %0d, expected %0d", id, cycle - sent_cycle[id] - 1, INV_LAT);
       end
-      if (pinv.side.ppdu != PPDU_W'(id) || pinv.side.n_ss_m1 != 2'(case_nss[id])
-          || pinv.side.pass != case_pass(
+      if (pinv.side.ppdu !== PPDU_W'(id) || pinv.side.n_ss_m1 !== 2'(case_nss[id])
+          || pinv.side.pass !== case_pass(
               id
-          ) || pinv.side.sigma2 != case_sigma2(
+          ) || pinv.side.sigma2 !== case_sigma2(
               id
-          ) || pinv.side.first != (id == 0) || pinv.side.last != (id == n_cases - 1)) begin
+          ) || pinv.side.first !== (id == 0) || pinv.side.last !== (id == n_cases - 1)) begin
         n_errors++;
         $error("case %0d side information changed", id);
       end
@@ -253,7 +253,9 @@ module tb_ane_herm_inv;
       if (err > worst_err[case_cls[id]]) begin
         worst_err[case_cls[id]] = err;
       end
-      if (res > case_res_bound[id] || err > case_err_bound[id]) begin
+      if ($isunknown(
+              {pinv.diag, pinv.off, pinv.exp}
+          ) || res > case_res_bound[id] || err > case_err_bound[id]) begin
         fails[case_cls[id]]++;
         n_errors++;
         $error("case %0d class %0d kappa %.3g: residual %.3g (bound %.3g), error %.3g (bound %.3g)",

@@ -1,4 +1,5 @@
-"""Channel records in tone pairs and a double-precision MMSE model for the two-lane weight test."""
+"""Channel records in tone pairs and a double-precision MMSE model for the two-lane weight test.
+Refresh passes of the channel update send one tone a cycle, in the lane of its parity."""
 import argparse
 from pathlib import Path
 
@@ -27,7 +28,9 @@ PPDUS = [
     (6, 3, 2, 800.0, 30.0, 512, 0),
     (7, 1, 1, 400.0, 25.0, 512, 0),
 ]
-PASS_HDR, PASS_MIMO, PASS_MID = 0, 1, 2
+PASS_HDR, PASS_MIMO, PASS_MID, PASS_REFRESH = 0, 1, 2, 3
+# Refresh passes after a PPDU's training passes: every tone once, new channels
+REFRESH_PASSES = {0: 1, 4: 1}
 
 
 def occupied_pairs(n_fft):
@@ -96,8 +99,9 @@ def main():
     out = Path(args.out)
     out.mkdir(parents=True, exist_ok=True)
     rng = np.random.default_rng(args.seed)
-    # Midamble channels come from a stream of their own
+    # Midamble and refresh channels come from streams of their own
     mid_rng = np.random.default_rng(args.seed + 1)
+    refresh_rng = np.random.default_rng(args.seed + 2)
 
     recs, golds, passes, rpts = [], [], [], []
     for ppdu, n_ss, modulation, amp, snr_db, n_fft, n_mid_passes in PPDUS:
@@ -105,10 +109,11 @@ def main():
         sigma2 = n_ss * amp**2 / 10 ** (snr_db / 10)
         s_exp, s_man, sigma2_q = to_mfloat(sigma2)
         hmats = [channel(rng, n_ss, amp, i) for i in range(len(tones))]
-        for pass_id in [PASS_HDR, PASS_MIMO] + [PASS_MID] * n_mid_passes:
-            pass_rng = mid_rng if pass_id == PASS_MID else rng
-            if pass_id == PASS_MID:
-                hmats = [channel(mid_rng, n_ss, amp, i) for i in range(len(tones))]
+        for pass_id in ([PASS_HDR, PASS_MIMO] + [PASS_MID] * n_mid_passes
+                        + [PASS_REFRESH] * REFRESH_PASSES.get(ppdu, 0)):
+            pass_rng = {PASS_MID: mid_rng, PASS_REFRESH: refresh_rng}.get(pass_id, rng)
+            if pass_id in (PASS_MID, PASS_REFRESH):
+                hmats = [channel(pass_rng, n_ss, amp, i) for i in range(len(tones))]
             streams = 1 if pass_id == PASS_HDR else n_ss
             grid = 256.0 * np.sqrt(GRID[0 if pass_id == PASS_HDR else modulation])
             sinr_sum = np.zeros(4)
@@ -141,9 +146,9 @@ def main():
                 y = hs @ sym[:streams] + noise
                 x = g @ y
 
-                # Each lane has its own first and last record
-                first = int(i < 2)
-                last = int(i >= len(tones) - 2)
+                # Each lane has its own first and last record, and a refresh has neither
+                first = int(i < 2 and pass_id != PASS_REFRESH)
+                last = int(i >= len(tones) - 2 and pass_id != PASS_REFRESH)
                 sig = (s_exp, s_man) if (pass_id != PASS_HDR or last) else (0, 0)
                 hint = []
                 for r in range(4):

@@ -1,4 +1,5 @@
-// Two MMSE lanes, weight store and SINR report against a double-precision model
+// Two MMSE lanes, weight store and SINR report against a double-precision model,
+// training passes and refresh records of the channel update
 module tb_ane_mmse;
 
   import ane_pkg::*;
@@ -12,10 +13,11 @@ module tb_ane_mmse;
   localparam int N_REC = 42;
   localparam int N_GOLD = 77;
   localparam int WATCHDOG = 400000;
-  localparam int N_KINDS = 5;
+  localparam int N_KINDS = 7;
   localparam int PASS_ID_HDR = 0;
   localparam int PASS_ID_MIMO = 1;
   localparam int PASS_ID_MID = 2;
+  localparam int PASS_ID_REFRESH = 3;
 
   // Gold columns
   localparam int G_BOUND_COL = 0;
@@ -238,6 +240,8 @@ module tb_ane_mmse;
   int rec_of_tone[int];
   herm_t p_seen[N_LANES][int];
   longint hrec_last_at[N_LANES];
+  longint hrec_at[int];
+  int n_refresh_writes;
   longint wwr_last_at[N_LANES];
   longint hdr_rise_at[2];
   longint mimo_rise_at[2];
@@ -258,7 +262,7 @@ module tb_ane_mmse;
     real  top;
     real  diff;
     n = rec_of_tone.exists(int'(p[lane].side.tone)) ? rec_of_tone[int'(p[lane].side.tone)] : -1;
-    if (n < 0 || f_lane(n) != lane) begin
+    if ($isunknown(p[lane].side.tone) || n < 0 || f_lane(n) != lane) begin
       fail($sformatf(
            "lane %0d: Gram output for tone %0d, which is not this lane's", lane, p[lane].side.tone
            ));
@@ -278,7 +282,7 @@ module tb_ane_mmse;
       end
     end
     if (diff / top > worst_p) worst_p = diff / top;
-    if (diff / top > P_BOUND)
+    if ($isunknown({p[lane].diag, p[lane].off, p[lane].exp}) || diff / top > P_BOUND)
       fail($sformatf(
            "lane %0d tone %0d: Gram error %.3g of the largest diagonal",
            lane,
@@ -297,7 +301,13 @@ module tb_ane_mmse;
     real  res;
     tone = int'(pinv[lane].side.tone);
     n = rec_of_tone.exists(tone) ? rec_of_tone[tone] : -1;
-    if (n < 0 || f_lane(n) != lane || !p_seen[lane].exists(tone)) begin
+    if ($isunknown(
+            pinv[lane].side.tone
+        ) || n < 0 || f_lane(
+            n
+        ) != lane || !p_seen[lane].exists(
+            tone
+        )) begin
       fail($sformatf("lane %0d: inverse for tone %0d without its Gram matrix", lane, tone));
       return;
     end
@@ -319,7 +329,9 @@ module tb_ane_mmse;
       end
     end
     if (res > worst_res[special[n]]) worst_res[special[n]] = res;
-    if (res > gold[n][G_BOUND_COL]) begin
+    if ($isunknown(
+            {pinv[lane].diag, pinv[lane].off, pinv[lane].exp}
+        ) || res > gold[n][G_BOUND_COL]) begin
       res_fails++;
       fail($sformatf(
            "lane %0d tone %0d (%0d streams): residual %.3g, bound %.3g",
@@ -339,15 +351,26 @@ module tb_ane_mmse;
     int n;
     tone = int'(wwr[lane].tone);
     n = rec_of_tone.exists(tone) ? rec_of_tone[tone] : -1;
-    if (n < 0 || f_lane(n) != lane) begin
+    if ($isunknown(wwr[lane].tone) || n < 0 || f_lane(n) != lane) begin
       fail($sformatf("lane %0d: weight write for tone %0d, which is not this lane's", lane, tone));
       return;
     end
-    if (int'(wwr[lane].pass) != f_pass(
+    if (!hrec_at.exists(tone) || now - hrec_at[tone] != LANE_LAT)
+      fail($sformatf("lane %0d tone %0d: weight write not %0d cycles after its record", lane, tone,
+                     LANE_LAT));
+    if (f_pass(n) == PASS_ID_REFRESH) begin
+      n_refresh_writes++;
+      if (wwr[lane].first || wwr[lane].last)
+        fail($sformatf("lane %0d tone %0d: refresh write framed as a pass", lane, tone));
+    end
+    n_checks++;
+    if ($isunknown(
+            {wwr[lane].pass, wwr[lane].ppdu}
+        ) || int'(wwr[lane].pass) != f_pass(
             n
         ) || int'(wwr[lane].ppdu) != f_ppdu(
             n
-        ) || wwr[lane].bank != 1'(f_ppdu(
+        ) || wwr[lane].bank !== 1'(f_ppdu(
             n
         ) % 2))
       fail($sformatf(
@@ -365,6 +388,7 @@ module tb_ane_mmse;
     if (rst_n) begin
       for (int lane = 0; lane < N_LANES; lane++) begin
         if (hrec[lane].valid && hrec[lane].last) hrec_last_at[lane] = now;
+        if (hrec[lane].valid) hrec_at[int'(hrec[lane].tone)] = now;
         if (p[lane].side.valid) begin
           p_seen[lane][int'(p[lane].side.tone)] = p[lane];
           n_p_seen[lane]++;
@@ -405,7 +429,9 @@ module tb_ane_mmse;
       "MIMO pass, i.i.d.           ",
       "MIMO pass, dead or equal    ",
       "midamble pass, i.i.d.       ",
-      "midamble pass, dead or equal"
+      "midamble pass, dead or equal",
+      "refresh, i.i.d.             ",
+      "refresh, dead or equal      "
   };
 
   task automatic check_read(input int n);
@@ -414,8 +440,8 @@ module tb_ane_mmse;
     real w_bound;
     real sinr_bound;
     streams = f_streams(n);
-    // Header, MIMO i.i.d., MIMO degenerate, midamble i.i.d., midamble degenerate
-    kind = (f_pass(n) == PASS_ID_HDR) ? 0 : 1 + special[n] + ((f_pass(n) == PASS_ID_MID) ? 2 : 0);
+    // Header, MIMO, midamble and refresh, each i.i.d. or degenerate
+    kind = (f_pass(n) == PASS_ID_HDR) ? 0 : 1 + special[n] + 2 * (f_pass(n) - PASS_ID_MIMO);
     w_bound = special[n] ? W_BOUND_DEGENERATE : W_BOUND;
     sinr_bound = special[n] ? SINR_BOUND_DEGENERATE : SINR_BOUND;
     for (int s = 0; s < 4; s++) begin
@@ -429,7 +455,7 @@ module tb_ane_mmse;
       real sinr_err;
       scale = 2.0 ** (real'($signed(wrec.exp[s])) - 15.0);
       if (s >= streams) begin
-        if (wrec.g[s] != '0)
+        if (wrec.g[s] !== '0)
           fail($sformatf("tone %0d: row %0d of an unused stream is not zero", f_tone(n), s));
         n_checks++;
         continue;
@@ -453,7 +479,7 @@ module tb_ane_mmse;
         x_im += g_re * gold[n][Y_COL+2*r+1] + g_im * gold[n][Y_COL+2*r];
       end
       if (diff / row_max > worst_w[kind]) worst_w[kind] = diff / row_max;
-      if (diff / row_max > w_bound)
+      if ($isunknown({wrec.g[s], wrec.exp[s]}) || diff / row_max > w_bound)
         fail($sformatf(
              "PPDU %0d pass %0d tone %0d stream %0d: weight error %.3g of the row",
              f_ppdu(
@@ -473,7 +499,7 @@ module tb_ane_mmse;
       sinr_err  = (sinr_hw - sinr_gold) / sinr_gold;
       if (sinr_err < 0.0) sinr_err = -sinr_err;
       if (sinr_err > worst_sinr[kind]) worst_sinr[kind] = sinr_err;
-      if (sinr_err > sinr_bound)
+      if ($isunknown(wrec.sinr[s]) || sinr_err > sinr_bound)
         fail($sformatf(
              "PPDU %0d pass %0d tone %0d stream %0d: SINR %.5g, model %.5g",
              f_ppdu(
@@ -512,7 +538,7 @@ module tb_ane_mmse;
 
   always @(posedge clk) begin
     if (rst_n && rpt.valid) begin
-      if (rpt_seen >= n_rpts || rpt.ppdu != PPDU_W'(rpt_ppdu[rpt_seen])) begin
+      if (rpt_seen >= n_rpts || rpt.ppdu !== PPDU_W'(rpt_ppdu[rpt_seen])) begin
         fail($sformatf("unexpected SINR report for PPDU %0d", rpt.ppdu));
       end else begin
         for (int s = 0; s < 4; s++) begin
@@ -520,8 +546,10 @@ module tb_ane_mmse;
           real model;
           hw = mf_value(rpt.mean_sinr[s]);
           model = rpt_gold[rpt_seen][s];
-          if (model == 0.0 ? hw != 0.0 : (hw - model > RPT_BOUND * model
-                                          || model - hw > RPT_BOUND * model))
+          if ($isunknown(
+                  rpt.mean_sinr[s]
+              ) || (model == 0.0 ?
+                    hw != 0.0 : (hw - model > RPT_BOUND * model || model - hw > RPT_BOUND * model)))
             fail($sformatf("PPDU %0d stream %0d: mean SINR %.5g, model %.5g", rpt.ppdu, s, hw, model
                  ));
           n_checks++;
@@ -557,14 +585,16 @@ module tb_ane_mmse;
 
   function automatic logic pass_done(input int pass_id, input int bank);
     case (pass_id)
-      PASS_ID_HDR:  return wflag.hdr_done[bank];
-      PASS_ID_MIMO: return wflag.mimo_done[bank];
-      default:      return int'(wflag.mid_done[bank]) == mid_target[bank];
+      PASS_ID_HDR: return wflag.hdr_done[bank] === 1'b1;
+      PASS_ID_MIMO: return wflag.mimo_done[bank] === 1'b1;
+      default:
+      return !$isunknown(wflag.mid_done[bank]) && int'(wflag.mid_done[bank]) == mid_target[bank];
     endcase
   endfunction
 
   function automatic string pass_name(input int pass_id);
-    return pass_id == PASS_ID_HDR ? "HDR" : pass_id == PASS_ID_MIMO ? "MIMO" : "MID";
+    return pass_id == PASS_ID_HDR ? "HDR" : pass_id == PASS_ID_MIMO ? "MIMO" :
+        pass_id == PASS_ID_MID ? "MID" : "refresh";
   endfunction
 
   // Flags of the bank during a pass: a header pass finds them cleared by the
@@ -584,11 +614,15 @@ module tb_ane_mmse;
       ok = !wflag.hdr_done[bank] && !wflag.mimo_done[bank] && wflag.mid_done[bank] == '0;
       PASS_ID_MIMO:
       ok = wflag.hdr_done[bank] && !wflag.mimo_done[bank] && wflag.mid_done[bank] == '0;
+      // Refresh writes leave every flag as the passes before left it
+      PASS_ID_REFRESH:
+      ok = wflag.hdr_done[bank] && wflag.mimo_done[bank] && !$isunknown(wflag.mid_done[bank]) &&
+          int'(wflag.mid_done[bank]) == mid_target[bank];
       default:
-      ok = wflag.hdr_done[bank] && wflag.mimo_done[bank]
-          && int'(wflag.mid_done[bank]) == mid_target[bank] - 1;
+      ok = wflag.hdr_done[bank] && wflag.mimo_done[bank] && !$isunknown(wflag.mid_done[bank]) &&
+          int'(wflag.mid_done[bank]) == mid_target[bank] - 1;
     endcase
-    if (!ok)
+    if (ok !== 1'b1)
       fail($sformatf("PPDU %0d %s pass: flags %s during the pass", ppdu, pass_name(pass_id), seen));
     n_checks++;
   endtask
@@ -625,6 +659,20 @@ module tb_ane_mmse;
       mid_target[ppdu%2]++;
     end
 
+    if (pass_id == PASS_ID_REFRESH) begin
+      // One tone a cycle in ascending order, each in the lane of its parity
+      for (int n = first; n < first + pass_tones[pass]; n++) begin
+        hrec_lanes_t h;
+        h = '0;
+        h[f_lane(n)] = make_hrec(n);
+        hrec <= h;
+        @(posedge clk);
+        if (n == first + 100) check_flags_in_pass(pass_id, ppdu % 2, ppdu);
+      end
+      hrec <= '0;
+      return;
+    end
+
     for (int c = 0; c < n_pairs; c++) begin
       hrec_lanes_t h;
       for (int lane = 0; lane < N_LANES; lane++) begin
@@ -656,6 +704,13 @@ module tb_ane_mmse;
     ppdu = f_ppdu(first);
     pass_id = f_pass(first);
     waited = 0;
+    // A refresh raises no flag: wait for its last write, then the flags must
+    // be as before
+    if (pass_id == PASS_ID_REFRESH) begin
+      repeat (LAST_TO_FLAG + 2) @(posedge clk);
+      check_flags_in_pass(pass_id, ppdu % 2, ppdu);
+      return;
+    end
     do begin
       @(posedge clk);
       waited++;
@@ -709,8 +764,9 @@ module tb_ane_mmse;
 
     // The count steps once per pass, and the flags of the passes before stay
     if (pass_id == PASS_ID_MID) begin
-      if (!(wflag.hdr_done[ppdu%2] && wflag.mimo_done[ppdu%2]
-            && int'(wflag.mid_done[ppdu%2]) == mid_target[ppdu%2]))
+      if (wflag.hdr_done[ppdu%2] !== 1'b1 || wflag.mimo_done[ppdu%2] !== 1'b1 || $isunknown(
+              wflag.mid_done[ppdu%2]
+          ) || int'(wflag.mid_done[ppdu%2]) != mid_target[ppdu%2])
         fail($sformatf(
              "PPDU %0d after midamble pass %0d: header %0d, MIMO %0d, count %0d",
              ppdu,
@@ -762,6 +818,7 @@ module tb_ane_mmse;
     n_p_seen = '{0, 0};
     n_pinv_seen = '{0, 0};
     n_wwr_seen = '{0, 0};
+    n_refresh_writes = 0;
     wflag_before = '0;
     hrec <= '0;
     ctx  <= '0;
@@ -818,6 +875,9 @@ module tb_ane_mmse;
       n_checks++;
     end
     if (rpt_seen != n_rpts) fail($sformatf("%0d SINR reports, expected %0d", rpt_seen, n_rpts));
+    n_checks++;
+    $display("%0d refresh writes", n_refresh_writes);
+    if (n_refresh_writes == 0) fail("no refresh writes");
     n_checks++;
     if (n_checks == 0) begin
       $error("no checks ran");

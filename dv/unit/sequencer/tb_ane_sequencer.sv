@@ -65,6 +65,7 @@ module tb_ane_sequencer;
   logic ppdu_done;
   logic [PPDU_W-1:0] ppdu_done_ppdu;
   ctx_table_t ctx;
+  track_cfg_t [1:0] track;
   abort_t abort_out;
   logic rpt_tvalid;
   logic [RPT_W-1:0] rpt_tdata;
@@ -113,6 +114,7 @@ module tb_ane_sequencer;
       .i_ppdu_done     (ppdu_done),
       .i_ppdu_done_ppdu(ppdu_done_ppdu),
       .o_ctx           (ctx),
+      .o_track         (track),
       .o_abort         (abort_out),
       .o_rpt_tvalid    (rpt_tvalid),
       .o_rpt_tdata     (rpt_tdata),
@@ -198,6 +200,13 @@ module tb_ane_sequencer;
   int restart_count;
   int restart_base;
   int refused_count;
+  track_cfg_t track_found[MAX_PPDUS];
+  int found_count;
+  bit track_random;
+  int track_checks;
+  int track_writes_in_flight;
+  int track_writes_waiting;
+  int track_new_values;
   carrier_t carrier_d;
   int next_ppdu;
   string vec_dir;
@@ -327,6 +336,7 @@ module tb_ane_sequencer;
     desc_ready <= ($urandom_range(99) < 60) && !feeder_hold;
     if (rst_n && desc_valid && desc_ready) begin
       desc_exp_t d;
+      check(!$isunknown({desc.tag, desc.start_cnt}), "unknown descriptor field");
       d.kind   = int'(desc.tag.kind);
       d.dsym   = int'(desc.tag.dsym);
       d.mid    = int'(desc.tag.mid);
@@ -351,7 +361,7 @@ module tb_ane_sequencer;
       mid_pulse_due <= 1'b0;
     end else begin
       if (stat.midamble) mid_pulses++;
-      if (stat.midamble != mid_pulse_due) mid_pulse_errors++;
+      if (stat.midamble !== mid_pulse_due) mid_pulse_errors++;
       mid_pulse_due <= desc_valid && desc_ready && desc.tag.kind == KIND_MID
           && int'(desc.tag.mid) == mid_size - 1;
     end
@@ -378,7 +388,9 @@ module tb_ane_sequencer;
   // Observers
   always @(posedge clk) begin
     if (rst_n) begin
-      if (abort_out.valid) begin
+      // An unknown pulse counts, so that the count checks fail on it
+      if (abort_out.valid !== 1'b0) begin
+        check(!$isunknown({abort_out.ppdu, abort_out.reason}), "unknown abort PPDU or reason");
         check(!aborted[abort_out.ppdu], "PPDU aborted twice");
         aborted[abort_out.ppdu] = 1'b1;
         abort_reason[abort_out.ppdu] = abort_out.reason;
@@ -390,15 +402,55 @@ module tb_ane_sequencer;
             "abort broadcast without the entry marked");
       end
       if (rpt_tvalid && rpt_tready) reports.push_back(report_t'(rpt_tdata));
-      if (stat.hdr_stale) stale_count++;
-      if (stat.rpt_drop) drop_count++;
-      if (det_restart) restart_count++;
-      if (stat.commit_refused) begin
+      if (stat.hdr_stale !== 1'b0) stale_count++;
+      if (stat.rpt_drop !== 1'b0) drop_count++;
+      if (det_restart !== 1'b0) restart_count++;
+      if (stat.commit_refused !== 1'b0) begin
         refused_count++;
         check(commit_refused && carrier == carrier_d && !det_restart,
               "refused commit pulse without its status bit, or with a carrier change");
       end
       carrier_d = carrier;
+    end
+  end
+
+  // Update settings: the value of cfg.track in the cycle fine timing
+  // confirms a PPDU is its own from then on. The settings change at random
+  // while track_random is set, so most PPDUs see writes in flight.
+  always @(negedge clk) begin
+    if (track_random && $urandom_range(149) == 0) cfg.track = track_cfg_t'($urandom);
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      found_count <= 0;
+    end else begin
+      if (sync.valid && sync.found) begin
+        track_found[found_count] = cfg.track;
+        if (found_count > 0 && cfg.track != track_found[found_count-1]) track_new_values++;
+        found_count <= found_count + 1;
+      end
+      for (int k = 0; k < 2; k++) begin
+        if (ctx[k].valid) begin
+          track_checks++;
+          if (track[k] !== track_found[ctx[k].ppdu]) begin
+            check(1'b0, $sformatf(
+                  "PPDU %0d: update settings %0d/%0d in entry %0d, latched at its detection %0d/%0d",
+                  ctx[k].ppdu,
+                  track[k].enable,
+                  track[k].mu,
+                  k,
+                  track_found[ctx[k].ppdu].enable,
+                  track_found[ctx[k].ppdu].mu
+                  ));
+          end
+          if (cfg.track != track_found[ctx[k].ppdu]) track_writes_in_flight++;
+        end
+      end
+      if (u_dut.acq_valid_r && int'(u_dut.acq_ppdu_r) < found_count
+          && cfg.track != track_found[u_dut.acq_ppdu_r]) begin
+        track_writes_waiting++;
+      end
     end
   end
 
@@ -434,8 +486,8 @@ module tb_ane_sequencer;
     if (stop_now || taken) wait_watch = 1'b0;
     if (stop_now) taken = 1'b0;
     if (rst_n && (wait_watch || taken)) begin
-      if (wait_valid != wait_expect_valid
-          || (wait_expect_valid && wait_cnt != SCNT_W'(wait_expect_cnt))) begin
+      if (wait_valid !== wait_expect_valid
+          || (wait_expect_valid && wait_cnt !== SCNT_W'(wait_expect_cnt))) begin
         if (wait_mismatches == 0) begin
           wait_first_mismatch = $sformatf(
               "phase %s: wait %0d/%0d, expected %0d/%0d",
@@ -585,7 +637,10 @@ module tb_ane_sequencer;
     ingress_on = 1'b1;
     while (!aborted[ppdu] && longint'(wr_cnt) < held_start + longint'(INGRESS_DEPTH) + 100) begin
       @(posedge clk);
-      if (!ctx[ppdu%2].aborted && !(wait_valid && longint'(wait_cnt) == held_start)) uncovered++;
+      if (ctx[ppdu%2].aborted !== 1'b1 && !(wait_valid === 1'b1 && !$isunknown(
+              wait_cnt
+          ) && longint'(wait_cnt) == held_start))
+        uncovered++;
     end
     lag = longint'(wr_cnt) - held_start;
     ingress_on = 1'b0;
@@ -637,7 +692,7 @@ module tb_ane_sequencer;
       check(!desc_valid || desc.tag.kind != KIND_MLTF4, "MLTF4 offered before the verdict");
       held_start = field_start(ppdu, KIND_MLTF4);
       if (!aborted[ppdu]) begin
-        check(wait_valid && longint'(wait_cnt) == held_start, $sformatf(
+        check(wait_valid && !$isunknown(wait_cnt) && longint'(wait_cnt) == held_start, $sformatf(
               "PPDU %0d wait count %0d/%0d on the held MLTF4 window, expected %0d",
               ppdu,
               wait_valid,
@@ -749,14 +804,14 @@ module tb_ane_sequencer;
     mids = done_ok ? s.mids : 0;
     check(r.mid_count == 8'(mids), $sformatf(
           "PPDU %0d report midamble count %0d, expected %0d", ppdu, r.mid_count, mids));
-    check(close_qdb(int'(r.rssi_qdb), s.rssi_qdb), $sformatf(
+    check(!$isunknown(r.rssi_qdb) && close_qdb(int'(r.rssi_qdb), s.rssi_qdb), $sformatf(
           "PPDU %0d RSSI %0d qdB, expected %0d/100", ppdu, r.rssi_qdb, s.rssi_qdb));
     if (done_ok) begin
       check(r.flags[3] == (s.icfo != 0), "report flag integer CFO");
       check(r.cfo == NCO_W'(s.cfo_total), "report total CFO");
       check(r.sat_count == 16'(SAT_PULSES * SAT_EACH), "report saturation count");
       for (int k = 0; k < 4; k++) begin
-        check(close_qdb(int'(r.snr_qdb[k]), s.snr_qdb[k]), $sformatf(
+        check(!$isunknown(r.snr_qdb[k]) && close_qdb(int'(r.snr_qdb[k]), s.snr_qdb[k]), $sformatf(
               "PPDU %0d SNR %0d is %0d qdB, expected %0d/100", ppdu, k, r.snr_qdb[k], s.snr_qdb[k]
               ));
       end
@@ -1014,6 +1069,11 @@ module tb_ane_sequencer;
     drop_count = 0;
     restart_count = 0;
     refused_count = 0;
+    track_random = 1'b0;
+    track_checks = 0;
+    track_writes_in_flight = 0;
+    track_writes_waiting = 0;
+    track_new_values = 0;
     next_ppdu = 0;
     load_vectors();
 
@@ -1058,8 +1118,10 @@ module tb_ane_sequencer;
     repeat (4) @(posedge clk);
     #0.5;
     check(!hdr_rsp_ready && !desc_valid && !rpt_tvalid && !armed, "outputs in reset");
+    check(track === '0, "update settings in reset");
     rst_n <= 1'b1;
     @(posedge clk);
+    track_random = 1'b1;
 
     // Every scenario once, one PPDU at a time, each at its own size
     for (int i = 0; i < n_scen; i++) begin
@@ -1138,6 +1200,54 @@ module tb_ane_sequencer;
     check_report(third, ABORT_OVERFLOW);
     pulse_done(third);
     wait_cycles(4);
+
+    // Update settings: a write after a PPDU's detection leaves its entry
+    // alone, and the next PPDU takes the new value, also when it waits in
+    // the acquisition register while the write lands
+    track_random = 1'b0;
+    @(negedge clk);
+    cfg.track = track_cfg_t'{enable: 1'b1, mu: 4'd9};
+    run_ppdu(0, 1'b1, first);
+    @(negedge clk);
+    cfg.track = track_cfg_t'{enable: 1'b0, mu: 4'd2};
+    wait_cycles(20);
+    check(ctx[first%2].valid && track[first%2] === track_cfg_t'{enable: 1'b1, mu: 4'd9},
+          "first PPDU's update settings after a later write");
+    run_ppdu(7, 1'b1, second);
+    check(track[second%2] === track_cfg_t'{enable: 1'b0, mu: 4'd2},
+          "second PPDU did not take the written update settings");
+    check(track[first%2] === track_cfg_t'{enable: 1'b1, mu: 4'd9},
+          "first PPDU's update settings changed by the second PPDU");
+    @(negedge clk);
+    cfg.track = track_cfg_t'{enable: 1'b1, mu: 4'd15};
+    detect_and_find(0, -1, 1'b0, third);
+    @(negedge clk);
+    cfg.track = track_cfg_t'{enable: 1'b0, mu: 4'd0};
+    wait_cycles(20);
+    check(!ctx[third%2].valid || ctx[third%2].ppdu != PPDU_W'(third),
+          "third PPDU in its entry while both were in use");
+    pulse_done(first);
+    check_report(first, ABORT_NONE);
+    wait_desc(third, KIND_LTF1);
+    check(
+        ctx[third%2].valid && ctx[third%2].ppdu == PPDU_W'(third) && track[third%2] === track_cfg_t
+'{enable: 1'b1, mu: 4'd15}, "waiting PPDU did not keep the update settings of its detection");
+    check(track[second%2] === track_cfg_t'{enable: 1'b0, mu: 4'd2},
+          "second PPDU's update settings changed by the third PPDU");
+    pulse_done(second);
+    check_report(second, ABORT_NONE);
+    overflow <= 1'b1;
+    @(posedge clk);
+    overflow <= 1'b0;
+    wait_cycles(4);
+    check(aborted[third] && abort_reason[third] == ABORT_OVERFLOW, "third PPDU overflow abort");
+    check_report(third, ABORT_OVERFLOW);
+    check(track[third%2] === track_cfg_t'{enable: 1'b1, mu: 4'd15},
+          "aborted PPDU's update settings changed");
+    pulse_done(third);
+    wait_cycles(4);
+    check(!busy, "busy after the update settings case");
+    track_random = 1'b1;
 
     // A PPDU held at the header gate while a newer one waits
     cfg.hdr_timeout <= 16'(HELD_TIMEOUT);
@@ -1237,6 +1347,15 @@ module tb_ane_sequencer;
     check(!armed, "armed with the block disabled");
 
     for (int p = 0; p < next_ppdu; p++) check_descriptors(p);
+
+    // The latch rule must have met writes in flight and in the acquisition
+    // register, and PPDUs with settings of their own
+    $display(
+        "update settings: %0d entry-cycles checked, %0d with a newer write, %0d waiting with one, %0d PPDUs with new settings",
+        track_checks, track_writes_in_flight, track_writes_waiting, track_new_values);
+    check(found_count == next_ppdu, "PPDUs found against the testbench's count");
+    check(track_writes_in_flight > 0 && track_writes_waiting > 0 && track_new_values > 10,
+          "update settings never changed in flight, in the acquisition register or between PPDUs");
 
     if (checks == 0) $error("tb_ane_sequencer: no checks ran");
     if (errors == 0) $display("PASS tb_ane_sequencer: %0d checks, %0d PPDUs", checks, next_ppdu);

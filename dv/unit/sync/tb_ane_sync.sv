@@ -75,18 +75,19 @@ module tb_ane_sync;
       latch_count <= 0;
       run_end_count <= 0;
     end
-    if (det.valid) begin
+    // An unknown pulse counts, so that the count checks fail on it
+    if (det.valid !== 1'b0) begin
       det_count <= det_count + 1;
       det_seen  <= det;
     end
-    if (sync.valid) begin
+    if (sync.valid !== 1'b0) begin
       sync_count <= sync_count + 1;
       sync_seen  <= sync;
     end
-    if (rssi_latch) begin
+    if (rssi_latch !== 1'b0) begin
       latch_count <= latch_count + 1;
     end
-    if (run_end) begin
+    if (run_end !== 1'b0) begin
       run_end_count <= run_end_count + 1;
       run_end_seen  <= run_end_cnt;
     end
@@ -226,7 +227,7 @@ module tb_ane_sync;
         live.s <= ant12_t'(samples[n]);
         if (restart_at != 0 && n == restart_at) begin
           restart_now = 1'b1;
-          armed_now = armed != 0;
+          armed_now   = armed != 0;
         end
         n++;
       end else begin
@@ -255,7 +256,7 @@ module tb_ane_sync;
       return;
     end
     det_index = signed_diff(det_seen.cnt, 32'(first_cnt));
-    check(det_index >= stf_lo && det_index <= stf_hi, $sformatf(
+    check(!$isunknown(det_seen.cnt) && det_index >= stf_lo && det_index <= stf_hi, $sformatf(
           "%s: detection at %0d outside the STF [%0d, %0d]", name, det_index, stf_lo, stf_hi));
     check(det_index >= gold_det_index - DET_SLACK && det_index <= gold_det_index + DET_SLACK,
           $sformatf("%s: detection at %0d, golden %0d", name, det_index, gold_det_index));
@@ -271,7 +272,8 @@ module tb_ane_sync;
     if (det_index >= gold_det_index - DET_SLACK && det_index <= gold_det_index + DET_SLACK) begin
       gold_coarse = coarse_near[det_index-gold_det_index+DET_SLACK];
       err = signed_diff(det_seen.coarse_cfo, 32'(gold_coarse));
-      check(err >= -(longint'(4) << (20 - log2_n)) && err <= (longint'(4) << (20 - log2_n)),
+      check(!$isunknown(det_seen.coarse_cfo
+            ) && err >= -(longint'(4) << (20 - log2_n)) && err <= (longint'(4) << (20 - log2_n)),
             $sformatf("%s: coarse CFO %0d, golden %0d", name, det_seen.coarse_cfo, gold_coarse));
     end
 
@@ -279,7 +281,9 @@ module tb_ane_sync;
     if (gold_run_end >= 0) begin
       run_end_index = signed_diff(run_end_seen, 32'(first_cnt));
       check(run_end_count == 1, $sformatf("%s: %0d run ends", name, run_end_count));
-      check(run_end_index >= gold_run_end - DET_SLACK && run_end_index <= gold_run_end + DET_SLACK,
+      check(!$isunknown(run_end_seen
+            ) && run_end_index >= gold_run_end - DET_SLACK &&
+                run_end_index <= gold_run_end + DET_SLACK,
             $sformatf("%s: run end at %0d, golden %0d", name, run_end_index, gold_run_end));
     end
 
@@ -293,14 +297,16 @@ module tb_ane_sync;
       return;
     end
     t0_index = signed_diff(sync_seen.ltf_cnt, 32'(first_cnt));
-    check(t0_index >= gold_t0 - T0_SLACK && t0_index <= gold_t0 + T0_SLACK, $sformatf(
+    check(!$isunknown(sync_seen.ltf_cnt
+          ) && t0_index >= gold_t0 - T0_SLACK && t0_index <= gold_t0 + T0_SLACK, $sformatf(
           "%s: T0 %0d, golden %0d", name, t0_index, gold_t0));
     if (check_t0_truth || flat) begin
       check(t0_index >= true_t0 - n_fft / 64 && t0_index <= true_t0 + n_fft / 64, $sformatf(
             "%s: T0 %0d, earliest path at %0d", name, t0_index, true_t0));
     end
     err = cfo_error(sync_seen.cfo, 32'(gold_cfo), log2_n);
-    check(err >= -(longint'(4) << (16 - log2_n)) && err <= (longint'(4) << (16 - log2_n)),
+    check(!$isunknown(sync_seen.cfo
+          ) && err >= -(longint'(4) << (16 - log2_n)) && err <= (longint'(4) << (16 - log2_n)),
           $sformatf("%s: CFO %0d, golden %0d", name, sync_seen.cfo, gold_cfo));
     err = cfo_error(sync_seen.cfo, 32'(true_cfo), log2_n);
     check(
