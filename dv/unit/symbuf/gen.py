@@ -26,8 +26,10 @@ def occupied(bw):
     return k[np.abs(k) >= 2]
 
 
-def read_order(bw, kind, shift):
-    """Rows (tone, bin of y[0], bin of y[1] or -1, pilot, pidx) of a read, in output order."""
+def read_order(bw, kind, shift, track=False):
+    """Rows (tone, bin of y[0], bin of y[1] or -1, pilot, pidx) of a read, in output order.
+    With the channel update on, a DATA symbol's data pass covers every
+    occupied tone, and its pilots carry their flag and index again."""
     n = FFT_SIZE[bw]
     if kind == LTF1:
         # All tones from -(k_max + 16) up, DC included, in ascending pairs
@@ -40,7 +42,12 @@ def read_order(bw, kind, shift):
         pilots = pilot_tones(bw)
         data = np.setdiff1d(occupied(bw), pilots)
         rows = [(int(k), int((k + offset) % n), -1, 1, p) for p, k in enumerate(pilots)]
-        rows += [(int(k), int((k + offset) % n), -1, 0, 0) for k in data]
+        if track and kind == DATA:
+            index = {int(k): p for p, k in enumerate(pilots)}
+            rows += [(int(k), int((k + offset) % n), -1, int(int(k) in index), index.get(int(k), 0))
+                     for k in occupied(bw)]
+        else:
+            rows += [(int(k), int((k + offset) % n), -1, 0, 0) for k in data]
         return rows
     tones = occupied(bw)
     lower = tones[0::2]
@@ -155,6 +162,72 @@ def midamble_plan(first):
     return plan
 
 
+def update_rules(dsym, n_sym, period):
+    """Whether the read of data symbol dsym is held against the refresh of
+    dsym - 1, and whether an update is made from dsym. No update is made from
+    the last data symbol or from the last one before a midamble, and the
+    symbol after either is not held."""
+    m_period = PERIOD[period]
+    before_mid = m_period > 0 and (dsym + 1) % m_period == 0 and dsym + 1 < n_sym
+    after_mid = m_period > 0 and dsym > 0 and dsym % m_period == 0
+    hold = dsym > 0 and not after_mid
+    update = dsym < n_sym - 1 and not before_mid
+    return int(hold), int(update)
+
+
+# Channel update cases: (bandwidth, shift, n_sym, period code, n_ss, update
+# on, loop latency L, records for symbols without an update, writer pace,
+# data symbol with a long stall or -1, data symbol whose write aborts or -1,
+# no pauses from the PPDU before it up to its first read)
+TRACK_CASES = [
+    (0, 0, 6, 0, 1, 1, 351, 0, 1, -1, -1, 0),   # steady flow, paced writer
+    (0, 1, 6, 0, 2, 1, 351, 1, 0, 2, -1, 0),    # back to back after a stall
+    (0, -1, 5, 0, 1, 0, 351, 0, 0, -1, -1, 0),  # update off between two on
+    (0, 0, 40, 1, 1, 1, 351, 0, 0, -1, -1, 0),  # midambles, no records around them
+    (0, 1, 34, 1, 2, 1, 351, 1, 0, -1, -1, 0),  # midambles, records with skip set
+    (0, 0, 8, 0, 1, 1, 601, 0, 0, -1, -1, 0),   # loop longer than a read
+    (0, 0, 6, 0, 1, 1, 1201, 1, 0, -1, 3, 0),   # abort with refresh tones in flight
+    (0, -1, 3, 0, 1, 1, 351, 0, 0, -1, -1, 1),  # follows the abort at once
+    (1, 1, 4, 0, 4, 1, 351, 0, 0, 1, -1, 0),    # 1024 points after a stall
+    (2, 0, 4, 0, 4, 1, 351, 0, 0, 1, -1, 0),    # 2048 points after a stall
+    (2, 1, 3, 0, 1, 0, 351, 0, 0, -1, -1, 0),   # 2048 points, update off
+    (0, 0, 3, 0, 1, 1, 351, 0, 1, -1, -1, 0),   # back to 512 points
+]
+
+
+def write_track(out):
+    """Symbol and read lists of the channel update cases."""
+    symbols, expected = [], []
+    for seq, case in enumerate(TRACK_CASES):
+        bw, shift, n_sym, period, n_ss, enable, latency, skip_records, paced, stall, abort, calm = case
+        kinds = symbol_kinds(n_sym, period, n_ss)
+        abort_at = -1
+        if abort >= 0:
+            abort_at = kinds.index((DATA, abort, 0))
+            kinds = kinds[:abort_at + 1]
+        for index, (kind, dsym, mid) in enumerate(kinds):
+            last = int(kind == DATA and dsym == n_sym - 1)
+            final = int(index == len(kinds) - 1)
+            wait, held = mid_gate(kind, dsym, period)
+            track = int(enable and kind == DATA)
+            hold, update = update_rules(dsym, n_sym, period) if track else (0, 0)
+            symbols.append(f"{seq} {seq % PPDU_NUMBERS} {kind} {dsym} {mid} {last} {bw} {shift} "
+                           f"{int(index == abort_at)} {final} {period} {N_MID[n_ss]} {enable} "
+                           f"{latency} {skip_records} {paced} {int(kind == DATA and dsym == stall)} "
+                           f"{calm} {update}")
+            order = read_order(bw, kind, shift, track=bool(track))
+            for position, (tone, bin0, bin1, pilot, pidx) in enumerate(order):
+                first = int(position == 0)
+                end = int(position == len(order) - 1)
+                expected.append(f"{seq} {seq % PPDU_NUMBERS} {kind} {dsym} {mid} {tone} {bin0} "
+                                f"{bin1} {pilot} {pidx} {first} {end} {int(abort_at >= 0)} "
+                                f"{track} {hold}")
+    (out / "track_symbols.txt").write_text("\n".join(symbols) + "\n")
+    (out / "track_expected.txt").write_text("\n".join(expected) + "\n")
+    print(f"update cases: {len(TRACK_CASES)} PPDUs, {len(symbols)} symbols, "
+          f"{len(expected)} reads")
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", required=True)
@@ -205,6 +278,7 @@ def main():
     (out / "expected.txt").write_text("\n".join(expected) + "\n")
     print(f"{len(plan)} PPDUs up to number {plan[-1][0]}, {len(symbols)} symbols, "
           f"{len(expected)} reads")
+    write_track(out)
 
 
 if __name__ == "__main__":

@@ -51,8 +51,12 @@ module tb_ane_symbuf;
       .i_icfo        (icfo),
       .i_wflag       (wflag),
       .i_pause       (pause),
+      .i_track       ('0),
+      .i_wptr        ('0),
+      .i_refresh_busy(1'b0),
       .o_train       (train),
-      .o_ytone       (ytone)
+      .o_ytone       (ytone),
+      .o_hold_cycles ()
   );
 
   function automatic cs16_t bin_word(int ppdu, int kind, int dsym, int mid, int bin, int ant);
@@ -294,12 +298,13 @@ module tb_ane_symbuf;
   // Releases come in write order, one per symbol, from the symbol's own bank
   always @(posedge clk) begin
     if (rst_n) begin
+      if ($isunknown(bank_release)) fail("unknown bank release");
       if (bank_release == 2'b11) fail("both banks released in one cycle");
-      if (bank_release != 2'b00) begin
+      if (bank_release !== 2'b00) begin
         checks++;
         if (n_released >= n_written) begin
           fail("release of a bank that holds no symbol");
-        end else if (!bank_release[sym_bank[n_released]]) begin
+        end else if (bank_release[sym_bank[n_released]] !== 1'b1) begin
           fail($sformatf(
                "symbol %0d of bank %0d: release pulse on the other bank",
                n_released,
@@ -543,13 +548,24 @@ module tb_ane_symbuf;
       reads_out++;
       checks++;
       if (train.valid && ytone.valid) fail("both outputs valid in one cycle");
+
+      // The compares below read these fields through int, which turns an
+      // unknown bit into zero, so they are checked for unknown bits here
+      if ($isunknown(
+              {train.valid, ytone.valid}
+          ) || (train.valid ? $isunknown(
+              {train.tag, train.tone, train.first, train.last}
+          ) : $isunknown(
+              {ytone.tag, ytone.tone, ytone.first, ytone.last, ytone.pilot, ytone.pidx}
+          )))
+        fail("unknown valid, tag, tone or flag on a read");
       tag   = train.valid ? train.tag : ytone.tag;
       tone  = train.valid ? int'(train.tone) : int'(ytone.tone);
       first = train.valid ? int'(train.first) : int'(ytone.first);
       last  = train.valid ? int'(train.last) : int'(ytone.last);
       pilot = train.valid ? 0 : int'(ytone.pilot);
       pidx  = train.valid ? 0 : int'(ytone.pidx);
-      if (ytone.valid != (tag.kind == KIND_HDR || tag.kind == KIND_DATA))
+      if (ytone.valid !== (tag.kind == KIND_HDR || tag.kind == KIND_DATA))
         fail($sformatf("kind %0d on the wrong output", tag.kind));
       // An aborted PPDU may stop anywhere: skip the rest of its symbol
       matched = 1'b0;
@@ -595,7 +611,7 @@ module tb_ane_symbuf;
              pilot,
              pidx
              ));
-      if (train.valid == (exp_bin1[ptr] < 0))
+      if (train.valid !== (exp_bin1[ptr] >= 0))
         fail($sformatf(
              "tone %0d of ppdu %0d kind %0d read as the wrong width", tone, tag.ppdu, tag.kind));
       for (int a = 0; a < N_ANT; a++) begin

@@ -6,6 +6,8 @@ rtl/common/ane_ram_1r1w.sv
 rtl/common/ane_cordic_vec.sv
 rtl/common/ane_cordic_rot.sv
 -f rtl/macro_models.f
+rtl/mmse/ane_mmse_pkg.sv
+rtl/track/ane_track_pkg.sv
 rtl/backend/ane_track_angle_mul.sv
 rtl/backend/ane_track_est.sv
 rtl/backend/ane_pilot_track.sv

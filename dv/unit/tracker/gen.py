@@ -1,7 +1,9 @@
 #!/usr/bin/env python3
 """Pilot tracker vectors: equalized symbols with a prior, a residual phase and
 slope, per-stream SINR, and a NumPy model of the specification's pilot-tracking
-steps for the expected corrected tones."""
+steps for the expected corrected tones. PPDUs with the channel update on carry
+their pilots again in the data pass, and every data pass tone is expected on
+the updater's output with its corrected streams and the applied angle."""
 import argparse
 from pathlib import Path
 
@@ -111,7 +113,7 @@ def track_model(pilot_x, sinr, pilots, ltf, u, n_active, prior, offset, data_ton
     slope = coarse + np.angle(np.exp(1j * (turn - coarse * lag))) / lag
     phase = np.angle(np.sum(z * np.exp(-1j * slope * np.array(pilots))))
     total = 2 * np.pi * prior_phase(prior, offset, data_tones) + phase + slope * np.array(data_tones)
-    return data_x * np.exp(-1j * total)[:, None], phase, slope
+    return data_x * np.exp(-1j * total)[:, None], phase, slope, total
 
 
 def main():
@@ -123,7 +125,7 @@ def main():
     out = Path(args.out)
     out.mkdir(parents=True, exist_ok=True)
 
-    stimulus, expected, priors = [], [], []
+    stimulus, expected, expected_upd, priors = [], [], [], []
     worst = 0.0
     ppdu = 0
     even = [38.0] * 4
@@ -136,10 +138,13 @@ def main():
             (1, 2, 4, 3, [36.0, -3.0, 12.0, -13.0], 0), (0, 1, 3, 3, [-2.0, 39.0, -1.0, 0.0], 0),
             (1, 3, 2, 3, [30.0, 27.0, 0.0, 0.0], 10), (2, 2, 4, 2, [33.0] * 4, 20),
             (0, 4, 3, 3, [32.0, 35.0, 29.0, 0.0], 5)]
+    # The channel update on: the data pass carries the pilots again
+    updated = [(0, 3, 4, 3, even, 0), (2, 2, 2, 2, even, 0), (1, 1, 1, 2, even, 0)]
+    plan = [entry + (False,) for entry in plan] + [entry + (True,) for entry in updated]
     unweighted_worst = 0.0
     faded_worst = 0.0
     former_worst = 0.0
-    for bw, mod, n_ss, n_sym, snr_db, n_faded in plan:
+    for bw, mod, n_ss, n_sym, snr_db, n_faded, update in plan:
         pilots, data, ltf = tone_plan(bw)
         n = FFT_SIZE[bw]
         prior = (int(rng.integers(0, 2 ** 16)), int(rng.integers(-2 ** 22, 2 ** 22)),
@@ -185,14 +190,18 @@ def main():
             if unequal and kind == KIND_DATA:
                 for t in rng.choice(len(pilots), 3, replace=False):
                     sinr[t][0] = to_mfloat(0.0)
-            corrected, phase, slope = track_model(rx[:len(pilots)], sinr, pilots, ltf, u, active,
-                                                  prior, offset, data, rx[len(pilots):])
+            # Data pass: rows of rx in ascending tone order, pilots included with the update on
+            passed = sorted(range(len(tones)) if update and kind == KIND_DATA
+                            else range(len(pilots), len(tones)), key=lambda t: tones[t])
+            corrected, phase, slope, total = track_model(rx[:len(pilots)], sinr, pilots, ltf, u,
+                                                         active, prior, offset,
+                                                         [tones[t] for t in passed], rx[passed])
             error = max(abs(np.angle(np.exp(1j * (phase - residual_phase)))),
                         abs(slope - residual_slope) * K_MAX[bw])
             worst = max(worst, error)
             if n_faded:
                 faded_worst = max(faded_worst, error)
-                _, phase_former, slope_former = track_model(rx[:len(pilots)], sinr, pilots, ltf, u,
+                _, phase_former, slope_former, _ = track_model(rx[:len(pilots)], sinr, pilots, ltf, u,
                                                             active, prior, offset, data,
                                                             rx[len(pilots):], per_symbol=False)
                 former_worst = max(former_worst,
@@ -200,34 +209,44 @@ def main():
                                    abs(slope_former - residual_slope) * K_MAX[bw])
             if unequal and kind == KIND_DATA:
                 flat = [[(2048, 0)] * 4 for _ in pilots]
-                _, phase_flat, slope_flat = track_model(rx[:len(pilots)], flat, pilots, ltf, u,
+                _, phase_flat, slope_flat, _ = track_model(rx[:len(pilots)], flat, pilots, ltf, u,
                                                         active, prior, offset, data,
                                                         rx[len(pilots):])
                 unweighted_worst = max(unweighted_worst,
                                        abs(np.angle(np.exp(1j * (phase_flat - residual_phase)))),
                                        abs(slope_flat - residual_slope) * K_MAX[bw])
-            for t, k in enumerate(tones):
+            read = list(range(len(pilots))) + passed
+            for n, t in enumerate(read):
                 is_pilot = t < len(pilots)
                 gap = int(rng.integers(1, 4)) if rng.random() < 0.1 else 0
-                fields = [gap, bw, kind, ppdu, dsym, k, int(is_pilot), t if is_pilot else 0,
-                          int(t == 0), int(t == len(tones) - 1), offset, n_ss - 1]
+                fields = [gap, bw, kind, ppdu, dsym, tones[t], int(is_pilot), t if is_pilot else 0,
+                          int(n == 0), int(n == len(read) - 1), offset, n_ss - 1]
                 for s in range(4):
                     fields += [int(rx[t, s].real), int(rx[t, s].imag)]
                 for s in range(4):
                     fields += list(sinr[t][s])
                 stimulus.append(" ".join(str(v) for v in fields))
-            for t, k in enumerate(data):
-                values = [v for s in range(4) for v in sinr[len(pilots) + t][s]]
+            for n, t in enumerate(passed):
+                is_pilot = t < len(pilots)
+                values = [v for s in range(4) for v in sinr[t][s]]
                 for s in range(4):
-                    values += [corrected[t, s].real, corrected[t, s].imag]
-                expected.append(f"{ppdu} {kind} {dsym} {k} {int(t == 0)} {int(t == len(data) - 1)} "
-                                + " ".join(str(v) for v in values[:8]) + " "
-                                + " ".join(f"{v:.3f}" for v in values[8:]))
+                    values += [corrected[n, s].real, corrected[n, s].imag]
+                line = (f"{ppdu} {kind} {dsym} {tones[t]} {int(n == 0)} {int(n == len(passed) - 1)} "
+                        + " ".join(str(v) for v in values[:8]) + " "
+                        + " ".join(f"{v:.3f}" for v in values[8:]))
+                if not is_pilot:
+                    expected.append(line)
+                if kind == KIND_DATA:
+                    # Applied angle, full turn 2^16, wrapped to [-2^15, 2^15)
+                    angle = -total[n] / (2 * np.pi) * 2 ** 16
+                    angle = (angle + 2 ** 15) % 2 ** 16 - 2 ** 15
+                    expected_upd.append(f"{int(is_pilot)} {t if is_pilot else 0} {line} {angle:.2f}")
         ppdu += 1
     (out / "stimulus.txt").write_text("\n".join(stimulus) + "\n")
     (out / "expected.txt").write_text("\n".join(expected) + "\n")
     (out / "priors.txt").write_text("\n".join(priors) + "\n")
-    print(f"{len(stimulus)} tones in, {len(expected)} out; model estimate error up to {worst:.4f} rad"
+    (out / "expected_upd.txt").write_text("\n".join(expected_upd) + "\n")
+    print(f"{len(stimulus)} tones in, {len(expected)} out, {len(expected_upd)} to the updater; model estimate error up to {worst:.4f} rad"
           f" ({unweighted_worst:.4f} rad with equal stream weights on the unequal-SINR PPDUs)")
     print(f"faded-pilot PPDUs: model estimate error up to {faded_worst:.4f} rad, "
           f"{former_worst:.4f} rad with weights relative to each pilot's strongest stream")

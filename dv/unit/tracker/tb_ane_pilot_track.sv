@@ -1,13 +1,16 @@
 // Pilot tracker testbench: synthetic equalized symbols with a prior, a
-// residual phase and slope and per-stream SINR, corrected tones checked
-// against the NumPy model
+// residual phase and slope and per-stream SINR, corrected tones and the
+// updater's data pass checked against the NumPy model
 module tb_ane_pilot_track;
   import ane_pkg::*;
+  import ane_track_pkg::*;
 
   localparam int unsigned WATCHDOG_CYCLES = 200000;
   localparam int unsigned DRAIN_CYCLES = 400;
   localparam real TOL_ABS = 8.0;
   localparam real TOL_REL = 0.008;
+  // Applied angle against the model, in units of 2^-16 turn (0.012 rad)
+  localparam real TOL_ANGLE = 125.0;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -16,6 +19,7 @@ module tb_ane_pilot_track;
   prior_t prior;
   ctx_table_t ctx;
   eq_t eq_out;
+  upd_tone_t upd_out;
 
   always #1 clk = ~clk;
 
@@ -26,7 +30,8 @@ module tb_ane_pilot_track;
       .i_eq     (eq_in),
       .i_prior  (prior),
       .i_ctx    (ctx),
-      .o_eq     (eq_out)
+      .o_eq     (eq_out),
+      .o_upd    (upd_out)
   );
 
   int  checks = 0;
@@ -35,6 +40,9 @@ module tb_ane_pilot_track;
   real worst = 0.0;
   bit  stimulus_done = 1'b0;
   int  expected_fd;
+  int  expected_upd_fd;
+  int  upd_received = 0;
+  real worst_angle = 0.0;
 
   task automatic fail(string msg);
     $error("%s", msg);
@@ -53,8 +61,10 @@ module tb_ane_pilot_track;
     fd = $fopen({dir, "/stimulus.txt"}, "r");
     prior_fd = $fopen({dir, "/priors.txt"}, "r");
     expected_fd = $fopen({dir, "/expected.txt"}, "r");
+    expected_upd_fd = $fopen({dir, "/expected_upd.txt"}, "r");
     current_ppdu = -1;
-    if (fd == 0 || prior_fd == 0 || expected_fd == 0) $fatal(1, "vectors missing in %s", dir);
+    if (fd == 0 || prior_fd == 0 || expected_fd == 0 || expected_upd_fd == 0)
+      $fatal(1, "vectors missing in %s", dir);
     eq_in = '0;
     prior = '0;
     ctx = '0;
@@ -151,9 +161,12 @@ module tb_ane_pilot_track;
         end
         for (int i = 0; i < 2 * N_SS_MAX; i++) void'($fscanf(expected_fd, "%f", x[i]));
         checks++;
-        if (int'(eq_out.tag.ppdu) != ppdu || int'(eq_out.tag.kind) != kind
-            || int'(eq_out.tag.dsym) != dsym || int'(eq_out.tone) != tone
-            || int'(eq_out.first) != first || int'(eq_out.last) != last || eq_out.pilot)
+        if ($isunknown(
+                {eq_out.tag.ppdu, eq_out.tag.kind, eq_out.tag.dsym, eq_out.tone,
+                        eq_out.first, eq_out.last}
+            ) || int'(eq_out.tag.ppdu) != ppdu || int'(eq_out.tag.kind) != kind ||
+                int'(eq_out.tag.dsym) != dsym || int'(eq_out.tone) != tone ||
+                int'(eq_out.first) != first || int'(eq_out.last) != last || eq_out.pilot !== 1'b0)
           fail($sformatf(
                "output %0d: ppdu %0d kind %0d dsym %0d tone %0d, expected %0d %0d %0d %0d",
                received,
@@ -175,7 +188,7 @@ module tb_ane_pilot_track;
           magnitude = $sqrt(x[2*s] ** 2 + x[2*s+1] ** 2);
           checks++;
           if (err > worst) worst = err;
-          if (err > TOL_ABS + TOL_REL * magnitude)
+          if ($isunknown(eq_out.x[s]) || err > TOL_ABS + TOL_REL * magnitude)
             fail($sformatf(
                  "ppdu %0d dsym %0d tone %0d stream %0d: (%0d, %0d), model (%0.1f, %0.1f)",
                  ppdu,
@@ -187,8 +200,102 @@ module tb_ane_pilot_track;
                  x[2*s],
                  x[2*s+1]
                  ));
-          if (eq_out.sinr[s].man != MAN_W'(man[s]) || eq_out.sinr[s].exp != EXP_W'(exponent[s]))
+          if (eq_out.sinr[s].man !== MAN_W'(man[s]) || eq_out.sinr[s].exp !== EXP_W'(exponent[s]))
             fail("SINR not passed on");
+        end
+      end
+    end
+  end
+
+  // Updater output: every tone of a DATA symbol's data pass, data-pass pilots
+  // included, with the same latency as the corrected tones
+  always @(posedge clk) begin
+    if (rst_n && eq_out.valid && eq_out.tag.kind == KIND_DATA
+        && (upd_out.valid !== 1'b1 || upd_out.tone !== eq_out.tone))
+      fail($sformatf("tone %0d on o_eq without the same tone on o_upd", eq_out.tone));
+    if (rst_n && upd_out.valid === 1'b1) begin
+      int pilot, pidx, ppdu, kind, dsym, tone, first, last;
+      int man[N_SS_MAX];
+      int exponent[N_SS_MAX];
+      real x[2*N_SS_MAX];
+      real angle, diff;
+      upd_received++;
+      if ($fscanf(
+              expected_upd_fd,
+              "%d %d %d %d %d %d %d %d",
+              pilot,
+              pidx,
+              ppdu,
+              kind,
+              dsym,
+              tone,
+              first,
+              last
+          ) != 8) begin
+        fail("more tones on o_upd than expected");
+      end else begin
+        for (int s = 0; s < N_SS_MAX; s++) begin
+          void'($fscanf(expected_upd_fd, "%d %d", man[s], exponent[s]));
+        end
+        for (int i = 0; i < 2 * N_SS_MAX; i++) void'($fscanf(expected_upd_fd, "%f", x[i]));
+        void'($fscanf(expected_upd_fd, "%f", angle));
+        checks++;
+        if ($isunknown(
+                {upd_out.tag.ppdu, upd_out.tag.kind, upd_out.tag.dsym, upd_out.tone,
+                        upd_out.first, upd_out.last, upd_out.pilot, upd_out.pidx, upd_out.phase}
+            ) || int'(upd_out.tag.ppdu) != ppdu || int'(upd_out.tag.kind) != kind ||
+                int'(upd_out.tag.dsym) != dsym || int'(upd_out.tone) != tone ||
+                int'(upd_out.first) != first || int'(upd_out.last) != last ||
+                int'(upd_out.pilot) != pilot || int'(upd_out.pidx) != pidx)
+          fail($sformatf(
+               "o_upd %0d: ppdu %0d dsym %0d tone %0d pilot %0d pidx %0d, expected %0d %0d %0d %0d %0d",
+               upd_received,
+               upd_out.tag.ppdu,
+               upd_out.tag.dsym,
+               upd_out.tone,
+               upd_out.pilot,
+               upd_out.pidx,
+               ppdu,
+               dsym,
+               tone,
+               pilot,
+               pidx
+               ));
+        diff = real'(upd_out.phase) - angle;
+        if (diff > 32768.0) diff -= 65536.0;
+        if (diff < -32768.0) diff += 65536.0;
+        if (diff < 0.0) diff = -diff;
+        if (diff > worst_angle) worst_angle = diff;
+        checks++;
+        if (diff > TOL_ANGLE)
+          fail($sformatf(
+               "o_upd ppdu %0d dsym %0d tone %0d: angle %0d, model %0.1f",
+               ppdu,
+               dsym,
+               tone,
+               upd_out.phase,
+               angle
+               ));
+        for (int s = 0; s < N_SS_MAX; s++) begin
+          real err, magnitude;
+          err = $sqrt((real'(upd_out.x[s].re) - x[2*s]) ** 2 +
+                      (real'(upd_out.x[s].im) - x[2*s+1]) ** 2);
+          magnitude = $sqrt(x[2*s] ** 2 + x[2*s+1] ** 2);
+          checks++;
+          if ($isunknown(upd_out.x[s]) || err > TOL_ABS + TOL_REL * magnitude)
+            fail($sformatf(
+                 "o_upd ppdu %0d dsym %0d tone %0d stream %0d: (%0d, %0d), model (%0.1f, %0.1f)",
+                 ppdu,
+                 dsym,
+                 tone,
+                 s,
+                 upd_out.x[s].re,
+                 upd_out.x[s].im,
+                 x[2*s],
+                 x[2*s+1]
+                 ));
+          if (upd_out.sinr[s].man !== MAN_W'(man[s]) || upd_out.sinr[s].exp !== EXP_W'(exponent[s]))
+            fail("SINR not passed on to o_upd");
         end
       end
     end
@@ -205,10 +312,13 @@ module tb_ane_pilot_track;
         repeat (DRAIN_CYCLES) @(posedge clk);
         if ($fscanf(expected_fd, "%d", dummy) == 1)
           fail($sformatf("fewer output tones than expected (%0d received)", received));
+        if ($fscanf(expected_upd_fd, "%d", dummy) == 1)
+          fail($sformatf("fewer tones on o_upd than expected (%0d received)", upd_received));
         if (checks == 0) fail("no checks ran");
         if (errors == 0) begin
-          $display("PASS tb_ane_pilot_track: %0d tones, %0d checks, largest error %0.2f LSB",
-                   received, checks, worst);
+          $display("PASS tb_ane_pilot_track: %0d tones, %0d to the updater, %0d checks,", received,
+                   upd_received, checks, " largest error %0.2f LSB, largest angle error %0.1f",
+                   worst, worst_angle);
         end else begin
           $error("FAIL tb_ane_pilot_track: %0d errors in %0d checks", errors, checks);
         end
