@@ -45,10 +45,13 @@ module ane_tb_dbg_tap
     expected = int'(n_data_tones(symbol_bw()));
 
     // An abort can cut the symbol on the tap of a PPDU that may be aborted
-    if (tones != expected && ppdu_table.size() != 0 && may_abort(case_index(int'(ppdu))))
+    if (tones != expected && ppdu_table.size() != 0 && may_abort(case_index(int'(ppdu)))) begin
       $display("tap PPDU %0d kind %0d symbol %0d: %0d tones before the abort", ppdu, kind, dsym,
                tones);
-    else
+      if (kind == KIND_DATA)
+        tap_cut_symbols[case_index(int'(ppdu))] = tap_cut_symbols.exists(case_index(int'(ppdu)))
+            ? tap_cut_symbols[case_index(int'(ppdu))] + 1 : 1;
+    end else
       check(tones == expected, $sformatf("tap PPDU %0d kind %0d symbol %0d: %0d tones, expected %0d",
                                          ppdu, kind, dsym, tones, expected));
     if (detail && kind == KIND_DATA && band_ideal[0] > 0.0 && band_ideal[1] > 0.0)
@@ -99,6 +102,14 @@ module ane_tb_dbg_tap
         band_error[band] += error_i * error_i + error_q * error_q;
         band_model_error[band] += (model_i - ideal_i) ** 2 + (model_q - ideal_q) ** 2;
         band_ideal[band] += ideal_i * ideal_i + ideal_q * ideal_q;
+
+        // Last data symbols of each PPDU, for the update's benefit
+        if (int'(record.dsym) >= ppdu_table[index].n_sym - summary_int("evm_tail_symbols", 0)
+            && summary.exists("evm_tail_symbols")) begin
+          tap_tail_error_power += error_i * error_i + error_q * error_q;
+          tap_tail_ideal_power += ideal_i * ideal_i + ideal_q * ideal_q;
+          if (i == 0) tap_tail_tones++;
+        end
       end else begin
         tap_hdr_error_power += error_i * error_i + error_q * error_q;
         tap_hdr_ideal_power += ideal_i * ideal_i + ideal_q * ideal_q;

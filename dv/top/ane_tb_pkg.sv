@@ -67,8 +67,18 @@ package ane_tb_pkg;
     bit [HDR_INFO_W-1:0] info;
   } hdr_answer_t;
 
+  // One line of track.txt: TRACK before the PPDU and in its middle (-1 for
+  // none), the model's gated tones and how many of them lie near the gate
+  typedef struct packed {
+    longint word;
+    longint during;
+    longint skipped;
+    longint near;
+  } track_exp_t;
+
   // Case description
   real summary[string];
+  track_exp_t track_table[$];
   ppdu_exp_t ppdu_table[$];
   report_exp_t report_table[int];
   llr_exp_t llr_table[bit [31:0]];
@@ -114,6 +124,10 @@ package ane_tb_pkg;
   real tap_hdr_ideal_power;
   longint tap_data_tones;
   longint tap_records;
+  real tap_tail_error_power;
+  real tap_tail_ideal_power;
+  longint tap_tail_tones;
+  int tap_cut_symbols[int];
 
   // Verdict
   int checks;
@@ -227,7 +241,8 @@ package ane_tb_pkg;
                    values[4], values[5], values[6], values[7], values[8], values[9],
                    values[10], values[11], values[12], values[13], values[14],
                    values[15]) == 20) begin
-      // The model's tones are not bounded, while the tap saturates to 16 bits
+      // The model saturates its tones to the tap's 16 bits, and this clamp
+      // keeps any wider value of a case file in the tap's range
       for (int i = 0; i < 8; i++) begin
         entry.x[i] = 16'((values[i] > 32767) ? 32767 : (values[i] < -32768) ? -32768 : values[i]);
         entry.ideal[i] = 16'(values[8 + i]);
@@ -237,15 +252,34 @@ package ane_tb_pkg;
     $fclose(fd);
   endfunction
 
+  // track.txt comes only with cases that set the update. Without it the
+  // testbench leaves TRACK at its reset value.
+  function automatic void load_track(string dir);
+    int fd;
+    int index;
+    longint word, during, skipped, near;
+    fd = $fopen(case_file(dir, "track.txt"), "r");
+    if (fd == 0) return;
+    while ($fscanf(fd, "%d %d %d %d %d", index, word, during, skipped, near) == 5) begin
+      if (index != track_table.size()) $fatal(1, "track.txt out of order at %0d", index);
+      track_table.push_back('{word: word, during: during, skipped: skipped, near: near});
+    end
+    $fclose(fd);
+    if (track_table.size() != ppdu_table.size())
+      $fatal(1, "track.txt has %0d lines for %0d PPDUs", track_table.size(), ppdu_table.size());
+  endfunction
+
   function automatic void load_case(string dir);
     load_summary(dir);
     load_ppdus(dir);
     load_reports(dir);
     load_llrs(dir);
     load_eq(dir);
+    load_track(dir);
     case_loaded = 1;
-    $display("case %s: %0d PPDUs, %0d report lines, %0d soft-bit lines, %0d tap lines", dir,
-             ppdu_table.size(), report_table.num(), llr_table.num(), eq_table.num());
+    $display("case %s: %0d PPDUs, %0d report lines, %0d soft-bit lines, %0d tap lines, %0d update lines",
+             dir, ppdu_table.size(), report_table.num(), llr_table.num(), eq_table.num(),
+             track_table.size());
   endfunction
 
   // Clear the per-reset run state

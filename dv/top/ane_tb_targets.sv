@@ -306,6 +306,29 @@ module ane_tb_targets
     return -1;
   endfunction
 
+  // Catch-up after the case's decoder stall: the symbols from the worst
+  // latency until the latency is back within CATCH_UP_CYCLES of data symbol
+  // 0's, which the stall cases leave before the stall
+  localparam longint CATCH_UP_CYCLES = 4;
+  longint symbol_latency[$];
+
+  function automatic void report_catch_up(int index, int worst);
+    int back;
+    if (worst < 0 || symbol_latency.size() == 0) return;
+    back = -1;
+    for (int d = worst + 1; d < symbol_latency.size(); d++)
+      if (back < 0 && symbol_latency[d] >= 0
+          && symbol_latency[d] <= symbol_latency[0] + CATCH_UP_CYCLES)
+        back = d;
+    if (back < 0)
+      $display("targets: PPDU %0d catch-up: latency %0d at symbol %0d, still %0d at the last symbol, %0d before the stall",
+               index, symbol_latency[worst], worst, symbol_latency[$], symbol_latency[0]);
+    else
+      $display("targets: PPDU %0d catch-up: latency %0d at symbol %0d, back to %0d at symbol %0d, %0d symbols or %0d cycles later",
+               index, symbol_latency[worst], worst, symbol_latency[back], back, back - worst,
+               longint'(back - worst) * symbol_period(index));
+  endfunction
+
   // Report and checks at the end of the run
   function automatic void report();
     int fd;
@@ -411,6 +434,7 @@ module ane_tb_targets
         worst_latency = -1;
         worst_symbol = -1;
         bits_complete = 1'b1;
+        symbol_latency.delete();
         for (int d = 0; d < ppdu_table[i].n_sym; d++) begin
           key = point_key(pass, i, d);
           latency = (beat_cycle.exists(key) && sample_cycle.exists(key))
@@ -432,10 +456,13 @@ module ane_tb_targets
             worst_latency = latency;
             worst_symbol = d;
           end
+          symbol_latency.push_back(latency);
         end
         $display("targets: PPDU %0d pass %0d: worst latency %0d at symbol %0d, limit %0d, %s",
                  i, pass, worst_latency, worst_symbol, limit,
                  bits_complete ? "soft bits complete" : "soft bits missing");
+        if (summary.exists("llr_hold_at") && pass < PRINT_SYMBOLS_PASSES)
+          report_catch_up(i, worst_symbol);
         if (fd != 0)
           $fdisplay(fd, "%0d %0d %0d %s %0d %0d %0d %0d %0d", i, pass, bw_mhz(i), cp_name(i),
                     ppdu_table[i].n_ss, weight, weight_limit(i), worst_latency, limit);

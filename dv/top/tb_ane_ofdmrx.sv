@@ -9,6 +9,10 @@ module tb_ane_ofdmrx;
   // Register map
   localparam logic [11:0] ADDR_ID = 12'h000;
   localparam logic [11:0] ADDR_VERSION = 12'h004;
+
+  // Identity values of the interface page
+  localparam logic [31:0] EXPECTED_ID = 32'h414E_4558;
+  localparam logic [31:0] EXPECTED_VERSION = 32'h0001_0002;
   localparam logic [11:0] ADDR_INSTANCE = 12'h008;
   localparam logic [11:0] ADDR_STATUS = 12'h00C;
   localparam logic [11:0] ADDR_CTRL = 12'h010;
@@ -22,6 +26,7 @@ module tb_ane_ofdmrx;
   localparam logic [11:0] ADDR_LOSS_SHIFT = 12'h030;
   localparam logic [11:0] ADDR_SMOOTH_THRESH = 12'h034;
   localparam logic [11:0] ADDR_LLR_SHIFT = 12'h038;
+  localparam logic [11:0] ADDR_TRACK = 12'h03C;
   localparam logic [11:0] ADDR_IRQ_STATUS = 12'h040;
   localparam logic [11:0] ADDR_IRQ_ENABLE = 12'h044;
   localparam logic [11:0] ADDR_CNT_DETECT = 12'h080;
@@ -35,6 +40,12 @@ module tb_ane_ofdmrx;
   localparam logic [11:0] ADDR_CNT_RPT_DROP = 12'h0A0;
   localparam logic [11:0] ADDR_CNT_HDR_STALE = 12'h0A4;
   localparam logic [11:0] ADDR_CNT_MIDAMBLE = 12'h0A8;
+  localparam logic [11:0] ADDR_CNT_TRACK_SKIP = 12'h0AC;
+  localparam logic [11:0] ADDR_CNT_TRACK_HOLD = 12'h0B0;
+
+  // TRACK: UPDATE_EN in bit 0, MU in bits 7:4
+  localparam logic [31:0] TRACK_RESET = 32'h40;
+  localparam logic [31:0] TRACK_MASK = 32'hF1;
 
   // Reset values of the sync thresholds (sync unit page)
   localparam logic [31:0] DET_THRESH_RESET = 32'h0000_8000;
@@ -382,8 +393,195 @@ module tb_ane_ofdmrx;
     if ($value$plusargs("HDR_TIMEOUT=%d", timeout)) apb_write(ADDR_HDR_TIMEOUT, timeout);
     apb_write(ADDR_LLR_SHIFT, summary_int("llr_shift", 4));
     apb_write(ADDR_IRQ_ENABLE, summary_int("irq_enable", 1 << IRQ_PPDU_DONE));
+    if (track_table.size() > 0) begin
+      apb_write(ADDR_TRACK, 32'(track_table[0].word));
+      apb_expect(ADDR_TRACK, 32'(track_table[0].word));
+    end
     apb_write(ADDR_CTRL, {29'h0, 1'b1, 1'(summary_int("smooth_off", 0)), 1'b1});
   endtask
+
+  // Decision-directed update. TRACK is written for each PPDU a quarter symbol
+  // before its STF, after the previous PPDU's detection, and the PPDUs that
+  // the case gives a second value get it in their middle, which they must
+  // not take. Under +TRACK_SKIP_PER_PPDU the skip counter is read before
+  // each write, so its growth since the last read belongs to the previous
+  // PPDU. The case must then leave that PPDU's last update done by then.
+  longint track_skip_seen[longint];
+  logic [31:0] track_skip_last;
+  bit track_done;
+
+  function automatic longint track_write_point(int index);
+    longint n;
+    n = longint'(fft_size(ppdu_bw(index)));
+    return ppdu_table[index].t0 - 5 * n / 4 - n / 4;
+  endfunction
+
+  task automatic track_read_skip(longint previous);
+    logic [31:0] data;
+    apb_read(ADDR_CNT_TRACK_SKIP, data);
+    if (previous >= 0) track_skip_seen[previous] = longint'(data - track_skip_last);
+    track_skip_last = data;
+  endtask
+
+  task automatic track_writes();
+    longint per_pass;
+    longint base;
+    longint previous;
+    bit per_ppdu;
+    per_ppdu = $test$plusargs("TRACK_SKIP_PER_PPDU");
+    per_pass = longint'(summary_int("track_samples", 0));
+    previous = -1;
+    track_skip_last = '0;
+    for (int pass = 0; pass < play_repeat; pass++) begin
+      base = longint'(pass) * per_pass;
+      foreach (ppdu_table[i]) begin
+        if (pass > 0 || i > 0) begin
+          wait (sample_count >= base + track_write_point(i));
+          @(posedge clk);
+          if (per_ppdu) track_read_skip(previous);
+          apb_write(ADDR_TRACK, 32'(track_table[i].word));
+          $display("TRACK %h for PPDU %0d of pass %0d at sample %0d, cycle %0d",
+                   32'(track_table[i].word), i, pass, sample_count, cycle);
+        end else if (per_ppdu) begin
+          track_read_skip(-1);
+        end
+        previous = longint'(pass) * longint'(ppdu_table.size()) + longint'(i);
+        if (track_table[i].during >= 0) begin
+          wait (sample_count >= base + (ppdu_table[i].t0 + ppdu_table[i].last) / 2);
+          @(posedge clk);
+          apb_write(ADDR_TRACK, 32'(track_table[i].during));
+          $display("TRACK %h inside PPDU %0d of pass %0d at sample %0d, cycle %0d",
+                   32'(track_table[i].during), i, pass, sample_count, cycle);
+        end
+      end
+    end
+    track_done = 1'b1;
+  endtask
+
+  // Counters of the update at the end of the run. CNT_TRACK_SKIP must match
+  // the model's gated tones within the tones whose SINR lies near the gate,
+  // where the design's fixed-point SINR may decide the other way.
+  task automatic check_track_counters(bit outcomes_listed);
+    logic [31:0] skip;
+    logic [31:0] hold;
+    longint model;
+    longint near;
+    longint difference;
+    bit known;
+    apb_read(ADDR_CNT_TRACK_SKIP, skip);
+    apb_read(ADDR_CNT_TRACK_HOLD, hold);
+    $display("update: CNT_TRACK_SKIP %0d, CNT_TRACK_HOLD %0d", skip, hold);
+    if ($test$plusargs("TRACK_HOLD_SEEN"))
+      check(hold > 0, "update: CNT_TRACK_HOLD is 0, the reader was never held");
+    if (track_table.size() == 0) begin
+      check(skip == 0 && hold == 0, "update: counters moved in a case with TRACK at reset");
+      return;
+    end
+    model = 0;
+    near = 0;
+    known = 1'b1;
+    foreach (track_table[i]) begin
+      if (track_table[i].skipped < 0) known = 1'b0;
+      model += track_table[i].skipped;
+      near += track_table[i].near;
+    end
+    if (!known || !outcomes_listed || reset_at > 0) begin
+      $display("update: CNT_TRACK_SKIP not compared, %s", reset_at > 0 ? "reset in the run"
+               : !known ? "the model has no count for a PPDU that it does not receive"
+               : "a PPDU ended otherwise than listed");
+      return;
+    end
+    model *= play_repeat;
+    near *= play_repeat;
+    difference = abs64(wrap_diff32(longint'(skip), model));
+    $display("update: gated tones %0d, model %0d, %0d of them near the gate (bound)", skip, model,
+             near);
+    check(difference <= near,
+          $sformatf("update: CNT_TRACK_SKIP %0d differs from the model's %0d by more than %0d",
+                    skip, model, near));
+
+    // Per PPDU: the read at the end gives the last PPDU's share
+    if ($test$plusargs("TRACK_SKIP_PER_PPDU")) begin
+      track_skip_seen[longint'(play_repeat) * longint'(ppdu_table.size()) - 1] =
+          longint'(skip - track_skip_last);
+      foreach (track_skip_seen[k]) begin
+        int i;
+        i = int'(k % longint'(ppdu_table.size()));
+        $display("update: PPDU %0d of pass %0d TRACK %h: gated tones %0d, model %0d, near %0d", i,
+                 k / ppdu_table.size(), 32'(track_table[i].word), track_skip_seen[k],
+                 track_table[i].skipped, track_table[i].near);
+        check(abs64(track_skip_seen[k] - track_table[i].skipped) <= track_table[i].near,
+              $sformatf("update: PPDU %0d: %0d gated tones, model %0d, bound %0d", i,
+                        track_skip_seen[k], track_table[i].skipped, track_table[i].near));
+      end
+      check(track_skip_seen.num() == play_repeat * ppdu_table.size(),
+            $sformatf("update: %0d PPDUs with a gated-tone count, expected %0d",
+                      track_skip_seen.num(), play_repeat * ppdu_table.size()));
+    end
+  endtask
+
+  // Under +TRACK_ABORT_PPDU=i the abort of case PPDU i must find refresh
+  // tones of it in flight. The tap shows a tone after pilot tracking, where
+  // the updater takes it, and its refresh write lands 90 cycles later (the
+  // specification's TRACK_LAT, TRACK_LANE_REG and LANE_LAT). The report
+  // leaves no earlier than the abort, so either the PPDU's last DATA tone
+  // on the tap came at most that long before its report, or the abort cut
+  // one of its DATA symbols on the tap while the reader was in a data pass.
+  localparam longint TAP_TO_REFRESH = 90;
+  longint tap_data_cycle[int];
+  longint report_cycle[int];
+
+  always @(posedge clk) begin
+    dbg_t record;
+    report_t report;
+    if (rst_n && dbg_valid) begin
+      record = dbg_t'(dbg_data);
+      if (kind_e'(record.kind) == KIND_DATA) tap_data_cycle[int'(record.ppdu)] = cycle;
+    end
+    if (rst_n && rpt_tvalid && rpt_tready) begin
+      report = report_t'(rpt_tdata);
+      report_cycle[int'(report.ppdu)] = cycle;
+    end
+  end
+
+  task automatic check_abort_in_flight();
+    int index;
+    int number;
+    longint distance;
+    void'($value$plusargs("TRACK_ABORT_PPDU=%d", index));
+    number = -1;
+    foreach (report_cycle[n]) if (case_index(n) == index && case_pass(n) == 0) number = n;
+    distance = -1;
+    if (number >= 0 && tap_data_cycle.exists(number))
+      distance = report_cycle[number] - tap_data_cycle[number];
+    $display("update: PPDU %0d reported %0d cycles after its last DATA tone on the tap (in flight within %0d), %0d DATA symbols cut by the abort",
+             index, distance, TAP_TO_REFRESH,
+             tap_cut_symbols.exists(index) ? tap_cut_symbols[index] : 0);
+    check((distance >= 0 && distance <= TAP_TO_REFRESH)
+          || (tap_cut_symbols.exists(index) && tap_cut_symbols[index] > 0),
+          $sformatf("update: no refresh tone of PPDU %0d in flight at its abort", index));
+  endtask
+
+  // EVM of the whole run and of the last data symbols of each PPDU, for the
+  // make targets that compare runs
+  function automatic void write_evm();
+    int fd;
+    string tail;
+    tail = (tap_tail_ideal_power > 0.0)
+        ? $sformatf("%0.2f", db10(tap_tail_error_power, tap_tail_ideal_power)) : "-";
+    if (tap_tail_ideal_power > 0.0)
+      $display("tap EVM over the last %0d data symbols %s dB over %0d tones, model %0.2f dB",
+               summary_int("evm_tail_symbols", 0), tail, tap_tail_tones,
+               summary.exists("evm_tail_model_db") ? summary["evm_tail_model_db"] : 0.0);
+    fd = $fopen({run_dir, "/evm.txt"}, "w");
+    if (fd == 0) return;
+    $fdisplay(fd, "design %0.2f", db10(tap_error_power, tap_ideal_power));
+    $fdisplay(fd, "model %0.2f", summary["evm_model_db"]);
+    $fdisplay(fd, "design_tail %s", tail);
+    $fdisplay(fd, "model_tail %s", summary.exists("evm_tail_model_db")
+              ? $sformatf("%0.2f", summary["evm_tail_model_db"]) : "-");
+    $fclose(fd);
+  endfunction
 
   // Traffic test
   function automatic int expected_with_reason(int reason);
@@ -638,6 +836,13 @@ module tb_ane_ofdmrx;
         refused_commits();
       join_none
     end
+    track_done = 1'b1;
+    if (track_table.size() > 0 && reset_at == 0) begin
+      track_done = 1'b0;
+      fork
+        track_writes();
+      join_none
+    end
     if (reset_at > 0) begin
       wait (sample_count >= reset_at);
       @(posedge clk);
@@ -646,7 +851,7 @@ module tb_ane_ofdmrx;
       configure();
     end
 
-    wait (play_done && commit_done);
+    wait (play_done && commit_done && track_done);
     done_cycle = cycle;
     expected_reports = ppdu_table.size() * play_repeat;
     if (summary_int("rpt_hold", 0) != 0 && expected_reports > RPT_FIFO_DEPTH)
@@ -803,12 +1008,16 @@ module tb_ane_ofdmrx;
       check(irq === 1'b0, "o_irq high after PPDU_DONE was cleared");
     end
     if ($test$plusargs("REFUSED_COMMITS")) commit_after_refusal();
+    check_track_counters(data_ppdus_complete() && reports_seen == expected_reports
+                         && ppdus_aborted == 0);
+    if ($test$plusargs("TRACK_ABORT_PPDU=")) check_abort_in_flight();
+    if (tap_data_tones > 0) write_evm();
   endtask
 
   // Register test
   task automatic check_reset_values();
-    apb_expect(ADDR_ID, ANE_ID);
-    apb_expect(ADDR_VERSION, ANE_VERSION);
+    apb_expect(ADDR_ID, EXPECTED_ID);
+    apb_expect(ADDR_VERSION, EXPECTED_VERSION);
     apb_expect(ADDR_INSTANCE, {28'h0, INSTANCE_ID});
     apb_expect(ADDR_STATUS, 32'h0);
     apb_expect(ADDR_CTRL, 32'h0);
@@ -822,9 +1031,10 @@ module tb_ane_ofdmrx;
     apb_expect(ADDR_LOSS_SHIFT, 32'd3);
     apb_expect(ADDR_SMOOTH_THRESH, 32'h3333);
     apb_expect(ADDR_LLR_SHIFT, 32'd4);
+    apb_expect(ADDR_TRACK, TRACK_RESET);
     apb_expect(ADDR_IRQ_STATUS, 32'h0);
     apb_expect(ADDR_IRQ_ENABLE, 32'h0);
-    for (logic [11:0] addr = ADDR_CNT_DETECT; addr <= ADDR_CNT_MIDAMBLE; addr += 4)
+    for (logic [11:0] addr = ADDR_CNT_DETECT; addr <= ADDR_CNT_TRACK_HOLD; addr += 4)
       apb_expect(addr, 32'h0);
   endtask
 
@@ -850,8 +1060,8 @@ module tb_ane_ofdmrx;
 
   task automatic run_registers();
     logic [31:0] data;
-    logic [11:0] unmapped[] = '{12'h03C, 12'h048, 12'h04C, 12'h07C, 12'h0AC, 12'h0FC, 12'h100,
-                                12'h400, 12'hFFC};
+    logic [11:0] unmapped[] = '{12'h048, 12'h04C, 12'h07C, 12'h0B4, 12'h0FC, 12'h100, 12'h400,
+                                12'hFFC};
 
     reset_dut(8);
 
@@ -869,6 +1079,7 @@ module tb_ane_ofdmrx;
     check_read_write(ADDR_SMOOTH_THRESH, 32'hFFFF, 32'h3333);
     check_read_write(ADDR_LLR_SHIFT, 32'hF, 32'd4);
     check_read_write(ADDR_IRQ_ENABLE, 32'h3F, 32'h0);
+    check_read_write(ADDR_TRACK, TRACK_MASK, TRACK_RESET);
 
     // The bandwidth field is written with defined codes only
     apb_write(ADDR_CARRIER, 32'hFFFF_FFF2);
@@ -922,7 +1133,7 @@ module tb_ane_ofdmrx;
     check(irq === 1'b0, "o_irq high with IRQ_STATUS zero");
 
     // Counters are cleared by any write and read zero
-    for (logic [11:0] addr = ADDR_CNT_DETECT; addr <= ADDR_CNT_MIDAMBLE; addr += 4) begin
+    for (logic [11:0] addr = ADDR_CNT_DETECT; addr <= ADDR_CNT_TRACK_HOLD; addr += 4) begin
       apb_write(addr, 32'hFFFF_FFFF);
       apb_expect(addr, 32'h0);
     end
@@ -938,8 +1149,10 @@ module tb_ane_ofdmrx;
 
     // Reset in the middle of a setting, then an access in the first cycle after it
     apb_write(ADDR_CTRL, 32'h7);
+    apb_write(ADDR_TRACK, 32'h71);
     apb_write(ADDR_HDR_TIMEOUT, 32'h1234);
     apb_write(ADDR_CARRIER, 32'h31);
+    apb_write(ADDR_TRACK, 32'hB1);
     reset_dut(3);
     apb_expect(ADDR_CTRL, 32'h0);
     check_reset_values();

@@ -4,10 +4,23 @@ TOP_TESTS += top_bpsk_80 top_mixed_80 top_mixed_160 top_mixed_320 top_backpressu
 
 TOP_SIM_F := dv/top/files.f
 
+# Short tests that run the design in four states from unknown values, so that
+# an unknown value reaching an output or a check fails. Every other top-level
+# test starts the design in two states from a random state drawn from its
+# seed, which simulates about twice as fast (verification page).
+TOP_FOUR_STATE := top_bpsk_80 top_mixed_80 top_mixed_160 top_mixed_320 top_backpressure \
+	top_reset top_bad_crc top_registers top_mimo_4x4 top_mimo_2x2 top_hdr_timeout \
+	top_truncated top_rpt_overflow top_commit top_cfo_wrap top_header_range_80 \
+	top_mid_range_80 top_mid_abort_80 top_abort_ltf2_320 top_commit_refused_80
+
+# $(call TOP_START,test,seed): start state of the design
+TOP_START = $(if $(filter $(1),$(TOP_FOUR_STATE)),,$(call SIM_RANDOM_STATE,$(2),$(TOP)))
+
 # $(call TOP_CASE,test,case,seed,plusargs): model stimulus, then the testbench
 # The stimulus is kept while its key (model sources and case) is unchanged.
 TOP_CASE = $(call RECORD,$(1),$(PYTHON) -m dv.model.stimulus --case $(2) --out $(BUILD)/$(1) --cache && \
-	$(call SIM_RUN,$(TOP_SIM_F),tb_ane_ofdmrx,$(3),+CASE_DIR=$(BUILD)/$(1) +RUN_DIR=$(BUILD)/$(1) $(4)))
+	$(call SIM_RUN,$(TOP_SIM_F),tb_ane_ofdmrx,$(3),+CASE_DIR=$(BUILD)/$(1) +RUN_DIR=$(BUILD)/$(1) \
+	$(call TOP_START,$(1),$(3)) $(4)))
 
 test-top_bpsk_80:
 	@$(call TOP_CASE,top_bpsk_80,one_stream.bpsk_80,1,)

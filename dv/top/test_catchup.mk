@@ -12,7 +12,7 @@ test-top_sync_buffered_320:
 # MHz, CP, streams, weight time, its limit P, worst latency, its limit 2P + 1 us.
 CATCHUP_CASE = $(call RECORD,$(1),$(PYTHON) -m dv.model.stimulus --case $(2) --out $(BUILD)/$(1) \
 	--cache && $(call SIM_RUN,$(TOP_SIM_F),tb_ane_ofdmrx,$(3),+CASE_DIR=$(BUILD)/$(1) \
-	+RUN_DIR=$(BUILD)/$(1) +TARGETS +TARGETS_TIMING_REPORT $(4)) && \
+	+RUN_DIR=$(BUILD)/$(1) +TARGETS +TARGETS_TIMING_REPORT $(call TOP_START,$(1),$(3)) $(4)) && \
 	awk '$(5)' $(BUILD)/$(1)/targets.txt)
 
 # The header answer arrives this many cycles after the request, inside a

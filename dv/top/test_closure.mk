@@ -42,6 +42,7 @@ test-top_commit_80_320:
 
 # Sustained throughput, the requirement's run: 50 copies of one PPDU of 200
 # symbols, 4x4 4096-QAM at 320 MHz with 16 us gaps. About 26 million cycles.
+test-top_throughput: SIM_CPUS = $(LONG_THREADS)
 test-top_throughput:
 	@$(call TOP_CASE,top_throughput,targets.throughput,26,+TARGETS +TARGETS_TIMING_REPORT \
 	$(call SIM_THREADS,$(LONG_THREADS)))

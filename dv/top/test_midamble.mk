@@ -32,16 +32,14 @@ test-top_mid_accuracy_320:
 	@$(call TOP_CASE,top_mid_accuracy_320,midamble.accuracy_320,124,)
 
 # The same at 100 Hz Doppler, then the same channel with M = 0. The log ends
-# with the EVM of each block of 32 symbols of both runs. In the second run the
-# EVM passes 0 dB after about 80 symbols, where the soft-bit signs of design
-# and model no longer agree to one in a thousand, so that run prints its
-# wrong-sign and saturation counts instead of checking them. Every other
-# check of both runs counts.
+# with the EVM of each block of 32 symbols of both runs. Every check of both
+# runs counts.
 test-top_mid_doppler_320:
 	@$(call RECORD,top_mid_doppler_320, \
-	$(call MID_RUN,$(BUILD)/top_mid_doppler_320/mid,midamble.doppler_320,124,) && \
+	$(call MID_RUN,$(BUILD)/top_mid_doppler_320/mid,midamble.doppler_320,124, \
+	  $(call TOP_START,top_mid_doppler_320,124)) && \
 	$(call MID_RUN,$(BUILD)/top_mid_doppler_320/nomid,midamble.doppler_nomid_320,124, \
-	  +SOFT_BITS_PRINTED_ONLY) && \
+	  $(call TOP_START,top_mid_doppler_320,124)) && \
 	$(PYTHON) -m dv.top.block_evm $(BUILD)/top_mid_doppler_320/mid \
 	  $(BUILD)/top_mid_doppler_320/nomid)
 

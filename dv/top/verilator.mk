@@ -9,9 +9,10 @@ VL_OUT := $(VL_TOP_DIR)/$(VL_KIND)
 
 # The generated C++ is compiled at -O1, which builds about four times faster
 # than the default -Os and runs this testbench as fast.
-VL_COMMON_FLAGS := --cc --exe --build --timing --assert --x-assign fast \
-	-Wno-fatal -Wno-lint -Wno-style --replication-limit 32768 \
-	-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+VL_OPT := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+VL_MODEL_FLAGS := --cc --exe --timing --assert --x-assign fast \
+	-Wno-fatal -Wno-lint -Wno-style --replication-limit 32768
+VL_COMMON_FLAGS := $(VL_MODEL_FLAGS) --build -MAKEFLAGS "$(VL_OPT)"
 VL_FLAGS := $(VL_COMMON_FLAGS) -j $(VL_JOBS) \
 	--top-module tb_ane_ofdmrx -o Vtb_ane_ofdmrx $(CURDIR)/dv/top/ane_tb_main.cpp \
 	$(if $(filter 1,$(VL_COV)),--coverage-line --coverage-user)
@@ -34,7 +35,7 @@ verilate-top:
 # One top-level test, with the same stimulus, seed and plusargs as test-<name>
 verilate-test-%: verilate-top
 	@$(MAKE) -f $(firstword $(MAKEFILE_LIST)) --no-print-directory test-$* \
-	  BUILD=$(VL_OUT) VL_TOP_DIR=$(VL_TOP_DIR) VL_TEST=$* SIM_RUN='$$(VL_SIM_RUN)' SIM_THREADS=
+	  BUILD=$(VL_OUT) VL_TOP_DIR=$(VL_TOP_DIR) VL_TEST=$* SIM_RUN='$$(VL_SIM_RUN)' SIM_THREADS= SIM_RANDOM_STATE=
 
 verilate-test-top:
 	@rm -rf $(VL_OUT)/results && mkdir -p $(VL_OUT)/results
