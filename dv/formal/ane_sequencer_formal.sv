@@ -49,6 +49,7 @@ module ane_sequencer_formal
   logic loss_arm;
   logic hdr_rsp_ready;
   ctx_table_t ctx;
+  track_cfg_t [1:0] track;
   abort_t abort;
   logic rpt_tvalid;
   logic [RPT_W-1:0] rpt_tdata;
@@ -96,6 +97,7 @@ module ane_sequencer_formal
       .i_ppdu_done     (i_ppdu_done),
       .i_ppdu_done_ppdu(i_ppdu_done_ppdu),
       .o_ctx           (ctx),
+      .o_track         (track),
       .o_abort         (abort),
       .o_rpt_tvalid    (rpt_tvalid),
       .o_rpt_tdata     (rpt_tdata),
@@ -120,6 +122,7 @@ module ane_sequencer_formal
   //--------------------------------------------------------------------------
   // Environment
   //--------------------------------------------------------------------------
+  cfg_t cfg_fixed;
   cfg_t cfg_r;
   logic confirming_r;
   logic [PPDU_W-1:0] found_count_r;
@@ -129,8 +132,13 @@ module ane_sequencer_formal
   assign pulse = {i_ppdu_done, i_overflow, i_overflow_wait, i_sig_loss, i_hdr_done,
                   u_dut.rsp_match};
 
+  always_comb begin
+    cfg_fixed = i_cfg;
+    cfg_fixed.track = '0;
+  end
+
   always_ff @(posedge i_clk) begin
-    cfg_r <= i_cfg;
+    cfg_r <= cfg_fixed;
   end
 
   always_ff @(posedge i_clk) begin
@@ -164,10 +172,11 @@ module ane_sequencer_formal
       assume (i_cfg.enable);
     end
     if (check) begin
-      // Settings are static, the carrier is never recommitted
+      // Settings are static, the carrier is never recommitted. The update
+      // settings alone may change in any cycle.
       assume (i_cfg.enable);
       assume (i_cfg.hdr_timeout < 16'd16);
-      assume (i_cfg == cfg_r);
+      assume (cfg_fixed == cfg_r);
       // The detector fires only while armed, and fine timing answers it once
 `ifndef FORCED_DETECT
       assume (!i_det.valid || det_arm);
@@ -331,6 +340,42 @@ module ane_sequencer_formal
         if (ctx[e].valid && !ctx_d_r[e].valid) begin
           assert (!ctx[e].aborted && !ctx[e].hdr_ok);
         end
+      end
+    end
+  end
+
+  //--------------------------------------------------------------------------
+  // Update settings: an entry takes the settings of the cycle in which its
+  // PPDU was found and keeps them until it is freed, whatever is written in
+  // between. The harness keeps the found value per PPDU parity.
+  //--------------------------------------------------------------------------
+  track_cfg_t [1:0] found_track_r;
+  track_cfg_t [1:0] track_d_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      found_track_r <= '0;
+      track_d_r <= '0;
+    end else begin
+      if (i_sync.valid && i_sync.found) begin
+        found_track_r[found_count_r[0]] <= i_cfg.track;
+      end
+      track_d_r <= track;
+    end
+  end
+
+  always_comb begin
+    if (check) begin
+      for (int e = 0; e < 2; e++) begin
+        if (ctx[e].valid && !ctx_d_r[e].valid) begin
+          assert (track[e] == found_track_r[e]);
+        end
+        if (ctx[e].valid && ctx_d_r[e].valid) begin
+          assert (track[e] == track_d_r[e]);
+        end
+      end
+      if (u_dut.acq_valid_r) begin
+        assert (u_dut.acq_track_r == found_track_r[u_dut.acq_ppdu_r[0]]);
       end
     end
   end

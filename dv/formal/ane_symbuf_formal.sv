@@ -52,8 +52,12 @@ module ane_symbuf_formal
       .i_icfo        (i_icfo),
       .i_wflag       (i_wflag),
       .i_pause       (i_pause),
+      .i_track       ('0),
+      .i_wptr        ('0),
+      .i_refresh_busy(1'b0),
       .o_train       (train),
-      .o_ytone       (ytone)
+      .o_ytone       (ytone),
+      .o_hold_cycles ()
   );
 
   // Reset in the first cycle only
@@ -520,6 +524,8 @@ module ane_symbuf_formal
 
   always_comb begin
     if (check) begin
+      // The channel update is off here
+      assert (!u_dut.track_on_r && !u_dut.hold_on_r && u_dut.flight_r == '0);
       assert (u_dut.wr_bank_r == wr_bank_r && u_dut.rd_bank_r == rd_bank_r);
       assert (u_dut.icfo_known_r == icfo_known_r);
       for (int e = 0; e < 2; e++) begin
@@ -578,7 +584,9 @@ module ane_symbuf_formal
           assert (issue_region == next_region(rd_region_r, rd_tone_r));
           assert (issue_tone == next_tone(rd_region_r, rd_tone_r));
           assert (!is_last(rd_region_r, rd_tone_r));
-          assert (rd_region_r != R_PILOT || u_dut.pidx_r == rd_pidx_r + 1'b1);
+          // The data pass counts its own pilots from 0
+          assert (rd_region_r != R_PILOT
+              || u_dut.pidx_r == (issue_region == R_PILOT ? rd_pidx_r + 1'b1 : '0));
           assert (rd_region_r == first_region(
               rd_tag.kind
           ) || (rd_region_r == R_DATA && first_region(

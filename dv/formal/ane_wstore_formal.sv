@@ -5,6 +5,8 @@
 // aborted bit sticky). The lanes are driven independently, which is more
 // than the estimator does. A model of the symbol buffer's reader adds the
 // rule within one PPDU: its bank is written only while training is read.
+// With WSTORE_REFRESH defined, a refresh writer puts the refresh record of
+// a data read on the store's write port REFRESH_LAT cycles after the read.
 module ane_wstore_formal
   import ane_pkg::*;
   import ane_mmse_pkg::*;
@@ -18,7 +20,8 @@ module ane_wstore_formal
     input logic        [1:0] i_free,
     input logic        [1:0] i_abort,
     input logic        [1:0] i_go,
-    input logic        [1:0] i_train
+    input logic        [1:0] i_train,
+    input logic              i_refresh
 );
 
   localparam int unsigned WFORM_END = WFORM_LAT - 1;
@@ -31,6 +34,9 @@ module ane_wstore_formal
   wrec_t wrec;
   wflag_t wflag;
   eq_t eq;
+  wwr_lanes_t wwr_store;
+  logic [1:0] refresh_busy;
+  logic [1:0] free;
 
   for (genvar l = 0; l < N_LANES; l++) begin : g_lane
     ane_wform u_wform (
@@ -47,7 +53,7 @@ module ane_wstore_formal
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_ctx  (ctx_r),
-      .i_wwr  (wwr),
+      .i_wwr  (wwr_store),
       .i_wrd  (wrd),
       .o_wrec (wrec),
       .o_wflag(wflag)
@@ -76,6 +82,7 @@ module ane_wstore_formal
   logic alloc;
 
   assign alloc = i_alloc && !ctx_r[next_ppdu_r[0]].valid;
+  assign free  = i_free & ~refresh_busy;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -83,7 +90,7 @@ module ane_wstore_formal
       next_ppdu_r <= '0;
     end else begin
       for (int e = 0; e < 2; e++) begin
-        if (i_free[e]) begin
+        if (free[e]) begin
           ctx_r[e].valid <= 1'b0;
         end else if (i_abort[e]) begin
           ctx_r[e].aborted <= 1'b1;
@@ -107,9 +114,11 @@ module ane_wstore_formal
   ctx_table_t ctx_d_r;
   logic [PPDU_W-1:0] wr_ppdu_r[N_LANES];
   logic [PPDU_W-1:0] rd_ppdu_r;
+  logic rd_data_r;
 
   always_ff @(posedge i_clk) begin
     ctx_d_r <= i_rst_n ? ctx_r : '0;
+    rd_data_r <= i_ytone.tag.kind == KIND_DATA;
     wr_ppdu_r[0] <= g_lane[0].u_wform.side_s[WFORM_END].ppdu;
     wr_ppdu_r[1] <= g_lane[1].u_wform.side_s[WFORM_END].ppdu;
     rd_ppdu_r <= i_ytone.tag.ppdu;
@@ -294,6 +303,8 @@ module ane_wstore_formal
   logic [1:0][TRAIN_W-1:0] train_r;
   logic [N_LANES-1:0][1:0][1:0] lane_r;
   logic follows_r;
+  logic slot_r;
+  logic [1:0] data_seen_r;
   logic [1:0] gate_open;
   logic follows;
 
@@ -353,6 +364,14 @@ module ane_wstore_formal
         ) && phase_r[i_ytone.tag.ppdu[0]] != PH_DATA) begin
       follows = 1'b0;
     end
+`ifdef WSTORE_REFRESH
+    // Parity rule on data tones, and no header tone after the first data
+    // tone of a PPDU
+    if (i_ytone.valid && live(ctx_r, i_ytone.tag.ppdu)) begin
+      if (i_ytone.tag.kind == KIND_DATA && i_ytone.tone[0] != slot_r) follows = 1'b0;
+      if (i_ytone.tag.kind == KIND_HDR && data_seen_r[i_ytone.tag.ppdu[0]]) follows = 1'b0;
+    end
+`endif
   end
 
   function automatic logic [AGE_W-1:0] older(input logic [AGE_W-1:0] age);
@@ -578,6 +597,176 @@ module ane_wstore_formal
       end
     end
   end
+
+  // Refresh writer
+`ifdef WSTORE_REFRESH
+  // A refresh record reaches the store a fixed odd number of cycles after
+  // the weight read of its tone, 347 at the top and 5 here. The context
+  // table frees no entry while a refresh of its PPDU is in flight, and a
+  // record that would meet a pass write is not presented, because the lane
+  // mux never lets the two share a lane.
+  localparam int unsigned REFRESH_LAT = 5;
+
+  typedef struct packed {
+    logic valid;
+    logic bank;
+    logic [PPDU_W-1:0] ppdu;
+    logic signed [TONE_W-1:0] tone;
+  } refresh_t;
+
+  refresh_t [REFRESH_LAT:1] refresh_r;
+  logic [N_LANES-1:0] refresh_land;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_r <= 1'b0;
+      data_seen_r <= '0;
+      for (int j = 1; j <= REFRESH_LAT; j++) refresh_r[j].valid <= 1'b0;
+    end else begin
+      slot_r <= !slot_r;
+      for (int e = 0; e < 2; e++) begin
+        if (alloc && next_ppdu_r[0] == 1'(e)) begin
+          data_seen_r[e] <= 1'b0;
+        end else if (i_ytone.valid && i_ytone.tag.kind == KIND_DATA && live(
+                ctx_r, i_ytone.tag.ppdu
+            ) && i_ytone.tag.ppdu[0] == 1'(e)) begin
+          data_seen_r[e] <= 1'b1;
+        end
+      end
+      refresh_r[1].valid <= wrd.valid && rd_data_r && i_refresh;
+      for (int j = 2; j <= REFRESH_LAT; j++) refresh_r[j].valid <= refresh_r[j-1].valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    refresh_r[1].bank <= wrd.bank;
+    refresh_r[1].ppdu <= rd_ppdu_r;
+    refresh_r[1].tone <= wrd.tone;
+    for (int j = 2; j <= REFRESH_LAT; j++) begin
+      refresh_r[j].bank <= refresh_r[j-1].bank;
+      refresh_r[j].ppdu <= refresh_r[j-1].ppdu;
+      refresh_r[j].tone <= refresh_r[j-1].tone;
+    end
+  end
+
+  always_comb begin
+    for (int e = 0; e < 2; e++) begin
+      refresh_busy[e] = (i_ytone.valid && i_ytone.tag.kind == KIND_DATA
+          && i_ytone.tag.ppdu[0] == 1'(e)) || (wrd.valid && rd_data_r && wrd.bank == 1'(e));
+      for (int j = 1; j <= REFRESH_LAT; j++) begin
+        if (refresh_r[j].valid && refresh_r[j].bank == 1'(e)) refresh_busy[e] = 1'b1;
+      end
+    end
+    wwr_store = wwr;
+    for (int l = 0; l < N_LANES; l++) begin
+      refresh_land[l] = refresh_r[REFRESH_LAT].valid && refresh_r[REFRESH_LAT].tone[0] == 1'(l)
+          && !wwr[0].valid && !wwr[1].valid;
+      if (refresh_land[l]) begin
+        wwr_store[l] = '0;
+        wwr_store[l].valid = 1'b1;
+        wwr_store[l].pass = PASS_REFRESH;
+        wwr_store[l].bank = refresh_r[REFRESH_LAT].bank;
+        wwr_store[l].ppdu = refresh_r[REFRESH_LAT].ppdu;
+        wwr_store[l].tone = refresh_r[REFRESH_LAT].tone;
+      end
+    end
+  end
+
+  // A refresh write lands in its own PPDU's bank, which no pass of another
+  // PPDU holds open and no read of another PPDU reads, and never on the half
+  // being read
+  always_comb begin
+    if (check) begin
+      for (int l = 0; l < N_LANES; l++) begin
+        if (refresh_land[l]) begin
+          assert (wwr_store[l].bank == wwr_store[l].ppdu[0]);
+          assert (ctx_r[wwr_store[l].bank].valid
+                  && ctx_r[wwr_store[l].bank].ppdu == wwr_store[l].ppdu);
+          for (int m = 0; m < N_LANES; m++) begin
+            assert (!(pass_open_r[m][wwr_store[l].bank]
+                      && pass_ppdu_r[m][wwr_store[l].bank] != wwr_store[l].ppdu));
+          end
+          if (wrd.valid && wrd.bank == wwr_store[l].bank) begin
+            assert (rd_ppdu_r == wwr_store[l].ppdu);
+          end
+        end
+      end
+    end
+    if (model_check) begin
+      for (int l = 0; l < N_LANES; l++) begin
+        if (refresh_land[l]) begin
+          assert (wwr_store[l].tone[0] == 1'(l));
+          for (int m = 0; m < N_LANES; m++) begin
+            assert (!(pass_open_r[m][wwr_store[l].bank] && live(ctx_r, wwr_store[l].ppdu)));
+          end
+          if (wrd.valid && wrd.bank == wwr_store[l].bank) begin
+            assert (wrd.tone[0] != 1'(l));
+          end
+        end
+      end
+      // No half of a bank is written and read in one cycle
+      assert (!(u_wstore.g_bank[0].g_half[0].write_here && u_wstore.g_bank[0].g_half[0].read_here));
+      assert (!(u_wstore.g_bank[0].g_half[1].write_here && u_wstore.g_bank[0].g_half[1].read_here));
+      assert (!(u_wstore.g_bank[1].g_half[0].write_here && u_wstore.g_bank[1].g_half[0].read_here));
+      assert (!(u_wstore.g_bank[1].g_half[1].write_here && u_wstore.g_bank[1].g_half[1].read_here));
+    end
+  end
+
+  // Invariants of the refresh writer
+  always_comb begin
+    if (check) begin
+      if (wrd.valid && rd_data_r) begin
+        assert (ctx_r[wrd.bank].valid && ctx_r[wrd.bank].ppdu == rd_ppdu_r);
+      end
+      for (int j = 1; j <= REFRESH_LAT; j++) begin
+        if (refresh_r[j].valid) begin
+          assert (refresh_r[j].bank == refresh_r[j].ppdu[0]);
+          assert (ctx_r[refresh_r[j].bank].valid
+                  && ctx_r[refresh_r[j].bank].ppdu == refresh_r[j].ppdu);
+        end
+      end
+    end
+    if (model_check) begin
+      if (wrd.valid && rd_data_r) begin
+        assert (wrd.tone[0] != slot_r && data_seen_r[wrd.bank]);
+      end
+      if (wrd.valid && !rd_data_r) begin
+        assert (!data_seen_r[wrd.bank]);
+      end
+      // A training phase that follows a refresh's read has not yet written
+      // its first record
+      if (wrd.valid && rd_data_r) begin
+        assert (phase_r[wrd.bank] == PH_DATA
+                || (lane_r[0][wrd.bank] == LANE_IDLE && lane_r[1][wrd.bank] == LANE_IDLE));
+      end
+      for (int e = 0; e < 2; e++) begin
+        for (int l = 0; l < N_LANES; l++) begin
+          if (live(
+                  ctx_r, ctx_r[e].ppdu
+              ) && pass_open_r[l][e] && pass_ppdu_r[l][e] == ctx_r[e].ppdu) begin
+            assert (lane_r[l][e] != LANE_IDLE && first_age_r[l][e] == AGE_WRITTEN);
+          end
+        end
+      end
+      for (int j = 1; j <= REFRESH_LAT; j++) begin
+        if (refresh_r[j].valid) begin
+          assert (refresh_r[j].tone[0] == (slot_r ^ 1'(j % 2) ^ 1'b1));
+          assert (data_seen_r[refresh_r[j].bank]);
+          for (int l = 0; l < N_LANES; l++) begin
+            assert (phase_r[refresh_r[j].bank] == PH_DATA
+                    || lane_r[l][refresh_r[j].bank] == LANE_IDLE
+                    || 32'(first_age_r[l][refresh_r[j].bank]) <= j);
+          end
+        end
+      end
+    end
+  end
+`else
+  assign slot_r = 1'b0;
+  assign data_seen_r = '0;
+  assign refresh_busy = '0;
+  assign wwr_store = wwr;
+`endif
 
   // Invariants that make the proof inductive
   always_comb begin

@@ -1,13 +1,13 @@
 # Formal proofs (SymbiYosys). Each proof writes its verdict to
 # $(BUILD)/formal/results, and `make formal` prints one line per property.
 FORMAL_DIR := dv/formal
-FORMAL_PROOFS := framer_packer framer_output symbuf wstore sequencer sequencer_order
+FORMAL_PROOFS := framer_packer framer_output symbuf symbuf_hold wstore wstore_refresh sequencer sequencer_order
 FORMAL_JOBS ?= 2
 SBY ?= sby
 
 FORMAL_UNIT_framer := framer_packer framer_output
-FORMAL_UNIT_symbuf := symbuf
-FORMAL_UNIT_wstore := wstore
+FORMAL_UNIT_symbuf := symbuf symbuf_hold
+FORMAL_UNIT_wstore := wstore wstore_refresh
 FORMAL_UNIT_sequencer := sequencer sequencer_order
 
 .PHONY: formal formal-framer formal-symbuf formal-wstore formal-sequencer formal-report
