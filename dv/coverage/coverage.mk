@@ -15,10 +15,11 @@ COV_SKIP_LIST := model top_throughput \
 	top_snr_fast_320 top_snr_slow_320 top_stall_80 top_stall_recovery_80 top_throughput_short \
 	top_two_lane_ready_320 top_two_lane_stall_10us_320 top_two_lane_stall_2us_320 \
 	top_two_lane_stall_5us_320 top_two_path_320
-# Long midamble tests left out by a reason in the verification page, not by
-# a measurement
+# Long midamble and channel-update tests left out by a reason in the
+# verification page, not by a measurement
 COV_SKIP_REASONED := top_mid_throughput_320 top_mid_doppler_320 top_mid_accuracy_320 \
-	top_mid_limit_fast_80 top_mid_limit_slow_80 top_mid_limit_cp8_80 top_mid_limit_cp4_80
+	top_mid_limit_fast_80 top_mid_limit_slow_80 top_mid_limit_cp8_80 top_mid_limit_cp4_80 \
+	top_track_throughput_320 top_track_benefit_320 top_track_accuracy_320 top_track_doppler_320
 COV_SKIP ?= $(COV_SKIP_LIST) $(COV_SKIP_REASONED)
 COV_TESTS = $(filter-out $(COV_SKIP),$(ALL_TESTS))
 
@@ -37,24 +38,44 @@ COV_RTL_SOURCES :=
 COV_BUILD_DEPS :=
 endif
 
-COV_FLAGS = $(VL_COMMON_FLAGS) --coverage-line --coverage-user --prefix Vtop -o Vtop \
+COV_FLAGS = $(VL_MODEL_FLAGS) --coverage-line --coverage-user --prefix Vtop -o Vtop \
 	$(CURDIR)/dv/coverage/ane_cov_main.cpp
+
+# Verilator's run-time objects compile to the same bytes in every coverage
+# build, so they are compiled once, for an empty top, and copied into each
+# build folder once its C++ is written. The copies are newer than the
+# generated makefile, so make keeps them.
+COV_RUNTIME := $(COV_OBJ)/runtime
+COV_RUNTIME_OBJS := $(addprefix $(COV_RUNTIME)/,verilated.o verilated_cov.o \
+	verilated_covergroup.o verilated_timing.o verilated_threads.o)
+
+$(COV_RUNTIME_OBJS) &: $(COV_BUILD_DEPS) dv/coverage/ane_cov_runtime.sv
+	@rm -rf $(COV_RUNTIME) && mkdir -p $(COV_RUNTIME)
+	@echo "COMPILE Verilator run-time objects with coverage"
+	@{ verilator $(COV_FLAGS) --top-module ane_cov_runtime --Mdir $(COV_RUNTIME) \
+	  dv/coverage/ane_cov_runtime.sv && \
+	  $(MAKE) -C $(COV_RUNTIME) -f Vtop.mk -j $(JOBS) $(VL_OPT) $(notdir $(COV_RUNTIME_OBJS)); \
+	} > $(COV_RUNTIME)/build.log 2>&1 || { tail -n 30 $(COV_RUNTIME)/build.log; exit 1; }
 
 # $(call COV_VERILATE,file list,top module,C++ jobs). Only the binary and its
 # log are kept, because the generated C++ and its precompiled headers take
 # about 200 MB a testbench and CI machines may have little disk.
 COV_VERILATE = mkdir -p $(COV_OBJ)/$(2) && \
 	echo "VERILATE $(2) with coverage" && \
-	verilator $(COV_FLAGS) -j $(3) --top-module $(2) --Mdir $(COV_OBJ)/$(2) -f $(1) \
-	  rtl/lint/ane_waivers.vlt dv/coverage/coverage.vlt > $(COV_OBJ)/$(2)/build.log 2>&1 || \
-	{ tail -n 30 $(COV_OBJ)/$(2)/build.log; exit 1; }; \
+	{ verilator $(COV_FLAGS) -j $(3) --top-module $(2) --Mdir $(COV_OBJ)/$(2) -f $(1) \
+	  rtl/lint/ane_waivers.vlt dv/coverage/coverage.vlt && \
+	  cp $(COV_RUNTIME_OBJS) $(COV_OBJ)/$(2)/ && \
+	  $(MAKE) -C $(COV_OBJ)/$(2) -f Vtop.mk -j $(3) $(VL_OPT); \
+	} > $(COV_OBJ)/$(2)/build.log 2>&1 || { tail -n 30 $(COV_OBJ)/$(2)/build.log; exit 1; }; \
 	find $(COV_OBJ)/$(2) -type f ! -name Vtop ! -name build.log -delete
 
-$(COV_TOP_BIN): $(COV_RTL_SOURCES) $(if $(COV_BUILD_DEPS),$(wildcard dv/top/*.sv dv/top/*.f)) $(COV_BUILD_DEPS)
+$(COV_TOP_BIN): $(COV_RTL_SOURCES) $(if $(COV_BUILD_DEPS),$(wildcard dv/top/*.sv dv/top/*.f)) $(COV_BUILD_DEPS) \
+	| $(COV_RUNTIME_OBJS)
 	@$(call COV_VERILATE,$(TOP_SIM_F),tb_ane_ofdmrx,$(JOBS))
 
 define COV_UNIT_RULE
-$(COV_OBJ)/$(2)/Vtop: $(COV_RTL_SOURCES) $(if $(COV_BUILD_DEPS),$(wildcard $(1)/*.sv $(1)/*.f)) $(COV_BUILD_DEPS)
+$(COV_OBJ)/$(2)/Vtop: $(COV_RTL_SOURCES) $(if $(COV_BUILD_DEPS),$(wildcard $(1)/*.sv $(1)/*.f)) $(COV_BUILD_DEPS) \
+	| $(COV_RUNTIME_OBJS)
 	@$$(call COV_VERILATE,$(1)/files.f,$(2),1)
 endef
 $(foreach dir,$(COV_UNIT_DIRS),$(eval $(call COV_UNIT_RULE,$(dir),$(call cov_tb_of,$(dir)))))
