@@ -1,12 +1,14 @@
 #!/usr/bin/env python3
 """Draw one-line RTL faults for the unit tests and append them to the mutant table."""
 import argparse
+import hashlib
 import re
 import subprocess
 import sys
+import tempfile
 from pathlib import Path
 
-UNIT_DIRS = ["common", "ingress", "sync", "fft", "symbuf", "estim", "mmse", "backend", "ctrl"]
+UNIT_DIRS = ["common", "ingress", "sync", "fft", "symbuf", "estim", "mmse", "backend", "ctrl", "track"]
 COLUMNS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test"]
 
 CONTROL_WORDS = re.compile(
@@ -252,11 +254,26 @@ def changed_lines(root, relative, since):
     return numbers
 
 
-def shuffled(keys, seed):
-    result = subprocess.run(
-        ["bash", "-c", f"shuf --random-source=<(yes {seed})"],
-        input="\n".join(keys) + "\n", capture_output=True, text=True, check=True,
-    )
+def seeded_bytes(seed, size=1 << 20):
+    """SHA-256 of the seed and a counter, block after block."""
+    blocks = (hashlib.sha256(f"{seed}:{n}".encode()).digest() for n in range(size // 32))
+    return b"".join(blocks)
+
+
+def shuffled(keys, seed, source):
+    # A constant source (yes) makes shuf deal the sorted list out in a nearly
+    # fixed interleave, so lines late in the sorted order are never reached.
+    # Draws after the midamble one therefore use the hashed stream.
+    if source == "yes":
+        command = f"shuf --random-source=<(yes {seed})"
+        result = subprocess.run(["bash", "-c", command], input="\n".join(keys) + "\n",
+                                capture_output=True, text=True, check=True)
+        return result.stdout.split()
+    with tempfile.NamedTemporaryFile() as stream:
+        stream.write(seeded_bytes(seed))
+        stream.flush()
+        result = subprocess.run(["shuf", f"--random-source={stream.name}"], input="\n".join(keys) + "\n",
+                                capture_output=True, text=True, check=True)
     return result.stdout.split()
 
 
@@ -266,6 +283,8 @@ def main():
     parser.add_argument("--control", type=int, default=15)
     parser.add_argument("--data", type=int, default=15)
     parser.add_argument("--seed", default="1")
+    parser.add_argument("--source", choices=["yes", "sha256"], default="yes",
+                        help="random bytes for shuf: the seed repeated (earlier draws) or a hash stream of it")
     parser.add_argument("--drop", nargs="*", default=[], help="ids that do not build or whose line is gone")
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
     parser.add_argument("--since", help="draw only from lines added or changed since this commit")
@@ -308,7 +327,7 @@ def main():
         return 0
 
     # Spread each kind across the units: at most ceil(K / units) per unit
-    order = shuffled(sorted(pool), args.seed)
+    order = shuffled(sorted(pool), args.seed, args.source)
     for kind, wanted in (("control", args.control), ("data", args.data)):
         present = sorted({row["unit"] for row in pool.values() if row["kind"] == kind})
         if not wanted or not present:
