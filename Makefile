@@ -10,6 +10,19 @@ MODELS_F := rtl/macro_models.f
 
 include tools/tools.mk
 
+# Each simulation runs on SIM_CPUS cores of its own (dv/cpu_slot.sh), held by
+# locks in CPU_LOCKS, one folder per working copy, which the planted-fault
+# runs in their copies inherit
+SIM_CPUS ?= 1
+CPU_LOCKS ?= $(or $(TMPDIR),/tmp)/ane-cpu$(subst /,-,$(CURDIR))
+export CPU_LOCKS
+SIM_SLOT = dv/cpu_slot.sh $(CPU_LOCKS) $(SIM_CPUS)
+
+# The model's linear algebra works on 4x4 matrices, where library threads
+# only compete with the simulations for the cores
+export OPENBLAS_NUM_THREADS := 1
+export OMP_NUM_THREADS := 1
+
 # $(call RECORD,test name,command): runs the command and records its verdict
 RECORD = mkdir -p $(BUILD)/results $(BUILD)/$(1); \
 	if ( $(2) ) > $(BUILD)/$(1)/log 2>&1; then \
@@ -27,7 +40,8 @@ include dv/mutants/mutants.mk
 include $(wildcard syn/*.mk pnr/*.mk dv/formal/*.mk dv/coverage/*.mk)
 
 # Longest tests first, so that every job stays busy to the end
-LONG_TESTS := top_throughput top_mid_throughput_320 top_mid_doppler_320 top_mid_limit_fast_80 \
+LONG_TESTS := top_throughput top_track_throughput_320 top_track_benefit_320 top_mid_throughput_320 \
+	top_mid_doppler_320 top_track_accuracy_320 top_track_doppler_320 top_mid_limit_fast_80 \
 	top_mid_limit_slow_80 top_mid_limit_cp8_80 top_mid_limit_cp4_80 top_drift_slow_320 \
 	top_drift_fast_320 top_mid_accuracy_320 top_throughput_short top_long_fast_80 \
 	top_long_slow_80 top_overflow_80
