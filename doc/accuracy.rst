@@ -7,19 +7,16 @@ taps, and allows 0.5 dB between them. The double-precision model of that
 bound has ideal timing: its FFT windows start N/64 samples before the true
 first path, and everything else (CFO, estimation, weights, tracking) follows
 the specification. A timing rule that placed the windows badly would degrade
-the design and a model with the same rule alike, so the top-level tests hold
-the design to 0.5 dB of both models (see the top-level EVM below). We spend
+the design and a model with the same rule alike, so the top-level accuracy
+cases hold the design to 0.5 dB of both models (see the top-level EVM
+below). We spend
 that margin on the fixed-point steps of the receiver. Each step is inserted
 into the model on its own, on the same channels and noise, and the change in
 EVM is its share of the budget.
 
-The model's numbers on this page come from
-
-.. code-block:: none
-
-   python3 -m dv.model.accuracy --channels 6
-
-which runs six channels at 80 MHz (512 points), four streams of 4096-QAM, CP
+The model's figures in the EVM, budget and emulated-residual tables come
+from ``make study-accuracy``, which runs ``python3 -m dv.model.accuracy
+--channels 6``. It runs six channels at 80 MHz (512 points), four streams of 4096-QAM, CP
 1/16, six data symbols, a 16-tap channel with a 1 dB per tap exponential
 profile, SNR 40 dB per tone and antenna, 12-bit input, genie timing and CFO.
 The SNR is the mean received signal power per tone and antenna over the noise
@@ -43,26 +40,26 @@ same channel and noise, never an absolute number.
      - Mean over 6 channels
      - Worst change
    * - Double precision
-     - -24.97
+     - -24.99
      - 0
    * - FFT noise at 55 dB SQNR
-     - -24.88
-     - 0.17
+     - -24.91
+     - 0.16
    * - Equalized tones rounded to the Q8 grid
-     - -24.97
+     - -24.99
      - 0.00
    * - Weights with a 12-bit mantissa per tone and stream
-     - -24.96
+     - -24.99
      - 0.01
    * - Weights with a 16-bit mantissa
-     - -24.97
+     - -24.99
      - 0.00
    * - FFT at 55 dB, Q8 grid and 16-bit weights together
-     - -24.88
-     - 0.17
+     - -24.91
+     - 0.16
    * - Acquired timing and CFO instead of genie
-     - -24.97
-     - 0.01
+     - -24.99
+     - 0.00
 
 At the bottom of the input range (-30 dBFS) the 12-bit input costs about
 1.0 dB against -15 dBFS in the double-precision model itself, and the fixed
@@ -85,7 +82,7 @@ that step on its own, either in the model run above or on the unit named.
      - Measured by
    * - FFT
      - 16-bit bins, SQNR bound below
-     - 0.17
+     - 0.16
      - the model run above, FFT noise at 55 dB
    * - Equalized tones
      - 16 bits on the Q8 grid
@@ -112,7 +109,7 @@ that step on its own, either in the model run above or on the unit named.
        tracked output lies 0.050 dB above the model's fitted output
    * - Total
      -
-     - 0.20
+     - 0.19
      -
 
 The channel estimator has no row, because the model now uses the
@@ -396,9 +393,12 @@ residual grows by roughly ``kappa * 2^-23``, as expected from a 24-bit
 normalized input, and the regularization keeps ``kappa`` near
 ``|H|^2 / sigma^2`` on a dead antenna or a rank-deficient channel. On those
 tones ``make test-mmse`` also checks the outcome, weights within 2^-5 of the
-row's largest entry and SINR within 2^-4 of the model. The top-level cases
-of the model with a dead antenna and a rank-deficient channel have no make
-target yet and were not run.
+row's largest entry and SINR within 2^-4 of the model. At the top level
+``make test-top_dead_antenna_80`` and ``make test-top_rank_deficient_80``,
+with their variants at the lowest and highest input level, run these
+channels against the model, and their EVM is on the testbench page. The
+model's own cases ``corner.dead_antenna`` and ``corner.rank_deficient``
+have no make target and were not run.
 
 Top-level EVM
 -------------
@@ -426,137 +426,137 @@ test, with the model that follows the specification's energy rule for
      - Limit
      - Distance to the model
    * - ``make test-top_mimo_4x4``
-     - -25.01
-     - -25.08
-     - -25.08
-     - -24.58
-     - -46.7
+     - -25.03
+     - -25.10
+     - -25.10
+     - -24.60
+     - -47.0
    * - ``make test-top_throughput_short``
-     - -25.83
-     - -25.85
-     - -25.85
-     - -25.35
-     - -47.7
+     - -25.84
+     - -25.86
+     - -25.86
+     - -25.36
+     - -48.0
    * - ``make test-top_ppm_fast_80``
-     - -24.84
+     - -24.87
      - -24.90
      - -24.90
      - -24.40
-     - -44.7
+     - -45.3
    * - ``make test-top_ppm_slow_80``
-     - -26.99
-     - -27.03
-     - -27.03
-     - -26.53
-     - -47.6
+     - -27.08
+     - -27.09
+     - -27.09
+     - -26.59
+     - -48.5
    * - ``make test-top_ppm_fast_320``
-     - -26.26
+     - -26.27
      - -26.24
      - -26.24
      - -25.74
-     - -48.3
+     - -48.4
    * - ``make test-top_ppm_slow_320``
      - -23.68
      - -23.65
      - -23.65
      - -23.15
-     - -46.7
+     - -47.0
    * - ``make test-top_accuracy_fast_320``
      - -25.41
      - -25.43
      - -25.43
      - -24.93
-     - -47.9
+     - -48.3
    * - ``make test-top_accuracy_slow_320``
-     - -25.83
+     - -25.84
      - -25.88
      - -25.88
      - -25.38
-     - -47.9
-   * - ``make test-top_smooth_on_80``
-     - -26.51
-     - -26.60
-     - -26.60
-     - -26.10
      - -48.3
+   * - ``make test-top_smooth_on_80``
+     - -26.55
+     - -26.63
+     - -26.63
+     - -26.13
+     - -48.8
    * - ``make test-top_smooth_off_80``
-     - -25.24
      - -25.27
-     - -25.27
-     - -24.77
-     - -46.5
+     - -25.31
+     - -25.31
+     - -24.81
+     - -47.4
    * - ``make test-top_spread_limit_80``
-     - -27.25
-     - -27.29
-     - -27.33
-     - -26.83
-     - -46.5
+     - -27.26
+     - -27.31
+     - -27.36
+     - -26.86
+     - -47.8
    * - ``make test-top_two_path_320``
-     - -33.55
-     - -33.59
-     - -33.59
-     - -33.09
-     - -54.4
+     - -33.57
+     - -33.60
+     - -33.60
+     - -33.10
+     - -54.9
    * - ``make test-top_drift_fast_320``
-     - -32.09
-     - -32.13
-     - -32.13
-     - -31.63
-     - -50.7
-   * - ``make test-top_drift_slow_320``
-     - -32.06
      - -32.07
-     - -32.05
-     - -31.57
+     - -32.13
+     - -32.12
+     - -31.63
+     - -50.5
+   * - ``make test-top_drift_slow_320``
+     - -32.04
+     - -32.06
+     - -32.04
+     - -31.56
      - -51.0
    * - ``make test-top_bpsk_80``
-     - -34.31
-     - -34.40
-     - -34.40
-     - -33.90
-     - -49.3
+     - -34.33
+     - -34.34
+     - -34.34
+     - -33.84
+     - -50.7
    * - ``make test-top_mixed_80``
-     - -38.44
+     - -38.41
      - -38.44
      - -38.44
      - -37.94
-     - -57.5
+     - -60.9
    * - ``make test-top_mixed_160``
-     - -38.68
-     - -38.70
-     - -38.70
-     - -38.20
-     - -57.6
+     - -38.75
+     - -38.76
+     - -38.76
+     - -38.26
+     - -61.8
    * - ``make test-top_mixed_320``
-     - -44.44
-     - -44.48
-     - -44.48
-     - -43.98
-     - -61.3
+     - -44.45
+     - -44.49
+     - -44.49
+     - -43.99
+     - -61.6
    * - ``make test-top_backpressure``
-     - -43.96
+     - -44.06
      - -44.12
      - -44.12
      - -43.62
-     - -60.9
+     - -63.5
    * - ``make test-top_mimo_2x2``
-     - -35.14
-     - -35.19
-     - -35.19
-     - -34.69
-     - -57.5
+     - -35.18
+     - -35.21
+     - -35.21
+     - -34.71
+     - -58.4
    * - ``make test-top_three_ppdu``
-     - -32.21
-     - -32.39
-     - -32.39
-     - -31.89
-     - -50.8
+     - -32.31
+     - -32.38
+     - -32.38
+     - -31.88
+     - -50.5
    * - ``make test-top_stall_80``
-     - -38.77
-     - -38.75
-     - -38.75
-     - -38.25
-     - -57.7
+     - -38.80
+     - -38.82
+     - -38.82
+     - -38.32
+     - -63.0
 
 ``make test-top_mimo_4x4`` is the accuracy target's case: one PPDU of four
 4096-QAM streams at 40 dB SNR on a 16-tap i.i.d. Rayleigh channel at 80 MHz,
@@ -565,13 +565,9 @@ CP 1/16, three data symbols. ``make test-top_accuracy_fast_320`` and
 symbols each. On the 16-tap cases the acquired ``T0`` equals the first
 path, so the model and the ideal-timing model agree. On the uniform
 channels at the delay-spread limit the rule puts ``T0`` 1 to 9 samples
-late, and the two models differ by at most 0.04 dB. On the fourteen cases
-with both bounds the design stays within 0.1 dB of both models.
-``make test-top_throughput_short`` met both EVM bounds, but the run failed
-on the target monitor's count of one dropped sample, as did the four
-``test-top_targets_*`` runs of the same tree, which is not an accuracy
-check. The multi-channel average of the budget run has not been run at the
-top level.
+late, and the two models differ by at most 0.05 dB. On the fourteen cases
+with both bounds the design stays within 0.1 dB of both models. The
+multi-channel average of the budget run has not been run at the top level.
 
 Midambles
 ---------
@@ -581,7 +577,7 @@ variance, ramp and smoothing decision, so it adds no word length of its own
 and no row to the budget. Its accuracy is held to the same bound at the top
 level, against the model running the same midambles.
 
-.. list-table:: Tap EVM with midambles every 32 data symbols, 4x4 4096-QAM, 16 taps, 40 dB, 2048 points, 200 data symbols, dB
+.. list-table:: Tap EVM with midambles every 32 data symbols unless stated, 4x4 4096-QAM, 16 taps, 40 dB, 2048 points, 200 data symbols, dB
    :header-rows: 1
 
    * - Channel
@@ -590,18 +586,265 @@ level, against the model running the same midambles.
      - Make target
    * - static
      - -22.94
-     - -22.96
+     - -22.97
      - ``make test-top_mid_accuracy_320``
    * - 100 Hz maximum Doppler
      - -10.23
-     - -9.41
+     - -10.22
+     - ``make test-top_mid_doppler_320``
+   * - 100 Hz maximum Doppler, without midambles
+     - 0.77
+     - 0.77
      - ``make test-top_mid_doppler_320``
 
 At 100 Hz the EVM is set by the channel's ageing between midambles, raised
 by the MMSE's noise enhancement, and not by the design's arithmetic. The
-model does not limit its equalized tones to 16 bits as the design's tap
-does, which makes the design look better where the EVM is poor. The block
-EVM of that case, with and without midambles, is in the testbench page.
+model saturates its equalized tones to the tap's 16 bits, as the design
+does, so the bound of model plus 0.5 dB stays tight where the EVM is poor.
+The block EVM of that case, with and without midambles, is in the testbench
+page.
 The PPDUs at the length limit at +20 and -20 ppm on a channel at the
 delay-spread limit (``make test-top_mid_limit_fast_80`` and ``_slow_80``)
 stay within 0.01 dB of the model.
+
+Channel update in the design
+----------------------------
+
+With the decision-directed update on, the design is held to the same bound
+against the model running the same update (mu 4), on the channels of the
+midamble tests.
+
+.. list-table:: Tap EVM with midambles every 32 data symbols and the update on, 4x4 4096-QAM, 16 taps, 40 dB, 2048 points, 200 data symbols, dB
+   :header-rows: 1
+
+   * - Channel
+     - Design
+     - Model
+     - Make target
+   * - static
+     - -22.94
+     - -22.97
+     - ``make test-top_track_accuracy_320``
+   * - 100 Hz maximum Doppler
+     - -10.24
+     - -10.23
+     - ``make test-top_track_doppler_320``
+
+Both lie within 0.5 dB of the model and match the runs without the update
+to 0.01 dB. Only the pilot tones pass the 4096-QAM gate here (model study
+below), and the design's ``CNT_TRACK_SKIP`` equals the model's count of
+gated tones, 358,208, in both runs.
+
+.. list-table:: Update on and off, the requirements' accuracy case at 512 points (4x4 4096-QAM, 16 taps, 40 dB, two PPDUs of 32 data symbols), dB
+   :header-rows: 1
+
+   * - Update
+     - Design
+     - Model
+   * - on
+     - -23.65
+     - -23.65
+   * - off
+     - -23.65
+     - -23.65
+
+``make test-top_track_static_80`` measured both. The update on costs
+0.00 dB in the design and in the model, against the specification's
+0.2 dB.
+
+.. list-table:: Tap EVM over the last 32 data symbols at 100 Hz maximum Doppler, 4x4 64-QAM, 16 taps, 40 dB, 2048 points, 200 data symbols, dB
+   :header-rows: 1
+
+   * - Tracking
+     - Design
+     - Model
+     - Gain over no tracking in the design
+     - Target
+   * - midambles every 32 and update
+     - -9.57
+     - -9.56
+     - 17.47
+     - 10
+   * - update alone
+     - 6.70
+     - 6.70
+     - 1.20
+     - 6
+   * - none
+     - 7.90
+     - 7.90
+     -
+     -
+
+``make test-top_track_benefit_320`` measured the three runs on one
+channel, the 100 Hz channel of ``make test-top_track_doppler_320``. With
+midambles the target is met. The update alone misses it, in the design and
+in the model, which also gains 1.20 dB. The 64-QAM gate (23 dB) skips about
+a fifth of the tones of this channel, and the model study below shows that
+these tones cost the gain. Over the whole PPDU the design's EVM is -9.87,
+3.10 and 4.14 dB in the three runs, and the model's -9.87, 3.09 and
+4.14 dB.
+
+Model study of the update
+-------------------------
+
+The model makes the update of the specification in double precision
+(``dv/model/track.py``). It takes the same decisions and pilot values, turns
+the bins back by the phase that the tracker applied, steps by ``2^-mu``,
+applies the same gate and leaves out the same symbols (the last data symbol
+and the last one before a midamble). After each updated symbol it
+recomputes the weights of every tone from the new ``H`` with the PPDU's
+noise variance, so symbol ``d + 1`` is equalized with the update from
+symbol ``d``. A test case turns it on per PPDU with its ``track`` entry
+(``enable`` and ``mu``). It is off by default. The stimulus and expected
+files of ``mimo.qam4096_80_short``, ``midamble.timing_80`` and
+``flow.three_ppdu_80`` were compared byte for byte before and after it was
+added, and were identical.
+
+The figures below are the model's alone, with its equalized tones
+saturated to the tap's 16 bits as in the design. ``make study-track`` runs
+the accuracy target's channel (4x4 i.i.d. Rayleigh, 16 taps at 1 dB per
+tap, 40 dB SNR, 2048 points, CP 1/16, 200 data symbols), drawn as the
+midamble cases draw theirs (seed 124 unless a row says otherwise), with
+acquired timing. Each EVM is the tap EVM of the stimulus over the whole
+PPDU, with the EVM of its last 32 data symbols in parentheses.
+
+.. list-table:: Model EVM with midambles every 32 data symbols, 4096-QAM, dB, ``make study-track``
+   :header-rows: 1
+
+   * - Channel
+     - Tracking
+     - mu = 4
+     - mu = 2
+   * - static
+     - midambles
+     - -22.97 (-22.95)
+     - -22.97 (-22.95)
+   * - static
+     - midambles and update
+     - -22.97 (-22.95)
+     - -22.97 (-22.95)
+   * - static
+     - midambles and update, gated tones at ``2^-(mu + 4)``
+     - -22.97 (-22.96)
+     - -22.96 (-22.98)
+   * - 100 Hz maximum Doppler
+     - midambles
+     - -10.22 (-9.76)
+     - -10.22 (-9.76)
+   * - 100 Hz maximum Doppler
+     - midambles and update
+     - -10.23 (-9.76)
+     - -10.24 (-9.77)
+   * - 100 Hz maximum Doppler
+     - midambles and update, gated tones at ``2^-(mu + 4)``
+     - -10.39 (-9.86)
+     - -10.85 (-10.37)
+
+At 40 dB the 4096-QAM gate (41 dB) skips every data tone of this channel,
+so only the 64 pilot tones of each symbol are updated, and the update moves
+the EVM by 0.02 dB at most. It costs nothing on a static channel and gains
+nothing measurable at 100 Hz. The rows with gated tones at ``2^-(mu + 4)``
+are a study variant, not the specification's rule: a tone that the gate
+would skip is updated with a step 16 times smaller instead.
+
+.. list-table:: Model EVM at 100 Hz maximum Doppler, 64-QAM, dB, ``make study-track``
+   :header-rows: 1
+
+   * - Tracking
+     - mu = 4
+     - mu = 2
+   * - none
+     - 5.06 (8.85)
+     - 5.06 (8.85)
+   * - midambles every 32
+     - -9.44 (-9.13)
+     - -9.44 (-9.13)
+   * - midambles every 32 and update
+     - -9.87 (-9.56)
+     - -10.14 (-9.83)
+   * - midambles every 32 and update, gated tones at ``2^-(mu + 4)``
+     - -10.40 (-9.86)
+     - -11.70 (-11.17)
+   * - none, PPDU without midambles
+     - 4.14 (7.90)
+     - 4.14 (7.90)
+   * - update alone
+     - 3.09 (6.70)
+     - 3.09 (6.76)
+   * - update alone, gate removed
+     - -4.42 (-1.69)
+     - -5.86 (-2.89)
+   * - update alone, gated tones at ``2^-(mu + 4)``
+     - -3.41 (-1.63)
+     - -5.27 (-2.73)
+   * - none, seed 125
+     - 1.66 (5.54)
+     - 1.66 (5.54)
+   * - update alone, seed 125
+     - -0.98 (2.67)
+     - -1.43 (2.38)
+   * - update alone, gate removed, seed 125
+     - -5.34 (-2.43)
+     - -7.61 (-4.55)
+   * - update alone, gated tones at ``2^-(mu + 4)``, seed 125
+     - -4.93 (-2.38)
+     - -7.35 (-4.47)
+   * - none, seed 126
+     - 0.42 (4.34)
+     - 0.42 (4.34)
+   * - update alone, seed 126
+     - -2.22 (1.46)
+     - -2.57 (1.35)
+   * - update alone, gate removed, seed 126
+     - -5.34 (-2.27)
+     - -7.36 (-4.13)
+   * - update alone, gated tones at ``2^-(mu + 4)``, seed 126
+     - -5.11 (-2.25)
+     - -7.15 (-4.03)
+
+Over the last 32 data symbols, midambles every 32 with the update are
+18.4 dB better than no tracking of the same PPDU at mu = 4, and 17.5 dB
+better than the PPDU without midambles, as the benefit test compares them,
+against the 10 dB of the benefit target. The update alone is only 1.2 dB better on the channel of
+seed 124 and 2.9 dB on those of seeds 125 and 126, so the model misses the
+6 dB of the target with the specification's gate. The gate (23 dB for
+64-QAM) skips 19 % of the tones of seed 124 and 6 % of those of seeds 125
+and 126. A tone that the gate keeps skipping holds the preamble's ``H``
+while the channel moves on, and the few tones where the channel is nearly
+singular, which are the ones that the gate skips, dominate the tap EVM
+(section EVM). With the gate removed, which no setting of the design
+allows, the update alone is 9.6, 8.0 and 6.6 dB
+better at mu = 4 and 10.8, 10.1 and 8.5 dB better at mu = 2. The study
+variant that updates gated tones with the smaller step does about as well
+(9.5, 7.9 and 6.6 dB at mu = 4, 10.6, 10.0 and 8.4 dB at mu = 2). On the
+4096-QAM channels above it stays within 0.03 dB of the midambles alone when
+static and gains up to 0.6 dB at 100 Hz.
+
+.. list-table:: Model EVM on the requirements' accuracy cases, 4x4 4096-QAM, 16 taps, 40 dB, 80 MHz, dB, ``make study-track``
+   :header-rows: 1
+
+   * - Case
+     - Update off
+     - Update on, mu = 4
+     - Update on, mu = 2
+   * - ``mimo.qam4096_80_short`` (one PPDU of 3 data symbols)
+     - -25.10
+     - -25.10
+     - -25.10
+   * - the same, gated tones at ``2^-(mu + 4)``
+     - -25.10
+     - -25.11
+     - -25.11
+   * - ``mimo.qam4096_80`` (two PPDUs of 10 data symbols)
+     - -24.71
+     - -24.71
+     - -24.70
+   * - the same, gated tones at ``2^-(mu + 4)``
+     - -24.71
+     - -24.72
+     - -24.73
+
+Here too the gate leaves only the pilot tones to the update, so the model
+stays within 0.01 dB of the update off and the study variant within
+0.02 dB, both far inside the 0.2 dB of the static target.

@@ -7,7 +7,8 @@ cases. The later change to a two-lane training path (two-path FFT, two MMSE
 lanes) was reviewed the same way, and its findings are R12 to R14. The
 channel-tracking change (midambles and the decision-directed update) was
 reviewed by one reviewer with the requirements and the plan, and its one
-finding is R15. Each row is a failing case that was shown step by step, the fix that
+finding is R15. When the midambles landed, the pilot tracker's longer delay
+moved one figure of that review, which is R16. Each row is a failing case that was shown step by step, the fix that
 the design carries, and the make target that covers it. A covering run
 marked *not run* has no make target yet and is listed with the known
 issues.
@@ -201,6 +202,24 @@ issues.
        ``test-top_mid_limit_cp8_80`` and ``test-top_mid_limit_cp4_80``
        (PPDUs at the limit received, at +20 and -20 ppm on a channel at the
        delay-spread limit, EVM against the model)
+   * - R16
+     - The pilot tracker now holds data tones 248 cycles, not 182, so the
+       loop from a weight read to its refresh write is about 350 cycles.
+       Reading back to back after a decoder stall at 2048 points and CP
+       1/16 with the update on, the top pilot of symbol ``s + 1`` is read
+       about 130 cycles after its read in the data pass of ``s``, so the
+       hold keeps the reader about 220 cycles a symbol, and catch-up after
+       a stall shrinks from about 215 spare cycles a symbol to about 170.
+     - minor
+     - No change to the rule. The loop latency is a documented figure
+       (``TRACK_WLOOP_LAT``, 347 cycles) with its own checks: its parity at
+       elaboration, and every refresh write against the weight read of its
+       tone at the top level.
+     - ``test-top_track_hold_80`` (back-to-back reading after a stall,
+       ``CNT_TRACK_HOLD`` must count), ``test-top_track_stall_2us_320``,
+       ``_5us_320`` and ``_10us_320`` (catch-up time printed),
+       ``test-symbuf`` (hold against a modelled refresh loop) and the
+       ``symbuf_hold`` proof
    * - S1
      - The window follows the strongest path. With a path of a third of the
        power 60 samples before the strongest at 2048 points and CP 1/16,

@@ -8,7 +8,7 @@ The whole block is synthesized flat for ASAP7 at the slow corner (RVT
 cells, SS libraries) against the one constraint file ``syn/ane_ofdmrx.sdc``,
 and the netlist is then timed with static timing analysis at two corners:
 setup at the slow corner (SS) and hold at the fast corner (FF). ``make synth``
-runs all three steps and ``syn/check_reports.py`` reads the reports. It fails
+runs all three steps and ``tools/check_reports.py`` reads the reports. It fails
 on a missing report, a line it cannot parse or a negative setup slack, and
 it writes the figures to ``$(BUILD)/synth/ane_ofdmrx/figures.txt``. A
 negative hold slack before layout is printed as a note and left to layout's
@@ -79,19 +79,15 @@ and the check script fails if one is reported.
 Results
 ~~~~~~~
 
-The figures below were measured by ``make synth`` on the full-size block
-with the RTL of release 1.0.1, commit ``ded16b7``. Synthesis needs about
-16 GB and static timing about 10 GB, and runs on the shared machine were
-stopped for lack of memory twice before release 1.0, so the two corners are
-timed one after the other. The run took 35 minutes on the shared machine,
-12 in synthesis and 11 at each corner.
-
-The final RTL of the release, commit ``644bf8b``, changes the packet
-detector and the weight former after that run (section Layout, where both
-units are synthesized and laid out on it). The whole block was not
-synthesized again on ``644bf8b``, because the shared machine could not spare
-the memory at the time, so the figures of this section are those of
-``ded16b7``.
+The figures below were measured by ``make synth`` on the full-size block at
+commit ``5b8fdfc``, whose RTL is that of commit ``d14d151``. This RTL holds
+every feature of the specification, the midamble passes and their weight
+store count included, so the run covers the midamble feature as well.
+Synthesis peaked at 13.8 GB and static timing at about 10 GB, so the two
+corners are timed one after the other. On the shared machine the run took
+47 minutes, 20 in synthesis, 14 at SS and 12 at FF. A first start of the
+same run was stopped by the machine's out-of-memory killer at 14.7 GB in its
+tenth minute, while other jobs held about 9 GB.
 
 .. list-table::
    :header-rows: 1
@@ -99,45 +95,52 @@ the memory at the time, so the figures of this section are those of
    * - Figure
      - Value
    * - Cells (registers)
-     - 2,319,186 (369,859)
+     - 2,353,025 (378,038)
    * - Cell area
-     - 665,982 um2, macros included
+     - 669,920 um2, macros included
    * - Macros
      - 375: 80 ``fakeram7_2048x39`` and 295 ``fakeregfile_128x64``
    * - Memory bits in macros
      - 8,806,400
    * - Arrays kept as flops
-     - 18 arrays, 23,474 bits
+     - 18 arrays, 23,242 bits
    * - Setup slack, estimate of synthesis (SS)
-     - -7 ps, latest path in ``g_lane[0].u_herm_inv.u_kl`` (missed)
+     - +28 ps, latest path in ``g_lane[0].u_herm_inv.u_kl`` (``k_part_r``
+       to ``k_r``)
    * - Setup slack, static timing at SS
-     - +242.7 ps, worst end in ``g_lane[1].u_herm_inv.u_kl``
+     - +240.8 ps, worst end in ``u_llr_framer`` (a FIFO count register)
    * - Hold slack, static timing at FF
-     - -4.7 ps (TNS -195.6 ps), at the data pins of the H-delay macros of
+     - -4.9 ps (TNS -321.8 ps), at the data pins of the H-delay macros of
        ``u_wform``, left to layout's repair
    * - Pins over the libraries' slew limit (320 ps)
-     - 20,485 at SS, 14,413 at FF, left to layout's buffering
+     - 20,800 at SS, 13,981 at FF, left to layout's buffering
    * - Pins over the libraries' load limit
-     - 1,130 at SS, 1,131 at FF, left to layout's buffering
+     - 1,107 at SS, 1,107 at FF, left to layout's buffering
 
-``make synth`` fails on this run, on the estimate of synthesis alone. Its
-latest path is the 50-bit subtraction into ``k_part_r`` in the inverter's K
-stage (``ane_herm_inv_kl``), which synthesis built as a chain of 44 full
-adders and puts 7 ps over the clock. Two wide adds of the weight former
-(into ``gg_r``) miss the estimate by 5 and 4 ps. Static timing of the same
-netlist meets the clock at SS by 242.7 ps, and both units meet setup at WC
-after layout, ``ane_herm_inv`` by 147.7 ps and ``ane_wform`` by 135.3 ps
-on ``644bf8b`` (Layout section). The inverter's RTL has not changed since
-release 1.0, whose run put the latest path of the whole block, in
-``u_schur``, 54 ps inside the clock. The miss is therefore the movement of
-the estimate between runs described below and not a slower circuit. We tried one repair without
-touching the RTL, a second run of synthesis at its high effort, which
-synthesis itself suggests for a miss this small. It grew past 21 GB in its
-twelfth minute, still mapping, and was stopped before it could run the
-shared machine out of memory, so the figures above stand.
+``make synth`` passes on this run. The release 1.0.1 run, on commit
+``ded16b7``, had failed on the estimate alone. Its latest path was the
+50-bit subtraction into ``k_part_r`` in the inverter's K stage
+(``ane_herm_inv_kl``), which synthesis built as a chain of 44 full adders
+and put 7 ps over the clock, and two wide adds of the weight former (into
+``gg_r``) missed it by 5 and 4 ps. Static timing of that netlist met the
+clock at SS by 242.7 ps. Two changes closed the estimate. The RTL splits
+the first difference of K, and that of C, which missed by 5 ps in
+``ane_herm_inv`` alone, at its middle borrow over two stages, and forms the
+weight former's products with the row scale as two half products that are
+added in the next stage (MMSE unit page). Those paths then met the
+estimate, but a trial of ``ane_herm_inv`` alone put the next 50-bit adds
+(``c_part_r`` to ``c_r``, ``k_part_r`` to ``k_r``) and a 24-bit multiply
+5 to 8 ps over the clock instead. Synthesis sizes each add to just fit the
+period it aims at, so the script now aims at 99% of the clock
+(``tools/README.rst``). ``ane_herm_inv`` alone then met the estimate by 60 ps
+in the same area to within 0.1%, ``ane_wform`` alone by 52 ps and the whole
+block by 28 ps. The block has 33,839 cells and 8,179 registers more than on
+``ded16b7``, which had neither the midamble feature nor these stages.
 
 The hold miss is left to layout, whose unit runs all meet hold at BC.
-Release 1.0's run, on commit ``a52860e``, gave 2,329,131 cells (365,893
+The release 1.0.1 run on ``ded16b7`` gave 2,319,186 cells (369,859
+registers), -7 ps in the estimate, +242.7 ps at SS and -4.7 ps of hold at
+FF. Release 1.0's run, on commit ``a52860e``, gave 2,329,131 cells (365,893
 registers), +54 ps in the estimate, +294.5 ps at SS and -4.7 ps of hold at
 FF. The run before that, on commit ``30d7e10`` before the fine-timing fix,
 gave 2,315,428 cells, +14 ps in the estimate (in ``u_chest.u_icfo``) and
@@ -187,6 +190,14 @@ latency unless stated:
    * - Inverter three-term sums and the Schur stage's last sum
      - -13.6 and -3.0 ps in the block estimate
      - two terms a stage, in spare cycles of the schedule (latency still 41)
+   * - First difference of the inverter's K and C sums, 50-bit subtraction
+     - -7 ps in the block estimate (K), -5 ps in the estimate of
+       ``ane_herm_inv`` alone (C)
+     - low half with its borrow, then the high half, in spare cycles of the
+       schedule (latency still 41)
+   * - Weight former's products with the row scale, into ``gg_r``
+     - -5 and -4 ps in the block estimate
+     - two half products, added in the next stage (``WFORM_LAT`` 17 to 18)
 
 The pins over the slew limit are almost all macro inputs (data, address
 and enables) that synthesis does not buffer, with ``set_max_transition``,
@@ -204,11 +215,158 @@ writes such a macro through a single inverter arrives 45 ps after the edge.
 Hold before layout is left to layout's repair, which inserts hold buffers
 there.
 
-The estimate of synthesis sits within about 10 ps of the clock on most wide
-adds, because synthesis builds each add as the slowest adder that it
-expects to fit, so its latest path moves between runs. A unit synthesized
-alone can miss the estimate by a few picoseconds where the block meets it
-(``ane_herm_inv`` alone at -6 ps on the inverter's C sum).
+Synthesis builds each add as the slowest adder that it expects to fit the
+period it aims at, so at an aim of the whole period the estimate sat within
+about 10 ps of the clock on most wide adds and its latest path moved between
+runs. A unit synthesized alone could miss it by a few picoseconds where the
+block met it (``ane_herm_inv`` alone at -5 ps on the inverter's C sum).
+With the aim at 99% of the period the block and every unit run alone meet
+the estimate by 28 ps or more (section Units synthesized alone).
+
+Units synthesized alone
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Each of the 18 units that ``make pnr`` lays out, and the H store, was also
+synthesized as its own top with ``make synth SYN_TOP=<unit> SYN_THREADS=2``
+on the RTL and scripts of commit ``5b8fdfc``. The ports of a unit then carry the SDC's 500 ps budgets, where
+in the block most of them are driven by a neighbour's register. Every run
+meets the estimate of synthesis, and 17 of the 19 pass. The shared library
+modules (FIFO, RAM wrappers, CORDICs, reciprocal, complex multiplier),
+which have unit tests but no top of their own in the block, were not
+synthesized alone.
+
+.. list-table:: Units synthesized alone (``make synth SYN_TOP=<unit>``)
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Estimate (ps)
+     - Setup SS (ps)
+     - Result
+   * - ane_fine_timing
+     - 373,734
+     - +48
+     - +351.2
+     - pass
+   * - ane_wform
+     - 313,914
+     - +52
+     - +359.1
+     - pass
+   * - ane_chest
+     - 257,559
+     - +34
+     - +375.6
+     - pass
+   * - ane_herm_inv
+     - 202,251
+     - +60
+     - +315.5
+     - pass
+   * - ane_fft
+     - 172,124
+     - +38
+     - +490.7
+     - pass
+   * - ane_demapper
+     - 79,554
+     - +45
+     - +372.0
+     - pass
+   * - ane_gram
+     - 70,861
+     - +44
+     - +450.4
+     - pass
+   * - ane_pilot_track
+     - 75,247
+     - +35
+     - +278.4
+     - pass
+   * - ane_detector
+     - 43,411
+     - +29
+     - +343.2
+     - pass
+   * - ane_llr_framer
+     - 35,611
+     - +28
+     - -294.2
+     - fail (setup at SS)
+   * - ane_feeder
+     - 47,396
+     - +87
+     - +351.6
+     - pass
+   * - ane_pkt_det
+     - 19,334
+     - +29
+     - +287.3
+     - pass
+   * - ane_wform_rpt
+     - 11,110
+     - +46
+     - +351.0
+     - pass
+   * - ane_ingress
+     - 8,197
+     - +185
+     - +553.4
+     - pass
+   * - ane_sequencer
+     - 8,314
+     - +40
+     - +567.7
+     - pass
+   * - ane_wstore
+     - 6,056
+     - +63
+     - -292.1
+     - fail (setup at SS)
+   * - ane_csr
+     - 2,234
+     - +230
+     - +754.4
+     - pass
+   * - ane_symbuf
+     - 2,498
+     - +671
+     - +1093.7
+     - pass
+   * - ane_hstore
+     - 8,456
+     - +1065
+     - +1290.8
+     - pass
+
+``ane_llr_framer`` fails static timing at SS by 294.2 ps. Its latest path
+starts at the ``i_abort`` port, 500 ps after the clock, runs through the
+live check of a stream FIFO's head into the FIFO's read logic, and passes a
+gate that drives 36 fF of macro pins with 1.5 ns of slew, which synthesis
+leaves to layout's buffering. The same run with the former aim of the whole
+period gave -338.0 ps, so the miss does not come from the changes above. In
+the block the abort comes from a register, and the same FIFO count is the
+worst end at SS with +240.8 ps. Laid out, the framer meets setup at WC by
+1197.3 ps (Layout section), with the port budgets of the same SDC.
+
+``ane_wstore`` fails static timing at SS by 292.1 ps. Its latest path runs
+from the ``i_wwr`` port, 500 ps after the clock, through the write address
+decode into the address pins of 16 macros (80 fF), which synthesis leaves
+unbuffered and drives from one small gate (3.3 ns of slew). At the former
+aim the same run passed with +97.9 ps on the same path, where synthesis had
+picked a stronger gate for that net, so this miss comes with the new aim.
+Synthesis does not see the macro pins' load, so which gate it picks there is
+chance. In the block ``i_wwr`` comes from the weight former's output
+register and static timing meets the clock at SS with at least 240.8 ps.
+The unit was not laid out again.
+
+Two units stopped in the check before. ``ane_pilot_track`` stopped on a
+synthesis warning that its output could carry x from the running phase
+adder before the first data tone, and that adder now has a reset (backend
+unit page). ``ane_ingress`` stopped on a warning that its kept copies of the
+live sample and count registers are one net with its output ports, so their
+names go. That only happens where the unit is the top and changes no logic,
+so ``tools/check_reports.py`` accepts that warning and says why.
 
 The layout results, after repair, are in the Layout section.
 
@@ -239,20 +397,19 @@ top-level testbench probes inside the block have no port, so the wrapper
 ties them to zero and the requirement targets are not measured at gate
 level.
 
-Measured on the netlist of the synthesis run above (release 1.0.1, commit
-``ded16b7``), both runs pass: the reset check with 172 checks, and the PPDU
-case with 7,474 checks over 28,694 cycles. The PPDU's tap EVM is -33.59 dB
-against the model's -33.71 dB (limit -33.21 dB), with no wrong hard
-decision. The case ran at 26 cycles a second, so the whole target took 20
-minutes on the loaded machine and about 6 GB, while the same case takes
-seconds on the RTL. Release 1.0's netlist gave 7,469 checks at 43 cycles a
-second. The target has not been run on the final RTL, ``644bf8b``, for which
-no netlist of the whole block was made.
+Measured on the netlist of the synthesis run above (commit ``5b8fdfc``),
+both runs pass: the reset check with 172 checks, and the PPDU case with
+7,475 checks over 28,694 cycles. The PPDU's tap EVM is -33.59 dB against the
+model's -33.71 dB (limit -33.21 dB), with no wrong hard decision. The case
+ran at 24 cycles a second, so the whole target took 22 minutes on the loaded
+machine and 5.5 GB at most, while the same case takes seconds on the RTL.
+The netlist of release 1.0.1 (``ded16b7``) gave 7,474 checks at 26 cycles a
+second and the same EVM.
 
 Layout
 ------
 
-The block is laid out unit by unit. Its 18 units come to about 1.72 million
+The block is laid out unit by unit. Its 18 units come to about 1.73 million
 cells after synthesis (the sum of the table below), far past the 40,000
 cells up to which the requirements expect a layout of the whole block, so
 each unit that the top instantiates is laid out as its own top. The flow
@@ -345,6 +502,21 @@ On ``ded16b7`` they had given 18,767 and 304,917 cells after synthesis,
 more units changed earlier in the release and were laid out on ``ded16b7``,
 two at a time. The other nine rows are from release 1.0 and were shown in
 the same way to hold for its final RTL, commit ``76c857f``.
+
+Commit ``5b8fdfc``, the RTL of the synthesis run above, changes the inverter,
+the weight former and the pilot tracker, and from that commit on synthesis
+aims at 99% of the clock period. Those three units were laid out again on
+it, ``ane_pilot_track`` and ``ane_herm_inv`` one after the other with
+``PNR_CORES=2``, and ``ane_wform`` with ``PNR_CORES=4`` while the proofs of
+``ane_herm_inv`` ran. Their former layouts had given 392.8 ps of setup
+slack at WC and 21.9 ps of hold at BC (``ane_pilot_track`` on ``ded16b7``),
+147.7 and 26.5 ps (``ane_herm_inv`` on ``6796b04``) and 135.3 and 25.1 ps
+(``ane_wform`` on ``644bf8b``).
+The other rows stand as they were, so they are layouts of netlists that
+synthesis built at its former aim of the whole period. The midamble commits
+after ``644bf8b`` changed the estimator, the sequencer, the register block,
+the symbol buffer and the weight store, and added the H store, and none of
+these was laid out again.
 
 A row is carried over to a later commit when the unit's netlist is shown
 unchanged. We read the unit on both commits with Yosys (``read_slang
@@ -486,30 +658,30 @@ holds for ``644bf8b``.
      - ``6796b04``
      - pass
    * - ane_herm_inv
-     - 199,213
-     - 29,023
+     - 202,251
+     - 29,674
      - 48 %
-     - 216,535
+     - 219,738
      - 0
-     - 147.7
-     - 26.5
+     - 262.7
+     - 24.8
      - 0
      - equivalent
-     - 19
-     - ``6796b04``
+     - 25
+     - ``5b8fdfc``
      - pass
    * - ane_wform
-     - 308,894
-     - 46,850
+     - 313,914
+     - 47,701
      - 32 %
-     - 342,179
+     - 345,532
      - 8
-     - 135.3
-     - 25.1
+     - 145.9
+     - 26.1
      - 0
      - equivalent
-     - 34
-     - ``644bf8b``
+     - 36
+     - ``5b8fdfc``
      - pass
    * - ane_wform_rpt
      - 11,139
@@ -551,17 +723,17 @@ holds for ``644bf8b``.
      - ``88b0ec2``
      - pass
    * - ane_pilot_track
-     - 74,936
-     - 15,004
+     - 75,247
+     - 15,037
      - 32 %
-     - 81,454
+     - 81,319
      - 10
-     - 392.8
-     - 21.9
+     - 365.9
+     - 24.8
      - 0
      - equivalent
-     - 10
-     - ``ded16b7``
+     - 14
+     - ``5b8fdfc``
      - pass
    * - ane_demapper
      - 79,896
@@ -627,11 +799,12 @@ The hold miss at the ingress buffer's outputs and the failed hold repair of
 the present constraints. On ``644bf8b`` the hold repair of ``ane_wform``
 inserts 3,486 buffers, 2,217 after the clock tree and 1,269 after global
 routing (1,995 on ``ded16b7``). The smallest setup slacks at WC are those of
-``ane_wform`` (135.3 ps) and ``ane_herm_inv`` (147.7 ps). The latest path of
-``ane_wform`` runs between two stages of a reciprocal (``r_r[4]`` to
-``r_r[5]`` of ``g_recip[1].u_recip_b``), as it did on ``ded16b7`` in
-``u_recip_c``, and that logic did not change, so the 62 ps lost is the
-spread between two layouts. The smallest hold slack at BC is that of
+``ane_wform`` (145.9 ps on ``5b8fdfc``, 135.3 ps on ``644bf8b``) and
+``ane_herm_inv`` (262.7 ps on ``5b8fdfc``, 147.7 ps on ``6796b04``). On
+``644bf8b`` the latest path of ``ane_wform`` ran between two stages of a
+reciprocal (``r_r[4]`` to ``r_r[5]`` of ``g_recip[1].u_recip_b``), as it
+did on ``ded16b7`` in ``u_recip_c``, and that logic did not change, so the
+62 ps lost then was the spread between two layouts. The smallest hold slack at BC is that of
 ``ane_pkt_det`` (18.4 ps), at a data pin of its window delay line's
 register-file macro. The five units with register-file
 macros that were laid out again for release 1.0.1 (``ane_pkt_det``,

@@ -374,7 +374,7 @@ apply to every writable register. Fields not listed read zero.
    * - 0x004
      - VERSION
      - RO
-     - 0x00010001, release 1.0.1 (major in bits 31:16, minor in 15:8,
+     - 0x00010002, release 1.0.2 (major in bits 31:16, minor in 15:8,
        patch in 7:0)
    * - 0x008
      - INSTANCE
@@ -431,6 +431,11 @@ apply to every writable register. Fields not listed read zero.
      - LLR_SHIFT
      - RW
      - 3:0 soft-bit scale (4)
+   * - 0x03C
+     - TRACK
+     - RW
+     - 0 UPDATE_EN (0), 7:4 MU (4), decision-directed channel update with
+       step ``2^-MU``, taken per PPDU (section Channel update settings)
    * - 0x040
      - IRQ_STATUS
      - W1C
@@ -485,10 +490,42 @@ apply to every writable register. Fields not listed read zero.
      - RO, WC
      - midambles received, each counted when the feeder takes the window of
        its last MID symbol, unless the PPDU has been aborted
+   * - 0x0AC
+     - CNT_TRACK_SKIP
+     - RO, WC
+     - tones that the channel update's gate skipped in an updated data
+       symbol, one count per skip pulse of the updater
+   * - 0x0B0
+     - CNT_TRACK_HOLD
+     - RO, WC
+     - cycles in which the symbol buffer reader held a data tone until its
+       refresh from the previous symbol was written
 
 Counters are 32 bits and wrap. Reading leaves them unchanged and any write
-(WC) clears them. The sync page explains how the detector and fine-timing
-reset values were chosen, and the estimator page the smoothing threshold.
+(WC) clears them. Each counter counts at most one event a cycle. The sync
+page explains how the detector and fine-timing reset values were chosen,
+and the estimator page the smoothing threshold.
+
+Channel update settings
+-----------------------
+
+``TRACK`` switches the decision-directed channel update of the
+specification on (``UPDATE_EN``) and sets its step exponent ``MU``, from 0
+to 15. Bits 3:1 and 31:8 read zero and ignore writes. The reset value 0x40
+leaves the update off with ``MU`` at 4.
+
+A PPDU takes the value of ``TRACK`` in the cycle in which fine timing
+confirms it, which is also the cycle in which it gets its PPDU number, and
+keeps that value until its last soft bit has left, or until its abort has
+been handled. A write to ``TRACK`` therefore never changes a PPDU in
+flight, nor one that waits for a free context entry. The next PPDU that is
+confirmed after the write takes the new value. For example, with PPDU 6 in
+its data symbols and ``TRACK`` at 0x40, a write of 0x71 leaves PPDU 6 without
+the update, and PPDU 7, confirmed later, runs the update with ``MU`` = 7.
+
+Software cannot see the confirmation cycle. A write made while the block is
+enabled and a detection is being confirmed can reach that PPDU or only the
+next one, depending on which comes first by a cycle.
 
 Carrier commit
 --------------
@@ -592,6 +629,10 @@ Concurrent requests
      - the read returns the value before the increment
    * - A counter write in the cycle in which it increments
      - the counter is cleared and the event is counted, so it reads 1
+   * - A write to ``TRACK`` while PPDUs are in flight or waiting
+     - those PPDUs keep the value they took when confirmed, and the next
+       PPDU confirmed after the write takes the new value (section Channel
+       update settings)
    * - A write of 1 to an ``IRQ_STATUS`` bit in the cycle in which its
        event sets it
      - the bit stays set

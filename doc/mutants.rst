@@ -34,11 +34,12 @@ Drawing
 
 The draw script reads every ``.sv`` file in ``rtl/common``, ``rtl/ingress``,
 ``rtl/sync``, ``rtl/fft``, ``rtl/symbuf``, ``rtl/estim``, ``rtl/mmse``,
-``rtl/backend`` and ``rtl/ctrl``. Packages (``*_pkg.sv``) and the macro models
-are left out. Within a file it skips comments, blank lines, module headers and
-their ports, declarations without an assignment, parameters, parameter
-overrides, loop headers, ``if`` lines that test parameters only, case headers,
-lone ``begin``, ``end`` and ``else`` lines, and everything between
+``rtl/backend``, ``rtl/ctrl`` and ``rtl/track``. Packages (``*_pkg.sv``) and
+the macro models are left out. Within a file it skips comments, blank
+lines, module headers and their ports, declarations without an assignment,
+parameters, parameter overrides, loop headers, ``if`` lines that test
+parameters only, case headers, lone ``begin``, ``end`` and ``else`` lines,
+and everything between
 ```ifndef SYNTHESIS`` and ```endif`` (the assertions).
 
 A line is a control line when it names a valid, ready, state, count, flag,
@@ -94,6 +95,14 @@ A draw can be limited to the lines that changed since a given commit. With
 file and keeps only the candidates on added or changed lines. Everything else
 (the operators, the kinds, the shuffle and the spread over the units) stays
 the same.
+
+``yes N`` is a poor random source for ``shuf``. Its bytes repeat every
+two, so the shuffle deals the sorted list out in nearly the same interleave for
+every seed, and the lines at the end of the sorted order are never reached
+while the early files still have lines left. With ``--source sha256`` the
+script feeds ``shuf`` a stream of SHA-256 blocks of the seed and a counter
+instead, which is just as reproducible. The default stays ``yes``, so the
+earlier draw commands below still give their rows.
 
 The table is drawn once and committed before any run. Later draws only append
 rows (``draw.py --units NEW --control K --data K``) and never touch the lines
@@ -213,10 +222,54 @@ Release 1.0.1 and the midamble merge moved rows 1, 3, 5, 10, 11, 21 and 23
 by 16 to 39 lines, and they now name their new lines. Row 1's register was
 renamed from ``mimo_sigma2_ready_r`` to ``sigma2_ready_r`` when the
 midamble pass came in. Its statement is otherwise the same line, so the row
-keeps it under the new name. No line was gone. The results in the table
-below are from ``make mutants JOBS=2`` on commit ``9177147``, which killed
-34 mutants and left the waived rows 27 and 37, with no build error or
-time-out. It took 177 seconds on two cores of the loaded machine.
+keeps it under the new name. No line was gone. ``make mutants JOBS=2`` on
+commit ``9177147`` then killed 34 mutants and left the waived rows 27 and
+37, with no build error or time-out. It took 177 seconds on two cores of
+the loaded machine.
+
+The channel update then added the updater in ``rtl/track`` and new lines
+in the symbol buffer's reader, the pilot tracker's data pass, the H
+store's write-back, the weight store, the TRACK register and counters of
+the CSR and the sequencer's per-PPDU latch. A fifth draw took eight rows
+from the lines added or changed since commit ``61f46dd``, the state the
+update started from, four control and four data, over the unit tests of
+these blocks:
+
+.. code-block:: sh
+
+   dv/mutants/draw.py --since 61f46dd --units chan_update symbuf tracker \
+       hstore mmse csr sequencer --control 4 --data 4 --seed 5 --source sha256
+
+The pool had 108 updater lines, 33 symbol-buffer, 19 tracker, 7 H-store,
+5 sequencer and 4 CSR lines. The MMSE test gave none, because the weight
+store's new lines all sit in its assertions. The lane multiplexer and the
+refresh loop are instantiated by no unit testbench, so the draw gives
+their lines to no unit. With six units in the pool, each could give one
+line of each kind, and the shuffle picked the updater, symbol buffer, H
+store and tracker for both kinds. A first try of this draw with ``yes 5``
+as the source took no updater line at all, because the updater's file
+sorts last (see Drawing). That table was neither committed nor run. Rows
+40 to 47 were committed with the script change before they ran, and the
+updater's test, which passed on its own, joined ``in_ci.txt`` at the same
+time.
+
+``run.py --ids 40 41 42 43 44 45 46 47`` killed six rows and left rows 45
+and 47. Row 40 failed the updater test's compare of the new H with the
+model, and row 44 fired the updater's assertion that a tone meets the bins
+of its own symbol. Row 41 stalled the symbol buffer's update test until its
+watchdog ended it. Row 42 fired the H store's assertions against a read
+under a write. Row 43 fired the tracker's assertion on the tone steps, and
+row 46 failed the tracker test's compare of the tags of the data pass.
+Rows 45 and 47 are now killed by new checks, as described under
+Survivors, and ``run.py --ids 45 47`` killed both. No row failed to build,
+ran into the limit or lost its line.
+
+The channel update also moved rows 10 and 23 in the CSR by 27 and 18
+lines and row 37 in the sequencer by one, and they now name their new
+lines. The results in the table below are from ``make mutants JOBS=2`` on
+commit ``e11fa37``, which killed 42 mutants and left the waived rows 27
+and 37, with no build error or time-out. It took about four and a half
+minutes on two cores of the loaded machine.
 
 .. list-table::
    :header-rows: 1
@@ -254,7 +307,7 @@ time-out. It took 177 seconds on two cores of the loaded machine.
    * - 5
      - tracker
      - control
-     - ``ane_pilot_track.sv:174``
+     - ``ane_pilot_track.sv:179``
      - ``==`` to ``!=``
      - killed
    * - 6
@@ -284,7 +337,7 @@ time-out. It took 177 seconds on two cores of the loaded machine.
    * - 10
      - csr
      - control
-     - ``ane_csr.sv:328``
+     - ``ane_csr.sv:355``
      - ``'0`` to ``'1``
      - killed
    * - 11
@@ -338,7 +391,7 @@ time-out. It took 177 seconds on two cores of the loaded machine.
    * - 21
      - tracker
      - data
-     - ``ane_pilot_track.sv:185``
+     - ``ane_pilot_track.sv:192``
      - ``<=`` to ``<``
      - killed
    * - 22
@@ -350,7 +403,7 @@ time-out. It took 177 seconds on two cores of the loaded machine.
    * - 23
      - csr
      - data
-     - ``ane_csr.sv:197``
+     - ``ane_csr.sv:215``
      - ``'0`` to ``'1``
      - killed
    * - 24
@@ -422,13 +475,13 @@ time-out. It took 177 seconds on two cores of the loaded machine.
    * - 36
      - hstore
      - control
-     - ``ane_hstore.sv:32``
+     - ``ane_hstore.sv:43``
      - ``!x`` to ``x``
      - killed
    * - 37
      - sequencer
      - data
-     - ``ane_sequencer.sv:90``
+     - ``ane_sequencer.sv:91``
      - constant plus one
      - waived
    * - 38
@@ -440,7 +493,55 @@ time-out. It took 177 seconds on two cores of the loaded machine.
    * - 39
      - hstore
      - data
-     - ``ane_hstore.sv:45``
+     - ``ane_hstore.sv:61``
+     - register holds
+     - killed
+   * - 40
+     - chan_update
+     - control
+     - ``ane_chan_update.sv:485``
+     - register holds
+     - killed
+   * - 41
+     - symbuf
+     - control
+     - ``ane_symbuf.sv:280``
+     - ``==`` to ``!=``
+     - killed
+   * - 42
+     - hstore
+     - control
+     - ``ane_hstore.sv:38``
+     - ``==`` to ``!=``
+     - killed
+   * - 43
+     - tracker
+     - control
+     - ``ane_pilot_track.sv:672``
+     - ``&&`` to ``||``
+     - killed
+   * - 44
+     - chan_update
+     - data
+     - ``ane_chan_update.sv:262``
+     - register holds
+     - killed
+   * - 45
+     - symbuf
+     - data
+     - ``ane_symbuf.sv:312``
+     - ``1'b0`` to ``1'b1``
+     - killed
+   * - 46
+     - tracker
+     - data
+     - ``ane_pilot_track.sv:834``
+     - register holds
+     - killed
+   * - 47
+     - hstore
+     - data
+     - ``ane_hstore.sv:49``
      - register holds
      - killed
 
@@ -473,6 +574,8 @@ MUTANT_EQUIV_TOP=ane_sequencer`` then synthesized the sequencer from a copy
 with the mutant applied and proved it equal to the sequencer's RTL (exit 0).
 
 The other mutants below were killed by new checks in their unit tests.
+Mutants 45 and 47 change no port of their unit, so those two checks read a
+flag inside the design.
 
 Mutant 3 resets ``a_valid_r`` in the packet detector to one, so in the first
 cycle after a reset or a restart one extra term, built from whatever sample
@@ -510,3 +613,21 @@ which is unknown for an unknown word, so the check never fired. It now
 compares the valid bits and the words with ``!==``, and the mutant fails with
 wrong H on the first read. The same weakness had hidden most of the effect of
 mutant 36, which was caught only by one stray valid bit.
+
+Mutant 45 resets the symbol buffer's ``hold_on_r`` to armed. Every read
+start sets the flag again before a tone can issue, and the hold counter
+counts only while a read runs, so no port shows the fault. The update test
+of the symbol buffer now requires in every cycle out of reset that the
+hold is disarmed while the update is off for the read (``track_on_r``),
+the rule that the hold serves only update-on reads. An update-off read with
+the hold armed would wait for a refresh pointer that never moves. The
+mutant fails the check in the first cycle out of reset.
+
+Mutant 47 keeps the H store's ``wr_refresh_r``, the mark of a refresh
+write-back in the write stage, at zero. Only the assertion that a refresh
+write never meets a read of its half reads the mark, and the assertion
+against any write under a read covers the same cycles, so the store's
+ports and even its other assertions are unchanged. The H store test now
+compares the mark in every cycle with the refreshes that it presented the
+cycle before, by the parity of their tones. With the mutant the first
+refresh of the update pass fails the check.

@@ -143,9 +143,16 @@ valid, holds the symbol's PPDU number and is not aborted. Anything else is
 dropped silently, which is how stale symbols of an aborted or finished PPDU
 leave the pipeline.
 
+Beside the context table the sequencer keeps the channel update settings
+of each entry (``track_cfg_t``, on ``o_track``, indexed the same way). They
+are the tracking register's value in the cycle in which fine timing
+confirms the PPDU, taken together with its LTF index and CFO, and they
+do not change while the entry is valid. A register write therefore
+reaches only PPDUs confirmed after it.
+
 A PPDU found by the sync units while both entries are in use waits in one
-acquisition register in the sequencer (LTF index, CFO, RSSI). The feeder
-takes it when its entry frees. The ingress buffer's overflow check covers
+acquisition register in the sequencer (LTF index, CFO, RSSI, update
+settings). The feeder takes it when its entry frees. The ingress buffer's overflow check covers
 the waiting PPDU, so if the wait is long enough to lose its samples the
 PPDU is counted as an overflow.
 
@@ -234,7 +241,7 @@ header verdict, because the MIMO weight pass runs while MLTF4 is read and
 needs the stream count and the modulation from the header. At 2048 points
 the header pass ends about 1490 cycles after the HDR's last sample, so the
 HDR read waits at its gate, and the header request's last beat leaves about
-3700 cycles after that sample when the decoder is ready (3680 by
+3700 cycles after that sample when the decoder is ready (3681 by
 ``make test-top_targets_320``), and the MLTF4 feed cannot start before the
 window's sample N/2 arrives, 4.5 N samples (10,368 cycles at every size)
 after the HDR's last sample. A verdict within about 6650 cycles of the
@@ -352,6 +359,35 @@ symbols are read one tone per cycle.
 The reader pauses between tones while the framer signals that its FIFOs are
 near full. The pause threshold leaves room for every tone already between
 the reader and the framer.
+
+With the decision-directed channel update on for a PPDU (its ``enable``,
+taken per context entry when a read starts), a DATA symbol is read as a
+pilot phase and then a data pass, under the rules below. HDR and training
+reads, and every read with the update off, are unchanged.
+
+* The pilot phase is as above. The data pass then covers every occupied
+  tone in ascending order, pilots included, and its pilots carry the pilot
+  flag and index again. It starts at ``-k_max``, which is never a pilot.
+* Tone ``k`` is issued only in a cycle whose parity equals ``k mod 2``.
+  The parity is a free-running cycle bit that is 0 in the first cycle after
+  reset. Two tones of one parity in a row (the last pilot and ``-k_max``,
+  and ``-2`` and ``2``) are separated by a bubble, and the pilots, all odd,
+  take one per two cycles. At 2048 points a DATA read then takes 2049
+  cycles without holds.
+* Tone ``k`` of data symbol ``d`` is held until the refresh write pointer
+  has passed tone ``k`` of data symbol ``d - 1``: the pointer is valid,
+  has the PPDU's number, and has ``dsym > d - 1``, or ``dsym = d - 1`` and
+  ``tone >= k``. The pointer is registered, so the tone can go in the cycle
+  after the pointer first shows it. DATA 0 and the first data symbol after
+  a midamble are not held, because no update is made from the last data
+  symbol before a midamble.
+* A training read (LTF1 to MLTF4, or MID) starts only while no refresh tone
+  is in the updater or the MMSE lanes (``i_refresh_busy`` low) and no
+  data-pass tone is in the reader's own two output stages.
+
+The reader counts the cycles in which its next tone is held by the pointer
+compare, while the read runs and is neither paused nor dropped. The count
+wraps at 32 bits, only reset clears it, and it is meant for the statistics.
 
 Flow control
 ------------
@@ -553,7 +589,11 @@ The estimate of a symbol with offset ``t`` is, in this order:
 5. **Common phase.** ``phi = arg(sum z'[p] exp(-j m k_p))`` over every
    pilot.
 6. **Correction.** Every active stream of data tone ``k`` is multiplied by
-   ``exp(-j (2 pi prior(k) + phi + m k))``. The pilots are not passed on.
+   ``exp(-j (2 pi prior(k) + phi + m k))``. The pilots are not passed on
+   to the demapper. With the channel update on, the pilots of the data pass
+   are corrected like data tones, with the same latency, and go to the
+   updater only, which also gets every data tone of a DATA symbol with the
+   angle applied to it.
 
 The design takes the angles with 14-iteration CORDICs (16-bit results) and
 keeps phases to ``2^-40`` of a turn. It refers the weights of a symbol to one
@@ -566,6 +606,386 @@ the Q8 grid, and the signed streams are added. That sum is then multiplied
 by ``2^-(E - E[p])`` and rounded half up on each axis. A stream more than
 15 octaves below ``E[p]``, a pilot more than 15 octaves below ``E`` and a
 pilot whose active streams all have zero SINR count as 0.
+
+Decision-directed channel update
+--------------------------------
+
+With the update on, every data symbol refines ``H`` on every occupied tone
+from its own decisions. The new ``H`` of tone ``k`` goes back into the H
+store and through the MMSE lane of ``k``'s parity into the PPDU's weight
+bank, so data symbol ``d + 1`` is detected with weights that include the
+update from symbol ``d`` on every tone. The update is set per PPDU by
+``track_cfg_t`` (``enable`` and the step exponent ``mu``, 0 to 15), which
+is latched when fine timing confirms the PPDU (section Contexts). The
+tracking register resets to ``enable`` 0 and ``mu`` 4. With ``enable``
+clear the updater takes no tone of the PPDU, and the block behaves exactly
+as without the update.
+
+The updater (``ane_chan_update``) takes the data pass of each data symbol
+behind the pilot tracker, one tone per cycle in ascending tone order, pilot
+tones included, each with the phase that the tracker applied to it. For
+tone ``k`` of data symbol ``d`` with ``n_ss`` streams it works as follows.
+
+#. **Decisions.** On a data tone, each axis of the corrected symbol ``x_s``
+   of an active stream (``s < n_ss``, Q8 grid) is sliced to the nearest
+   level of the PPDU's modulation. With ``a`` bits on the axis,
+   ``u = min(max(floor((x + 256 * 2^a) / 512), 0), 2^a - 1)`` and the level
+   is ``l = 2u - (2^a - 1)``, so a value on a boundary goes to the upper
+   level, as in the demapper. BPSK has ``a = 1`` on I and the level 0 on
+   Q. On a pilot tone the levels are the known pilot values of the air
+   interface page, ``l_s = L[k_p] (1 - 2 b7((d + 1 + s) mod 127))`` on I and
+   0 on Q, whatever the modulation, and ``x`` is not used. Streams at and
+   above ``n_ss`` have the level 0 on both axes.
+#. **Unit-power scale.** The decision on the scale of ``H`` is ``c l_s``,
+   where ``c = C_MAN 2^-C_EXP`` is the constellation's unit-power factor
+   ``1 / sqrt(2 (M - 1) / 3)`` rounded to a 16-bit mantissa (table below).
+   Pilot tones use the BPSK row, since pilots are sent at +-1.
+#. **Derotation.** The received bins ``y_r`` of tone ``k``, as read from
+   the symbol buffer (zero for an antenna outside the active mask), are
+   turned by the same angle that the tracker applied to the tone's
+   corrected symbols, ``y'_r = y_r exp(+j 2 pi phase / 2^16)``. Here
+   ``phase`` is the angle of the correction in step 6 of the
+   pilot-tracking section, ``-(2 pi prior(k) + phi + m k)``, as a signed
+   16-bit value with ``2^16`` to one turn. ``y'`` is then in the
+   frame of the training symbols, which is the frame of ``H``, and the
+   tracker keeps the common phase and slope. ``y'`` is saturated to 16 bits
+   per axis.
+#. **Error.** ``P_r = sum_s H[r][s] l_s`` is formed exactly, then
+   ``Hx_r = floor(c P_r + 1/2)`` and ``e_r = y'_r - Hx_r`` per axis, for
+   each of the four receive antennas ``r``.
+#. **Update.** Each entry moves by
+   ``D[r][s] = floor(2^-mu c e_r conj(l_s) + 1/2)`` per axis (rounded half
+   up, a single rounding of the exact value), and
+   ``H'[r][s] = sat16(H[r][s] + D[r][s])``, saturated to
+   ``[-32768, 32767]`` per axis. This is ``H + 2^-mu e x^H`` with ``x`` the
+   decisions on the unit-power scale. Columns of inactive streams never
+   change, and rows of antennas outside the mask stay zero, because their
+   ``H`` and bins are zero.
+#. **Gate.** A data tone is skipped when the SINR of any active stream, as
+   carried with the tone from the weight bank, lies below the threshold of
+   the PPDU's modulation in the table below (a mini-float compare, and a
+   zero SINR is below every threshold). A wrong decision on a weak tone
+   would pull its ``H`` away from the truth, which is worse than leaving it
+   stale. Pilot tones are never skipped by the gate, because their values
+   are known and an update from them is unbiased at any SINR.
+
+.. list-table:: Unit-power factor and gate threshold per modulation
+   :header-rows: 1
+
+   * - Modulation
+     - ``C_MAN``
+     - ``C_EXP``
+     - Threshold (dB)
+     - Threshold mini-float (man, exp)
+   * - BPSK (pilot tones take only its factor)
+     - 32768
+     - 15
+     - 7
+     - 2566, 2
+   * - QPSK
+     - 46341
+     - 16
+     - 10
+     - 2560, 3
+   * - 16-QAM
+     - 41449
+     - 17
+     - 17
+     - 3208, 5
+   * - 64-QAM
+     - 40450
+     - 18
+     - 23
+     - 3192, 7
+   * - 256-QAM
+     - 40211
+     - 19
+     - 29
+     - 3177, 9
+   * - 1024-QAM
+     - 40152
+     - 20
+     - 35
+     - 3162, 11
+   * - 4096-QAM
+     - 40137
+     - 21
+     - 41
+     - 3147, 13
+
+The thresholds put the error rate of a hard decision at about 10^-3 per
+axis at the threshold itself. They solve ``Q(sqrt(3 SINR / (M - 1))) =
+10^-3`` for QAM and ``Q(sqrt(2 SINR)) = 10^-3`` for BPSK, rounded to a
+whole dB, and the mini-float is the nearest one to the dB value. A PPDU
+of 4096-QAM at 40 dB SNR is therefore updated on few data tones, and its
+pilot tones carry most of the update.
+
+Skipped tones and symbols
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The update from symbol ``d`` is used by symbol ``d + 1``. No update is made
+from the last data symbol of a PPDU (``tag.last``) or from the last data
+symbol before a midamble (``M > 0`` and ``(d + 1) mod M = 0``), so no
+refresh is in flight when a training pass needs the lanes, the bank or the
+H store. The tones of such a symbol still pass through the updater and
+each leaves a refresh record with ``skip`` set, like a tone that the gate
+skipped. A record with ``skip`` set carries ``H`` as read, unchanged. It
+writes nothing into the H store and sends nothing into the lanes, but it
+advances the refresh write pointer, so the reader's hold sees every tone
+of every updated PPDU go by. The skip pulse (``o_skip``), which feeds the
+statistics, marks only the tones that the gate skipped in a symbol that is
+updated, so the tones of a symbol without update do not count.
+
+The updater takes a tone only when its context entry is valid, holds the
+tone's PPDU number and is not aborted, the tag's kind is DATA, and the
+entry's ``enable`` is set. Any other tone is dropped with no record and no
+H store read. This check is made once, at the input, so a tone that passed
+it leaves as a record even if its PPDU is aborted meanwhile. A training
+read waits until the updater is empty (``o_busy`` low), which covers that
+case.
+
+Received bins
+~~~~~~~~~~~~~
+
+The bins of step 3 come from a delay line of the symbol buffer's HDR and
+DATA read stream (``ytone_t``) inside the updater, not from a second read
+of the symbol buffer bank. A second read would need its own slots under
+the parity rule and would slow the catch-up after a stall by about 75
+cycles a symbol. The delay line holds the four bins, the tone and the tag
+fields of every tone read, in a 512-word RAM behind the 1R1W wrapper, and
+gives each one back exactly ``Y_DELAY`` cycles after it entered, where it
+meets the same tone from the tracker. ``Y_DELAY`` is a parameter of the
+updater (``TRACK_Y_DELAY``, 258 by default, the detector's 10 cycles and
+the tracker's 248), which the top level sets to the delay from the
+reader's ``o_ytone`` to the updater's input, between 2 and 512. An
+assertion checks that the tone, PPDU number, kind and data symbol index of the two
+agree at the join. Tones read in the pilot phase and HDR tones also go
+through the delay line and are never joined.
+
+Timing
+~~~~~~
+
+Everything in the updater runs at one tone per cycle with fixed latencies,
+counted from the cycle in which a tone is presented on ``i_upd``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Cycle
+   * - Tone on ``i_upd``
+     - 0
+   * - H store read of the tone on ``o_hrd`` (``TRACK_HRD_LAT``)
+     - 14
+   * - H store words on ``i_hwords`` (``HSTORE_RD_LAT`` later)
+     - 16
+   * - Refresh record on ``o_href``, pointer on ``o_wptr`` (``TRACK_LAT``)
+     - 26
+   * - Write-back into the H store RAM (``HSTORE_WB_LAT`` after the record)
+     - 27
+
+The H store read names the tone's pair word (``tone_word``) and only the
+half of the tone's parity. Every taken tone is read, skipped ones
+included. The loop latency from the H store read to the write-back into
+its RAM, ``TRACK_HLOOP_LAT``, is 13 cycles, a fixed odd number, on the
+condition that the H store's write-back port writes a record
+``HSTORE_WB_LAT`` (1) cycle after it is presented, as it does for the
+estimator's records. The updater's tones arrive in cycles whose parity
+follows the tone's parity (the reader's slot rule, carried through fixed
+latencies), so a write-back of half ``h`` always lands in a cycle of the
+other parity from every read of half ``h``, and the two never meet.
+Assertions check the loop latency and that the updater never presents a
+read of a half in the cycle in which its own write-back to that half
+lands.
+
+The write pointer ``o_wptr`` takes the PPDU number, data symbol index and
+tone of each record in the cycle the record is presented on ``o_href``,
+and keeps them until the next record. It is invalid only after reset.
+
+Refresh loop
+~~~~~~~~~~~~
+
+At the top level the record goes two ways. A record without ``skip`` is
+written back into the H store one cycle after it is presented, into the
+half of its tone's parity. The same record enters the MMSE lane of its
+tone's parity in the same cycle, as an ``hrec_t`` of pass ``PASS_REFRESH``
+with ``first`` and ``last`` clear and the PPDU's ``n_ss`` and ``sigma2``
+from the record. The lane runs it in MIMO mode and the weight former writes
+``G`` and the SINR of the tone into the PPDU's own bank in place, 64 cycles
+later (``LANE_LAT``). A refresh record raises no pass flag and is left out
+of the SINR report. The lanes take either the estimator's records or one
+refresh record in a cycle, never both, because a training read waits until
+no refresh tone is left in flight (below).
+
+The loop must be odd for the parity rule. Counted from the detector's weight read of tone ``k`` (one cycle after the tone
+leaves the reader), the loop to the refresh write of tone ``k`` into the
+weight store is
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Cycles
+   * - Weight read to the updater's input (``TRACK_Y_DELAY - 1``, the
+       detector's 10 and the tracker's 248 less the read register)
+     - 257
+   * - Updater input to the record (``TRACK_LAT``)
+     - 26
+   * - Record to the lane's input (``TRACK_LANE_REG``)
+     - 0
+   * - Lane input to the weight write (``LANE_LAT``)
+     - 64
+   * - Weight read to refresh write (``TRACK_WLOOP_LAT``)
+     - 347
+
+``TRACK_WLOOP_LAT`` is odd, so a refresh write of half ``h`` always lands
+in a cycle of the other parity from every read of half ``h``, as in the H
+store, whose loop (``TRACK_HLOOP_LAT``) is 13 cycles. ``TRACK_LANE_REG``
+puts one register in front of the lanes when ``LANE_LAT`` is odd, which
+keeps the loop odd if the lane's depth changes. The top level checks the parity of
+``TRACK_WLOOP_LAT`` at elaboration and, for every refresh write, that the
+weight read of the same tone and bank came exactly ``TRACK_WLOOP_LAT``
+cycles before. The H store and the weight store each assert that a refresh
+write never meets a read of its half. Every cycle added to the weight loop
+lengthens the reader's hold after a stall by one cycle a symbol.
+
+The reader's pointer (``i_wptr``) is the pointer of the weight writes: the
+updater's ``o_wptr`` delayed by ``TRACK_WR_LAT`` (64) cycles, the time
+from a record to its weight write. The reader's hold therefore releases tone ``k`` of
+symbol ``d + 1`` only after the weight write of tone ``k`` from symbol
+``d`` has happened, not when its record leaves the updater. A skipped tone
+moves the delayed pointer at the same time as a written one would. Counted
+from the reader's issue of tone ``k``, the weight read comes 3 cycles later
+and the refresh write 350 cycles later. The reader sees the pointer one
+cycle after that, and the next slot of tone ``k`` is one more cycle on, so
+a tone is read again at the earliest 352 cycles after its previous read. The
+pointer reads as invalid while its PPDU number is not the live PPDU of its
+context entry, and stays so until a new record moves it, so a PPDU number
+that comes round again never meets an old pointer.
+
+``i_refresh_busy`` is high from the cycle after an update-on DATA tone
+leaves the reader (``o_ytone``) until its refresh write has landed: for
+``TRACK_Y_DELAY`` cycles after each such tone, while the updater's
+``o_busy`` is high, and for ``TRACK_WR_LAT`` cycles after each record. The
+data tones reach the demapper with the same latency as with the update off.
+
+Records and ports
+~~~~~~~~~~~~~~~~~
+
+The shared records are in ``ane_pkg`` (``track_cfg_t`` and
+``refresh_ptr_t``) and ``ane_track_pkg`` (the others).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Record
+     - Fields
+     - Meaning
+   * - ``track_cfg_t``
+     - enable, mu (4 bits)
+     - update on, and ``H <- H + 2^-mu e x^H``
+   * - ``track_table_t``
+     - ``track_cfg_t`` per context entry
+     - indexed by ``ppdu[0]``, as the context table
+   * - ``upd_tone_t``
+     - valid, first, last, pilot, pidx, tone, tag, x[4] (``cs16_t``),
+       sinr (``sinr_vec_t``), phase (16 bits signed)
+     - one tone of the data pass from the tracker: ``x`` and ``sinr`` as in
+       ``eq_t``, ``first`` and ``last`` on the lowest and highest occupied
+       tone of the symbol, ``phase`` the angle applied to the tone, full
+       turn ``2^16``
+   * - ``href_t``
+     - valid, skip, ppdu, dsym, n_ss_m1, tone, h (``hmat_t``), sigma2
+     - refresh record with ``H'`` of the tone (``H`` as read when
+       ``skip`` is set), and the PPDU's streams and noise variance for the
+       lane
+   * - ``refresh_ptr_t``
+     - valid, ppdu, dsym, tone
+     - the last refresh record put out
+
+.. list-table:: Ports of ``ane_chan_update``
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+     - Meaning
+   * - ``i_clk``, ``i_rst_n``
+     - in
+     - 1
+     - clock, synchronous active-low reset
+   * - ``i_carrier``
+     - in
+     - ``carrier_t``
+     - bandwidth (pilot grid and LTF signs) and active-antenna mask
+   * - ``i_ctx``
+     - in
+     - ``ctx_table_t``
+     - drop check, ``n_ss``, modulation and midamble period
+   * - ``i_track``
+     - in
+     - ``track_table_t``
+     - update settings per context entry
+   * - ``i_hrec``
+     - in
+     - ``hrec_t``
+     - the estimator's lane 0 records, whose ``sigma2`` from the MIMO and
+       midamble passes is kept per context entry (zero after reset) for
+       ``href.sigma2``
+   * - ``i_ytone``
+     - in
+     - ``ytone_t``
+     - the reader's HDR and DATA tones, into the bin delay line
+   * - ``i_upd``
+     - in
+     - ``upd_tone_t``
+     - data pass from the tracker, ``Y_DELAY`` cycles after the same tone
+       on ``i_ytone``
+   * - ``o_hrd``
+     - out
+     - ``hrd_t``
+     - H store read, registered
+   * - ``i_hwords``
+     - in
+     - ``hwords_t``
+     - H store words, ``HSTORE_RD_LAT`` cycles after the read
+   * - ``o_href``
+     - out
+     - ``href_t``
+     - refresh record, registered
+   * - ``o_wptr``
+     - out
+     - ``refresh_ptr_t``
+     - refresh write pointer, registered
+   * - ``o_skip``
+     - out
+     - 1
+     - a record of a tone skipped by the gate, with the record
+   * - ``o_busy``
+     - out
+     - 1
+     - a taken tone is between the input and ``o_href``
+
+The input must keep these rules, and the updater asserts each of them.
+Within a data symbol the tones come in ascending order, the first with
+``first`` set, and the pilot tones with their index ``pidx``. The sum of the
+tone and a free-running cycle count is even for every tone taken since
+reset, or odd for every one, which the reader's slot rule gives. The same
+tone comes on ``i_ytone`` exactly ``Y_DELAY`` cycles earlier. While the
+logic is in reset (section Reset) no output is valid and ``o_busy`` is
+low.
+
+Accuracy
+~~~~~~~~
+
+The derotation uses one 16-iteration rotating CORDIC per antenna, so
+``y'`` lies within ``1.5 + |y| 2^-15`` LSB per axis of the exact rotation
+(the common math unit's bound). Every later step is exact integer
+arithmetic as written above, with the rounding only where stated. A model
+that rotates in double precision and then follows steps 4 and 5 exactly
+therefore differs from the design in ``e_r`` by at most the derotation
+error, and in ``D[r][s]`` by at most
+``2^-mu c (|l_re| + |l_im|)`` times that error plus one LSB.
 
 Fixed-point conventions
 -----------------------

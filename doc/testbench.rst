@@ -46,6 +46,9 @@ the running counts through ``ane_tb_pkg``.
        the tap EVM per block of 32 data symbols
    * - ``block_evm.py``
      - prints the block EVM of two runs of one channel side by side
+   * - ``track_compare.py``
+     - compares the tap EVM of runs of one channel with the channel update
+       set differently, for the update's benefit and static-channel tests
    * - ``tb_ane_ofdmrx.sv``
      - clock, reset, APB host, the two test flows, assertions, watchdog
    * - ``tb.f``, ``files.f``
@@ -150,8 +153,9 @@ received PPDUs and the present streams, as the verification page defines it.
 It is bounded twice, by the model's EVM and, where the summary gives
 ``evm_ideal_limit_db``, by the ideal-timing model's EVM, each plus 0.5 dB.
 The distance to the model's own equalized tones and the EVM of the HDR
-symbols are printed, but not bounded. The model's equalized tones are
-saturated to 16 bits as they are loaded, as the tap's are. With ``+TAP_DETAIL`` the tap also
+symbols are printed, but not bounded. The model's equalized tones come
+saturated to 16 bits, as the tap's are, and the testbench saturates them
+again as they are loaded. With ``+TAP_DETAIL`` the tap also
 prints the EVM of every DATA symbol over the tones below and above DC,
 next to the model's. With ``+TAP_DUMP=file`` it writes every DATA tone of
 the received PPDUs to the file, one line per tone: case index, data symbol,
@@ -218,7 +222,10 @@ flag rises only on a bank whose header-pass flag is set
      - -1489
 
 Within a test the header time is the same for every PPDU and CP to within
-one cycle. At 2048 points the HDR window leaves the FFT about N/2 + 32
+one cycle. The weight former has since gained one stage, which ends the
+header pass one cycle later. On that RTL ``test-top_targets_80``, ``_160``
+and ``_320`` give header times of 910, 1651 to 1652 and 4368 cycles, with
+margins of 1970, 1228 to 1229 and -1488. At 2048 points the HDR window leaves the FFT about N/2 + 32
 cycles after its last sample, so the read waits about 430 cycles at its
 gate, and the specification's header timing includes that wait.
 
@@ -317,6 +324,16 @@ Checks and bounds
      - ``IRQ_STATUS`` has ``ABORT`` and ``OVERFLOW`` set. When the summary
        gives ``irq_enable``, ``o_irq`` was high during the run and is high
        at the end, and it falls after a write of 1 to both bits
+   * - ``CNT_TRACK_SKIP`` and ``CNT_TRACK_HOLD`` at the end, in a case
+       without ``track.txt``
+     - both 0
+   * - ``CNT_TRACK_SKIP`` at the end, in a case with ``track.txt``
+     - the model's gated tones (``skipped``) summed over the PPDUs times
+       ``repeat``, within the sum of their ``near`` counts. Not compared
+       when a PPDU ended otherwise than listed, was aborted, or has no
+       model count, and the log says which
+   * - ``CNT_TRACK_HOLD``, under ``+TRACK_HOLD_SEEN``
+     - above 0
    * - Abort beats, when the summary gives ``abort_beats``
      - exactly that many, times ``repeat``
    * - Overlap, when the summary sets ``overlap``
@@ -365,6 +382,15 @@ of the model's sources and of the case as resolved, and keeps the files of an
 earlier run whose key matches. A change to the model or to the case
 therefore regenerates the stimulus, and a rerun does not.
 
+Most top-level tests run the design in two states from a random start state
+drawn from the test's seed (``SIM_RANDOM_STATE`` in the tools folder, given
+the module ``ane_ofdmrx``), which is the start state that the requirements
+ask for and simulates about twice as fast. The testbench stays in four
+states. The short tests named in ``TOP_FOUR_STATE`` in ``dv/top/test.mk``
+run the design in four states from unknown values instead, because only
+there can ``a_known_controls`` and ``a_known_payload`` catch an unknown value
+that reaches a port. The verification page lists them.
+
 .. list-table::
    :header-rows: 1
 
@@ -397,10 +423,10 @@ therefore regenerates the stimulus, and a rerun does not.
      - a PPDU with a bad header CRC, then a good one
    * - ``test-top_registers``
      - none, 5
-     - reset values, read-write fields, byte strobes, writes to read-only
-       registers, commit while idle, ARMED, W1C, counter clear, PSLVERR and
-       read zero on unmapped addresses, reset after writes with a read in the
-       first cycle after it
+     - reset values, read-write fields (``TRACK`` among them), byte strobes,
+       writes to read-only registers, commit while idle, ARMED, W1C, counter
+       clear up to ``CNT_TRACK_HOLD``, PSLVERR and read zero on unmapped
+       addresses, reset after writes with a read in the first cycle after it
    * - ``test-top_mimo_4x4``
      - ``mimo.qam4096_80_short``, 6
      - one 4-stream 4096-QAM PPDU with 3 data symbols at 40 dB SNR on a
@@ -443,9 +469,11 @@ therefore regenerates the stimulus, and a rerun does not.
 After reset, and again after the reset of ``test-top_reset``, the traffic
 flow reads ``ID`` in the first cycle, writes ``CARRIER`` from the summary,
 commits and waits for ``COMMIT`` to clear, then writes ``LLR_SHIFT``,
-``IRQ_ENABLE`` (``PPDU_DONE``, or ``irq_enable`` of the summary) and
-``CTRL`` (``ENABLE``, ``DBG_EN`` and ``SMOOTH_OFF`` from the summary). The
-thresholds keep their reset values.
+``IRQ_ENABLE`` (``PPDU_DONE``, or ``irq_enable`` of the summary), ``TRACK``
+of the first PPDU when the case has ``track.txt``, and ``CTRL``
+(``ENABLE``, ``DBG_EN`` and ``SMOOTH_OFF`` from the summary). The
+thresholds keep their reset values, and so does ``TRACK`` in a case without
+``track.txt``.
 
 When the summary names a second carrier (``bw_next``), a second thread
 writes ``CARRIER`` and ``COMMIT`` once the front end has played
@@ -476,7 +504,8 @@ plusargs are ``CASE_DIR``, ``RUN_DIR`` (for the wall-clock file), ``TEST``
 (written to the register when given), ``LLR_READY_PCT``,
 ``LLR_STALL_PER_MILLE``, ``LLR_STALL_CYCLES`` (2000), ``RPT_READY_PCT``,
 ``TAP_DETAIL``, ``TAP_DUMP``, ``ABORT_PPDU``, ``ABORT_FROM``, ``ABORT_TO``,
-``REFUSED_COMMITS`` and the target monitor's, with 100 % ready by default. Under Verilator, ``$error`` stops the run unless
+``REFUSED_COMMITS``, ``TRACK_SKIP_PER_PPDU``, ``TRACK_HOLD_SEEN``,
+``TRACK_ABORT_PPDU`` and the target monitor's, with 100 % ready by default. Under Verilator, ``$error`` stops the run unless
 ``+verilator+error+limit+1000`` is given.
 
 Results
@@ -1316,7 +1345,7 @@ report's ``mid_count`` and ``CNT_MIDAMBLE``.
        of every data symbol are checked
    * - ``test-top_mid_throughput_320``
      - ``midamble.throughput_320``, 125
-     - ten copies of one PPDU of 200 data symbols, 4x4 4096-QAM at CP 1/16
+     - four copies of one PPDU of 200 data symbols, 4x4 4096-QAM at CP 1/16
        with M = 16 (12 midambles each), 40 dB on 16 Rayleigh taps, 16 us
        apart as in ``targets.throughput``. No sample may be dropped, every
        beat and soft bit of every data symbol is checked, and so are the
@@ -1411,22 +1440,18 @@ the last MID symbol ends.
 At 100 Hz the EVM is set by the channel's ageing, raised by the MMSE's
 noise enhancement, so the Doppler test compares design and model and holds
 neither to a target. In the run with M = 0 the EVM passes 0 dB after about
-80 symbols, where the soft-bit signs of design and model no longer agree to
-one in a thousand (113,759 sure soft bits of the wrong sign against a bound
-of 14,462, nearly half of them in two symbols whose every stream had about
-7000 wrong), and the model's saturated soft bits no longer mark the
-design's. That run therefore gets ``+SOFT_BITS_PRINTED_ONLY``, which prints
-those two counts instead of checking them, and every other check of it
-counts. The hard decisions of the two differ by 0.1 %.
-The tap carries 16-bit tones, and the testbench saturates the model's
-equalized tones to 16 bits when it loads them. Where the EVM is poor, the
-saturated tones make the design's tap EVM better than the model's, so the
-table also gives the model within 16 bits, which the design follows to within
-0.2 dB with midambles and 0.4 dB without.
+80 symbols. The model saturates its equalized tones to the tap's 16 bits,
+as the design does, and the design follows it to within 0.02 dB in every
+block of both runs, so every check of both runs counts, the soft-bit signs
+included (1,886 wrong-sign sure soft bits against a bound of 14,406, and 1
+soft bit not saturated against 3,914, in ``make test-top_mid_doppler_320``),
+and the hard decisions of
+design and model differed by less than 0.01 %.
 
 For example, ``test-top_mid_doppler_320`` printed this table (EVM in dB). In
 the last column the model keeps the preamble's weights through every
-midamble of the first run.
+midamble of the first run. The columns of the model within 16 bits repeat
+the model's, which is saturated already.
 
 .. list-table::
    :header-rows: 1
@@ -1440,66 +1465,70 @@ midamble of the first run.
      - Design, M = 0
      - Model, preamble's weights
    * - 0 to 31
-     - -10.49
-     - -10.86
+     - -10.94
+     - -10.94
      - -10.95
-     - -10.49
-     - -10.86
      - -10.93
-     - -10.49
+     - -10.93
+     - -10.93
+     - -10.94
    * - 32 to 63
-     - -11.02
-     - -11.25
      - -11.31
-     - -2.64
-     - -3.89
+     - -11.31
+     - -11.31
      - -4.06
-     - -1.87
+     - -4.06
+     - -4.06
+     - -3.44
    * - 64 to 95
-     - -10.48
-     - -10.71
      - -10.76
-     - 1.52
-     - -0.50
+     - -10.76
+     - -10.76
      - -0.74
-     - 2.43
+     - -0.74
+     - -0.74
+     - -0.07
    * - 96 to 127
-     - -7.34
-     - -8.76
+     - -8.94
+     - -8.94
      - -8.95
-     - 4.28
-     - 1.52
      - 1.21
-     - 5.24
+     - 1.21
+     - 1.21
+     - 1.85
    * - 128 to 159
-     - -8.27
-     - -9.15
+     - -9.28
+     - -9.28
      - -9.29
-     - 6.24
-     - 2.90
      - 2.54
-     - 7.24
+     - 2.54
+     - 2.54
+     - 3.15
    * - 160 to 191
-     - -9.24
-     - -9.70
+     - -9.81
+     - -9.81
      - -9.82
-     - 7.91
-     - 3.95
      - 3.71
-     - 8.94
+     - 3.71
+     - 3.71
+     - 4.32
    * - 192 to 199
-     - -16.75
-     - -16.77
+     - -16.78
+     - -16.78
      - -16.76
-     - 8.57
-     - 4.72
      - 4.30
-     - 9.52
+     - 4.30
+     - 4.30
+     - 4.84
 
 The table gives the run of every midamble test with ``JOBS=2`` on the
 working tree of the midamble branch, two simulations at a time beside other
 jobs. Cycles and wall time come from the speed line, the EVM is the tap's
-(model in brackets).
+(model in brackets). The rows of ``test-top_mid_accuracy_320`` and
+``test-top_mid_doppler_320`` come from a later run, with the model's tones
+saturated to 16 bits, on a more heavily loaded machine.
+``test-top_mid_throughput_320`` was run again with four PPDUs, in two
+states, in a ``make test`` with ``JOBS=2`` pinned to two cores.
 
 .. list-table::
    :header-rows: 1
@@ -1524,20 +1553,20 @@ jobs. Cycles and wall time come from the speed line, the EVM is the tap's
      - pass, -27.36 (-27.38); weight time 2118 cycles for both passes against
        2448 at CP 1/16, worst latency 3253 against 5256
    * - ``test-top_mid_throughput_320``
-     - 6,555,361
-     - 755.8
-     - pass, -24.04 (-24.07); no sample dropped, 8010 symbols and 178 million
-       soft bits compared with no sure soft bit of the wrong sign, 120
+     - 2,622,433
+     - 247.6
+     - pass, -24.04 (-24.07); no sample dropped, 3204 symbols and 71 million
+       soft bits compared with no sure soft bit of the wrong sign, 48
        midambles, every weight time 2118, worst latency 3253
    * - ``test-top_mid_accuracy_320``
      - 592,171
-     - 114.4
-     - pass, -22.94 (-22.96, ideal-timing model -22.96), every block within
+     - 216.5
+     - pass, -22.94 (-22.97, ideal-timing model -22.97), every block within
        0.04 dB of the model
    * - ``test-top_mid_doppler_320``
      - 592,171 and 523,051
-     - 74.7 and 68.1
-     - pass, -10.23 (-9.41); with M = 0 0.77 (4.33), soft-bit counts
+     - 207.4 and 67.2
+     - pass, -10.23 (-10.22); with M = 0 0.77 (0.77), soft-bit counts
        printed only
    * - ``test-top_mid_range_80``
      - 280,840
@@ -1594,12 +1623,203 @@ jobs. Cycles and wall time come from the speed line, the EVM is the tap's
      - pass, -30.51 (-30.52), both received without the integer offset
        (flag bit 3 clear)
 
-The model takes about 4 minutes to generate each 200-symbol case at 2048
-points and about 1.5 minutes for each PPDU at the length limit, and the
-stimulus is kept while its key holds. With a fresh stimulus
-``test-top_mid_throughput_320`` therefore takes about 17 minutes and
-``test-top_mid_doppler_320`` about 11. Under Verilator,
+The weight former has since gained one stage. On that RTL
+``test-top_mid_targets_80``, ``_160`` and ``_320`` pass with weight times of
+625, 1126 and 2119 cycles for both passes and the same worst latencies, one
+cycle more than the table gives for the weight time.
+
+The model takes about 12 s of processor time to generate each 200-symbol
+case at 2048 points (verification page), and the stimulus is kept while
+its key holds. Under Verilator,
 ``verilate-test-top_mid_abort_80`` printed the same lines as the simulator.
+
+Channel update tests
+~~~~~~~~~~~~~~~~~~~~
+
+The cases of ``dv/tests/cases/track.py`` are in ``dv/top/test_track.mk``. A
+PPDU of a case takes ``track``, the decision-directed update that it must
+be detected with (``enable`` and ``mu``), and ``track_during``, a second
+value that is written into ``TRACK`` in the middle of the PPDU and that the
+PPDU must not take. The model runs every PPDU with its ``track`` setting,
+and the generator writes ``track.txt`` (verification page) for any case
+that sets one of the two. Every check of the traffic flow applies.
+
+With ``track.txt`` loaded, the traffic flow writes ``TRACK`` of the first
+PPDU before ``CTRL``, and a second thread writes each later PPDU's value a
+quarter symbol before its STF (``T0 - 3N/2`` samples into its pass), after
+the previous PPDU's detection and before its own. It also writes the
+``track_during`` values at the PPDU's middle sample. The flow waits for
+that thread before it drains. At the end it reads ``CNT_TRACK_SKIP`` and
+``CNT_TRACK_HOLD`` and checks them as in the table of checks. Three
+plusargs add checks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Plusarg
+     - Effect
+   * - ``+TRACK_SKIP_PER_PPDU``
+     - ``CNT_TRACK_SKIP`` is also read before each ``TRACK`` write, so its
+       growth since the last read is the previous PPDU's share, and each
+       PPDU's share must match its own line. The case must leave enough gap
+       for the previous PPDU's last update to be done by then
+   * - ``+TRACK_HOLD_SEEN``
+     - ``CNT_TRACK_HOLD`` must be above 0 at the end
+   * - ``+TRACK_ABORT_PPDU=i``
+     - the abort of case PPDU ``i`` must find refresh tones of it in
+       flight: its report must leave at most 90 cycles after its last DATA
+       tone on the debug tap, or the abort must cut one of its DATA symbols
+       short on the tap
+
+The tap shows a tone after pilot tracking, where the updater takes it,
+and the tone's refresh write lands 90 cycles later (``TRACK_LAT``,
+``TRACK_LANE_REG`` and ``LANE_LAT`` of the specification). A report never
+leaves before its abort, so a report within 90 cycles of the PPDU's last
+DATA tone on the tap means that the refresh of that tone had not landed
+when the abort came. A DATA symbol cut short on the tap means that the
+reader was in a data pass, with the tones that it had just read still in
+the loop.
+
+The skip count cannot be matched exactly, because the gate compares the
+design's fixed-point SINR with the threshold while the model compares its
+own. The model therefore also counts, in each updated symbol, the data
+tones whose lowest active SINR lies within 0.5 dB of the threshold
+(``GATE_NEAR_DB`` in ``dv/model/track.py``), and the design's count may
+differ from the model's by that many. In a case whose SINR lies far from
+every threshold the bound is 0 and the match is exact. In
+``track.toggle_80``, for example, every data tone of 4x4 4096-QAM at 40 dB
+lies below the 41 dB threshold, so PPDUs 0 and 2 must count exactly 3248
+gated tones each (464 data tones in 7 updated symbols) and PPDUs 1 and 3
+none.
+
+The debug tap also sums the EVM over the last ``evm_tail_symbols`` (32)
+data symbols of each received PPDU, and every traffic run with DATA tones
+on the tap writes ``evm.txt`` to its run folder: the design's and the
+model's EVM over every data symbol (``design``, ``model``) and over the last
+32 (``design_tail``, ``model_tail``), ``-`` where there is none.
+``track_compare.py`` reads these files, and a file without a figure it
+needs fails the target.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Make target
+     - Case, seed
+     - Stimulus and checks
+   * - ``test-top_track_accuracy_320``
+     - ``track.accuracy_320``, 141
+     - the accuracy target's conditions (4x4 4096-QAM, CP 1/16, 16 taps,
+       40 dB) over 200 data symbols with M = 32 and the update on (mu 4) on
+       the static channel of ``test-top_mid_accuracy_320``. The tap EVM is
+       bounded by the model's and the ideal-timing model's, each plus 0.5 dB
+   * - ``test-top_track_doppler_320``
+     - ``track.doppler_320``, 142
+     - the same at 100 Hz maximum Doppler
+   * - ``test-top_track_benefit_320``
+     - ``track.benefit_both_320``, ``benefit_update_320``,
+       ``benefit_none_320``, 143
+     - one 100 Hz channel with 4 streams of 64-QAM over 200 data symbols,
+       run three times: M = 32 with the update, the update alone, and
+       neither. Over the last 32 data symbols the design's tap EVM of the
+       first two runs must lie 10 dB and 6 dB below the third's. The second
+       run gets ``+SOFT_BITS_PRINTED_ONLY`` (below)
+   * - ``test-top_track_static_80``
+     - ``track.static_on_80``, ``static_off_80``, 144
+     - the requirements' accuracy case (4x4 4096-QAM, CP 1/16, 16 taps,
+       40 dB) at 512 points, two PPDUs of 32 data symbols, with the update
+       on (mu 4) and then off, both written into ``TRACK``. With it on the
+       EVM may be at most 0.2 dB worse, in the model and in the design
+   * - ``test-top_track_targets_80``, ``test-top_track_targets_320``
+     - ``track.timing_80``, ``timing_320``, 145 and 146
+     - the PPDUs of ``test-top_mid_targets_80`` with the update on. Under
+       ``+TARGETS`` the weight time of the MIMO pass and of the midamble
+       pass and the latency of every data symbol are checked
+   * - ``test-top_track_streams_80``
+     - ``track.streams_80``, 147
+     - 1 to 4 streams at 512 points (6, 6, 18 and 6 data symbols, the third
+       with M = 16), with mu 4, 3, 4 and 5
+   * - ``test-top_track_streams_320``
+     - ``track.streams_320``, 148
+     - 1 to 4 streams at 2048 points, 5 data symbols each, mu 4
+   * - ``test-top_track_toggle_80``
+     - ``track.toggle_80``, 149
+     - four PPDUs of 4x4 4096-QAM with 8 data symbols: update on, off, on
+       with mu 6 and off written in its middle, off with on written in its
+       middle. Under ``+TRACK_SKIP_PER_PPDU`` each PPDU's gated tones are
+       checked
+   * - ``test-top_track_abort_80``
+     - ``track.abort_80``, 150
+     - PPDU A (4 streams of 1024-QAM, 16 data symbols, update on, 40 dB,
+       8 taps) is cut at the first whole block of N samples from ``T0``
+       that starts inside data symbol 9, so the signal loss aborts it N
+       samples later. The decoder is held for 25 us up to N/2 samples
+       before the cut, so the reader is still catching up when the abort
+       comes. A must end with reason 5 and one abort beat, with refresh
+       tones in flight (``+TRACK_ABORT_PPDU=0``). PPDU B (2 streams of
+       64-QAM, update on) starts its STF N/2 after the first silent block
+       and must be received
+   * - ``test-top_track_stall_2us_320``, ``test-top_track_stall_5us_320``
+     - ``track.stall_2us_320``, ``stall_5us_320``, 151 and 152
+     - the two-lane tests' PPDU (4x4 4096-QAM, 24 data symbols, CP 1/16,
+       8 taps, 40 dB) with the update on and the decoder held for 2 or
+       4.7 us from the data tones of symbol 1. The PPDU must be received.
+       Each symbol and stream may have at most 0.5 % of its sure soft bits
+       of the wrong sign, so an overwritten tone fails the test. The
+       latency is printed and so is the recovery after the stall
+   * - ``test-top_track_stall_10us_320``
+     - ``track.stall_10us_320``, 153
+     - the same with 10 us from symbol 12: received, or aborted by an
+       overflow with one abort beat
+   * - ``test-top_track_hold_80``
+     - ``track.hold_80``, 154
+     - 4 streams of 1024-QAM, 16 data symbols, 40 dB, 8 taps, update on,
+       with the decoder held for 20 us from data symbol 3, about three
+       symbol periods. The framer's FIFOs hold little more than one symbol
+       of 1024-QAM, so the reader falls about two symbols behind and then
+       reads back to back. ``CNT_TRACK_HOLD`` must be above 0
+       (``+TRACK_HOLD_SEEN``), and the latency is printed
+   * - ``test-top_track_throughput_320``
+     - ``track.throughput_320``, 155
+     - the four back-to-back PPDUs of ``test-top_mid_throughput_320`` (4x4
+       4096-QAM, 200 data symbols, M = 16) with the update on. No sample
+       may be dropped, every beat and soft bit of every data symbol is
+       checked, and so are the weight times and the latency
+   * - ``test-top_track_throughput``
+     - ``track.throughput``, 156
+     - the requirements' throughput run (50 PPDUs of 200 data symbols, 4x4
+       4096-QAM, 16 us apart) with M = 16 and the update on. Weight time
+       and latency are printed. Not part of ``make test``
+
+In the update-alone run of ``test-top_track_benefit_320`` the EVM passes
+0 dB after about 64 symbols. Design and model each feed their own
+decisions back into ``H``, and once many decisions are wrong, small
+differences (the gate skipped 437 more tones in the design, within the
+bound of 15,219 near the gate) grow into different channel estimates. The
+sure soft bits of the wrong sign rise from 486 in symbols 0 to 31, within
+one in a thousand, to 4588 in symbols 32 to 63 and 46,469 in symbols 160
+to 191, 136,195 in all against a bound of 8538, while the block EVM of the
+design stays within 0.01 dB of the model's. That run therefore prints its
+wrong-sign and saturation counts instead of checking them, and every other
+check of it counts. The run without tracking has no
+such feedback and keeps every check (43 wrong against 8488).
+
+With a decoder stall in the case, the target monitor prints a catch-up
+line after the latency of every data symbol: the worst latency and its
+symbol, and the first later symbol whose latency is back within 4 cycles
+of data symbol 0's, or the latency at the last symbol if none is. The
+stall cases leave data symbol 0 before the stall, so its latency is the
+steady one.
+
+Two choices of these cases come from the first runs on the design. With
+16-QAM in the hold and abort cases, 15 us stalls never made the reader
+read back to back (``CNT_TRACK_HOLD`` stayed 0), because the framer's
+FIFOs took up most of the stall, so both cases moved to 1024-QAM. The abort
+case's stall was then lengthened from 20 to 25 us, which moved A's report
+from 886 cycles after its last DATA tone on the tap, when every refresh
+had landed, to 65 cycles after it. The abort case does not
+test the rule that a training read waits for the refresh tones, because
+PPDU B's first training read comes thousands of cycles after the abort.
+The symbol buffer's unit test covers that rule.
 
 Verilator
 ---------

@@ -44,7 +44,10 @@ both from the noise pass. Both passes are smoothed with weights 1/4, 1/2,
 phase of each window takes it off the equalized tones together with the
 residual CFO and slope. MMSE weights with unbiasing and
 the SINR of the specification, pilot tracking of common phase and slope per
-symbol and the max-log soft bit formula follow.
+symbol and the max-log soft bit formula follow. The equalized tones are
+saturated to the 16-bit I and Q of the Q8 grid where the design saturates
+them, after the detector and again after the tracker's rotation, and the
+soft bits are taken from the saturated tones.
 
 Stimulus is generated per case into the build folder and never committed:
 
@@ -52,6 +55,40 @@ Stimulus is generated per case into the build folder and never committed:
 
    python3 -m dv.model.stimulus --case one_stream.bpsk_80 --out build/top/bpsk_80
    python3 -m dv.model.stimulus --list
+
+A short case takes under a second of processor time, most of it Python's
+and NumPy's start-up. The table gives the processor time of the longer
+cases, measured with the generator alone on the shared machine. Cases with
+a sampling offset spend most of their time resampling, because the
+windowed-sinc kernel is evaluated afresh for every output sample.
+
+.. list-table:: Stimulus generation, processor time
+   :header-rows: 1
+
+   * - Test
+     - Case
+     - Time (s)
+   * - ``make test-top_bpsk_80``
+     - one stream, 2 PPDUs at 80 MHz
+     - 0.7
+   * - ``make test-top_accuracy_fast_320``
+     - 2 PPDUs of 6 symbols, 4x4 4096-QAM, 2048 points, -20 ppm
+     - 4.9
+   * - ``make test-top_throughput``
+     - one PPDU of 200 symbols, 4x4 4096-QAM, 2048 points
+     - 9.2
+   * - ``make test-top_mid_throughput_320``
+     - the same with midambles every 16
+     - 12.0
+   * - ``make test-top_mid_accuracy_320``
+     - 200 symbols with midambles every 32
+     - 12.4
+   * - ``make test-top_mid_doppler_320``
+     - the same at 100 Hz Doppler, then without midambles
+     - 13.7 and 13.4
+   * - ``make test-top_drift_fast_320``
+     - one stream, 512 symbols at -20 ppm, 74 taps
+     - 59.9
 
 A case name is ``<set>.<case>``, where the set is a file in
 ``dv/tests/cases/`` holding a dictionary ``CASES`` of case descriptions. The
@@ -176,11 +213,24 @@ allowing ``sat_mismatch_max`` exceptions.
 ``eq.txt`` holds one line per data tone of every HDR and DATA symbol, in the
 debug tap's order: ``index kind dsym tone`` then the model's equalized tone
 of streams 0 to 3 as I and Q pairs, then the ideal points of streams 0 to 3
-as I and Q pairs, all on the Q8 grid and rounded to integers. Absent streams
-read 0. The testbench computes the design's EVM over the DATA lines of
-received PPDUs as ``10 log10(sum |x - ideal|^2 / sum |ideal|^2)`` over every
-present stream, and checks it against ``evm_limit_db`` and, where the
-summary gives it, ``evm_ideal_limit_db``.
+as I and Q pairs, all on the Q8 grid and rounded to integers. The model's
+tones are within the tap's 16 bits. Absent streams read 0. The testbench
+computes the design's EVM over the DATA lines of received PPDUs as
+``10 log10(sum |x - ideal|^2 / sum |ideal|^2)`` over every present stream,
+and checks it against ``evm_limit_db`` and, where the summary gives it,
+``evm_ideal_limit_db``.
+
+``track.txt`` comes only with a case that sets the decision-directed update
+of a PPDU. It holds one line per PPDU sent, ``index word during skipped
+near``. ``word`` is the ``TRACK`` value (``UPDATE_EN`` in bit 0, ``MU`` in
+bits 7:4, decimal) that the PPDU must be detected with, and ``during`` a
+second value that the testbench writes in the middle of the PPDU, or -1.
+``skipped`` is the model's count of data tones that the gate skipped in the
+PPDU's updated symbols, the count that ``CNT_TRACK_SKIP`` gives, and
+``near`` how many of the gated or passed tones had their lowest SINR within
+0.5 dB of the threshold. Both are -1 where the model does not receive the
+PPDU, and 0 for a PPDU with the update off. Without the file the testbench
+leaves ``TRACK`` at its reset value (update off).
 
 ``summary.txt`` holds ``key value`` lines, every value a number:
 
@@ -224,6 +274,11 @@ summary gives it, ``evm_ideal_limit_db``.
        each, with midambles used
    * - evm_nomid_db, evm_nomid_block<b>_db
      - the same with the preamble's weights kept for the whole PPDU
+   * - track_samples, evm_tail_symbols, evm_tail_model_db
+     - samples per pass of ``samples.hex``, for the testbench's ``TRACK``
+       writes, and the model's EVM over the last 32 data symbols of each
+       PPDU (only in cases with ``track.txt``, midambles or a moving
+       channel)
    * - t0_tol, cfo_tol, rssi_tol_qdb, snr_tol_qdb
      - allowed absolute differences from ``report.txt``
    * - seed
@@ -294,6 +349,16 @@ The cases live in ``dv/tests/cases/``.
      - one 24-symbol PPDU of 4x4 4096-QAM at 320 MHz and CP 1/16, 40 dB,
        8 taps, with the decoder always ready, stalled for 2 or 4.7 us from
        data symbol 1, or stalled for 10 or 30 us from data symbol 12
+   * - ``track``
+     - the decision-directed update on 4x4 16-tap channels at 40 dB over 200
+       data symbols at 2048 points (static and 100 Hz, 4096-QAM with
+       M = 32, and 64-QAM with M = 32 and the update, the update alone and
+       neither), the requirements' accuracy case at 512 points with the
+       update on and off, the midamble timing PPDUs, 1 to 4 streams at 512
+       and 2048 points, the update written between and inside PPDUs, an
+       abort while the reader catches up, the two-lane stall cases, a stall
+       that makes the reader hold, and the back-to-back runs of 4 and 50
+       PPDUs with M = 16
    * - ``catchup``
      - two PPDUs at 320 MHz whose LTF1 is complete in the buffer at the
        sync decision, two PPDUs at each bandwidth with the header answer
@@ -336,10 +401,13 @@ weight time and its limit, worst latency and its limit.
 Timing figures
 ~~~~~~~~~~~~~~
 
-Every figure is in clock cycles and was measured by the make target named,
-in one ``make test`` of the integrated design. Within a test the weight time
-was the same for every PPDU and CP, and the latency the same for every data
-symbol, the last one included.
+Every figure is in clock cycles and was measured by the make target named.
+The row of ``test-top_throughput_short`` comes from an earlier ``make test``
+and was not rerun, so its weight time is one cycle shorter than the present
+RTL gives, whose weight former forms the row-scale product over two stages.
+The other rows come from runs of their targets on the present RTL. Within a test the
+weight time was the same for every PPDU and CP, and the latency the same for
+every data symbol, the last one included.
 
 .. list-table::
    :header-rows: 1
@@ -356,33 +424,33 @@ symbol, the last one included.
      - 80
      - 1/16, 1/8, 1/4
      - 1
-     - 624
+     - 625
      - 2448, 2592, 2880
-     - 970
+     - 1036
      - 5256, 5544, 6120
    * - ``test-top_targets_160``
      - 160
      - 1/16, 1/8, 1/4
      - 1
-     - 1125
+     - 1126
      - 2448, 2592, 2880
-     - 1711
+     - 1777
      - 5256, 5544, 6120
    * - ``test-top_targets_4x4``
      - 160
      - 1/8
      - 4
-     - 1125
+     - 1126
      - 2592
-     - 1714
+     - 1780
      - 5544
    * - ``test-top_targets_320``
      - 320
      - 1/16, 1/8, 1/4
      - 1
-     - 2118
+     - 2119
      - 2448, 2592, 2880
-     - 3184
+     - 3250
      - 5256, 5544, 6120
    * - ``test-top_throughput_short``
      - 320
@@ -396,13 +464,13 @@ symbol, the last one included.
      - 320
      - 1/16
      - 4
-     - 2118
+     - 2119
      - 2448
-     - 3187
+     - 3253
      - 5256
 
 Every figure meets its limit. The tightest is the 2048-point weight time at
-CP 1/16, 330 cycles inside one symbol period. At every size the weight time
+CP 1/16, 329 cycles inside one symbol period. At every size the weight time
 is, within 4 cycles, the sum of these steps:
 
 * N/2 cycles for the FFT to put out the MLTF4 window once its last sample
@@ -410,10 +478,10 @@ is, within 4 cycles, the sum of these steps:
   the FFT pipeline (26, 31 and 32 cycles at 512, 1024 and 2048 points),
 * the read of the window's occupied tones as pairs (240, 480 and 960),
 * 34 cycles from the estimator's last MLTF4 pair to its last record,
-* 64 cycles of the MMSE lanes up to the pass flag.
+* 65 cycles of the MMSE lanes up to the pass flag.
 
-At 2048 points that is 1024 + 32 + 960 + 34 + 64 = 2114 cycles. The latency
-leaves 2072 cycles of margin at 2048 points and CP 1/16, and more at the
+At 2048 points that is 1024 + 32 + 960 + 34 + 65 = 2115 cycles. The latency
+leaves 2006 cycles of margin at 2048 points and CP 1/16, and more at the
 smaller sizes and longer CPs.
 
 Holds and stalls
@@ -421,7 +489,7 @@ Holds and stalls
 
 The two-lane and catch-up tests of the testbench page hold the header
 answer or the decoder, so the feeder falls behind and must catch up without
-an overflow. The table gives their figures from the same run. A hold test
+an overflow. Every row comes from a run of its target on the present RTL. A hold test
 passes only if its weight time is above one symbol period, and a catch-up
 stall test only if its worst latency is above 2P (5760 cycles at CP 1/4),
 which shows that the hold took effect.
@@ -436,61 +504,61 @@ which shows that the hold took effect.
      - Limit
      - Outcome
    * - ``test-top_hdr_hold_80``
-     - 8872
+     - 8939
      - 2880
-     - 6680
+     - 6813
      - 6120
      - received
    * - ``test-top_hdr_hold_160``
-     - 4070
+     - 4137
      - 2880
-     - 2358
+     - 2491
      - 6120
      - received
    * - ``test-top_hdr_hold_320``
-     - 4379
+     - 4447
      - 2880
-     - 4616
+     - 4749
      - 6120
      - received
    * - ``test-top_catchup_stall_80``
-     - 624
+     - 625
      - 2880
      - 14,551
      - 6120
      - received
    * - ``test-top_catchup_stall_160``
-     - 1125
+     - 1126
      - 2880
-     - 9919
+     - 10,049
      - 6120
      - received
    * - ``test-top_catchup_stall_320``
-     - 2118
+     - 2119
      - 2880
-     - 6942
+     - 6964
      - 6120
      - received
    * - ``test-top_two_lane_stall_2us_320``
-     - 2118
+     - 2119
      - 2448
-     - 3906 at DATA 1
+     - 4032 at DATA 1
      - 5256
-     - received, 3187 from DATA 3 on
+     - received, 3253 from DATA 3 on
    * - ``test-top_two_lane_stall_5us_320``
-     - 2118
+     - 2119
      - 2448
-     - 4878 at DATA 1
+     - 5004 at DATA 1
      - 5256
-     - received, 3187 from DATA 5 on
+     - received, 3253 from DATA 6 on
    * - ``test-top_two_lane_stall_10us_320``
-     - 2118
+     - 2119
      - 2448
-     - 6786 at DATA 12
+     - 6912 at DATA 12
      - 5256
-     - received, 3187 from DATA 21 on
+     - received, 3253 from DATA 22 on
    * - ``test-top_two_lane_overflow_320``
-     - 2118
+     - 2119
      - 2448
      -
      - 5256
@@ -498,7 +566,7 @@ which shows that the hold took effect.
 
 The weight time of the two-lane stall tests is checked, and their latency
 only printed. After a stall the backlog drains by about 400 cycles a symbol
-(6786, 6194, 5846, 5448 and so on down to 3187 in the 10 us case). The
+(6912, 6385, 6052, 5654 and so on down to 3253 in the 10 us case). The
 longest stall from DATA 12 that is still received lies between the 10 us
 and 30 us of these tests, and no make target narrows it.
 
@@ -554,9 +622,180 @@ the load. In the ``make test`` of the integrated design, which shared the
 cycles per second, the two drift tests with one BPSK stream at 14,600 and
 16,800, and the full throughput run at 18,221, which took 24 minutes. The
 68 other top-level tests simulate 9.2 million cycles, which took 4,080 s of
-simulation in all. The full run's stimulus takes about three minutes to
-generate and is kept under the build folder until the model or the case
-changes (testbench page), so a rerun starts the simulation at once.
+simulation in all. The full run's stimulus is kept under the build folder
+until the model or the case changes (testbench page), so a rerun starts the
+simulation at once.
+
+Channel update
+~~~~~~~~~~~~~~
+
+The tests of ``dv/top/test_track.mk`` (testbench page) run the decision-
+directed update at the top level against the model running the same
+update. The figures below come from single runs of each make target on
+the branch that joins the updater, the refresh loop and the ``TRACK``
+register, with ``JOBS=2`` on the shared machine. The update adds no cycle
+to the weight time and lengthens the steady latency by 103 cycles at 512
+points and 195 cycles at 2048 points, against the update off.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Make target
+     - Weight time
+     - Steady latency
+     - Limit
+     - ``CNT_TRACK_SKIP`` (model, bound)
+     - ``CNT_TRACK_HOLD``
+     - Result
+   * - ``test-top_track_targets_80``
+     - 624, midambles 624
+     - 1070 to 1073
+     - 5256, 5544, 6120
+     - 1383 (1384, 241)
+     - 0
+     - pass
+   * - ``test-top_track_targets_320``
+     - 2118, midambles 2118
+     - 3379 to 3382
+     - 5256, 5544, 6120
+     - 9731 (9726, 1791)
+     - 0
+     - pass
+   * - ``test-top_track_streams_80``
+     -
+     -
+     -
+     - 565 (565, 105)
+     - 0
+     - pass
+   * - ``test-top_track_streams_320``
+     -
+     -
+     -
+     - 3080 (3079, 835)
+     - 0
+     - pass
+   * - ``test-top_track_toggle_80``
+     -
+     -
+     -
+     - 3248, 0, 3248, 0 per PPDU (the same, 0)
+     - 0
+     - pass
+   * - ``test-top_track_abort_80``
+     -
+     -
+     -
+     - 3483 (not compared)
+     - 918
+     - pass, A's report 65 cycles after its last DATA tone on the tap, B
+       received
+   * - ``test-top_track_hold_80``
+     -
+     - 1078
+     -
+     - 6715 (6710, 765)
+     - 612
+     - pass
+   * - ``test-top_track_stall_2us_320``
+     -
+     - 3382
+     -
+     - 42,688 (42,688, 0)
+     - 624
+     - pass
+   * - ``test-top_track_stall_5us_320``
+     -
+     - 3382
+     -
+     - 42,688 (42,688, 0)
+     - 1720
+     - pass
+   * - ``test-top_track_stall_10us_320``
+     -
+     - 3382
+     -
+     - 42,688 (42,688, 0)
+     - 2310
+     - pass
+   * - ``test-top_track_accuracy_320``
+     -
+     -
+     -
+     - 358,208 (358,208, 0)
+     - 0
+     - pass
+   * - ``test-top_track_doppler_320``
+     -
+     -
+     -
+     - 358,208 (358,208, 0)
+     - 0
+     - pass
+   * - ``test-top_track_static_80``
+     -
+     -
+     -
+     - on: 28,768 (28,768, 0)
+     - 0
+     - pass
+   * - ``test-top_track_benefit_320``
+     -
+     -
+     -
+     - 73,988 (73,987, 14,681), 73,270 (72,833, 15,219), 0
+     - 0
+     - fails the update-alone target (accuracy page)
+   * - ``test-top_track_throughput_320``
+     - 2118, midambles 2118
+     - 3382
+     - 5256
+     - 1,388,288 (1,388,288, 0)
+     - 0
+     - pass, 4 x 200 symbols, 2,622,566 cycles, no sample dropped, every
+       soft bit delivered, no sure soft bit of the wrong sign (bound
+       54,404)
+   * - ``test-top_track_throughput``
+     - 2118, midambles 2118
+     - 3382
+     - 5256
+     - 17,353,600 (17,353,600, 0)
+     - 0
+     - pass, 50 x 200 symbols, 32,775,014 cycles in 2566 s, no sample
+       dropped, every soft bit delivered, no sure soft bit of the wrong
+       sign (bound 679,150), tap EVM -24.28 dB against the model's -24.31
+
+The design's skip count lies within 5 tones of the model's in every run
+but the update-alone run of the benefit test (437), far inside the bound
+of tones near the gate. With the update on, a stall
+costs more symbols to catch up, because a data symbol is read in about
+2260 cycles of its 2448 (2049 slots and the hold at the upper pilots)
+instead of about 2050. The latency falls by 188 cycles a symbol after a
+stall at 2048 points, against about 400 with the update off.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Make target
+     - Worst latency
+     - Back to the steady latency
+     - Outcome
+   * - ``test-top_track_stall_2us_320``
+     - 4142 at DATA 1
+     - at DATA 6, 5 symbols (12,240 cycles) later
+     - received
+   * - ``test-top_track_stall_5us_320``
+     - 5114 at DATA 1
+     - at DATA 11, 10 symbols (24,480 cycles) later
+     - received
+   * - ``test-top_track_stall_10us_320``
+     - 7022 at DATA 12
+     - not by DATA 23, the last, which left at 4954
+     - received
+   * - ``test-top_track_hold_80``
+     - 6647 at DATA 4
+     - at DATA 8, 4 symbols (9792 cycles) later
+     - received
 
 Model choices
 -------------
@@ -630,8 +869,17 @@ the integrated design that also gives the timing figures below.
        8-bit PPDU number while the even PPDUs are lost, entries freed after
        each PPDU; 13 midamble PPDUs (one, two and four MID symbols, M of 16,
        32 and 64, the read gate of the first data symbol after each
-       midamble, stale counts, an abort inside a midamble)
+       midamble, stale counts, an abort inside a midamble), all with the
+       channel update off
      - pass, 5,502,045 checks over 541,614 reads
+   * - ``test-symbuf``, second testbench
+     - the reader's channel update rules against a stub refresh loop of
+       fixed latency: data pass with pilots, parity slots and their bubbles,
+       the hold tone by tone (steady flow, back to back after a stall, a
+       loop longer than a read, midambles with and without records), the
+       hold counter, the training start after an abort with refresh tones
+       in flight, and the update switched off between PPDUs, at every size
+     - pass, 807,410 checks over 108,792 reads
    * - ``test-chest``
      - two tones per cycle against the NumPy model on every occupied tone,
        band edges and pairs around DC included, with two added 2048-point
@@ -680,10 +928,119 @@ take the later record, as the model does. The testbench checks the cycle of
 the verdict and of the RSSI latch exactly, and the random cases include
 earlier peaks whose p + N falls inside the window.
 
+Unknown values in compares
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The simulator runs the unit tests in four states. A compare with ``==`` or
+``!=`` is unknown when either side holds an unknown bit, and an ``if`` on an
+unknown condition takes its else branch. A check written as
+``if (got != expected)`` therefore never fires when ``got`` is unknown. A cast
+to ``int``, ``longint`` or ``real`` turns unknown bits into zeros, which can
+then match an expected zero.
+
+We read every unit testbench for compares of the design's outputs that pass
+on an unknown value. Where the compare is on the output itself it now uses
+``!==`` or ``===``. Where it is on an integer or real computed from the
+output, an explicit ``$isunknown`` check was added in front of it. A pulse
+whose count is checked (a verdict, an overflow, an abort or a stale header
+response, for example) now counts when it is unknown, so that its count
+check fails. Compares of testbench values were left as they were. The table
+counts one change for each output field whose compare was changed or
+guarded.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Testbench
+     - Make targets
+     - Compares changed
+   * - ``tb_ane_chest``
+     - ``test-chest``
+     - 17
+   * - ``tb_ane_fifo``
+     - ``test-common_fifo``
+     - 2
+   * - ``tb_ane_math``
+     - ``test-common_math``
+     - 9
+   * - ``tb_ane_ram``
+     - ``test-common_ram``
+     - 0, the read words were already compared with ``!==``
+   * - ``tb_ane_csr``
+     - ``test-csr``
+     - 0, every compare goes through a check task with a two-state ``bit``
+       argument, which turns an unknown result into a failure
+   * - ``tb_ane_demapper``
+     - ``test-demapper``
+     - 7
+   * - ``tb_ane_detector``
+     - ``test-detector``
+     - 11
+   * - ``tb_ane_feeder``
+     - ``test-feeder``
+     - 14
+   * - ``tb_ane_fft``
+     - ``test-fft``
+     - 5
+   * - ``tb_ane_fine_timing`` and its metric stand-in
+     - ``test-fine_timing``, ``test-fine_timing_late``
+     - 5, none of them in the stand-in
+   * - ``tb_ane_llr_framer``
+     - ``test-framer``
+     - 3
+   * - ``tb_ane_hstore``
+     - ``test-hstore``
+     - 0, its valid bits and H words were already compared with ``!==``
+   * - ``tb_ane_ingress``
+     - ``test-ingress``
+     - 8
+   * - ``tb_ane_herm_inv``
+     - ``test-inverter``
+     - 8
+   * - ``tb_ane_mmse``
+     - ``test-mmse``
+     - 21
+   * - ``tb_ane_sequencer``
+     - ``test-sequencer``
+     - 22
+   * - ``tb_ane_symbuf``
+     - ``test-symbuf``
+     - 15
+   * - ``tb_ane_sync``
+     - ``test-sync``, ``test-sync_earliest``, ``test-sync_collide``
+     - 9
+   * - ``tb_ane_pilot_track``
+     - ``test-tracker``
+     - 10
+
+That makes 166 changes in 16 of the 19 testbenches. ``test-model`` runs
+Python only and has no testbench. Every make target in the table that
+belongs to a changed testbench passed after the change, so no unknown value
+reached a changed compare in those runs. The sequencer testbench counts its
+new check of each descriptor taken and of each abort, so it now reports
+17,037 checks on the same 49 PPDUs.
+
+To see the new checks fire, we forced one output to an unknown value for a
+few cycles in copies of four testbenches, outside the project: the header
+data of the framer, the saturation valid of the demapper, the level of the
+smallest FIFO and the fine-timing busy flag during a search. Each testbench
+as it was before the change passed with the forced value, and each changed
+one failed.
+
+Two limits remain. Valid signals that select the cycles to check were not
+changed, so an unknown valid is taken as no beat. That fails only where the
+testbench counts the beats or expects one in that cycle. Also, the units
+that a test starts from a random state through ``SIM_RANDOM_STATE`` run in
+two states, so they never put out an unknown value in that test. These are
+``ane_fifo``, ``ane_recip``, ``ane_cordic_vec``, ``ane_cordic_rot``,
+``ane_feeder``, ``ane_fft``, ``ane_ingress`` and ``ane_ingress_power``, and
+``ane_pkt_det`` and ``ane_fine_timing`` in the last two runs of
+``test-sync``.
+
 Formal proofs
 -------------
 
-``make formal`` runs six SymbiYosys proofs over the LLR framer, the symbol
+``make formal`` runs eight SymbiYosys proofs over the LLR framer, the symbol
 buffer, the weight ping-pong and the sequencer, and prints one verdict line
 per property. ``make formal-framer``, ``formal-symbuf``, ``formal-wstore`` and
 ``formal-sequencer`` run one unit. A proof passes only when SymbiYosys
@@ -770,6 +1127,18 @@ depend on by a free stand-in (``dv/formal/stubs/``):
        The pairs then come at any pace, as a flush delivers them
      - 3
      - 12 s
+   * - ``symbuf.hold``: with the channel update on, tone ``k`` of data
+       symbol ``s + 1`` leaves only if the refresh pointer had passed tone
+       ``k`` of symbol ``s`` in the cycle before its issue;
+       ``symbuf.slot``: every tone of an update-on data symbol is issued in
+       a cycle of its own parity; ``symbuf.train``: no training read starts
+       while ``i_refresh_busy`` is high
+     - ``ane_symbuf`` at 512 points, RAM stand-in
+     - free pointer, busy flag, pause, flags, verdicts and context; update
+       settings and midamble periods fixed for the run; the writer never
+       reaches a full bank
+     - 5
+     - 3 to 6 s
    * - ``wstore.pingpong``: a weight bank is never read for one PPDU while
        a pass of either lane writes its even or odd half for another, and
        writes and reads come only from live PPDUs
@@ -777,8 +1146,8 @@ depend on by a free stand-in (``dv/formal/stubs/``):
        size; the datapath has no observer and drops out
      - context entries in turn, free weight records and tones, the two
        lanes driven independently
-     - 3
-     - 40 to 121 s
+     - 1
+     - 40 to 137 s
    * - ``wstore.flags``: a header or MIMO flag rises, or the midamble count
        steps, only with its pass's last record once both lanes have written
        their last record; a header or MIMO pass's first record clears them,
@@ -794,6 +1163,20 @@ depend on by a free stand-in (``dv/formal/stubs/``):
      - the two lanes in step inside the reader model
      - 1
      - as above
+   * - ``wstore.refresh_half``: a refresh write never meets a read of the
+       same half of its bank in one cycle, and no RAM half is read and
+       written at once; ``wstore.refresh_bank``: a refresh write lands only
+       in its own PPDU's bank, while no pass of another PPDU, nor of its
+       own live PPDU, is open there, and no read of another PPDU meets it.
+       The three properties above are proved again in the same run
+     - as ``wstore.reader``, built with ``WSTORE_REFRESH``, plus a refresh
+       writer on the store's write port
+     - as ``wstore.reader``, and every data tone issued in a cycle of its
+       own parity, no header tone after a PPDU's first data tone, a refresh
+       record 5 cycles after its weight read, no entry freed while a
+       refresh of its PPDU is in flight
+     - 1
+     - 153 s
    * - ``sequencer.search``: after an abort of the newest PPDU or a false
        alarm the detector is armed within the bound
      - ``ane_sequencer`` with issuer and report side, header timeout cut
@@ -831,7 +1214,9 @@ were proved again after the two-lane change with ``make formal-symbuf``,
 ``formal-wstore`` and ``formal-sequencer``, one unit at a time. The weight
 store's 121 s is its run on the integrated tree while the full
 ``make test`` shared the machine. The three sequencer properties are one
-proof, so they share its time.
+proof, so they share its time. After the refresh writes were added,
+``make formal-wstore`` proved ``wstore`` in 137 s and ``wstore_refresh`` in
+153 s, the two side by side.
 
 The ``sequencer.order`` proof reads the same harness with ``FORCED_DETECT``
 defined. The detector may then also fire while MLTF4 is held, which it never
@@ -840,6 +1225,23 @@ or its entry while the held window is still the oldest sample. The search
 bound and the two invariants that rest on the arming rule are left out of
 that proof. A cover run of the same harness (not part of ``make formal``)
 reached a held MLTF4 with a PPDU in the acquisition register at step 20.
+
+The ``wstore_refresh`` proof reads the weight ping-pong harness with
+``WSTORE_REFRESH`` defined. The reader model then keeps the parity rule of
+the refresh loop (specification, refresh loop) on every data tone, and a
+refresh writer puts the refresh record of a data read on the store's write
+port in the lane of its tone's parity, 5 cycles after the read. The loop
+at the top is 347 cycles long, and the property rests only on the latency
+being odd and fixed, so a short odd one keeps the proof small. Whether a
+read issues a refresh is left free. The lanes are cut from this path and
+the record goes straight to the store, because the lanes only delay it by
+a fixed number of cycles. A refresh record that would meet a pass write is
+not presented, since the lane mux never lets the two share a lane
+(``a_refresh_outside_pass`` checks that in simulation). The harness's
+context table frees no entry while a refresh of its PPDU is in flight.
+Nothing in the proof covers that rule at the top, so a refresh of a PPDU
+whose entry is freed early is a case for simulation
+(``a_refresh_own_bank``).
 
 The search bound is the specification's (abort table): inside the sequencer
 an abort takes three cycles from its event pulse to the arm, plus one cycle
@@ -887,6 +1289,14 @@ section, so every simulation checks it:
    * - ``wstore.reader``
      - ``a_mid_write_no_read`` (store), and the symbol buffer's read-gate
        assertions
+   * - ``wstore.refresh_half``
+     - ``a_refresh_clear_of_read``, ``a_refresh_one_tone``, ``a_write_parity``
+       (store), ``a_weight_loop`` (top)
+   * - ``wstore.refresh_bank``
+     - ``a_refresh_own_bank``, ``a_pass_bank`` and ``a_refresh_outside_pass``
+       (store). The store cannot see a read's PPDU, so the part about a
+       read of another PPDU rests on the detector reading only for PPDUs
+       that hold their entry
    * - ``sequencer.search``
      - ``a_event_served``, ``a_rearm``
    * - ``sequencer.context``
@@ -903,6 +1313,12 @@ section, so every simulation checks it:
      - ``a_issue_with_verdict``
    * - ``symbuf.gate``
      - ``a_mid_after_pass``, ``a_hdr_after_pass``, ``a_data_after_pass``
+   * - ``symbuf.hold``
+     - ``a_read_after_refresh``
+   * - ``symbuf.slot``
+     - ``a_slot_parity``
+   * - ``symbuf.train``
+     - ``a_train_after_refresh``
 
 Every test of ``make test`` runs with these assertions in place, and the
 integrated design passed them all. After the two-lane change
@@ -958,6 +1374,20 @@ where one is short enough to find.
      - a paused read releases its bank at the last tone before issuing it
      - proof fails in the induction step. The shortest read is 480
        tones, which no bounded run reaches
+   * - ``symbuf.hold``
+     - no hold, a compare one tone short, a compare without the PPDU
+       number, or a hold on the first data symbol after a midamble
+     - proof fails, each of the four. The hold after a midamble breaks the
+       invariant on the latched hold at step 3 of the base case (the free
+       writer may end a symbol after one pair), and the others fail in the
+       induction step
+   * - ``symbuf.slot``
+     - no slot rule
+     - proof fails in the induction step
+   * - ``symbuf.train``
+     - a training start that ignores ``i_refresh_busy``, or one that
+       ignores it for LTF1
+     - proof fails, counterexample at step 4
    * - ``wstore.pingpong``
      - detector reads weights for an aborted PPDU (``!ctx.aborted`` taken
        out of ``keep``)
@@ -972,6 +1402,27 @@ where one is short enough to find.
      - a first MIMO record leaves ``mimo_done`` set
      - proof fails in the induction step. A bounded run to 22 steps did
        not finish in 10 minutes
+   * - ``wstore.refresh_half``
+     - refresh latency of 4 cycles, an even one (harness copy)
+     - ``wstore_refresh`` fails in the induction step, on the read-half
+       check and on a RAM half read and written at once
+   * - ``wstore.refresh_half``
+     - reader without the parity rule (harness copy, with the parity
+       invariants taken out too)
+     - ``wstore_refresh`` fails in the induction step, on the same two
+       checks
+   * - ``wstore.refresh_bank``
+     - detector reads weights for a PPDU that no longer holds its entry
+       (PPDU compare taken out of ``keep``)
+     - ``wstore_refresh`` fails in the induction step, on the ping-pong
+       checks of the read, which the solver reports first
+   * - ``wstore.refresh_bank``
+     - entries freed while a refresh of their PPDU is in flight (harness
+       copy)
+     - ``wstore_refresh`` fails in the induction step, on the refresh
+       writer's invariant that a record's PPDU holds its entry. With that
+       invariant also taken out, it fails on the landing checks (the entry
+       holds another PPDU, and another PPDU's pass is open in the bank)
    * - ``sequencer.search``
      - only a header abort of the newest PPDU returns it to search
      - proof fails, counterexample at step 5
@@ -991,6 +1442,11 @@ The counterexample steps come from a bounded run of the faulty copy (24
 steps for the framer, 16 for the symbol buffer, 8 for the weight store and
 12 for the sequencer). A fault that the bounded run cannot reach
 still breaks the proof in the induction step, as the rows say.
+
+The four refresh rows were planted in scratch copies of the present tree
+and were not committed. No bounded run was made for them, because a data
+read comes only after a whole header pass has gone through a lane of 18
+stages.
 
 The symbol buffer and weight store rows were planted in the RTL before the
 two-lane change. On the present RTL, three faults planted in the symbol
@@ -1032,7 +1488,12 @@ counts the result.
        ``dv/coverage/ane_cov_main.cpp``, which exits 1 after an ``$error``
        or a run that ends without ``$finish``. ``dv/coverage/coverage.vlt``
        turns line and branch counting off in ``dv/``, which shortens the
-       runs. The covergroups still count.
+       runs. The covergroups still count. Verilator's run-time objects
+       (``verilated.o`` and its kin) compile to the same bytes for every
+       testbench (their checksums matched those of the CSR and FIFO unit
+       builds), so they are compiled once, for the empty top
+       ``dv/coverage/ane_cov_runtime.sv``, and copied into each build.
+       That saves 25 to 30 s of processor time per build.
    * - run
      - ``JOBS`` tests at a time, the top-level tests first. Stimulus that
        ``make test`` left in ``$(BUILD)`` is copied in and kept when its key
@@ -1121,7 +1582,7 @@ it takes about four hours of a loaded core. It plays the PPDU of
 60, on the same flow, so that it adds no point is reasoned, not measured.
 
 The seven long midamble tests (``COV_SKIP_REASONED``) are left out by
-reasoning as well, and were not measured: ``top_mid_throughput_320`` (6.6
+reasoning as well, and were not measured: ``top_mid_throughput_320`` (2.6
 million cycles), ``top_mid_doppler_320`` (two runs of about 0.6 million),
 ``top_mid_accuracy_320`` and the four ``top_mid_limit_*`` tests (1.3 to 1.5
 million each). They run the same midamble flow as the short midamble tests
@@ -1130,6 +1591,20 @@ that stay in the run (``top_mid_targets_80``, ``_160`` and ``_320``,
 ``top_mid_abort_80``, ``top_mid_stall_80``, ``top_mid_overlap_80``,
 ``top_mid_range_80`` and ``top_mid_cfo_wrap_80``), only over more symbols,
 at the length limit or on a moving channel.
+
+Four long channel-update tests are left out by the same kind of reasoning,
+also not measured: ``top_track_throughput_320`` (four PPDUs of 200 symbols,
+2.6 million cycles), ``top_track_benefit_320`` (three runs of about 0.5
+million), ``top_track_accuracy_320`` and ``top_track_doppler_320`` (about
+0.6 million each). Under coverage the simulation runs at about 2,700 cycles
+a second, so these four alone would add about 40 minutes of one core. They
+run the update's flow of the short update tests that stay in the run
+(``top_track_targets_80`` and ``_320``, ``top_track_streams_80`` and
+``_320``, ``top_track_toggle_80``, ``top_track_abort_80``,
+``top_track_hold_80``, ``top_track_static_80`` and the three
+``top_track_stall_*_320`` tests) over more symbols or on a moving channel,
+and ``test-chan_update`` drives the updater through every modulation, the
+gate and the skipped symbols.
 
 Each coverage binary keeps only itself and its build log, and each test's
 copied stimulus is removed once the test has passed, so that the run fits
@@ -1233,9 +1708,9 @@ collected and listed in ``cover_bins.txt`` of the report.
 Results
 ~~~~~~~
 
-The figures below come from one ``make coverage JOBS=6`` on a clean clone
-of the final tree of release 1.0.1 with the midambles, without stimulus
-from an earlier ``make test``, and 73 tests (the unit tests and the
+The figures below come from one ``make coverage JOBS=2`` on a clean clone
+of commit ``b66ae85``, pinned to two cores (section Measured time), without
+stimulus from an earlier ``make test``, and 85 tests (the unit tests and the
 top-level tests that ``COV_SKIP`` leaves in).
 
 .. list-table::
@@ -1245,22 +1720,22 @@ top-level tests that ``COV_SKIP`` leaves in).
      - Result
      - Target
    * - Lines of ``rtl/``
-     - 1,157 of 1,185, 97.6 %
+     - 1,279 of 1,307, 97.9 %
      - 90 %
    * - Branches of ``rtl/``
-     - 1,206 of 1,238, 97.4 %
+     - 1,272 of 1,304, 97.5 %
      - 90 %
    * - Points excluded
      - 109
      -
    * - Cover bins hit
-     - 208 of 419
+     - 215 of 419
      -
    * - Required cover bins hit
      - 69 of 69
      - all
    * - Tests passed
-     - 73 of 73
+     - 85 of 85
      - all
 
 The required bins that the first run missed (a header field out of range,
@@ -1272,7 +1747,7 @@ decoder, so a change of latency could lose it.
 In the first run, on an earlier tree, no top-level test reached a point
 that the others missed, and the unit tests added 18 points of their own
 (common RAM 6, framer 5, sequencer 4, detector 2, channel estimator 1).
-``uncovered.txt`` lists the points that no test reaches (46 in the run
+``uncovered.txt`` lists the points that no test reaches (60 in the run
 above). They have not been reviewed one by one. Among them are functions
 that build constant tables at elaboration, such as the pilot tracker's
 sequence tables, whose statements never run in simulation.
@@ -1292,8 +1767,9 @@ Continuous integration
 ----------------------
 
 ``.ci/run`` installs NumPy and SciPy, checks that every tool is on the path
-and runs ``make lint test elab coverage formal mutants`` with ``JOBS`` set to
-the number of cores. CI must pass within 120 minutes on a machine with two
+and runs the targets of ``make lint test elab coverage formal mutants`` one
+after the other, with ``JOBS`` set to the number of cores. It prints the wall
+time of each (``phase test: 2400 s``). CI must pass within 120 minutes on a machine with two
 cores, and it aims at half an hour.
 
 ``make test`` holds every test, the requirement's 50-PPDU throughput run
@@ -1303,6 +1779,119 @@ throughput run and the long midamble and drift runs begin at once and the
 short tests fill the other jobs to the end. ``make coverage`` and
 ``make mutants`` run ``JOBS`` at a time as well, and coverage takes its
 tests in the same order.
+
+Measured time
+~~~~~~~~~~~~~
+
+The table gives the phases of ``.ci/run`` on two cores. Lint, test and elab
+come from ``.ci/run`` on a fresh clone of commit ``6a0c794`` with an empty
+HOME, pinned to two cores with ``taskset``. Coverage, formal and mutants
+come from the same targets on fresh clones of ``b66ae85`` (coverage) and
+``8c2859e`` (formal and mutants), pinned to two other cores. These later
+commits add the four long channel-update tests to the coverage list's
+reasoned exclusions (section Coverage), the weight store's refresh proof,
+the eight planted faults of the update and three checks to existing tests,
+none of which adds simulation time to the test phase. Other work, layouts and simulations among it, ran on
+the remaining four cores during both runs, and every other process was
+moved off the pinned cores every three seconds. The coverage run also
+generated the stimulus that a preceding test phase would have left it. The
+first version of the script that moved the other processes could move a
+process of the measured run that started within a few milliseconds of its
+scan, which was found and fixed after the test phase, so a few runs of that
+phase may have used other cores.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Phase
+     - Two cores
+     - Earlier run on two cores
+   * - lint
+     - 18 s
+     - 23 s
+   * - test
+     - 3,033 s (127 tests)
+     - 2,446 s (112 tests, before the update's tests)
+   * - elab
+     - 2 s
+     - 1 s
+   * - coverage
+     - 2,854 s
+     - stopped after 22 minutes
+   * - formal
+     - 425 s
+     -
+   * - mutants
+     - 277 s
+     -
+
+The formal and mutants run went on beside the coverage run. The six phases add up to 6,609 s, about 110
+minutes, and coverage passed with 97.9 % of lines, 97.5 % of branches and 69
+of 69 required bins.
+
+The earlier run is ``.ci/run`` on commit ``fbcfeb6``, with the same cuts
+but before the channel update's tests, which was stopped in its coverage
+phase to free the cores. Of the test phase of ``6a0c794``, the throughput
+run took 2,084 s of one core (12,412 cycles per second), and the 15
+channel-update tests together about 10 minutes of one core.
+
+Cores of their own
+~~~~~~~~~~~~~~~~~~
+
+Every simulation of ``make test`` and ``make mutants`` runs through
+``dv/cpu_slot.sh``, which holds a lock per core in ``CPU_LOCKS`` and pins the
+run to the cores it holds (one, or ``LONG_THREADS`` for the throughput
+run). The simulator keeps a second thread busy beside each run. Two runs of
+``test-top_mimo_4x4`` side by side on two shared cores took 19.1 s, and
+pinned one to a core 16.3 s, on a loaded machine. The model's linear
+algebra runs on one thread (``OPENBLAS_NUM_THREADS``), since its matrices
+are 4x4.
+
+Start state
+~~~~~~~~~~~
+
+The requirements ask for tests from a random start state. The unit tests
+that name a module in ``SIM_RANDOM_STATE``, and every top-level test outside
+the list below, run the design in two states from a random start state drawn
+from the test's seed. A run in four states from unknown values is the
+stricter check, because an unknown value that reaches a port fails
+``a_known_controls`` or ``a_known_payload``, and a two-state design cannot
+show one. It is also about half as fast. We therefore keep four states for
+short top-level tests that together take every bandwidth, MIMO, reset under
+traffic, backpressure, the error, abort and timeout paths, a commit and the
+registers through the design (``TOP_FOUR_STATE`` in ``dv/top/test.mk``):
+
+.. code-block:: none
+
+   top_bpsk_80 top_mixed_80 top_mixed_160 top_mixed_320 top_backpressure
+   top_reset top_bad_crc top_registers top_mimo_4x4 top_mimo_2x2
+   top_hdr_timeout top_truncated top_rpt_overflow top_commit top_cfo_wrap
+   top_header_range_80 top_mid_range_80 top_mid_abort_80 top_abort_ltf2_320
+   top_commit_refused_80
+
+An unknown value that only the long cases would reach, such as one behind a
+stall, a catch-up of the feeder, drift over 512 symbols or a midamble past
+the first few, is no longer caught. A new short test that exercises a path
+the list misses belongs in the list.
+
+In a ``make test`` with ``JOBS=2`` pinned to two cores, the 20 tests in four
+states simulated 2.3 million cycles in 820 s (2,800 cycles per second), and
+the 69 in two states 45.9 million in 4,455 s (10,300 cycles per second, the
+throughput run at 14,758). Alone, ``test-top_bpsk_80`` (84,134 cycles) gave
+these wall times.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Start state
+     - One core
+     - Two cores
+   * - four states from unknown values
+     - 24 s (3,500 cycles per second)
+     - 16.7 to 21.3 s
+   * - two states from a random state
+     - 13.7 s (6,700 cycles per second)
+     - 14.4 s (8,135 cycles per second)
 
 Simulator threads
 ~~~~~~~~~~~~~~~~~
@@ -1353,3 +1942,12 @@ it is the longest path, so the Makefile gives it two threads there
 (``LONG_THREADS``) and runs ``JOBS - 1`` tests beside it, which keeps the
 cores in use at ``JOBS``. ``LONG_THREADS=1`` turns this off on a machine
 that other work shares.
+
+Besides its simulation threads, the simulator uses threads for its build and
+output, which ``SIM_BUILD_THREADS`` caps at one by default. On the eight-core
+machine that halved the user time of a test with no loss of wall time. A
+test pinned to two cores still used about 1.7 cores
+(``test-top_bpsk_80``, 28 to 36 s of user time for 17 to 21 s of wall time),
+with one build thread or eight and with one simulation thread alike, and
+took 26 s pinned to one core. With ``JOBS=2`` on two cores the two tests
+beside each other therefore run at about single-core speed each.

@@ -144,7 +144,11 @@ cycles before the first data tone leaves it. At the first data tone the
 corrector loads ``theta(-k_max)`` and the slope, then adds ``slope``,
 ``2 slope`` or ``4 slope`` as the tone steps by 1, 2 (a pilot skipped) or 4
 (across DC). Four ``ane_cordic_rot`` instances (14 iterations) rotate the
-streams by ``-theta(k)``. Pilots are consumed, and the output carries
+streams by ``-theta(k)``. The phase, the slope and the previous tone of the
+adder are reset to zero. Nothing valid leaves the rotators before the first
+data tone loads them, but without the reset synthesis found that an unknown
+phase could reach ``o_eq`` then, and ``make synth SYN_TOP=ane_pilot_track``
+stopped on it. Pilots are consumed, and the output carries
 ``first`` on the first and ``last`` on the last data tone of the symbol.
 ``a_estimate_ready`` checks that the estimate in use belongs to the symbol
 whose data tones are being corrected, and ``a_store_port_free`` that the
@@ -153,6 +157,23 @@ partner reads never meet the second pass on the estimator's pilot store.
 ``a_store_free`` check that every pilot of a symbol is written, in order,
 and never during a replay, and ``a_reference_largest`` that no replayed
 pilot lies above ``E``.
+
+With the channel update on, the reader sends the pilots a second time in
+the data pass of a DATA symbol, in tone order among the data tones. We tell
+them from the pilots of the pilot phase by what came before: a pilot that
+follows a data tone of its own symbol belongs to the data pass. Such a
+pilot skips the pilot store and goes through the data delay line and the
+rotators like a data tone, so it is corrected with the same angle rule and
+the same latency. Every tone of a DATA symbol's data pass then leaves on
+``o_upd`` (``upd_tone_t``) with its corrected streams, its SINR, the pilot
+flag and index, and the angle ``-theta(k)`` that the rotators applied,
+rounded to 16 bits, in the same cycle as the tone on ``o_eq``. Pilots of the
+data pass never reach ``o_eq``. With the update off the reader sends no
+such pilots, ``o_eq`` is exactly as before, and ``o_upd`` carries the data
+tones of DATA symbols, which the updater drops. ``a_pass_pilot_in_data``
+checks that a data-pass pilot belongs to a DATA symbol and
+``a_upd_with_eq`` that every DATA tone on ``o_eq`` is on ``o_upd`` in the
+same cycle.
 
 .. list-table::
    :header-rows: 1
@@ -181,6 +202,11 @@ pilot lies above ``E``.
      - out
      - ``eq_t``
      - corrected data tones
+   * - ``o_upd``
+     - out
+     - ``upd_tone_t``
+     - data pass of a DATA symbol, pilots included, with the applied angle,
+       to the channel updater
 
 A symbol whose PPDU has no prior is measured against a zero prior.
 
@@ -255,7 +281,7 @@ Verification
        each read's bank and tone.
      - pass, 2378 tones, 14268 checks, exact
    * - ``make test-tracker``
-     - Eleven PPDUs at 512, 1024 and 2048 points, 1 to 4 streams, BPSK to
+     - Fourteen PPDUs at 512, 1024 and 2048 points, 1 to 4 streams, BPSK to
        4096-QAM, HDR and DATA symbols with a random prior, residual phase
        (+-pi) and residual slope (up to two samples of timing), and random
        gaps. Six PPDUs have every stream near 38 dB. Two have data symbols
@@ -268,8 +294,16 @@ Verification
        stream's level and matches its noise. The NumPy model follows the
        specification's pilot-tracking steps in floating point, with the
        design's two weighting steps, and every corrected tone must lie
-       within 8 + 0.008 ``|x|`` of it. It takes about 7 seconds.
-     - pass, 35728 tones, largest error 7.8 LSB
+       within 8 + 0.008 ``|x|`` of it. Three PPDUs (512, 1024 and 2048
+       points, 1 to 4 streams) have the update on, so their DATA symbols
+       carry the pilots again in the data pass. Every tone of a DATA
+       symbol's data pass must come out on ``o_upd`` in order, with the
+       same bounds on its streams, its pilot flag and index, and its angle
+       within 125 (of ``2^16``, 0.012 rad) of the model's, and every DATA
+       tone on ``o_eq`` must be on ``o_upd`` in the same cycle. It takes
+       about 10 seconds.
+     - pass, 45936 tones on ``o_eq`` and 32256 on ``o_upd``, 423216 checks,
+       largest error 7.5 LSB, largest angle error 6.8
 
 The tracker's model in ``dv/unit/tracker/gen.py`` follows the same steps in
 floating point. Its estimate lies within 0.012 rad of the applied residual

@@ -17,11 +17,20 @@ Acquisition and contexts
 
 PPDU numbers count up from 0 after reset, one for each ``i_sync`` with
 ``found`` set. The found PPDU first lands in the acquisition register (LTF
-index, CFO, RSSI) and moves into its context entry (``ppdu[0]``) in the
-next cycle in which that entry is free and no event is being served. The
-entry is cleared and gets the number, LTF index and CFO. It stays valid
-until the framer's done pulse for the PPDU has been served, so the entry is
-freed two or more cycles after ``i_ppdu_done``.
+index, CFO, RSSI, and ``i_cfg.track`` of that cycle) and moves into its
+context entry (``ppdu[0]``) in the next cycle in which that entry is free
+and no event is being served. The entry is cleared and gets the number,
+LTF index and CFO, and the same slot of the update settings table
+(``o_track``) gets the settings. It stays valid until the framer's done
+pulse for the PPDU has been served, so the entry is freed two or more
+cycles after ``i_ppdu_done``.
+
+We keep the update settings in a table of their own rather than in
+``ctx_t``, so the many users of the context table are left alone. The
+table is written only when an entry is allocated, and an allocation needs
+a free entry, so the settings of a valid entry never change. The slot of a
+freed entry keeps its old value until the next allocation, which is
+harmless because every user checks the entry first.
 
 ``o_wait_valid`` and ``o_wait_cnt`` give the oldest sample that the
 ingress buffer must keep and that the feeder's keep count does not cover.
@@ -211,7 +220,7 @@ timing).
    * - Event
      - After the HDR window's last sample
    * - Header request's last beat (``i_hdr_done``)
-     - about 3700 cycles (3680 by ``make test-top_targets_320``)
+     - about 3700 cycles (3681 by ``make test-top_targets_320``)
    * - MLTF4's sample N/2 arrives, its feed can start
      - 4.5 N samples, 10,368 cycles
    * - The lag of the MLTF4 window's first sample reaches 4080
@@ -419,6 +428,10 @@ Sequencer ports
    * - ``o_ctx``
      - out
      - context table, registered
+   * - ``o_track``
+     - out
+     - update settings per context entry (``track_cfg_t [1:0]``),
+       registered, zero after reset
    * - ``o_abort``
      - out
      - abort broadcast, one cycle
@@ -472,7 +485,11 @@ counter write in its increment cycle leaves it at 1.
 The reset values of ``DET_THRESH``, ``DET_PLATEAU``, ``FT_WINDOW`` and
 ``SMOOTH_THRESH`` are local parameters at the top of ``ane_csr.sv``. They
 hold the values of the interface page, which the sync and estimator pages
-explain.
+explain. ``TRACK`` (reset 0x40) goes to ``o_cfg.track`` as it stands, and
+the sequencer does the per-PPDU latch. The two update counters,
+``CNT_TRACK_SKIP`` and ``CNT_TRACK_HOLD``, count the pulses on
+``i_track_skip`` and ``i_track_hold``, one per cycle, and set no interrupt
+bit.
 
 .. list-table:: Register block ports
    :header-rows: 1
@@ -498,6 +515,9 @@ explain.
    * - ``i_stat``
      - in
      - event pulses for the counters and interrupt bits
+   * - ``i_track_skip``, ``i_track_hold``
+     - in
+     - channel update pulses for ``CNT_TRACK_SKIP`` and ``CNT_TRACK_HOLD``
    * - ``o_irq``
      - out
      - interrupt level
@@ -552,6 +572,19 @@ in no other cycle. For every good PPDU the detector must stay disarmed
 with ``i_wr_cnt`` at the last sample and be armed two cycles after it
 passes, which checks the last sample with its midambles.
 
+The update settings are checked in every cycle of the run. The testbench
+writes a random value to ``i_cfg.track`` in about one cycle in 150, notes
+the value in each cycle with a found verdict, and requires ``o_track`` of
+every valid entry to equal the value noted for its PPDU. A directed case
+then writes new settings after one PPDU's verdict, runs a second PPDU with
+them, and writes again while a third waits in the acquisition register,
+so that each PPDU must keep its own settings and the waiting one must keep
+those of its verdict, not those at its allocation. The run must have seen
+writes while entries were valid and while a PPDU waited, and more than ten
+PPDUs whose settings differ from the previous PPDU's. A copy of the
+sequencer that takes ``i_cfg.track`` at allocation fails on the waiting
+PPDU.
+
 For the held-back verdict the timeout is set to 20,000 cycles, and the
 testbench runs its own model of the ingress overflow rule: one sample a
 cycle from the HDR window's last sample on, and a pulse on
@@ -566,6 +599,13 @@ held window from the descriptors alone: MLTF4 is due once the feeder has
 taken MLTF3, held if the entry has no header verdict while it is due, and
 from the next cycle on ``o_wait_cnt`` must name its start (the MLTF3 start
 plus 5N/4) until the feeder takes it or the PPDU is aborted.
+
+In both proofs ``i_cfg.track`` may change in any cycle, while every other
+setting stays fixed. The harness keeps the value of each found verdict per
+PPDU parity and asserts that an entry gets that value when it becomes
+valid and keeps it while it stays valid, and that a PPDU in the
+acquisition register holds it too. The copy of the sequencer that takes
+``i_cfg.track`` at allocation fails this check within five steps.
 
 Both proofs also cover the midamble rule for every header, so for every
 ``n_sym``, M and stream count. From MLTF4 on, each DATA or MID descriptor
@@ -590,6 +630,14 @@ a transfer in the first cycle. For refused commits it checks that
 ``o_irq`` one cycle after that, and that the bit keeps the set-wins rule.
 ``CNT_MIDAMBLE`` must count its own pulse only, leave the other counters
 and ``IRQ_STATUS`` alone, and keep a pulse that meets a clearing write.
+``TRACK`` is checked for its reset value 0x40, its two fields in ``o_cfg``,
+the zero bits between them and its byte strobes. ``CNT_TRACK_SKIP`` and
+``CNT_TRACK_HOLD`` must count runs of back-to-back pulses one per cycle,
+each its own input only, leave the other counters and ``IRQ_STATUS``
+alone, return the old value to a read in the increment cycle, keep a pulse
+that meets a clearing write, and wrap at 32 bits. For the wrap the
+testbench loads both counter registers near 2^32 through the hierarchy,
+which the simulator reports as a second writer of ``cnt_r``.
 
 .. list-table:: Results
    :header-rows: 1
@@ -597,9 +645,9 @@ and ``IRQ_STATUS`` alone, and keep a pulse that meets a clearing write.
    * - Target
      - Result
    * - ``make test-sequencer``
-     - PASS, 13080 checks, 49 PPDUs
+     - PASS, 17207 checks, 52 PPDUs
    * - ``make test-csr``
-     - PASS, 441 checks
+     - PASS, 604 checks
    * - ``make formal-sequencer``
      - PASS, both proofs
 

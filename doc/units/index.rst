@@ -16,5 +16,6 @@ sample meets them.
    chest
    mmse
    backend
+   chan_update
    framer
    control

@@ -33,6 +33,18 @@ header pass has one stream and no regularization, and the MIMO pass has
 treats it exactly as the MIMO pass. The bank is ``ppdu[0]``, so a midamble
 pass rewrites the weights of its own PPDU in place.
 
+With the decision-directed channel update on, the lanes also take refresh
+records (``pass`` 3, ``PASS_REFRESH``), one tone at a time, in the lane of
+the tone's parity. A refresh record carries the updated ``H`` of one tone
+with its PPDU's ``n_ss`` and ``sigma^2``, and ``first`` and ``last`` clear.
+The lanes treat it as a tone of a MIMO pass, and the store writes its
+weights and SINR over the tone's word in the PPDU's bank. The lane input
+mux (``ane_lane_mux``) gives each lane the estimator's record or the
+refresh record of its parity. Training passes and refresh records never
+come in one cycle, because the symbol buffer starts a training read only
+when no refresh tone is in flight, and the mux asserts it
+(``a_one_source``).
+
 **Gram and scale-in.** We mask the streams above ``n_ss`` and sum the ten
 unique entries at full precision with 8 fraction bits. Noise is added to the
 active diagonal only. The sixteen real values are then shifted together so
@@ -81,7 +93,12 @@ negative tones and ``c = k + 958`` for positive ones), tone ``k`` is at word
 ``c / 2`` (rounded down) of its half (``tone_word`` in ``ane_mmse_pkg``). The
 pair ``(-961, -960)`` is at word 0 and the pair ``(2, 3)`` at word 480. A
 write has priority over a read of the same half, which never happens in
-normal operation (see below). A midamble pass is written over the bank in
+normal operation (see below). Refresh writes land in a bank while its
+own PPDU's data symbols are read from it. They keep off the reads by the
+parity rule of the specification: the reader issues tone ``k`` in a cycle
+of parity ``k mod 2``, and the refresh write of tone ``k`` comes 347 cycles
+after its weight read, so it always lands in a cycle of the other parity
+from every read of its half. A midamble pass is written over the bank in
 place. This is safe because the symbol buffer reads one symbol at a time:
 the data symbol before the midamble has been read completely before the MID
 symbols are read, and the data symbol after it waits at the read gate for
@@ -92,8 +109,8 @@ lanes on a fixed grid with 8 fraction bits, adds the two lanes, and sums the
 pairs with a tone count. At the last pair it multiplies the sums by the
 reciprocal of the count, which gives exactly the mean that one lane over
 all tones would give. The streams above ``n_ss`` of the PPDU's context entry
-read as zero. Midamble passes are left out, so the report's SNR stays that
-of the MIMO pass.
+read as zero. Midamble passes and refresh records are left out, so the
+report's SNR stays that of the MIMO pass.
 
 **H store.** The store has one bank with an even-tone and an odd-tone half
 of 960 words, placed as in the weight store, and each word holds the 16
@@ -101,13 +118,17 @@ complex entries of one tone (``hmat_t``, ``H[rx][stream]``, 512 bits). It
 takes the estimator's two lanes, the same ``hrec_lanes_t`` records that feed
 the Gram units. Records of the MIMO pass and of every midamble pass are
 registered and written in the next cycle, the even tone into the even half
-and the odd tone into the odd half. The header pass is not kept, since it
+and the odd tone into the odd half. The channel update's write-backs come
+on their own port (``i_refresh``, a record of pass ``PASS_REFRESH``, one
+tone) and are written one cycle later into the half of the tone's parity,
+13 cycles after the update read the word, so a write-back never meets a
+read of its half. The header pass is not kept, since it
 has one stream. A read names a pair word and one or both halves
 (``hrd_t``), and the words come out two cycles later (``HSTORE_RD_LAT``)
 with a valid bit per half (``hwords_t``). A read therefore sees a record
 presented two or more cycles before it. One bank is enough because the next
 PPDU's MIMO pass is read after the present PPDU's last data symbol, whose
-update is skipped. The H of a pass is in the store 64 cycles before its
+update is skipped. The H of a pass is in the store 65 cycles before its
 weight flag rises, so it is always there before the first data read that
 the pass lets through.
 
@@ -123,7 +144,8 @@ and its word keeps the previous value, while a read of the other half in
 the same cycle goes on. The update must keep the two apart by the parity
 rule (its read and its write-back of a tone sit at a fixed odd distance, and
 tones are read in cycles of their own parity), and training passes run when
-no update is in flight. ``a_no_read_under_write`` checks it.
+no update is in flight. ``a_no_read_under_write`` checks it for every
+write, and ``a_refresh_clear_of_read`` for the write-backs alone.
 
 Records
 -------
@@ -193,9 +215,14 @@ Ports
      - ``wwr_lanes_t``, ``ctx_table_t``, ``sinr_rpt_t``
      - one instance at the top, ``i_ctx`` gives ``n_ss``
    * - ``ane_hstore``
-     - ``i_hrec``, ``i_hrd``, ``o_hwords``
-     - ``hrec_lanes_t``, ``hrd_t``, ``hwords_t``
-     - one instance at the top, ``i_hrec`` is the estimator's ``o_hrec``
+     - ``i_hrec``, ``i_refresh``, ``i_hrd``, ``o_hwords``
+     - ``hrec_lanes_t``, ``hrec_t``, ``hrd_t``, ``hwords_t``
+     - one instance at the top, ``i_hrec`` is the estimator's ``o_hrec``,
+       ``i_refresh`` the updater's write-back
+   * - ``ane_lane_mux``
+     - ``i_hrec``, ``i_refresh``, ``o_hrec``
+     - ``hrec_lanes_t``, ``hrec_t``, ``hrec_lanes_t``
+     - one instance at the top, combinational, ``o_hrec`` feeds both lanes
 
 Conventions at the outputs
 --------------------------
@@ -244,28 +271,38 @@ Timing
    * - Inverter, ``i_p`` to ``o_pinv``
      - 41 (``INV_LAT``)
    * - Weight former, ``i_pinv`` to ``o_wwr``
-     - 17 (``WFORM_LAT``)
+     - 18 (``WFORM_LAT``)
    * - Write into the store
      - 1
    * - Read, ``i_wrd`` to ``o_wrec``
      - 3 (``WSTORE_RD_LAT``)
-   * - H store, ``i_hrec`` to its write
+   * - H store, ``i_hrec`` or ``i_refresh`` to its write
      - 1
    * - H store read, ``i_hrd`` to ``o_hwords``
      - 2 (``HSTORE_RD_LAT``)
 
-A tone's weight can be read 64 cycles after its ``hrec`` record, and the
-pass flag rises 64 cycles after the pass's last record. The latencies follow
+A tone's weight can be read 65 cycles after its ``hrec`` record, and the
+pass flag rises 65 cycles after the pass's last record. The latencies follow
 from ``RECIP_LAT`` (8 cycles, the common reciprocal at a 24-bit mantissa) and
 ``NORM_LAT`` (2), and the modules check them against the package at
 elaboration. Every multiplier has its own register stage. The sums of
 50-bit products in ``C``, ``B^H C``, ``K`` and ``L`` add two terms a stage,
 because sums of three and four terms met the clock by a few picoseconds or
-missed it in synthesis of the block. ``C`` is therefore ready one cycle after
-``det(A)`` (stage ``INV_ST_C``), and the other sums use cycles in which their
-results used to wait for a reciprocal, so ``INV_LAT`` is unchanged. The two
-determinants still add three terms in one stage, because both lie on the path
-that sets ``INV_LAT``.
+missed it in synthesis of the block. The first difference of ``C`` and of
+``K`` is also split at bit 25, which gives a stage for the low half and its
+borrow (``inv_diff_low``) and one for the high half (``inv_diff_high``).
+As one 50-bit subtraction, that of ``K`` missed the synthesis estimate of the
+block by 7 ps and that of ``C`` the estimate of ``ane_herm_inv`` alone by 5
+ps. ``C`` is therefore ready two cycles after ``det(A)`` (stage
+``INV_ST_C``), and ``K`` four cycles after ``E`` before its normalization.
+All these sums use cycles in which their results used to wait for a
+reciprocal, so ``INV_LAT`` is unchanged. The two determinants still add
+three terms in one stage, because both lie on the path that sets
+``INV_LAT``. In the weight former, each product of a ``G0`` entry with the
+row scale ``k`` is formed as two half products, one for each 12-bit half of
+``k``'s mantissa, which are added in the next stage. As one 24 x 25 product
+it missed the synthesis estimate of the block by up to 5 ps, so
+``WFORM_LAT`` is 18.
 
 Assertions
 ----------
@@ -278,8 +315,15 @@ within the occupied tones, that lane 0 writes only even tones and lane 1
 only odd ones, that the two lanes run in step, that a flag rises and the
 midamble count steps only once both lanes have ended their pass, that a
 midamble pass leaves the header and MIMO flags alone, and that the count
-never wraps. The H store asserts that a read never meets a write on one
-half, the read latency, the lanes' parity and the tone range.
+never wraps. With refresh writes the bank rule reads: while a bank is read,
+no pass may write it, and only a refresh write may land in it, never on the
+half being read (``a_refresh_clear_of_read``). A refresh write must go to
+the bank of a live PPDU that owns its context entry, outside any pass, with
+``first`` and ``last`` clear (``a_refresh_own_bank``), one tone at a time
+and never in a cycle with a pass write. The H store asserts that a read
+never meets a write on one half, the read latency, the lanes' parity and
+the tone range, and that a write-back comes alone and within the occupied
+tones.
 
 The proof ``wstore`` (``make formal-wstore``) shows the ping-pong rule and
 the flag and count rules for both lanes driven independently. It also
@@ -337,13 +381,19 @@ exactly one, and rewrite every weight of the bank. After each MIMO or
 midamble pass the other bank is read again and must still hold the latest
 weights of its PPDU. A header pass must find the flags and the count of a
 bank cleared by its new PPDU, after PPDU 0 left a count of two in bank 0.
+PPDU 0 (512 points) and PPDU 4 (2048 points) then get a refresh pass of
+the channel update: every tone once with a new channel, one tone a cycle
+in the lane of its parity, with ``first`` and ``last`` clear. Every weight
+write, refresh or not, must come ``LANE_LAT`` (63) cycles after its record,
+a refresh must leave the flags and the count as they were and give no
+report pulse, and the bank is read back as after a pass.
 The model is a double-precision MMSE written from the specification.
 
 The test also checks the Gram output and the residual ``|P P^-1 - I|`` of
 each lane against the bound of its conditioning class, that each lane
 carries only its own tones, and the flag timing. A pass flag must stay
 clear during the pass and rise (the count step) one cycle after the later
-lane's last write, 64 cycles after the last record, so that a read in the
+lane's last write, 65 cycles after the last record, so that a read in the
 next cycle sees every tone. The SINR report must pulse once per MIMO pass
 and never for a midamble pass.
 
@@ -380,6 +430,16 @@ and never for a midamble pass.
      - 1.8e-2
      - 2^-4
      - 1.8e-2
+   * - refresh, i.i.d.
+     - 2^-8
+     - 5.7e-4
+     - 2^-7
+     - 7.0e-4
+   * - refresh, dead antenna or equal columns
+     - 2^-5
+     - 1.2e-2
+     - 2^-4
+     - 1.0e-2
 
 The equalized-symbol EVM on the i.i.d. tones (design weights against the
 model's weights, same received vectors) was at most 0.002 dB worse than the
@@ -388,7 +448,8 @@ model in every pass, against the 0.5 dB budget. The worst Gram error was
 tones and 2^-8.2 on tones with a dead antenna or equal columns, with no
 tone over its bound. The test also checks the report pulse and its mean
 SINR over both lanes (within 2^-6), and that rows of unused streams are
-zero. ``make test-mmse`` passes with 276,637 checks in about 22 seconds,
+zero. ``make test-mmse`` passes with 328,964 checks and 2,400 refresh
+writes in about 25 seconds,
 and ``make test-inverter`` in about two seconds. The inverter test also
 sends its matrices as header, MIMO and midamble passes in turn and checks
 that the side information, the pass included, comes out unchanged.
@@ -409,8 +470,15 @@ and at 512 points also ``+-242`` and ``+-961``. Every answer must come
 exactly ``HSTORE_RD_LAT`` cycles after its read. Last, a read is made to
 meet a write on the even half (with the assertion held off): the even
 word must be lost, the odd one read, and the write must land at its own
-word. The test passes with 25,174 checks and 13,001 words compared, in
-about a second. Four planted faults on a copy (a wrong word for the top
+word. The channel update is then played twice over the 512-point band:
+tone ``k`` read in a cycle of parity ``k mod 2``, in ascending order with
+a bubble where two tones of one parity meet, and its write-back presented
+so that it lands 13 cycles after the read, with one tone in five skipped
+in the first round. Every word is read back after it. In every cycle the
+test also compares the write stage's refresh mark, a flag inside the store
+that only the assertion against a read under a refresh write uses, with
+the refreshes it presented one cycle before. The test passes with 29,973
+checks, 15,883 words compared and 864 write-backs, in about a second. Four planted faults on a copy (a wrong word for the top
 tones, the header pass kept, the read address winning the port, a lost read
 reported valid) each failed it.
 

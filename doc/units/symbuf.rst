@@ -135,6 +135,80 @@ clears that flag at the first record of every pass. So during the read of
 data symbol ``d`` the reader expects ``mimo_done`` only before the first
 midamble, and ``mid_done >= floor(d / M)`` after it.
 
+Channel update
+--------------
+
+With the decision-directed channel update on, the updater writes each
+tone's refreshed ``H`` and weights back while the next data symbol is read,
+and the weight store and the H store have one port per even-tone or
+odd-tone half. The reader keeps its reads off those writes and never reads a
+tone before its refresh from the symbol before. The setting comes per
+context entry on ``i_track`` (only ``enable`` is used here) and is taken
+when a read starts. It changes only DATA reads. HDR and training reads, and
+every read of a PPDU with the update off, are exactly as described above.
+
+A DATA read with the update on follows four rules.
+
+* **Order.** The pilot phase is as before. The data pass that follows covers
+  every occupied tone in ascending order, ``-k_max`` to ``-2`` and ``2`` to
+  ``k_max``, pilots included. A pilot of the data pass carries ``pilot``
+  and its ``pidx`` again, so that the tracker can hand it to the updater
+  only. The data pass starts at ``-k_max``, which is never a pilot, so the
+  first tone without ``pilot`` marks the end of the pilot phase.
+* **Slots.** A free-running cycle bit, 0 in the first cycle after reset,
+  selects the half. Tone ``k`` is issued only in a cycle whose bit equals
+  ``k mod 2``. Every pilot is an odd tone, so the pilot phase takes one
+  pilot per two cycles. In the data pass neighbours alternate, except from
+  the last pilot to ``-k_max`` (both odd) and across DC (``-2`` then
+  ``2``), which cost one bubble each.
+* **Hold.** Data symbol ``d`` waits, tone by tone, for the refresh of data
+  symbol ``d - 1``. Tone ``k`` is issued only once the refresh pointer
+  ``i_wptr`` has passed it, that is when the pointer is valid, carries the
+  PPDU's number, and has either ``dsym > d - 1`` or ``dsym = d - 1`` and
+  ``tone >= k``. The pointer is registered at the input, so a tone can go in
+  the cycle after the one in which ``i_wptr`` first shows its refresh. No
+  update is made from the last data symbol of a PPDU or from the last one
+  before a midamble, so DATA 0 and the first data symbol after a midamble
+  (``d`` a multiple of ``M``) are not held, whether or not the updater
+  sends records for the symbol before them.
+* **Training start.** LTF1 to MLTF4 and MID reads start only while
+  ``i_refresh_busy`` is low and no data-pass tone of an update-on read is
+  in the reader's own two pipeline stages. The updater raises
+  ``i_refresh_busy`` from the cycle after a tone leaves ``o_ytone`` until
+  that tone's refresh is written, so a training pass never shares the MMSE
+  lanes with a refresh. The symbol before a training read makes no update,
+  so in normal flow the rule costs nothing, provided that the tones of such
+  a symbol do not raise ``i_refresh_busy``. If they did, a MID read would
+  start up to one loop latency late. The rule matters after an abort with
+  refresh tones in flight. HDR and DATA reads ignore the flag.
+
+``o_hold_cycles`` counts the cycles in which a read runs, is neither paused
+nor dropped, and its next tone is held by the pointer compare, whether or
+not that cycle is the tone's slot. It is cleared by reset only and wraps at
+``2^32``.
+
+The hold acts only when two reads of one tone come closer than the refresh
+loop. For example, at 512 points, read back to back, the top pilot (227) of
+DATA ``d`` would be issued 46 cycles after its data-pass read in DATA
+``d - 1``. Take a loop in which the pointer register shows a tone's refresh
+from the 352nd cycle after its issue (351 cycles of latency and the
+register). The tone can then go one cycle later, and in its own slot, so the
+top pilot is issued 354 cycles after its previous read. The hold spreads
+over the upper pilots, from pilot ``-77`` on, and lengthens the read by 308
+cycles. Data-pass tones come about one read length (513 cycles) after their
+previous read and are not held by such a loop. In steady flow the reader
+waits for the next symbol to be written anyway, and the hold costs little or
+nothing.
+
+The pointer source has three requirements. The pointer may pass tone ``k``
+only once every write that the next read of tone ``k`` depends on has
+landed, the weight write of the MMSE lane included, because the hold
+compares against nothing else. Records must come in the order of the data
+pass and must move the pointer for every tone of a symbol that makes an
+update, a skipped tone included. The pointer of a PPDU whose number comes
+round again after 256 PPDUs must no longer be valid, because the compare
+sees only the 8-bit number.
+
 CFO verdict
 -----------
 
@@ -218,6 +292,18 @@ Ports
      - in
      - logic
      - hold the read between tones
+   * - ``i_track``
+     - in
+     - ``track_cfg_t [1:0]``
+     - channel update setting per context entry, only ``enable`` is used
+   * - ``i_wptr``
+     - in
+     - ``refresh_ptr_t``
+     - refresh write pointer, the last refresh record that the updater issued
+   * - ``i_refresh_busy``
+     - in
+     - logic
+     - a refresh tone is in the updater or the MMSE lanes
    * - ``o_train``
      - out
      - ``train_t``
@@ -226,6 +312,10 @@ Ports
      - out
      - ``ytone_t``
      - HDR and DATA tones to the detector
+   * - ``o_hold_cycles``
+     - out
+     - 32 bits
+     - cycles held by the refresh pointer
 
 Timing
 ------
@@ -257,8 +347,15 @@ reach ``j``.
      - 480
      - 960
      - 1920
+   * - DATA with the update on (cycles)
+     - 513
+     - 1025
+     - 2049
 
-These are the read lengths without pauses. The reader does not yet start
+These are the read lengths without pauses. With the update on a DATA read
+takes ``2 n_pilots + 2 (k_max - 1) + 1`` cycles from its first issue,
+without holds, and one more when its first pilot has to wait for an odd
+cycle. The reader does not yet start
 the next symbol's pilots while the current data tones finish, so two reads
 never overlap.
 
@@ -285,6 +382,15 @@ count: ``a_mid_after_pass`` fires when the read of DATA ``j M`` starts with
 ``a_issue_with_verdict`` fires when a tone after LTF1 is issued without the
 verdict of its own PPDU, and ``a_kind_known`` when the FFT writes a symbol
 whose kind is past MID.
+
+For the channel update, ``a_slot_parity`` fires when a tone of an update-on
+DATA read is issued outside its slot, ``a_read_after_refresh`` when a held
+tone is issued before the registered pointer has passed it (checked from the
+live tag, setting and midamble period, not from the latched state), and
+``a_train_after_refresh`` when a training read starts while
+``i_refresh_busy`` is high. ``a_update_pass_ascends`` checks that the data
+pass steps by one tone, or from ``-2`` to ``2``, and ``a_update_mode_kept``
+that the setting does not change during a read.
 
 Verification
 ------------
@@ -481,3 +587,128 @@ directions (never early and never late). Each of the faults above, and an
 HDR read that ignores ``hdr_done``, fails the proof. The assertions that a
 flag or the count holds during a read check the weight store, which is free
 in the proof, so they are left to the simulations.
+
+``tb_ane_symbuf`` ties the channel update off. The proof ``symbuf`` does
+the same, so it covers reads with the update off only.
+
+Channel update tests
+~~~~~~~~~~~~~~~~~~~~
+
+``make test-symbuf`` then runs ``tb_ane_symbuf_track``, which sits in
+``dv/unit/symbuf_track`` to get its own coverage build. It uses the same
+writer, context table and flag models, with a lighter random pause (about one cycle
+in ten) and a 3000-cycle stall where a case asks for it. A stub of the
+refresh loop stands in for the updater. It takes each data-pass tone of an
+update-on DATA symbol as it leaves ``o_ytone``, moves ``i_wptr`` to it a
+fixed odd latency L after the tone's issue, and keeps ``i_refresh_busy``
+high while any tone waits for its record. For a symbol that makes no
+update it sends no record, or a record that only moves the pointer, as the
+case says. The NumPy script writes the expected order and flags from the
+rules above, and for every tone whether it is held and by which symbol.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Points
+     - Update
+     - L
+     - Case
+   * - 512
+     - on
+     - 351
+     - six data symbols, one written every ``4 N`` cycles (steady flow)
+   * - 512
+     - on
+     - 351
+     - stall in DATA 2, then back-to-back reads
+   * - 512
+     - off
+     - 351
+     - between two PPDUs with the update on
+   * - 512
+     - on
+     - 351
+     - 40 data symbols, ``M = 16``, no records for the symbols before a
+       midamble and the last one
+   * - 512
+     - on
+     - 351
+     - 34 data symbols, ``M = 16``, records for those symbols only move the
+       pointer
+   * - 512
+     - on
+     - 601
+     - loop longer than a read, so data-pass tones are held too
+   * - 512
+     - on
+     - 1201
+     - aborted in DATA 3 with refresh tones in flight
+   * - 512
+     - on
+     - 351
+     - written at once after the abort, no pauses up to its first read
+   * - 1024
+     - on
+     - 351
+     - 4 streams, stall in DATA 1
+   * - 2048
+     - on
+     - 351
+     - 4 streams, stall in DATA 1
+   * - 2048
+     - off
+     - 351
+     -
+   * - 512
+     - on
+     - 351
+     - back to 512 points
+
+Besides the order, flags and bins, the testbench keeps its own model of the
+issue rules. A tone may issue in cycle ``c`` when no pause is sampled, the
+cycle bit (counted from reset) matches its parity if the read is update-on,
+and, for a held symbol, the stub's pointer showed the tone's refresh from
+the symbol before by cycle ``c - 1``. Every tone must issue in such a cycle,
+and every tone after the first of a read in the first such cycle after the
+tone before it, so a missing or extra bubble fails. The hold counter must
+grow, between two tones of a read, by exactly the cycles in which the model
+found the tone not yet refreshed and no pause. Across a read boundary it may
+grow by less, because the wait before a read starts is not counted. A
+training read whose cycle before its first pair had no pause started in that
+cycle, and it must find ``i_refresh_busy`` low and no data-pass tone issued
+in the two cycles before. The PPDU after the abort must have been blocked
+in the cycle before its start. The testbench fails if the hold never acted,
+if no tone waited for its slot, if the PPDU after the abort never waited, or
+if no training start could be checked.
+
+Two flags of the reader have no port, so the testbench reads them inside
+the symbol buffer. In every cycle out of reset in which the update is off
+for the read, the hold must be disarmed. With the hold reset to armed, no
+port changes, because every read start sets it again, but a later fault
+that arms it for an update-off read would stall that read for good.
+
+On copies of the design, each of these faults failed the run: no hold, no
+slot rule, a compare one tone short, a compare that ignores the PPDU
+number, no exception after a midamble (the run then hangs in the 40-symbol
+case), no training-start rule, a training-start rule that ignores the
+reader's own pipeline, and a data pass without pilots.
+
+The last run made 108,792 reads with 892,121 checks and passed. The model
+counted 24,955 held cycles and 2,622 slot waits, 910 tones were held, and
+the hold counter read 26,136. The new process of the flag check shifted the
+testbench's random pauses, hence the change from the run before it. The paced PPDU was never held. The PPDU after
+the abort waited for the loop and started in the first cycle it was free.
+
+The proof ``symbuf_hold`` (``make formal-symbuf``, at 512 points) takes the
+pointer, ``i_refresh_busy``, the pause, the flags and the context entries
+free in every cycle, with the update settings and the midamble periods
+fixed for the run and a writer that never reaches a full bank. It proves
+that every tone of an update-on DATA read leaves two cycles after a cycle
+of its own parity, and that a held tone leaves only if the pointer had
+passed it in the cycle before its issue, with the hold worked out from the
+output tag, and that no training read starts in a cycle with
+``i_refresh_busy`` high. No hold, no slot rule, a compare one tone short, a
+compare that ignores the PPDU number, a hold after a midamble, a
+training-start rule without the busy flag and one that lets LTF1 through
+each fail the proof. The part of the training-start rule that covers the
+reader's own pipeline is checked by the simulation only.
