@@ -41,10 +41,12 @@ clock, aimed at ASAP7.
   one tone per cycle: Gram matrix with noise regularization, 4x4 Hermitian
   inversion by 2x2 blocks, block floating point, unbiased per-stream SINR,
   ping-pong weight banks with even-tone and odd-tone halves.
-- Midambles: the MIMO training resent every 16, 32 or 64 data symbols, as
-  the header says, and the weights recomputed from each midamble in place
-  before the next data symbol is read. An H store keeps the estimate of
-  every tone for the decision-directed update, which is not built yet.
+- Channel tracking: midambles, the MIMO training resent every 16, 32 or 64
+  data symbols as the header says, with the weights recomputed from each in
+  place before the next data symbol is read; and a decision-directed update,
+  switched on and stepped per PPDU by the `TRACK` register, that refines H on
+  every tone from each data symbol's decisions and refreshes that tone's
+  weights through the MMSE lanes before the next symbol reads them.
 - Pilot tracking of common phase and sampling-offset slope per symbol, with
   each pilot weighted by its streams' SINR.
 - Exact max-log soft demapping scaled by SINR, 8-bit saturating soft bits.
@@ -77,11 +79,17 @@ make lint test elab coverage formal mutants
 ```
 
 `make lint test elab coverage formal mutants` is the test command, and CI
-runs both lines through `.ci/run` with one test job per core (`JOBS`).
+runs both lines through `.ci/run` with one test job per core (`JOBS`),
+one target at a time, and prints the wall time of each.
 `make test` runs every unit and top-level test, the requirement's 50-PPDU
-throughput run and the ten-PPDU midamble run included, and prints a closing
-line of passed and failed tests. Tests listed in `dv/known_issues.txt` are
-reported as known issues and do not fail the run (none at present).
+throughput run and the four-PPDU midamble run included, and prints a closing
+line of passed and failed tests. The same 50-PPDU run with midambles every
+16 and the update on is a target of its own, `make test-top_track_throughput`,
+outside `make test`, because a second run of 26 million cycles does not fit
+the two-core CI budget. The top-level tests start the design in two
+states from a random state of their seed, except a set of short tests that
+run in four states from unknown values (verification page). Tests listed in
+`dv/known_issues.txt` are reported as known issues and do not fail the run.
 `make coverage` reruns the tests under Verilator for line, branch and
 cover-bin figures, leaving out those that a measurement or a stated reason
 shows to add no point (verification page), and `make formal` runs the
@@ -93,7 +101,7 @@ corners, `make gatesim` runs its netlist in the simulator, `make pnr`
 lays the block out unit by unit, and `make equiv-fine-timing` proves the
 split fine-timing unit equal to the single module it replaced. None of
 these is part of CI.
-The 18 distinct units of the top come to about 1.72 million cells after synthesis,
+The 18 distinct units of the top come to about 1.73 million cells after synthesis,
 far past the 40,000 cells up to which the requirements expect one layout of
 the whole block, so each unit is laid out at its full size as its own top,
 from the one flow configuration `pnr/config.mk` and the block's one SDC
@@ -102,75 +110,111 @@ doc/implementation.rst gives the settings and results.
 
 ## Release status
 
-This is release 1.0.1, with the midamble part of channel tracking added
-after it. Release 1.0.1 fixes the weaknesses of release 1.0 that a
-production block should not ship with: the packet detector no longer
-relies on a register file returning old data or holding a read word, fine
-timing takes the largest metric of its whole window, the symbol buffer
-clears a stale CFO verdict, an abort ends the estimator's noise pass, the
-sequencer releases a held window when it is taken, a commit of a reserved
-carrier setting is refused and flagged, the pilot tracker weights each
-pilot by its streams' SINR in absolute terms, and the weight former's H
-delay RAMs idle between tones. Each fix has a test that fails on release
-1.0. The throughput run is back in `make test`. Every feature of the
-requirements is in the RTL and tested at the top level, every target is
-met, and lint, test, elab, coverage, formal and mutants pass. Every unit
-passes `make pnr` on the final release RTL. `make synth` and `make gatesim`
-ran on the release RTL before a last review, whose fixes changed the packet
-detector and the weight former (both laid out again) and left the other
-units' netlists unchanged. On that run static timing of the synthesized
-block meets 360 MHz at the slow corner and the netlist passes
-`make gatesim`, but the estimate of synthesis misses the clock by 7 ps, so
-`make synth` fails, as doc/known_issues.rst lists with the other
-weaknesses. No data corruption or hang is known.
+This is release 1.0.2. It follows release 1.0.1, which fixed the
+weaknesses of release 1.0 that a production block should not ship with,
+and the midamble half of channel tracking. Release 1.0.2 brings:
 
-Midambles are the first later-work feature. They are in the RTL and tested
-at the top level (weight timing, latency, a ten-PPDU back-to-back run,
-accuracy on a static and a 100 Hz channel, the length limit of the design
-review, and the corner cases). They have not been synthesized or laid out
-yet; that comes with the decision-directed update, which completes channel
-tracking.
+- CI time: the top-level tests start the design in two states from a
+  random state, except a set of short four-state tests, each simulation
+  runs on a core of its own, and the model's stimulus is vectorized.
+- A clean `make synth`: the inverter's k stage and two adds of the weight
+  former take two stages each, and the pilot tracker's phase adder is
+  reset, so the estimate of synthesis meets 360 MHz and every unit
+  synthesizes alone.
+- Tighter model comparisons: the model saturates its equalized tones to the
+  tap's 16 bits as the design does, and the unit testbenches compare the
+  design's outputs by case equality.
+- The decision-directed channel update, which completes channel tracking:
+  the channel updater, the reader's parity slots and refresh hold, the
+  tracker's data pass, the H store's write-back, refresh tones through the
+  MMSE lanes, the `TRACK` register and two statistics, with unit tests,
+  15 top-level tests, proofs and planted faults.
+
+Every feature of the requirements is in the RTL and tested at the top level,
+every target of the requirements is met, and lint, test, elab, coverage,
+formal and mutants pass. `make synth` passes on the RTL before the update
+was added (the estimate of synthesis meets 360 MHz by 28 ps and static
+timing at the slow corner by 240.8 ps), and that netlist passes
+`make gatesim`. The update itself has not been synthesized or laid out
+with the block yet, and one of its own targets is missed: at 100 Hz
+Doppler the update alone gains 1.2 dB over no tracking against 6 dB, in
+the model as well as in the design. These and the other weaknesses are in
+doc/known_issues.rst. No data corruption or hang is known.
+
+## CI time
+
+CI runs `.ci/run`, which prints the wall time of each phase. Release 1.0.2
+was measured on two cores of this machine, each run on a fresh clone with an
+empty HOME and pinned with `taskset`, while the cores outside the pin ran
+other work. Lint, test and elab come from one run of `.ci/run` on commit
+`6a0c794` (cores 2 and 3). Coverage comes from a run of that target on
+commit `b66ae85` (cores 0 and 1), which also made the stimulus that the test
+phase would otherwise have left for coverage. Formal and planted faults come
+from a run on `8c2859e`, the tree of this release but for documents. The
+later commits add the weight store's refresh proof and the eight planted
+faults of the update to what the test phase measured, and three checks to
+existing tests, none of which adds simulation time.
+
+| Phase | Two cores (`JOBS=2`) |
+| --- | --- |
+| lint | 18 s |
+| test (127 tests, one listed known issue) | 3,033 s |
+| elab | 2 s |
+| coverage | 2,854 s |
+| formal | 425 s |
+| mutants | 277 s |
+| whole of `.ci/run` | about 110 minutes (6,609 s) |
+
+That is past the aim of 75 minutes on two cores, and no eight-core run was
+made. The largest items are the requirements' 50-PPDU throughput run
+(25.9 million cycles, about 27 minutes of one core in `make test`) and the
+coverage phase, which runs 62 top-level tests a second time under Verilator at about
+2,700 cycles a second. doc/verification.rst gives the measurements behind
+each cut and doc/known_issues.rst the remaining items.
 
 ## Measured results
 
 Every figure below was measured by the make target named with it, on this
-machine (eight cores, shared with other jobs). In a clean clone with an
-empty HOME, the test phase of `.ci/run` took 64 minutes on six cores while
-other jobs loaded the machine, and coverage, formal and planted faults then
-ran on their own clean clones of the final tree. CI misses its half-hour
-aim, and on a machine with only two cores we estimate it would run past its
-120-minute limit (doc/known_issues.rst).
+machine (eight cores, shared with other jobs).
 
 | Result | Figure | Make target |
 | --- | --- | --- |
-| Unit and top-level tests | 112 pass, 0 fail, no known issue | `make test` |
+| Unit and top-level tests | 127 tests: 126 pass, 1 listed known issue (`test-top_track_benefit_320`) | `make test` |
 | Lint, both linters | clean | `make lint` |
 | Structural check (latches, loops, drivers) | clean | `make elab` |
-| Line and branch coverage of `rtl/`, unit and top-level tests | 97.6 % of lines and 97.4 % of branches (limit 90 %), 69 of 69 required cover bins | `make coverage` |
-| Formal proofs (framer, symbol buffer, weight ping-pong, sequencer) | 18 properties in 6 proofs, all unbounded (k-induction) | `make formal` |
-| Planted faults | 34 of 36 killed, 2 proved equivalent by the equivalence checker and waived | `make mutants`, `make mutant-equiv` |
+| Line and branch coverage of `rtl/`, unit and top-level tests | 97.9 % of lines and 97.5 % of branches (limit 90 %), 69 of 69 required cover bins | `make coverage` |
+| Formal proofs (framer, symbol buffer, weight ping-pong, sequencer) | 22 properties in 8 proofs, all unbounded (k-induction) | `make formal` |
+| Planted faults | 42 of 44 killed, 2 proved equivalent by the equivalence checker and waived | `make mutants`, `make mutant-equiv` |
 | FFT SQNR, worst of Gaussian input at -12 dBFS and full scale | 74.0, 76.9, 74.1 dB at 512, 1024, 2048 points (bound 55 dB) | `make test-fft` |
 | Tap EVM, 1 stream, 80 / 160 / 320 MHz | -38.41 / -38.75 / -44.45 dB (model -38.44 / -38.76 / -44.49) | `make test-top_mixed_80`, `_160`, `_320` |
 | Tap EVM, 4x4 4096-QAM, 16 taps, 40 dB, 80 MHz | -25.03 dB (model and ideal-timing model -25.10, limit -24.60) | `make test-top_mimo_4x4` |
 | Tap EVM, 4x4 4096-QAM, 16 taps, 40 dB, 320 MHz, +20 ppm | -25.41 dB (model -25.43, limit -24.93) | `make test-top_accuracy_fast_320` |
 | Tap EVM, two paths 60 samples apart, 2048 points | -33.57 dB (ideal-timing model -33.60), `T0` on the first path | `make test-top_two_path_320` |
 | Tap EVM, 512 data symbols at +-20 ppm, 2048 points, delay-spread limit | -32.07 and -32.04 dB (model -32.13 and -32.06) | `make test-top_drift_fast_320`, `_slow_320` |
-| Weight time after the last MLTF sample, every CP | 624, 1125 and 2118 cycles at 512, 1024 and 2048 points (limit 2448, 2592, 2880 at CP 1/16, 1/8, 1/4) | `make test-top_targets_80`, `_160`, `_320` |
+| Weight time after the last MLTF sample, every CP | 625, 1126 and 2119 cycles at 512, 1024 and 2048 points (limit 2448, 2592, 2880 at CP 1/16, 1/8, 1/4) | `make test-top_targets_80`, `_160`, `_320` |
 | Latency, last sample of a data symbol to its last soft bit, every CP | 1036, 1777 and 3250 cycles at 512, 1024 and 2048 points (limit 5256, 5544, 6120 at CP 1/16, 1/8, 1/4) | `make test-top_targets_80`, `_160`, `_320` |
-| 2048-point PPDU of 24 data symbols, 4x4 4096-QAM, decoder ready and stalled for 2, 4.7 and 10 us | no overflow, weight time 2118 cycles, every soft bit against the model; a 30 us stall aborts by overflow | `make test-top_two_lane_ready_320`, `_stall_2us_320`, `_stall_5us_320`, `_stall_10us_320`, `_overflow_320` |
-| Sustained throughput, 50 PPDUs of 200 symbols, 4x4 4096-QAM, 320 MHz, 16 us gaps | no sample dropped (22,988,800 accepted), every soft bit delivered and 890,972,800 compared, 25.9 million cycles in 3560 s of a loaded machine, in `make test` | `make test-top_throughput` |
-| Header request's end after the HDR's last sample, decoder ready | 1036 cycles at 512 points, 3680 at 2048 points (specification: about 3700) | `make test-top_targets_80`, `_320` |
-| Midamble weight time after the last MID sample, every CP | 624, 1125 and 2118 cycles at 512, 1024 and 2048 points, equal to the MIMO pass (limit 2448, 2592, 2880 at CP 1/16, 1/8, 1/4) | `make test-top_mid_targets_80`, `_160`, `_320` |
+| 2048-point PPDU of 24 data symbols, 4x4 4096-QAM, decoder ready and stalled for 2, 4.7 and 10 us | no overflow, weight time 2119 cycles, every soft bit against the model; a 30 us stall aborts by overflow | `make test-top_two_lane_ready_320`, `_stall_2us_320`, `_stall_5us_320`, `_stall_10us_320`, `_overflow_320` |
+| Sustained throughput, 50 PPDUs of 200 symbols, 4x4 4096-QAM, 320 MHz, 16 us gaps | no sample dropped (22,988,800 accepted), every soft bit delivered and 890,972,800 compared, 25.9 million cycles in 2084 s on one core of a loaded machine, in `make test` | `make test-top_throughput` |
+| Header request's end after the HDR's last sample, decoder ready | 1036 cycles at 512 points, 3681 at 2048 points (specification: about 3700) | `make test-top_targets_80`, `_320` |
+| Midamble weight time after the last MID sample, every CP | 625, 1126 and 2119 cycles at 512, 1024 and 2048 points, equal to the MIMO pass (limit 2448, 2592, 2880 at CP 1/16, 1/8, 1/4) | `make test-top_mid_targets_80`, `_160`, `_320` |
 | Latency with midambles, every data symbol | worst 1039, 1780 and 3253 cycles at 512, 1024 and 2048 points (limit 5256) | `make test-top_mid_targets_80`, `_160`, `_320` |
-| Ten back-to-back PPDUs of 200 symbols, 4x4 4096-QAM, 2048 points, midambles every 16 | no sample dropped, 120 midambles, every soft bit delivered and compared | `make test-top_mid_throughput_320` |
-| Tap EVM with midambles every 32, 4x4 4096-QAM, 16 taps, 40 dB, 2048 points, 200 symbols | static -22.94 dB (model -22.96); 100 Hz Doppler -10.23 dB (model -9.41) | `make test-top_mid_accuracy_320`, `make test-top_mid_doppler_320` |
+| Four back-to-back PPDUs of 200 symbols, 4x4 4096-QAM, 2048 points, midambles every 16 | no sample dropped, 48 midambles, every soft bit delivered and compared | `make test-top_mid_throughput_320` |
+| Tap EVM with midambles every 32, 4x4 4096-QAM, 16 taps, 40 dB, 2048 points, 200 symbols | static -22.94 dB (model -22.97); 100 Hz Doppler -10.23 dB (model -10.22), and 0.77 dB (model 0.77) without midambles | `make test-top_mid_accuracy_320`, `make test-top_mid_doppler_320` |
+| Tap EVM with midambles every 32 and the update on, 4x4 4096-QAM, 16 taps, 40 dB, 2048 points, 200 symbols | static -22.94 dB (model -22.97); 100 Hz Doppler -10.24 dB (model -10.23) | `make test-top_track_accuracy_320`, `make test-top_track_doppler_320` |
+| Update on against off, 4x4 4096-QAM, 16 taps, 40 dB, 512 points | -23.65 dB both, in the design and the model (limit 0.2 dB worse) | `make test-top_track_static_80` |
+| Benefit at 100 Hz, 4x4 64-QAM, last 32 data symbols against no tracking (7.90 dB) | midambles every 32 and the update -9.57 dB, 17.47 dB better (target 10 dB); the update alone 6.70 dB, 1.20 dB better (target 6 dB, missed, model 1.20 dB) | `make test-top_track_benefit_320` |
+| Weight time and latency with the update on, every CP | 625 and 2119 cycles at 512 and 2048 points, preamble and every midamble; worst latency 1073 and 3382 cycles (limit 5256) | `make test-top_track_targets_80`, `_320` |
+| Decoder stalls of 2, 4.7 and 10 us at 2048 points with the update on | no overflow, every soft bit against the model; back to the steady latency 5 and 10 symbols after the 2 and 4.7 us stalls; after 10 us still 4954 cycles at the last of 24 symbols | `make test-top_track_stall_2us_320`, `_5us_320`, `_10us_320` |
+| Reader held by the refresh compare after a stall, 512 points | 612 cycles (`CNT_TRACK_HOLD`), back to the steady latency 4 symbols later | `make test-top_track_hold_80` |
+| Four back-to-back PPDUs of 200 symbols with midambles every 16 and the update on, 2048 points | no sample dropped (2,330,624 accepted), every soft bit delivered | `make test-top_track_throughput_320` |
+| Fifty back-to-back PPDUs of 200 symbols with midambles every 16 and the update on, 320 MHz | no sample dropped, every soft bit delivered, 0 wrong-sign sure soft bits, tap EVM -24.28 dB (model -24.31), 32.8 million cycles in 2566 s, run before the weight former gained its stage; outside `make test` | `make test-top_track_throughput` |
 | PPDU length limit with midambles | 399, 400 and 412 data symbols at CP 1/16, 1/8, 1/4 (4 streams, M = 16) received; one symbol more rejected and counted | `make test-top_mid_range_80`, `test-top_mid_limit_*_80`, `test-sequencer` |
 | Simulation speed of the whole block | 2,000 to 34,000 cycles per second, depending on the case and load | every top-level test |
-| Synthesis, whole block, release 1.0.1 at `ded16b7` (not rerun on the final `644bf8b`) | 2,319,186 cells (369,859 registers), 665,982 um2 with macros, 375 macros (80 `fakeram7_2048x39`, 295 `fakeregfile_128x64`) holding 8,806,400 bits | `make synth` |
-| Setup slack at the slow corner, release 1.0.1 at `ded16b7` | -7 ps in the synthesis estimate (missed, so `make synth` fails, on a 50-bit subtraction in the inverter whose unit meets setup by 147.7 ps after layout), +242.7 ps by static timing before layout | `make synth`, `make pnr` |
-| Hold slack at the fast corner, release 1.0.1 | -4.7 ps before layout at `ded16b7` (`fakeregfile` data pins in `u_wform`), left to layout's repair; met after layout in every unit on `644bf8b` (smallest +18.4 ps, `ane_pkt_det`) | `make synth`, `make pnr` |
-| Gate-level simulation of the synthesized block, release 1.0.1 at `ded16b7` (not rerun on `644bf8b`) | reset from x leaves every control output known (172 checks); one 80 MHz PPDU decoded (7,474 checks, tap EVM -33.59 dB, model -33.71 dB) | `make gatesim` |
+| Synthesis, whole block with the midambles, at `5b8fdfc` | 2,353,025 cells (378,038 registers), 669,920 um2 with macros, 375 macros (80 `fakeram7_2048x39`, 295 `fakeregfile_128x64`) holding 8,806,400 bits; 47 minutes, 13.8 GB at most | `make synth` |
+| Setup slack at the slow corner, at `5b8fdfc` | +28 ps in the synthesis estimate, +240.8 ps by static timing before layout | `make synth` |
+| Hold slack at the fast corner | -4.9 ps before layout at `5b8fdfc` (`fakeregfile` data pins in `u_wform`), left to layout's repair; met after layout in every unit (smallest +18.4 ps, `ane_pkt_det`) | `make synth`, `make pnr` |
+| Gate-level simulation of the synthesized block, at `5b8fdfc` | reset from x leaves every control output known (172 checks); one 80 MHz PPDU decoded (7,475 checks, tap EVM -33.59 dB, model -33.71 dB) | `make gatesim` |
 | Fine-timing split against the former single module | proved equal, unbounded, by the open equivalence passes | `make equiv-fine-timing` |
-| Layout, unit by unit, release 1.0.1 at `644bf8b` | all 18 units pass at full size, `ane_pkt_det` and `ane_wform` laid out on `644bf8b` and the other units on earlier commits, each shown to elaborate to the same netlist since: every net routed, no router or antenna fault, setup at WC and hold at BC met on routed parasitics (smallest +135.3 ps and +18.4 ps), routed netlist proved equal to its RTL | `make pnr` |
+| Layout, unit by unit | all 18 units pass at full size: `ane_herm_inv`, `ane_wform` and `ane_pilot_track` laid out on `5b8fdfc`, `ane_pkt_det` on the release 1.0.1 RTL `644bf8b` and the other units on earlier commits, each shown to elaborate to the same netlist up to `644bf8b`; every net routed, no router or antenna fault, setup at WC and hold at BC met on routed parasitics (smallest +145.9 ps, `ane_wform`, and +18.4 ps, `ane_pkt_det`), routed netlist proved equal to its RTL. The units that the midamble commits changed were not laid out again | `make pnr` |
 
 The open items are in doc/known_issues.rst.
