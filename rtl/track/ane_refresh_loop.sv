@@ -1,6 +1,7 @@
 // Refresh loop bookkeeping between the updater, the H store, the MMSE lanes
-// and the reader. A refresh record that changes H goes to the H store as it
-// comes and to the lanes one cycle later, as a record of pass PASS_REFRESH.
+// and the reader. A refresh record that changes H goes to the H store and,
+// as a record of pass PASS_REFRESH, to the lanes in the same cycle, or one
+// cycle later where the lane's latency is odd.
 // The reader's pointer is the updater's pointer delayed until the weight
 // write of its tone has landed, and busy covers every tone from the reader's
 // output to its weight write.
