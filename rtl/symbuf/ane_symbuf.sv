@@ -8,7 +8,7 @@
 // read ends or its symbol is dropped. With the channel update on, a DATA
 // read issues each tone in a cycle of its own parity, adds every pilot to the
 // data pass and holds a tone until the previous symbol's refresh of it has
-// been issued, and training reads wait for the refresh loop to drain.
+// been written, and training reads wait for the refresh loop to drain.
 module ane_symbuf
   import ane_pkg::*;
 (
