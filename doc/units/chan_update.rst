@@ -115,7 +115,8 @@ forms the reader's ``i_refresh_busy``.
    * - ``o_refresh``
      - out
      - ``hrec_t``
-     - record into the lane of the tone's parity, one cycle later
+     - record into the lane of the tone's parity, in the same cycle (one
+       cycle later where the lane's latency is odd)
    * - ``o_wptr``
      - out
      - ``refresh_ptr_t``
