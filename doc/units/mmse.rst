@@ -384,7 +384,7 @@ bank cleared by its new PPDU, after PPDU 0 left a count of two in bank 0.
 PPDU 0 (512 points) and PPDU 4 (2048 points) then get a refresh pass of
 the channel update: every tone once with a new channel, one tone a cycle
 in the lane of its parity, with ``first`` and ``last`` clear. Every weight
-write, refresh or not, must come ``LANE_LAT`` (63) cycles after its record,
+write, refresh or not, must come ``LANE_LAT`` (64) cycles after its record,
 a refresh must leave the flags and the count as they were and give no
 report pulse, and the bank is read back as after a pass.
 The model is a double-precision MMSE written from the specification.
