@@ -177,10 +177,13 @@ A DATA read with the update on follows four rules.
   ``i_refresh_busy`` from the cycle after a tone leaves ``o_ytone`` until
   that tone's refresh is written, so a training pass never shares the MMSE
   lanes with a refresh. The symbol before a training read makes no update,
-  so in normal flow the rule costs nothing, provided that the tones of such
-  a symbol do not raise ``i_refresh_busy``. If they did, a MID read would
-  start up to one loop latency late. The rule matters after an abort with
-  refresh tones in flight. HDR and DATA reads ignore the flag.
+  but its tones still pass through the updater and raise
+  ``i_refresh_busy``, so a MID read, or the next PPDU's LTF1 read, that
+  follows that symbol back to back starts up to one loop latency late.
+  When the reader keeps up with the input, the training symbol is written
+  later than that and the rule costs nothing. The rule also keeps a
+  training read off the refresh tones that an abort leaves in flight. HDR
+  and DATA reads ignore the flag.
 
 ``o_hold_cycles`` counts the cycles in which a read runs, is neither paused
 nor dropped, and its next tone is held by the pointer compare, whether or
