@@ -37,7 +37,7 @@ module tb_ane_lane_mux;
 
   function automatic void fail(input string text);
     n_errors++;
-    $error("%s", text);
+    if (n_errors <= 40) $error("%s", text);
   endfunction
 
   // Lane of a tone, from the tone's parity with negative tones included
