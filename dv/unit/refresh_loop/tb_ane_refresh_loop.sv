@@ -149,6 +149,8 @@ module tb_ane_refresh_loop;
   int n_wptr_stale = 0;
   int n_busy_high = 0;
   int n_after_abort = 0;
+  int n_wrap_held = 0;
+  int n_reset_masked = 0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -290,6 +292,10 @@ module tb_ane_refresh_loop;
       fail($sformatf("pointer %0d/%0d/%0d, expected %0d/%0d/%0d", wptr_out.ppdu, wptr_out.dsym,
                      int'(wptr_out.tone), raw.ppdu, raw.dsym, int'(raw.tone)));
     if (want_valid) n_wptr_valid++;
+    if (raw.valid && live && stale) n_wrap_held++;
+    if (cycle - WR_LAT < release_cycle && wptr_history.exists(cycle - WR_LAT) &&
+        wptr_history[cycle-WR_LAT].valid)
+      n_reset_masked++;
     if (raw.valid && stale) n_wptr_stale++;
     n_checks++;
   endtask
@@ -667,6 +673,11 @@ module tb_ane_refresh_loop;
     read_symbols(8'd9, 2, 2, 1'b1);
     drain();
 
+    if (n_after_abort < 10 || n_wrap_held < 10 || n_reset_masked < 10)
+      fail($sformatf("directed cases: %0d records after the abort, %0d cycles of a returning \
+PPDU number held, %0d cycles of a pointer from before a reset masked", n_after_abort,
+                     n_wrap_held, n_reset_masked));
+
     // Random traffic: the loop and the halves are checked above only, since
     // random records are not tied to reads
     loop_checks = 1'b0;
@@ -682,8 +693,10 @@ module tb_ane_refresh_loop;
              n_taken, n_hwrite, n_refresh);
     $display("%0d loops timed, %0d cycles with a read and a weight write, %0d after an abort",
              n_loop, n_meet_cycles, n_after_abort);
-    $display("%0d cycles of valid pointer, %0d of a pointer held invalid, %0d busy, %0d resets",
+    $display("%0d cycles of valid pointer, %0d of a pointer held invalid, %0d busy,\n%0d resets with records in flight",
              n_wptr_valid, n_wptr_stale, n_busy_high, n_inflight_at_reset);
+    $display("%0d cycles of a returning PPDU number held, %0d of a pointer from before a reset",
+             n_wrap_held, n_reset_masked);
     if (n_loop < 2000 || n_meet_cycles < 1000 || n_after_abort < 10 || n_wptr_stale < 100 ||
         n_inflight_at_reset < 2 || n_refresh < 3000)
       fail("the stimulus missed a case it was written for");
