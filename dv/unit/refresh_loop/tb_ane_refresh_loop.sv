@@ -693,10 +693,11 @@ PPDU number held, %0d cycles of a pointer from before a reset masked", n_after_a
              n_taken, n_hwrite, n_refresh);
     $display("%0d loops timed, %0d cycles with a read and a weight write, %0d after an abort",
              n_loop, n_meet_cycles, n_after_abort);
-    $display("%0d cycles of valid pointer, %0d of a pointer held invalid, %0d busy,\n%0d resets with records in flight",
-             n_wptr_valid, n_wptr_stale, n_busy_high, n_inflight_at_reset);
+    $display("%0d cycles of valid pointer, %0d of a pointer held invalid, %0d busy",
+             n_wptr_valid, n_wptr_stale, n_busy_high);
     $display("%0d cycles of a returning PPDU number held, %0d of a pointer from before a reset",
              n_wrap_held, n_reset_masked);
+    $display("%0d resets with records in flight", n_inflight_at_reset);
     if (n_loop < 2000 || n_meet_cycles < 1000 || n_after_abort < 10 || n_wptr_stale < 100 ||
         n_inflight_at_reset < 2 || n_refresh < 3000)
       fail("the stimulus missed a case it was written for");
