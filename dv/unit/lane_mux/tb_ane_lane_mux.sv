@@ -157,8 +157,8 @@ module tb_ane_lane_mux;
 
     a_refresh_own_lane :
     assert property (@(posedge clk) disable iff (!rst_n)
-        lanes[l].valid && lanes[l].pass == PASS_REFRESH && !inject_both |->
-        lane_of(int'(lanes[l].tone)) == l && lanes[l] === refresh)
+        lanes[l].valid === 1'b1 && lanes[l].pass === PASS_REFRESH && !inject_both |->
+        lanes[l].tone[0] === 1'(l) && lanes[l] === refresh)
     else $error("lane %0d: refresh record off its lane or changed", l);
 
     a_training_unchanged :
@@ -170,12 +170,13 @@ module tb_ane_lane_mux;
   a_one_refresh :
   assert property (@(posedge clk) disable iff (!rst_n)
       refresh.valid && !hrec[0].valid && !hrec[1].valid |->
-      lanes[lane_of(int'(refresh.tone))] === refresh && !lanes[1-lane_of(int'(refresh.tone))].valid)
+      lanes[lane_of(int'(refresh.tone))] === refresh &&
+      lanes[1-lane_of(int'(refresh.tone))].valid === 1'b0)
   else $error("refresh record not alone in its lane");
 
   a_no_mix :
   assert property (@(posedge clk) disable iff (!rst_n || (inject_both && !one_source))
-      !(lanes[0].valid && lanes[1].valid &&
+      !(lanes[0].valid === 1'b1 && lanes[1].valid === 1'b1 &&
         ((lanes[0] === refresh && refresh.valid) || (lanes[1] === refresh && refresh.valid))))
   else $error("a refresh record and another record in one cycle");
 

@@ -73,6 +73,8 @@ module tb_ane_refresh_loop;
       fail($sformatf(
            "package latencies %0d %0d %0d %0d %0d %0d differ from the specification's table",
            TRACK_WLOOP_LAT, TRACK_WR_LAT, TRACK_LANE_REG, LANE_LAT, TRACK_Y_DELAY, TRACK_LAT));
+    if (TRACK_LANE_REG != LANE_LAT % 2 || TRACK_WLOOP_LAT % 2 != 1)
+      fail("the lane register does not keep the weight loop odd");
     n_checks++;
   end
 
@@ -340,34 +342,35 @@ module tb_ane_refresh_loop;
   // Handshake rules
   a_hwrite_same_cycle :
   assert property (@(posedge clk) disable iff (!rst_n)
-      href.valid && !href.skip |-> hwrite.valid && hwrite.pass == PASS_REFRESH &&
-      !hwrite.first && !hwrite.last && hwrite.tone == href.tone && hwrite.ppdu == href.ppdu)
+      href.valid && !href.skip |-> hwrite.valid === 1'b1 && hwrite.pass === PASS_REFRESH &&
+      hwrite.first === 1'b0 && hwrite.last === 1'b0 && hwrite.tone === href.tone &&
+      hwrite.ppdu === href.ppdu)
   else $error("record not written back in its cycle");
 
   a_no_skip_write :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !href.valid || href.skip |-> !hwrite.valid)
+      !href.valid || href.skip |-> hwrite.valid === 1'b0)
   else $error("write-back of a skipped or absent record");
 
   // TRACK_LANE_REG is 0 in the specification's table
   a_refresh_lane_input :
   assert property (@(posedge clk) disable iff (!rst_n)
-      href.valid && !href.skip |-> refresh.valid && refresh.pass == PASS_REFRESH &&
-      refresh.tone == href.tone && refresh.ppdu == href.ppdu)
+      href.valid && !href.skip |-> refresh.valid === 1'b1 && refresh.pass === PASS_REFRESH &&
+      refresh.tone === href.tone && refresh.ppdu === href.ppdu)
   else $error("record not at the lane input in its own cycle");
 
   a_busy_after_tone :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ytone.valid && update_on(ctx, track, ytone.tag) |=> busy)
+      ytone.valid && update_on(ctx, track, ytone.tag) |=> busy === 1'b1)
   else $error("busy low after an update-on DATA tone");
 
   a_busy_after_record :
-  assert property (@(posedge clk) disable iff (!rst_n) href.valid |=> busy)
+  assert property (@(posedge clk) disable iff (!rst_n) href.valid |=> busy === 1'b1)
   else $error("busy low after a record");
 
   a_quiet_in_reset :
   assert property (@(posedge clk)
-      !rst_n ##1 !rst_n |-> !hwrite.valid && !refresh.valid && !wptr_out.valid && !busy)
+      !rst_n ##1 !rst_n |-> {hwrite.valid, refresh.valid, wptr_out.valid, busy} === 4'b0000)
   else $error("output valid or busy in reset");
 
   a_known :
