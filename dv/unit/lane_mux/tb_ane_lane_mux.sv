@@ -63,6 +63,14 @@ module tb_ane_lane_mux;
     return record;
   endfunction
 
+  // A training record, never of pass PASS_REFRESH
+  function automatic hrec_t training_record();
+    hrec_t record;
+    record = random_record(1'b1);
+    record.pass = pass_e'($urandom_range(PASS_MID));
+    return record;
+  endfunction
+
   function automatic hrec_t refresh_record(input int tone);
     hrec_t record;
     record = random_record(1'b1);
@@ -274,8 +282,8 @@ module tb_ane_lane_mux;
     refresh = refresh_record(-961);
     tick();
     refresh_pass(241, 10, -37);
-    hrec[0] = random_record(1'b1);
-    hrec[1] = random_record(1'b1);
+    hrec[0] = training_record();
+    hrec[1] = training_record();
     tick();
     idle_inputs();
     tick();
@@ -307,8 +315,8 @@ module tb_ane_lane_mux;
     // Under +INJECT_BOTH, one cycle that breaks the rule; the mux's own
     // assertion must fire and the output must still come from one source
     if (inject_both) begin
-      hrec[0] = random_record(1'b1);
-      hrec[1] = random_record(1'b1);
+      hrec[0] = training_record();
+      hrec[1] = training_record();
       refresh = refresh_record(random_tone());
       tick();
       idle_inputs();
