@@ -88,7 +88,7 @@ module tb_ane_lane_mux;
 
   always @(posedge clk) begin
     logic any_training;
-    int lane;
+    int   lane;
     any_training = hrec[0].valid || hrec[1].valid;
     if (!rst_n) begin
       // From the second reset cycle on, with the inputs quiet
@@ -106,7 +106,7 @@ module tb_ane_lane_mux;
         logic from_training;
         logic from_refresh;
         from_training = 1'b0;
-        from_refresh = 1'b0;
+        from_refresh  = 1'b0;
         for (int l = 0; l < N_LANES; l++) begin
           if (lanes[l] === hrec[l] && hrec[l].valid) from_training = 1'b1;
           if (lanes[l] === refresh && l == lane_of(int'(refresh.tone))) from_refresh = 1'b1;
@@ -126,11 +126,14 @@ module tb_ane_lane_mux;
         for (int l = 0; l < N_LANES; l++) begin
           if (l == lane) begin
             if (lanes[l] !== refresh)
-              fail($sformatf("lane %0d: refresh record of tone %0d not forwarded unchanged", l,
-                             int'(refresh.tone)));
+              fail($sformatf(
+                   "lane %0d: refresh record of tone %0d not forwarded unchanged",
+                   l,
+                   int'(refresh.tone)
+                   ));
           end else if (lanes[l].valid !== 1'b0) begin
-            fail($sformatf("lane %0d valid beside a refresh record of tone %0d", l,
-                           int'(refresh.tone)));
+            fail($sformatf(
+                 "lane %0d valid beside a refresh record of tone %0d", l, int'(refresh.tone)));
           end
         end
         n_refresh[lane]++;
@@ -139,8 +142,11 @@ module tb_ane_lane_mux;
         for (int l = 0; l < N_LANES; l++) begin
           if (hrec[l].valid) begin
             if (lanes[l] !== hrec[l])
-              fail($sformatf("lane %0d: training record of tone %0d not forwarded unchanged", l,
-                             int'(hrec[l].tone)));
+              fail($sformatf(
+                   "lane %0d: training record of tone %0d not forwarded unchanged",
+                   l,
+                   int'(hrec[l].tone)
+                   ));
           end else if (lanes[l].valid !== 1'b0) begin
             fail($sformatf("lane %0d valid without a record of its own", l));
           end
@@ -178,8 +184,11 @@ module tb_ane_lane_mux;
   a_one_refresh :
   assert property (@(posedge clk) disable iff (!rst_n)
       refresh.valid && !hrec[0].valid && !hrec[1].valid |->
-      lanes[lane_of(int'(refresh.tone))] === refresh &&
-      lanes[1-lane_of(int'(refresh.tone))].valid === 1'b0)
+      lanes[lane_of(
+      int'(refresh.tone)
+  )] === refresh && lanes[1-lane_of(
+      int'(refresh.tone)
+  )].valid === 1'b0)
   else $error("refresh record not alone in its lane");
 
   a_no_mix :
@@ -221,7 +230,9 @@ module tb_ane_lane_mux;
     for (int t = 2; t < k; t += 2) pairs.push_back(t);
     foreach (pairs[p]) begin
       if (p == reset_at) reset_cycles(3);
-      while ($urandom_range(99) < gap_percent) begin
+      while ($urandom_range(
+          99
+      ) < gap_percent) begin
         idle_inputs();
         tick();
       end
@@ -246,7 +257,9 @@ module tb_ane_lane_mux;
     for (int t = -k; t <= k; t++) begin
       if (t >= -1 && t <= 1) continue;
       if (t == reset_at) reset_cycles(1);
-      while ($urandom_range(99) < gap_percent) begin
+      while ($urandom_range(
+          99
+      ) < gap_percent) begin
         idle_inputs();
         tick();
       end
@@ -260,7 +273,7 @@ module tb_ane_lane_mux;
   initial begin
     int mode;
     inject_both = $test$plusargs("INJECT_BOTH");
-    one_source = $test$plusargs("ONE_SOURCE");
+    one_source  = $test$plusargs("ONE_SOURCE");
     idle_inputs();
     repeat (4) tick();
     rst_n = 1'b1;
@@ -298,8 +311,8 @@ module tb_ane_lane_mux;
       end else if (mode < 6) begin
         hrec[0].valid = $urandom_range(3) != 0;
         hrec[1].valid = !hrec[0].valid || $urandom_range(3) != 0;
-        hrec[0].pass = pass_e'($urandom_range(PASS_MID));
-        hrec[1].pass = pass_e'($urandom_range(PASS_MID));
+        hrec[0].pass  = pass_e'($urandom_range(PASS_MID));
+        hrec[1].pass  = pass_e'($urandom_range(PASS_MID));
       end else begin
         refresh = refresh_record(random_tone());
       end

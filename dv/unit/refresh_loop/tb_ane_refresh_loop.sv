@@ -72,14 +72,19 @@ module tb_ane_refresh_loop;
         LANE_LAT != LANE_DEPTH || TRACK_Y_DELAY != Y_DELAY || TRACK_LAT != UPD_LAT)
       fail($sformatf(
            "package latencies %0d %0d %0d %0d %0d %0d differ from the specification's table",
-           TRACK_WLOOP_LAT, TRACK_WR_LAT, TRACK_LANE_REG, LANE_LAT, TRACK_Y_DELAY, TRACK_LAT));
+           TRACK_WLOOP_LAT,
+           TRACK_WR_LAT,
+           TRACK_LANE_REG,
+           LANE_LAT,
+           TRACK_Y_DELAY,
+           TRACK_LAT
+           ));
     if (TRACK_LANE_REG != LANE_LAT % 2 || TRACK_WLOOP_LAT % 2 != 1)
       fail("the lane register does not keep the weight loop odd");
     n_checks++;
   end
 
-  function automatic logic entry_holds(input ctx_table_t table_now,
-                                       input logic [PPDU_W-1:0] ppdu);
+  function automatic logic entry_holds(input ctx_table_t table_now, input logic [PPDU_W-1:0] ppdu);
     return table_now[ppdu[0]].valid && table_now[ppdu[0]].ppdu == ppdu;
   endfunction
 
@@ -115,9 +120,7 @@ module tb_ane_refresh_loop;
     return out;
   endfunction
 
-  // ---------------------------------------------------------------------
   // Checker
-  // ---------------------------------------------------------------------
 
   typedef struct {
     longint due;
@@ -189,7 +192,7 @@ module tb_ane_refresh_loop;
     end
     if (recent_href.exists(cycle - 8)) recent_href.delete(cycle - 8);
     ctx_before2 = ctx_before;
-    ctx_before = ctx;
+    ctx_before  = ctx;
     cycle++;
   end
 
@@ -205,8 +208,8 @@ module tb_ane_refresh_loop;
     if (href.valid === 1'b1 && href.skip === 1'b0) begin
       want = expected_hrec(href);
       if (hwrite !== want)
-        fail($sformatf("H store write-back of tone %0d not the record as it came",
-                       int'(href.tone)));
+        fail($sformatf("H store write-back of tone %0d not the record as it came", int'(href.tone)
+             ));
       n_hwrite++;
       if (ctx[href.ppdu[0]].aborted) n_after_abort++;
       pending.push_back('{cycle + LANE_REG, want, href.dsym});
@@ -222,32 +225,45 @@ module tb_ane_refresh_loop;
   // the loop from the tone's weight read.
   task automatic check_refresh();
     pending_t due;
-    longint key;
-    longint loop;
+    longint   key;
+    longint   loop;
     if (pending.size() != 0 && pending[0].due == cycle) begin
       due = pending.pop_front();
       if (refresh !== due.rec) begin
-        fail($sformatf("lane record of tone %0d not the record as it came, %s", int'(due.rec.tone),
-                       refresh_offset()));
+        fail($sformatf(
+             "lane record of tone %0d not the record as it came, %s",
+             int'(due.rec.tone),
+             refresh_offset()
+             ));
       end else begin
         n_refresh++;
       end
     end else if (refresh.valid !== 1'b0) begin
-      fail($sformatf("lane record of tone %0d without a record due, %s", int'(refresh.tone),
-                     refresh_offset()));
+      fail($sformatf(
+           "lane record of tone %0d without a record due, %s", int'(refresh.tone), refresh_offset()
+           ));
     end
     n_checks++;
     if (loop_checks && refresh.valid === 1'b1) begin
       mark_half(write_halves, cycle + LANE_DEPTH, int'(refresh.tone));
-      key = tone_key(refresh.ppdu, latest_dsym[record_key(refresh.ppdu, int'(refresh.tone))],
-                     int'(refresh.tone));
+      key = tone_key(
+          refresh.ppdu,
+          latest_dsym[record_key(
+              refresh.ppdu, int'(refresh.tone)
+          )],
+          int'(refresh.tone)
+      );
       if (!read_at.exists(key)) begin
         fail($sformatf("lane record of tone %0d with no weight read of it", int'(refresh.tone)));
       end else begin
         loop = cycle + LANE_DEPTH - read_at[key];
         if (loop != WLOOP)
-          fail($sformatf("weight read to refresh write of tone %0d is %0d cycles, not %0d",
-                         int'(refresh.tone), loop, WLOOP));
+          fail($sformatf(
+               "weight read to refresh write of tone %0d is %0d cycles, not %0d",
+               int'(refresh.tone),
+               loop,
+               WLOOP
+               ));
         n_loop++;
       end
       n_checks++;
@@ -257,8 +273,11 @@ module tb_ane_refresh_loop;
   // For a message: which recent record the lane output matches, if any
   function automatic string refresh_offset();
     for (int back = 0; back < 8; back++) begin
-      if (recent_href.exists(cycle - back) && !recent_href[cycle-back].skip &&
-          refresh === expected_hrec(recent_href[cycle-back]))
+      if (recent_href.exists(
+              cycle - back
+          ) && !recent_href[cycle-back].skip && refresh === expected_hrec(
+              recent_href[cycle-back]
+          ))
         return $sformatf("it carries the record of %0d cycles before", back);
     end
     return "it matches no recent record";
@@ -275,10 +294,10 @@ module tb_ane_refresh_loop;
     logic live;
     logic lenient;
     logic want_valid;
-    raw = '0;
+    raw  = '0;
     move = 1'b0;
     if (cycle - WR_LAT >= release_cycle && wptr_history.exists(cycle - WR_LAT)) begin
-      raw = wptr_history[cycle-WR_LAT];
+      raw  = wptr_history[cycle-WR_LAT];
       move = move_history[cycle-WR_LAT];
     end
     live = entry_holds(ctx, raw.ppdu);
@@ -287,16 +306,30 @@ module tb_ane_refresh_loop;
     want_valid = raw.valid && !stale;
     lenient = ctx != ctx_before || ctx != ctx_before2 || (live && ctx[raw.ppdu[0]].aborted);
     if (!lenient && wptr_out.valid !== want_valid)
-      fail($sformatf("pointer valid %b, expected %b (ppdu %0d dsym %0d tone %0d)", wptr_out.valid,
-                     want_valid, raw.ppdu, raw.dsym, int'(raw.tone)));
+      fail($sformatf(
+           "pointer valid %b, expected %b (ppdu %0d dsym %0d tone %0d)",
+           wptr_out.valid,
+           want_valid,
+           raw.ppdu,
+           raw.dsym,
+           int'(raw.tone)
+           ));
     if (wptr_out.valid === 1'b1 && (!raw.valid || wptr_out.ppdu !== raw.ppdu ||
                                     wptr_out.dsym !== raw.dsym || wptr_out.tone !== raw.tone))
-      fail($sformatf("pointer %0d/%0d/%0d, expected %0d/%0d/%0d", wptr_out.ppdu, wptr_out.dsym,
-                     int'(wptr_out.tone), raw.ppdu, raw.dsym, int'(raw.tone)));
+      fail($sformatf(
+           "pointer %0d/%0d/%0d, expected %0d/%0d/%0d",
+           wptr_out.ppdu,
+           wptr_out.dsym,
+           int'(wptr_out.tone),
+           raw.ppdu,
+           raw.dsym,
+           int'(raw.tone)
+           ));
     if (want_valid) n_wptr_valid++;
     if (raw.valid && live && stale) n_wrap_held++;
-    if (cycle - WR_LAT < release_cycle && wptr_history.exists(cycle - WR_LAT) &&
-        wptr_history[cycle-WR_LAT].valid)
+    if (cycle - WR_LAT < release_cycle && wptr_history.exists(
+            cycle - WR_LAT
+        ) && wptr_history[cycle-WR_LAT].valid)
       n_reset_masked++;
     if (raw.valid && stale) n_wptr_stale++;
     n_checks++;
@@ -330,8 +363,10 @@ module tb_ane_refresh_loop;
     end
     if (read_halves.exists(cycle) && write_halves.exists(cycle)) begin
       if ((read_halves[cycle] & write_halves[cycle]) != 2'b00)
-        fail($sformatf("refresh write and weight read on one half (%b)",
-                       read_halves[cycle] & write_halves[cycle]));
+        fail($sformatf(
+             "refresh write and weight read on one half (%b)",
+             read_halves[cycle] & write_halves[cycle]
+             ));
       if (read_halves[cycle] != 2'b00 && write_halves[cycle] != 2'b00) n_meet_cycles++;
       n_checks++;
     end
@@ -360,8 +395,9 @@ module tb_ane_refresh_loop;
   else $error("record not at the lane input in its own cycle");
 
   a_busy_after_tone :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ytone.valid && update_on(ctx, track, ytone.tag) |=> busy === 1'b1)
+  assert property (@(posedge clk) disable iff (!rst_n) ytone.valid && update_on(
+      ctx, track, ytone.tag
+  ) |=> busy === 1'b1)
   else $error("busy low after an update-on DATA tone");
 
   a_busy_after_record :
@@ -374,13 +410,12 @@ module tb_ane_refresh_loop;
   else $error("output valid or busy in reset");
 
   a_known :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !$isunknown({hwrite.valid, refresh.valid, wptr_out.valid, busy}))
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {hwrite.valid, refresh.valid, wptr_out.valid, busy}
+  ))
   else $error("an output valid or busy is unknown");
 
-  // ---------------------------------------------------------------------
   // Stimulus: the reader, the updater and the context table
-  // ---------------------------------------------------------------------
 
   // Tones of the pilot phase go by the updater, which takes only the data
   // pass from the tracker
@@ -425,8 +460,8 @@ module tb_ane_refresh_loop;
 
   // One symbol into the reader: for DATA a pilot phase, then every tone
   // of the band in ascending order
-  task automatic queue_symbol(input logic [PPDU_W-1:0] ppdu, input kind_e kind,
-                              input int dsym, input logic last);
+  task automatic queue_symbol(input logic [PPDU_W-1:0] ppdu, input kind_e kind, input int dsym,
+                              input logic last);
     ytone_t tone;
     int index;
     tone = random_ytone();
@@ -466,7 +501,7 @@ module tb_ane_refresh_loop;
   // Drive one cycle's inputs, then wait for the next falling edge
   task automatic tick();
     ytone_t next;
-    href_t record;
+    href_t  record;
     longint taken_at;
     ytone = random_ytone();
     ytone.valid = 1'b0;
@@ -489,9 +524,9 @@ module tb_ane_refresh_loop;
 
       // Reader: drops the tones of a PPDU that is no longer live, and
       // issues tone k only in a cycle of parity k mod 2
-      while (reader_queue.size() != 0 &&
-             (!entry_holds(ctx, reader_queue[0].tag.ppdu) ||
-              ctx[reader_queue[0].tag.ppdu[0]].aborted)) begin
+      while (reader_queue.size() != 0 && (!entry_holds(
+          ctx, reader_queue[0].tag.ppdu
+      ) || ctx[reader_queue[0].tag.ppdu[0]].aborted)) begin
         void'(reader_queue.pop_front());
         void'(data_pass_queue.pop_front());
       end
@@ -543,8 +578,8 @@ module tb_ane_refresh_loop;
     ticks(WR_LAT + 4);
   endtask
 
-  task automatic read_symbols(input logic [PPDU_W-1:0] ppdu, input int first_dsym,
-                              input int count, input logic last_at_end);
+  task automatic read_symbols(input logic [PPDU_W-1:0] ppdu, input int first_dsym, input int count,
+                              input logic last_at_end);
     for (int d = first_dsym; d < first_dsym + count; d++) begin
       queue_symbol(ppdu, KIND_DATA, d, last_at_end && d == first_dsym + count - 1);
       while (reader_queue.size() != 0) tick();
@@ -579,7 +614,9 @@ module tb_ane_refresh_loop;
       if ($urandom_range(199) == 0) begin
         int entry;
         entry = $urandom_range(1);
-        case ($urandom_range(3))
+        case ($urandom_range(
+            3
+        ))
           0: ctx[entry].valid = !ctx[entry].valid;
           1: ctx[entry].ppdu = {PPDU_W'($urandom_range(3)), 1'(entry)};
           2: ctx[entry].aborted = !ctx[entry].aborted;
@@ -599,7 +636,7 @@ module tb_ane_refresh_loop;
       href.ppdu = PPDU_W'($urandom_range(7));
       if (href.valid)
         updater_wptr = '{valid: 1'b1, ppdu: href.ppdu, dsym: href.dsym, tone: href.tone};
-      wptr_in = updater_wptr;
+      wptr_in  = updater_wptr;
       // The updater is busy in the cycle of each of its records
       upd_busy = href.valid || $urandom_range(9) == 0;
       @(negedge clk);
@@ -663,7 +700,7 @@ module tb_ane_refresh_loop;
     queue_symbol(8'd8, KIND_DATA, 1, 1'b0);
     ticks(200);
     reset_cycles(3);
-    ctx = '0;
+    ctx   = '0;
     track = '0;
     ticks(3);
     give_entry(8'd9, 1'b1);
@@ -677,9 +714,13 @@ module tb_ane_refresh_loop;
     drain();
 
     if (n_after_abort < 10 || n_wrap_held < 10 || n_reset_masked < 10)
-      fail($sformatf("directed cases: %0d records after the abort, %0d cycles of a returning \
-PPDU number held, %0d cycles of a pointer from before a reset masked", n_after_abort,
-                     n_wrap_held, n_reset_masked));
+      fail($sformatf(
+           "directed cases: %0d records after the abort, %0d cycles of a returning \
+PPDU number held, %0d cycles of a pointer from before a reset masked",
+           n_after_abort,
+           n_wrap_held,
+           n_reset_masked
+           ));
 
     // Random traffic: the loop and the halves are checked above only, since
     // random records are not tied to reads
@@ -692,12 +733,12 @@ PPDU number held, %0d cycles of a pointer from before a reset masked", n_after_a
     upd_busy = 1'b0;
     ticks(Y_DELAY + WR_LAT + 4);
 
-    $display("%0d tones taken by the updater model, %0d write-backs, %0d lane records",
-             n_taken, n_hwrite, n_refresh);
+    $display("%0d tones taken by the updater model, %0d write-backs, %0d lane records", n_taken,
+             n_hwrite, n_refresh);
     $display("%0d loops timed, %0d cycles with a read and a weight write, %0d after an abort",
              n_loop, n_meet_cycles, n_after_abort);
-    $display("%0d cycles of valid pointer, %0d of a pointer held invalid, %0d busy",
-             n_wptr_valid, n_wptr_stale, n_busy_high);
+    $display("%0d cycles of valid pointer, %0d of a pointer held invalid, %0d busy", n_wptr_valid,
+             n_wptr_stale, n_busy_high);
     $display("%0d cycles of a returning PPDU number held, %0d of a pointer from before a reset",
              n_wrap_held, n_reset_masked);
     $display("%0d resets with records in flight", n_inflight_at_reset);
