@@ -9,7 +9,10 @@ module ane_chan_update
   import ane_mmse_pkg::*;
   import ane_track_pkg::*;
 #(
-    parameter int unsigned Y_DELAY = TRACK_Y_DELAY
+    parameter int unsigned Y_DELAY = TRACK_Y_DELAY,
+    // Cleared only by the unit testbench, which runs the delay line at both
+    // ends of its range outside the refresh loop
+    parameter bit LOOP_DELAY_CHECK = 1'b1
 ) (
     input  logic         i_clk,
     input  logic         i_rst_n,
@@ -580,6 +583,12 @@ module ane_chan_update
 
   if (Y_DELAY < 2 || Y_DELAY > DELAY_DEPTH) begin : g_delay_check
     $error("ane_chan_update: bin delay of %0d outside the delay line", Y_DELAY);
+  end
+
+  // The refresh loop sizes its busy window and TRACK_WLOOP_LAT from
+  // TRACK_Y_DELAY, so the bin delay must be that value
+  if (LOOP_DELAY_CHECK && Y_DELAY != TRACK_Y_DELAY) begin : g_loop_delay_check
+    $error("ane_chan_update: bin delay %0d is not TRACK_Y_DELAY (%0d)", Y_DELAY, TRACK_Y_DELAY);
   end
 
 `ifndef SYNTHESIS

@@ -37,8 +37,11 @@ module tb_ane_chan_update_bench #(
 
   always #1 clk = ~clk;
 
+  // The updater checks its bin delay against the refresh loop's, which the
+  // shortest and longest delays here are not
   ane_chan_update #(
-      .Y_DELAY(Y_DELAY)
+      .Y_DELAY         (Y_DELAY),
+      .LOOP_DELAY_CHECK(Y_DELAY == TRACK_Y_DELAY)
   ) u_dut (
       .i_clk   (clk),
       .i_rst_n (rst_n),
