@@ -24,7 +24,7 @@ module ane_chan_update
     input  hrec_t        i_hrec,
     /* verilator lint_on UNUSEDSIGNAL */
     // Only the bins, tone and tag of a read tone are kept, and the data
-    // pass's own last flag is not needed
+    // pass's own last flag only frames the symbol checks
     /* verilator lint_off UNUSEDSIGNAL */
     input  ytone_t       i_ytone,
     input  upd_tone_t    i_upd,
@@ -670,6 +670,65 @@ module ane_chan_update
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rst_n && take && slot_set_r |-> (i_upd.tone[0] ^ cycle_r) == slot_r)
   else $error("ane_chan_update: tone %0d outside its parity slot", i_upd.tone);
+
+  // Symbol framing. Every occupied tone of a symbol comes in order, from the
+  // first flag at -k_max to the last flag at +k_max, before the next
+  // symbol's first tone. A symbol of a PPDU that was aborted or has left its
+  // entry may stop short, since its remaining tones are no longer taken.
+  logic framed_r;
+  logic symbol_open_r;
+  logic [PPDU_W-1:0] symbol_ppdu_r;
+  logic symbol_live;
+  logic signed [TONE_W-1:0] next_tone;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      framed_r <= 1'b0;
+      symbol_open_r <= 1'b0;
+    end else if (take) begin
+      framed_r <= framed_r || i_upd.first;
+      symbol_open_r <= !i_upd.last && (symbol_open_r || i_upd.first);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (take && i_upd.first) begin
+      symbol_ppdu_r <= i_upd.tag.ppdu;
+    end
+  end
+
+  always_comb begin
+    symbol_live = symbol_open_r && i_ctx[symbol_ppdu_r[0]].valid
+      && !i_ctx[symbol_ppdu_r[0]].aborted && i_ctx[symbol_ppdu_r[0]].ppdu == symbol_ppdu_r;
+    next_tone = last_tone_r == -TONE_W'(2) ? TONE_W'(2) : last_tone_r + 1'b1;
+  end
+
+  a_last_tone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      take && i_upd.last |-> i_upd.tone == TONE_W'(tone_max(
+      i_carrier.bw
+  )))
+  else $error("ane_chan_update: symbol ends at tone %0d", $sampled(i_upd.tone));
+
+  a_symbol_complete :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) take && i_upd.first |-> !symbol_live)
+  else
+    $error(
+        "ane_chan_update: symbol %0d stopped at %0d", $sampled(last_dsym_r), $sampled(last_tone_r)
+    );
+
+  a_tone_in_symbol :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      take && framed_r && !i_upd.first |-> symbol_open_r)
+  else $error("ane_chan_update: tone %0d after the last tone of its symbol", $sampled(i_upd.tone));
+
+  a_tones_contiguous :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      take && symbol_open_r && !i_upd.first |-> i_upd.tone == next_tone)
+  else
+    $error(
+        "ane_chan_update: tone %0d follows tone %0d", $sampled(i_upd.tone), $sampled(last_tone_r)
+    );
 
   // Join of the tracker's tone and its bins
   a_join_match :
