@@ -602,6 +602,140 @@ module ane_ofdmrx
       );
   end
 
+  // Refresh before read, per bank and tone. A refresh record that changes H
+  // waits in refresh_sent until the weight write of its tone moves it to
+  // refresh_done. A skipped record writes nothing and counts at once, and a
+  // training write clears the tone. An update-on DATA read of symbol d must
+  // then find the refresh of symbol d - 1, unless d is the first data
+  // symbol after the preamble or a midamble, which follows a symbol with no
+  // update.
+  localparam int unsigned TONE_SLOTS = 2 ** TONE_W;
+
+  typedef struct packed {
+    logic valid;
+    logic [PPDU_W-1:0] ppdu;
+    logic [DSYM_W-1:0] dsym;
+  } refresh_mark_t;
+
+  refresh_mark_t refresh_sent[2][TONE_SLOTS];
+  refresh_mark_t refresh_done[2][TONE_SLOTS];
+  refresh_mark_t mark_read;
+  refresh_mark_t mark_write[N_LANES];
+  refresh_mark_t href_mark;
+  logic [TONE_W-1:0] href_slot;
+
+  assign href_mark = '{valid: 1'b1, ppdu: href.ppdu, dsym: href.dsym};
+  assign href_slot = href.tone;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int b = 0; b < 2; b++) begin
+        for (int t = 0; t < int'(TONE_SLOTS); t++) begin
+          refresh_sent[b][t].valid <= 1'b0;
+          refresh_done[b][t].valid <= 1'b0;
+        end
+      end
+    end else begin
+      for (int lane = 0; lane < N_LANES; lane++) begin
+        if (wwr[lane].valid && wwr[lane].pass == PASS_REFRESH) begin
+          refresh_done[wwr[lane].bank][TONE_W'(wwr[lane].tone)] <=
+              refresh_sent[wwr[lane].bank][TONE_W'(wwr[lane].tone)];
+          refresh_sent[wwr[lane].bank][TONE_W'(wwr[lane].tone)].valid <= 1'b0;
+        end else if (wwr[lane].valid) begin
+          refresh_done[wwr[lane].bank][TONE_W'(wwr[lane].tone)].valid <= 1'b0;
+        end
+      end
+      if (href.valid && href.skip) begin
+        refresh_done[href.ppdu[0]][href_slot] <= href_mark;
+      end else if (href.valid) begin
+        refresh_sent[href.ppdu[0]][href_slot] <= href_mark;
+      end
+    end
+  end
+
+  // Tag of each weight read. The detector reads the weights one cycle after
+  // the reader's tone.
+  // Only the tone, tag and midamble period are used here
+  /* verilator lint_off UNUSEDSIGNAL */
+  ytone_t ytone_r;
+  ctx_t read_ctx;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic signed [TONE_W-1:0] read_tone;
+  logic [DSYM_W-1:0] read_dsym;
+  logic [DSYM_W-1:0] read_period_mask;
+  logic read_update;
+  logic read_due;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ytone_r.valid <= 1'b0;
+    end else begin
+      ytone_r <= ytone;
+    end
+  end
+
+  always_comb begin
+    read_ctx = ctx[ytone_r.tag.ppdu[0]];
+    read_tone = wrd.tone;
+    read_dsym = ytone_r.tag.dsym;
+    read_period_mask = (DSYM_W'(1) << mid_log2(read_ctx.hdr.mid_period)) - 1'b1;
+    read_update = wrd.valid && ytone_r.tag.kind == KIND_DATA && track[ytone_r.tag.ppdu[0]].enable;
+    read_due = read_update && read_dsym != '0 && !(read_ctx.hdr.mid_period != MID_NONE
+        && (read_dsym & read_period_mask) == '0);
+    mark_read = refresh_done[wrd.bank][TONE_W'(read_tone)];
+    for (int lane = 0; lane < N_LANES; lane++) begin
+      mark_write[lane] = refresh_sent[wwr[lane].bank][TONE_W'(wwr[lane].tone)];
+    end
+  end
+
+  a_read_tag_in_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      wrd.valid |-> ytone_r.valid && wrd.tone == ytone_r.tone && wrd.bank == ytone_r.tag.ppdu[0])
+  else
+    $error("ane_ofdmrx: weight read of tone %0d out of step with the reader", $sampled(wrd.tone));
+
+  a_refresh_before_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      read_due |-> mark_read.valid && mark_read.ppdu == ytone_r.tag.ppdu
+      && mark_read.dsym == read_dsym - 1'b1)
+  else
+    $error(
+        "ane_ofdmrx: tone %0d of symbol %0d read early", $sampled(read_tone), $sampled(read_dsym)
+    );
+
+  for (genvar lane = 0; lane < N_LANES; lane++) begin : g_refresh_sent
+    a_refresh_write_sent :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        wwr[lane].valid && wwr[lane].pass == PASS_REFRESH |-> mark_write[lane].valid
+        && mark_write[lane].ppdu == wwr[lane].ppdu)
+    else
+      $error("ane_ofdmrx: refresh write of tone %0d without its record", $sampled(wwr[lane].tone));
+  end
+
+  // Bounded hold. A held tone waits for the refresh of its previous read,
+  // which comes round in a fixed number of cycles, so the held cycles
+  // between two tones out of the reader never pass that loop: the weight
+  // loop, the three cycles from the reader's issue to the weight read, and
+  // one each for the registered pointer and the parity slot.
+  localparam int unsigned HOLD_LIMIT = TRACK_WLOOP_LAT + 5;
+  localparam int unsigned HOLD_W = $clog2(HOLD_LIMIT + 2);
+
+  logic [HOLD_W-1:0] held_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_r <= '0;
+    end else if (ytone.valid || train.valid) begin
+      held_r <= '0;
+    end else if (track_hold && held_r <= HOLD_W'(HOLD_LIMIT)) begin
+      held_r <= held_r + 1'b1;
+    end
+  end
+
+  a_hold_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) held_r <= HOLD_W'(HOLD_LIMIT))
+  else $error("ane_ofdmrx: reader held for more than %0d cycles", HOLD_LIMIT);
+
   a_ready_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |=> !o_s_tready && !o_pready && !o_hdr_rsp_ready)
   else $error("ane_ofdmrx: a ready is high in the cycle after a reset cycle");
