@@ -845,9 +845,16 @@ puts one register in front of the lanes when ``LANE_LAT`` is odd, which
 keeps the loop odd if the lane's depth changes. The top level checks the parity of
 ``TRACK_WLOOP_LAT`` at elaboration and, for every refresh write, that the
 weight read of the same tone and bank came exactly ``TRACK_WLOOP_LAT``
-cycles before. The H store and the weight store each assert that a refresh
-write never meets a read of its half. Every cycle added to the weight loop
-lengthens the reader's hold after a stall by one cycle a symbol.
+cycles before. It also keeps, per bank and tone, the data symbol of the last
+refresh whose weight write has landed (a skipped record counts when it
+leaves the updater) and checks that every update-on DATA read of symbol
+``d`` finds symbol ``d - 1`` there, except for the first data symbol after
+the preamble or a midamble. The reader's held cycles between two tones may
+not exceed ``TRACK_WLOOP_LAT + 5``, so a refresh that never comes fails
+there instead of hanging the reader. The H store and the weight store each
+assert that a refresh write never meets a read of its half. Every cycle
+added to the weight loop lengthens the reader's hold after a stall by one
+cycle a symbol.
 
 The reader's pointer (``i_wptr``) is the pointer of the weight writes: the
 updater's ``o_wptr`` delayed by ``TRACK_WR_LAT`` (64) cycles, the time

@@ -147,14 +147,18 @@ tone on ``i_ytone`` and the read ``Y_DELAY - 1`` words behind.
 Assertions
 ----------
 
-The unit checks its input rules (the first tone of a symbol at ``-k_max``,
-ascending tones within a symbol, the parity slots), the join of each tone
-with its delayed bins, the read pointer against the write pointer, that
-each H store word arrives when expected, the loop latency in both
-directions, that no read of a half meets a write-back to that half, one
-half per read, quiet outputs in reset and the skip pulse. The package
-constants are checked at elaboration against the stage numbers, and the
-loop latency must be odd.
+The unit checks its input rules (the first tone of a symbol at ``-k_max``
+and the last at ``+k_max``, every occupied tone in order in between, the
+last tone before the next symbol's first unless the PPDU was aborted, the
+parity slots), the join of each tone with its delayed bins, the read
+pointer against the write pointer, that each H store word arrives when
+expected, the loop latency in both directions, that no read of a half meets
+a write-back to that half, one half per read, quiet outputs in reset and
+the skip pulse. The package constants are checked at elaboration against
+the stage numbers, and the loop latency must be odd. ``Y_DELAY`` must equal
+``TRACK_Y_DELAY`` at elaboration, because the refresh loop sizes its busy
+window and ``TRACK_WLOOP_LAT`` from that constant. Only the unit testbench
+clears ``LOOP_DELAY_CHECK``, to run the delay line at 2 and 512.
 
 Synthesis
 ---------
