@@ -48,7 +48,7 @@ module ane_csr
   localparam logic [HDR_TIMEOUT_W-1:0] HDR_TIMEOUT_RESET = 16'd1440;
   localparam logic [LOSS_SHIFT_W-1:0] LOSS_SHIFT_RESET = 4'd3;
   localparam logic [LLR_SHIFT_W-1:0] LLR_SHIFT_RESET = 4'd4;
-  localparam track_cfg_t TRACK_RESET = '{enable: 1'b0, mu: 4'd4};
+  localparam track_cfg_t TRACK_RESET = '{enable: 1'b0, mu: TRACK_MU_W'(4)};
 
   localparam int unsigned WORD_AW = APB_AW - 2;
   localparam int unsigned N_CNT = 13;
@@ -111,7 +111,6 @@ module ane_csr
   localparam int unsigned CARRIER_MASK_LSB = 4;
   localparam int unsigned TRACK_ENABLE = 0;
   localparam int unsigned TRACK_MU_LSB = 4;
-  localparam int unsigned TRACK_MU_W = 4;
 
   // All antennas on at 80 MHz, and the two bits between the fields read as zero
   localparam logic [CARRIER_W-1:0] CARRIER_RESET = CARRIER_W'({N_ANT{1'b1}}) << CARRIER_MASK_LSB;

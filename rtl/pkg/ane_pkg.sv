@@ -64,6 +64,7 @@ package ane_pkg;
   localparam int unsigned LOSS_SHIFT_W = 4;
   localparam int unsigned SMOOTH_THRESH_W = 16;
   localparam int unsigned LLR_SHIFT_W = 4;
+  localparam int unsigned TRACK_MU_W = 4;
 
   // Pilot grid: pilots at +-(PILOT_FIRST + PILOT_STEP * j)
   localparam int unsigned PILOT_FIRST = 17;
@@ -202,7 +203,7 @@ package ane_pkg;
   // Decision-directed update settings, latched per PPDU
   typedef struct packed {
     logic enable;
-    logic [3:0] mu;
+    logic [TRACK_MU_W-1:0] mu;
   } track_cfg_t;
 
   // Refresh write pointer: the last refresh record that the updater issued

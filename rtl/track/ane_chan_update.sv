@@ -99,7 +99,7 @@ module ane_chan_update
     logic skip;
     logic gate;
     mod_e modulation;
-    logic [3:0] mu;
+    logic [TRACK_MU_W-1:0] mu;
     logic [N_SS_MAX-1:0] active;
     logic [N_SS_MAX-1:0] negate;
     cs16_t [N_SS_MAX-1:0] x;
