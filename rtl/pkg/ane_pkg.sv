@@ -206,6 +206,8 @@ package ane_pkg;
     logic [TRACK_MU_W-1:0] mu;
   } track_cfg_t;
 
+  typedef track_cfg_t [1:0] track_table_t;
+
   // Refresh write pointer: the last refresh record that the updater issued
   typedef struct packed {
     logic valid;

@@ -26,7 +26,7 @@ module ane_symbuf
     input  logic                      i_pause,
     // Only the enable matters to the reader
     /* verilator lint_off UNUSEDSIGNAL */
-    input  track_cfg_t   [       1:0] i_track,
+    input  track_table_t              i_track,
     /* verilator lint_on UNUSEDSIGNAL */
     input  refresh_ptr_t              i_wptr,
     input  logic                      i_refresh_busy,

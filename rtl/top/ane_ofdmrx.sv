@@ -122,7 +122,7 @@ module ane_ofdmrx
   wwr_lanes_t wwr;
 
   // Channel update settings per PPDU, updater and refresh loop
-  track_cfg_t [1:0] track;
+  track_table_t track;
   upd_tone_t upd;
   href_t href;
   refresh_ptr_t upd_wptr;

@@ -34,9 +34,6 @@ package ane_track_pkg;
   localparam int unsigned UNIT_MAN_W = 16;
   localparam int unsigned UNIT_EXP_W = 5;
 
-  // Per-PPDU update settings, indexed by ppdu[0]
-  typedef track_cfg_t [1:0] track_table_t;
-
   // Data pass tone from the pilot tracker
   typedef struct packed {
     logic valid;
