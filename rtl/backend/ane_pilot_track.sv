@@ -63,6 +63,10 @@ module ane_pilot_track
   localparam int unsigned S7_LEN = 127;
   localparam int unsigned S9_LEN = 511;
 
+  // Index into the 127-bit table, and the sum that is folded into it
+  localparam int unsigned S7_IDX_W = $clog2(S7_LEN);
+  localparam int unsigned S7_FOLD_W = S7_IDX_W + 1;
+
   typedef logic [PHASE_W-1:0] phase_t;
 
   // Sequence tables
@@ -174,7 +178,7 @@ module ane_pilot_track
 
   always_comb begin
     logic [DSYM_W:0] symbol;
-    logic [7:0] index;
+    logic [S7_FOLD_W-1:0] index;
     ctx = i_ctx[i_eq.tag.ppdu[0]];
     keep = i_eq.valid && ctx.valid && !ctx.aborted && ctx.ppdu == i_eq.tag.ppdu
       && (i_eq.tag.kind == KIND_HDR || i_eq.tag.kind == KIND_DATA);
@@ -183,9 +187,10 @@ module ane_pilot_track
     symbol = i_eq.tag.kind == KIND_HDR ? '0 : (DSYM_W + 1)'(i_eq.tag.dsym) + 1'b1;
     for (int s = 0; s < N_SS_MAX; s++) begin
       // (u + s) mod 127 by folding, since 128 is 1 modulo 127
-      index = 8'(symbol[6:0]) + 8'(symbol[DSYM_W:7]) + 8'(s);
-      index = index >= 8'(S7_LEN) ? index - 8'(S7_LEN) : index;
-      negate_nxt[s] = ltf_bits[i_eq.pidx] ^ S7_BITS[index[6:0]];
+      index = S7_FOLD_W'(symbol[S7_IDX_W-1:0]) + S7_FOLD_W'(symbol[DSYM_W:S7_IDX_W])
+          + S7_FOLD_W'(s);
+      index = index >= S7_FOLD_W'(S7_LEN) ? index - S7_FOLD_W'(S7_LEN) : index;
+      negate_nxt[s] = ltf_bits[i_eq.pidx] ^ S7_BITS[index[S7_IDX_W-1:0]];
       if (i_eq.tag.kind == KIND_HDR) begin
         active_nxt[s] = s == 0;
       end else begin

@@ -217,7 +217,7 @@ module ane_chan_update
   always_comb begin
     logic [DSYM_W:0] symbol;
     logic [DSYM_W:0] period_mask;
-    logic [7:0] index;
+    logic [S7_FOLD_W-1:0] index;
     mfloat_t threshold;
     logic any_below;
     ctx = i_ctx[i_upd.tag.ppdu[0]];
@@ -235,9 +235,10 @@ module ane_chan_update
         any_below = 1'b1;
       end
       // (d + 1 + s) mod 127 by folding, since 128 is 1 modulo 127
-      index = 8'(symbol[6:0]) + 8'(symbol[DSYM_W:7]) + 8'(s);
-      index = index >= 8'(S7_LEN) ? index - 8'(S7_LEN) : index;
-      negate[s] = ltf_bits[i_upd.pidx] ^ S7_BITS[index[6:0]];
+      index = S7_FOLD_W'(symbol[S7_IDX_W-1:0]) + S7_FOLD_W'(symbol[DSYM_W:S7_IDX_W])
+          + S7_FOLD_W'(s);
+      index = index >= S7_FOLD_W'(S7_LEN) ? index - S7_FOLD_W'(S7_LEN) : index;
+      negate[s] = ltf_bits[i_upd.pidx] ^ S7_BITS[index[S7_IDX_W-1:0]];
     end
     gate = !i_upd.pilot && any_below;
   end

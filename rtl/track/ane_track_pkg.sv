@@ -134,6 +134,10 @@ package ane_track_pkg;
   localparam int unsigned S9_LEN = 511;
   localparam int unsigned PILOT_MAX = 64;
 
+  // Index into the 127-bit table, and the sum that is folded into it
+  localparam int unsigned S7_IDX_W = $clog2(S7_LEN);
+  localparam int unsigned S7_FOLD_W = S7_IDX_W + 1;
+
   function automatic logic [S7_LEN-1:0] s7_sequence();
     logic [6:0] state;
     logic [S7_LEN-1:0] bits;
