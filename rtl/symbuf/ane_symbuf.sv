@@ -39,6 +39,7 @@ module ane_symbuf
   localparam int unsigned N_HALVES = 2;
   localparam int unsigned N_CTX = $bits(ctx_table_t) / $bits(ctx_t);
   localparam int unsigned HALF_DEPTH = FFT_N_MAX / 2;
+  localparam int unsigned READ_STAGES = 2;
   localparam int unsigned PILOTS_W = 7;
   localparam int unsigned SHIFT_W = 2;
   localparam int unsigned WORD_W = $bits(ant16_t);
@@ -230,7 +231,7 @@ module ane_symbuf
   logic hold_on_r;
   logic [DSYM_W-1:0] hold_dsym_r;
   refresh_ptr_t wptr_r;
-  logic [1:0] flight_r;
+  logic [READ_STAGES-1:0] flight_r;
   logic train_blocked;
   logic slot_open;
   logic refreshed;
@@ -247,7 +248,7 @@ module ane_symbuf
   end
 
   // The updater raises i_refresh_busy only once a tone has left o_ytone, so
-  // we cover the data-pass tones in our own two pipeline stages.
+  // we cover the data-pass tones in our own read stages.
   assign train_blocked = (i_refresh_busy || flight_r != '0) && rd_tag.kind != KIND_HDR
       && rd_tag.kind != KIND_DATA;
 
@@ -269,7 +270,7 @@ module ane_symbuf
     if (!i_rst_n) begin
       flight_r <= '0;
     end else begin
-      flight_r <= {flight_r[0], issue && track_on_r && seq_r == SEQ_DATA};
+      flight_r <= {flight_r[READ_STAGES-2:0], issue && track_on_r && seq_r == SEQ_DATA};
     end
   end
 
