@@ -879,8 +879,8 @@ data tones reach the demapper with the same latency as with the update off.
 Records and ports
 ~~~~~~~~~~~~~~~~~
 
-The shared records are in ``ane_pkg`` (``track_cfg_t`` and
-``refresh_ptr_t``) and ``ane_track_pkg`` (the others).
+The shared records are in ``ane_pkg`` (``track_cfg_t``, ``track_table_t``
+and ``refresh_ptr_t``) and ``ane_track_pkg`` (the others).
 
 .. list-table::
    :header-rows: 1
