@@ -2,12 +2,13 @@ Known issues
 ============
 
 The receiver runs every feature of the specification end to end. Every
-test of ``make test`` passes except ``test-top_track_benefit_320``, whose
-target the reference model misses too (below). No data corruption or hang
-is known. The items below are weaknesses found by tests, proofs or
-reasoning, and work that was not run.
-``make test`` reads failing tests from ``dv/known_issues.txt``, which holds
-that one test.
+test of ``make test`` passes except two. ``test-top_track_benefit_320``
+misses a target that the reference model misses too (below), and
+``test-lane_mux_both`` drives the lane input mux with both of its sources
+in one cycle, which the specification excludes (weaknesses). No data
+corruption or hang is known. The items below are weaknesses found by
+tests, proofs or reasoning, and work that was not run. ``make test`` reads
+failing tests from ``dv/known_issues.txt``, which holds these two.
 
 Targets
 -------
@@ -95,6 +96,31 @@ Weaknesses
    * - Channel update
      - With the update off the pilot tracker still sends every DATA tone to
        the updater, which drops it, so that path toggles without use.
+   * - Channel update
+     - A lost refresh record does not stop the reader. The hold also
+       releases when the refresh pointer shows a later symbol, so a tone
+       whose record never came would be read with stale weights once the
+       next symbol's records arrive. The top level's
+       ``a_refresh_before_read`` and the updater's ``a_symbol_complete``
+       flag this in simulation, but the hold itself does not prevent it.
+   * - Channel update
+     - Tones of a symbol that makes no update (the last data symbol of a
+       PPDU and the one before a midamble) still pass through the updater
+       and keep the refresh-busy flag up. When the reader runs back to back
+       after a decoder stall, a midamble read or the next PPDU's LTF1 read
+       can therefore start up to about 350 cycles late, against about 170
+       spare cycles a symbol at 2048 points. The stall tests
+       (``test-top_track_stall_*``) pass with it. The plan's remark that
+       this wait matters only after an abort does not hold for this RTL.
+   * - Refresh loop
+     - The refresh pointer's 64-cycle delay is a delay line of 30-bit flops
+       without reset (1,920 flops). Its valid bit is control state, which a
+       fill counter masks until the line has refilled after reset.
+   * - Lane input mux
+     - With a training record and a refresh record in one cycle, which the
+       specification excludes and ``a_one_source`` flags, the mux forwards
+       the refresh record in its lane and the training record in the other
+       (``test-lane_mux_both``, a listed known issue).
    * - H store
      - The refresh mark of the H store's write stage feeds only an
        assertion, so synthesis removes it. Planted fault 47 on that line is
@@ -102,10 +128,10 @@ Weaknesses
    * - Planted faults
      - ``draw.py`` fed the shuffle with ``yes N`` for rows 1 to 39, whose
        bytes barely depend on the seed, so those draws were close to one
-       fixed order. Rows 40 to 47 use a hashed source (mutants page). The
-       refresh loop and the lane input mux have no unit testbench of their
-       own, and the top level is not drawn from, so no planted fault lands
-       in them.
+       fixed order. Rows 40 to 47 use a hashed source (mutants page). No
+       planted fault lands in the refresh loop or the lane input mux, whose
+       unit tests came after the draw, or in the top level, which is not
+       drawn from.
    * - Fine timing
      - On channels longer than the CP 1/16 delay-spread limit, which CP 1/8
        and 1/4 allow, a path more than W - 1 samples (18, 36, 73) ahead of
