@@ -73,7 +73,7 @@ class Schedule:
         self.stats = {"records": 0, "updated": 0, "gated": 0, "symbol_skipped": 0, "dropped": 0,
                       "saturated": 0, "ties": 0, "pilot_updates": 0, "back_to_back": 0, "gaps": 0,
                       "pilot_phases": 0, "lost_in_reset": 0, "offered_in_reset": 0,
-                      "worst_bound": 0}
+                      "pilot_wraps": 0, "worst_bound": 0}
 
     def event(self, cycle, text):
         self.events.append((cycle, text))
@@ -250,6 +250,7 @@ class Schedule:
                     self.stats["saturated"] += saturated
                     self.stats["updated"] += 1
                     self.stats["pilot_updates"] += int(is_pilot)
+                    self.stats["pilot_wraps"] += int(is_pilot and dsym + ppdu.n_ss >= 127)
                     self.stats["worst_bound"] = max(self.stats["worst_bound"], int(bound.max()))
                     h[t] = new
                 self.stats["records"] += 1
@@ -345,7 +346,8 @@ SHORT = ("qpsk_mid16", "qam16_mu15", "hdr_kind", "saturate", "reset", "after_res
 
 def plan(short=False):
     """Every modulation, 1 to 4 streams, mu 0 and 15, the three grids, the skipped
-    symbols, saturation, masked antennas and the drop rules; or a few of them."""
+    symbols, saturation, masked antennas, the drop rules and pilot sequences
+    past 127 symbols; or a few of them."""
     ppdus = [
         Ppdu("bpsk", 0, 1, 1, 4, 0, [0, 1, 2]),
         Ppdu("qpsk_mid16", 0, 2, 2, 0, 16, [14, 15, 16], last=False, sigma2=[16]),
@@ -366,6 +368,9 @@ def plan(short=False):
         Ppdu("qam16_mu0", 0, 4, 3, 0, 0, [2, 3], last=False),
         Ppdu("reset", 0, 6, 2, 3, 0, [4, 5], reset_after=200),
         Ppdu("after_reset", 0, 6, 2, 3, 0, [0, 1], no_hrec=True),
+        # Pilot symbols 126 to 128, 253, 254 and 381 with four streams, whose
+        # pilot sequence index passes 127, 254 and 381 and wraps
+        Ppdu("pilot_wrap", 0, 4, 4, 4, 0, [125, 126, 127, 252, 253, 380], last=False),
     ]
     return [ppdu for ppdu in ppdus if not short or ppdu.name in SHORT]
 
@@ -403,8 +408,11 @@ def main():
 
     stats = schedule.stats
     print(" ".join(f"{k} {v}" for k, v in stats.items()))
-    for name in ("gated", "symbol_skipped", "dropped", "saturated", "ties", "pilot_updates",
-                 "back_to_back", "gaps", "pilot_phases", "lost_in_reset", "offered_in_reset"):
+    needed = ["gated", "symbol_skipped", "dropped", "saturated", "ties", "pilot_updates",
+              "back_to_back", "gaps", "pilot_phases", "lost_in_reset", "offered_in_reset"]
+    if not args.short:
+        needed.append("pilot_wraps")
+    for name in needed:
         if stats[name] == 0:
             raise SystemExit(f"the vectors have no case of {name}")
 
