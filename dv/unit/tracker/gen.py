@@ -140,11 +140,14 @@ def main():
             (0, 4, 3, 3, [32.0, 35.0, 29.0, 0.0], 5)]
     # The channel update on: the data pass carries the pilots again
     updated = [(0, 3, 4, 3, even, 0), (2, 2, 2, 2, even, 0), (1, 1, 1, 2, even, 0)]
-    plan = [entry + (False,) for entry in plan] + [entry + (True,) for entry in updated]
+    plan = ([entry + (False, 0) for entry in plan] + [entry + (True, 0) for entry in updated]
+            + [(0, 3, 4, 3, even, 0, False, 125), (1, 2, 4, 2, even, 0, True, 252)])
     unweighted_worst = 0.0
     faded_worst = 0.0
     former_worst = 0.0
-    for bw, mod, n_ss, n_sym, snr_db, n_faded, update in plan:
+    # The last two PPDUs start at data symbol 125 and 252, so that the pilot
+    # signs of the four streams wrap modulo 127
+    for bw, mod, n_ss, n_sym, snr_db, n_faded, update, first in plan:
         pilots, data, ltf = tone_plan(bw)
         n = FFT_SIZE[bw]
         prior = (int(rng.integers(0, 2 ** 16)), int(rng.integers(-2 ** 22, 2 ** 22)),
@@ -152,7 +155,7 @@ def main():
         priors.append(f"{ppdu} " + " ".join(str(v) for v in prior))
         unequal = snr_db is not even and n_faded == 0
         faded = rng.choice(len(pilots), n_faded, replace=False) if n_faded else []
-        symbols = [(KIND_HDR, 0)] + [(KIND_DATA, d) for d in range(n_sym)]
+        symbols = [(KIND_HDR, 0)] + [(KIND_DATA, d) for d in range(first, first + n_sym)]
         for kind, dsym in symbols:
             u = 0 if kind == KIND_HDR else dsym + 1
             sym_mod = 0 if kind == KIND_HDR else mod
