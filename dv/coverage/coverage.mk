@@ -4,30 +4,49 @@ COV_OBJ := $(COV_DIR)/obj
 COV_RUN := $(COV_DIR)/run
 COV_CHECK := dv/coverage/check_coverage.py
 
-# Tests left out of the coverage run, with the measurement in the verification
-# page. The model's self-test runs no RTL. The others hit no point that the
-# remaining tests miss.
-COV_SKIP_LIST := model top_throughput \
-	top_accuracy_fast_320 top_accuracy_slow_320 top_bpsk_80 top_cfo_wrap top_commit_320_80 \
-	top_dead_antenna_80 top_drift_fast_320 top_long_fast_80 top_long_slow_80 top_mimo_2x2 \
-	top_mimo_4x4 top_overflow_80 top_ppm_fast_320 top_ppm_fast_80 top_ppm_slow_80 \
-	top_rank_deficient_80 top_reset top_sidelobe_320 top_smooth_off_80 top_smooth_on_80 \
-	top_snr_fast_320 top_snr_slow_320 top_stall_80 top_stall_recovery_80 top_throughput_short \
-	top_two_lane_ready_320 top_two_lane_stall_10us_320 top_two_lane_stall_2us_320 \
-	top_two_lane_stall_5us_320 top_two_path_320
-# Long midamble and channel-update tests left out by a reason in the
-# verification page, not by a measurement
-COV_SKIP_REASONED := top_mid_throughput_320 top_mid_doppler_320 top_mid_accuracy_320 \
+# The tests of the coverage run: the cheapest set by measured seconds that
+# keeps every counted line and branch and every required cover bin of a run
+# of all tests (make coverage-contribution, verification page), and the
+# unit tests added since that run, which were not measured
+COV_SET := top_backpressure top_bad_crc top_bank_overlap_80 top_commit top_hdr_timeout \
+	top_header_streams_80 top_rpt_overflow top_spread_limit_80 top_streams_2_3_160 \
+	top_streams_3_80 top_targets_4x4 top_three_ppdu top_track_streams_320 top_truncated \
+	chan_update chest common_ram csr detector fine_timing framer mmse sequencer symbuf \
+	sync_collide tracker \
+	lane_mux lane_mux_both refresh_loop
+ifneq ($(filter-out $(TOP_TESTS) $(UNIT_TESTS),$(COV_SET)),)
+$(error COV_SET names tests that do not exist: $(filter-out $(TOP_TESTS) $(UNIT_TESTS),$(COV_SET)))
+endif
+
+# Tests never measured under coverage, by a reason in the verification page:
+# the model's self-test runs no RTL, and the long throughput, midamble and
+# channel-update tests repeat the flow of shorter tests that are measured
+COV_UNMEASURED := model top_throughput \
+	top_mid_throughput_320 top_mid_doppler_320 top_mid_accuracy_320 \
 	top_mid_limit_fast_80 top_mid_limit_slow_80 top_mid_limit_cp8_80 top_mid_limit_cp4_80 \
 	top_track_throughput_320 top_track_benefit_320 top_track_accuracy_320 top_track_doppler_320
-COV_SKIP ?= $(COV_SKIP_LIST) $(COV_SKIP_REASONED)
-COV_TESTS = $(filter-out $(COV_SKIP),$(ALL_TESTS))
+
+# COV_MEASURE=1 runs every other test, for a new measurement
+COV_MEASURE ?= 0
+COV_ALL := $(filter-out $(COV_UNMEASURED),$(TOP_TESTS) $(UNIT_TESTS))
+COV_TESTS ?= $(if $(filter 1,$(COV_MEASURE)),$(COV_ALL),$(COV_SET))
 
 # One binary per testbench, named after its top module
 COV_UNIT_DIRS := $(patsubst %/files.f,%,$(wildcard dv/unit/*/files.f))
 cov_tb_of = $(basename $(notdir $(firstword $(wildcard $(1)/tb_*.sv))))
 COV_TOP_BIN := $(COV_OBJ)/tb_ane_ofdmrx/Vtop
 COV_UNIT_BINS := $(foreach dir,$(COV_UNIT_DIRS),$(COV_OBJ)/$(call cov_tb_of,$(dir))/Vtop)
+
+# Unit test and testbench pairs, read from the simulator calls of each
+# folder's test.mk. A unit test without a pair depends on every unit binary.
+COV_UNIT_PAIRS := $(shell for mk in dv/unit/*/test.mk; do \
+	tests=$$(sed -n 's/^UNIT_TESTS += //p' $$mk); \
+	benches=$$(grep -o 'files\.f,tb_[A-Za-z0-9_]*' $$mk | sed 's/.*,//' | sort -u); \
+	for test in $$tests; do for bench in $$benches; do echo $$test:$$bench; done; done; done)
+cov_unit_bins_of = $(or $(foreach pair,$(filter $(1):%,$(COV_UNIT_PAIRS)), \
+	$(COV_OBJ)/$(lastword $(subst :, ,$(pair)))/Vtop),$(COV_UNIT_BINS))
+COV_BINS := $(if $(filter $(TOP_TESTS),$(COV_TESTS)),$(COV_TOP_BIN)) \
+	$(sort $(foreach test,$(filter $(UNIT_TESTS),$(COV_TESTS)),$(call cov_unit_bins_of,$(test))))
 COV_RTL_SOURCES := $(shell find rtl -name '*.sv' -o -name '*.f' -o -name '*.vlt')
 COV_BUILD_DEPS := dv/coverage/ane_cov_main.cpp dv/coverage/coverage.vlt
 
@@ -88,7 +107,7 @@ COV_SIM_RUN = $(COV_OBJ)/$(2)/Vtop +verilator+seed+$(3) +verilator+error+limit+1
 .PHONY: coverage coverage-build coverage-run coverage-contribution \
 	$(addprefix cov-test-,$(UNIT_TESTS) $(TOP_TESTS))
 
-coverage-build: $(COV_TOP_BIN) $(COV_UNIT_BINS)
+coverage-build: $(COV_BINS)
 
 # Stimulus that make test left in $(BUILD) is copied in. The generator keeps
 # it only when its key still matches the model and the case.
@@ -101,12 +120,16 @@ define COV_TEST_RECIPE
     if [ -f $(BUILD)/$*/$$file ]; then cp $(BUILD)/$*/$$file $(COV_RUN)/$*/; fi; \
   done; \
 fi
-@$(MAKE) -f $(firstword $(MAKEFILE_LIST)) --no-print-directory test-$* BUILD=$(COV_RUN) \
-  COV_DIR=$(COV_DIR) COV_TEST=$* SIM_RUN='$$(COV_SIM_RUN)' SIM_RANDOM_STATE= SIM_THREADS=
+@start=$$(date +%s.%N); status=0; \
+$(MAKE) -f $(firstword $(MAKEFILE_LIST)) --no-print-directory test-$* BUILD=$(COV_RUN) \
+  COV_DIR=$(COV_DIR) COV_TEST=$* SIM_RUN='$$(COV_SIM_RUN)' SIM_RANDOM_STATE= SIM_THREADS= || status=$$?; \
+echo "$$start $$(date +%s.%N)" | awk '{ printf "%.1f\n", $$2 - $$1 }' > $(COV_RUN)/$*/seconds; \
+exit $$status
 @cd $(COV_RUN)/$* && rm -f $(COV_STIMULUS)
 endef
 
-$(addprefix cov-test-,$(UNIT_TESTS)): cov-test-%: $(COV_UNIT_BINS)
+$(foreach test,$(UNIT_TESTS),$(eval cov-test-$(test): $(call cov_unit_bins_of,$(test))))
+$(addprefix cov-test-,$(UNIT_TESTS)): cov-test-%:
 	$(COV_TEST_RECIPE)
 
 $(addprefix cov-test-,$(TOP_TESTS)): cov-test-%: $(COV_TOP_BIN)
@@ -116,7 +139,7 @@ $(addprefix cov-test-,$(TOP_TESTS)): cov-test-%: $(COV_TOP_BIN)
 coverage-run:
 	@rm -rf $(COV_RUN) && mkdir -p $(COV_RUN)/results
 	-@$(MAKE) -f $(firstword $(MAKEFILE_LIST)) -k -j$(JOBS) --no-print-directory \
-	  $(addprefix cov-test-,$(COV_TESTS))
+	  $(addprefix cov-test-,$(filter $(COV_TESTS),$(ALL_TESTS)))
 
 # A test that fails outside the known issues fails the target, after the
 # figures. dv/coverage/known_issues.txt lists the tests that fail under
@@ -136,8 +159,12 @@ coverage: coverage-run
 	  --out $(COV_DIR) --min-line 90 --min-branch 90 || exit 1; \
 	exit $$status
 
-# After a run of every test (COV_SKIP=model): the points each test alone hits,
-# and whether COV_SKIP_LIST loses any
+# After a run of every test (COV_MEASURE=1): the points each test alone hits,
+# the cheapest set that keeps them, and whether COV_SET loses any. COV_TIMES
+# names a file of seconds (test, seconds, verdict a line) for a run made
+# elsewhere, else each test's seconds file is read.
+COV_TIMES ?=
 coverage-contribution:
 	$(PYTHON) dv/coverage/contribution.py --run $(COV_RUN) --exclusions dv/coverage/exclusions.txt \
-	  --skip $(filter-out model,$(COV_SKIP_LIST))
+	  --bins dv/coverage/cover_bins.txt $(if $(COV_TIMES),--times $(COV_TIMES)) \
+	  --tests $(filter-out model,$(COV_ALL)) --set $(COV_SET)
