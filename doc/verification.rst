@@ -1468,12 +1468,10 @@ Coverage
 
 The simulator counts no line or branch coverage, so the unit and top-level
 testbenches also run under Verilator 5.052 for it. ``make coverage`` builds
-every unit testbench (each folder of ``dv/unit`` with a ``files.f``) and the
-top-level testbench with ``--coverage-line --coverage-user``, one binary per
-testbench in ``$(BUILD)/coverage/obj``. It then runs every test of
-``UNIT_TESTS`` and ``TOP_TESTS`` through its own make rule, with the seed,
-plusargs and stimulus of ``make test``, so a test added to either list is
-picked up without a change here. Each run writes its own data file.
+the testbenches of its tests with ``--coverage-line --coverage-user``, one
+binary per testbench in ``$(BUILD)/coverage/obj``. It then runs each test of
+the set below through its own make rule, with the seed, plusargs and
+stimulus of ``make test``. Each run writes its own data file.
 ``verilator_coverage`` merges them and ``dv/coverage/check_coverage.py``
 counts the result.
 
@@ -1519,26 +1517,57 @@ The report goes to ``$(BUILD)/coverage``: ``coverage.dat`` (every point),
 --annotate``), ``uncovered.txt``, ``excluded.txt`` and ``cover_bins.txt``.
 ``COV_KEEP=1`` reruns the binaries already built, whatever changed since.
 
-Most top-level tests reach the same points, so ``COV_SKIP`` leaves out
-those that add none. We chose them on one coverage run of every test
-(``make coverage COV_SKIP=model``) on commit ``869f5a7``, in which every
-test wrote its own data files. ``make coverage-contribution`` reads these
-files and takes, for each test, the line and branch points of ``rtl/`` that
-it reaches (after the exclusions below) and the cover bins it hits, required
-or not. It lists the points that only one test reaches. Then it takes the
-top-level tests longest first and marks each one whose points the tests not
-yet marked still reach, and these are ``COV_SKIP_LIST``. The same command
-fails when the list would lose a point of the run.
+The coverage run takes only the tests of ``COV_SET`` in
+``dv/coverage/coverage.mk``. They are the cheapest set of tests, by measured
+seconds, that hits every counted line and branch and every required cover
+bin that a run of all tests hits. The informational bins are not kept, and
+the set loses some of them (below). Only the binaries of the testbenches
+that the set uses are built. Which unit test uses which testbench is read
+from the simulator calls in each folder's ``test.mk``.
 
-In that run 91 tests reached 2,444 points. The 30 top-level tests below can
-all be left out together without losing one. They are 4.5 of the
-9.3 million cycles of the top-level tests without the throughput run, and
-2,227 of the 4,298 s that the run spent simulating them.
+``make coverage COV_MEASURE=1`` runs every test but those of
+``COV_UNMEASURED`` (below), and each test leaves its data files and its wall
+time (``seconds``) in its folder. ``make coverage-contribution`` then reads
+that run. For each test it takes the line and branch points of ``rtl/`` that
+the test reaches, after the exclusions below, and the cover bins it hits, and
+it lists the points that only one test reaches. The tests that alone hit a
+point are taken first. For the rest, points hit by the same tests are merged
+and the cheapest cover is searched exactly, by branch and bound from a greedy
+set. The script prints the proposed set, its seconds and the informational
+bins it loses. It fails when ``COV_SET`` loses a counted point or required
+bin of the run, or leaves out a test that the run did not measure.
+``COV_RUN`` and ``COV_TIMES`` (a file of test, seconds and verdict lines)
+point it at a run made elsewhere.
+
+The set was chosen on a run of the 85 tests of the former coverage list on
+commit ``cc09ea1`` on six cores, with the wall seconds of each test. The data of ``test-chan_update`` and ``test-tracker`` were
+then replaced by coverage runs of these tests on this tree, where their
+vectors carry pilots of data symbols 125 to 380 on four streams. Their
+seconds stay those of the ``cc09ea1`` run. With them, the wrap of the
+pilot sequence index modulo 127 (``index >= S7_LEN``) in the channel updater
+and in the pilot tracker is hit by unit tests, where before only
+``top_drift_slow_320`` (359 s) reached it. The 85 tests reach 2,620 counted
+points and required bins and 146 informational bins in 2,849 s. The set
+holds 26 of them with 454 s, 14 of which alone hit a point.
+
+The 59 tests left out (2,395 s) add only informational bins, 71 of them: 54
+of the cross of all four mode fields (``cg_mode.x_mode``), 6 of streams by
+modulation, 5 of bandwidth by modulation, 2 of commit bandwidth by busy
+state, 2 of end reason by soft-bit beats and 2 changes of the live
+bandwidth. Keeping every bin as well would take 55 tests and 1,952 s.
+
+Three groups of tests were not in the ``cc09ea1`` run. The 30 top-level
+tests in the table below were left out on an earlier run of every test, on
+commit ``869f5a7``, in which none of them reached a point that the other
+tests missed, and they stay out. The unit tests ``lane_mux``,
+``lane_mux_both`` and ``refresh_loop`` came later and have not been
+measured, so they are in ``COV_SET``. The tests of ``COV_UNMEASURED`` have
+never run under coverage, for the reasons further below.
 
 .. list-table::
    :header-rows: 1
 
-   * - Left out
+   * - Left out on the ``869f5a7`` run
      - Cycles
    * - ``top_drift_fast_320``
      - 1,286,850
@@ -1559,46 +1588,37 @@ all be left out together without losing one. They are 4.5 of the
        ``top_snr_slow_320``
      - 35,896 to 43,238 each
 
-The model's self-test stays out as well, because it runs no RTL. Every unit
-test stays in. Together they reach 18 points that no top-level test
-reaches. ``top_drift_slow_320`` (1.3 million cycles) is the longest test
-that stays. With its fast twin out, it alone hits the bin of one stream of
-BPSK at 320 MHz and CP 1/16 in the cross of all four mode fields, and the
-wrap of the pilot tracker's index modulo 127, which only PPDUs of more than
-about 124 data symbols reach. A PPDU of that mode with some 130 data symbols
-would let both drift tests leave the run. Eight of the tests that stay
-have no point of their own but keep points that they share only with tests
-left out, such as ``top_two_lane_overflow_320`` for the two-lane tests.
-
-The list holds on the tree it was measured on. A later change of the RTL or
+The set holds on the tree it was measured on. A later change of the RTL or
 of a test can move a point to a test that is left out, which the run does
-not see until the 90 % limits or a required bin fail. Running
-``make coverage COV_SKIP=model``, which includes the throughput run below,
-and then ``make coverage-contribution`` checks the list again.
+not see until the 90 % limits or a required bin fail. A run with
+``COV_MEASURE=1`` followed by ``make coverage-contribution`` checks the set
+again and measures the tests above that the ``cc09ea1`` run left out. A new
+test joins the coverage run only once it is added to ``COV_SET``, and it
+stays there until such a run shows that it adds nothing.
 
-``top_throughput`` (26 million cycles) is left out as well. Under coverage
-it takes about four hours of a loaded core. It plays the PPDU of
-``top_throughput_short`` 50 times with 200 symbols instead of 5 times with
-60, on the same flow, so that it adds no point is reasoned, not measured.
+The model's self-test runs no RTL. ``top_throughput`` (26 million cycles)
+would take about four hours of a loaded core under coverage. It plays the
+PPDU of ``top_throughput_short`` 50 times with 200 symbols instead of 5
+times with 60, on the same flow, so that it adds no point is reasoned, not
+measured.
 
-The seven long midamble tests (``COV_SKIP_REASONED``) are left out by
-reasoning as well, and were not measured: ``top_mid_throughput_320`` (2.6
-million cycles), ``top_mid_doppler_320`` (two runs of about 0.6 million),
-``top_mid_accuracy_320`` and the four ``top_mid_limit_*`` tests (1.3 to 1.5
-million each). They run the same midamble flow as the short midamble tests
-that stay in the run (``top_mid_targets_80``, ``_160`` and ``_320``,
-``top_mid_streams_80`` and ``_320``, ``top_mid_edges_80``,
-``top_mid_abort_80``, ``top_mid_stall_80``, ``top_mid_overlap_80``,
-``top_mid_range_80`` and ``top_mid_cfo_wrap_80``), only over more symbols,
-at the length limit or on a moving channel.
+The seven long midamble tests are left out by reasoning as well:
+``top_mid_throughput_320`` (2.6 million cycles), ``top_mid_doppler_320``
+(two runs of about 0.6 million), ``top_mid_accuracy_320`` and the four
+``top_mid_limit_*`` tests (1.3 to 1.5 million each). They run the same
+midamble flow as the short midamble tests that were measured
+(``top_mid_targets_80``, ``_160`` and ``_320``, ``top_mid_streams_80`` and
+``_320``, ``top_mid_edges_80``, ``top_mid_abort_80``, ``top_mid_stall_80``,
+``top_mid_overlap_80``, ``top_mid_range_80`` and ``top_mid_cfo_wrap_80``),
+only over more symbols, at the length limit or on a moving channel.
 
-Four long channel-update tests are left out by the same kind of reasoning,
-also not measured: ``top_track_throughput_320`` (four PPDUs of 200 symbols,
-2.6 million cycles), ``top_track_benefit_320`` (three runs of about 0.5
-million), ``top_track_accuracy_320`` and ``top_track_doppler_320`` (about
-0.6 million each). Under coverage the simulation runs at about 2,700 cycles
-a second, so these four alone would add about 40 minutes of one core. They
-run the update's flow of the short update tests that stay in the run
+Four long channel-update tests are left out by the same kind of reasoning:
+``top_track_throughput_320`` (four PPDUs of 200 symbols, 2.6 million
+cycles), ``top_track_benefit_320`` (three runs of about 0.5 million),
+``top_track_accuracy_320`` and ``top_track_doppler_320`` (about 0.6 million
+each). Under coverage the simulation runs at about 2,700 cycles a second, so
+these four alone would add about 40 minutes of one core. They run the
+update's flow of the short update tests that were measured
 (``top_track_targets_80`` and ``_320``, ``top_track_streams_80`` and
 ``_320``, ``top_track_toggle_80``, ``top_track_abort_80``,
 ``top_track_hold_80``, ``top_track_static_80`` and the three
@@ -1708,33 +1728,41 @@ collected and listed in ``cover_bins.txt`` of the report.
 Results
 ~~~~~~~
 
-The figures below come from one ``make coverage JOBS=2`` on a clean clone
-of commit ``b66ae85``, pinned to two cores (section Measured time), without
-stimulus from an earlier ``make test``, and 85 tests (the unit tests and the
-top-level tests that ``COV_SKIP`` leaves in).
+The first column of figures comes from ``make coverage JOBS=2`` with the
+set above (29 tests), pinned to two cores that other jobs shared, without
+stimulus from an earlier ``make test``. The second is the run of the 85
+tests of the former list on commit ``cc09ea1`` that the set was chosen on,
+also made by ``make coverage``.
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
-     - Result
+     - ``COV_SET``
+     - 85 tests, ``cc09ea1``
      - Target
    * - Lines of ``rtl/``
+     - 1,279 of 1,307, 97.9 %
      - 1,279 of 1,307, 97.9 %
      - 90 %
    * - Branches of ``rtl/``
      - 1,272 of 1,304, 97.5 %
+     - 1,272 of 1,304, 97.5 %
      - 90 %
    * - Points excluded
      - 109
+     - 109
      -
    * - Cover bins hit
+     - 144 of 419
      - 215 of 419
      -
    * - Required cover bins hit
      - 69 of 69
+     - 69 of 69
      - all
    * - Tests passed
+     - 28 of 29, and ``lane_mux_both``, a listed known issue
      - 85 of 85
      - all
 
@@ -1747,21 +1775,17 @@ decoder, so a change of latency could lose it.
 In the first run, on an earlier tree, no top-level test reached a point
 that the others missed, and the unit tests added 18 points of their own
 (common RAM 6, framer 5, sequencer 4, detector 2, channel estimator 1).
-``uncovered.txt`` lists the points that no test reaches (60 in the run
-above). They have not been reviewed one by one. Among them are functions
+``uncovered.txt`` lists the points that no test reaches, the same 60 in both
+runs above. They have not been reviewed one by one. Among them are functions
 that build constant tables at elaboration, such as the pilot tracker's
 sequence tables, whose statements never run in simulation.
 
-The first run took 26 min 53 s of wall time while other jobs kept the
-machine's load between 16 and 30. About 8 minutes of it went to the 18
-builds. It used 2,604 s of processor time, which puts it at about 22 minutes
-on two cores. The top-level tests are 7.7 million cycles, which ran at about
-4,600 cycles per second and job. The two 512-symbol drift tests are a third
-of them and ``top_throughput_short`` another tenth. When ``make test`` has
-left its stimulus in ``$(BUILD)``, the run skips the stimulus generation,
-which this measurement included. The run of the figures above took about 27
-minutes of wall time with three jobs, the builds and the stimulus included,
-while the load stayed between 18 and 30.
+In the run of ``COV_SET`` above, the 16 coverage binaries took 19 minutes
+to build on the two cores, while the machine's load average stayed around
+12 to 16. The top-level testbench took about 8.5 minutes and each unit
+testbench about 70 s, the last 13 of them two at a time (472 s). The tests
+then took 742 s of wall time, two at a time, with their stimulus generation.
+``top_track_streams_320`` was the longest at 201 s.
 
 Continuous integration
 ----------------------
