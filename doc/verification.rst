@@ -1559,10 +1559,11 @@ bandwidth. Keeping every bin as well would take 55 tests and 1,952 s.
 Three groups of tests were not in the ``cc09ea1`` run. The 30 top-level
 tests in the table below were left out on an earlier run of every test, on
 commit ``869f5a7``, in which none of them reached a point that the other
-tests missed, and they stay out. The unit tests ``lane_mux``,
-``lane_mux_both`` and ``refresh_loop`` came later and have not been
-measured, so they are in ``COV_SET``. The tests of ``COV_UNMEASURED`` have
-never run under coverage, for the reasons further below.
+tests missed, and they stay out. ``make coverage-contribution`` on the
+``cc09ea1`` run fails for that reason and names them. The unit tests
+``lane_mux``, ``lane_mux_both`` and ``refresh_loop`` came later and have not
+been measured, so they are in ``COV_SET``. The tests of ``COV_UNMEASURED``
+have never run under coverage, for the reasons further below.
 
 .. list-table::
    :header-rows: 1
