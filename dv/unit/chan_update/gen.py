@@ -368,9 +368,10 @@ def plan(short=False):
         Ppdu("qam16_mu0", 0, 4, 3, 0, 0, [2, 3], last=False),
         Ppdu("reset", 0, 6, 2, 3, 0, [4, 5], reset_after=200),
         Ppdu("after_reset", 0, 6, 2, 3, 0, [0, 1], no_hrec=True),
-        # Pilot symbols 126 to 128, 253, 254 and 381 with four streams, whose
-        # pilot sequence index passes 127, 254 and 381 and wraps
-        Ppdu("pilot_wrap", 0, 4, 4, 4, 0, [125, 126, 127, 252, 253, 380], last=False),
+        # Pilot sequence indices past 127 with four streams. Symbols 254, 381
+        # and 508 put stream 3 on index 4 after the wrap, where a missed wrap
+        # (index 3) gives the other sign.
+        Ppdu("pilot_wrap", 0, 4, 4, 4, 0, [126, 127, 254, 381, 508], last=False),
     ]
     return [ppdu for ppdu in ppdus if not short or ppdu.name in SHORT]
 

@@ -140,14 +140,18 @@ def main():
             (0, 4, 3, 3, [32.0, 35.0, 29.0, 0.0], 5)]
     # The channel update on: the data pass carries the pilots again
     updated = [(0, 3, 4, 3, even, 0), (2, 2, 2, 2, even, 0), (1, 1, 1, 2, even, 0)]
-    plan = ([entry + (False, 0) for entry in plan] + [entry + (True, 0) for entry in updated]
-            + [(0, 3, 4, 3, even, 0, False, 125), (1, 2, 4, 2, even, 0, True, 252)])
+    plan = [entry + (False, None) for entry in plan] + [entry + (True, None) for entry in updated]
+    # Pilot sequence indices past 127 with stream 3 far above the others, so
+    # that its pilot sign alone sets the phase. Symbols 254, 381 and 508 put
+    # stream 3 on index 4 after the wrap, where a missed wrap (index 3) gives
+    # the other sign.
+    strong_3 = [-2.0, -2.0, -2.0, 36.0]
+    plan += [(0, 3, 4, 5, strong_3, 0, False, [126, 127, 254, 381, 508]),
+             (1, 2, 4, 2, strong_3, 0, True, [254, 508])]
     unweighted_worst = 0.0
     faded_worst = 0.0
     former_worst = 0.0
-    # The last two PPDUs start at data symbol 125 and 252, so that the pilot
-    # signs of the four streams wrap modulo 127
-    for bw, mod, n_ss, n_sym, snr_db, n_faded, update, first in plan:
+    for bw, mod, n_ss, n_sym, snr_db, n_faded, update, dsyms in plan:
         pilots, data, ltf = tone_plan(bw)
         n = FFT_SIZE[bw]
         prior = (int(rng.integers(0, 2 ** 16)), int(rng.integers(-2 ** 22, 2 ** 22)),
@@ -155,7 +159,7 @@ def main():
         priors.append(f"{ppdu} " + " ".join(str(v) for v in prior))
         unequal = snr_db is not even and n_faded == 0
         faded = rng.choice(len(pilots), n_faded, replace=False) if n_faded else []
-        symbols = [(KIND_HDR, 0)] + [(KIND_DATA, d) for d in range(first, first + n_sym)]
+        symbols = [(KIND_HDR, 0)] + [(KIND_DATA, d) for d in (dsyms or range(n_sym))]
         for kind, dsym in symbols:
             u = 0 if kind == KIND_HDR else dsym + 1
             sym_mod = 0 if kind == KIND_HDR else mod
