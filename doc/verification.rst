@@ -1540,15 +1540,18 @@ bin of the run, or leaves out a test that the run did not measure.
 point it at a run made elsewhere.
 
 The set was chosen on a run of the 85 tests of the former coverage list on
-commit ``cc09ea1`` on six cores, with the wall seconds of each test. The data of ``test-chan_update`` and ``test-tracker`` were
-then replaced by coverage runs of these tests on this tree, where their
-vectors carry pilots of data symbols 125 to 380 on four streams. Their
-seconds stay those of the ``cc09ea1`` run. With them, the wrap of the
-pilot sequence index modulo 127 (``index >= S7_LEN``) in the channel updater
-and in the pilot tracker is hit by unit tests, where before only
-``top_drift_slow_320`` (359 s) reached it. The 85 tests reach 2,620 counted
-points and required bins and 146 informational bins in 2,849 s. The set
-holds 26 of them with 454 s, 14 of which alone hit a point.
+commit ``cc09ea1`` on six cores, with the wall seconds of each test. The
+data of ``test-chan_update`` and ``test-tracker`` were then replaced by
+coverage runs of these tests on this tree, where their vectors carry pilots
+of data symbols 126 to 508 on four streams. Their seconds stay those of the
+``cc09ea1`` run. With them, the wrap of the pilot sequence index modulo 127
+(``index >= S7_LEN``) in the channel updater and in the pilot tracker is hit
+by unit tests, where before only ``top_drift_slow_320`` (359 s) reached it.
+On symbols 254, 381 and 508 a missed wrap flips the pilot sign of stream 3,
+and both tests failed on a copy of the RTL with the wrap taken out. The 85
+tests reach 2,620 counted points and required bins and 146 informational
+bins in 2,849 s. The set holds 26 of them with 454 s, 14 of which alone hit
+a point.
 
 The 59 tests left out (2,395 s) add only informational bins, 71 of them: 54
 of the cross of all four mode fields (``cg_mode.x_mode``), 6 of streams by
@@ -1781,12 +1784,12 @@ runs above. They have not been reviewed one by one. Among them are functions
 that build constant tables at elaboration, such as the pilot tracker's
 sequence tables, whose statements never run in simulation.
 
-In the run of ``COV_SET`` above, the 16 coverage binaries took 19 minutes
-to build on the two cores, while the machine's load average stayed around
-12 to 16. The top-level testbench took about 8.5 minutes and each unit
-testbench about 70 s, the last 13 of them two at a time (472 s). The tests
-then took 742 s of wall time, two at a time, with their stimulus generation.
-``top_track_streams_320`` was the longest at 201 s.
+The 16 coverage binaries of ``COV_SET`` took 19 minutes to build on the
+two cores, while the machine's load average stayed around 12 to 16. The
+top-level testbench took about 8.5 minutes and each unit testbench about 70
+s, the last 13 of them two at a time (472 s). In the run of the figures
+above the tests then took 764 s of wall time, two at a time, with their
+stimulus generation. ``top_track_streams_320`` was the longest at 180 s.
 
 Continuous integration
 ----------------------
