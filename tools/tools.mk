@@ -9,9 +9,17 @@ SYNTH ?= gatesyn
 # make already runs a test per core.
 SIM_BUILD_THREADS ?= 1
 
+# Compiled designs of four-state runs, shared by the runs of one build.
+# poppy keys each entry by the design and its options, and writes it under a
+# temporary name before linking it in, so parallel runs may share the folder.
+# A random start state is part of the key, so two-state runs, one seed each,
+# would never share an entry and stay out.
+SIM_CACHE ?= $(BUILD)/sim-cache
+
 # $(call SIM_RUN,filelist,top,seed,extra options). SIM_SLOT, set by the
 # Makefile, may name a command that runs the simulator on CPUs of its own.
-SIM_RUN = $(SIM_SLOT) $(SIM) sim -f $(1) --top $(2) --seed $(3) --build-threads $(SIM_BUILD_THREADS) $(4)
+SIM_RUN = $(SIM_SLOT) $(SIM) sim -f $(1) --top $(2) --seed $(3) --build-threads $(SIM_BUILD_THREADS) \
+	$(if $(findstring --two-state,$(4)),,--cache $(SIM_CACHE)) $(4)
 
 # Simulation threads of one run: $(call SIM_THREADS,count)
 SIM_THREADS = --threads $(1)
