@@ -1,4 +1,6 @@
 """Multipath channel and front end: offsets, noise, quantization, valid pattern."""
+import math
+
 import numpy as np
 
 from . import air
@@ -6,6 +8,9 @@ from . import air
 FULL_SCALE = 2048
 SAMPLE_MAX = 2047
 RESAMPLE_HALF = 64
+KAISER_BETA = 8.0
+# Power series of I0 in z^2 / 4: terms 1 / (k!)^2, enough for z up to 8
+I0_SERIES = [1.0 / math.factorial(k) ** 2 for k in range(30)]
 DOPPLER_SINES = 32
 DOPPLER_BLOCK = 32
 DOPPLER_RUN = 64
@@ -126,14 +131,25 @@ class FadingTaps:
         return out.reshape(taps.shape[1], -1)[:, :length]
 
 
-def apply_taps(waveform, taps, spacing=1):
+def apply_taps(waveform, taps, spacing=1, block=4096):
     """Convolve the tx chains with the taps; the output keeps the channel tail."""
     n_rx, n_tx, n_taps = taps.shape
-    length = waveform.shape[1] + (n_taps - 1) * spacing
-    out = np.zeros((n_rx, length), complex)
-    for tap in range(n_taps):
-        delay = tap * spacing
-        out[:, delay:delay + waveform.shape[1]] += taps[:, :, tap] @ waveform
+    n_in = waveform.shape[1]
+    lead = (n_taps - 1) * spacing
+    length = n_in + lead
+    padded = np.zeros((n_tx, lead + length), complex)
+    padded[:, lead:lead + n_in] = waveform
+    matrices = [np.ascontiguousarray(taps[:, :, tap]) for tap in range(n_taps)]
+    out = np.empty((n_rx, length), complex)
+
+    # Blocks that stay in cache while every tap is added
+    for first in range(0, length, block):
+        last = min(first + block, length)
+        total = np.zeros((n_rx, last - first), complex)
+        for tap, matrix in enumerate(matrices):
+            begin = lead + first - tap * spacing
+            total += matrix @ padded[:, begin:begin + last - first]
+        out[:, first:last] = total
     return out
 
 
@@ -151,8 +167,8 @@ def resample(signal, offset_ppm, start=0.0):
     half = RESAMPLE_HALF
     padded = np.concatenate([np.zeros((signal.shape[0], half), complex), signal,
                              np.zeros((signal.shape[0], half + 1), complex)], axis=1)
+    windows = np.lib.stride_tricks.sliding_window_view(padded, 2 * half, axis=1)
     taps = np.arange(-half + 1, half + 1)
-    beta = 8.0
     chunk = 1024
     for first in range(0, n_out, chunk):
         n = np.arange(first, min(first + chunk, n_out))
@@ -160,16 +176,33 @@ def resample(signal, offset_ppm, start=0.0):
         base = np.floor(t).astype(np.int64)
         frac = t - base
         x = taps[None, :] - frac[:, None]
-        kernel = np.sinc(x) * _kaiser(x / half, beta)
-        index = base[:, None] + taps[None, :] + half
-        out[:, n] = np.einsum("anj,nj->an", padded[:, index], kernel)
+        kernel = np.sinc(x) * _kaiser(x / half, KAISER_BETA)
+
+        # Runs of outputs whose windows step by one input sample, taken as views
+        begin = base + 1
+        edges = [0, *(np.flatnonzero(np.diff(begin - n)) + 1).tolist(), len(n)]
+        for low, high in zip(edges[:-1], edges[1:]):
+            window = windows[:, begin[low]:begin[low] + high - low]
+            out[:, first + low:first + high] = np.einsum("anj,nj->an", window, kernel[low:high])
     return out
 
 
+def _bessel_i0(quarter_square):
+    """I0(z) from z^2 / 4 up to 16, by its power series."""
+    total = np.full_like(quarter_square, I0_SERIES[-1])
+    for coefficient in I0_SERIES[-2::-1]:
+        total *= quarter_square
+        total += coefficient
+    return total
+
+
 def _kaiser(x, beta):
-    inside = np.abs(x) <= 1.0
-    arg = np.sqrt(np.clip(1.0 - x * x, 0.0, None))
-    return np.where(inside, np.i0(beta * arg) / np.i0(beta), 0.0)
+    # I0 of beta sqrt(1 - x^2) takes no square root through the series in z^2 / 4
+    square = x * x
+    inside = square <= 1.0
+    quarter_square = np.clip(1.0 - square, 0.0, None) * (beta * beta / 4.0)
+    window = _bessel_i0(quarter_square) / _bessel_i0(np.array(beta * beta / 4.0))
+    return np.where(inside, window, 0.0)
 
 
 def rotate(signal, cfo_hz, sample_rate, first_index=0):
