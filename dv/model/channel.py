@@ -167,8 +167,12 @@ def resample(signal, offset_ppm, start=0.0):
     half = RESAMPLE_HALF
     padded = np.concatenate([np.zeros((signal.shape[0], half), complex), signal,
                              np.zeros((signal.shape[0], half + 1), complex)], axis=1)
-    windows = np.lib.stride_tricks.sliding_window_view(padded, 2 * half, axis=1)
+    real = np.lib.stride_tricks.sliding_window_view(np.ascontiguousarray(padded.real), 2 * half,
+                                                    axis=1)
+    imag = np.lib.stride_tricks.sliding_window_view(np.ascontiguousarray(padded.imag), 2 * half,
+                                                    axis=1)
     taps = np.arange(-half + 1, half + 1)
+    sign = np.where(taps % 2 == 0, -1.0, 1.0)
     chunk = 1024
     for first in range(0, n_out, chunk):
         n = np.arange(first, min(first + chunk, n_out))
@@ -176,14 +180,23 @@ def resample(signal, offset_ppm, start=0.0):
         base = np.floor(t).astype(np.int64)
         frac = t - base
         x = taps[None, :] - frac[:, None]
-        kernel = np.sinc(x) * _kaiser(x / half, KAISER_BETA)
+
+        # sin(pi (j - f)) is -(-1)^j sin(pi f), one sine for each output sample
+        zero = x == 0.0
+        denominator = np.pi * x
+        denominator[zero] = 1.0
+        kernel = np.sin(np.pi * frac)[:, None] * sign / denominator
+        kernel[zero] = 1.0
+        kernel *= _kaiser(x / half, KAISER_BETA)
 
         # Runs of outputs whose windows step by one input sample, taken as views
         begin = base + 1
         edges = [0, *(np.flatnonzero(np.diff(begin - n)) + 1).tolist(), len(n)]
         for low, high in zip(edges[:-1], edges[1:]):
-            window = windows[:, begin[low]:begin[low] + high - low]
-            out[:, first + low:first + high] = np.einsum("anj,nj->an", window, kernel[low:high])
+            span = slice(begin[low], begin[low] + high - low)
+            part = slice(first + low, first + high)
+            out.real[:, part] = np.einsum("anj,nj->an", real[:, span], kernel[low:high])
+            out.imag[:, part] = np.einsum("anj,nj->an", imag[:, span], kernel[low:high])
     return out
 
 
