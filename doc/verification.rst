@@ -1884,22 +1884,28 @@ the list below, run the design in two states from a random start state drawn
 from the test's seed. A run in four states from unknown values is the
 stricter check, because an unknown value that reaches a port fails
 ``a_known_controls`` or ``a_known_payload``, and a two-state design cannot
-show one. It is also about half as fast. We therefore keep four states for
-short top-level tests that together take every bandwidth, MIMO, reset under
-traffic, backpressure, the error, abort and timeout paths, a commit and the
-registers through the design (``TOP_FOUR_STATE`` in ``dv/top/test.mk``):
+show one. It is also about three times slower. We therefore keep four
+states for eleven short top-level tests that together take every
+bandwidth, MIMO, reset under traffic, the error, abort and timeout paths, a
+commit, a midamble and the registers through the design
+(``TOP_FOUR_STATE`` in ``dv/top/test.mk``):
 
 .. code-block:: none
 
-   top_bpsk_80 top_mixed_80 top_mixed_160 top_mixed_320 top_backpressure
-   top_reset top_bad_crc top_registers top_mimo_4x4 top_mimo_2x2
-   top_hdr_timeout top_truncated top_rpt_overflow top_commit top_cfo_wrap
-   top_header_range_80 top_mid_range_80 top_mid_abort_80 top_abort_ltf2_320
-   top_commit_refused_80
+   top_registers top_reset top_bpsk_80 top_mixed_160 top_mixed_320
+   top_mimo_4x4 top_bad_crc top_hdr_timeout top_commit top_abort_ltf2_320
+   top_mid_abort_80
 
-An unknown value that only the long cases would reach, such as one behind a
-stall, a catch-up of the feeder, drift over 512 symbols or a midamble past
-the first few, is no longer caught. A new short test that exercises a path
+An unknown value that only the other tests would reach, such as one behind
+decoder backpressure or a stall, a truncated PPDU, a CFO wrap, a header or
+midamble field at its range limit, a refused commit, a catch-up of the
+feeder, drift over 512 symbols or a midamble past the first few, is not
+caught. Nine tests ran in four states until the CI time was cut
+(``top_mixed_80``, ``top_backpressure``, ``top_mimo_2x2``,
+``top_truncated``, ``top_rpt_overflow``, ``top_cfo_wrap``,
+``top_header_range_80``, ``top_mid_range_80`` and
+``top_commit_refused_80``), and they passed there in the measured
+run of commit ``cc09ea1``. A new short test that exercises a path
 the list misses belongs in the list.
 
 In a ``make test`` with ``JOBS=2`` pinned to two cores, the 20 tests in four

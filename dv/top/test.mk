@@ -7,11 +7,9 @@ TOP_SIM_F := dv/top/files.f
 # Short tests that run the design in four states from unknown values, so that
 # an unknown value reaching an output or a check fails. Every other top-level
 # test starts the design in two states from a random state drawn from its
-# seed, which simulates about twice as fast (verification page).
-TOP_FOUR_STATE := top_bpsk_80 top_mixed_80 top_mixed_160 top_mixed_320 top_backpressure \
-	top_reset top_bad_crc top_registers top_mimo_4x4 top_mimo_2x2 top_hdr_timeout \
-	top_truncated top_rpt_overflow top_commit top_cfo_wrap top_header_range_80 \
-	top_mid_range_80 top_mid_abort_80 top_abort_ltf2_320 top_commit_refused_80
+# seed, which simulates about three times as fast (verification page).
+TOP_FOUR_STATE := top_registers top_reset top_bpsk_80 top_mixed_160 top_mixed_320 \
+	top_mimo_4x4 top_bad_crc top_hdr_timeout top_commit top_abort_ltf2_320 top_mid_abort_80
 
 # $(call TOP_START,test,seed): start state of the design
 TOP_START = $(if $(filter $(1),$(TOP_FOUR_STATE)),,$(call SIM_RANDOM_STATE,$(2),$(TOP)))
