@@ -102,6 +102,7 @@ test-top_track_throughput_320:
 
 # The requirements' fifty PPDUs with M = 16 and the update on, about 30
 # million cycles. Not in TOP_TESTS.
+test-top_track_throughput: SIM_CPUS = $(LONG_THREADS)
 test-top_track_throughput:
 	@$(call TOP_CASE,top_track_throughput,track.throughput,156,+TARGETS +TARGETS_TIMING_REPORT \
 	$(call SIM_THREADS,$(LONG_THREADS)))
