@@ -9,9 +9,12 @@ SYNTH ?= gatesyn
 # make already runs a test per core.
 SIM_BUILD_THREADS ?= 1
 
+# STOP_AT_FIRST_ERROR=1 ends a run at its first error (the planted-fault runs)
+SIM_STOP = $(if $(filter 1,$(STOP_AT_FIRST_ERROR)),--stop-after-errors 1)
+
 # $(call SIM_RUN,filelist,top,seed,extra options). SIM_SLOT, set by the
 # Makefile, may name a command that runs the simulator on CPUs of its own.
-SIM_RUN = $(SIM_SLOT) $(SIM) sim -f $(1) --top $(2) --seed $(3) --build-threads $(SIM_BUILD_THREADS) $(4)
+SIM_RUN = $(SIM_SLOT) $(SIM) sim -f $(1) --top $(2) --seed $(3) --build-threads $(SIM_BUILD_THREADS) $(SIM_STOP) $(4)
 
 # Simulation threads of one run: $(call SIM_THREADS,count)
 SIM_THREADS = --threads $(1)
