@@ -26,6 +26,8 @@ The scripts are in ``dv/mutants/``.
      - the units whose own tests pass, one per line
    * - ``waivers.txt``
      - survivors that no test can kill, with the reason
+   * - ``vectors.py``
+     - stands in for Python in the copies and shares each test's vectors
    * - ``mutants.mk``
      - the ``make mutants`` target
 
@@ -145,7 +147,17 @@ replaces it and runs the row's test in the copy. When an edit above the line
 has moved it, the runner uses the one line that holds the old text and notes
 the move. If no line or more than one line holds it, the row reports
 ``line gone``. The logs are kept as ``build/mutants/<id>.log`` and
-``<id>.unit.log``, and the results as ``build/mutants/results.tsv``.
+``<id>.unit.log``, and the results as ``build/mutants/results.tsv``, with the
+wall time and the CPU time of each row.
+
+A kill needs only one error, so the runner sets ``STOP_AT_FIRST_ERROR=1`` and
+every simulation of the test ends at its first error. The vector generators
+read no RTL, so a fault cannot change their output. The runner therefore
+passes ``vectors.py`` as the test's Python, which runs each generator once per
+argument list and run of the runner and hands a copy of its folder and output
+to every later row of the same test. The runner starts one row of every test
+before the second row of any, so that no job waits for vectors that another
+job is still making.
 
 The runner prints a table and the counts, and it fails when a mutant of a unit
 in CI survives without a waiver or runs past the wall-clock limit, because a

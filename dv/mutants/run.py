@@ -68,23 +68,34 @@ def run_one(row, build, timeout):
     note = apply(copy, row)
     if note == "line gone":
         shutil.rmtree(copy, ignore_errors=True)
-        return "line gone", "", 0.0
+        return "line gone", "", 0.0, 0.0
 
     env = {k: v for k, v in os.environ.items() if k not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
     log = build / f"{row['id']}.log"
+    # A kill needs one error only, so the simulation ends at the first, and
+    # the vectors of a test are made once for all its rows
+    python = f"{sys.executable} {ROOT / 'dv/mutants/vectors.py'} {build / 'vectors'}"
     start = time.monotonic()
     with log.open("w") as out:
         process = subprocess.Popen(
-            ["make", "--no-print-directory", "BUILD=build", row["test"]],
+            ["make", "--no-print-directory", "BUILD=build", "STOP_AT_FIRST_ERROR=1",
+             f"PYTHON={python}", row["test"]],
             cwd=copy, stdout=out, stderr=subprocess.STDOUT, env=env, start_new_session=True,
         )
-        try:
-            code = process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
+        # wait4 gives the CPU time of the test, all that make waited for
+        code = None
+        while time.monotonic() - start < timeout:
+            pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+            if pid:
+                code = os.waitstatus_to_exitcode(status)
+                break
+            time.sleep(0.2)
+        else:
             os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            code = None
+            _, _, usage = os.wait4(process.pid, 0)
+        process.returncode = code
     seconds = time.monotonic() - start
+    cpu = usage.ru_utime + usage.ru_stime
 
     unit_log = copy / "build" / row["test"].removeprefix("test-") / "log"
     text = unit_log.read_text(errors="replace") if unit_log.exists() else ""
@@ -97,12 +108,12 @@ def run_one(row, build, timeout):
 
     # A kill needs the testbench to have run and flagged an error
     if code is None:
-        return "timeout", note, seconds
+        return "timeout", note, seconds, cpu
     if code == 0:
-        return "survived", note, seconds
+        return "survived", note, seconds, cpu
     if re.search(r"^(ERROR|FATAL):", text, re.M):
-        return "killed", note, seconds
-    return "build error", note, seconds
+        return "killed", note, seconds, cpu
+    return "build error", note, seconds, cpu
 
 
 def main():
@@ -124,34 +135,43 @@ def main():
     selected = [r for r in rows if (args.all or r["unit"] in in_ci) and (not args.ids or r["id"] in args.ids)]
     args.build = args.build.resolve()
     args.build.mkdir(parents=True, exist_ok=True)
+    shutil.rmtree(args.build / "vectors", ignore_errors=True)
+
+    # One row of every test first, so that no job waits for the vectors
+    # that another job is making for the same test
+    rank = {}
+    for row in selected:
+        rank[row["id"]] = sum(1 for other in selected[:selected.index(row)] if other["test"] == row["test"])
+    selected.sort(key=lambda r: rank[r["id"]])
 
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         results = dict(zip((r["id"] for r in selected),
                            pool.map(lambda r: run_one(r, args.build, args.timeout), selected)))
 
-    print(f"{'id':>3}  {'unit':<12} {'kind':<8} {'result':<12} {'time':>6}  file:line")
+    print(f"{'id':>3}  {'unit':<12} {'kind':<8} {'result':<12} {'time':>6} {'cpu':>6}  file:line")
     failing = []
     with (args.build / "results.tsv").open("w") as out:
-        out.write("id\tunit\tkind\tresult\tseconds\tnote\n")
+        out.write("id\tunit\tkind\tresult\tseconds\tcpu\tnote\n")
         for row in rows:
             if row["id"] not in results:
-                result, note, seconds = "not in CI" if row["unit"] not in in_ci else "not run", "", 0.0
+                result, note, seconds, cpu = "not in CI" if row["unit"] not in in_ci else "not run", "", 0.0, 0.0
             else:
-                result, note, seconds = results[row["id"]]
+                result, note, seconds, cpu = results[row["id"]]
             if result == "survived" and row["id"] in waivers:
                 result = "waived"
             # A time-out is no kill, and no verdict either, so it fails the run
             if result in ("survived", "timeout") and row["unit"] in in_ci:
                 failing.append(row["id"])
-            out.write(f"{row['id']}\t{row['unit']}\t{row['kind']}\t{result}\t{seconds:.0f}\t{note}\n")
+            out.write(f"{row['id']}\t{row['unit']}\t{row['kind']}\t{result}\t{seconds:.0f}\t{cpu:.1f}\t{note}\n")
             where = f"{row['file']}:{row['line']}" + (f" ({note})" if note else "")
-            print(f"{row['id']:>3}  {row['unit']:<12} {row['kind']:<8} {result:<12} {seconds:6.0f}  {where}")
+            print(f"{row['id']:>3}  {row['unit']:<12} {row['kind']:<8} {result:<12} {seconds:6.0f} {cpu:6.1f}  {where}")
 
     verdicts = [v[0] for v in results.values()]
     waived = sum(1 for i in waivers if results.get(i, ("",))[0] == "survived")
     print(f"{verdicts.count('killed')} killed, {verdicts.count('survived')} survived "
           f"({waived} waived), {verdicts.count('build error')} build errors, "
-          f"{verdicts.count('timeout')} timeouts, {verdicts.count('line gone')} lines gone")
+          f"{verdicts.count('timeout')} timeouts, {verdicts.count('line gone')} lines gone, "
+          f"{sum(v[3] for v in results.values()):.0f} CPU seconds")
     if failing:
         print("survivors or time-outs in CI: " + " ".join(failing))
     return 1 if failing else 0
