@@ -1776,9 +1776,10 @@ cores, and it aims at half an hour.
 included, because every target must be measured by the test target. It
 starts the longest tests first (``LONG_TESTS`` in the Makefile), so the
 throughput run and the long midamble and drift runs begin at once and the
-short tests fill the other jobs to the end. ``make coverage`` and
-``make mutants`` run ``JOBS`` at a time as well, and coverage takes its
-tests in the same order.
+short tests fill the other jobs to the end. ``make coverage``,
+``make formal`` and ``make mutants`` run ``JOBS`` at a time as well.
+Coverage takes its tests in the same order, and formal starts its longest
+proofs first (``FORMAL_PROOFS`` in ``dv/formal/formal.mk``).
 
 Measured time
 ~~~~~~~~~~~~~

@@ -1,8 +1,9 @@
 # Formal proofs (SymbiYosys). Each proof writes its verdict to
 # $(BUILD)/formal/results, and `make formal` prints one line per property.
 FORMAL_DIR := dv/formal
-FORMAL_PROOFS := framer_packer framer_output symbuf symbuf_hold wstore wstore_refresh sequencer sequencer_order
-FORMAL_JOBS ?= 2
+# Longest first, so that the proofs pack well on JOBS cores
+FORMAL_PROOFS := sequencer_order framer_packer wstore_refresh wstore sequencer framer_output symbuf symbuf_hold
+FORMAL_JOBS ?= $(JOBS)
 SBY ?= sby
 
 FORMAL_UNIT_framer := framer_packer framer_output
