@@ -9,12 +9,24 @@ smtbmc bitwuzla
 
 [script]
 read_slang -D SYNTHESIS --top ane_wstore_formal ane_pkg.sv ane_mmse_pkg.sv ane_recip_pkg.sv ane_delay.sv ane_ram_sp.sv ane_ram_1r1w.sv fakeregfile_128x64.sv ane_cmul.sv ane_recip.sv ane_mmse_norm.sv ane_wform_rpt.sv ane_wform.sv ane_wstore.sv ane_detector.sv ane_wstore_formal.sv
-prep -flatten -top ane_wstore_formal
+hierarchy -top ane_wstore_formal
+proc
+flatten
 # Cut the logic that reaches no assertion (the weight and detector data
-# paths) bit by bit, so that the solver sees the control alone, and make
-# registers of the one-entry arrays left
+# paths) bit by bit before the design is optimized, so that neither the
+# optimizer nor the solver sees it. Registers and multiplexers are mapped
+# to single bits first, because splitcells alone peels a shift register
+# one bit per pass over the whole design.
+simplemap t:$dff t:$mux
+opt_clean -purge
 splitcells
-simplemap t:$dff t:$sdff t:$dffe t:$sdffe t:$sdffce
+opt_clean -purge
+prep -top ane_wstore_formal
+# The same cut on what the optimizer made, then registers of the one-entry
+# arrays left
+simplemap t:$dff t:$sdff t:$dffe t:$sdffe t:$sdffce t:$mux
+opt_clean -purge
+splitcells
 opt_clean -purge
 memory_map
 splitcells
