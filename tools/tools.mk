@@ -16,10 +16,13 @@ SIM_BUILD_THREADS ?= 1
 # would never share an entry and stay out.
 SIM_CACHE ?= $(BUILD)/sim-cache
 
+# STOP_AT_FIRST_ERROR=1 ends a run at its first error (the planted-fault runs)
+SIM_STOP = $(if $(filter 1,$(STOP_AT_FIRST_ERROR)),--stop-after-errors 1)
+
 # $(call SIM_RUN,filelist,top,seed,extra options). SIM_SLOT, set by the
 # Makefile, may name a command that runs the simulator on CPUs of its own.
 SIM_RUN = $(SIM_SLOT) $(SIM) sim -f $(1) --top $(2) --seed $(3) --build-threads $(SIM_BUILD_THREADS) \
-	$(if $(findstring --two-state,$(4)),,--cache $(SIM_CACHE)) $(4)
+	$(SIM_STOP) $(if $(findstring --two-state,$(4)),,--cache $(SIM_CACHE)) $(4)
 
 # Simulation threads of one run: $(call SIM_THREADS,count)
 SIM_THREADS = --threads $(1)
