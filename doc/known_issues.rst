@@ -253,12 +253,9 @@ Verification limits
      - Limit and reason
    * - ``test-top_track_throughput``
      - The 50-PPDU run with midambles every 16 and the update on is its own
-       target, outside ``make test``, because a second run of about 30
-       million cycles does not fit the two-core CI time. It passed once,
-       before the weight former gained its stage, with stimulus from a copy
-       of the model whose soft demapper looped over the symbols to save
-       memory; that copy's files were identical to the model's on a
-       24-symbol version of one case. It was not rerun on the final RTL.
+       target, outside ``make test``, because a second run of about 33
+       million cycles does not fit the two-core CI time. It passed on
+       commit ``42478f7`` (README).
    * - Channel update skip count
      - ``CNT_TRACK_SKIP`` is compared with the model's gated tones within
        the tones whose SINR lies within 0.5 dB of the gate, because the

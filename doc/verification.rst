@@ -756,12 +756,12 @@ points and 195 cycles at 2048 points, against the update off.
        soft bit delivered, no sure soft bit of the wrong sign (bound
        54,404)
    * - ``test-top_track_throughput``
-     - 2118, midambles 2118
+     - 2119, midambles 2119
      - 3382
      - 5256
      - 17,353,600 (17,353,600, 0)
      - 0
-     - pass, 50 x 200 symbols, 32,775,014 cycles in 2566 s, no sample
+     - pass on ``42478f7``, 50 x 200 symbols, 32,775,014 cycles in 2,247 s on two threads, no sample
        dropped, every soft bit delivered, no sure soft bit of the wrong
        sign (bound 679,150), tap EVM -24.28 dB against the model's -24.31
 

@@ -207,7 +207,7 @@ machine (eight cores, shared with other jobs).
 | Decoder stalls of 2, 4.7 and 10 us at 2048 points with the update on | no overflow, every soft bit against the model; back to the steady latency 5 and 10 symbols after the 2 and 4.7 us stalls; after 10 us still 4954 cycles at the last of 24 symbols | `make test-top_track_stall_2us_320`, `_5us_320`, `_10us_320` |
 | Reader held by the refresh compare after a stall, 512 points | 612 cycles (`CNT_TRACK_HOLD`), back to the steady latency 4 symbols later | `make test-top_track_hold_80` |
 | Four back-to-back PPDUs of 200 symbols with midambles every 16 and the update on, 2048 points | no sample dropped (2,330,624 accepted), every soft bit delivered | `make test-top_track_throughput_320` |
-| Fifty back-to-back PPDUs of 200 symbols with midambles every 16 and the update on, 320 MHz | no sample dropped, every soft bit delivered, 0 wrong-sign sure soft bits, tap EVM -24.28 dB (model -24.31), 32.8 million cycles in 2566 s, run before the weight former gained its stage; outside `make test` | `make test-top_track_throughput` |
+| Fifty back-to-back PPDUs of 200 symbols with midambles every 16 and the update on, 4x4 4096-QAM, 320 MHz | no sample dropped (29,132,800 accepted), every soft bit delivered and 890,972,800 compared, 0 wrong-sign sure soft bits, 600 midambles with weight time 2119 cycles each, tap EVM -24.28 dB (model -24.31), 32.8 million cycles in 2,247 s on two threads, at `42478f7`; outside `make test` | `make test-top_track_throughput` |
 | PPDU length limit with midambles | 399, 400 and 412 data symbols at CP 1/16, 1/8, 1/4 (4 streams, M = 16) received; one symbol more rejected and counted | `make test-top_mid_range_80`, `test-top_mid_limit_*_80`, `test-sequencer` |
 | Simulation speed of the whole block | 2,000 to 34,000 cycles per second, depending on the case and load | every top-level test |
 | Synthesis, whole block with the midambles, at `5b8fdfc` | 2,353,025 cells (378,038 registers), 669,920 um2 with macros, 375 macros (80 `fakeram7_2048x39`, 295 `fakeregfile_128x64`) holding 8,806,400 bits; 47 minutes, 13.8 GB at most | `make synth` |
