@@ -33,6 +33,12 @@ export CORE_UTILIZATION = 30
 export PLACE_DENSITY = 0.45
 endif
 
+# The refresh loop has about 2,200 ports on some 5,000 cells, more than the
+# edges of a core at the common utilization have pin positions
+ifeq ($(DESIGN_NAME),ane_refresh_loop)
+export CORE_UTILIZATION = 30
+endif
+
 # The register-file macro has all its signal pins on M4 along one edge. The
 # macro placer stacked these macros in columns with pin edges facing the backs
 # of others, and the router left M4 spacing faults at the pins. They are
