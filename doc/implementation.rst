@@ -80,14 +80,13 @@ Results
 ~~~~~~~
 
 The figures below were measured by ``make synth`` on the full-size block at
-commit ``5b8fdfc``, whose RTL is that of commit ``d14d151``. This RTL holds
-every feature of the specification, the midamble passes and their weight
-store count included, so the run covers the midamble feature as well.
-Synthesis peaked at 13.8 GB and static timing at about 10 GB, so the two
-corners are timed one after the other. On the shared machine the run took
-47 minutes, 20 in synthesis, 14 at SS and 12 at FF. A first start of the
-same run was stopped by the machine's out-of-memory killer at 14.7 GB in its
-tenth minute, while other jobs held about 9 GB.
+commit ``a2a76df``. Its RTL holds every feature of the specification,
+channel tracking with the midambles and the decision-directed update
+included. The later RTL commits add only assertions outside synthesis, an
+elaboration check and named widths, and for the widths Yosys reads the
+whole block to the same netlist before and after. Synthesis peaked at 15.6 GB, and the run took 43 minutes on
+four threads of the shared machine, static timing at both corners
+included.
 
 .. list-table::
    :header-rows: 1
@@ -95,29 +94,35 @@ tenth minute, while other jobs held about 9 GB.
    * - Figure
      - Value
    * - Cells (registers)
-     - 2,353,025 (378,038)
+     - 2,485,179 (405,227)
    * - Cell area
-     - 669,920 um2, macros included
+     - 734,790 um2, macros included
    * - Macros
-     - 375: 80 ``fakeram7_2048x39`` and 295 ``fakeregfile_128x64``
+     - 399: 80 ``fakeram7_2048x39``, 16 ``fakeram7_256x256`` and 303
+       ``fakeregfile_128x64``
    * - Memory bits in macros
-     - 8,806,400
+     - 9,920,512
    * - Arrays kept as flops
-     - 18 arrays, 23,242 bits
+     - 19 arrays, 23,278 bits
    * - Setup slack, estimate of synthesis (SS)
-     - +28 ps, latest path in ``g_lane[0].u_herm_inv.u_kl`` (``k_part_r``
-       to ``k_r``)
+     - +30 ps, latest path in ``g_lane[0].u_herm_inv.u_kl`` (into ``k_r``)
    * - Setup slack, static timing at SS
-     - +240.8 ps, worst end in ``u_llr_framer`` (a FIFO count register)
+     - +277.0 ps, worst end in ``u_llr_framer`` (a FIFO count register)
    * - Hold slack, static timing at FF
-     - -4.9 ps (TNS -321.8 ps), at the data pins of the H-delay macros of
+     - -1.0 ps (TNS -1.2 ps), at the data pins of the H-delay macros of
        ``u_wform``, left to layout's repair
    * - Pins over the libraries' slew limit (320 ps)
-     - 20,800 at SS, 13,981 at FF, left to layout's buffering
+     - 23,127 at SS, 14,451 at FF, left to layout's buffering
    * - Pins over the libraries' load limit
-     - 1,107 at SS, 1,107 at FF, left to layout's buffering
+     - 1,126 at SS, 1,126 at FF, left to layout's buffering
 
-``make synth`` passes on this run. The release 1.0.1 run, on commit
+The update adds 132,154 cells and 27,189 registers to the run before it,
+which had the midambles and the stage splits below but not the update
+(2,353,025 cells, +28 ps in the estimate, +240.8 ps at SS and -4.9 ps of
+hold at FF, on a tree whose commits were not kept).
+
+``make synth`` passes on this run, as it did on the run before the
+update. The release 1.0.1 run, on commit
 ``ded16b7``, had failed on the estimate alone. Its latest path was the
 50-bit subtraction into ``k_part_r`` in the inverter's K stage
 (``ane_herm_inv_kl``), which synthesis built as a chain of 44 full adders
@@ -134,8 +139,7 @@ estimate, but a trial of ``ane_herm_inv`` alone put the next 50-bit adds
 period it aims at, so the script now aims at 99% of the clock
 (``tools/README.rst``). ``ane_herm_inv`` alone then met the estimate by 60 ps
 in the same area to within 0.1%, ``ane_wform`` alone by 52 ps and the whole
-block by 28 ps. The block has 33,839 cells and 8,179 registers more than on
-``ded16b7``, which had neither the midamble feature nor these stages.
+block by 28 ps, before the update was added.
 
 The hold miss is left to layout, whose unit runs all meet hold at BC.
 The release 1.0.1 run on ``ded16b7`` gave 2,319,186 cells (369,859
@@ -220,15 +224,22 @@ period it aims at, so at an aim of the whole period the estimate sat within
 about 10 ps of the clock on most wide adds and its latest path moved between
 runs. A unit synthesized alone could miss it by a few picoseconds where the
 block met it (``ane_herm_inv`` alone at -5 ps on the inverter's C sum).
-With the aim at 99% of the period the block and every unit run alone meet
-the estimate by 28 ps or more (section Units synthesized alone).
+With the aim at 99% of the period the block and every unit run alone met
+the estimate by 28 ps or more before the update (section Units synthesized
+alone), and the block with the update meets it by 30 ps.
 
 Units synthesized alone
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 Each of the 18 units that ``make pnr`` lays out, and the H store, was also
 synthesized as its own top with ``make synth SYN_TOP=<unit> SYN_THREADS=2``
-on the RTL and scripts of commit ``5b8fdfc``. The ports of a unit then carry the SDC's 500 ps budgets, where
+on the RTL and scripts of the stage splits, before the update, in the tree
+whose commits were not kept. The update changed the pilot tracker, the
+symbol buffer, the weight former, the weight store, the H store, the
+register block and the sequencer since, and added the channel updater and
+the refresh loop. Those units were synthesized again only as the first
+step of their layouts below (the estimate of synthesis, without static
+timing of the unit alone). The ports of a unit then carry the SDC's 500 ps budgets, where
 in the block most of them are driven by a neighbour's register. Every run
 meets the estimate of synthesis, and 17 of the 19 pass. The shared library
 modules (FIFO, RAM wrappers, CORDICs, reciprocal, complex multiplier),
@@ -397,12 +408,13 @@ top-level testbench probes inside the block have no port, so the wrapper
 ties them to zero and the requirement targets are not measured at gate
 level.
 
-Measured on the netlist of the synthesis run above (commit ``5b8fdfc``),
+Measured on the netlist of the synthesis run above (commit ``a2a76df``),
 both runs pass: the reset check with 172 checks, and the PPDU case with
-7,475 checks over 28,694 cycles. The PPDU's tap EVM is -33.59 dB against the
+7,480 checks. The PPDU has one data symbol and no midamble, so the
+tracking logic is in the netlist but idle in this run. The PPDU's tap EVM is -33.59 dB against the
 model's -33.71 dB (limit -33.21 dB), with no wrong hard decision. The case
-ran at 24 cycles a second, so the whole target took 22 minutes on the loaded
-machine and 5.5 GB at most, while the same case takes seconds on the RTL.
+ran at about 24 cycles a second, and the whole target took 16 minutes on
+the loaded machine, while the same case takes seconds on the RTL.
 The netlist of release 1.0.1 (``ded16b7``) gave 7,474 checks at 26 cycles a
 second and the same EVM.
 
@@ -503,20 +515,35 @@ more units changed earlier in the release and were laid out on ``ded16b7``,
 two at a time. The other nine rows are from release 1.0 and were shown in
 the same way to hold for its final RTL, commit ``76c857f``.
 
-Commit ``5b8fdfc``, the RTL of the synthesis run above, changes the inverter,
-the weight former and the pilot tracker, and from that commit on synthesis
-aims at 99% of the clock period. Those three units were laid out again on
-it, ``ane_pilot_track`` and ``ane_herm_inv`` one after the other with
-``PNR_CORES=2``, and ``ane_wform`` with ``PNR_CORES=4`` while the proofs of
-``ane_herm_inv`` ran. Their former layouts had given 392.8 ps of setup
-slack at WC and 21.9 ps of hold at BC (``ane_pilot_track`` on ``ded16b7``),
-147.7 and 26.5 ps (``ane_herm_inv`` on ``6796b04``) and 135.3 and 25.1 ps
-(``ane_wform`` on ``644bf8b``).
-The other rows stand as they were, so they are layouts of netlists that
-synthesis built at its former aim of the whole period. The midamble commits
-after ``644bf8b`` changed the estimator, the sequencer, the register block,
-the symbol buffer and the weight store, and added the H store, and none of
-these was laid out again.
+The units that channel tracking changed or added were laid out on commit
+``a2a76df`` (``ane_refresh_loop`` and ``ane_wform`` on ``175e072``, whose
+RTL is the same), with ``PNR_CORES=2`` beside other work, and
+``ane_chan_update`` with ``PNR_CORES=1``. ``ane_hstore``, the midamble H
+store, is laid out for the first time, and ``ane_refresh_loop`` needs a
+core utilization of 30 % because its 2,160 ports need more core edge than
+45 % leaves. ``ane_lane_mux`` has no register, so it has no clock pin for
+the constraints' port reference, and its paths are timed in the block by
+``make synth``. ``ane_herm_inv`` and ``ane_wform`` came out with the same
+figures as on the earlier tree, since their logic did not change.
+
+Two of these units fail. ``ane_wstore`` misses setup by 6,266.7 ps at WC
+(2,408.3 ps at BC). Its worst path, from ``rd_scale_r`` into
+``sinr_prod_r`` through the SINR mantissa multiply, has 8 logic cells but
+223 repeaters over 10.8 mm of wire on a 700 um die. The 64 macros fill the
+die, the columns of each RAM are spread across it, and the ports sit on all
+four sides, so each register group of the read path spans the whole die.
+The slack was -13.1 ns after global placement, where synthesis had
+estimated +63 ps. The unit had passed on ``6796b04`` with +539.4 ps, before
+the midamble and refresh commits changed its read path. A floorplan of its
+macros and pins, or a register between the macro read mux and the
+multiply, is needed, and the latter moves the weight read latency. The
+routed netlist of ``ane_chan_update`` meets timing and is proved equal to
+its synthesis netlist, but the proof against the RTL gives no answer. The
+updater's bin delay line keeps the tag fields in a third column of macros
+that only an assertion reads, so synthesis removes that column and the
+checker stops on the unpartnered macros. With those macros set to unknown
+in a scratch copy of the reference, the proof still had 8 multiplier bits
+undecided after 3,300 s.
 
 A row is carried over to a later commit when the unit's netlist is shown
 unchanged. We read the unit on both commits with Yosys (``read_slang
@@ -619,17 +646,17 @@ holds for ``644bf8b``.
      - ``9895329``
      - pass
    * - ane_symbuf
-     - 2,399
-     - 55,199
+     - 2,805
+     - 55,235
      - 46 %
-     - 4,452
+     - 4,825
      - 16
-     - 1535.5
-     - 24.7
+     - 1572.4
+     - 27.4
      - 0
      - equivalent
-     - 2
-     - ``ded16b7``
+     - 3
+     - ``a2a76df``
      - pass
    * - ane_chest
      - 257,128
@@ -667,8 +694,8 @@ holds for ``644bf8b``.
      - 24.8
      - 0
      - equivalent
-     - 25
-     - ``5b8fdfc``
+     - 27
+     - ``a2a76df``
      - pass
    * - ane_wform
      - 313,914
@@ -681,7 +708,7 @@ holds for ``644bf8b``.
      - 0
      - equivalent
      - 36
-     - ``5b8fdfc``
+     - ``175e072``
      - pass
    * - ane_wform_rpt
      - 11,139
@@ -697,18 +724,18 @@ holds for ``644bf8b``.
      - ``6796b04``
      - pass
    * - ane_wstore
-     - 6,137
-     - 219,770
-     - 45 %
-     - 18,600
+     - 6,056
+     - 222,845
+     - 46 %
+     - 50,534
      - 64
-     - 539.4
-     - 28.8
+     - -6266.7
+     - 34.9
      - 0
      - equivalent
-     - 5
-     - ``6796b04``
-     - pass
+     - 15
+     - ``a2a76df``
+     - fail
    * - ane_detector
      - 42,918
      - 6,258
@@ -723,17 +750,17 @@ holds for ``644bf8b``.
      - ``88b0ec2``
      - pass
    * - ane_pilot_track
-     - 75,247
-     - 15,037
+     - 76,140
+     - 15,210
      - 32 %
-     - 81,319
+     - 83,022
      - 10
-     - 365.9
-     - 24.8
+     - 366.3
+     - 18.6
      - 0
      - equivalent
-     - 14
-     - ``5b8fdfc``
+     - 15
+     - ``a2a76df``
      - pass
    * - ane_demapper
      - 79,896
@@ -762,33 +789,73 @@ holds for ``644bf8b``.
      - ``ded16b7``
      - pass
    * - ane_sequencer
-     - 7,829
-     - 1,186
+     - 8,342
+     - 1,261
      - 50 %
-     - 9,079
+     - 9,607
      - 0
-     - 940.9
-     - 29.4
+     - 986.7
+     - 29.6
      - 0
      - equivalent
      - 2
-     - ``ded16b7``
+     - ``a2a76df``
      - pass
    * - ane_csr
-     - 2,073
-     - 269
+     - 2,557
+     - 332
      - 51 %
-     - 2,323
+     - 2,807
      - 0
-     - 1191.7
-     - 33.1
+     - 1289.3
+     - 31.4
      - 0
      - equivalent
      - 1
-     - ``ded16b7``
+     - ``a2a76df``
+     - pass
+   * - ane_chan_update
+     - 114,062
+     - 19,206
+     - 32 %
+     - 126,005
+     - 8
+     - 351.5
+     - 21.1
+     - 0
+     - no answer against the RTL, equivalent against synthesis
+     - 11
+     - ``a2a76df``
+     - fail
+   * - ane_hstore
+     - 9,534
+     - 46,731
+     - 46 %
+     - 17,217
+     - 16
+     - 1670.8
+     - 25.8
+     - 0
+     - equivalent
+     - 5
+     - ``a2a76df``
+     - pass
+   * - ane_refresh_loop
+     - 5,194
+     - 860
+     - 35 %
+     - 5,926
+     - 0
+     - 1478.6
+     - 27.9
+     - 0
+     - equivalent
+     - 2
+     - ``175e072``
      - pass
 
-Every unit passes, at full size and on the present constraints.
+Every unit passes, at full size and on the present constraints, except
+``ane_wstore`` (setup) and ``ane_chan_update`` (proof against the RTL).
 ``ane_ingress`` passed at its second run, and again after its live
 registers were copied for the sync units (commit ``30d7e10``). It buffers
 its samples in 64 register-file macros, and its first run left 758 router
@@ -799,8 +866,8 @@ The hold miss at the ingress buffer's outputs and the failed hold repair of
 the present constraints. On ``644bf8b`` the hold repair of ``ane_wform``
 inserts 3,486 buffers, 2,217 after the clock tree and 1,269 after global
 routing (1,995 on ``ded16b7``). The smallest setup slacks at WC are those of
-``ane_wform`` (145.9 ps on ``5b8fdfc``, 135.3 ps on ``644bf8b``) and
-``ane_herm_inv`` (262.7 ps on ``5b8fdfc``, 147.7 ps on ``6796b04``). On
+``ane_wform`` (145.9 ps on ``a2a76df``, 135.3 ps on ``644bf8b``) and
+``ane_herm_inv`` (262.7 ps on ``a2a76df``, 147.7 ps on ``6796b04``). On
 ``644bf8b`` the latest path of ``ane_wform`` ran between two stages of a
 reciprocal (``r_r[4]`` to ``r_r[5]`` of ``g_recip[1].u_recip_b``), as it
 did on ``ded16b7`` in ``u_recip_c``, and that logic did not change, so the
