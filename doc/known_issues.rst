@@ -13,22 +13,30 @@ failing tests from ``dv/known_issues.txt``, which holds these two.
 Targets
 -------
 
-Every target of the requirements is met: the sustained throughput, weight
-timing and latency by the top-level tests, the accuracy by the EVM tests,
-and 360 MHz by static timing of the synthesized block and by ``make pnr`` on
-every unit. ``make synth`` passes on the whole block at commit ``5b8fdfc``
-(+28 ps in the estimate of synthesis, +240.8 ps by static timing at SS), and
-``make gatesim`` passes on its netlist. The RTL of that run holds the
-midamble feature, so the feature is synthesized and simulated at gate level
-with the block.
+Every target of the requirements is met but one: the sustained
+throughput, weight timing and latency by the top-level tests, the accuracy
+by the EVM tests, and 360 MHz by static timing of the synthesized block.
+``make synth`` passes on the whole block with the update at commit
+``a2a76df`` (+30 ps in the estimate of synthesis, +277.0 ps by static
+timing at SS), and ``make gatesim`` passes on its netlist, with a PPDU
+that leaves the tracking logic idle.
 
-Only the units that changed for that run were laid out again on it
-(``ane_herm_inv``, ``ane_wform`` and ``ane_pilot_track``). The other units'
-layouts are from earlier commits and from netlists that synthesis built at
-its former aim of the whole clock period (implementation page). The
-midamble logic of the estimator, sequencer, register block, symbol buffer
-and weight store, and the new H store, has therefore not been laid out. That closure is planned
-with the decision-directed update, which completes channel tracking.
+The miss is the layout of the weight store, which fails setup at WC by
+6,266.7 ps (``make pnr PNR_UNIT=ane_wstore`` on ``a2a76df``). Its 64 macros
+fill the die, and the read path from ``rd_scale_r`` through the SINR
+mantissa multiply into ``sinr_prod_r`` runs over 10.8 mm of wire. It
+passed with +539.4 ps before the midamble and refresh commits changed the
+read path. A floorplan of its macros and pins, or a register between the
+macro read mux and the multiply (one cycle more of weight read latency,
+which the refresh loop's odd latency must absorb), is the fix, and neither
+was tried. The channel updater's layout meets timing and is proved equal
+to its synthesis netlist, but the proof of that netlist against the RTL
+gives no answer (implementation page), so that layout fails too. The
+other eight units that channel tracking changed or added pass
+``make pnr``. The lane input mux has no register and is timed only in the
+block. The units that tracking did not change keep their earlier
+layouts, and the estimator, which the midambles changed, was not laid out
+again.
 
 ``ane_llr_framer`` synthesized alone (``make synth
 SYN_TOP=ane_llr_framer``) fails static timing at SS by 294.2 ps, on a path
@@ -62,14 +70,6 @@ channel, and those tones keep the preamble's ``H`` while the channel moves
 on. The model study on the accuracy page shows two rules that would meet it
 (the gate removed, or gated tones updated with a step 16 times smaller),
 neither of which is the specification's rule, so neither was built.
-
-The decision-directed update has not been synthesized or laid out. The
-channel updater alone passes ``make synth SYN_TOP=ane_chan_update`` (unit
-page), but the whole block was synthesized on commit ``5b8fdfc``, before the
-update's RTL, and no unit that the update added or changed (the updater,
-the refresh loop, the lane input, the H store, the weight store, the pilot
-tracker, the symbol buffer, the register block and the sequencer) has been
-laid out on its final RTL. ``make gatesim`` ran on that earlier netlist.
 
 Weight times of the top-level tests that were not rerun after the weight
 former gained a stage (the throughput runs and the midamble runs other than

@@ -101,7 +101,7 @@ corners, `make gatesim` runs its netlist in the simulator, `make pnr`
 lays the block out unit by unit, and `make equiv-fine-timing` proves the
 split fine-timing unit equal to the single module it replaced. None of
 these is part of CI.
-The 18 distinct units of the top come to about 1.73 million cells after synthesis,
+The distinct units of the top come to about 2.5 million cells after synthesis,
 far past the 40,000 cells up to which the requirements expect one layout of
 the whole block, so each unit is laid out at its full size as its own top,
 from the one flow configuration `pnr/config.mk` and the block's one SDC
@@ -115,8 +115,11 @@ weaknesses of release 1.0 that a production block should not ship with,
 and the midamble half of channel tracking. Release 1.0.2 brings:
 
 - CI time: the top-level tests start the design in two states from a
-  random state, except a set of short four-state tests, each simulation
-  runs on a core of its own, and the model's stimulus is vectorized.
+  random state, except eleven short four-state tests, each simulation runs
+  on a core of its own, four-state runs share one build cache, the model's
+  stimulus is vectorized, the coverage run takes the cheapest set of tests
+  that keeps every line, branch and required bin of a measured run of all
+  tests, and planted-fault runs stop at their first error.
 - A clean `make synth`: the inverter's k stage and two adds of the weight
   former take two stages each, and the pilot tracker's phase adder is
   reset, so the estimate of synthesis meets 360 MHz and every unit
@@ -127,19 +130,26 @@ and the midamble half of channel tracking. Release 1.0.2 brings:
 - The decision-directed channel update, which completes channel tracking:
   the channel updater, the reader's parity slots and refresh hold, the
   tracker's data pass, the H store's write-back, refresh tones through the
-  MMSE lanes, the `TRACK` register and two statistics, with unit tests,
-  15 top-level tests, proofs and planted faults.
+  MMSE lanes, the `TRACK` register and two statistics, with unit tests of
+  the updater, the refresh loop and the lane input, 15 top-level tests, a
+  check at the top level that every tone's weights are refreshed before
+  they are read, proofs and planted faults.
 
 Every feature of the requirements is in the RTL and tested at the top level,
-every target of the requirements is met, and lint, test, elab, coverage,
-formal and mutants pass. `make synth` passes on the RTL before the update
-was added (the estimate of synthesis meets 360 MHz by 28 ps and static
-timing at the slow corner by 240.8 ps), and that netlist passes
-`make gatesim`. The update itself has not been synthesized or laid out
-with the block yet, and one of its own targets is missed: at 100 Hz
-Doppler the update alone gains 1.2 dB over no tracking against 6 dB, in
-the model as well as in the design. These and the other weaknesses are in
-doc/known_issues.rst. No data corruption or hang is known.
+and lint, test, elab, coverage, formal and mutants pass. Every target of
+the requirements is met but 360 MHz in the layout of the weight store. `make synth` passes on the whole block with the
+update (the estimate of synthesis meets 360 MHz by 30 ps and static timing
+at the slow corner by 277.0 ps), and that netlist passes `make gatesim`.
+Of the ten units that channel tracking changed or added, eight pass
+`make pnr`. The weight store misses setup at WC by 6.3 ns, a placement
+problem of its 64 macros since the refresh writes changed its read path,
+and the channel updater's routed netlist is proved equal to its synthesis
+netlist but not to its RTL (no answer). One target of the update is missed:
+at 100 Hz Doppler the update alone gains 1.2 dB over no tracking against
+6 dB, in the model as well as in the design. CI on two cores takes longer
+than the 75 minutes set for this release (section CI time). These and the
+other weaknesses are in doc/known_issues.rst. No data corruption or hang
+is known.
 
 ## CI time
 
@@ -210,11 +220,11 @@ machine (eight cores, shared with other jobs).
 | Fifty back-to-back PPDUs of 200 symbols with midambles every 16 and the update on, 4x4 4096-QAM, 320 MHz | no sample dropped (29,132,800 accepted), every soft bit delivered and 890,972,800 compared, 0 wrong-sign sure soft bits, 600 midambles with weight time 2119 cycles each, tap EVM -24.28 dB (model -24.31), 32.8 million cycles in 2,247 s on two threads, at `42478f7`; outside `make test` | `make test-top_track_throughput` |
 | PPDU length limit with midambles | 399, 400 and 412 data symbols at CP 1/16, 1/8, 1/4 (4 streams, M = 16) received; one symbol more rejected and counted | `make test-top_mid_range_80`, `test-top_mid_limit_*_80`, `test-sequencer` |
 | Simulation speed of the whole block | 2,000 to 34,000 cycles per second, depending on the case and load | every top-level test |
-| Synthesis, whole block with the midambles, at `5b8fdfc` | 2,353,025 cells (378,038 registers), 669,920 um2 with macros, 375 macros (80 `fakeram7_2048x39`, 295 `fakeregfile_128x64`) holding 8,806,400 bits; 47 minutes, 13.8 GB at most | `make synth` |
-| Setup slack at the slow corner, at `5b8fdfc` | +28 ps in the synthesis estimate, +240.8 ps by static timing before layout | `make synth` |
-| Hold slack at the fast corner | -4.9 ps before layout at `5b8fdfc` (`fakeregfile` data pins in `u_wform`), left to layout's repair; met after layout in every unit (smallest +18.4 ps, `ane_pkt_det`) | `make synth`, `make pnr` |
-| Gate-level simulation of the synthesized block, at `5b8fdfc` | reset from x leaves every control output known (172 checks); one 80 MHz PPDU decoded (7,475 checks, tap EVM -33.59 dB, model -33.71 dB) | `make gatesim` |
+| Synthesis, whole block with channel tracking, at `a2a76df` | 2,485,179 cells (405,227 registers), 734,790 um2 with macros, 399 macros (80 `fakeram7_2048x39`, 16 `fakeram7_256x256`, 303 `fakeregfile_128x64`) holding 9,920,512 bits; 43 minutes, 15.6 GB at most | `make synth` |
+| Setup slack at the slow corner, at `a2a76df` | +30 ps in the synthesis estimate, +277.0 ps by static timing before layout | `make synth` |
+| Hold slack at the fast corner | -1.0 ps before layout at `a2a76df` (`fakeregfile` data pins in `u_wform`), left to layout's repair; met after layout in every unit laid out (smallest +18.4 ps, `ane_pkt_det`) | `make synth`, `make pnr` |
+| Gate-level simulation of the synthesized block, at `a2a76df` | reset from x leaves every control output known (172 checks); one 80 MHz PPDU decoded (7,480 checks, tap EVM -33.59 dB, model -33.71 dB), with the tracking logic idle | `make gatesim` |
 | Fine-timing split against the former single module | proved equal, unbounded, by the open equivalence passes | `make equiv-fine-timing` |
-| Layout, unit by unit | all 18 units pass at full size: `ane_herm_inv`, `ane_wform` and `ane_pilot_track` laid out on `5b8fdfc`, `ane_pkt_det` on the release 1.0.1 RTL `644bf8b` and the other units on earlier commits, each shown to elaborate to the same netlist up to `644bf8b`; every net routed, no router or antenna fault, setup at WC and hold at BC met on routed parasitics (smallest +145.9 ps, `ane_wform`, and +18.4 ps, `ane_pkt_det`), routed netlist proved equal to its RTL. The units that the midamble commits changed were not laid out again | `make pnr` |
+| Layout, unit by unit | 19 of 21 units pass at full size. The ten units that channel tracking changed or added were laid out on `a2a76df`: `ane_wstore` fails setup at WC by 6,266.7 ps, and `ane_chan_update` meets timing but its proof against the RTL gives no answer; the other eight pass. `ane_pkt_det` is laid out on the release 1.0.1 RTL `644bf8b` and the other units on earlier commits, each shown to elaborate to the same netlist up to `644bf8b`; every net routed, no router or antenna fault, setup at WC and hold at BC met on routed parasitics (smallest +145.9 ps, `ane_wform`, and +18.4 ps, `ane_pkt_det`), routed netlist proved equal to its RTL. The estimator, which the midambles changed, was not laid out again | `make pnr` |
 
 The open items are in doc/known_issues.rst.
