@@ -278,10 +278,11 @@ ran into the limit or lost its line.
 
 The channel update also moved rows 10 and 23 in the CSR by 27 and 18
 lines and row 37 in the sequencer by one, and they now name their new
-lines. The results in the table below are from ``make mutants JOBS=2`` on
-commit ``e11fa37``, which killed 42 mutants and left the waived rows 27
-and 37, with no build error or time-out. It took about four and a half
-minutes on two cores of the loaded machine.
+lines. Ten rows moved again with the tracking commits and the named
+widths, and the table names their new lines. The results in the table
+below are from ``.ci/run`` on two cores on commit ``82bf9b7``, whose
+``make mutants`` killed 42 mutants and left the waived rows 27 and 37, with
+no build error or time-out. The phase took 89 s and 166 s of CPU time.
 
 .. list-table::
    :header-rows: 1
@@ -319,7 +320,7 @@ minutes on two cores of the loaded machine.
    * - 5
      - tracker
      - control
-     - ``ane_pilot_track.sv:179``
+     - ``ane_pilot_track.sv:183``
      - ``==`` to ``!=``
      - killed
    * - 6
@@ -349,7 +350,7 @@ minutes on two cores of the loaded machine.
    * - 10
      - csr
      - control
-     - ``ane_csr.sv:355``
+     - ``ane_csr.sv:354``
      - ``'0`` to ``'1``
      - killed
    * - 11
@@ -403,7 +404,7 @@ minutes on two cores of the loaded machine.
    * - 21
      - tracker
      - data
-     - ``ane_pilot_track.sv:192``
+     - ``ane_pilot_track.sv:197``
      - ``<=`` to ``<``
      - killed
    * - 22
@@ -415,7 +416,7 @@ minutes on two cores of the loaded machine.
    * - 23
      - csr
      - data
-     - ``ane_csr.sv:215``
+     - ``ane_csr.sv:214``
      - ``'0`` to ``'1``
      - killed
    * - 24
@@ -511,13 +512,13 @@ minutes on two cores of the loaded machine.
    * - 40
      - chan_update
      - control
-     - ``ane_chan_update.sv:485``
+     - ``ane_chan_update.sv:489``
      - register holds
      - killed
    * - 41
      - symbuf
      - control
-     - ``ane_symbuf.sv:280``
+     - ``ane_symbuf.sv:281``
      - ``==`` to ``!=``
      - killed
    * - 42
@@ -529,25 +530,25 @@ minutes on two cores of the loaded machine.
    * - 43
      - tracker
      - control
-     - ``ane_pilot_track.sv:672``
+     - ``ane_pilot_track.sv:677``
      - ``&&`` to ``||``
      - killed
    * - 44
      - chan_update
      - data
-     - ``ane_chan_update.sv:262``
+     - ``ane_chan_update.sv:266``
      - register holds
      - killed
    * - 45
      - symbuf
      - data
-     - ``ane_symbuf.sv:312``
+     - ``ane_symbuf.sv:313``
      - ``1'b0`` to ``1'b1``
      - killed
    * - 46
      - tracker
      - data
-     - ``ane_pilot_track.sv:834``
+     - ``ane_pilot_track.sv:849``
      - register holds
      - killed
    * - 47
