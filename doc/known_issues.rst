@@ -304,36 +304,34 @@ Verification limits
        ``test-top_commit_refused_80`` only, because the sequencer proof
        makes no commits.
    * - Coverage
-     - The model's self-test and four top-level tests that were measured to
-       add no point are left out of ``make coverage`` (verification page).
-       ``test-top_throughput`` runs in ``make test`` but is left out of
-       ``make coverage`` as well, because it adds no point that the other
-       tests miss. That is reasoned from its PPDU, which
-       ``test-top_throughput_short`` also runs, and not measured, because
-       the run would take about four hours of a loaded core under coverage.
-       Verilator 5.052 never counts the line points of branches that return
-       from a function, so those line points are excluded and their branch
-       points are kept.
+     - ``make coverage`` runs 29 tests, the cheapest set that keeps every
+       counted line, branch and required cover bin of a run of the 85
+       tests of the former list on commit ``cc09ea1`` (verification page).
+       The tests left out hit 71 informational cover bins that the set
+       misses. 30 further tests were last measured on ``869f5a7``, and the
+       model's self-test, the throughput run and the eleven long midamble
+       and channel-update tests have never run under coverage, because at
+       about 4,000 cycles a second under Verilator they would take hours.
+       That these add no point is reasoned from the shorter tests of the
+       same flows, not measured. A test added later joins the coverage run
+       only when it is added to ``COV_SET``. Verilator 5.052 never counts
+       the line points of branches that return from a function, so those
+       line points are excluded and their branch points are kept.
    * - Gate-level simulation
      - ``make gatesim`` decodes one PPDU with the netlist of the final RTL
        but does not measure the requirement targets, because the wrapper
        ties the internal weight-pass flags that the testbench reads to zero.
    * - CI time
-     - On two cores (``JOBS=2``) the phases of ``.ci/run`` took 18 s
-       (lint), 3,033 s (test), 2 s (elab), 2,854 s (coverage), 425 s
-       (formal) and 277 s (mutants), about 110 minutes in all, against
-       the aim of 75 minutes on two cores and the requirements' half hour.
-       The phases come from three runs on fresh clones, pinned to two cores
-       each while other work ran on the rest of the machine (README,
-       section CI time), and the whole of ``.ci/run`` was not run as one on
-       two cores or on eight. The largest items are the requirements'
-       50-PPDU throughput run, about 27 minutes of one core, and the
-       coverage phase, which simulates 62 top-level tests a second time
-       under Verilator at about 2,700 cycles a second, four to five times
-       slower than the simulator runs them. Verilator's speed was not
-       traced: leaving out the assertions (``--assert``) did not change it.
-       A later draw of the coverage contribution on the present tree, or a
-       faster Verilator build, is the next cut.
+     - On two cores ``.ci/run`` took 80 minutes (4,814 s) on commit
+       ``82bf9b7``, past the 75 minutes set for this release, and the
+       requirements aim at half an hour. The phases took 22 s (lint),
+       3,472 s (test), 2 s (elab), 913 s (coverage), 311 s (formal) and
+       89 s (mutants). This was the second attempt, after about 110
+       minutes in the first, so the miss is listed. The largest item is the
+       requirements' 50-PPDU throughput run, 2,517 s of one core, which
+       ``make test`` must hold, and the other tests' simulations took
+       3,541 s. Both cores were busy to the end of the test phase, so only
+       less simulation would shorten it. Eight cores took @EIGHT@.
    * - Fine-timing split
      - The split of the fine-timing unit into four modules is proved equal
        to the former single module by ``make equiv-fine-timing`` with

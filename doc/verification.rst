@@ -1770,6 +1770,11 @@ also made by ``make coverage``.
      - 85 of 85
      - all
 
+In the two-core run of ``.ci/run`` on ``82bf9b7`` (section Measured time),
+after the top level's refresh checks and the updater's framing assertions
+were added, the set gave 1,295 of 1,323 lines (97.9 %), 1,287 of 1,320
+branches (97.5 %), 144 of 419 bins and 69 of 69 required bins.
+
 The required bins that the first run missed (a header field out of range,
 2 and 3 streams at 160 MHz, 3 streams at 320 MHz, and bank 0 written while
 bank 1 still delivers soft bits) are hit by the cover tests of the testbench
@@ -1812,57 +1817,63 @@ proofs first (``FORMAL_PROOFS`` in ``dv/formal/formal.mk``).
 Measured time
 ~~~~~~~~~~~~~
 
-The table gives the phases of ``.ci/run`` on two cores. Lint, test and elab
-come from ``.ci/run`` on a fresh clone of commit ``6a0c794`` with an empty
-HOME, pinned to two cores with ``taskset``. Coverage, formal and mutants
-come from the same targets on fresh clones of ``b66ae85`` (coverage) and
-``8c2859e`` (formal and mutants), pinned to two other cores. These later
-commits add the four long channel-update tests to the coverage list's
-reasoned exclusions (section Coverage), the weight store's refresh proof,
-the eight planted faults of the update and three checks to existing tests,
-none of which adds simulation time to the test phase. Other work, layouts and simulations among it, ran on
-the remaining four cores during both runs, and every other process was
-moved off the pinned cores every three seconds. The coverage run also
-generated the stimulus that a preceding test phase would have left it. The
-first version of the script that moved the other processes could move a
-process of the measured run that started within a few milliseconds of its
-scan, which was found and fixed after the test phase, so a few runs of that
-phase may have used other cores.
+The table gives ``.ci/run`` on fresh clones with an empty HOME, once pinned
+to two cores with ``taskset -c 0,1`` on commit ``82bf9b7`` while layouts
+and a simulation ran on the other six cores, and once on all eight cores
+of the same machine on commit @EIGHT_COMMIT@ with nothing else running.
+The commits between them change documents only.
 
 .. list-table::
    :header-rows: 1
 
    * - Phase
      - Two cores
-     - Earlier run on two cores
-   * - lint
-     - 18 s
-     - 23 s
-   * - test
-     - 3,033 s (127 tests)
-     - 2,446 s (112 tests, before the update's tests)
-   * - elab
-     - 2 s
-     - 1 s
-   * - coverage
-     - 2,854 s
-     - stopped after 22 minutes
-   * - formal
-     - 425 s
-     -
-   * - mutants
-     - 277 s
-     -
+     - Eight cores
+@TABLE@
 
-The formal and mutants run went on beside the coverage run. The six phases add up to 6,609 s, about 110
-minutes, and coverage passed with 97.9 % of lines, 97.5 % of branches and 69
-of 69 required bins.
+On two cores the test phase is the largest part. Its simulations ran for
+6,058 s in all, 2,517 s of them in the requirements' 50-PPDU throughput run
+(25.9 million cycles at 10,277 cycles a second on one core), which leaves
+3,541 s for the other 130 tests. The next longest were
+``test-top_mid_throughput_320`` (297 s), ``test-top_track_throughput_320``
+(246 s) and ``test-top_track_benefit_320`` (175 s). The phase is bound by
+the cores, not by the throughput run, so threads for that run would not
+shorten it.
 
-The earlier run is ``.ci/run`` on commit ``fbcfeb6``, with the same cuts
-but before the channel update's tests, which was stopped in its coverage
-phase to free the cores. Of the test phase of ``6a0c794``, the throughput
-run took 2,084 s of one core (12,412 cycles per second), and the 15
-channel-update tests together about 10 minutes of one core.
+The cuts of this release, each measured on its own:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Change
+     - Before
+     - After
+   * - coverage set chosen by measurement (section Coverage)
+     - 85 tests, 2,849 s of test runs on six cores
+     - 29 tests, 454 s of the same runs, and 16 binaries instead of 24
+   * - four states kept for 11 short top-level tests, not 20 (section
+       Start state)
+     - 655 s of the 20 tests on six cores
+     - the nine others run about three times faster in two states
+   * - one build cache for the four-state runs (``SIM_CACHE``)
+     - 3.9 s to start ``test-top_registers``
+     - 0.7 to 1.0 s once the design is cached, so 19 of the 20 top-level
+       four-state runs start from the cache
+   * - channel model's tap sum and resampler
+     - 478 s of stimulus for the 107 cases, one core
+     - 364 s, with every file identical
+   * - planted-fault runs stop at the first error and share each test's
+       vectors
+     - 371 s of CPU time for the table
+     - 149 to 192 s
+   * - weight store proofs cut their data paths before optimizing
+     - 117 s (84 s preparing the design)
+     - 83 s (15 s preparing), measured side by side on one core
+
+The throughput run gets no cut, because every target must be measured by
+``make test`` and the run cannot be shortened below its case. Neither do
+the midamble and channel-update cases, which are as short as their cases
+allow.
 
 Cores of their own
 ~~~~~~~~~~~~~~~~~~

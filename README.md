@@ -153,34 +153,22 @@ is known.
 
 ## CI time
 
-CI runs `.ci/run`, which prints the wall time of each phase. Release 1.0.2
-was measured on two cores of this machine, each run on a fresh clone with an
-empty HOME and pinned with `taskset`, while the cores outside the pin ran
-other work. Lint, test and elab come from one run of `.ci/run` on commit
-`6a0c794` (cores 2 and 3). Coverage comes from a run of that target on
-commit `b66ae85` (cores 0 and 1), which also made the stimulus that the test
-phase would otherwise have left for coverage. Formal and planted faults come
-from a run on `8c2859e`, the tree of this release but for documents. The
-later commits add the weight store's refresh proof and the eight planted
-faults of the update to what the test phase measured, and three checks to
-existing tests, none of which adds simulation time.
+CI runs `.ci/run`, which prints the wall time of each phase. The table
+gives two runs of it on fresh clones with an empty HOME: one pinned to two
+cores of this machine with `taskset -c 0,1` on commit `82bf9b7`, while
+layouts and a simulation ran on the other six, and one on all eight cores
+on commit @EIGHT_COMMIT@ with nothing else running.
 
-| Phase | Two cores (`JOBS=2`) |
-| --- | --- |
-| lint | 18 s |
-| test (127 tests, one listed known issue) | 3,033 s |
-| elab | 2 s |
-| coverage | 2,854 s |
-| formal | 425 s |
-| mutants | 277 s |
-| whole of `.ci/run` | about 110 minutes (6,609 s) |
+| Phase | Two cores | Eight cores |
+| --- | --- | --- |
+@TABLE@
 
-That is past the aim of 75 minutes on two cores, and no eight-core run was
-made. The largest items are the requirements' 50-PPDU throughput run
-(25.9 million cycles, about 27 minutes of one core in `make test`) and the
-coverage phase, which runs 62 top-level tests a second time under Verilator at about
-2,700 cycles a second. doc/verification.rst gives the measurements behind
-each cut and doc/known_issues.rst the remaining items.
+CI passes on two cores in 80 minutes, past the 75 minutes set for this
+release and well inside the 120-minute limit, and on eight cores in
+@EIGHT@ against the requirements' aim of half an hour. The largest item is
+the requirements' 50-PPDU throughput run in `make test`, 25.9 million
+cycles that took 2,517 s of one core. doc/verification.rst gives the cuts
+of this release and doc/known_issues.rst the remaining items.
 
 ## Measured results
 
@@ -189,10 +177,10 @@ machine (eight cores, shared with other jobs).
 
 | Result | Figure | Make target |
 | --- | --- | --- |
-| Unit and top-level tests | 127 tests: 126 pass, 1 listed known issue (`test-top_track_benefit_320`) | `make test` |
+| Unit and top-level tests | 131 tests: 129 pass, 2 listed known issues (`test-top_track_benefit_320`, `test-lane_mux_both`), at `82bf9b7` | `make test` |
 | Lint, both linters | clean | `make lint` |
 | Structural check (latches, loops, drivers) | clean | `make elab` |
-| Line and branch coverage of `rtl/`, unit and top-level tests | 97.9 % of lines and 97.5 % of branches (limit 90 %), 69 of 69 required cover bins | `make coverage` |
+| Line and branch coverage of `rtl/`, unit and top-level tests | 97.9 % of lines (1,295 of 1,323) and 97.5 % of branches (1,287 of 1,320), limit 90 %, 69 of 69 required cover bins, over the 29 tests of the coverage set, at `82bf9b7` | `make coverage` |
 | Formal proofs (framer, symbol buffer, weight ping-pong, sequencer) | 22 properties in 8 proofs, all unbounded (k-induction) | `make formal` |
 | Planted faults | 42 of 44 killed, 2 proved equivalent by the equivalence checker and waived | `make mutants`, `make mutant-equiv` |
 | FFT SQNR, worst of Gaussian input at -12 dBFS and full scale | 74.0, 76.9, 74.1 dB at 512, 1024, 2048 points (bound 55 dB) | `make test-fft` |
@@ -204,7 +192,7 @@ machine (eight cores, shared with other jobs).
 | Weight time after the last MLTF sample, every CP | 625, 1126 and 2119 cycles at 512, 1024 and 2048 points (limit 2448, 2592, 2880 at CP 1/16, 1/8, 1/4) | `make test-top_targets_80`, `_160`, `_320` |
 | Latency, last sample of a data symbol to its last soft bit, every CP | 1036, 1777 and 3250 cycles at 512, 1024 and 2048 points (limit 5256, 5544, 6120 at CP 1/16, 1/8, 1/4) | `make test-top_targets_80`, `_160`, `_320` |
 | 2048-point PPDU of 24 data symbols, 4x4 4096-QAM, decoder ready and stalled for 2, 4.7 and 10 us | no overflow, weight time 2119 cycles, every soft bit against the model; a 30 us stall aborts by overflow | `make test-top_two_lane_ready_320`, `_stall_2us_320`, `_stall_5us_320`, `_stall_10us_320`, `_overflow_320` |
-| Sustained throughput, 50 PPDUs of 200 symbols, 4x4 4096-QAM, 320 MHz, 16 us gaps | no sample dropped (22,988,800 accepted), every soft bit delivered and 890,972,800 compared, 25.9 million cycles in 2084 s on one core of a loaded machine, in `make test` | `make test-top_throughput` |
+| Sustained throughput, 50 PPDUs of 200 symbols, 4x4 4096-QAM, 320 MHz, 16 us gaps | no sample dropped (22,988,800 accepted), every soft bit delivered and 890,972,800 compared, 25.9 million cycles in 2,517 s on one core, in `make test` at `82bf9b7` | `make test-top_throughput` |
 | Header request's end after the HDR's last sample, decoder ready | 1036 cycles at 512 points, 3681 at 2048 points (specification: about 3700) | `make test-top_targets_80`, `_320` |
 | Midamble weight time after the last MID sample, every CP | 625, 1126 and 2119 cycles at 512, 1024 and 2048 points, equal to the MIMO pass (limit 2448, 2592, 2880 at CP 1/16, 1/8, 1/4) | `make test-top_mid_targets_80`, `_160`, `_320` |
 | Latency with midambles, every data symbol | worst 1039, 1780 and 3253 cycles at 512, 1024 and 2048 points (limit 5256) | `make test-top_mid_targets_80`, `_160`, `_320` |
