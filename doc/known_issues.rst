@@ -331,7 +331,8 @@ Verification limits
        requirements' 50-PPDU throughput run, 2,517 s of one core, which
        ``make test`` must hold, and the other tests' simulations took
        3,541 s. Both cores were busy to the end of the test phase, so only
-       less simulation would shorten it. Eight cores took @EIGHT@.
+       less simulation would shorten it. On eight cores it took 36 minutes (2,151 s, commit ``a401e11``), set by
+       the throughput run on two threads.
    * - Fine-timing split
      - The split of the fine-timing unit into four modules is proved equal
        to the former single module by ``make equiv-fine-timing`` with

@@ -1820,8 +1820,9 @@ Measured time
 The table gives ``.ci/run`` on fresh clones with an empty HOME, once pinned
 to two cores with ``taskset -c 0,1`` on commit ``82bf9b7`` while layouts
 and a simulation ran on the other six cores, and once on all eight cores
-of the same machine on commit @EIGHT_COMMIT@ with nothing else running.
-The commits between them change documents only.
+of the same machine on commit ``a401e11`` with nothing else running.
+The commits between them change documents, layout settings and the line
+numbers of the planted-fault table.
 
 .. list-table::
    :header-rows: 1
@@ -1829,7 +1830,30 @@ The commits between them change documents only.
    * - Phase
      - Two cores
      - Eight cores
-@TABLE@
+   * - lint
+     - 22 s
+     - 19 s
+   * - test (131 tests, two listed known issues)
+     - 3,472 s
+     - 1,679 s
+   * - elab
+     - 2 s
+     - 1 s
+   * - coverage (29 tests)
+     - 913 s
+     - 280 s
+   * - formal (22 properties, 8 proofs)
+     - 311 s
+     - 117 s
+   * - mutants (44 planted faults)
+     - 89 s
+     - 52 s
+   * - whole of ``.ci/run``
+     - 4,814 s (80 minutes)
+     - 2,151 s (36 minutes)
+   * - CPU time (user and system)
+     - 9,396 s
+     - 9,762 s
 
 On two cores the test phase is the largest part. Its simulations ran for
 6,058 s in all, 2,517 s of them in the requirements' 50-PPDU throughput run
@@ -1869,6 +1893,9 @@ The cuts of this release, each measured on its own:
    * - weight store proofs cut their data paths before optimizing
      - 117 s (84 s preparing the design)
      - 83 s (15 s preparing), measured side by side on one core
+
+On eight cores the throughput run, on two threads at 15,553 cycles a
+second, set the test phase (1,663 s of its 1,679 s).
 
 The throughput run gets no cut, because every target must be measured by
 ``make test`` and the run cannot be shortened below its case. Neither do

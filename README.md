@@ -157,15 +157,22 @@ CI runs `.ci/run`, which prints the wall time of each phase. The table
 gives two runs of it on fresh clones with an empty HOME: one pinned to two
 cores of this machine with `taskset -c 0,1` on commit `82bf9b7`, while
 layouts and a simulation ran on the other six, and one on all eight cores
-on commit @EIGHT_COMMIT@ with nothing else running.
+on commit `a401e11` with nothing else running.
 
 | Phase | Two cores | Eight cores |
 | --- | --- | --- |
-@TABLE@
+| lint | 22 s | 19 s |
+| test (131 tests, two listed known issues) | 3,472 s | 1,679 s |
+| elab | 2 s | 1 s |
+| coverage (29 tests) | 913 s | 280 s |
+| formal (22 properties, 8 proofs) | 311 s | 117 s |
+| mutants (44 planted faults) | 89 s | 52 s |
+| whole of `.ci/run` | 4,814 s (80 minutes) | 2,151 s (36 minutes) |
+| CPU time (user and system) | 9,396 s | 9,762 s |
 
 CI passes on two cores in 80 minutes, past the 75 minutes set for this
-release and well inside the 120-minute limit, and on eight cores in
-@EIGHT@ against the requirements' aim of half an hour. The largest item is
+release and inside the 120-minute limit, and on eight cores in
+36 minutes against the requirements' aim of half an hour. The largest item is
 the requirements' 50-PPDU throughput run in `make test`, 25.9 million
 cycles that took 2,517 s of one core. doc/verification.rst gives the cuts
 of this release and doc/known_issues.rst the remaining items.
