@@ -623,6 +623,15 @@ module ane_ofdmrx
   refresh_mark_t mark_write[N_LANES];
   refresh_mark_t href_mark;
   logic [TONE_W-1:0] href_slot;
+  logic [TONE_W-1:0] read_slot;
+  logic [TONE_W-1:0] write_slot[N_LANES];
+
+  // Tones are signed, and a negative index falls outside the arrays, where
+  // a four-state run reads x and drops the write. Index by the tone's bits.
+  assign read_slot = wrd.tone;
+  for (genvar lane = 0; lane < N_LANES; lane++) begin : g_write_slot
+    assign write_slot[lane] = wwr[lane].tone;
+  end
 
   assign href_mark = '{valid: 1'b1, ppdu: href.ppdu, dsym: href.dsym};
   assign href_slot = href.tone;
@@ -638,11 +647,11 @@ module ane_ofdmrx
     end else begin
       for (int lane = 0; lane < N_LANES; lane++) begin
         if (wwr[lane].valid && wwr[lane].pass == PASS_REFRESH) begin
-          refresh_done[wwr[lane].bank][TONE_W'(wwr[lane].tone)] <=
-              refresh_sent[wwr[lane].bank][TONE_W'(wwr[lane].tone)];
-          refresh_sent[wwr[lane].bank][TONE_W'(wwr[lane].tone)].valid <= 1'b0;
+          refresh_done[wwr[lane].bank][write_slot[lane]] <=
+              refresh_sent[wwr[lane].bank][write_slot[lane]];
+          refresh_sent[wwr[lane].bank][write_slot[lane]].valid <= 1'b0;
         end else if (wwr[lane].valid) begin
-          refresh_done[wwr[lane].bank][TONE_W'(wwr[lane].tone)].valid <= 1'b0;
+          refresh_done[wwr[lane].bank][write_slot[lane]].valid <= 1'b0;
         end
       end
       if (href.valid && href.skip) begin
@@ -682,9 +691,9 @@ module ane_ofdmrx
     read_update = wrd.valid && ytone_r.tag.kind == KIND_DATA && track[ytone_r.tag.ppdu[0]].enable;
     read_due = read_update && read_dsym != '0 && !(read_ctx.hdr.mid_period != MID_NONE
         && (read_dsym & read_period_mask) == '0);
-    mark_read = refresh_done[wrd.bank][TONE_W'(read_tone)];
+    mark_read = refresh_done[wrd.bank][read_slot];
     for (int lane = 0; lane < N_LANES; lane++) begin
-      mark_write[lane] = refresh_sent[wwr[lane].bank][TONE_W'(wwr[lane].tone)];
+      mark_write[lane] = refresh_sent[wwr[lane].bank][write_slot[lane]];
     end
   end
 
