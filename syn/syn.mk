@@ -53,13 +53,19 @@ synth-netlist: check-flow-home
 	  > $(SYN_DIR)/synth.log 2>&1 || { tail -n 20 $(SYN_DIR)/synth.log; exit 1; }
 
 # Gate-level runs of the block's netlist (outside CI): the reset check from
-# x, then one short PPDU through the top-level testbench
+# x, then two short PPDUs through the top-level testbench, the second with
+# the decision-directed update on. The tap dump of the update case is
+# compared with the model with the update on and off.
 GATE_DIR = $(BUILD)/gatesim
 GATE_NETLIST = $(BUILD)/synth/$(TOP)/$(TOP).v
 GATE_CASE ?= gate.bpsk_1sym_80
+GATE_TRACK_CASE ?= gate.track_80
 GATE_MODELS = $(sort $(wildcard $(ASAP7_DIR)/verilog/stdcell/*RVT*.v)) \
 	$(ASAP7_DIR)/verilog/stdcell/empty.v
 GATE_SOURCES = $(GATE_MODELS) $(GATE_DIR)/$(TOP)_gates.v --timescale 1ns/1ps
+
+# $(call GATE_TRACK_CHECK,folder): the update's effect on the tap
+GATE_TRACK_CHECK = $(PYTHON) -m dv.gate.track_effect $(1) $(1)/tap.txt --case $(GATE_TRACK_CASE)
 
 gatesim: check-flow-home
 	@test -f $(GATE_NETLIST) || { echo "no netlist at $(GATE_NETLIST): run make synth first"; exit 1; }
@@ -69,3 +75,18 @@ gatesim: check-flow-home
 	@$(call RECORD,gate_top,$(PYTHON) -m dv.model.stimulus --case $(GATE_CASE) --out $(BUILD)/gate_top && \
 	  $(call GATESIM_RUN,dv/gate/gate_top.f,tb_ane_ofdmrx,1,$(GATE_SOURCES) \
 	  +CASE_DIR=$(BUILD)/gate_top +RUN_DIR=$(BUILD)/gate_top))
+	@$(call RECORD,gate_track,$(PYTHON) -m dv.model.stimulus --case $(GATE_TRACK_CASE) \
+	  --out $(BUILD)/gate_track && \
+	  $(call GATESIM_RUN,dv/gate/gate_top.f,tb_ane_ofdmrx,1,$(GATE_SOURCES) \
+	  +CASE_DIR=$(BUILD)/gate_track +RUN_DIR=$(BUILD)/gate_track \
+	  +TAP_DUMP=$(BUILD)/gate_track/tap.txt) && \
+	  $(call GATE_TRACK_CHECK,$(BUILD)/gate_track))
+
+# The update case on the RTL, from x as on the netlist. Not in make test.
+.PHONY: test-gate_track
+test-gate_track:
+	@$(call RECORD,gate_track_rtl,$(PYTHON) -m dv.model.stimulus --case $(GATE_TRACK_CASE) \
+	  --out $(BUILD)/gate_track_rtl --cache && \
+	  $(call SIM_RUN,$(TOP_SIM_F),tb_ane_ofdmrx,1,+CASE_DIR=$(BUILD)/gate_track_rtl \
+	  +RUN_DIR=$(BUILD)/gate_track_rtl +TAP_DUMP=$(BUILD)/gate_track_rtl/tap.txt) && \
+	  $(call GATE_TRACK_CHECK,$(BUILD)/gate_track_rtl))
