@@ -386,7 +386,9 @@ Gate-level simulation
 
 ``make gatesim`` runs the netlist of the block with the ASAP7 cell models of
 the flow's platform folder, in zero delay, and the macro models of
-``rtl/macro_models``. It is not part of CI. It runs two testbenches.
+``rtl/macro_models``. It is not part of CI. It runs the reset testbench and
+then two cases of the top-level testbench, and stops at the first run that
+fails.
 
 .. list-table::
    :header-rows: 1
@@ -401,6 +403,13 @@ the flow's platform folder, in zero delay, and the macro models of
    * - ``gate_top`` (the top-level testbench, case ``gate.bpsk_1sym_80``)
      - one 80 MHz BPSK PPDU with a single data symbol, from the
        reference model, decoded and compared as in ``make test``
+   * - ``gate_track`` (the top-level testbench, case ``gate.track_80``)
+     - one 80 MHz PPDU of two QPSK streams and three data symbols at 15 dB
+       over 8 taps, with ``TRACK`` at 0x31 (update on, ``MU`` 3), compared
+       as in ``make test`` with the model running the same update, including
+       ``CNT_TRACK_SKIP`` (70 gated tones in the model); then
+       ``dv/gate/track_effect.py`` checks on the tap dump that data symbols
+       1 and 2 lie nearer the model with the update than the model without it
 
 The netlist is wrapped under the block's own name
 (``dv/gate/ane_ofdmrx_gates_wrap.sv``). The weight-pass flags that the
@@ -416,7 +425,22 @@ model's -33.71 dB (limit -33.21 dB), with no wrong hard decision. The case
 ran at about 24 cycles a second, and the whole target took 16 minutes on
 the loaded machine, while the same case takes seconds on the RTL.
 The netlist of release 1.0.1 (``ded16b7``) gave 7,474 checks at 26 cycles a
-second and the same EVM.
+second and the same EVM. These figures predate ``gate_track``, which has not
+yet been run on a netlist.
+
+The update case takes about 33,600 cycles against 28,700 for the BPSK case,
+because the two data symbols detected with refreshed weights add 2,448 cycles
+each. A midamble would need at least 17 data symbols, since the period is at
+least 16, which would double the run, so the midamble pass is left out.
+``make test-gate_track`` runs the same case on the RTL, also from x, outside
+``make test``. On the RTL the testbench's checks pass (70 gated tones as in
+the model, tap EVM -14.70 dB against the model's -14.71 dB), and the tap
+comparison, run by hand on the same output, puts symbols 1 and 2 at -51.3
+and -52.9 dB from the model with the update and at -30.8 and -28.0 dB from
+the model without it. The run still fails, because the top's refresh
+assertions fire on every tone of both updated symbols when the design starts
+from x, while a two-state run of the same stimulus from a random state
+passes. It is listed in ``dv/known_issues.txt``.
 
 Layout
 ------

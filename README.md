@@ -218,7 +218,7 @@ machine (eight cores, shared with other jobs).
 | Synthesis, whole block with channel tracking, at `a2a76df` | 2,485,179 cells (405,227 registers), 734,790 um2 with macros, 399 macros (80 `fakeram7_2048x39`, 16 `fakeram7_256x256`, 303 `fakeregfile_128x64`) holding 9,920,512 bits; 43 minutes, 15.6 GB at most | `make synth` |
 | Setup slack at the slow corner, at `a2a76df` | +30 ps in the synthesis estimate, +277.0 ps by static timing before layout | `make synth` |
 | Hold slack at the fast corner | -1.0 ps before layout at `a2a76df` (`fakeregfile` data pins in `u_wform`), left to layout's repair; met after layout in every unit laid out (smallest +18.4 ps, `ane_pkt_det`) | `make synth`, `make pnr` |
-| Gate-level simulation of the synthesized block, at `a2a76df` | reset from x leaves every control output known (172 checks); one 80 MHz PPDU decoded (7,480 checks, tap EVM -33.59 dB, model -33.71 dB), with the tracking logic idle | `make gatesim` |
+| Gate-level simulation of the synthesized block, at `a2a76df` | reset from x leaves every control output known (172 checks); one 80 MHz PPDU decoded (7,480 checks, tap EVM -33.59 dB, model -33.71 dB), with the tracking logic idle. The target now also runs a three-symbol PPDU with the update on (`gate.track_80`), not yet run on a netlist | `make gatesim` |
 | Fine-timing split against the former single module | proved equal, unbounded, by the open equivalence passes | `make equiv-fine-timing` |
 | Layout, unit by unit | 19 of 21 units pass at full size. The ten units that channel tracking changed or added were laid out on `a2a76df`: `ane_wstore` fails setup at WC by 6,266.7 ps, and `ane_chan_update` meets timing but its proof against the RTL gives no answer; the other eight pass. `ane_pkt_det` is laid out on the release 1.0.1 RTL `644bf8b` and the other units on earlier commits, each shown to elaborate to the same netlist up to `644bf8b`; every net routed, no router or antenna fault, setup at WC and hold at BC met on routed parasitics (smallest +145.9 ps, `ane_wform`, and +18.4 ps, `ane_pkt_det`), routed netlist proved equal to its RTL. The estimator, which the midambles changed, was not laid out again | `make pnr` |
 
