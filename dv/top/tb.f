@@ -8,4 +8,5 @@ dv/top/ane_tb_dbg_tap.sv
 dv/top/ane_tb_targets.sv
 dv/top/ane_tb_midamble.sv
 dv/top/ane_tb_cover.sv
+dv/top/ane_tb_train_start.sv
 dv/top/tb_ane_ofdmrx.sv

@@ -254,6 +254,22 @@ module tb_ane_ofdmrx;
 
   ane_tb_cover u_cover (.*);
 
+  // Training-read starts under +TRAIN_START_CHECK or +TRACK_TRAIN_WAIT_PPDU.
+  // The reader's outputs, its busy input and the updater's record are probes
+  // inside the block, by their names in the specification.
+  ane_tb_train_start u_train_start (
+    .i_clk          (clk),
+    .i_rst_n        (rst_n),
+    .i_train        (u_dut.u_symbuf.o_train),
+    .i_ytone        (u_dut.u_symbuf.o_ytone),
+    .i_track        (u_dut.u_symbuf.i_track),
+    .i_fft          (u_dut.u_symbuf.i_fft),
+    .i_refresh_busy (u_dut.u_symbuf.i_refresh_busy),
+    .i_upd_busy     (u_dut.u_chan_update.o_busy),
+    .i_href_valid   (u_dut.u_chan_update.o_href.valid),
+    .i_href_skip    (u_dut.u_chan_update.o_href.skip)
+  );
+
   // The report reader is held, where the case asks for it, until every PPDU
   // has ended, so that the report FIFO overflows
   always @(posedge clk) begin
@@ -1168,6 +1184,7 @@ module tb_ane_ofdmrx;
              real'(elapsed_ns) * 1.0e-9, rate);
     u_targets.report();
     u_midamble.report();
+    u_train_start.report();
     if (checks == 0) begin
       $error("no check ran");
       errors++;

@@ -1,12 +1,14 @@
 # Decision-directed update at the top level: accuracy and benefit, static
 # channel, timing targets, streams, TRACK written between and inside PPDUs,
-# an abort with refreshes in flight, stalls, the reader's hold and throughput.
+# an abort with refreshes in flight, a training read held by the refresh
+# loop, stalls, the reader's hold and throughput.
 # Every case sets the update per PPDU in track.txt and is compared with the
 # model running the same update.
 TOP_TESTS += top_track_accuracy_320 top_track_doppler_320 top_track_benefit_320 \
 	top_track_static_80 top_track_targets_80 top_track_targets_320 top_track_streams_80 \
-	top_track_streams_320 top_track_toggle_80 top_track_abort_80 top_track_stall_2us_320 \
-	top_track_stall_5us_320 top_track_stall_10us_320 top_track_hold_80 top_track_throughput_320
+	top_track_streams_320 top_track_toggle_80 top_track_abort_80 top_track_train_wait_80 \
+	top_track_stall_2us_320 top_track_stall_5us_320 top_track_stall_10us_320 top_track_hold_80 \
+	top_track_throughput_320
 
 # $(call TRACK_RUN,folder,case,seed,plusargs): one run of a target with several
 TRACK_RUN = rm -f $(1)/evm.txt && $(PYTHON) -m dv.model.stimulus --case $(2) --out $(1) --cache && \
@@ -73,6 +75,12 @@ test-top_track_toggle_80:
 # symbol of A on the tap, and B must be received.
 test-top_track_abort_80:
 	@$(call TOP_CASE,top_track_abort_80,track.abort_80,150,+TRACK_ABORT_PPDU=0)
+
+# PPDU B at once after A, with the decoder held over A's end until B's LTF1
+# has arrived. B's LTF1 is written while A's last data symbol is read, and
+# its read must wait for A's tones in the updater and the lanes.
+test-top_track_train_wait_80:
+	@$(call TOP_CASE,top_track_train_wait_80,track.train_wait_80,157,+TRACK_TRAIN_WAIT_PPDU=1)
 
 # Decoder stalls inside the data symbols at 2048 points and CP 1/16, as in
 # the two-lane tests. Each symbol and stream may have at most 0.5 % of its

@@ -43,6 +43,12 @@ ABORT_STALL_US = 25.0
 ABORT_STALL_END = ABORT_CUT - N_80 // 2
 ABORT_STALL_FROM_US = (ABORT_STALL_END - ABORT_A_END) / 80.0 - ABORT_STALL_US
 
+# The decoder stall of the training-start case starts 15 us before A's last
+# sample and ends 20 us after it. B's LTF1 has then been in the ingress
+# buffer for about 5 us.
+TRAIN_WAIT_STALL_FROM_US = -15.0
+TRAIN_WAIT_STALL_US = 35.0
+
 # Stalls inside data symbols at 2048 points, as in the two-lane cases
 N_SYM_320 = 24
 LONG = dict(QAM4096, n_sym=N_SYM_320, track=ON)
@@ -110,6 +116,15 @@ CASES = {
                  "ppdus": [dict(ABORT_A, cut_at=ABORT_CUT),
                            {"n_ss": 2, "modulation": "qam64", "cp": "1/8", "n_sym": 6,
                             "track": ON}]},
+
+    # B follows A at once, with the decoder held over A's end until B's LTF1
+    # has arrived. B's LTF1 is written while A's last data symbol is read.
+    "train_wait_80": {"bw": 80, "snr_db": 40.0, "taps": 8, "seed": 151, "gap_us": [0.0, 16.0],
+                      "llr_hold": {"ppdu": 0, "from_end_us": TRAIN_WAIT_STALL_FROM_US,
+                                   "us": TRAIN_WAIT_STALL_US},
+                      "ppdus": [dict(ABORT_A, n_sym=8),
+                                {"n_ss": 2, "modulation": "qam64", "cp": "1/8", "n_sym": 6,
+                                 "track": ON}]},
 
     "stall_2us_320": {"bw": 320, "snr_db": 40.0, "taps": 8, "seed": 149,
                       "llr_hold": stall(1, 2.0), "ppdus": [LONG]},
