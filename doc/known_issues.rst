@@ -110,7 +110,9 @@ Weaknesses
        after a decoder stall, a midamble read or the next PPDU's LTF1 read
        can therefore start up to about 350 cycles late, against about 170
        spare cycles a symbol at 2048 points. The stall tests
-       (``test-top_track_stall_*``) pass with it. The plan's remark that
+       (``test-top_track_stall_*``) pass with it, and
+       ``test-top_track_train_wait_80`` measured a wait of 348 cycles for
+       the next PPDU's LTF1 at 512 points. The plan's remark that
        this wait matters only after an abort does not hold for this RTL.
    * - Refresh loop
      - The refresh pointer's 64-cycle delay is a delay line of 30-bit flops
@@ -270,8 +272,26 @@ Verification limits
        the first runs. A change of the reader's timing can move it out, and
        the test then fails on its in-flight check rather than passing
        without the situation. PPDU B's training reads come thousands of
-       cycles after the abort, so the rule that a training read waits for
-       the refresh tones is tested by the symbol buffer's unit test only.
+       cycles after the abort.
+   * - Training start after an abort
+     - The part of the training-start rule that keeps a training read off
+       the refresh tones of an aborted PPDU is tested by the symbol
+       buffer's unit test only, because the situation cannot arise at the
+       top level. A PPDU can be aborted only until the feeder starts the
+       next PPDU's LTF1. An overflow aborts the PPDU whose samples the
+       feeder still needs, the signal-loss check follows the newest PPDU
+       and stops N samples before its end, and the header aborts come
+       before any data symbol. The reader drops the aborted PPDU's symbols
+       at once, so its refresh tones have all landed 348 cycles after the
+       abort (``TRACK_Y_DELAY``, ``TRACK_LAT`` and ``TRACK_WR_LAT``). The
+       next LTF1 then needs N/2 feed cycles and N/2 cycles out of the FFT,
+       at least 512 cycles at 512 points, before it is in a bank. The unit
+       test's writer is faster than the FFT, which is how it reaches the
+       case. ``test-top_track_train_wait_80`` tests the rule where it can
+       act at the top level: PPDU B's LTF1 is written while PPDU A's last
+       data symbol is read, and waits for that symbol's tones, which pass
+       the updater without an update. No unskipped refresh record was in
+       flight when that LTF1 was ready.
    * - Update-alone run of ``test-top_track_benefit_320``
      - Its soft-bit signs are printed, not checked. Design and model feed
        their own decisions back into ``H``, and once the EVM passes 0 dB

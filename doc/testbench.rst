@@ -1670,6 +1670,13 @@ plusargs add checks.
        flight: its report must leave at most 90 cycles after its last DATA
        tone on the debug tap, or the abort must cut one of its DATA symbols
        short on the tap
+   * - ``+TRACK_TRAIN_WAIT_PPDU=i``
+     - the LTF1 read of case PPDU ``i`` must have been ready while tones
+       were in flight to their refresh writes, and every training read must
+       start with none in flight (below)
+   * - ``+TRAIN_START_CHECK``
+     - every training read must start with no tone in flight to its refresh
+       write, without a watched PPDU
 
 The tap shows a tone after pilot tracking, where the updater takes it,
 and the tone's refresh write lands 90 cycles later (``TRACK_LAT``,
@@ -1679,6 +1686,21 @@ DATA tone on the tap means that the refresh of that tone had not landed
 when the abort came. A DATA symbol cut short on the tap means that the
 reader was in a data pass, with the tones that it had just read still in
 the loop.
+
+The training-start monitor (``ane_tb_train_start``) watches the symbol
+buffer's ``o_train``, ``o_ytone``, ``i_track``, ``i_fft`` and
+``i_refresh_busy`` and the updater's ``o_busy`` and ``o_href`` inside the
+block. It keeps its own copy of the specification's refresh-busy rule. A
+tone is in flight from the cycle after an update-on DATA tone leaves
+``o_ytone`` for ``TRACK_Y_DELAY`` (258) cycles, while ``o_busy`` is high,
+and for ``TRACK_WR_LAT`` (64) cycles after each record. A training read
+starts three cycles before its first pair on ``o_train``, and in that cycle
+both the copy and ``i_refresh_busy`` must be low. For the watched LTF1 the
+monitor takes the cycle in which the read could first have started, two
+cycles after the FFT's last pair of the symbol and one after the previous
+read's last tone. Its copy must show tones in flight there, so a change of
+timing that removes the wait fails the test. It prints the wait and the
+number of unskipped refresh records in flight at that cycle.
 
 The skip count cannot be matched exactly, because the gate compares the
 design's fixed-point SINR with the threshold while the model compares its
@@ -1758,6 +1780,16 @@ needs fails the target.
        tones in flight (``+TRACK_ABORT_PPDU=0``). PPDU B (2 streams of
        64-QAM, update on) starts its STF N/2 after the first silent block
        and must be received
+   * - ``test-top_track_train_wait_80``
+     - ``track.train_wait_80``, 157
+     - PPDU A (4 streams of 1024-QAM, 8 data symbols, update on, 40 dB,
+       8 taps) and PPDU B (2 streams of 64-QAM, update on) at once after
+       it. The decoder is held from 15 us before A's last sample to 20 us
+       after it, when B's LTF1 has arrived, so the reader reads A's last
+       data symbols back to back and B's LTF1 is written while A's last
+       symbol is read. Under ``+TRACK_TRAIN_WAIT_PPDU=1`` B's LTF1 must
+       wait for A's tones in flight, and no training read may start with
+       tones in flight. Both PPDUs must be received
    * - ``test-top_track_stall_2us_320``, ``test-top_track_stall_5us_320``
      - ``track.stall_2us_320``, ``stall_5us_320``, 151 and 152
      - the two-lane tests' PPDU (4x4 4096-QAM, 24 data symbols, CP 1/16,
@@ -1819,7 +1851,14 @@ from 886 cycles after its last DATA tone on the tap, when every refresh
 had landed, to 65 cycles after it. The abort case does not
 test the rule that a training read waits for the refresh tones, because
 PPDU B's first training read comes thousands of cycles after the abort.
-The symbol buffer's unit test covers that rule.
+No stimulus at the top level can bring a training read closer to an abort
+than the refresh loop, since the next LTF1 needs its FFT pass after the
+abort (known issues page), so the symbol buffer's unit test covers that
+case. ``test-top_track_train_wait_80`` makes the rule act where it can, on
+the tones of the last data symbol before the next PPDU's LTF1. With the
+stall ending 20 us after A's last sample, B's LTF1 was written 250 cycles
+before A's last tone left ``o_ytone``, was ready in the cycle after it and
+waited 348 cycles.
 
 Verilator
 ---------

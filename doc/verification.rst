@@ -690,6 +690,14 @@ points and 195 cycles at 2048 points, against the update off.
      - 918
      - pass, A's report 65 cycles after its last DATA tone on the tap, B
        received
+   * - ``test-top_track_train_wait_80``
+     -
+     -
+     -
+     - 3066 (3066, 119)
+     - 306
+     - pass, B's LTF1 held 348 cycles by the tones of A's last data
+       symbol, no unskipped refresh record in flight
    * - ``test-top_track_hold_80``
      -
      - 1078
