@@ -254,9 +254,11 @@ module tb_ane_ofdmrx;
 
   ane_tb_cover u_cover (.*);
 
+`ifndef ANE_GATE_NETLIST
   // Training-read starts under +TRAIN_START_CHECK or +TRACK_TRAIN_WAIT_PPDU.
   // The reader's outputs, its busy input and the updater's record are probes
-  // inside the block, by their names in the specification.
+  // inside the block, by their names in the specification, so the netlist
+  // runs leave the monitor out.
   ane_tb_train_start u_train_start (
     .i_clk          (clk),
     .i_rst_n        (rst_n),
@@ -269,6 +271,7 @@ module tb_ane_ofdmrx;
     .i_href_valid   (u_dut.u_chan_update.o_href.valid),
     .i_href_skip    (u_dut.u_chan_update.o_href.skip)
   );
+`endif
 
   // The report reader is held, where the case asks for it, until every PPDU
   // has ended, so that the report FIFO overflows
@@ -1184,7 +1187,9 @@ module tb_ane_ofdmrx;
              real'(elapsed_ns) * 1.0e-9, rate);
     u_targets.report();
     u_midamble.report();
+`ifndef ANE_GATE_NETLIST
     u_train_start.report();
+`endif
     if (checks == 0) begin
       $error("no check ran");
       errors++;
