@@ -9,7 +9,7 @@ TOP_SIM_F := dv/top/files.f
 # test starts the design in two states from a random state drawn from its
 # seed, which simulates about three times as fast (verification page).
 TOP_FOUR_STATE := top_registers top_reset top_bpsk_80 top_mixed_160 top_mixed_320 \
-	top_mimo_4x4 top_bad_crc top_hdr_timeout top_commit top_abort_ltf2_320 top_mid_abort_80
+	top_mimo_4x4 top_bad_crc top_hdr_timeout top_commit top_abort_ltf2_320 top_mid_abort_80 top_track_hold_80
 
 # $(call TOP_START,test,seed): start state of the design
 TOP_START = $(if $(filter $(1),$(TOP_FOUR_STATE)),,$(call SIM_RANDOM_STATE,$(2),$(TOP)))
