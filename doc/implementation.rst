@@ -437,10 +437,10 @@ least 16, which would double the run, so the midamble pass is left out.
 the model, tap EVM -14.70 dB against the model's -14.71 dB), and the tap
 comparison, run by hand on the same output, puts symbols 1 and 2 at -51.3
 and -52.9 dB from the model with the update and at -30.8 and -28.0 dB from
-the model without it. The run still fails, because the top's refresh
-assertions fire on every tone of both updated symbols when the design starts
-from x, while a two-state run of the same stimulus from a random state
-passes. It is listed in ``dv/known_issues.txt``.
+the model without it. Its first run failed in the top level's refresh
+assertions, whose bookkeeping indexed its arrays by the signed tone
+(verification page, section Start state). With that fixed the RTL run
+passes (``make test-gate_track``, 33,594 cycles in 37 s).
 
 Layout
 ------

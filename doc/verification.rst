@@ -1932,16 +1932,24 @@ from the test's seed. A run in four states from unknown values is the
 stricter check, because an unknown value that reaches a port fails
 ``a_known_controls`` or ``a_known_payload``, and a two-state design cannot
 show one. It is also about three times slower. We therefore keep four
-states for eleven short top-level tests that together take every
+states for twelve short top-level tests that together take every
 bandwidth, MIMO, reset under traffic, the error, abort and timeout paths, a
-commit, a midamble and the registers through the design
-(``TOP_FOUR_STATE`` in ``dv/top/test.mk``):
+commit, a midamble, the channel update with its refresh hold and the
+registers through the design (``TOP_FOUR_STATE`` in ``dv/top/test.mk``):
 
 .. code-block:: none
 
    top_registers top_reset top_bpsk_80 top_mixed_160 top_mixed_320
    top_mimo_4x4 top_bad_crc top_hdr_timeout top_commit top_abort_ltf2_320
-   top_mid_abort_80
+   top_mid_abort_80 top_track_hold_80
+
+The update's test joined the list after the first four-state run with the
+update on (``make test-gate_track``, the gate-level case on the RTL) failed
+in the top level's refresh assertions. Their bookkeeping indexed its arrays
+by the signed tone, so every negative tone fell outside them, where a
+four-state run reads x and drops the write, while a two-state run wraps
+the index. The bookkeeping now indexes by the tone's bits. A search of the
+RTL found no other array indexed by a tone.
 
 An unknown value that only the other tests would reach, such as one behind
 decoder backpressure or a stall, a truncated PPDU, a CFO wrap, a header or

@@ -115,7 +115,7 @@ weaknesses of release 1.0 that a production block should not ship with,
 and the midamble half of channel tracking. Release 1.0.2 brings:
 
 - CI time: the top-level tests start the design in two states from a
-  random state, except eleven short four-state tests, each simulation runs
+  random state, except twelve short four-state tests, each simulation runs
   on a core of its own, four-state runs share one build cache, the model's
   stimulus is vectorized, the coverage run takes the cheapest set of tests
   that keeps every line, branch and required bin of a measured run of all
