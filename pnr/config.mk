@@ -52,6 +52,17 @@ export CORE_UTILIZATION = 30
 export PLACE_DENSITY = 0.45
 endif
 
+# The weight store's read path runs from all four RAMs of a column through a
+# 4:1 mux, and for the first two columns on through the SINR multiply. With
+# the macro placer's arrangement the columns of each RAM lay across the die,
+# and so did every register group of that path. Its macros are placed in
+# column groups around channels of standard cells (wstore_macros.tcl), and
+# its data ports beside their group (wstore_pins.tcl).
+ifeq ($(DESIGN_NAME),ane_wstore)
+export MACRO_PLACEMENT_TCL = $(PNR_DIR)/wstore_macros.tcl
+export PRE_IO_PLACEMENT_TCL = $(PNR_DIR)/wstore_pins.tcl
+endif
+
 export HOLD_SLACK_MARGIN ?= 30
 export SETUP_SLACK_MARGIN ?= 0
 
