@@ -471,7 +471,9 @@ carries the weight (11 minutes for ``ane_herm_inv``).
      - the macro placer with a 2 um halo (10 um in units with register-file
        macros), and register-file macros in back-to-back pairs with their pin
        edges on the M5 and M3 grids by ``pnr/macro_place.tcl`` (section
-       Register-file macros)
+       Register-file macros), and in ``ane_wstore`` its macros in column
+       groups around channels of standard cells by ``pnr/wstore_macros.tcl``,
+       with the data ports beside their group (section Weight store macros)
    * - Hold margin of the repair
      - 30 ps
 
@@ -526,24 +528,36 @@ the constraints' port reference, and its paths are timed in the block by
 ``make synth``. ``ane_herm_inv`` and ``ane_wform`` came out with the same
 figures as on the earlier tree, since their logic did not change.
 
-Two of these units fail. ``ane_wstore`` misses setup by 6,266.7 ps at WC
-(2,408.3 ps at BC). Its worst path, from ``rd_scale_r`` into
-``sinr_prod_r`` through the SINR mantissa multiply, has 8 logic cells but
-223 repeaters over 10.8 mm of wire on a 700 um die. The 64 macros fill the
-die, the columns of each RAM are spread across it, and the ports sit on all
-four sides, so each register group of the read path spans the whole die.
-The slack was -13.1 ns after global placement, where synthesis had
-estimated +63 ps. The unit had passed on ``6796b04`` with +539.4 ps, before
-the midamble and refresh commits changed its read path. A floorplan of its
-macros and pins, or a register between the macro read mux and the
-multiply, is needed, and the latter moves the weight read latency. The
-routed netlist of ``ane_chan_update`` meets timing and is proved equal to
-its synthesis netlist, but the proof against the RTL gives no answer. The
-updater's bin delay line keeps the tag fields in a third column of macros
-that only an assertion reads, so synthesis removes that column and the
-checker stops on the unpartnered macros. With those macros set to unknown
-in a scratch copy of the reference, the proof still had 8 multiplier bits
-undecided after 3,300 s.
+One of these units fails. The routed netlist of ``ane_chan_update`` meets
+timing and is proved equal to its synthesis netlist, but the proof against
+the RTL gives no answer. The updater's bin delay line keeps the tag fields
+in a third column of macros that only an assertion reads, so synthesis
+removes that column and the checker stops on the unpartnered macros. With
+those macros set to unknown in a scratch copy of the reference, the proof
+still had 8 multiplier bits undecided after 3,300 s.
+
+``ane_wstore`` failed its first layout on ``a2a76df`` by 6,266.7 ps of setup
+at WC (2,408.3 ps at BC). Its worst path, from ``rd_scale_r`` into
+``sinr_prod_r`` through the SINR mantissa multiply, had 8 logic cells but
+223 repeaters over 10.8 mm of wire on a 700 um die, and the slack was
+already -13.1 ns after global placement, where synthesis had estimated
++63 ps. A rerun of the same settings on ``66bb766``, with the flow of ``make
+pnr`` stopped after global placement, gave the same slack and shows where
+the cells went. The pin placer had put the ports of the read record and of
+the write data on all four edges, the SINR bits of the record on both the
+top edge (60 of 72) and the bottom edge (12), and each register group of the
+read path was pulled between them. The 18 flops of ``rd_scale_r`` lay
+between 23 and 694 um in x and between 12 and 689 um in y, the 52 flops of
+``sinr_prod_r`` and the 536 of ``rec_r`` spread as wide, and the full adders
+of one multiply stood up to 600 um apart, joined by chains of repeaters. The
+second attempt therefore places the macros in column groups and keeps each
+group's data ports beside it (section Weight store macros). ``make pnr
+PNR_UNIT=ane_wstore`` on ``66bb766`` then passes. Setup at WC is met by
+673.3 ps and hold at BC by 23.6 ps, with no router fault, and both proofs
+pass. The worst path is still the multiply from ``rd_scale_r`` into
+``sinr_prod_r``, now without a repeater, and the unit has 18,696 cells after
+layout where the first attempt had 50,534. The RTL and the weight read
+latency are unchanged.
 
 A row is carried over to a later commit when the unit's netlist is shown
 unchanged. We read the unit on both commits with Yosys (``read_slang
@@ -725,17 +739,17 @@ holds for ``644bf8b``.
      - pass
    * - ane_wstore
      - 6,056
-     - 222,845
+     - 220,084
      - 46 %
-     - 50,534
+     - 18,696
      - 64
-     - -6266.7
-     - 34.9
+     - 673.3
+     - 23.6
      - 0
      - equivalent
-     - 15
-     - ``a2a76df``
-     - fail
+     - 4
+     - ``66bb766``
+     - pass
    * - ane_detector
      - 42,918
      - 6,258
@@ -855,7 +869,7 @@ holds for ``644bf8b``.
      - pass
 
 Every unit passes, at full size and on the present constraints, except
-``ane_wstore`` (setup) and ``ane_chan_update`` (proof against the RTL).
+``ane_chan_update`` (proof against the RTL).
 ``ane_ingress`` passed at its second run, and again after its live
 registers were copied for the sync units (commit ``30d7e10``). It buffers
 its samples in 64 register-file macros, and its first run left 758 router
@@ -986,9 +1000,9 @@ pairs with channels of 45.1 um and 23.3 um between rows, ``ane_fft`` its 54
 in five columns with channels of 45.8 um, and ``ane_wform`` its 8 in two
 columns with channels of 115.4 um. Neither the estimator nor the weight
 former holds one-port macros in the present RTL, so pairs beside one-port
-macros have still not been tried. The units with one-port macros alone
-(``ane_symbuf`` and ``ane_wstore``, on ``fakeram7_2048x39``) keep the macro
-placer.
+macros have still not been tried. Of the units with one-port macros alone
+(on ``fakeram7_2048x39``), ``ane_symbuf`` keeps the macro placer and
+``ane_wstore`` has a placement of its own (section Weight store macros).
 
 Two other changes were tried on the way and not kept. Snapping alone, with
 the macro placer's arrangement and the M5 track 2 nm outside the pin edge,
@@ -999,6 +1013,72 @@ the same as without it. Note that the margin is not wide: a trial of the
 pairs on ``ane_pilot_track`` on one core, with the first macro of each pair
 48 nm further left, ended with 228 faults at the two macros whose pins face
 the right edge of the core.
+
+Weight store macros
+~~~~~~~~~~~~~~~~~~~
+
+The weight store keeps four RAMs (two banks, each with an even and an odd
+half) of 960 words by 608 bits, and each RAM is 16 one-port macros
+(``fakeram7_2048x39``, 20.33 by 166.6 um) side by side. A read takes the
+same word from all four RAMs and picks one, so bit j of the record comes
+from column j / 39 of every RAM. The SINR fields, which the multiply reads,
+lie in columns 0 and 1. The macro has its pins on M4 along one long edge,
+with the read data in the lowest 67.5 um, the write data above it and the
+address and controls at the top.
+
+``pnr/wstore_macros.tcl`` places the four macros of one column as a group
+around a channel of standard cells, before the macro placer runs, which then
+leaves them alone. The two halves face each other across the channel and
+the two banks stand one above the other. The lower bank is mirrored top to
+bottom, so the read data of both rows meet at the row boundary, where the
+group's muxes and ``rec_r`` flops sit. Across the core stand 16 columns of
+macros, the outer two with their backs on the core edge and the others back
+to back in pairs, which leaves 8 channels of 46.2 um. Each channel serves
+two groups, one in the lower two rows and one in the upper two, and the two
+blocks of rows are 16.4 um apart. Columns 0 and 1 take the two middle
+channels of the lower block, so the multiply sits between them. The pins
+are snapped as for the register-file macros, onto M4 tracks and with an M5
+track 20 nm outside the pin edge.
+
+``pnr/wstore_pins.tcl`` runs just before the pin placer. It keeps the read
+record and the write data of both lanes, bit by bit, on the core edge next
+to the group that holds the bit, between the outer edges of the group's
+macros (up to 117 ports in about 87 um). The control and address ports are
+left to the pin placer. The address and enables of each RAM still run
+across the whole die, and after global placement they are the worst paths,
+from the tone of ``i_wwr`` to the address pins of a macro in the far
+corner.
+
+.. list-table:: Weight store layout attempts (``make pnr PNR_UNIT=ane_wstore``)
+   :header-rows: 1
+
+   * - Figure
+     - First attempt (macro placer)
+     - Second attempt (column groups)
+   * - RTL
+     - ``a2a76df``
+     - ``66bb766``
+   * - Setup slack after global placement (ps)
+     - -13,095.2 (rerun on ``66bb766``)
+     - 587.9
+   * - Setup WC after layout (ps)
+     - -6266.7
+     - 673.3
+   * - Hold BC after layout (ps)
+     - 34.9
+     - 23.6
+   * - Cells after layout
+     - 50,534
+     - 18,696
+   * - Router DRC
+     - 0
+     - 0
+   * - Equivalence
+     - equivalent
+     - equivalent
+   * - Run time (min)
+     - 15
+     - 4
 
 Fine-timing split
 -----------------
