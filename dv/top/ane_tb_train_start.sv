@@ -24,6 +24,7 @@ module ane_tb_train_start
   localparam int HISTORY = 4096;
 
   bit enabled;
+  bit mid_hold_expected;
   int watched;
   longint now;
   longint last_update_tone;
@@ -45,16 +46,59 @@ module ane_tb_train_start
   bit watched_in_flight;
   int watched_real;
 
+  // Midamble reads: each MID symbol's hold from the cycle it could start
+  longint mid_written[longint];
+  longint last_train_tone;
+  int mid_reads;
+  longint mid_hold_worst;
+  bit mid_hold_worst_in_flight;
+  string mid_hold_worst_at;
+
   initial begin
     enabled = $test$plusargs("TRAIN_START_CHECK") || $test$plusargs("TRACK_TRAIN_WAIT_PPDU=");
     if (!$value$plusargs("TRACK_TRAIN_WAIT_PPDU=%d", watched)) watched = -1;
+    mid_hold_expected = $test$plusargs("TRACK_MID_HOLD_SEEN");
     now = 0;
     last_update_tone = -1;
     last_record = -1;
     last_tone = -1;
     starts_checked = 0;
     watched_seen = 1'b0;
+    last_train_tone = -1;
+    mid_reads = 0;
+    mid_hold_worst = -1;
+    mid_hold_worst_in_flight = 1'b0;
+    mid_hold_worst_at = "";
   end
+
+  function automatic longint mid_key(tag_t tag);
+    return (longint'(tag.ppdu) * 4096 + longint'(tag.dsym)) * 16 + longint'(tag.mid);
+  endfunction
+
+  // A MID read is ready once its symbol is written and the previous read has
+  // issued its last tone. The hold counts every cycle after that.
+  function automatic void report_mid(longint start, tag_t tag);
+    longint ready;
+    longint previous;
+    longint hold;
+    bit in_flight;
+    string at;
+    previous = (tag.mid == 0) ? last_tone : last_train_tone;
+    ready = mid_written.exists(mid_key(tag)) ? mid_written[mid_key(tag)] + 1 : start;
+    if (previous + 1 > ready) ready = previous + 1;
+    hold = start - ready;
+    in_flight = (hold >= 0 && hold < HISTORY) ? in_flight_at[int'(ready % HISTORY)] : 1'b0;
+    mid_reads++;
+    at = $sformatf("PPDU number %0d before data symbol %0d, MID %0d", tag.ppdu, tag.dsym,
+                   tag.mid);
+    $display("train start: %s ready in cycle %0d, refresh tones in flight then %0d, read started in cycle %0d (held %0d cycles)",
+             at, ready, in_flight, start, hold);
+    if (hold > mid_hold_worst) begin
+      mid_hold_worst = hold;
+      mid_hold_worst_in_flight = in_flight;
+      mid_hold_worst_at = at;
+    end
+  endfunction
 
   // A tone counts from the cycle after it leaves the reader until its
   // refresh write has landed, as the specification defines i_refresh_busy
@@ -74,7 +118,7 @@ module ane_tb_train_start
     return count;
   endfunction
 
-  function automatic void check_start(longint start, int ppdu, kind_e kind);
+  function automatic void check_start(longint start, int ppdu, kind_e kind, tag_t tag);
     int slot;
     slot = int'(start % HISTORY);
     starts_checked++;
@@ -82,6 +126,7 @@ module ane_tb_train_start
           $sformatf("train start: %s read of PPDU number %0d started in cycle %0d with refresh tones in flight (model %0d, i_refresh_busy %0d, last update-on tone %0d)",
                     kind.name(), ppdu, start, in_flight_at[slot], busy_at[slot],
                     last_update_tone));
+    if (kind == KIND_MID) report_mid(start, tag);
     if (kind != KIND_LTF1 || case_index(ppdu) != watched || case_pass(ppdu) != 0) return;
     watched_seen = 1'b1;
     watched_start = start;
@@ -117,7 +162,9 @@ module ane_tb_train_start
       if (i_fft.valid && i_fft.last && i_fft.tag.kind == KIND_LTF1)
         ltf1_written[int'(i_fft.tag.ppdu)] = now;
       if (i_train.valid && i_train.first && now >= START_TO_OUTPUT)
-        check_start(now - START_TO_OUTPUT, int'(i_train.tag.ppdu), i_train.tag.kind);
+        check_start(now - START_TO_OUTPUT, int'(i_train.tag.ppdu), i_train.tag.kind, i_train.tag);
+      if (i_train.valid && i_train.last) last_train_tone = now - START_TO_OUTPUT;
+      if (i_fft.valid && i_fft.last && i_fft.tag.kind == KIND_MID) mid_written[mid_key(i_fft.tag)] = now;
     end
   end
 
@@ -127,6 +174,12 @@ module ane_tb_train_start
     if (!enabled) return;
     $display("train start: %0d training reads checked", starts_checked);
     check(starts_checked > 0, "train start: no training read started");
+    if (mid_reads > 0)
+      $display("train start: %0d MID reads, longest hold %0d cycles at %s", mid_reads,
+               mid_hold_worst, mid_hold_worst_at);
+    if (mid_hold_expected)
+      check(mid_hold_worst > 0 && mid_hold_worst_in_flight,
+            "train start: no MID read was held by refresh tones, so the case missed the rule");
     if (watched < 0) return;
     check(watched_seen, $sformatf("train start: no LTF1 read of PPDU %0d", watched));
     if (!watched_seen) return;

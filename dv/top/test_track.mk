@@ -8,7 +8,7 @@ TOP_TESTS += top_track_accuracy_320 top_track_doppler_320 top_track_benefit_320 
 	top_track_static_80 top_track_targets_80 top_track_targets_320 top_track_streams_80 \
 	top_track_streams_320 top_track_toggle_80 top_track_abort_80 top_track_train_wait_80 \
 	top_track_stall_2us_320 top_track_stall_5us_320 top_track_stall_10us_320 top_track_hold_80 \
-	top_track_throughput_320
+	top_track_throughput_320 top_track_stall_mid_10us_1ss_320
 
 # $(call TRACK_RUN,folder,case,seed,plusargs): one run of a target with several
 TRACK_RUN = rm -f $(1)/evm.txt && $(PYTHON) -m dv.model.stimulus --case $(2) --out $(1) --cache && \
@@ -97,6 +97,44 @@ test-top_track_stall_5us_320:
 # Received, or aborted by an overflow with one abort beat
 test-top_track_stall_10us_320:
 	@$(call TOP_CASE,top_track_stall_10us_320,track.stall_10us_320,153,$(TRACK_STALL_ARGS))
+
+# The stalls again from data symbol 10 of 48, with a midamble every 16, so
+# that the catch-up reaches the midamble after symbol 15. Every training read
+# start is checked against the refresh tones in flight, and the hold of each
+# MID read is printed. Midamble weight times are printed, not checked, since
+# the midamble pass waits for the reader. The runs with the update off give
+# the cost of the refresh wait. Only the one-stream 10 us case with the update
+# on is in TOP_TESTS.
+TRACK_MID_STALL_ARGS := $(TRACK_STALL_ARGS) +TARGETS_TIMING_REPORT +TRAIN_START_CHECK
+
+test-top_track_stall_mid_2us_320:
+	@$(call TOP_CASE,top_track_stall_mid_2us_320,track.stall_mid_2us_320,158,$(TRACK_MID_STALL_ARGS))
+
+test-top_track_stall_mid_5us_320:
+	@$(call TOP_CASE,top_track_stall_mid_5us_320,track.stall_mid_5us_320,159,$(TRACK_MID_STALL_ARGS))
+
+test-top_track_stall_mid_10us_320:
+	@$(call TOP_CASE,top_track_stall_mid_10us_320,track.stall_mid_10us_320,160, \
+	$(TRACK_MID_STALL_ARGS))
+
+test-top_track_stall_mid_5us_off_320:
+	@$(call TOP_CASE,top_track_stall_mid_5us_off_320,track.stall_mid_5us_off_320,159, \
+	$(TRACK_MID_STALL_ARGS))
+
+test-top_track_stall_mid_10us_off_320:
+	@$(call TOP_CASE,top_track_stall_mid_10us_off_320,track.stall_mid_10us_off_320,160, \
+	$(TRACK_MID_STALL_ARGS))
+
+# One stream, so one MID symbol a midamble, whose slack no longer hides the
+# backlog. The catch-up runs through the midamble, and the first MID read
+# must be held by refresh tones in flight.
+test-top_track_stall_mid_10us_1ss_320:
+	@$(call TOP_CASE,top_track_stall_mid_10us_1ss_320,track.stall_mid_10us_1ss_320,161, \
+	$(TRACK_MID_STALL_ARGS) +TRACK_MID_HOLD_SEEN)
+
+test-top_track_stall_mid_10us_1ss_off_320:
+	@$(call TOP_CASE,top_track_stall_mid_10us_1ss_off_320,track.stall_mid_10us_1ss_off_320,161, \
+	$(TRACK_MID_STALL_ARGS))
 
 # 15 us stall at 512 points: the reader reads back to back afterwards and
 # must be held by the refresh compare

@@ -60,6 +60,23 @@ def stall(symbol, us, n_sym=N_SYM_320, n_fft=2048, cp=128, rate=320):
     return {"ppdu": 0, "from_end_us": round(from_end, 3), "us": us}
 
 
+# The same stalls with a midamble every 16 symbols, from data symbol 10, so
+# that the reader is still catching up when it reaches the midamble after
+# symbol 15. The update off gives the cost of the refresh wait at the MID reads.
+N_SYM_MID = 48
+MID_PERIOD = 16
+MID_STALL_SYMBOL = 10
+LONG_MID = dict(QAM4096, n_sym=N_SYM_MID, mid=MID_PERIOD, track=ON)
+
+
+def stall_mid(symbol, us, n_sym=N_SYM_MID, period=MID_PERIOD, n_ss=4):
+    num = air.NUMEROLOGY[320]
+    symbol_end = num.data_start(symbol, 0, period, n_ss) + num.n_fft
+    from_end_samples = symbol_end - num.ppdu_end(n_sym, 0, period, n_ss)
+    from_end = from_end_samples * 1e6 / num.sample_rate + READ_LEAD_US
+    return {"ppdu": 0, "from_end_us": round(from_end, 3), "us": us}
+
+
 # A stall of about three symbol periods from data symbol 3 at 512 points.
 # With 1024-QAM the framer's FIFOs hold little more than one symbol, so the
 # reader falls two symbols behind, and back-to-back reading after the stall
@@ -132,6 +149,30 @@ CASES = {
                       "llr_hold": stall(1, 4.7), "ppdus": [LONG]},
     "stall_10us_320": {"bw": 320, "snr_db": 40.0, "taps": 8, "seed": 149,
                        "llr_hold": stall(12, 10.0), "ppdus": [dict(LONG, may_overflow=True)]},
+
+    "stall_mid_2us_320": {"bw": 320, "snr_db": 40.0, "taps": 8, "seed": 152,
+                          "llr_hold": stall_mid(MID_STALL_SYMBOL, 2.0), "ppdus": [LONG_MID]},
+    "stall_mid_5us_320": {"bw": 320, "snr_db": 40.0, "taps": 8, "seed": 152,
+                          "llr_hold": stall_mid(MID_STALL_SYMBOL, 4.7), "ppdus": [LONG_MID]},
+    "stall_mid_10us_320": {"bw": 320, "snr_db": 40.0, "taps": 8, "seed": 152,
+                           "llr_hold": stall_mid(MID_STALL_SYMBOL, 10.0),
+                           "ppdus": [dict(LONG_MID, may_overflow=True)]},
+    "stall_mid_5us_off_320": {"bw": 320, "snr_db": 40.0, "taps": 8, "seed": 152,
+                              "llr_hold": stall_mid(MID_STALL_SYMBOL, 4.7),
+                              "ppdus": [dict(LONG_MID, track=OFF)]},
+    "stall_mid_10us_off_320": {"bw": 320, "snr_db": 40.0, "taps": 8, "seed": 152,
+                               "llr_hold": stall_mid(MID_STALL_SYMBOL, 10.0),
+                               "ppdus": [dict(LONG_MID, track=OFF, may_overflow=True)]},
+
+    # One stream has one MID symbol a midamble, whose slack no longer absorbs
+    # the backlog of a 10 us stall
+    "stall_mid_10us_1ss_320": {"bw": 320, "snr_db": 40.0, "taps": 8, "seed": 153,
+                               "llr_hold": stall_mid(MID_STALL_SYMBOL, 10.0, n_ss=1),
+                               "ppdus": [dict(LONG_MID, n_ss=1, may_overflow=True)]},
+    "stall_mid_10us_1ss_off_320": {"bw": 320, "snr_db": 40.0, "taps": 8, "seed": 153,
+                                   "llr_hold": stall_mid(MID_STALL_SYMBOL, 10.0, n_ss=1),
+                                   "ppdus": [dict(LONG_MID, n_ss=1, track=OFF,
+                                                  may_overflow=True)]},
 
     "hold_80": {"bw": 80, "snr_db": 40.0, "taps": 8, "seed": 150,
                 "llr_hold": stall(3, 20.0, n_sym=16, n_fft=512, cp=32, rate=80),
