@@ -112,8 +112,16 @@ Weaknesses
        spare cycles a symbol at 2048 points. The stall tests
        (``test-top_track_stall_*``) pass with it, and
        ``test-top_track_train_wait_80`` measured a wait of 348 cycles for
-       the next PPDU's LTF1 at 512 points. The plan's remark that
-       this wait matters only after an abort does not hold for this RTL.
+       the next PPDU's LTF1 at 512 points. With a midamble every 16 and the
+       decoder held in data symbol 10, the first MID read waited 312 cycles
+       after a 4.7 us stall and 348 after a 10 us stall, and none waited
+       with the update off (``test-top_track_stall_mid_*``, verification
+       page). With four streams the four MID symbols hide the wait. With one
+       stream it adds to the backlog: midamble 1's weights came 4139 cycles
+       after its last sample against 2682 with the update off, and the
+       catch-up took 14 symbols against 7, with the PPDU received and no
+       overflow. The plan's remark that this wait matters only after an
+       abort does not hold for this RTL.
    * - Refresh loop
      - The refresh pointer's 64-cycle delay is a delay line of 30-bit flops
        without reset (1,920 flops). Its valid bit is control state, which a
@@ -389,8 +397,9 @@ Verification limits
        midambles whose preceding window had ended when the report came.
    * - Midamble weight time under a stall
      - During a decoder stall the midamble pass waits for the reader, and
-       its weight time (3990 cycles in ``test-top_mid_stall_80``) is printed
-       and not checked.
+       its weight time (3990 cycles in ``test-top_mid_stall_80``, 4139 in
+       ``test-top_track_stall_mid_10us_1ss_320``) is printed and not
+       checked.
    * - Weight store proof with midambles
      - The ``wstore`` proof stands a model in for the symbol buffer's
        reader, with the two lanes in step inside it, as the estimator runs

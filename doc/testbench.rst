@@ -1650,8 +1650,8 @@ quarter symbol before its STF (``T0 - 3N/2`` samples into its pass), after
 the previous PPDU's detection and before its own. It also writes the
 ``track_during`` values at the PPDU's middle sample. The flow waits for
 that thread before it drains. At the end it reads ``CNT_TRACK_SKIP`` and
-``CNT_TRACK_HOLD`` and checks them as in the table of checks. Three
-plusargs add checks.
+``CNT_TRACK_HOLD`` and checks them as in the table of checks. The
+plusargs below add checks.
 
 .. list-table::
    :header-rows: 1
@@ -1677,6 +1677,9 @@ plusargs add checks.
    * - ``+TRAIN_START_CHECK``
      - every training read must start with no tone in flight to its refresh
        write, without a watched PPDU
+   * - ``+TRACK_MID_HOLD_SEEN``
+     - at least one MID read must have been held while tones were in flight
+       to their refresh writes
 
 The tap shows a tone after pilot tracking, where the updater takes it,
 and the tone's refresh write lands 90 cycles later (``TRACK_LAT``,
@@ -1701,6 +1704,10 @@ cycles after the FFT's last pair of the symbol and one after the previous
 read's last tone. Its copy must show tones in flight there, so a change of
 timing that removes the wait fails the test. It prints the wait and the
 number of unskipped refresh records in flight at that cycle.
+
+The monitor also prints every MID read with the cycle in which it could
+first have started, one cycle after the FFT's last pair of the symbol and
+after the previous read's last tone, and how long it was held from there.
 
 The skip count cannot be matched exactly, because the gate compares the
 design's fixed-point SINR with the threshold while the model compares its
@@ -1802,6 +1809,33 @@ needs fails the target.
      - ``track.stall_10us_320``, 153
      - the same with 10 us from symbol 12: received, or aborted by an
        overflow with one abort beat
+   * - ``test-top_track_stall_mid_2us_320``,
+       ``test-top_track_stall_mid_5us_320``,
+       ``test-top_track_stall_mid_10us_320``
+     - ``track.stall_mid_2us_320``, ``stall_mid_5us_320``,
+       ``stall_mid_10us_320``, 158, 159 and 160
+     - 4x4 4096-QAM, 48 data symbols with M = 16, CP 1/16, 8 taps, 40 dB,
+       update on, with the decoder held for 2, 4.7 or 10 us from the data
+       tones of symbol 10, so the catch-up reaches the midamble after symbol
+       15. The soft-bit checks are those of the stall tests above, the
+       10 us case may end in an overflow with one abort beat, and every
+       training read is checked under ``+TRAIN_START_CHECK``. Latency,
+       midamble weight times and MID read holds are printed. Not part of
+       ``make test``
+   * - ``test-top_track_stall_mid_5us_off_320``,
+       ``test-top_track_stall_mid_10us_off_320``
+     - ``track.stall_mid_5us_off_320``, ``stall_mid_10us_off_320``, 159
+       and 160
+     - the same with the update off. Not part of ``make test``
+   * - ``test-top_track_stall_mid_10us_1ss_320``
+     - ``track.stall_mid_10us_1ss_320``, 161
+     - the 10 us case with one stream, so each midamble is one MID symbol.
+       A MID read must be held by refresh tones in flight
+       (``+TRACK_MID_HOLD_SEEN``)
+   * - ``test-top_track_stall_mid_10us_1ss_off_320``
+     - ``track.stall_mid_10us_1ss_off_320``, 161
+     - the same with the update off, without the hold check. Not part of
+       ``make test``
    * - ``test-top_track_hold_80``
      - ``track.hold_80``, 154
      - 4 streams of 1024-QAM, 16 data symbols, 40 dB, 8 taps, update on,

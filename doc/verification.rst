@@ -356,9 +356,10 @@ The cases live in ``dv/tests/cases/``.
        neither), the requirements' accuracy case at 512 points with the
        update on and off, the midamble timing PPDUs, 1 to 4 streams at 512
        and 2048 points, the update written between and inside PPDUs, an
-       abort while the reader catches up, the two-lane stall cases, a stall
-       that makes the reader hold, and the back-to-back runs of 4 and 50
-       PPDUs with M = 16
+       abort while the reader catches up, the two-lane stall cases, the
+       same stalls from data symbol 10 of 48 with M = 16 (update on and off,
+       four streams and one), a stall that makes the reader hold, and the
+       back-to-back runs of 4 and 50 PPDUs with M = 16
    * - ``catchup``
      - two PPDUs at 320 MHz whose LTF1 is complete in the buffer at the
        sync decision, two PPDUs at each bandwidth with the header answer
@@ -726,6 +727,13 @@ points and 195 cycles at 2048 points, against the update off.
      - 42,688 (42,688, 0)
      - 2310
      - pass
+   * - ``test-top_track_stall_mid_10us_1ss_320``
+     - 2119, midambles 4139 and 2119
+     - 3379
+     -
+     - 1673 (1588, 5676)
+     - 2332
+     - pass
    * - ``test-top_track_accuracy_320``
      -
      -
@@ -804,6 +812,95 @@ stall at 2048 points, against about 400 with the update off.
      - 6647 at DATA 4
      - at DATA 8, 4 symbols (9792 cycles) later
      - received
+
+Stalls with midambles
+~~~~~~~~~~~~~~~~~~~~~
+
+The tones of a data symbol that makes no update still pass through the
+updater, so a MID read that the reader reaches while it catches up waits
+for the refresh-busy flag (known issues page). The
+``test-top_track_stall_mid_*`` targets measure what this costs. They hold
+the decoder for 2, 4.7 or 10 us from data symbol 10 of a 48-symbol PPDU at
+2048 points and CP 1/16 with a midamble every 16 symbols, so the backlog
+reaches the midamble after symbol 15. Four streams of 4096-QAM carry four MID
+symbols a midamble, and one stream carries one. Each case also runs with
+the update off. The training-start monitor checks every training read start
+and prints how long each MID read was held after it could have started
+(testbench page).
+
+Only ``test-top_track_stall_mid_10us_1ss_320`` is in ``make test`` (156,719
+cycles, 22 s on one core of the loaded machine). It is not in the coverage
+set and was not run under coverage. The other six targets run by name.
+Every row below comes from one run of its target on the RTL of commit
+``5a314ae``, and every run received its PPDU with no overflow, no sure soft
+bit of the wrong sign and every soft bit delivered.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Make target
+     - Worst latency
+     - Back to the steady latency
+     - First MID read held
+     - Weight time of midamble 1
+   * - ``test-top_track_stall_mid_2us_320``
+     - 4142 at DATA 10
+     - at DATA 15, before the midamble
+     - 0
+     - 2119
+   * - ``test-top_track_stall_mid_5us_320``
+     - 5114 at DATA 10
+     - at DATA 16, 6 symbols (14,688 cycles) later
+     - 312
+     - 2119
+   * - ``test-top_track_stall_mid_5us_off_320``
+     - 5004 at DATA 10
+     - at DATA 15, 5 symbols (12,240 cycles) later
+     - 0
+     - 2119
+   * - ``test-top_track_stall_mid_10us_320``
+     - 7022 at DATA 10
+     - at DATA 16, 6 symbols (14,688 cycles) later
+     - 348
+     - 2119
+   * - ``test-top_track_stall_mid_10us_off_320``
+     - 6912 at DATA 10
+     - at DATA 16, 6 symbols (14,688 cycles) later
+     - 0
+     - 2119
+   * - ``test-top_track_stall_mid_10us_1ss_320``
+     - 6819 at DATA 10
+     - at DATA 24, 14 symbols (34,272 cycles) later
+     - 348
+     - 4139
+   * - ``test-top_track_stall_mid_10us_1ss_off_320``
+     - 6697 at DATA 10
+     - at DATA 17, 7 symbols (17,136 cycles) later
+     - 0
+     - 2682
+
+With four streams the wait costs nothing that the tests can see. The four
+MID symbols take 11,520 cycles of air and about 2,000 cycles to read, so
+the reader has caught up before the midamble's weights are due, and the
+midamble weight time is 2119 cycles with the update on and off. Without
+midambles the same 4.7 us stall from data symbol 1 takes 10 symbols to
+catch up (``test-top_track_stall_5us_320``). Only the first MID read of the
+midamble after the stall waits, and the second midamble of each run starts
+at once.
+
+With one stream a midamble is one MID symbol of 2880 cycles, which no
+longer absorbs a 10 us backlog. The wait of 348 cycles then adds directly
+to the backlog. The rest of the difference against the update off comes
+from the slower data reads (the backlog falls by 188 cycles a symbol with
+the update on and by about 400 with it off). At DATA 15 the latency stood
+2500 cycles above its steady value with the update on and 1393 with it off,
+so the reader met the midamble 1107 cycles further behind. With the wait of
+348 cycles that makes up the 1457 cycles between midamble 1's weight times,
+4139 cycles after its last sample against 2682 with the update off. The
+reader is back to the steady latency 14 symbols after the stall instead of
+7. As in ``test-top_mid_stall_80``, the midamble weight time under a stall
+is printed and not checked (known issues page), so 4139 cycles against one
+symbol period (2448) does not fail the test.
 
 Model choices
 -------------
