@@ -23,8 +23,9 @@ module ane_chan_update
     /* verilator lint_off UNUSEDSIGNAL */
     input  hrec_t        i_hrec,
     /* verilator lint_on UNUSEDSIGNAL */
-    // Only the bins, tone and tag of a read tone are kept, and the data
-    // pass's own last flag only frames the symbol checks
+    // Only the bins of a read tone are kept, its tone and tag only for the
+    // join check, and the data pass's own last flag only frames the symbol
+    // checks
     /* verilator lint_off UNUSEDSIGNAL */
     input  ytone_t       i_ytone,
     input  upd_tone_t    i_upd,
@@ -39,6 +40,7 @@ module ane_chan_update
 
   localparam int unsigned DELAY_DEPTH = 512;
   localparam int unsigned DELAY_AW = $clog2(DELAY_DEPTH);
+  localparam int unsigned DELAY_W = $bits(ant16_t);
   localparam int unsigned ROT_LAT = TRACK_ROT_ITER + 3;
 
   // Stages, by the cycle after the input in which each register is valid
@@ -80,14 +82,6 @@ module ane_chan_update
   localparam logic [PILOT_MAX-1:0] LTF_BITS_80 = pilot_ltf_bits(BW_80);
   localparam logic [PILOT_MAX-1:0] LTF_BITS_160 = pilot_ltf_bits(BW_160);
   localparam logic [PILOT_MAX-1:0] LTF_BITS_320 = pilot_ltf_bits(BW_320);
-
-  typedef struct packed {
-    logic signed [TONE_W-1:0] tone;
-    logic [PPDU_W-1:0] ppdu;
-    kind_e kind;
-    logic [DSYM_W-1:0] dsym;
-    ant16_t y;
-  } ybin_t;
 
   typedef struct packed {
     logic signed [TONE_W-1:0] tone;
@@ -149,8 +143,8 @@ module ane_chan_update
   endfunction
 
   // Bin delay line
-  ybin_t ybin_r;
-  ybin_t ybin_out;
+  ant16_t ybin_r;
+  ant16_t ybin_out;
   logic ybin_valid_r;
   logic [DELAY_AW-1:0] write_addr_r;
   logic [DELAY_AW-1:0] read_addr_r;
@@ -170,18 +164,14 @@ module ane_chan_update
   end
 
   always_ff @(posedge i_clk) begin
-    ybin_r.tone <= i_ytone.tone;
-    ybin_r.ppdu <= i_ytone.tag.ppdu;
-    ybin_r.kind <= i_ytone.tag.kind;
-    ybin_r.dsym <= i_ytone.tag.dsym;
     for (int a = 0; a < N_ANT; a++) begin
-      ybin_r.y[a] <= i_carrier.ant_mask[a] ? i_ytone.y[a] : '0;
+      ybin_r[a] <= i_carrier.ant_mask[a] ? i_ytone.y[a] : '0;
     end
   end
 
   ane_ram_1r1w #(
       .DEPTH(DELAY_DEPTH),
-      .WIDTH($bits(ybin_t))
+      .WIDTH(DELAY_W)
   ) u_bin_delay (
       .i_clk    (i_clk),
       .i_wr_en  (ybin_valid_r),
@@ -291,8 +281,8 @@ module ane_chan_update
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
         .i_valid(vld_r[ST_IN]),
-        .i_x    (ybin_out.y[a].re),
-        .i_y    (ybin_out.y[a].im),
+        .i_x    (ybin_out[a].re),
+        .i_y    (ybin_out[a].im),
         .i_angle(in_r.phase),
         .o_valid(turned_valid[a]),
         .o_x    (turned[a].re),
@@ -731,18 +721,53 @@ module ane_chan_update
         "ane_chan_update: tone %0d follows tone %0d", $sampled(i_upd.tone), $sampled(last_tone_r)
     );
 
+  // Tags of the delayed bins
+  // The tags travel in a simulation-only copy of the delay line, because no
+  // logic reads them and synthesis would drop their RAM column anyway. The
+  // copy shares the bins' pointers, enables and wrapper, so the join check
+  // still covers their addressing and read timing.
+  typedef struct packed {
+    logic signed [TONE_W-1:0] tone;
+    logic [PPDU_W-1:0] ppdu;
+    kind_e kind;
+    logic [DSYM_W-1:0] dsym;
+  } ytag_t;
+
+  ytag_t ytag_r;
+  ytag_t ytag_out;
+
+  always_ff @(posedge i_clk) begin
+    ytag_r.tone <= i_ytone.tone;
+    ytag_r.ppdu <= i_ytone.tag.ppdu;
+    ytag_r.kind <= i_ytone.tag.kind;
+    ytag_r.dsym <= i_ytone.tag.dsym;
+  end
+
+  ane_ram_1r1w #(
+      .DEPTH(DELAY_DEPTH),
+      .WIDTH($bits(ytag_t))
+  ) u_tag_delay (
+      .i_clk    (i_clk),
+      .i_wr_en  (ybin_valid_r),
+      .i_wr_addr(write_addr_r),
+      .i_wr_data(ytag_r),
+      .i_rd_en  (i_upd.valid),
+      .i_rd_addr(read_addr_r),
+      .o_rd_data(ytag_out)
+  );
+
   // Join of the tracker's tone and its bins
   a_join_match :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      vld_r[ST_IN] |-> ybin_out.tone == in_r.tone && ybin_out.ppdu == in_r.ppdu
-      && ybin_out.kind == in_r.kind && ybin_out.dsym == in_r.dsym)
+      vld_r[ST_IN] |-> ytag_out.tone == in_r.tone && ytag_out.ppdu == in_r.ppdu
+      && ytag_out.kind == in_r.kind && ytag_out.dsym == in_r.dsym)
   else
     $error(
         "ane_chan_update: tone %0d of symbol %0d met the bins of tone %0d of symbol %0d",
         in_r.tone,
         in_r.dsym,
-        ybin_out.tone,
-        ybin_out.dsym
+        ytag_out.tone,
+        ytag_out.dsym
     );
 
   a_read_trails_write :
