@@ -284,6 +284,11 @@ below are from ``.ci/run`` on two cores on commit ``82bf9b7``, whose
 ``make mutants`` killed 42 mutants and left the waived rows 27 and 37, with
 no build error or time-out. The phase took 89 s and 166 s of CPU time.
 
+When the tags left the updater's bin delay line for a simulation-only copy,
+rows 40 and 44 moved up by ten lines. ``run.py --ids 40 44`` killed both
+again, row 40 at the testbench's compare of the new H with the model and
+row 44 at the join assertion, which now reads the copy.
+
 .. list-table::
    :header-rows: 1
 
@@ -512,7 +517,7 @@ no build error or time-out. The phase took 89 s and 166 s of CPU time.
    * - 40
      - chan_update
      - control
-     - ``ane_chan_update.sv:489``
+     - ``ane_chan_update.sv:479``
      - register holds
      - killed
    * - 41
@@ -536,7 +541,7 @@ no build error or time-out. The phase took 89 s and 166 s of CPU time.
    * - 44
      - chan_update
      - data
-     - ``ane_chan_update.sv:266``
+     - ``ane_chan_update.sv:256``
      - register holds
      - killed
    * - 45
