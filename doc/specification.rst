@@ -664,10 +664,11 @@ tone ``k`` of data symbol ``d`` with ``n_ss`` streams it works as follows.
 #. **Gate.** A data tone is skipped when the SINR of any active stream, as
    carried with the tone from the weight bank, lies below the threshold of
    the PPDU's modulation in the table below (a mini-float compare, and a
-   zero SINR is below every threshold). A wrong decision on a weak tone
-   would pull its ``H`` away from the truth, which is worse than leaving it
-   stale. Pilot tones are never skipped by the gate, because their values
-   are known and an update from them is unbiased at any SINR.
+   zero SINR is below every threshold). Below the threshold the decisions
+   are little better than a guess, and an update from them would pull the
+   tone's ``H`` away from the truth. Pilot tones are never skipped by the
+   gate, because their values are known and an update from them is
+   unbiased at any SINR.
 
 .. list-table:: Unit-power factor and gate threshold per modulation
    :header-rows: 1
@@ -680,45 +681,53 @@ tone ``k`` of data symbol ``d`` with ``n_ss`` streams it works as follows.
    * - BPSK (pilot tones take only its factor)
      - 32768
      - 15
-     - 7
-     - 2566, 2
+     - -15
+     - 2072, -5
    * - QPSK
      - 46341
      - 16
-     - 10
-     - 2560, 3
+     - -12
+     - 2068, -4
    * - 16-QAM
      - 41449
      - 17
-     - 17
-     - 3208, 5
+     - -5
+     - 2591, -2
    * - 64-QAM
      - 40450
      - 18
-     - 23
-     - 3192, 7
+     - 1
+     - 2578, 0
    * - 256-QAM
      - 40211
      - 19
-     - 29
-     - 3177, 9
+     - 7
+     - 2566, 2
    * - 1024-QAM
      - 40152
      - 20
-     - 35
-     - 3162, 11
+     - 13
+     - 2554, 4
    * - 4096-QAM
      - 40137
      - 21
-     - 41
-     - 3147, 13
+     - 19
+     - 2542, 6
 
-The thresholds put the error rate of a hard decision at about 10^-3 per
-axis at the threshold itself. They solve ``Q(sqrt(3 SINR / (M - 1))) =
-10^-3`` for QAM and ``Q(sqrt(2 SINR)) = 10^-3`` for BPSK, rounded to a
-whole dB, and the mini-float is the nearest one to the dB value. A PPDU
-of 4096-QAM at 40 dB SNR is therefore updated on few data tones, and its
-pilot tones carry most of the update.
+The thresholds put the error rate of a hard decision at 0.4 per axis at
+the threshold itself. They solve ``Q(sqrt(3 SINR / (M - 1))) = 0.4`` for
+QAM and ``Q(sqrt(2 SINR)) = 0.4`` for BPSK, rounded to a whole dB, and the
+mini-float is the nearest one to the dB value. For 64-QAM this is 1 dB, so
+only the tones where one stream has nearly vanished are skipped.
+
+The gate is this loose because a skipped tone does not come back before
+the next midamble. Its SINR is computed from its own ``H``, which the gate
+keeps from changing, so the tone is skipped again in every symbol while the
+channel moves away from its ``H``. On a channel at 100 Hz Doppler such a
+tone soon costs more EVM than the wrong decisions of a weak tone would,
+and a few of them set the tap EVM of the whole PPDU. On a static channel
+the gate still matters with 4096-QAM, where the rare tones with a stream
+below a few dB would otherwise cost up to 0.4 dB.
 
 Skipped tones and symbols
 ~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -6,13 +6,13 @@ from . import air
 # Gate: a data tone is skipped when an active stream's SINR lies below the
 # threshold of the PPDU's modulation, in dB, by bits per tone. Pilot tones are
 # never gated.
-GATE_DB = {1: 7.0, 2: 10.0, 4: 17.0, 6: 23.0, 8: 29.0, 10: 35.0, 12: 41.0}
+GATE_DB = {1: -15.0, 2: -12.0, 4: -5.0, 6: 1.0, 8: 7.0, 10: 13.0, 12: 19.0}
 GATE_PILOTS = False
 
 # The design's forms of the gate thresholds, mini-float (man, exp) of value
 # man 2^(exp - 11), and of the unit-power factor, (man, exp) of man 2^-exp
-GATE_MFLOAT = {1: (2566, 2), 2: (2560, 3), 4: (3208, 5), 6: (3192, 7), 8: (3177, 9),
-               10: (3162, 11), 12: (3147, 13)}
+GATE_MFLOAT = {1: (2072, -5), 2: (2068, -4), 4: (2591, -2), 6: (2578, 0), 8: (2566, 2),
+               10: (2554, 4), 12: (2542, 6)}
 UNIT_FACTOR = {1: (32768, 15), 2: (46341, 16), 4: (41449, 17), 6: (40450, 18),
                8: (40211, 19), 10: (40152, 20), 12: (40137, 21)}
 

@@ -92,16 +92,16 @@ package ane_track_pkg;
     endcase
   endfunction
 
-  // Gate thresholds: 7, 10, 17, 23, 29, 35 and 41 dB
+  // Gate thresholds: -15, -12, -5, 1, 7, 13 and 19 dB
   function automatic mfloat_t gate_threshold(input mod_e modulation);
     case (modulation)
-      MOD_BPSK:    return '{exp: 6'sd2, man: 12'd2566};
-      MOD_QPSK:    return '{exp: 6'sd3, man: 12'd2560};
-      MOD_QAM16:   return '{exp: 6'sd5, man: 12'd3208};
-      MOD_QAM64:   return '{exp: 6'sd7, man: 12'd3192};
-      MOD_QAM256:  return '{exp: 6'sd9, man: 12'd3177};
-      MOD_QAM1024: return '{exp: 6'sd11, man: 12'd3162};
-      default:     return '{exp: 6'sd13, man: 12'd3147};
+      MOD_BPSK:    return '{exp: -6'sd5, man: 12'd2072};
+      MOD_QPSK:    return '{exp: -6'sd4, man: 12'd2068};
+      MOD_QAM16:   return '{exp: -6'sd2, man: 12'd2591};
+      MOD_QAM64:   return '{exp: 6'sd0, man: 12'd2578};
+      MOD_QAM256:  return '{exp: 6'sd2, man: 12'd2566};
+      MOD_QAM1024: return '{exp: 6'sd4, man: 12'd2554};
+      default:     return '{exp: 6'sd6, man: 12'd2542};
     endcase
   endfunction
 
