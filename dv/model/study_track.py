@@ -18,25 +18,36 @@ LAST_SYMBOLS = 32
 
 # Each study: case, then the receptions of its samples as (row name, update
 # on, midambles used, gate). The gate is the specification's (True), none
-# (False), or a smaller step by that many octaves on the tones it would skip.
-SMALLER = 4
+# (False), or a dict of the study settings of track.settings.
+SMALLER = {"gate_shift": 4}
+FORMER = {"gate_error": 1e-3}
+ERRORS = [1e-3, 1e-2, 1e-1, 0.3]
 WITH_MIDAMBLES = [("M = 32", False, True, True), ("M = 32 + update", True, True, True),
                   ("gated at mu + 4", True, True, SMALLER)]
-ALONE = [("no tracking", False, False, True), ("update alone", True, False, True),
-         ("update, no gate", True, False, False), ("gated at mu + 4", True, False, SMALLER)]
+ALONE = ([("no tracking", False, False, True), ("update alone", True, False, True)] +
+         [(f"gate at {error:g}", True, False, {"gate_error": error}) for error in ERRORS] +
+         [("update, no gate", True, False, False), ("gated at mu + 4", True, False, SMALLER),
+          ("0.001 per stream", True, False, dict(FORMER, gate_form="stream")),
+          ("0.001 on the mean", True, False, dict(FORMER, gate_form="mean"))])
 ON_OFF = [("update off", False, False, True), ("update on", True, False, True),
+          ("gate at 0.001", True, False, FORMER), ("update, no gate", True, False, False),
           ("gated at mu + 4", True, False, SMALLER)]
+STATIC_80 = stimulus.load_case("track.static_on_80")
 STUDIES = {
     "static_m32": (dict(TRACKING, ppdus=[dict(QAM4096, mid=32)]), WITH_MIDAMBLES),
     "doppler_m32": (dict(TRACKING, doppler_hz=100.0, ppdus=[dict(QAM4096, mid=32)]),
                     WITH_MIDAMBLES),
     "benefit_m32": (dict(TRACKING, doppler_hz=100.0, ppdus=[dict(QAM64, mid=32)]),
-                    [("no tracking", False, False, True)] + WITH_MIDAMBLES),
+                    [("no tracking", False, False, True)] + WITH_MIDAMBLES +
+                    [("gate at 0.001", True, True, FORMER)]),
     "benefit_alone": (dict(TRACKING, doppler_hz=100.0, ppdus=[QAM64]), ALONE),
     "benefit_alone_125": (dict(TRACKING, doppler_hz=100.0, seed=125, ppdus=[QAM64]), ALONE),
     "benefit_alone_126": (dict(TRACKING, doppler_hz=100.0, seed=126, ppdus=[QAM64]), ALONE),
     "requirements": (stimulus.load_case("mimo.qam4096_80_short"), ON_OFF),
     "requirements_two": (stimulus.load_case("mimo.qam4096_80"), ON_OFF),
+    "static_80": (STATIC_80, ON_OFF),
+    "static_80_143": (dict(STATIC_80, seed=143), ON_OFF),
+    "static_80_144": (dict(STATIC_80, seed=144), ON_OFF),
 }
 
 
@@ -100,8 +111,10 @@ def run_study(name, mus):
     for row, update, midambles, gate in rows:
         figures = []
         for mu in mus if update else mus[:1]:
-            cfg = {"enable": 1, "mu": mu, "gate": gate is not False,
-                   "gate_shift": None if isinstance(gate, bool) else gate} if update else None
+            cfg = None
+            if update:
+                cfg = dict({"enable": 1, "mu": mu, "gate": gate is not False},
+                           **(gate if isinstance(gate, dict) else {}))
             results = rx.receive(samples, case["bw"], {"midambles": midambles, "track": cfg})
             figures.append(tap_evm(results, ppdus, truths, num, LAST_SYMBOLS))
             if len(figures) == 1:

@@ -1,11 +1,16 @@
 """Decision-directed channel update of the specification, in double precision."""
+import math
+from statistics import NormalDist
+
 import numpy as np
 
 from . import air
 
 # Gate: a data tone is skipped when an active stream's SINR lies below the
 # threshold of the PPDU's modulation, in dB, by bits per tone. Pilot tones are
-# never gated.
+# never gated. The thresholds put a hard decision's error rate per axis at
+# GATE_ERROR (gate_table derives them).
+GATE_ERROR = 0.4
 GATE_DB = {1: -15.0, 2: -12.0, 4: -5.0, 6: 1.0, 8: 7.0, 10: 13.0, 12: 19.0}
 GATE_PILOTS = False
 
@@ -25,14 +30,37 @@ DEFAULT_MU = 4
 GATE_NEAR_DB = 0.5
 
 
+def gate_db(m, error=GATE_ERROR):
+    """Threshold in whole dB at which a hard decision errs on an axis at the given rate."""
+    z = NormalDist().inv_cdf(1.0 - error)
+    sinr = z * z / 2.0 if m == 1 else z * z * (2 ** m - 1) / 3.0
+    return round(10.0 * math.log10(sinr))
+
+
+def nearest_mfloat(value):
+    """(man, exp) of man 2^(exp - 11) nearest to a positive value."""
+    exp = math.floor(math.log2(value))
+    man = round(value * 2.0 ** (11 - exp))
+    return (2048, exp + 1) if man == 4096 else (man, exp)
+
+
+def gate_table(error=GATE_ERROR):
+    """Mini-float thresholds by bits per tone for a hard-decision error rate per axis."""
+    return {m: nearest_mfloat(10.0 ** (gate_db(m, error) / 10.0)) for m in GATE_MFLOAT}
+
+
 def settings(options, t0, num):
     """Update settings of the PPDU at T0, or None when the update is off.
 
     options["track"] is None, one dict of enable and mu for every PPDU, or a
     list of (true T0, dict) of which the entry within N/8 of t0 applies. For
     studies of the gate, which no design setting changes, a dict may also set
-    gate to False (no tone skipped), or gate_shift to a number of octaves
-    by which the step of a gated tone is made smaller instead of skipping it.
+    gate to False (no tone skipped), gate_shift to a number of octaves by
+    which the step of a gated tone is made smaller instead of skipping it,
+    gate_error to another error rate per axis for the thresholds, or
+    gate_form to "stream" (only the columns of the streams below the
+    threshold keep their H) or "mean" (the mean SINR of the active streams
+    is compared).
     """
     chosen = options.get("track")
     if isinstance(chosen, (list, tuple)):
@@ -41,7 +69,8 @@ def settings(options, t0, num):
     if not chosen or not chosen.get("enable"):
         return None
     return {"enable": True, "mu": int(chosen.get("mu", DEFAULT_MU)),
-            "gate": bool(chosen.get("gate", True)), "gate_shift": chosen.get("gate_shift")}
+            "gate": bool(chosen.get("gate", True)), "gate_shift": chosen.get("gate_shift"),
+            "gate_error": chosen.get("gate_error"), "gate_form": chosen.get("gate_form", "any")}
 
 
 def decide(x, m):
@@ -65,18 +94,25 @@ def skipped_symbol(symbol, n_sym, period):
     return bool(period) and (symbol + 1) % period == 0
 
 
-def gate(sinr, m, pilot=None):
-    """True where a tone is skipped: sinr (tones, active streams), linear."""
-    man, exp = GATE_MFLOAT[m]
-    low = np.any(sinr < man * 2.0 ** (exp - 11), axis=-1)
+def gate(sinr, m, pilot=None, table=None, form="any"):
+    """True where a tone is skipped: sinr (tones, active streams), linear.
+    The study form "stream" gives (tones, streams), the streams skipped."""
+    man, exp = (table or GATE_MFLOAT)[m]
+    threshold = man * 2.0 ** (exp - 11)
+    if form == "stream":
+        low = sinr < threshold
+    elif form == "mean":
+        low = np.mean(sinr, axis=-1) < threshold
+    else:
+        low = np.any(sinr < threshold, axis=-1)
     if pilot is not None and not GATE_PILOTS:
-        low = low & ~pilot
+        low = low & ~(pilot[:, None] if low.ndim == 2 else pilot)
     return low
 
 
-def near_gate(sinr, m, pilot=None):
+def near_gate(sinr, m, pilot=None, table=None):
     """True where the lowest SINR of a tone lies within GATE_NEAR_DB of the threshold."""
-    man, exp = GATE_MFLOAT[m]
+    man, exp = (table or GATE_MFLOAT)[m]
     lowest = np.maximum(np.min(sinr, axis=-1), 1e-30)
     near = np.abs(10.0 * np.log10(lowest / (man * 2.0 ** (exp - 11)))) < GATE_NEAR_DB
     if pilot is not None and not GATE_PILOTS:
@@ -89,13 +125,14 @@ def update(h, y, x, theta, mu, skip=None):
 
     h (tones, rx, streams), y (rx, tones) received bins, x (streams, tones)
     decisions or pilot values at unit power, theta (tones,) the phase taken
-    out of the tone's equalized symbols. Skipped tones keep their H.
+    out of the tone's equalized symbols. Skipped tones keep their H, or
+    skipped columns where skip is (tones, streams).
     """
     turned = y.T * np.exp(-1j * np.asarray(theta))[:, None]
     error = turned - np.einsum("trs,st->tr", h, x)
     step = 2.0 ** -mu * error[:, :, None] * np.conj(x.T)[:, None, :]
     if skip is not None:
-        step[skip] = 0.0
+        step = step * (~skip[:, None, None] if skip.ndim == 1 else ~skip[:, None, :])
     return h + step
 
 
@@ -110,6 +147,9 @@ class ChannelUpdater:
         self.mu = cfg["mu"]
         self.gate = cfg.get("gate", True)
         self.gate_shift = cfg.get("gate_shift")
+        error = cfg.get("gate_error")
+        self.table = None if error is None else gate_table(error)
+        self.form = cfg.get("gate_form", "any")
         self.h = np.array(h, complex)
         self.sigma2 = sigma2
         self.num = num
@@ -141,10 +181,14 @@ class ChannelUpdater:
         if skipped_symbol(symbol, self.n_sym, self.period):
             return weights
         sinr = weights[2]
-        skip = gate(sinr, self.m, self.pilot) if self.gate else np.zeros(len(self.pilot), bool)
-        self.skipped += int(skip.sum())
-        self.near += int(near_gate(sinr, self.m, self.pilot).sum())
-        self.updated += int((~skip).sum())
+        if self.gate:
+            skip = gate(sinr, self.m, self.pilot, self.table, self.form)
+        else:
+            skip = np.zeros(len(self.pilot), bool)
+        touched = skip if skip.ndim == 1 else np.any(skip, axis=-1)
+        self.skipped += int(touched.sum())
+        self.near += int(near_gate(sinr, self.m, self.pilot, self.table).sum())
+        self.updated += int((~touched).sum())
         decided = self.decisions(symbol, x)
         if self.gate_shift is None:
             self.h = update(self.h, y, decided, theta, self.mu, skip)

@@ -7,7 +7,7 @@ from pathlib import Path
 import numpy as np
 from scipy.special import j0
 
-from dv.model import air, channel, rx, stimulus, tx
+from dv.model import air, channel, rx, stimulus, track, tx
 
 checks = 0
 failures = 0
@@ -73,6 +73,13 @@ zero[:, 3] = 0.0
 zero[0, 5] = -1e-3
 check(np.allclose(rx.track(faded, num.pilots, expected, num.pilots, zero), clean),
       "a pilot of zero SINR on every stream is left out")
+
+# Gate thresholds: the design's table against the error-rate rule, which also
+# gives the former table at 10^-3
+check(track.gate_table() == track.GATE_MFLOAT, "gate table against its error rate")
+check({m: float(track.gate_db(m)) for m in track.GATE_DB} == track.GATE_DB, "gate table in dB")
+check(track.gate_table(1e-3)[6] == (3192, 7) and track.gate_table(1e-3)[12] == (3147, 13),
+      "gate rule at 10^-3 per axis")
 
 # Noiseless loopback through the full receiver
 for bw in (80, 160, 320):
