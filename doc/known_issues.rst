@@ -2,13 +2,12 @@ Known issues
 ============
 
 The receiver runs every feature of the specification end to end. Every
-test of ``make test`` passes except two. ``test-top_track_benefit_320``
-misses a target that the reference model misses too (below), and
-``test-lane_mux_both`` drives the lane input mux with both of its sources
-in one cycle, which the specification excludes (weaknesses). No data
-corruption or hang is known. The items below are weaknesses found by
-tests, proofs or reasoning, and work that was not run. ``make test`` reads
-failing tests from ``dv/known_issues.txt``, which holds these two.
+test of ``make test`` passes except ``test-lane_mux_both``, which drives
+the lane input mux with both of its sources in one cycle, a case that the
+specification excludes (weaknesses). No data corruption or hang is known.
+The items below are weaknesses found by tests, proofs or reasoning, and
+work that was not run. ``make test`` reads failing tests from
+``dv/known_issues.txt``, which holds this one.
 
 Targets
 -------
@@ -56,20 +55,6 @@ limit, almost all macro inputs that it does not buffer, and a hold slack of
 -4.9 ps at the data pins of register-file macros. Layout buffers and repairs
 both, and every routed unit meets setup at WC and hold at BC (implementation
 page).
-
-The decision-directed update misses one target. At 100 Hz maximum Doppler
-with 4x4 64-QAM, ``make test-top_track_benefit_320`` measured the design's
-EVM over the last 32 data symbols at -9.57 dB with midambles every 32 and
-the update, 6.70 dB with the update alone and 7.90 dB with no tracking.
-Midambles with the update gain 17.47 dB, against 10 dB, but the update
-alone gains only 1.20 dB, against 6 dB. The model gains 1.20 dB on the same
-channel too (6.70 and 7.90 dB), so the miss comes from the update as the
-specification defines it, not from the design. The accuracy page gives the
-model's figures. The 64-QAM gate skips about 20 % of the tones of this
-channel, and those tones keep the preamble's ``H`` while the channel moves
-on. The model study on the accuracy page shows two rules that would meet it
-(the gate removed, or gated tones updated with a step 16 times smaller),
-neither of which is the specification's rule, so neither was built.
 
 Weight times of the top-level tests that were not rerun after the weight
 former gained a stage (the throughput runs and the midamble runs other than
@@ -226,10 +211,20 @@ Weaknesses
        Doppler, 4x4 4096-QAM at 320 MHz and 40 dB with a midamble every 32
        symbols, the design's EVM over the PPDU is -10.2 dB
        (``test-top_mid_doppler_320``), set by the channel's ageing between
-       midambles. The decision-directed update does not help there: the
-       4096-QAM gate (41 dB) skips every data tone of that channel at 40 dB,
-       so only the pilot tones are updated, and the EVM moves by 0.01 dB
-       (``test-top_track_doppler_320``).
+       midambles. The decision-directed update gains only 0.37 dB there
+       (-10.60 dB, model -10.60 dB, ``test-top_track_doppler_320``).
+   * - Channel update
+     - The design's update costs more than the model's double-precision
+       update on a static 4096-QAM channel, where the gate now passes
+       most data tones. ``test-top_track_static_80`` measured 0.09 dB
+       worse with the update on in the design and 0.02 dB in the model,
+       against the limit of 0.2 dB, and ``test-top_track_accuracy_320``
+       lies 0.10 dB below the model (0.03 dB without the update). Where
+       the design's update loses that 0.07 dB was not studied. The static
+       target holds at the reset step (mu 4) only: at mu 2 the model's
+       update costs 0.81 dB on the static test's channel, because the
+       gate passes most 4096-QAM tones (accuracy page, section Gate
+       threshold).
    * - Interface
      - The readies come from flops, so a transfer at the clock edge that
        first samples reset low is accepted and lost with the rest of the
@@ -255,15 +250,18 @@ Verification limits
      - The 50-PPDU run with midambles every 16 and the update on is its own
        target, outside ``make test``, because a second run of about 33
        million cycles does not fit the two-core CI time. It passed on
-       commit ``42478f7`` (README).
+       commit ``42478f7`` (README), with the former gate thresholds.
    * - Channel update skip count
      - ``CNT_TRACK_SKIP`` is compared with the model's gated tones within
        the tones whose SINR lies within 0.5 dB of the gate, because the
-       design gates on its own fixed-point SINR. The bound is loose (up to
-       a fifth of the count on 64-QAM), although the runs so far differ
-       from the model by at most 5 tones, and by 437 in the update-alone
-       run of ``test-top_track_benefit_320``. Where every tone lies far
-       from the gate, as with 4096-QAM at 40 dB, the match is exact.
+       design gates on its own fixed-point SINR. The bound is loose on most
+       runs (3321 near the gate where design and model differ by 221 in
+       ``test-top_track_accuracy_320``), but tight in the run with
+       midambles of ``test-top_track_benefit_320``, 30 tones apart against
+       a bound of 33. There design and model feed their own decisions into
+       ``H`` for 31 symbols at a time, so their SINR can differ by more
+       than 0.5 dB on a tone, and a small change of either could fail
+       that check without a fault.
    * - ``test-top_track_abort_80``
      - The abort comes 65 cycles after PPDU A's last DATA tone on the tap,
        25 cycles inside the refresh loop, by a stall length chosen from
@@ -274,10 +272,11 @@ Verification limits
        the refresh tones is tested by the symbol buffer's unit test only.
    * - Update-alone run of ``test-top_track_benefit_320``
      - Its soft-bit signs are printed, not checked. Design and model feed
-       their own decisions back into ``H``, and once the EVM passes 0 dB
-       they drift apart (136,206 wrong-sign sure soft bits against a bound
-       of 8538, the block EVM within 0.36 dB). Its EVM bound and counters
-       are checked.
+       their own decisions back into ``H``, and with the EVM at -13 to
+       -1 dB many decisions are wrong, so they drift apart (201,589
+       wrong-sign sure soft bits against a bound of 8559, the block EVM
+       within 0.02 dB). Its EVM bound and counters are checked. The run
+       with midambles is checked and uses 5937 of its bound of 8522.
    * - ``test-top_rank_deficient_high_80``
      - The sign check is weak on PPDUs with more streams than the channel's
        rank. The model calls many soft bits sure from its SINR while its own

@@ -23,9 +23,10 @@ test-top_track_doppler_320:
 # One 100 Hz channel with 64-QAM, three times: M = 32 and the update, the
 # update alone, and neither. The EVM of the design over the last 32 data
 # symbols must gain 10 dB and 6 dB on the third run. In the second run the
-# EVM passes 0 dB after about 64 symbols, and design and model each feed
-# their own decisions back into H, so their soft-bit signs drift apart. That
-# run prints its wrong-sign and saturation counts instead of checking them.
+# EVM rises from -13 dB to about -1 dB, so many decisions are wrong, and
+# design and model each feed their own decisions back into H. Their channel
+# estimates drift apart, and so do their soft-bit signs. That run prints its
+# wrong-sign and saturation counts instead of checking them.
 BENEFIT_DIR = $(BUILD)/top_track_benefit_320
 test-top_track_benefit_320:
 	@$(call RECORD,top_track_benefit_320, \
