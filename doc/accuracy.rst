@@ -622,18 +622,24 @@ midamble tests.
      - Model
      - Make target
    * - static
-     - -22.94
-     - -22.97
+     - -22.85
+     - -22.95
      - ``make test-top_track_accuracy_320``
    * - 100 Hz maximum Doppler
-     - -10.24
-     - -10.23
+     - -10.60
+     - -10.60
      - ``make test-top_track_doppler_320``
 
-Both lie within 0.5 dB of the model and match the runs without the update
-to 0.01 dB. Only the pilot tones pass the 4096-QAM gate here (model study
-below), and the design's ``CNT_TRACK_SKIP`` equals the model's count of
-gated tones, 358,208, in both runs.
+Both lie within 0.5 dB of the model. The 4096-QAM gate (19 dB) skips 6 %
+of the data tones of the static channel and 7 % of those at 100 Hz. The
+design's ``CNT_TRACK_SKIP`` is 23,171 and 27,651, against the model's
+22,950 and 27,390, well inside the 3321 and 4345 tones that lie near the
+gate. At 100 Hz the update gains 0.37 dB over the midambles alone
+(-10.23 dB in ``make test-top_mid_doppler_320``). On the static channel it
+costs the model 0.02 dB and the design 0.09 dB (-22.94 dB without the
+update in ``make test-top_mid_accuracy_320``), so the design's update
+loses about 0.1 dB against the model's double-precision update when it
+takes most data tones of 4096-QAM.
 
 .. list-table:: Update on and off, the requirements' accuracy case at 512 points (4x4 4096-QAM, 16 taps, 40 dB, two PPDUs of 32 data symbols), dB
    :header-rows: 1
@@ -642,15 +648,16 @@ gated tones, 358,208, in both runs.
      - Design
      - Model
    * - on
-     - -23.65
-     - -23.65
+     - -23.56
+     - -23.63
    * - off
      - -23.65
      - -23.65
 
 ``make test-top_track_static_80`` measured both. The update on costs
-0.00 dB in the design and in the model, against the specification's
-0.2 dB.
+0.09 dB in the design and 0.02 dB in the model, against the
+specification's 0.2 dB. The gate skips 1767 data tones in the design and
+1736 in the model, 6 % of them.
 
 .. list-table:: Tap EVM over the last 32 data symbols at 100 Hz maximum Doppler, 4x4 64-QAM, 16 taps, 40 dB, 2048 points, 200 data symbols, dB
    :header-rows: 1
@@ -661,14 +668,14 @@ gated tones, 358,208, in both runs.
      - Gain over no tracking in the design
      - Target
    * - midambles every 32 and update
-     - -9.57
-     - -9.56
-     - 17.47
+     - -12.07
+     - -12.08
+     - 19.97
      - 10
    * - update alone
-     - 6.70
-     - 6.70
-     - 1.20
+     - -1.69
+     - -1.69
+     - 9.59
      - 6
    * - none
      - 7.90
@@ -677,12 +684,11 @@ gated tones, 358,208, in both runs.
      -
 
 ``make test-top_track_benefit_320`` measured the three runs on one
-channel, the 100 Hz channel of ``make test-top_track_doppler_320``. With
-midambles the target is met. The update alone misses it, in the design and
-in the model, which also gains 1.20 dB. The 64-QAM gate (23 dB) skips about
-a fifth of the tones of this channel, and the model study below shows that
-these tones cost the gain. Over the whole PPDU the design's EVM is -9.87,
-3.10 and 4.14 dB in the three runs, and the model's -9.87, 3.09 and
+channel, the 100 Hz channel of ``make test-top_track_doppler_320``. Both
+targets are met, in the design and in the model. The 64-QAM gate (1 dB)
+skips no tone of the update alone and 185 tones with midambles (155 in the
+model, out of 370,560). Over the whole PPDU the design's EVM is -12.19,
+-4.42 and 4.14 dB in the three runs, and the model's -12.21, -4.42 and
 4.14 dB.
 
 Model study of the update
@@ -722,106 +728,116 @@ PPDU, with the EVM of its last 32 data symbols in parentheses.
      - -22.97 (-22.95)
    * - static
      - midambles and update
-     - -22.97 (-22.95)
-     - -22.97 (-22.95)
+     - -22.95 (-22.93)
+     - -22.29 (-22.25)
    * - static
      - midambles and update, gated tones at ``2^-(mu + 4)``
-     - -22.97 (-22.96)
-     - -22.96 (-22.98)
+     - -22.95 (-22.94)
+     - -22.28 (-22.27)
    * - 100 Hz maximum Doppler
      - midambles
      - -10.22 (-9.76)
      - -10.22 (-9.76)
    * - 100 Hz maximum Doppler
      - midambles and update
-     - -10.23 (-9.76)
-     - -10.24 (-9.77)
+     - -10.60 (-10.15)
+     - -10.91 (-10.46)
    * - 100 Hz maximum Doppler
      - midambles and update, gated tones at ``2^-(mu + 4)``
-     - -10.39 (-9.86)
-     - -10.85 (-10.37)
+     - -10.73 (-10.21)
+     - -11.49 (-11.00)
 
-At 40 dB the 4096-QAM gate (41 dB) skips every data tone of this channel,
-so only the 64 pilot tones of each symbol are updated, and the update moves
-the EVM by 0.02 dB at most. It costs nothing on a static channel and gains
-nothing measurable at 100 Hz. The rows with gated tones at ``2^-(mu + 4)``
-are a study variant, not the specification's rule: a tone that the gate
-would skip is updated with a step 16 times smaller instead.
+At 40 dB the 4096-QAM gate (19 dB) skips 6 % of the data tones of the
+static channel and 7 % at 100 Hz. The update costs 0.02 dB on the static
+channel at mu = 4 and gains 0.38 dB at 100 Hz. A step of ``2^-2`` is too
+large for 4096-QAM decisions, and costs 0.68 dB on the static channel. The
+rows with gated tones at ``2^-(mu + 4)`` are a study variant, not the
+specification's rule: a tone that the gate would skip is updated with a
+step 16 times smaller instead.
 
-.. list-table:: Model EVM at 100 Hz maximum Doppler, 64-QAM, dB, ``make study-track``
+Gate threshold
+~~~~~~~~~~~~~~
+
+The threshold sets the error rate per axis of a hard decision at the
+threshold, by ``Q(sqrt(3 SINR / (M - 1)))`` (specification, section
+Decision-directed channel update). The rows below take the same rule at
+other error rates, one rate for every modulation, on the benefit test's
+channel (seed 124) and on two more drawn the same way. The specification's
+rate is 0.4, and the former one 10^-3. Two other forms of the gate were
+run at 10^-3: "per stream" keeps ``H`` only in the columns of the streams
+below the threshold and updates the rest of the tone, and "on the mean"
+compares the mean SINR of the active streams.
+
+.. list-table:: Model EVM of the update alone at 100 Hz maximum Doppler, 64-QAM, mu = 4, dB, ``make study-track``
    :header-rows: 1
 
-   * - Tracking
-     - mu = 4
-     - mu = 2
-   * - none
-     - 5.06 (8.85)
-     - 5.06 (8.85)
-   * - midambles every 32
-     - -9.44 (-9.13)
-     - -9.44 (-9.13)
-   * - midambles every 32 and update
-     - -9.87 (-9.56)
-     - -10.14 (-9.83)
-   * - midambles every 32 and update, gated tones at ``2^-(mu + 4)``
-     - -10.40 (-9.86)
-     - -11.70 (-11.17)
-   * - none, PPDU without midambles
+   * - Gate
+     - Seed 124
+     - Seed 125
+     - Seed 126
+   * - none (no tracking)
      - 4.14 (7.90)
-     - 4.14 (7.90)
-   * - update alone
+     - 1.66 (5.54)
+     - 0.42 (4.34)
+   * - error rate 10^-3 (64-QAM 23 dB)
      - 3.09 (6.70)
-     - 3.09 (6.76)
-   * - update alone, gate removed
-     - -4.42 (-1.69)
-     - -5.86 (-2.89)
-   * - update alone, gated tones at ``2^-(mu + 4)``
-     - -3.41 (-1.63)
-     - -5.27 (-2.73)
-   * - none, seed 125
-     - 1.66 (5.54)
-     - 1.66 (5.54)
-   * - update alone, seed 125
      - -0.98 (2.67)
-     - -1.43 (2.38)
-   * - update alone, gate removed, seed 125
-     - -5.34 (-2.43)
-     - -7.61 (-4.55)
-   * - update alone, gated tones at ``2^-(mu + 4)``, seed 125
-     - -4.93 (-2.38)
-     - -7.35 (-4.47)
-   * - none, seed 126
-     - 0.42 (4.34)
-     - 0.42 (4.34)
-   * - update alone, seed 126
      - -2.22 (1.46)
-     - -2.57 (1.35)
-   * - update alone, gate removed, seed 126
+   * - error rate 10^-2 (21 dB)
+     - 2.53 (6.06)
+     - -1.32 (2.29)
+     - -3.15 (0.38)
+   * - error rate 10^-1 (15 dB)
+     - 0.76 (4.05)
+     - -4.15 (-1.01)
      - -5.34 (-2.27)
-     - -7.36 (-4.13)
-   * - update alone, gated tones at ``2^-(mu + 4)``, seed 126
-     - -5.11 (-2.25)
-     - -7.15 (-4.03)
+   * - error rate 0.3 (8 dB)
+     - -0.75 (2.28)
+     - -5.34 (-2.43)
+     - -5.34 (-2.27)
+   * - error rate 0.4 (1 dB), the specification's
+     - -4.42 (-1.69)
+     - -5.34 (-2.43)
+     - -5.34 (-2.27)
+   * - no gate
+     - -4.42 (-1.69)
+     - -5.34 (-2.43)
+     - -5.34 (-2.27)
+   * - 10^-3 per stream
+     - -0.86 (1.85)
+     - -2.99 (0.32)
+     - -5.27 (-2.25)
+   * - 10^-3 on the mean
+     - 0.81 (4.09)
+     - -1.95 (1.57)
+     - -3.61 (-0.17)
 
-Over the last 32 data symbols, midambles every 32 with the update are
-18.4 dB better than no tracking of the same PPDU at mu = 4, and 17.5 dB
-better than the PPDU without midambles, as the benefit test compares them,
-against the 10 dB of the benefit target. The update alone is only 1.2 dB better on the channel of
-seed 124 and 2.9 dB on those of seeds 125 and 126, so the model misses the
-6 dB of the target with the specification's gate. The gate (23 dB for
-64-QAM) skips 19 % of the tones of seed 124 and 6 % of those of seeds 125
-and 126. A tone that the gate keeps skipping holds the preamble's ``H``
-while the channel moves on, and the few tones where the channel is nearly
-singular, which are the ones that the gate skips, dominate the tap EVM
-(section EVM). With the gate removed, which no setting of the design
-allows, the update alone is 9.6, 8.0 and 6.6 dB
-better at mu = 4 and 10.8, 10.1 and 8.5 dB better at mu = 2. The study
-variant that updates gated tones with the smaller step does about as well
-(9.5, 7.9 and 6.6 dB at mu = 4, 10.6, 10.0 and 8.4 dB at mu = 2). On the
-4096-QAM channels above it stays within 0.03 dB of the midambles alone when
-static and gains up to 0.6 dB at 100 Hz.
+Over the last 32 data symbols the specification's gate gains 9.59, 7.97
+and 6.61 dB over no tracking on the three channels, against the 6 dB of
+the target. On these channels it skips no tone of the update alone, so it
+does as well as no gate at all. The former gate gained 1.20, 2.87 and
+2.88 dB, and even 10^-1 misses the target on seed 124 (3.85 dB). The
+per-stream form at 10^-3 meets it on seeds 124 and 126 but not on seed
+125 (5.22 dB), and the mean form on none. At mu = 2 the specification's
+gate gains 10.79, 10.09 and 8.47 dB.
 
-.. list-table:: Model EVM on the requirements' accuracy cases, 4x4 4096-QAM, 16 taps, 40 dB, 80 MHz, dB, ``make study-track``
+A tone that the gate skips does not come back before the next midamble.
+Its SINR is computed from its own ``H``, which the skip keeps as it was,
+so the tone is skipped again in every symbol while the channel moves away
+from that ``H``. Such a tone soon has an EVM far above the rest, and a few
+of them set the tap EVM of the whole PPDU (section EVM). On seed 124 the
+former gate skipped 72,833 of 382,080 tones, 19 %, and with a gate at 0.3
+the 2786 tones that are still skipped cost 4 dB against no gate. A wrong
+decision on a weak tone pulls its ``H`` by a fraction of a level per
+symbol, which is the lesser harm on a moving channel, so the gate only
+has to catch the tones where a stream has nearly vanished.
+
+With midambles every 32 symbols (seed 124) the specification's gate gains
+20.0 dB over no tracking without midambles at mu = 4 (-12.08 dB over the
+last 32 data symbols), and the former gate 17.5 dB, against the 10 dB of
+the target.
+
+.. list-table:: Model EVM, update on and off, the requirements' accuracy case and the static test's channels, 4x4 4096-QAM, 16 taps, 40 dB, 80 MHz, dB, ``make study-track``
    :header-rows: 1
 
    * - Case
@@ -830,21 +846,43 @@ static and gains up to 0.6 dB at 100 Hz.
      - Update on, mu = 2
    * - ``mimo.qam4096_80_short`` (one PPDU of 3 data symbols)
      - -25.10
-     - -25.10
-     - -25.10
-   * - the same, gated tones at ``2^-(mu + 4)``
-     - -25.10
      - -25.11
-     - -25.11
+     - -25.06
    * - ``mimo.qam4096_80`` (two PPDUs of 10 data symbols)
      - -24.71
      - -24.71
-     - -24.70
-   * - the same, gated tones at ``2^-(mu + 4)``
-     - -24.71
-     - -24.72
-     - -24.73
+     - -24.42
+   * - ``track.static_on_80`` (two PPDUs of 32 data symbols, seed 142)
+     - -23.65
+     - -23.63
+     - -22.84
+   * - the same, no gate
+     - -23.65
+     - -23.58
+     - -22.32
+   * - the same, seed 143
+     - -23.13
+     - -23.11
+     - -22.42
+   * - the same, seed 143, no gate
+     - -23.13
+     - -23.21
+     - -21.91
+   * - the same, seed 144
+     - -25.17
+     - -25.15
+     - -24.04
+   * - the same, seed 144, no gate
+     - -25.17
+     - -24.74
+     - -23.61
 
-Here too the gate leaves only the pilot tones to the update, so the model
-stays within 0.01 dB of the update off and the study variant within
-0.02 dB, both far inside the 0.2 dB of the static target.
+At mu = 4 the update on stays within 0.02 dB of the update off on every
+case, far inside the 0.2 dB of the static target, and the former gate
+(10^-3) within 0.01 dB. Without a gate the update costs up to 0.43 dB
+(seed 144), so the gate still matters on a static channel, where a skipped
+tone loses nothing. The margin holds at the reset value of
+``mu`` only. At mu = 2 the update costs 0.81 dB on the static test's
+channel and up to 1.13 dB on the others, where the former gate cost
+0.01 dB, because the larger step puts more of each decision's error into
+``H``.

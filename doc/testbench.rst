@@ -1687,10 +1687,10 @@ tones whose lowest active SINR lies within 0.5 dB of the threshold
 (``GATE_NEAR_DB`` in ``dv/model/track.py``), and the design's count may
 differ from the model's by that many. In a case whose SINR lies far from
 every threshold the bound is 0 and the match is exact. In
-``track.toggle_80``, for example, every data tone of 4x4 4096-QAM at 40 dB
-lies below the 41 dB threshold, so PPDUs 0 and 2 must count exactly 3248
-gated tones each (464 data tones in 7 updated symbols) and PPDUs 1 and 3
-none.
+``track.toggle_80``, for example, PPDUs 0 and 2 (4x4 4096-QAM at 40 dB,
+gate 19 dB) count 238 and 175 gated tones of their 3248 (464 data tones in
+7 updated symbols), with 28 and 42 near the gate, and PPDUs 1 and 3 must
+count none.
 
 The debug tap also sums the EVM over the last ``evm_tail_symbols`` (32)
 data symbols of each received PPDU, and every traffic run with DATA tones
@@ -1790,18 +1790,19 @@ needs fails the target.
        4096-QAM, 16 us apart) with M = 16 and the update on. Weight time
        and latency are printed. Not part of ``make test``
 
-In the update-alone run of ``test-top_track_benefit_320`` the EVM passes
-0 dB after about 64 symbols. Design and model each feed their own
-decisions back into ``H``, and once many decisions are wrong, small
-differences (the gate skipped 437 more tones in the design, within the
-bound of 15,219 near the gate) grow into different channel estimates. The
-sure soft bits of the wrong sign rise from 486 in symbols 0 to 31, within
-one in a thousand, to 4588 in symbols 32 to 63 and 46,469 in symbols 160
-to 191, 136,195 in all against a bound of 8538, while the block EVM of the
-design stays within 0.01 dB of the model's. That run therefore prints its
-wrong-sign and saturation counts instead of checking them, and every other
-check of it counts. The run without tracking has no
-such feedback and keeps every check (43 wrong against 8488).
+In the update-alone run of ``test-top_track_benefit_320`` the block EVM
+rises from -13.3 dB in symbols 0 to 31 to -1.4 dB at the end, so many
+64-QAM decisions are wrong. Design and model each feed their own decisions
+back into ``H``, and small differences of rounding grow into different
+channel estimates. The sure soft bits of the wrong sign rise from 828 in
+symbols 0 to 31, within one in a thousand, to 7817 in symbols 32 to 63 and
+66,244 in symbols 160 to 191, 201,589 in all against a bound of 8559,
+while the block EVM of the design stays within 0.02 dB of the model's.
+That run therefore prints its wrong-sign and saturation counts instead of
+checking them, and every other check of it counts. The run with midambles
+restarts ``H`` every 32 symbols and keeps every check (5937 wrong against
+8522), and the run without tracking has no such feedback (43 wrong
+against 8488).
 
 With a decoder stall in the case, the target monitor prints a catch-up
 line after the latency of every data symbol: the worst latency and its

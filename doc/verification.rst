@@ -648,45 +648,45 @@ points and 195 cycles at 2048 points, against the update off.
      - ``CNT_TRACK_HOLD``
      - Result
    * - ``test-top_track_targets_80``
-     - 624, midambles 624
+     - 625, midambles 625
      - 1070 to 1073
      - 5256, 5544, 6120
-     - 1383 (1384, 241)
+     - 0 (0, 0)
      - 0
      - pass
    * - ``test-top_track_targets_320``
-     - 2118, midambles 2118
+     - 2119, midambles 2119
      - 3379 to 3382
      - 5256, 5544, 6120
-     - 9731 (9726, 1791)
+     - 0 (0, 0)
      - 0
      - pass
    * - ``test-top_track_streams_80``
      -
      -
      -
-     - 565 (565, 105)
+     - 0 (0, 0)
      - 0
      - pass
    * - ``test-top_track_streams_320``
      -
      -
      -
-     - 3080 (3079, 835)
+     - 0 (0, 0)
      - 0
      - pass
    * - ``test-top_track_toggle_80``
      -
      -
      -
-     - 3248, 0, 3248, 0 per PPDU (the same, 0)
+     - 238, 0, 175, 0 per PPDU (the same; 28, 0, 42, 0)
      - 0
      - pass
    * - ``test-top_track_abort_80``
      -
      -
      -
-     - 3483 (not compared)
+     - 116 (not compared)
      - 918
      - pass, A's report 65 cycles after its last DATA tone on the tap, B
        received
@@ -694,80 +694,81 @@ points and 195 cycles at 2048 points, against the update off.
      -
      - 1078
      -
-     - 6715 (6710, 765)
+     - 60 (60, 0)
      - 612
      - pass
    * - ``test-top_track_stall_2us_320``
      -
      - 3382
      -
-     - 42,688 (42,688, 0)
+     - 4047 (4025, 596)
      - 624
      - pass
    * - ``test-top_track_stall_5us_320``
      -
      - 3382
      -
-     - 42,688 (42,688, 0)
+     - 4047 (4025, 596)
      - 1720
      - pass
    * - ``test-top_track_stall_10us_320``
      -
      - 3382
      -
-     - 42,688 (42,688, 0)
+     - 4047 (4025, 596)
      - 2310
      - pass
    * - ``test-top_track_accuracy_320``
      -
      -
      -
-     - 358,208 (358,208, 0)
+     - 23,171 (22,950, 3321)
      - 0
      - pass
    * - ``test-top_track_doppler_320``
      -
      -
      -
-     - 358,208 (358,208, 0)
+     - 27,651 (27,390, 4345)
      - 0
      - pass
    * - ``test-top_track_static_80``
      -
      -
      -
-     - on: 28,768 (28,768, 0)
+     - on: 1767 (1736, 173)
      - 0
      - pass
    * - ``test-top_track_benefit_320``
      -
      -
      -
-     - 73,988 (73,987, 14,681), 73,270 (72,833, 15,219), 0
+     - 185 (155, 33), 0 (0, 1), 0
      - 0
-     - fails the update-alone target (accuracy page)
+     - pass, both benefit targets met (accuracy page)
    * - ``test-top_track_throughput_320``
-     - 2118, midambles 2118
+     - 2119, midambles 2119
      - 3382
      - 5256
-     - 1,388,288 (1,388,288, 0)
+     - 124,488 (123,656, 24,960)
      - 0
      - pass, 4 x 200 symbols, 2,622,566 cycles, no sample dropped, every
-       soft bit delivered, no sure soft bit of the wrong sign (bound
-       54,404)
+       soft bit delivered, 492 sure soft bits of the wrong sign (bound
+       54,428)
    * - ``test-top_track_throughput``
      - 2119, midambles 2119
      - 3382
      - 5256
      - 17,353,600 (17,353,600, 0)
      - 0
-     - pass on ``42478f7``, 50 x 200 symbols, 32,775,014 cycles in 2,247 s on two threads, no sample
+     - pass on ``42478f7``, with the former gate thresholds, 50 x 200 symbols, 32,775,014 cycles in 2,247 s on two threads, no sample
        dropped, every soft bit delivered, no sure soft bit of the wrong
        sign (bound 679,150), tap EVM -24.28 dB against the model's -24.31
 
-The design's skip count lies within 5 tones of the model's in every run
-but the update-alone run of the benefit test (437), far inside the bound
-of tones near the gate. With the update on, a stall
+The design's skip count lies within 31 tones of the model's in every run
+but the 4096-QAM runs of 200 symbols (221 and 261, and 832 over the four
+PPDUs of the throughput test), inside the bound of tones near the gate. The closest to its bound is the benefit test's run
+with midambles, 30 tones against 33. With the update on, a stall
 costs more symbols to catch up, because a data symbol is read in about
 2260 cycles of its 2448 (2049 slots and the hold at the upper pilots)
 instead of about 2050. The latency falls by 188 cycles a symbol after a

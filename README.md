@@ -144,9 +144,10 @@ Of the ten units that channel tracking changed or added, eight pass
 `make pnr`. The weight store misses setup at WC by 6.3 ns, a placement
 problem of its 64 macros since the refresh writes changed its read path,
 and the channel updater's routed netlist is proved equal to its synthesis
-netlist but not to its RTL (no answer). One target of the update is missed:
-at 100 Hz Doppler the update alone gains 1.2 dB over no tracking against
-6 dB, in the model as well as in the design. CI on two cores takes longer
+netlist but not to its RTL (no answer). The update meets its targets since
+the gate skips only tones whose decisions are little better than a guess:
+at 100 Hz Doppler the update alone gains 9.6 dB over no tracking against
+6 dB. CI on two cores takes longer
 than the 75 minutes set for this release (section CI time). These and the
 other weaknesses are in doc/known_issues.rst. No data corruption or hang
 is known.
@@ -184,7 +185,7 @@ machine (eight cores, shared with other jobs).
 
 | Result | Figure | Make target |
 | --- | --- | --- |
-| Unit and top-level tests | 131 tests: 129 pass, 2 listed known issues (`test-top_track_benefit_320`, `test-lane_mux_both`), at `82bf9b7` | `make test` |
+| Unit and top-level tests | 131 tests: 129 pass, 2 listed known issues (`test-top_track_benefit_320`, `test-lane_mux_both`), at `82bf9b7`; with the present gate thresholds the 15 update tests, `test-chan_update` and `test-model` were run again and pass, so `test-lane_mux_both` is the one known issue left | `make test` |
 | Lint, both linters | clean | `make lint` |
 | Structural check (latches, loops, drivers) | clean | `make elab` |
 | Line and branch coverage of `rtl/`, unit and top-level tests | 97.9 % of lines (1,295 of 1,323) and 97.5 % of branches (1,287 of 1,320), limit 90 %, 69 of 69 required cover bins, over the 29 tests of the coverage set, at `82bf9b7` | `make coverage` |
@@ -205,9 +206,9 @@ machine (eight cores, shared with other jobs).
 | Latency with midambles, every data symbol | worst 1039, 1780 and 3253 cycles at 512, 1024 and 2048 points (limit 5256) | `make test-top_mid_targets_80`, `_160`, `_320` |
 | Four back-to-back PPDUs of 200 symbols, 4x4 4096-QAM, 2048 points, midambles every 16 | no sample dropped, 48 midambles, every soft bit delivered and compared | `make test-top_mid_throughput_320` |
 | Tap EVM with midambles every 32, 4x4 4096-QAM, 16 taps, 40 dB, 2048 points, 200 symbols | static -22.94 dB (model -22.97); 100 Hz Doppler -10.23 dB (model -10.22), and 0.77 dB (model 0.77) without midambles | `make test-top_mid_accuracy_320`, `make test-top_mid_doppler_320` |
-| Tap EVM with midambles every 32 and the update on, 4x4 4096-QAM, 16 taps, 40 dB, 2048 points, 200 symbols | static -22.94 dB (model -22.97); 100 Hz Doppler -10.24 dB (model -10.23) | `make test-top_track_accuracy_320`, `make test-top_track_doppler_320` |
-| Update on against off, 4x4 4096-QAM, 16 taps, 40 dB, 512 points | -23.65 dB both, in the design and the model (limit 0.2 dB worse) | `make test-top_track_static_80` |
-| Benefit at 100 Hz, 4x4 64-QAM, last 32 data symbols against no tracking (7.90 dB) | midambles every 32 and the update -9.57 dB, 17.47 dB better (target 10 dB); the update alone 6.70 dB, 1.20 dB better (target 6 dB, missed, model 1.20 dB) | `make test-top_track_benefit_320` |
+| Tap EVM with midambles every 32 and the update on, 4x4 4096-QAM, 16 taps, 40 dB, 2048 points, 200 symbols | static -22.85 dB (model -22.95); 100 Hz Doppler -10.60 dB (model -10.60) | `make test-top_track_accuracy_320`, `make test-top_track_doppler_320` |
+| Update on against off, 4x4 4096-QAM, 16 taps, 40 dB, 512 points | on -23.56 dB, off -23.65 dB in the design (0.09 dB worse); on -23.63 dB, off -23.65 dB in the model (limit 0.2 dB worse) | `make test-top_track_static_80` |
+| Benefit at 100 Hz, 4x4 64-QAM, last 32 data symbols against no tracking (7.90 dB) | midambles every 32 and the update -12.07 dB, 19.97 dB better (target 10 dB, model -12.08 dB); the update alone -1.69 dB, 9.59 dB better (target 6 dB, model -1.69 dB) | `make test-top_track_benefit_320` |
 | Weight time and latency with the update on, every CP | 625 and 2119 cycles at 512 and 2048 points, preamble and every midamble; worst latency 1073 and 3382 cycles (limit 5256) | `make test-top_track_targets_80`, `_320` |
 | Decoder stalls of 2, 4.7 and 10 us at 2048 points with the update on | no overflow, every soft bit against the model; back to the steady latency 5 and 10 symbols after the 2 and 4.7 us stalls; after 10 us still 4954 cycles at the last of 24 symbols | `make test-top_track_stall_2us_320`, `_5us_320`, `_10us_320` |
 | Reader held by the refresh compare after a stall, 512 points | 612 cycles (`CNT_TRACK_HOLD`), back to the steady latency 4 symbols later | `make test-top_track_hold_80` |
