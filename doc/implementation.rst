@@ -526,6 +526,15 @@ the constraints' port reference, and its paths are timed in the block by
 ``make synth``. ``ane_herm_inv`` and ``ane_wform`` came out with the same
 figures as on the earlier tree, since their logic did not change.
 
+The midamble pass of the estimator was merged after ``644bf8b``, so
+``ane_chest`` on ``66bb766`` no longer gives the netlist of ``ded16b7`` when
+both are read and compared as described below. Its training and record ports
+are wider, the symbol kind has a fourth bit and the midamble pass adds
+registers. We therefore laid it out again on ``66bb766`` with ``make pnr
+PNR_UNIT=ane_chest PNR_CORES=2 SYN_THREADS=2`` beside other work, and it
+passes every criterion. On ``ded16b7`` it had given 257,128 cells after
+synthesis, 323.6 ps of setup slack at WC and 24.5 ps of hold slack at BC.
+
 Two of these units fail. ``ane_wstore`` misses setup by 6,266.7 ps at WC
 (2,408.3 ps at BC). Its worst path, from ``rd_scale_r`` into
 ``sinr_prod_r`` through the SINR mantissa multiply, has 8 logic cells but
@@ -561,8 +570,9 @@ registers paired by name (``equiv_simple`` and ``equiv_induct``). All
 36,131 points of ``ane_pilot_track`` and all 964 of ``ane_csr`` were
 proved, and a copy of ``ane_csr`` with two STATUS bits swapped fails the
 same proof at those two bits. No file of ``ane_llr_framer`` or
-``ane_symbuf`` changed after ``ded16b7``. Every row of the table therefore
-holds for ``644bf8b``.
+``ane_symbuf`` changed after ``ded16b7``. Every row of the release 1.0.1
+runs therefore holds for ``644bf8b``, and the row of ``ane_chest`` has since
+been replaced by its run on ``66bb766``.
 
 .. list-table:: Layout results (``make pnr``)
    :header-rows: 1
@@ -659,17 +669,17 @@ holds for ``644bf8b``.
      - ``a2a76df``
      - pass
    * - ane_chest
-     - 257,128
-     - 72,657
+     - 257,559
+     - 72,596
      - 32 %
-     - 292,527
+     - 291,759
      - 112
-     - 323.6
-     - 24.5
+     - 371.0
+     - 18.1
      - 0
      - equivalent
-     - 29
-     - ``ded16b7``
+     - 34
+     - ``66bb766``
      - pass
    * - ane_gram
      - 70,203
@@ -871,7 +881,9 @@ routing (1,995 on ``ded16b7``). The smallest setup slacks at WC are those of
 ``644bf8b`` the latest path of ``ane_wform`` ran between two stages of a
 reciprocal (``r_r[4]`` to ``r_r[5]`` of ``g_recip[1].u_recip_b``), as it
 did on ``ded16b7`` in ``u_recip_c``, and that logic did not change, so the
-62 ps lost then was the spread between two layouts. The smallest hold slack at BC is that of
+62 ps lost then was the spread between two layouts. The smallest hold
+slacks at BC are those of ``ane_chest`` (18.1 ps), at a write data pin of a
+register-file macro in its second training store (``u_store1``), and
 ``ane_pkt_det`` (18.4 ps), at a data pin of its window delay line's
 register-file macro. The five units with register-file
 macros that were laid out again for release 1.0.1 (``ane_pkt_det``,
@@ -982,7 +994,8 @@ then).
 
 Every unit of the fourth attempt passes every criterion (table Layout
 results). The largest, ``ane_chest``, gets its 112 macros in seven columns of
-pairs with channels of 45.1 um and 23.3 um between rows, ``ane_fft`` its 54
+pairs with channels of 45.2 um and 23.4 um between rows on ``66bb766``
+(45.1 um and 23.3 um on ``ded16b7``), ``ane_fft`` its 54
 in five columns with channels of 45.8 um, and ``ane_wform`` its 8 in two
 columns with channels of 115.4 um. Neither the estimator nor the weight
 former holds one-port macros in the present RTL, so pairs beside one-port
