@@ -249,8 +249,8 @@ Verification limits
    * - ``test-top_track_throughput``
      - The 50-PPDU run with midambles every 16 and the update on is its own
        target, outside ``make test``, because a second run of about 33
-       million cycles does not fit the two-core CI time. It passed on
-       commit ``42478f7`` (README), with the former gate thresholds.
+       million cycles does not fit the two-core CI time. It passed with
+       the present gate thresholds (README).
    * - Channel update skip count
      - ``CNT_TRACK_SKIP`` is compared with the model's gated tones within
        the tones whose SINR lies within 0.5 dB of the gate, because the

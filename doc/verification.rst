@@ -759,17 +759,19 @@ points and 195 cycles at 2048 points, against the update off.
      - 2119, midambles 2119
      - 3382
      - 5256
-     - 17,353,600 (17,353,600, 0)
+     - 1,093,500 (1,086,100, 237,950)
      - 0
-     - pass on ``42478f7``, with the former gate thresholds, 50 x 200 symbols, 32,775,014 cycles in 2,247 s on two threads, no sample
-       dropped, every soft bit delivered, no sure soft bit of the wrong
-       sign (bound 679,150), tap EVM -24.28 dB against the model's -24.31
+     - pass, 50 x 200 symbols, 32,775,014 cycles in 1,759 s on two
+       threads, no sample dropped, every soft bit delivered, 5450 sure soft
+       bits of the wrong sign (bound 679,350), tap EVM -24.23 dB against
+       the model's -24.29
 
 The design's skip count lies within 31 tones of the model's in every run
-but the 4096-QAM runs of 200 symbols (221 and 261, and 832 over the four
-PPDUs of the throughput test), inside the bound of tones near the gate. The closest to its bound is the benefit test's run
-with midambles, 30 tones against 33. With the update on, a stall
-costs more symbols to catch up, because a data symbol is read in about
+but the 4096-QAM runs of 200 symbols (221 and 261, 832 over the four PPDUs
+of ``test-top_track_throughput_320`` and 7400 over the fifty of
+``test-top_track_throughput``), inside the bound of tones near the gate.
+The closest to its bound is the benefit test's run with midambles, 30
+tones against 33. With the update on, a stall costs more symbols to catch up, because a data symbol is read in about
 2260 cycles of its 2448 (2049 slots and the hold at the upper pilots)
 instead of about 2050. The latency falls by 188 cycles a symbol after a
 stall at 2048 points, against about 400 with the update off.

@@ -185,7 +185,7 @@ machine (eight cores, shared with other jobs).
 
 | Result | Figure | Make target |
 | --- | --- | --- |
-| Unit and top-level tests | 131 tests: 129 pass, 2 listed known issues (`test-top_track_benefit_320`, `test-lane_mux_both`), at `82bf9b7`; with the present gate thresholds the 15 update tests, `test-chan_update` and `test-model` were run again and pass, so `test-lane_mux_both` is the one known issue left | `make test` |
+| Unit and top-level tests | 131 tests: 129 pass, 2 listed known issues (`test-top_track_benefit_320`, `test-lane_mux_both`), at `82bf9b7`; with the present gate thresholds the 15 update tests, `test-chan_update` and `test-model` were run again and pass (and `make test-top_track_throughput`), so `test-lane_mux_both` is the one known issue left | `make test` |
 | Lint, both linters | clean | `make lint` |
 | Structural check (latches, loops, drivers) | clean | `make elab` |
 | Line and branch coverage of `rtl/`, unit and top-level tests | 97.9 % of lines (1,295 of 1,323) and 97.5 % of branches (1,287 of 1,320), limit 90 %, 69 of 69 required cover bins, over the 29 tests of the coverage set, at `82bf9b7` | `make coverage` |
@@ -213,7 +213,7 @@ machine (eight cores, shared with other jobs).
 | Decoder stalls of 2, 4.7 and 10 us at 2048 points with the update on | no overflow, every soft bit against the model; back to the steady latency 5 and 10 symbols after the 2 and 4.7 us stalls; after 10 us still 4954 cycles at the last of 24 symbols | `make test-top_track_stall_2us_320`, `_5us_320`, `_10us_320` |
 | Reader held by the refresh compare after a stall, 512 points | 612 cycles (`CNT_TRACK_HOLD`), back to the steady latency 4 symbols later | `make test-top_track_hold_80` |
 | Four back-to-back PPDUs of 200 symbols with midambles every 16 and the update on, 2048 points | no sample dropped (2,330,624 accepted), every soft bit delivered | `make test-top_track_throughput_320` |
-| Fifty back-to-back PPDUs of 200 symbols with midambles every 16 and the update on, 4x4 4096-QAM, 320 MHz | no sample dropped (29,132,800 accepted), every soft bit delivered and 890,972,800 compared, 0 wrong-sign sure soft bits, 600 midambles with weight time 2119 cycles each, tap EVM -24.28 dB (model -24.31), 32.8 million cycles in 2,247 s on two threads, at `42478f7`; outside `make test` | `make test-top_track_throughput` |
+| Fifty back-to-back PPDUs of 200 symbols with midambles every 16 and the update on, 4x4 4096-QAM, 320 MHz | no sample dropped (29,132,800 accepted), every soft bit delivered and 890,972,800 compared, 5450 wrong-sign sure soft bits (bound 679,350), 600 midambles with weight time 2119 cycles each, tap EVM -24.23 dB (model -24.29), 32.8 million cycles in 1,759 s on two threads, with the present gate thresholds; outside `make test` | `make test-top_track_throughput` |
 | PPDU length limit with midambles | 399, 400 and 412 data symbols at CP 1/16, 1/8, 1/4 (4 streams, M = 16) received; one symbol more rejected and counted | `make test-top_mid_range_80`, `test-top_mid_limit_*_80`, `test-sequencer` |
 | Simulation speed of the whole block | 2,000 to 34,000 cycles per second, depending on the case and load | every top-level test |
 | Synthesis, whole block with channel tracking, at `a2a76df` | 2,485,179 cells (405,227 registers), 734,790 um2 with macros, 399 macros (80 `fakeram7_2048x39`, 16 `fakeram7_256x256`, 303 `fakeregfile_128x64`) holding 9,920,512 bits; 43 minutes, 15.6 GB at most | `make synth` |
