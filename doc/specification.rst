@@ -751,15 +751,17 @@ The bins of step 3 come from a delay line of the symbol buffer's HDR and
 DATA read stream (``ytone_t``) inside the updater, not from a second read
 of the symbol buffer bank. A second read would need its own slots under
 the parity rule and would slow the catch-up after a stall by about 75
-cycles a symbol. The delay line holds the four bins, the tone and the tag
-fields of every tone read, in a 512-word RAM behind the 1R1W wrapper, and
-gives each one back exactly ``Y_DELAY`` cycles after it entered, where it
-meets the same tone from the tracker. ``Y_DELAY`` is a parameter of the
+cycles a symbol. The delay line holds the four bins of every tone read in
+a 512-word RAM behind the 1R1W wrapper, and gives them back exactly
+``Y_DELAY`` cycles after they entered, where they meet the same tone from
+the tracker. ``Y_DELAY`` is a parameter of the
 updater (``TRACK_Y_DELAY``, 258 by default, the detector's 10 cycles and
 the tracker's 248), which the top level sets to the delay from the
-reader's ``o_ytone`` to the updater's input, between 2 and 512. An
-assertion checks that the tone, PPDU number, kind and data symbol index of the two
-agree at the join. Tones read in the pilot phase and HDR tones also go
+reader's ``o_ytone`` to the updater's input, between 2 and 512. The
+tone, PPDU number, kind and data symbol index of each tone read go through
+a copy of the delay line that exists only in simulation, with the same
+pointers and enables, and an assertion checks that they agree with the
+tracker's tone at the join. Tones read in the pilot phase and HDR tones also go
 through the delay line and are never joined.
 
 Timing

@@ -137,12 +137,22 @@ number that comes round after 256 PPDUs never meets a stale pointer.
 Memories
 --------
 
-The bin delay line is an ``ane_ram_1r1w`` of 512 words, each the four bins,
-the tone and the PPDU number, kind and data symbol index of a tone read
-(161 bits). The tag fields serve only the join assertion, so synthesis
-keeps the two macro columns of the bins, eight 128 x 64 register files in
-all. Both pointers run freely from reset, one write a cycle for each valid
-tone on ``i_ytone`` and the read ``Y_DELAY - 1`` words behind.
+The bin delay line is an ``ane_ram_1r1w`` of 512 words, each the four bins
+of a tone read (128 bits, ``DELAY_W``), in two macro columns of 128 x 64
+register files, eight in all. Both pointers run freely from reset, one
+write a cycle for each valid tone on ``i_ytone`` and the read
+``Y_DELAY - 1`` words behind.
+
+The tone and the PPDU number, kind and data symbol index of each tone read
+(33 bits) serve only the join assertion. They used to share the bins'
+words, and synthesis removed that third macro column because no logic
+reads it. The equivalence checker then found macros in the RTL with no
+partner in the netlist. The tags now go through a second ``ane_ram_1r1w``
+of the same depth in the assertion section, which synthesis never sees.
+It is written and read with the bins' pointers and enables, so the join
+assertion still checks the pointers and the wrapper's read timing. It no
+longer reads the bins' own macros, so a fault confined to those macros is
+left to the testbench's compare of the new H with the model.
 
 Assertions
 ----------
