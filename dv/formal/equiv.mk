@@ -1,4 +1,4 @@
-# Equivalence of the fine-timing split, outside CI. The former single module
+# Equivalence proofs by Yosys, outside CI. The former single fine-timing module
 # and the split are taken from git, the present split from the working tree.
 FT_FORMER := 88b0ec2^
 FT_SPLIT := 88b0ec2
@@ -35,3 +35,17 @@ equiv-fine-timing-present:
 	@echo "fine timing: present split against the single module of $(FT_FORMER) with the confirmation rule of a52860e"
 	@dv/formal/equiv_fine_timing.sh $(FT_EQUIV_DIR)/present/work \
 	  $(FT_EQUIV_DIR)/present/former rtl/sync
+
+# The channel updater's RTL against its synthesis netlist, outside CI. The
+# netlist is the one that make pnr or make synth-netlist SYN_TOP=ane_chan_update
+# left in the synthesis folder.
+CU_EQUIV_DIR := $(BUILD)/equiv/chan_update
+CU_NETLIST := $(BUILD)/synth/ane_chan_update/ane_chan_update.v
+
+.PHONY: equiv-chan-update
+
+equiv-chan-update:
+	@test -f $(CU_NETLIST) || { echo "missing $(CU_NETLIST): run make synth-netlist SYN_TOP=ane_chan_update"; exit 1; }
+	@rm -rf $(CU_EQUIV_DIR) && mkdir -p $(CU_EQUIV_DIR)
+	@echo "channel updater: RTL against $(CU_NETLIST)"
+	@dv/formal/equiv_chan_update.sh $(CU_EQUIV_DIR) $(CU_NETLIST) $(SYN_LIBS_SS)
