@@ -106,8 +106,11 @@ if ! diff "$work/gold.ports" "$work/gate.ports" >"$work/ports.diff"; then
 fi
 outputs=$(grep -c '^\.outputs ' "$work/gold.ports")
 
+# ABC does not keep to its own time limit inside the first sweep, so the
+# budget is enforced from outside, and line buffering keeps the log of a
+# stopped run
 verdict=FAIL
-if timeout $((budget + 60)) yosys-abc -c "dsec -v -T $budget $work/gold.aig $work/gate.aig" \
+if timeout $((budget + 60)) stdbuf -oL yosys-abc -c "dsec -v -T $budget $work/gold.aig $work/gate.aig" \
   >"$work/dsec.log" 2>&1 && grep -q 'Networks are equivalent' "$work/dsec.log"; then
   verdict=PASS
 fi
