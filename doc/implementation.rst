@@ -518,8 +518,9 @@ the same way to hold for its final RTL, commit ``76c857f``.
 The units that channel tracking changed or added were laid out on commit
 ``a2a76df`` (``ane_refresh_loop`` and ``ane_wform`` on ``175e072``, whose
 RTL is the same), with ``PNR_CORES=2`` beside other work, and
-``ane_chan_update`` with ``PNR_CORES=1``. ``ane_hstore``, the midamble H
-store, is laid out for the first time, and ``ane_refresh_loop`` needs a
+``ane_chan_update`` again on ``da86968``, after the change of its delay
+line. ``ane_hstore``, the midamble H store, is laid out for the first
+time, and ``ane_refresh_loop`` needs a
 core utilization of 30 % because its 2,160 ports need more core edge than
 45 % leaves. ``ane_lane_mux`` has no register, so it has no clock pin for
 the constraints' port reference, and its paths are timed in the block by
@@ -536,14 +537,26 @@ The slack was -13.1 ns after global placement, where synthesis had
 estimated +63 ps. The unit had passed on ``6796b04`` with +539.4 ps, before
 the midamble and refresh commits changed its read path. A floorplan of its
 macros and pins, or a register between the macro read mux and the
-multiply, is needed, and the latter moves the weight read latency. The
-routed netlist of ``ane_chan_update`` meets timing and is proved equal to
-its synthesis netlist, but the proof against the RTL gives no answer. The
-updater's bin delay line keeps the tag fields in a third column of macros
-that only an assertion reads, so synthesis removes that column and the
-checker stops on the unpartnered macros. With those macros set to unknown
-in a scratch copy of the reference, the proof still had 8 multiplier bits
-undecided after 3,300 s.
+multiply, is needed, and the latter moves the weight read latency.
+
+``ane_chan_update`` meets timing and its routed netlist is proved equal to
+its synthesis netlist, but no tool proved that netlist equal to the RTL in
+either of its two attempts, so the unit fails. In the first attempt, on
+``a2a76df``, the bin delay line kept the tag fields in a third column of
+macros that only an assertion read. Synthesis removed that column, and the
+checker stopped on the macros of the reference that had no partner in the
+netlist. With those macros set to unknown in a scratch copy of the
+reference, 8 bits of the step products (``uprod_r``) were still undecided
+after 3,300 s. The delay line now holds the bins alone and the tags go
+through a copy that only simulation sees (updater page, section Memories).
+The second attempt, ``make pnr PNR_UNIT=ane_chan_update PNR_CORES=2`` on
+``da86968``, synthesized the same 114,062 cells and eight macros as before
+and gave the same routed figures (table Layout results). The proof against
+the RTL now starts with every macro paired, but it again gave no answer
+within its budget of 1,800 s, at a peak of 3.1 GB. The checker's help
+lists no option for multipliers, so we also ran the open-tool proof of
+section Channel updater proof, which gave no answer either. The unit is
+written down as a miss on this proof.
 
 A row is carried over to a later commit when the unit's netlist is shown
 unchanged. We read the unit on both commits with Yosys (``read_slang
@@ -824,8 +837,8 @@ holds for ``644bf8b``.
      - 21.1
      - 0
      - no answer against the RTL, equivalent against synthesis
-     - 11
-     - ``a2a76df``
+     - 39
+     - ``da86968``
      - fail
    * - ane_hstore
      - 9,534
@@ -1050,3 +1063,57 @@ which also shows that the flow finds a real difference.
 A target passes only when every point is proved and every output bit was
 compared. An unproved point, or a run past its budget (``EQUIV_BUDGET_S``,
 1200 s), fails it.
+
+Channel updater proof
+---------------------
+
+``make equiv-chan-update`` compares the RTL of ``ane_chan_update`` with
+the synthesis netlist that ``make pnr`` or ``make synth-netlist
+SYN_TOP=ane_chan_update`` left in the synthesis folder, using Yosys and
+ABC. It stands in for the flow's checker, which gave no answer on this
+proof, and it is not part of CI. It has not yet passed. The routed netlist is still proved
+against the synthesis netlist by ``make pnr``.
+
+Yosys reads the RTL as synthesis does, without the assertions, and the
+netlist with the functions of the ASAP7 cells. Both are flattened, and the
+eight register-file macros become ports on both sides, so they are compared
+at their pins as the checker does. Every register powers up as 0, and one
+reset cycle, with the other inputs unknown and the unknowns then set to 0,
+gives the start state. The reset cycle is needed because synthesis keeps
+the delay line's read pointer as the write pointer plus a constant, which
+holds only after a reset. The library's flip-flops store the complement of
+D, so the netlist powers up with all ones, and the script refuses a netlist
+with any other kind of flip-flop. ABC's ``dsec`` then checks that both
+sides agree at every output and macro pin in every cycle from that state,
+for any inputs, later resets included. It pairs the ports by name, so the
+script first checks that both sides have the same port names. A pass needs
+``Networks are equivalent`` within ``EQUIV_BUDGET_S`` (1800 s). Note that
+the claim is narrower than the checker's, because it starts from one
+power-up state, so a register without reset is compared only from 0.
+
+A first try of the same steps by hand, which powered the netlist up with
+all zeros (ones in the RTL's terms), failed within a second at the read address pins of the
+macros, so the method does find a difference in the start state.
+
+.. list-table:: Equivalence of the channel updater
+   :header-rows: 1
+
+   * - Target
+     - Compared
+     - Result
+     - Run time
+   * - ``equiv-chan-update``
+     - the synthesis netlist of ``da86968`` (114,062 cells) against its RTL,
+       all 607 output bits and 1,168 macro input pins
+     - no answer, stopped by the budget after 1,860 s in ``dsec``, peak
+       3.3 GB
+     - 40 min
+
+The miter holds 41,305 registers and 1.35 million AND nodes. A separate
+run of ``dsec`` with both retiming steps turned off (``-r -m``) reduced it
+to 38,664 registers in 37 s and then gave nothing more in the 31 minutes
+until it was stopped. Where the time went was not traced. The likely
+place is the products of the error and step stages, because the netlist's multipliers
+share few inner signals with the array multipliers that Yosys builds from
+the RTL, and the first attempt's checker also left bits of the step
+products undecided.
