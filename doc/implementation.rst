@@ -80,13 +80,16 @@ Results
 ~~~~~~~
 
 The figures below were measured by ``make synth`` on the full-size block at
-commit ``a2a76df``. Its RTL holds every feature of the specification,
+commit ``0280b74``. Its RTL holds every feature of the specification,
 channel tracking with the midambles and the decision-directed update
-included. The later RTL commits add only assertions outside synthesis, an
-elaboration check and named widths, and for the widths Yosys reads the
-whole block to the same netlist before and after. Synthesis peaked at 15.6 GB, and the run took 43 minutes on
-four threads of the shared machine, static timing at both corners
-included.
+included. Since the previous run on ``a2a76df`` the channel updater's bin
+delay line holds only the bins, and the update gate has its new thresholds.
+Synthesis peaked at 15.6 GB (15,928 MB in its own report), and the run took
+34 minutes on four threads of the shared machine, of which 12 were
+synthesis and the rest static timing at the two corners. The run needs
+about 16 GB free. Two earlier tries of it on the same commit were stopped
+by the machine running out of memory, while other jobs held 5 to 8 GB
+beside it.
 
 .. list-table::
    :header-rows: 1
@@ -94,9 +97,9 @@ included.
    * - Figure
      - Value
    * - Cells (registers)
-     - 2,485,179 (405,227)
+     - 2,503,995 (405,227)
    * - Cell area
-     - 734,790 um2, macros included
+     - 736,256 um2, macros included
    * - Macros
      - 399: 80 ``fakeram7_2048x39``, 16 ``fakeram7_256x256`` and 303
        ``fakeregfile_128x64``
@@ -105,24 +108,33 @@ included.
    * - Arrays kept as flops
      - 19 arrays, 23,278 bits
    * - Setup slack, estimate of synthesis (SS)
-     - +30 ps, latest path in ``g_lane[0].u_herm_inv.u_kl`` (into ``k_r``)
+     - +32 ps, latest path in ``g_lane[1].u_herm_inv.u_cmat`` (into ``c_r``)
    * - Setup slack, static timing at SS
-     - +277.0 ps, worst end in ``u_llr_framer`` (a FIFO count register)
+     - +354.1 ps, worst end in ``g_lane[1].u_herm_inv.u_kl`` (into ``k_r``)
    * - Hold slack, static timing at FF
-     - -1.0 ps (TNS -1.2 ps), at the data pins of the H-delay macros of
-       ``u_wform``, left to layout's repair
+     - -0.6 ps (TNS -0.6 ps), at a data pin of an H-delay macro of
+       ``g_lane[1].u_wform``, left to layout's repair
    * - Pins over the libraries' slew limit (320 ps)
-     - 23,127 at SS, 14,451 at FF, left to layout's buffering
+     - 23,947 at SS, 14,595 at FF, left to layout's buffering
    * - Pins over the libraries' load limit
-     - 1,126 at SS, 1,126 at FF, left to layout's buffering
+     - 1,123 at SS, 1,124 at FF, left to layout's buffering
 
-The update adds 132,154 cells and 27,189 registers to the run before it,
-which had the midambles and the stage splits below but not the update
-(2,353,025 cells, +28 ps in the estimate, +240.8 ps at SS and -4.9 ps of
-hold at FF, on a tree whose commits were not kept).
+The run on ``a2a76df`` gave the same registers and macros, 2,485,179 cells
+and 734,790 um2, +30 ps in the estimate (into ``k_r`` of the inverter's K
+stage in lane 0), +277.0 ps at SS (a FIFO count register of
+``u_llr_framer``) and -1.0 ps of hold at FF (TNS -1.2 ps, at the same
+macros), in 43 minutes and 15.6 GB. This run has 18,816 more cells and
+1,466 um2 more area. The worst path at SS is now the inverter's 50-bit K
+add, the same add that carried the estimate's latest path before, and it
+still meets the clock by 354.1 ps.
 
-``make synth`` passes on this run, as it did on the run before the
-update. The release 1.0.1 run, on commit
+The update added 132,154 cells and 27,189 registers on ``a2a76df`` to the
+run before it, which had the midambles and the stage splits below but not
+the update (2,353,025 cells, +28 ps in the estimate, +240.8 ps at SS and
+-4.9 ps of hold at FF, on a tree whose commits were not kept).
+
+``make synth`` passes on this run, as it did on ``a2a76df`` and on the
+run before the update. The release 1.0.1 run, on commit
 ``ded16b7``, had failed on the estimate alone. Its latest path was the
 50-bit subtraction into ``k_part_r`` in the inverter's K stage
 (``ane_herm_inv_kl``), which synthesis built as a chain of 44 full adders
@@ -226,7 +238,8 @@ runs. A unit synthesized alone could miss it by a few picoseconds where the
 block met it (``ane_herm_inv`` alone at -5 ps on the inverter's C sum).
 With the aim at 99% of the period the block and every unit run alone met
 the estimate by 28 ps or more before the update (section Units synthesized
-alone), and the block with the update meets it by 30 ps.
+alone), and the block with the update meets it by 32 ps (30 ps on
+``a2a76df``).
 
 Units synthesized alone
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -407,7 +420,7 @@ fails.
      - one 80 MHz PPDU of two QPSK streams and three data symbols at 15 dB
        over 8 taps, with ``TRACK`` at 0x31 (update on, ``MU`` 3), compared
        as in ``make test`` with the model running the same update, including
-       ``CNT_TRACK_SKIP`` (70 gated tones in the model); then
+       ``CNT_TRACK_SKIP`` against the model's gated tones; then
        ``dv/gate/track_effect.py`` checks on the tap dump that data symbols
        1 and 2 lie nearer the model with the update than the model without it
 
@@ -417,30 +430,57 @@ top-level testbench probes inside the block have no port, so the wrapper
 ties them to zero and the requirement targets are not measured at gate
 level.
 
-Measured on the netlist of the synthesis run above (commit ``a2a76df``),
-both runs pass: the reset check with 172 checks, and the PPDU case with
-7,480 checks. The PPDU has one data symbol and no midamble, so the
-tracking logic is in the netlist but idle in this run. The PPDU's tap EVM is -33.59 dB against the
-model's -33.71 dB (limit -33.21 dB), with no wrong hard decision. The case
-ran at about 24 cycles a second, and the whole target took 16 minutes on
-the loaded machine, while the same case takes seconds on the RTL.
-The netlist of release 1.0.1 (``ded16b7``) gave 7,474 checks at 26 cycles a
-second and the same EVM. These figures predate ``gate_track``, which has not
-yet been run on a netlist.
+On the netlist of the synthesis run above (commit ``0280b74``) all three
+runs pass. We ran the target's three runs side by side, with the same
+commands as ``make gatesim``, because each of the PPDU cases takes about 13
+minutes. Each PPDU run peaked at 6.0 GB.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Checks
+     - Result
+     - Cycles, wall time
+   * - ``gate_reset``
+     - 172
+     - pass
+     - 23 s in all
+   * - ``gate_top``
+     - 7,480
+     - pass, tap EVM -33.59 dB (model -33.71 dB, limit -33.21 dB), no wrong
+       hard decision
+     - 28,698 cycles in 761 s (38 a second)
+   * - ``gate_track``
+     - 10,060
+     - pass, tap EVM -14.72 dB (model -14.72 dB, limit -14.22 dB), 3 hard
+       decision errors as in the model, ``CNT_TRACK_SKIP`` 0 as in the
+       model; symbols 1 and 2 at -51.2 and -52.8 dB from the model with the
+       update, and at -29.4 and -26.2 dB from the model without it
+     - 33,594 cycles in 756 s (44 a second)
+
+The tap dump of ``gate_track`` is the same, byte for byte, as that of
+``make test-gate_track`` on the RTL of the same commit. On ``a2a76df`` the
+netlist gave the same ``gate_reset`` and ``gate_top`` figures at about 24
+cycles a second, and ``gate_track`` had not yet been run on a netlist.
+
+With the gate thresholds of ``0280b74`` the update case gates no tone, in
+the design or in the model, where the thresholds before gated 70 tones of
+it. The skip path of the gate is therefore in the netlist but not exercised
+by ``make gatesim``. A case that reaches it, at a lower SNR or with a denser
+constellation, has not been tried.
 
 The update case takes about 33,600 cycles against 28,700 for the BPSK case,
 because the two data symbols detected with refreshed weights add 2,448 cycles
 each. A midamble would need at least 17 data symbols, since the period is at
 least 16, which would double the run, so the midamble pass is left out.
 ``make test-gate_track`` runs the same case on the RTL, also from x, outside
-``make test``. On the RTL the testbench's checks pass (70 gated tones as in
-the model, tap EVM -14.70 dB against the model's -14.71 dB), and the tap
-comparison, run by hand on the same output, puts symbols 1 and 2 at -51.3
-and -52.9 dB from the model with the update and at -30.8 and -28.0 dB from
-the model without it. Its first run failed in the top level's refresh
+``make test``. With the thresholds before ``0280b74`` the RTL run passed
+with 70 gated tones as in the model and a tap EVM of -14.70 dB against the
+model's -14.71 dB. On ``0280b74`` it passes with the figures of the netlist
+above (33,594 cycles in 16 s). Its first run failed in the top level's refresh
 assertions, whose bookkeeping indexed its arrays by the signed tone
-(verification page, section Start state). With that fixed the RTL run
-passes (``make test-gate_track``, 33,594 cycles in 37 s).
+(verification page, section Start state), which has since been fixed.
 
 Layout
 ------

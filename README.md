@@ -138,8 +138,9 @@ and the midamble half of channel tracking. Release 1.0.2 brings:
 Every feature of the requirements is in the RTL and tested at the top level,
 and lint, test, elab, coverage, formal and mutants pass. Every target of
 the requirements is met but 360 MHz in the layout of the weight store. `make synth` passes on the whole block with the
-update (the estimate of synthesis meets 360 MHz by 30 ps and static timing
-at the slow corner by 277.0 ps), and that netlist passes `make gatesim`.
+update at `0280b74` (the estimate of synthesis meets 360 MHz by 32 ps and
+static timing at the slow corner by 354.1 ps), and that netlist passes
+`make gatesim`, a PPDU with the update on included.
 Of the ten units that channel tracking changed or added, eight pass
 `make pnr`. The weight store misses setup at WC by 6.3 ns, a placement
 problem of its 64 macros since the refresh writes changed its read path,
@@ -216,10 +217,10 @@ machine (eight cores, shared with other jobs).
 | Fifty back-to-back PPDUs of 200 symbols with midambles every 16 and the update on, 4x4 4096-QAM, 320 MHz | no sample dropped (29,132,800 accepted), every soft bit delivered and 890,972,800 compared, 0 wrong-sign sure soft bits, 600 midambles with weight time 2119 cycles each, tap EVM -24.28 dB (model -24.31), 32.8 million cycles in 2,247 s on two threads, at `42478f7`; outside `make test` | `make test-top_track_throughput` |
 | PPDU length limit with midambles | 399, 400 and 412 data symbols at CP 1/16, 1/8, 1/4 (4 streams, M = 16) received; one symbol more rejected and counted | `make test-top_mid_range_80`, `test-top_mid_limit_*_80`, `test-sequencer` |
 | Simulation speed of the whole block | 2,000 to 34,000 cycles per second, depending on the case and load | every top-level test |
-| Synthesis, whole block with channel tracking, at `a2a76df` | 2,485,179 cells (405,227 registers), 734,790 um2 with macros, 399 macros (80 `fakeram7_2048x39`, 16 `fakeram7_256x256`, 303 `fakeregfile_128x64`) holding 9,920,512 bits; 43 minutes, 15.6 GB at most | `make synth` |
-| Setup slack at the slow corner, at `a2a76df` | +30 ps in the synthesis estimate, +277.0 ps by static timing before layout | `make synth` |
-| Hold slack at the fast corner | -1.0 ps before layout at `a2a76df` (`fakeregfile` data pins in `u_wform`), left to layout's repair; met after layout in every unit laid out (smallest +18.4 ps, `ane_pkt_det`) | `make synth`, `make pnr` |
-| Gate-level simulation of the synthesized block, at `a2a76df` | reset from x leaves every control output known (172 checks); one 80 MHz PPDU decoded (7,480 checks, tap EVM -33.59 dB, model -33.71 dB), with the tracking logic idle. The target now also runs a three-symbol PPDU with the update on (`gate.track_80`), not yet run on a netlist | `make gatesim` |
+| Synthesis, whole block with channel tracking, at `0280b74` | 2,503,995 cells (405,227 registers), 736,256 um2 with macros, 399 macros (80 `fakeram7_2048x39`, 16 `fakeram7_256x256`, 303 `fakeregfile_128x64`) holding 9,920,512 bits; 34 minutes, 15.6 GB at most | `make synth` |
+| Setup slack at the slow corner, at `0280b74` | +32 ps in the synthesis estimate, +354.1 ps by static timing before layout | `make synth` |
+| Hold slack at the fast corner | -0.6 ps before layout at `0280b74` (a `fakeregfile` data pin in `u_wform`), left to layout's repair; met after layout in every unit laid out (smallest +18.4 ps, `ane_pkt_det`) | `make synth`, `make pnr` |
+| Gate-level simulation of the synthesized block, at `0280b74` | reset from x leaves every control output known (172 checks); one 80 MHz PPDU decoded (7,480 checks, tap EVM -33.59 dB, model -33.71 dB), with the tracking logic idle; a three-symbol PPDU with the update on (10,060 checks, tap EVM -14.72 dB, model -14.72 dB, tap dump equal to the RTL's), in which the gate skips no tone | `make gatesim` |
 | Fine-timing split against the former single module | proved equal, unbounded, by the open equivalence passes | `make equiv-fine-timing` |
 | Layout, unit by unit | 19 of 21 units pass at full size. The ten units that channel tracking changed or added were laid out on `a2a76df`: `ane_wstore` fails setup at WC by 6,266.7 ps, and `ane_chan_update` meets timing but its proof against the RTL gives no answer; the other eight pass. `ane_pkt_det` is laid out on the release 1.0.1 RTL `644bf8b` and the other units on earlier commits, each shown to elaborate to the same netlist up to `644bf8b`; every net routed, no router or antenna fault, setup at WC and hold at BC met on routed parasitics (smallest +145.9 ps, `ane_wform`, and +18.4 ps, `ane_pkt_det`), routed netlist proved equal to its RTL. The estimator, which the midambles changed, was not laid out again | `make pnr` |
 
