@@ -593,6 +593,17 @@ the constraints' port reference, and its paths are timed in the block by
 ``make synth``. ``ane_herm_inv`` and ``ane_wform`` came out with the same
 figures as on the earlier tree, since their logic did not change.
 
+Commits after ``a2a76df`` renamed widths, moved types between packages,
+reformatted ports and added assertions in several of these units. Read and
+compared as described below, ``ane_refresh_loop``, ``ane_hstore``,
+``ane_sequencer``, ``ane_csr``, ``ane_wform`` and ``ane_herm_inv`` give the
+same netlist on ``a2a76df`` and on ``0280b74``, the RTL of this release.
+``ane_pilot_track`` and ``ane_symbuf`` differ only in the numbers that the
+elaborator gives two and one unnamed scopes in wire names, with the same
+cells and connections, so their rows hold too. The weight store and the
+estimator were laid out on ``66bb766``, and no file that they read changed
+after it.
+
 The midamble pass of the estimator was merged after ``644bf8b``, so
 ``ane_chest`` on ``66bb766`` no longer gives the netlist of ``ded16b7`` when
 both are read and compared as described below. Its training and record ports
