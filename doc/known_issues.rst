@@ -12,30 +12,23 @@ work that was not run. ``make test`` reads failing tests from
 Targets
 -------
 
-Every target of the requirements is met but one: the sustained
-throughput, weight timing and latency by the top-level tests, the accuracy
-by the EVM tests, and 360 MHz by static timing of the synthesized block.
-``make synth`` passes on the whole block with the update at commit
-``a2a76df`` (+30 ps in the estimate of synthesis, +277.0 ps by static
-timing at SS), and ``make gatesim`` passes on its netlist, with a PPDU
-that leaves the tracking logic idle.
+Every target of the requirements is met but the proof of the channel
+updater's layout against its RTL: the sustained throughput, weight timing
+and latency by the top-level tests, the accuracy by the EVM tests, and
+360 MHz by static timing of the synthesized block. ``make synth``
+passes on the whole block at commit ``0280b74``, the RTL of this release
+(+32 ps in the estimate of synthesis, +354.1 ps by static timing at SS).
 
-The miss is the layout of the weight store, which fails setup at WC by
-6,266.7 ps (``make pnr PNR_UNIT=ane_wstore`` on ``a2a76df``). Its 64 macros
-fill the die, and the read path from ``rd_scale_r`` through the SINR
-mantissa multiply into ``sinr_prod_r`` runs over 10.8 mm of wire. It
-passed with +539.4 ps before the midamble and refresh commits changed the
-read path. A floorplan of its macros and pins, or a register between the
-macro read mux and the multiply (one cycle more of weight read latency,
-which the refresh loop's odd latency must absorb), is the fix, and neither
-was tried. The channel updater's layout meets timing and is proved equal
-to its synthesis netlist, but the proof of that netlist against the RTL
-gives no answer (implementation page), so that layout fails too. The
-other eight units that channel tracking changed or added pass
-``make pnr``. The lane input mux has no register and is timed only in the
-block. The units that tracking did not change keep their earlier
-layouts, and the estimator, which the midambles changed, was not laid out
-again.
+Every unit that channel tracking changed or added passes ``make pnr`` but
+the channel updater. Its layout meets timing with no router fault, and its
+routed netlist is proved equal to its synthesis netlist, but no proof of
+that netlist against the RTL came to an answer in two attempts, one with
+the equivalence checker and one with the open tools (implementation page,
+section Channel updater proof). The weight store, which missed setup by
+6,266.7 ps at its first layout, passes with its macros placed in column
+groups (+673.3 ps at WC), and the estimator, which the midambles changed,
+passes again on the present RTL. The lane input mux has no register and is
+timed only in the block.
 
 ``ane_llr_framer`` synthesized alone (``make synth
 SYN_TOP=ane_llr_framer``) fails static timing at SS by 294.2 ps, on a path
@@ -78,6 +71,13 @@ Weaknesses
        ends, and ``test-top_track_abort_80`` aborts a PPDU with refreshes in
        flight and receives the next one, with ``a_refresh_own_bank``
        watching, but nothing proves the assumption at the top.
+   * - Channel update
+     - The join check of the bin delay line (``a_join_match``) reads the
+       tags from a copy of the line that only simulation sees, with the
+       same pointers and enables, because synthesis would drop a tag
+       column of the RAM that no logic reads. A fault confined to the bins'
+       own macros is therefore left to the testbenches' compare of the new
+       ``H`` with the model.
    * - Channel update
      - With the update off the pilot tracker still sends every DATA tone to
        the updater, which drops it, so that path toggles without use.

@@ -134,24 +134,34 @@ and the midamble half of channel tracking. Release 1.0.2 brings:
   the updater, the refresh loop and the lane input, 15 top-level tests, a
   check at the top level that every tone's weights are refreshed before
   they are read, proofs and planted faults.
+- The update's gate at a hard-decision error rate of 0.4 per axis, so it
+  skips only tones whose decisions are little better than a guess. A tone
+  that the gate skips keeps a stale `H` and never recovers before the next
+  midamble, which cost the former gate the benefit target.
+- Tracking closed out: the weight store laid out with its macros in column
+  groups, the estimator laid out again, the updater's bin delay line
+  without the tag column that only an assertion read, the whole block
+  synthesized again and simulated at gate level with a PPDU that runs the
+  update and its gate.
+- More top-level tests of the update: a training read held by refresh
+  tones in flight, decoder stalls whose catch-up spans a midamble, and the
+  reader's hold started in four states, which found and fixed an indexing
+  fault in the top level's refresh assertions.
 
 Every feature of the requirements is in the RTL and tested at the top level,
 and lint, test, elab, coverage, formal and mutants pass. Every target of
-the requirements is met but 360 MHz in the layout of the weight store. `make synth` passes on the whole block with the
-update at `0280b74` (the estimate of synthesis meets 360 MHz by 32 ps and
-static timing at the slow corner by 354.1 ps), and that netlist passes
-`make gatesim`, a PPDU with the update on included.
-Of the ten units that channel tracking changed or added, eight pass
-`make pnr`. The weight store misses setup at WC by 6.3 ns, a placement
-problem of its 64 macros since the refresh writes changed its read path,
-and the channel updater's routed netlist is proved equal to its synthesis
-netlist but not to its RTL (no answer). The update meets its targets since
-the gate skips only tones whose decisions are little better than a guess:
-at 100 Hz Doppler the update alone gains 9.6 dB over no tracking against
-6 dB. CI on two cores takes longer
-than the 75 minutes set for this release (section CI time). These and the
-other weaknesses are in doc/known_issues.rst. No data corruption or hang
-is known.
+the requirements is met but the proof of the channel updater's layout
+against its RTL. `make synth` passes on the whole block at `0280b74` (the
+estimate of synthesis meets 360 MHz by 32 ps and static timing at the slow
+corner by 354.1 ps), and that netlist passes `make gatesim`, a PPDU with
+the update on included. Every unit that channel tracking changed or added
+passes `make pnr` but the channel updater, whose layout meets timing and is
+proved equal to its synthesis netlist, while no proof against its RTL came
+to an answer in two attempts. The update meets its targets: at 100 Hz
+Doppler the update alone gains 9.6 dB over no tracking against 6 dB. CI on
+two cores takes longer than the 75 minutes set for the previous release
+(section CI time). These and the other weaknesses are in
+doc/known_issues.rst. No data corruption or hang is known.
 
 ## CI time
 
@@ -212,6 +222,8 @@ machine (eight cores, shared with other jobs).
 | Benefit at 100 Hz, 4x4 64-QAM, last 32 data symbols against no tracking (7.90 dB) | midambles every 32 and the update -12.07 dB, 19.97 dB better (target 10 dB, model -12.08 dB); the update alone -1.69 dB, 9.59 dB better (target 6 dB, model -1.69 dB) | `make test-top_track_benefit_320` |
 | Weight time and latency with the update on, every CP | 625 and 2119 cycles at 512 and 2048 points, preamble and every midamble; worst latency 1073 and 3382 cycles (limit 5256) | `make test-top_track_targets_80`, `_320` |
 | Decoder stalls of 2, 4.7 and 10 us at 2048 points with the update on | no overflow, every soft bit against the model; back to the steady latency 5 and 10 symbols after the 2 and 4.7 us stalls; after 10 us still 4954 cycles at the last of 24 symbols | `make test-top_track_stall_2us_320`, `_5us_320`, `_10us_320` |
+| Decoder stalls of 2, 4.7 and 10 us at 2048 points with midambles every 16 and the update on and off | no overflow and every soft bit against the model in all seven cases; the first MID read after the stall held by refresh tones in flight for up to 348 cycles; with one stream the 10 us stall catches up at data symbol 24 with the update (17 without), and that midamble's weights come 4139 cycles after its last sample (2682 without), printed, not checked, under a stall | `make test-top_track_stall_mid_10us_1ss_320` (in `make test`), the other six `test-top_track_stall_mid_*` targets |
+| Next PPDU's LTF1 ready while the refresh tones of the previous PPDU's last symbol are in flight, 512 points | its read held 348 cycles and started in the first free cycle; 12 training starts checked against the rule | `make test-top_track_train_wait_80` |
 | Reader held by the refresh compare after a stall, 512 points | 612 cycles (`CNT_TRACK_HOLD`), back to the steady latency 4 symbols later | `make test-top_track_hold_80` |
 | Four back-to-back PPDUs of 200 symbols with midambles every 16 and the update on, 2048 points | no sample dropped (2,330,624 accepted), every soft bit delivered | `make test-top_track_throughput_320` |
 | Fifty back-to-back PPDUs of 200 symbols with midambles every 16 and the update on, 4x4 4096-QAM, 320 MHz | no sample dropped (29,132,800 accepted), every soft bit delivered and 890,972,800 compared, 5450 wrong-sign sure soft bits (bound 679,350), 600 midambles with weight time 2119 cycles each, tap EVM -24.23 dB (model -24.29), 32.8 million cycles in 1,759 s on two threads, with the present gate thresholds; outside `make test` | `make test-top_track_throughput` |
@@ -219,9 +231,9 @@ machine (eight cores, shared with other jobs).
 | Simulation speed of the whole block | 2,000 to 34,000 cycles per second, depending on the case and load | every top-level test |
 | Synthesis, whole block with channel tracking, at `0280b74` | 2,503,995 cells (405,227 registers), 736,256 um2 with macros, 399 macros (80 `fakeram7_2048x39`, 16 `fakeram7_256x256`, 303 `fakeregfile_128x64`) holding 9,920,512 bits; 34 minutes, 15.6 GB at most | `make synth` |
 | Setup slack at the slow corner, at `0280b74` | +32 ps in the synthesis estimate, +354.1 ps by static timing before layout | `make synth` |
-| Hold slack at the fast corner | -0.6 ps before layout at `0280b74` (a `fakeregfile` data pin in `u_wform`), left to layout's repair; met after layout in every unit laid out (smallest +18.4 ps, `ane_pkt_det`) | `make synth`, `make pnr` |
+| Hold slack at the fast corner | -0.6 ps before layout at `0280b74` (a `fakeregfile` data pin in `u_wform`), left to layout's repair; met after layout in every unit laid out (smallest +18.1 ps, `ane_chest`) | `make synth`, `make pnr` |
 | Gate-level simulation of the synthesized block, at `0280b74` | reset from x leaves every control output known (172 checks); one 80 MHz PPDU decoded (7,480 checks, tap EVM -33.59 dB, model -33.71 dB), with the tracking logic idle; a three-symbol PPDU with the update on (10,060 checks, tap EVM -14.72 dB, model -14.72 dB, tap dump equal to the RTL's), in which the gate skips no tone | `make gatesim` |
 | Fine-timing split against the former single module | proved equal, unbounded, by the open equivalence passes | `make equiv-fine-timing` |
-| Layout, unit by unit | 19 of 21 units pass at full size. The ten units that channel tracking changed or added were laid out on `a2a76df`: `ane_wstore` fails setup at WC by 6,266.7 ps, and `ane_chan_update` meets timing but its proof against the RTL gives no answer; the other eight pass. `ane_pkt_det` is laid out on the release 1.0.1 RTL `644bf8b` and the other units on earlier commits, each shown to elaborate to the same netlist up to `644bf8b`; every net routed, no router or antenna fault, setup at WC and hold at BC met on routed parasitics (smallest +145.9 ps, `ane_wform`, and +18.4 ps, `ane_pkt_det`), routed netlist proved equal to its RTL. The estimator, which the midambles changed, was not laid out again | `make pnr` |
+| Layout, unit by unit | 20 of 21 units pass at full size. Of the eleven units that channel tracking changed or added, `ane_wstore` (second attempt, macros in column groups, setup +673.3 ps at WC) and `ane_chest` are laid out on `66bb766`, and eight on `a2a76df`, each shown to give the same netlist on the RTL of this release; `ane_chan_update` meets timing (+351.5 ps at WC, +21.1 ps at BC) and its routed netlist is proved equal to its synthesis netlist, but no proof against the RTL gave an answer in two attempts. `ane_pkt_det` is laid out on the release 1.0.1 RTL `644bf8b` and the other units on earlier commits, each shown to elaborate to the same netlist up to `644bf8b`; every net routed, no router or antenna fault, setup at WC and hold at BC met on routed parasitics (smallest +145.9 ps, `ane_wform`, and +18.1 ps, `ane_chest`), routed netlist proved equal to its RTL | `make pnr` |
 
 The open items are in doc/known_issues.rst.
