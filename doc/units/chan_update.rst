@@ -188,8 +188,10 @@ Verification
 ``make test-chan_update`` drives the unit from a cycle schedule that its
 generator builds from the model of the update, with an H store model at the
 read latency, and checks every refresh record, the write pointer, the skip
-pulse and the read timing. Run against this unit, it passed with 18,909
-records, 18,915 H store reads and 2,503 gate skips in 767,160 checks, the
-largest difference from the model being 2 LSB. Two faults planted in a copy
+pulse and the read timing. On the RTL of commit ``0280b74`` the run at the
+default delay of 258 cycles passed with 21,307 records, 21,315 H store
+reads and 3,128 gate skips in 860,944 checks, and the runs at delays of 2
+and 512 cycles with 5,467 and 5,471 records, the largest difference from
+the model being 2 LSB in each. Two faults planted in a copy
 of the unit (the conjugate of the levels taken the wrong way round, and the
 skip pulse raised on tones of a symbol without update) each made it fail.
