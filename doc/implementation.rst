@@ -417,8 +417,8 @@ fails.
      - one 80 MHz BPSK PPDU with a single data symbol, from the
        reference model, decoded and compared as in ``make test``
    * - ``gate_track`` (the top-level testbench, case ``gate.track_80``)
-     - one 80 MHz PPDU of two QPSK streams and three data symbols at 15 dB
-       over 8 taps, with ``TRACK`` at 0x31 (update on, ``MU`` 3), compared
+     - one 80 MHz PPDU of four 64-QAM streams and three data symbols at
+       15 dB over 8 taps, with ``TRACK`` at 0x31 (update on, ``MU`` 3), compared
        as in ``make test`` with the model running the same update, including
        ``CNT_TRACK_SKIP`` against the model's gated tones; then
        ``dv/gate/track_effect.py`` checks on the tap dump that data symbols
@@ -452,33 +452,33 @@ minutes. Each PPDU run peaked at 6.0 GB.
        hard decision
      - 28,698 cycles in 761 s (38 a second)
    * - ``gate_track``
-     - 10,060
-     - pass, tap EVM -14.72 dB (model -14.72 dB, limit -14.22 dB), 3 hard
-       decision errors as in the model, ``CNT_TRACK_SKIP`` 0 as in the
-       model; symbols 1 and 2 at -51.2 and -52.8 dB from the model with the
-       update, and at -29.4 and -26.2 dB from the model without it
-     - 33,594 cycles in 756 s (44 a second)
+     - 12,946
+     - pass, tap EVM -6.87 dB (model -6.87 dB, limit -6.37 dB), no sure
+       soft bit of the wrong sign, ``CNT_TRACK_SKIP`` 113 as in the model;
+       symbols 1 and 2 at -40.9 and -38.4 dB from the model with the
+       update, and at -24.0 and -21.6 dB from the model without it
+     - 33,594 cycles in 773 s (43 a second), 6.2 GB
 
 The tap dump of ``gate_track`` is the same, byte for byte, as that of
 ``make test-gate_track`` on the RTL of the same commit. On ``a2a76df`` the
 netlist gave the same ``gate_reset`` and ``gate_top`` figures at about 24
 cycles a second, and ``gate_track`` had not yet been run on a netlist.
 
-With the gate thresholds of ``0280b74`` the update case gates no tone, in
-the design or in the model, where the thresholds before gated 70 tones of
-it. The skip path of the gate is therefore in the netlist but not exercised
-by ``make gatesim``. A case that reaches it, at a lower SNR or with a denser
-constellation, has not been tried.
+The update case first had two QPSK streams. With the gate thresholds of
+``0280b74`` it gated no tone, in the design or in the model, so the gate's
+skip path went unexercised at gate level (that run passed with 10,060
+checks). With four 64-QAM streams the post-detection SINR of some tones
+falls below the 64-QAM threshold of 1 dB, and the gate skips 113 tones.
+The table gives this run, on the same netlist.
 
 The update case takes about 33,600 cycles against 28,700 for the BPSK case,
 because the two data symbols detected with refreshed weights add 2,448 cycles
 each. A midamble would need at least 17 data symbols, since the period is at
 least 16, which would double the run, so the midamble pass is left out.
 ``make test-gate_track`` runs the same case on the RTL, also from x, outside
-``make test``. With the thresholds before ``0280b74`` the RTL run passed
-with 70 gated tones as in the model and a tap EVM of -14.70 dB against the
-model's -14.71 dB. On ``0280b74`` it passes with the figures of the netlist
-above (33,594 cycles in 16 s). Its first run failed in the top level's refresh
+``make test``. On the RTL of ``0280b74`` it passes with the figures of the
+netlist above (33,594 cycles in 16 s). Its first run, with the two QPSK
+streams and the former thresholds, failed in the top level's refresh
 assertions, whose bookkeeping indexed its arrays by the signed tone
 (verification page, section Start state), which has since been fixed.
 

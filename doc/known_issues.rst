@@ -345,9 +345,13 @@ Verification limits
        the line points of branches that return from a function, so those
        line points are excluded and their branch points are kept.
    * - Gate-level simulation
-     - ``make gatesim`` decodes one PPDU with the netlist of the final RTL
-       but does not measure the requirement targets, because the wrapper
-       ties the internal weight-pass flags that the testbench reads to zero.
+     - ``make gatesim`` decodes two short PPDUs with the netlist of the
+       final RTL, one of them with the update on, but does not measure the
+       requirement targets, because the wrapper ties the internal
+       weight-pass flags that the testbench reads to zero. The update case
+       has no midamble, which would need 17 data symbols and double its
+       13 minutes, and the training-start monitor, which probes inside the
+       block, is left out of the netlist runs.
    * - CI time
      - On two cores ``.ci/run`` took 80 minutes (4,814 s) on commit
        ``82bf9b7``, past the 75 minutes set for this release, and the
