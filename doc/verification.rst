@@ -1881,7 +1881,12 @@ also made by ``make coverage``.
 In the two-core run of ``.ci/run`` on ``82bf9b7`` (section Measured time),
 after the top level's refresh checks and the updater's framing assertions
 were added, the set gave 1,295 of 1,323 lines (97.9 %), 1,287 of 1,320
-branches (97.5 %), 144 of 419 bins and 69 of 69 required bins.
+branches (97.5 %), 144 of 419 bins and 69 of 69 required bins. On
+``c036b1b``, with the updater's bin delay line split from its tags, it gave
+1,296 of 1,324 lines and the same branches and bins. The tests added after
+the set was chosen (``test-top_track_train_wait_80`` and
+``test-top_track_stall_mid_10us_1ss_320``) are not measured under
+coverage.
 
 The required bins that the first run missed (a header field out of range,
 2 and 3 streams at 160 MHz, 3 streams at 320 MHz, and bank 0 written while
@@ -1925,48 +1930,63 @@ proofs first (``FORMAL_PROOFS`` in ``dv/formal/formal.mk``).
 Measured time
 ~~~~~~~~~~~~~
 
-The table gives ``.ci/run`` on fresh clones with an empty HOME, once pinned
-to two cores with ``taskset -c 0,1`` on commit ``82bf9b7`` while layouts
-and a simulation ran on the other six cores, and once on all eight cores
-of the same machine on commit ``a401e11`` with nothing else running.
-The commits between them change documents, layout settings and the line
-numbers of the planted-fault table.
+The table gives ``.ci/run`` on fresh clones with an empty HOME, twice
+pinned to two cores with ``taskset`` while other work ran on the other six
+cores, and once on all eight cores of the same machine with nothing else
+running. The latest two-core run, on commit ``c036b1b``, had synthesis of
+the whole block, gate-level runs and a layout beside it, and the one on
+``82bf9b7`` had layouts and a simulation. Between ``82bf9b7`` and
+``a401e11`` the commits change documents, layout settings and the line
+numbers of the planted-fault table. ``c036b1b`` adds two top-level tests,
+one more four-state test and the present update gate.
 
 .. list-table::
    :header-rows: 1
 
    * - Phase
-     - Two cores
-     - Eight cores
+     - Two cores, ``c036b1b``
+     - Two cores, ``82bf9b7``
+     - Eight cores, ``a401e11``
    * - lint
+     - 21 s
      - 22 s
      - 19 s
-   * - test (131 tests, two listed known issues)
-     - 3,472 s
-     - 1,679 s
+   * - test
+     - 2,967 s (133 tests, one listed known issue)
+     - 3,472 s (131 tests, two)
+     - 1,679 s (131 tests, two)
    * - elab
+     - 1 s
      - 2 s
      - 1 s
    * - coverage (29 tests)
+     - 914 s
      - 913 s
      - 280 s
    * - formal (22 properties, 8 proofs)
+     - 302 s
      - 311 s
      - 117 s
    * - mutants (44 planted faults)
+     - 105 s
      - 89 s
      - 52 s
    * - whole of ``.ci/run``
+     - 4,314 s (72 minutes)
      - 4,814 s (80 minutes)
      - 2,151 s (36 minutes)
    * - CPU time (user and system)
+     - 8,463 s
      - 9,396 s
      - 9,762 s
 
-On two cores the test phase is the largest part. Its simulations ran for
-6,058 s in all, 2,517 s of them in the requirements' 50-PPDU throughput run
-(25.9 million cycles at 10,277 cycles a second on one core), which leaves
-3,541 s for the other 130 tests. The next longest were
+On two cores the test phase is the largest part. In the run on ``c036b1b``
+its simulations ran for 5,139 s in all, 2,108 s of them in the
+requirements' 50-PPDU throughput run (25.9 million cycles at 12,267 cycles
+a second on one core), which leaves 3,031 s for the other 132 tests. On
+``82bf9b7`` the simulations ran for 6,058 s, 2,517 s of them in the
+throughput run (10,277 cycles a second), and 3,541 s in the other 130
+tests, so the load beside the run moves the figure by several minutes. The next longest were
 ``test-top_mid_throughput_320`` (297 s), ``test-top_track_throughput_320``
 (246 s) and ``test-top_track_benefit_320`` (175 s). The phase is bound by
 the cores, not by the throughput run, so threads for that run would not

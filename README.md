@@ -158,36 +158,41 @@ the update on included. Every unit that channel tracking changed or added
 passes `make pnr` but the channel updater, whose layout meets timing and is
 proved equal to its synthesis netlist, while no proof against its RTL came
 to an answer in two attempts. The update meets its targets: at 100 Hz
-Doppler the update alone gains 9.6 dB over no tracking against 6 dB. CI on
-two cores takes longer than the 75 minutes set for the previous release
-(section CI time). These and the other weaknesses are in
-doc/known_issues.rst. No data corruption or hang is known.
+Doppler the update alone gains 9.6 dB over no tracking against 6 dB. CI
+passed on two cores in 72 minutes (section CI time). These and the other
+weaknesses are in doc/known_issues.rst. No data corruption or hang is known.
 
 ## CI time
 
 CI runs `.ci/run`, which prints the wall time of each phase. The table
-gives two runs of it on fresh clones with an empty HOME: one pinned to two
-cores of this machine with `taskset -c 0,1` on commit `82bf9b7`, while
-layouts and a simulation ran on the other six, and one on all eight cores
-on commit `a401e11` with nothing else running.
+gives three runs of it on fresh clones with an empty HOME. Two were pinned
+to two cores of this machine with `taskset`: the latest on commit
+`c036b1b`, while synthesis, gate-level runs and a layout ran on the other
+six cores, and the one before on commit `82bf9b7`, beside layouts and a
+simulation. The third ran on all eight cores on commit `a401e11` with
+nothing else running.
 
-| Phase | Two cores | Eight cores |
-| --- | --- | --- |
-| lint | 22 s | 19 s |
-| test (131 tests, two listed known issues) | 3,472 s | 1,679 s |
-| elab | 2 s | 1 s |
-| coverage (29 tests) | 913 s | 280 s |
-| formal (22 properties, 8 proofs) | 311 s | 117 s |
-| mutants (44 planted faults) | 89 s | 52 s |
-| whole of `.ci/run` | 4,814 s (80 minutes) | 2,151 s (36 minutes) |
-| CPU time (user and system) | 9,396 s | 9,762 s |
+| Phase | Two cores, `c036b1b` | Two cores, `82bf9b7` | Eight cores, `a401e11` |
+| --- | --- | --- | --- |
+| lint | 21 s | 22 s | 19 s |
+| test | 2,967 s (133 tests, one listed known issue) | 3,472 s (131 tests, two) | 1,679 s (131 tests, two) |
+| elab | 1 s | 2 s | 1 s |
+| coverage (29 tests) | 914 s | 913 s | 280 s |
+| formal (22 properties, 8 proofs) | 302 s | 311 s | 117 s |
+| mutants (44 planted faults) | 105 s | 89 s | 52 s |
+| whole of `.ci/run` | 4,314 s (72 minutes) | 4,814 s (80 minutes) | 2,151 s (36 minutes) |
+| CPU time (user and system) | 8,463 s | 9,396 s | 9,762 s |
 
-CI passes on two cores in 80 minutes, past the 75 minutes set for this
-release and inside the 120-minute limit, and on eight cores in
-36 minutes against the requirements' aim of half an hour. The largest item is
-the requirements' 50-PPDU throughput run in `make test`, 25.9 million
-cycles that took 2,517 s of one core. doc/verification.rst gives the cuts
-of this release and doc/known_issues.rst the remaining items.
+CI passed on two cores in 72 minutes on `c036b1b`, inside the 75 minutes
+set for the previous release and the 120-minute limit, and on eight cores
+in 36 minutes against the requirements' aim of half an hour. The two-core
+figure moves with the load of the other cores: the same throughput run
+simulated at 12,267 cycles a second in the latest run and at 10,277 in the
+one before. The largest item is the requirements' 50-PPDU throughput run in
+`make test`, 25.9 million cycles that took 2,108 s of one core. The
+commits after `c036b1b` change documents, the gate-level case and a proof
+target outside CI. doc/verification.rst gives the cuts of the previous
+release and doc/known_issues.rst the remaining items.
 
 ## Measured results
 
@@ -196,10 +201,10 @@ machine (eight cores, shared with other jobs).
 
 | Result | Figure | Make target |
 | --- | --- | --- |
-| Unit and top-level tests | 131 tests: 129 pass, 2 listed known issues (`test-top_track_benefit_320`, `test-lane_mux_both`), at `82bf9b7`; with the present gate thresholds the 15 update tests, `test-chan_update` and `test-model` were run again and pass (and `make test-top_track_throughput`), so `test-lane_mux_both` is the one known issue left | `make test` |
+| Unit and top-level tests | 133 tests: 132 pass, 1 listed known issue (`test-lane_mux_both`), in the two-core `.ci/run` of `c036b1b` | `make test` |
 | Lint, both linters | clean | `make lint` |
 | Structural check (latches, loops, drivers) | clean | `make elab` |
-| Line and branch coverage of `rtl/`, unit and top-level tests | 97.9 % of lines (1,295 of 1,323) and 97.5 % of branches (1,287 of 1,320), limit 90 %, 69 of 69 required cover bins, over the 29 tests of the coverage set, at `82bf9b7` | `make coverage` |
+| Line and branch coverage of `rtl/`, unit and top-level tests | 97.9 % of lines (1,296 of 1,324) and 97.5 % of branches (1,287 of 1,320), limit 90 %, 69 of 69 required cover bins, over the 29 tests of the coverage set, at `c036b1b` | `make coverage` |
 | Formal proofs (framer, symbol buffer, weight ping-pong, sequencer) | 22 properties in 8 proofs, all unbounded (k-induction) | `make formal` |
 | Planted faults | 42 of 44 killed, 2 proved equivalent by the equivalence checker and waived | `make mutants`, `make mutant-equiv` |
 | FFT SQNR, worst of Gaussian input at -12 dBFS and full scale | 74.0, 76.9, 74.1 dB at 512, 1024, 2048 points (bound 55 dB) | `make test-fft` |
