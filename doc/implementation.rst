@@ -630,7 +630,11 @@ the RTL now starts with every macro paired, but it again gave no answer
 within its budget of 1,800 s, at a peak of 3.1 GB. The checker's help
 lists no option for multipliers, so we also ran the open-tool proof of
 section Channel updater proof, which gave no answer either. The unit is
-written down as a miss on this proof.
+written down as a miss on this proof. The gate thresholds changed after
+``da86968``, so the unit was laid out once more on ``435cf33``, whose RTL
+is that of ``0280b74``. It gave the figures of the table (setup at WC
++213.7 ps and hold at BC +17.1 ps, against +351.5 ps and +21.1 ps on
+``da86968``), and again no answer against the RTL within 1,800 s.
 
 ``ane_wstore`` failed its first layout on ``a2a76df`` by 6,266.7 ps of setup
 at WC (2,408.3 ps at BC). Its worst path, from ``rd_scale_r`` into
@@ -927,16 +931,16 @@ been replaced by its run on ``66bb766``.
      - pass
    * - ane_chan_update
      - 114,062
-     - 19,206
+     - 18,990
      - 32 %
-     - 126,005
+     - 123,968
      - 8
-     - 351.5
-     - 21.1
+     - 213.7
+     - 17.1
      - 0
      - no answer against the RTL, equivalent against synthesis
-     - 39
-     - ``da86968``
+     - 38
+     - ``435cf33``
      - fail
    * - ane_hstore
      - 9,534
@@ -983,7 +987,9 @@ routing (1,995 on ``ded16b7``). The smallest setup slacks at WC are those of
 reciprocal (``r_r[4]`` to ``r_r[5]`` of ``g_recip[1].u_recip_b``), as it
 did on ``ded16b7`` in ``u_recip_c``, and that logic did not change, so the
 62 ps lost then was the spread between two layouts. The smallest hold
-slacks at BC are those of ``ane_chest`` (18.1 ps), at a write data pin of a
+slack at BC of any routed unit is that of ``ane_chan_update`` (17.1 ps).
+Among the units that pass, the smallest are those of ``ane_chest``
+(18.1 ps), at a write data pin of a
 register-file macro in its second training store (``u_store1``), and
 ``ane_pkt_det`` (18.4 ps), at a data pin of its window delay line's
 register-file macro. The five units with register-file
