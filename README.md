@@ -239,6 +239,6 @@ machine (eight cores, shared with other jobs).
 | Hold slack at the fast corner | -0.6 ps before layout at `0280b74` (a `fakeregfile` data pin in `u_wform`), left to layout's repair; met after layout in every unit laid out (smallest +17.1 ps, `ane_chan_update`) | `make synth`, `make pnr` |
 | Gate-level simulation of the synthesized block, at `0280b74` | reset from x leaves every control output known (172 checks); one 80 MHz BPSK PPDU decoded (7,480 checks, tap EVM -33.59 dB, model -33.71 dB); a three-symbol PPDU of four 64-QAM streams with the update on (12,946 checks, tap EVM -6.87 dB as in the model, 113 tones gated as in the model, tap dump equal to the RTL's) | `make gatesim` |
 | Fine-timing split against the former single module | proved equal, unbounded, by the open equivalence passes | `make equiv-fine-timing` |
-| Layout, unit by unit | 20 of 21 units pass at full size. Of the eleven units that channel tracking changed or added, `ane_wstore` (second attempt, macros in column groups, setup +673.3 ps at WC) and `ane_chest` are laid out on `66bb766`, and eight on `a2a76df`, each shown to give the same netlist on the RTL of this release; `ane_chan_update` meets timing on the RTL of this release (+213.7 ps at WC, +17.1 ps at BC) and its routed netlist is proved equal to its synthesis netlist, but no proof against the RTL gave an answer in two attempts. `ane_pkt_det` is laid out on the release 1.0.1 RTL `644bf8b` and the other units on earlier commits, each shown to elaborate to the same netlist up to `644bf8b`; every net routed, no router or antenna fault, setup at WC and hold at BC met on routed parasitics (smallest +145.9 ps, `ane_wform`, and +17.1 ps, `ane_chan_update`), routed netlist proved equal to its RTL but for `ane_chan_update` | `make pnr` |
+| Layout, unit by unit | 20 of 21 units pass at full size. Of the units that channel tracking changed or added (the lane input mux, which has no register, is timed in the block instead), `ane_wstore` (second attempt, macros in column groups, setup +673.3 ps at WC) and `ane_chest` are laid out on `66bb766`, and eight on `a2a76df`, each shown to give the same netlist on the RTL of this release; `ane_chan_update` meets timing on the RTL of this release (+213.7 ps at WC, +17.1 ps at BC) and its routed netlist is proved equal to its synthesis netlist, but no proof against the RTL gave an answer in two attempts. `ane_pkt_det` is laid out on the release 1.0.1 RTL `644bf8b` and the other units on earlier commits, each shown to elaborate to the same netlist up to `644bf8b`; every net routed, no router or antenna fault, setup at WC and hold at BC met on routed parasitics (smallest +145.9 ps, `ane_wform`, and +17.1 ps, `ane_chan_update`), routed netlist proved equal to its RTL but for `ane_chan_update` | `make pnr` |
 
 The open items are in doc/known_issues.rst.
