@@ -382,7 +382,8 @@ picked a stronger gate for that net, so this miss comes with the new aim.
 Synthesis does not see the macro pins' load, so which gate it picks there is
 chance. In the block ``i_wwr`` comes from the weight former's output
 register and static timing meets the clock at SS with at least 240.8 ps.
-The unit was not laid out again.
+Laid out with its macros in column groups, the unit meets setup at WC by
+673.3 ps with the port budgets of the same SDC (section Layout).
 
 Two units stopped in the check before. ``ane_pilot_track`` stopped on a
 synthesis warning that its output could carry x from the running phase
