@@ -272,10 +272,12 @@ is dropped by its PPDU number.
        above nominal, integer offset included
    * - 167:136
      - ltf_cnt
-     - sample count of ``T0``
+     - sample count of ``T0``, counting accepted samples from 0, the first
+       sample accepted after reset, modulo 2^32
    * - 183:168
      - sat_count
-     - soft bits saturated in the PPDU (saturating count)
+     - soft bits saturated in the PPDU, the header request's included
+       (saturating count)
    * - 191:184
      - mid_count
      - midambles received in the PPDU (counted as in ``CNT_MIDAMBLE``)
@@ -358,7 +360,9 @@ Registers
 
 Registers are 32 bits wide. Unmapped addresses answer with PSLVERR and read
 zero. Writes to read-only registers are ignored without error. Byte strobes
-apply to every writable register. Fields not listed read zero.
+select the bytes that a write changes in the RW registers and in
+``IRQ_STATUS``. Any write to a counter clears all of it, whatever its
+strobes. Fields not listed read zero.
 
 .. list-table::
    :header-rows: 1
@@ -402,7 +406,8 @@ apply to every writable register. Fields not listed read zero.
    * - 0x01C
      - CARRIER_LIVE
      - RO
-     - live copy of CARRIER, same layout
+     - live copy of CARRIER, same layout (0xF0, 80 MHz with all four
+       antennas)
    * - 0x020
      - DET_THRESH
      - RW
@@ -422,7 +427,8 @@ apply to every writable register. Fields not listed read zero.
    * - 0x030
      - LOSS_SHIFT
      - RW
-     - 3:0 signal loss below ``RSSI >> LOSS_SHIFT`` (3)
+     - 3:0 signal loss below ``RSSI >> LOSS_SHIFT`` (3), where the RSSI is
+       the linear mean power per sample, so each step is 3.01 dB
    * - 0x034
      - SMOOTH_THRESH
      - RW
@@ -430,7 +436,8 @@ apply to every writable register. Fields not listed read zero.
    * - 0x038
      - LLR_SHIFT
      - RW
-     - 3:0 soft-bit scale (4)
+     - 3:0 soft-bit scale (4), applied to the header request's soft bits as
+       to the data's
    * - 0x03C
      - TRACK
      - RW
@@ -484,7 +491,9 @@ apply to every writable register. Fields not listed read zero.
    * - 0x0A4
      - CNT_HDR_STALE
      - RO, WC
-     - stale header responses dropped
+     - header responses dropped because they match no outstanding request
+       (after a timeout, for a PPDU aborted meanwhile, or with no request
+       outstanding)
    * - 0x0A8
      - CNT_MIDAMBLE
      - RO, WC
@@ -623,7 +632,9 @@ Concurrent requests
        (section Carrier commit)
    * - A header response in the cycle in which the timeout expires
      - the response is accepted and the timeout does not fire
-   * - A header response for a PPDU other than the outstanding one
+   * - A header response that matches no outstanding request (after a
+       timeout, for a PPDU aborted meanwhile, or with no request
+       outstanding)
      - dropped, counted in ``CNT_HDR_STALE``
    * - A counter read in the cycle in which it increments
      - the read returns the value before the increment
@@ -639,7 +650,9 @@ Concurrent requests
    * - A report while the report FIFO is full
      - the report is dropped and counted
    * - Clearing ``ENABLE`` during a PPDU
-     - the PPDU finishes normally and no new detection is armed
+     - the PPDU finishes normally and no new detection is armed. A
+       detection that fine timing is confirming is still confirmed and
+       received.
 
 The order in which two PPDUs' reports appear follows the order in which the
 PPDUs end. Otherwise, no ordering between ports is promised beyond what is

@@ -53,7 +53,8 @@ The design relies on these limits, and nothing is promised outside them.
    * - Sampling frequency offset
      - +-20 ppm
    * - Input level
-     - RMS per antenna between -30 and -6 dBFS
+     - RMS per antenna between -30 and -6 dBFS, where 0 dBFS is a mean
+       complex power of 2048^2 per antenna
    * - Delay spread
      - CP less N/64 less the worst drift, per the table below
    * - PPDU gap

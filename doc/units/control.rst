@@ -132,8 +132,8 @@ Header request
 accepted if its number matches the outstanding request, up to and including
 the cycle ``i_cfg.hdr_timeout`` cycles after the ``i_hdr_done`` cycle. The
 timeout fires in that cycle only if no response arrives in it. Any other
-response is dropped and counted as stale, which includes a response after a
-timeout and one for a PPDU aborted meanwhile. ``o_hdr_rsp_ready`` comes
+response is dropped and counted as stale, as the interface page's
+concurrent requests give. ``o_hdr_rsp_ready`` comes
 from a flop that loads ``i_rst_n``, so it is low from the second cycle of
 reset through the first cycle after it, and a response can be accepted again
 in the second cycle after reset.
@@ -382,7 +382,8 @@ Sequencer ports
      - the last commit was refused, cleared by the next one copied
    * - ``o_carrier``
      - out
-     - live carrier settings, reset value 80 MHz with all four antennas
+     - live carrier settings, reset value as ``CARRIER_LIVE`` (interface
+       page)
    * - ``o_det_arm``, ``o_det_restart``, ``i_det``
      - out, out, in
      - packet detector arm level, restart pulse, detection
@@ -452,10 +453,9 @@ Register block
 access phase. ``o_pready`` comes from a flop that loads ``i_rst_n``, so it
 is low from the second cycle of reset through the first cycle after it. Read
 data is the register value in the access cycle, and writes take effect at
-the end of it. Unmapped addresses answer PSLVERR and read zero. Byte strobes
-select the bytes that a write changes in every RW register and in
-``IRQ_STATUS``. A write to a counter clears the whole counter whatever the
-strobes, and a write of 1 to ``COMMIT`` bit 0 needs strobe 0.
+the end of it. Unmapped addresses, byte strobes and counter writes behave as
+the interface page's Registers section gives, so a write of 1 to ``COMMIT``
+bit 0 needs strobe 0.
 ``o_commit_req`` pulses in the cycle after the write.
 
 .. list-table:: Interrupt status bits
