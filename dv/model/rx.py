@@ -19,6 +19,8 @@ TAP_MIN = -32768
 FT_TAPS = 256
 FT_ENERGY_WINDOW = {80: 19, 160: 37, 320: 74}
 FT_SAFE_TONES = 7
+# The peak's scaled square must reach this many floors (specification, symbol timing)
+FT_CLEAR_FLOORS = 6
 
 DEFAULT_OPTIONS = {
     "ant_mask": 0xF,
@@ -229,9 +231,11 @@ def fine_timing(samples, num, options, detected, coarse_cfo, run_end=None):
     if metric[peak] <= 0.0:
         return None
 
-    # Confirmation by the second LTF copy
+    # Confirmation by the second LTF copy, with the peak clear of the floor
     second = metric[peak + n_fft]
     if not 0.75 * metric[peak] <= second <= 4.0 / 3.0 * metric[peak]:
+        return None
+    if not peak_clear(metric, peak, num):
         return None
     t0 = earliest_path(metric, peak, num)
 
@@ -243,18 +247,32 @@ def fine_timing(samples, num, options, detected, coarse_cfo, run_end=None):
     return t0, best["cfo"] + offset
 
 
+def scaled_square(metric, peak):
+    """q of every label: the metric scaled to 16 bits by the peak's bit length, squared."""
+    shift = max(0, int(metric[peak]).bit_length() - 16)
+    scaled = np.minimum(np.floor(metric / 2.0 ** shift), 65535.0)
+    return scaled ** 2
+
+
+def metric_floor(square, peak, n_fft):
+    """F, the mean of q over the N/2 labels from p + N/4, rounded down."""
+    return np.floor(np.sum(square[peak + n_fft // 4:peak + 3 * n_fft // 4]) / (n_fft // 2))
+
+
+def peak_clear(metric, peak, num):
+    """Whether q[p] reaches FT_CLEAR_FLOORS times the floor."""
+    square = scaled_square(metric, peak)
+    return square[peak] >= FT_CLEAR_FLOORS * metric_floor(square, peak, num.n_fft)
+
+
 def earliest_path(metric, peak, num):
     """T0 by the energy of the metric over W labels on the second LTF copy."""
     n_fft = num.n_fft
     width = FT_ENERGY_WINDOW[num.bw_mhz]
-
-    # Scale to 16 bits and square
-    shift = max(0, int(metric[peak]).bit_length() - 16)
-    scaled = np.minimum(np.floor(metric / 2.0 ** shift), 65535.0)
-    square = scaled ** 2
+    square = scaled_square(metric, peak)
 
     # Clip at four times the sidelobe floor between the copies, at least 1/16 of the peak
-    floor = np.floor(np.sum(square[peak + n_fft // 4:peak + 3 * n_fft // 4]) / (n_fft // 2))
+    floor = metric_floor(square, peak, n_fft)
     clip = max(4.0 * floor, np.floor(square[peak] / 16.0))
     clipped = np.maximum(square - clip, 0.0)
 

@@ -16,6 +16,7 @@ module ane_fine_energy
     input  logic [METRIC_W-1:0] i_metric,
     input  logic [METRIC_W-1:0] i_peak_val,
     input  logic [  SCNT_W-1:0] i_peak_pos,
+    output logic                o_clear,
     output logic                o_done,
     output logic [  SCNT_W-1:0] o_peak,
     output logic [  SCNT_W-1:0] o_t0
@@ -28,6 +29,7 @@ module ane_fine_energy
   localparam int unsigned CLIP_W = SQUARE_W + 2;
   localparam int unsigned CLIP_FLOORS_LOG2 = 2;
   localparam int unsigned PEAK_CLIP_LOG2 = 4;
+  localparam int unsigned CLEAR_FLOORS = 6;
   localparam int unsigned ENERGY_W = SQUARE_W + 8;
   localparam int unsigned ENERGY_X16_W = ENERGY_W + 4;
   localparam int unsigned WIN_MAX = 74;
@@ -188,6 +190,15 @@ module ane_fine_energy
     end
   end
 
+  // Peak clear of the floor, settled a few cycles after the label p + 3N/4 - 1
+  logic [CLIP_W+1:0] floor_clear_r;
+  logic clear_r;
+
+  always_ff @(posedge i_clk) begin
+    floor_clear_r <= (CLIP_W + 2)'(floor_sum_r >> (log2_n - 1'b1)) * (CLIP_W + 2)'(CLEAR_FLOORS);
+    clear_r <= (CLIP_W + 2)'(peak_square_r) >= floor_clear_r;
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       e3_valid_r <= 1'b0;
@@ -326,9 +337,10 @@ module ane_fine_energy
   end
 
   // The peak goes with the result, so the caller can tell a result of an earlier peak
+  assign o_clear = clear_r;
   assign o_done = energy_done_r;
   assign o_peak = energy_peak_r;
-  assign o_t0   = energy_start_r;
+  assign o_t0 = energy_start_r;
 
   // Assertions
 `ifndef SYNTHESIS
@@ -366,6 +378,22 @@ module ane_fine_energy
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       e3_step && !sum_open_r |-> e3_offset_r == energy_first_r)
   else $error("ane_fine_energy: sum starts %0d labels after the peak", $sampled(e3_offset_r));
+
+  // The floor of the present peak is complete before its second label enters
+  logic floor_done_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || (e2_valid_r && e2_peak_r)) begin
+      floor_done_r <= 1'b0;
+    end else if (e2_valid_r && e2_offset_r == floor_end_r - 1'b1) begin
+      floor_done_r <= 1'b1;
+    end
+  end
+
+  a_floor_before_second :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      e2_valid_r && e2_offset_r == energy_full_r |-> floor_done_r)
+  else $error("ane_fine_energy: second label before the floor of its peak");
 `endif
 
 endmodule

@@ -4,7 +4,9 @@
 // whole search window, follow the larger of the two and confirm it by a metric
 // of about the same size N samples later, which may still lie inside the
 // window, so the present choice keeps its second label and its T0 from
-// ane_fine_energy until the window ends. ane_fine_cfo then measures the fine
+// ane_fine_energy until the window ends. The peak must also stand clear of the
+// metric's floor, which ane_fine_energy measures for the energy rule and has
+// settled long before p + N. ane_fine_cfo then measures the fine
 // CFO between the two peaks. When the packet detector reports the end of its
 // run inside the window, the window restarts 3N/32 samples after it, because
 // a sidelobe in the LTF guard could otherwise be taken for the peak.
@@ -240,6 +242,7 @@ module ane_fine_timing
   logic [METRIC_W+1:0] peak_x4;
   logic [METRIC_W+1:0] peak_x3;
   logic no_peak;
+  logic peak_clear;
 
   assign sel_metric = metric_r[sel_r];
   assign sel_peak_val = peak_val_r[sel_r];
@@ -249,7 +252,7 @@ module ane_fine_timing
   assign second_x3 = ((METRIC_W + 2)'(sel_metric) << 1) + (METRIC_W + 2)'(sel_metric);
   assign peak_x4 = (METRIC_W + 2)'(sel_peak_val) << 2;
   assign peak_x3 = ((METRIC_W + 2)'(sel_peak_val) << 1) + (METRIC_W + 2)'(sel_peak_val);
-  assign confirm = sel_peak_val != '0 && second_x4 >= peak_x3 && second_x3 <= peak_x4;
+  assign confirm = sel_peak_val != '0 && peak_clear && second_x4 >= peak_x3 && second_x3 <= peak_x4;
   assign no_peak = !peak_found && past_window;
 
   logic search_step;
@@ -401,6 +404,7 @@ module ane_fine_timing
       .i_metric  (metric_r[sel_nxt]),
       .i_peak_val(sel_peak_val),
       .i_peak_pos(peak_pos_r[sel_r]),
+      .o_clear   (peak_clear),
       .o_done    (energy_done),
       .o_peak    (energy_peak),
       .o_t0      (energy_t0)

@@ -482,10 +482,14 @@ module ane_pkt_det
 
   assign detect = above_valid_r && above_r && run_r >= plateau_samples_r && !fired_r && i_arm;
 
+  // A run that has not fired counts only samples judged while armed, so an arm in the
+  // middle or at the end of an STF never fires on samples seen before it
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || restart) begin
       run_r   <= '0;
       fired_r <= 1'b0;
+    end else if (!i_arm && !fired_r) begin
+      run_r <= '0;
     end else if (above_valid_r) begin
       if (!above_r) begin
         run_r   <= '0;
@@ -672,6 +676,10 @@ module ane_pkt_det
       live_valid_r && !restart
   ))
   else $error("ane_pkt_det: term without a live sample since the restart");
+
+  a_run_clear_while_disarmed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_arm && !fired_r |=> run_r == '0)
+  else $error("ane_pkt_det: run kept while disarmed");
 `endif
 
 endmodule

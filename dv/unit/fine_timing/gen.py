@@ -89,6 +89,8 @@ def expected(case):
     second = metric[peak + n_fft]
     if not 0.75 * metric[peak] <= second <= 4.0 / 3.0 * metric[peak]:
         return 0, 0, 0, peak, hyp
+    if not rx.peak_clear(metric, peak, case.num):
+        return 0, 0, 0, peak, hyp
     t0 = rx.earliest_path(metric, peak, case.num)
 
     # Fine CFO from correlations of equal size and a sign each, as the model resolves it
@@ -132,6 +134,25 @@ def background(rng, case, low, high):
     case.metric = rng.integers(low, high + 1, size=(2, case.length)).astype(np.int64)
     case.sign = rng.integers(0, 2, size=(2, case.length)).astype(np.int64)
     return case
+
+
+def noise_metric(rng, count, antennas=4, rms=200.0):
+    """Metric of noise alone: the sum over antennas of the magnitudes of complex Gaussian
+    correlations, independent from label to label."""
+    parts = rng.standard_normal((2, antennas, count)) * rms / np.sqrt(2)
+    return np.floor(np.sum(np.hypot(parts[0], parts[1]), axis=0)).astype(np.int64)
+
+
+def noise_confirmed_by_ratio(rng, case, draws=500):
+    """Fill the coarse hypothesis with noise until its window peak passes the ratio test."""
+    n_fft = case.num.n_fft
+    for _ in range(draws):
+        case.metric[0][case.det:] = noise_metric(rng, case.length - case.det)
+        peak = case.det + int(np.argmax(case.metric[0][case.det:case.window_end]))
+        second = case.metric[0][peak + n_fft]
+        if 4 * second >= 3 * case.metric[0][peak] and 3 * second <= 4 * case.metric[0][peak]:
+            return case
+    raise SystemExit(f"{case.name}: no draw passed the ratio test")
 
 
 def named_cases(rng):
@@ -226,6 +247,20 @@ def named_cases(rng):
         case = new(name)
         put(case, 0, 300, 12_000)
         put(case, 0, 300 + 512, second)
+
+    # The peak's square one below and exactly at six floors, with a matching second label
+    for name, step in (("floor_below", -1), ("floor_at", 0)):
+        case = new(name, coarse=tones(80, 3.3))
+        label = 300
+        square = case.metric[0].astype(np.int64) ** 2
+        floor = int(np.sum(square[label + 128:label + 384])) // 256
+        value = int(np.ceil(np.sqrt(rx.FT_CLEAR_FLOORS * floor))) + step
+        put(case, 0, label, value)
+        put(case, 0, label + 512, value)
+
+    # Noise alone on four antennas, drawn until the ratio test alone would confirm it
+    case = new("noise_only", coarse=tones(80, 3.3))
+    noise_confirmed_by_ratio(rng, case)
 
     # Nothing in the window
     case = new("no_peak")

@@ -14,7 +14,7 @@ DET_SLACK = 4
 FULL_SCALE = 2047
 
 # name, bandwidth, antenna mask, SNR dB, CFO Hz, taps (delay, amplitude), level dBFS, first count,
-# content (ppdu, stf only, noise) and whether the detector is armed
+# content (ppdu, stf only, lone stf before noise, noise) and whether the detector is armed
 CASES = [
     ("flat80", 0, 0xF, 20.0, 300e3, [(0, 1.0)], -12.0, 0, "ppdu", 1),
     ("multi80", 0, 0xF, 10.0, -1.2e6, [(0, 0.5), (4, 1.0), (9, 0.6), (17, 0.3)], -20.0, 5000, "ppdu", 1),
@@ -34,7 +34,17 @@ CASES = [
     ("review320", 2, 0xF, 40.0, 300e3, [(0, 0.577), (60, 1.0)], -15.0, 31337, "ppdu", 1),
     ("limit80", 0, 0xF, 40.0, -400e3, [(k, 1.0) for k in range(19)], -15.0, 2024, "ppdu", 1),
     ("quiet80", 0, 0xF, 50.0, 150e3, [(0, 1.0), (3, 0.5)], -30.0, 777, "ppdu", 1),
+    ("lone160", 1, 0xF, 50.3, 100e3, [(0, 1.0)], -22.0, 5555, "lone", 1),
+    ("latearm80", 0, 0xF, 20.0, 0.0, [(0, 1.0)], -22.0, 300, "ppdu", 1),
+    ("midarm160", 1, 0xF, 20.0, -200e3, [(0, 1.0), (5, 0.5)], -22.0, 0xFFFFF000, "ppdu", 1),
 ]
+
+# Cases armed only from this many samples after the start of the STF
+ARM_AT = {"latearm80": 524, "midarm160": 400}
+
+# A lone STF is drawn until the rule without the floor test would confirm a peak in the
+# noise behind it, at most this many times
+LONE_DRAWS = 200
 
 # Cases restarted within the STF, this many STF periods after its start. Every sample
 # qualifies from the first complete window on, so the detection index is exact.
@@ -58,6 +68,9 @@ def build(case, rng):
         return quantize(noise * rms), None, None, lead
 
     tx = model.preamble(bw, rng)
+    if content == "lone":
+        # The STF alone, then noise of about 0.5 LSB rms
+        tx[n_fft:] = 0.0
     if content == "stf":
         # The STF followed by random symbols instead of the LTF: a false alarm for fine timing
         tx[n_fft:] = model.unit_power(rng.standard_normal(len(tx) - n_fft)
@@ -78,6 +91,21 @@ def build(case, rng):
     t0_true = lead + n_fft + n_fft // 4
     cfo_true = model.wrap32(round(cfo_hz / model.FS[bw] * 2 ** 32))
     return quantize(rx), t0_true, cfo_true, lead
+
+
+def lone_confirmed_without_floor(case, rng, samples, lead):
+    """Draw the lone STF again until fine timing without the floor test confirms a peak in the
+    noise after it, so that the case tells the two rules apart."""
+    name, bw, mask = case[0], case[1], case[2]
+    for _ in range(LONE_DRAWS):
+        det = model.detector(samples, mask, bw, THRESH, PLATEAU)
+        if det is not None:
+            found = model.fine_timing(samples, mask, bw, det[0], WINDOW, det[1], det[2],
+                                      floor_test=False)[0]
+            if found:
+                return samples, lead
+        samples, _, _, lead = build(case, rng)
+    raise SystemExit(f"{name}: no draw confirmed without the floor test")
 
 
 def check_margin(samples, mask, bw, det_index):
@@ -117,6 +145,8 @@ def main():
     for index, case in enumerate(CASES):
         name, bw, mask = case[0], case[1], case[2]
         samples, t0_true, cfo_true, lead = build(case, rng)
+        if case[8] == "lone":
+            samples, lead = lone_confirmed_without_floor(case, rng, samples, lead)
         write_samples(out / f"samples_{index}.hex", samples)
         first_cnt = case[7]
         n_fft = model.MODES[bw][0]
@@ -125,8 +155,9 @@ def main():
         restart_at = 0
         if name in RESTART_PERIODS:
             restart_at = lead + RESTART_PERIODS[name] * n_fft // 16
+        arm_at = lead + ARM_AT[name] if name in ARM_AT else 0
         after = samples[restart_at:]
-        det = model.detector(after, mask, bw, THRESH, PLATEAU) if armed else None
+        det = model.detector(after, mask, bw, THRESH, PLATEAU, arm_at) if armed else None
         det_ok = det is not None
         det_index, coarse = (det[0] + restart_at, det[1]) if det_ok else (0, 0)
         run_end = det[2] + restart_at if det_ok and det[2] is not None else None
@@ -139,7 +170,7 @@ def main():
         # The detection must fall inside the STF, between its first 2 periods and its end
         stf_lo = lead + 2 * n_fft // 16
         stf_hi = lead + n_fft + n_fft // 16
-        expect_det = armed and case[8] != "noise"
+        expect_det = armed and case[8] != "noise" and (arm_at == 0 or det_ok)
         truth = case[8] == "ppdu"
         row = [
             index, bw, mask, THRESH, PLATEAU, WINDOW, len(samples), first_cnt,
@@ -147,7 +178,7 @@ def main():
             t0 if found else 0, cfo if found else 0,
             t0_true if truth else 0, cfo_true if truth else 0,
             stf_lo, stf_hi, int(len(case[5]) == 1), armed, int(truth), restart_at, int(exact),
-            run_end if run_end is not None else -1,
+            run_end if run_end is not None else -1, arm_at,
         ]
         # Coarse CFO of the samples around the golden detection, for a detection a little off
         corr_sum, _ = model.lag_sums(after, mask, bw)

@@ -16,6 +16,8 @@ ENERGY_WINDOW = {0: 19, 1: 37, 2: 74}
 SCALE_BITS = 16
 CLIP_FLOORS = 4
 PEAK_CLIP_DIV = 16
+# q[p] must reach this many floors for a confirmation
+CLEAR_FLOORS = 6
 
 
 def lfsr_bits(width, taps, count):
@@ -114,14 +116,26 @@ def correlate(x, ref):
     return np.floor(vec.real / 4) + 1j * np.floor(vec.imag / 4)
 
 
+def square_and_floor(metric, peak, bw):
+    """q of every label and the floor F of the specification's rule."""
+    n_fft = MODES[bw][0]
+    shift = max(0, int(np.floor(metric[peak])).bit_length() - SCALE_BITS)
+    scaled = np.minimum(np.floor(metric / 2.0 ** shift), 2 ** SCALE_BITS - 1).astype(np.int64)
+    square = scaled * scaled
+    return square, int(np.sum(square[peak + n_fft // 4:peak + 3 * n_fft // 4])) // (n_fft // 2)
+
+
+def peak_clear(metric, peak, bw):
+    """Whether the peak stands clear of the floor: q[p] >= CLEAR_FLOORS F."""
+    square, floor = square_and_floor(metric, peak, bw)
+    return int(square[peak]) >= CLEAR_FLOORS * floor
+
+
 def energy_t0(metric, peak, bw):
     """T0 by the specification's energy rule around the confirmed peak."""
     n_fft = MODES[bw][0]
     width = ENERGY_WINDOW[bw]
-    shift = max(0, int(np.floor(metric[peak])).bit_length() - SCALE_BITS)
-    scaled = np.minimum(np.floor(metric / 2.0 ** shift), 2 ** SCALE_BITS - 1).astype(np.int64)
-    square = scaled * scaled
-    floor = int(np.sum(square[peak + n_fft // 4:peak + 3 * n_fft // 4])) // (n_fft // 2)
+    square, floor = square_and_floor(metric, peak, bw)
     clip = max(CLIP_FLOORS * floor, int(square[peak]) // PEAK_CLIP_DIV)
     clipped = np.maximum(square - clip, 0)
     starts = range(peak - width + 1, peak + 1)
@@ -161,9 +175,10 @@ def coarse_cfo(corr_sum, bw, index):
     return wrap32(angle16(corr_sum[index]) << (20 - log2_n))
 
 
-def detector(samples, mask, bw, thresh, plateau):
+def detector(samples, mask, bw, thresh, plateau, arm_at=0):
     """Streaming detector model. samples: (n, 4) complex integers. Returns (index, coarse CFO, run end)
-    or None. The run end is the first sample after the detection that does not qualify, or None."""
+    or None. The run end is the first sample after the detection that does not qualify, or None.
+    The detector is armed from sample arm_at on, and a run counts only armed samples."""
     n_fft = MODES[bw][0]
     lag = n_fft // 16
     log2_n = n_fft.bit_length() - 1
@@ -174,7 +189,7 @@ def detector(samples, mask, bw, thresh, plateau):
     above &= power_sum >= POWER_FLOOR * lag
     run = 0
     for n in range(len(samples)):
-        if not above[n]:
+        if not above[n] or n < arm_at:
             run = 0
             continue
         if run >= plateau_samples:
@@ -197,8 +212,9 @@ def search_start(bw, det_index, window, run_end):
     return det_index
 
 
-def fine_timing(samples, mask, bw, det_index, window, coarse, run_end=None):
-    """Fine timing model. Returns (found, T0 index, total CFO) with indices into samples."""
+def fine_timing(samples, mask, bw, det_index, window, coarse, run_end=None, floor_test=True):
+    """Fine timing model. Returns (found, T0 index, total CFO) with indices into samples.
+    floor_test False leaves out the peak's floor test, for picking stimulus only."""
     n_fft = MODES[bw][0]
     log2_n = n_fft.bit_length() - 1
     x = samples * np.array([(mask >> a) & 1 for a in range(4)])[None, :]
@@ -231,6 +247,8 @@ def fine_timing(samples, mask, bw, det_index, window, coarse, run_end=None):
         value = metrics[sel][label]
         if label == peak_pos[sel] + n_fft:
             if not (4 * value >= 3 * peak_val[sel] and 3 * value <= 4 * peak_val[sel]):
+                return False, None, None
+            if floor_test and not peak_clear(metrics[sel], peak_pos[sel], bw):
                 return False, None, None
             if peak_pos[sel] + n_fft + ENERGY_WINDOW[bw] > count:
                 return False, None, None

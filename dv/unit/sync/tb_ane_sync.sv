@@ -8,6 +8,8 @@ module tb_ane_sync;
   localparam longint unsigned CFO_TRUTH_HZ = 5000;
   localparam int unsigned DET_SLACK = 4;
   localparam int unsigned T0_SLACK = 2;
+  // Cycles from a sample on i_live to the cycle in which the detector judges it
+  localparam int unsigned JUDGE_CYCLES = 28;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -66,7 +68,15 @@ module tb_ane_sync;
   logic case_armed;
   logic clear_events;
 
-  assign arm = case_armed && !busy && det_count == 0;
+  // The case's arm follows the stream, delayed so that it reaches the detector with the
+  // sample that was presented together with it
+  logic [JUDGE_CYCLES-1:0] arm_line_r = '0;
+
+  always @(posedge clk) begin
+    arm_line_r <= {arm_line_r[JUDGE_CYCLES-2:0], case_armed};
+  end
+
+  assign arm = arm_line_r[JUDGE_CYCLES-1] && !busy && det_count == 0;
 
   always @(posedge clk) begin
     if (clear_events) begin
@@ -143,7 +153,7 @@ module tb_ane_sync;
     int index, bw, mask, th, pl, win, count, expect_det, gold_det, gold_found;
     longint first_cnt, gold_det_index, gold_coarse, gold_t0, gold_cfo, true_t0, true_cfo;
     int stf_lo, stf_hi, flat, armed, truth, log2_n, n_fft, rate;
-    int restart_at, det_exact;
+    int restart_at, det_exact, arm_at;
     longint gold_run_end, run_end_index;
     bit armed_now;
     bit burst;
@@ -155,7 +165,7 @@ module tb_ane_sync;
 
     fields = $fscanf(
         fd,
-        "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
+        "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
         index,
         bw,
         mask,
@@ -180,12 +190,13 @@ module tb_ane_sync;
         truth,
         restart_at,
         det_exact,
-        gold_run_end
+        gold_run_end,
+        arm_at
     );
     for (int k = 0; k < 2 * DET_SLACK + 1; k++) begin
       fields += $fscanf(fd, "%d", coarse_near[k]);
     end
-    if (fields != 25 + 2 * DET_SLACK + 1) begin
+    if (fields != 26 + 2 * DET_SLACK + 1) begin
       $error("case file: %0d fields read", fields);
       $finish;
     end
@@ -208,7 +219,7 @@ module tb_ane_sync;
     @(posedge clk);
     restart <= 1'b0;
     clear_events <= 1'b0;
-    armed_now = restart_at == 0 && armed != 0;
+    armed_now = restart_at == 0 && arm_at == 0 && armed != 0;
     case_armed <= armed_now;
 
     // Stream at the carrier's mean rate with random gaps, count from the case's
@@ -217,7 +228,6 @@ module tb_ane_sync;
     for (int n = 0; n < count;) begin
       @(posedge clk);
       restart_now = 1'b0;
-      case_armed <= armed_now;
 
       // A restart within the stream comes with sample restart_at, behind two samples in flight
       burst = restart_at != 0 && n >= restart_at - 2 && n <= restart_at;
@@ -229,10 +239,15 @@ module tb_ane_sync;
           restart_now = 1'b1;
           armed_now   = armed != 0;
         end
+        if (arm_at != 0 && n == arm_at) begin
+          armed_now = armed != 0;
+        end
         n++;
       end else begin
         live.valid <= 1'b0;
       end
+      // The arm goes with its sample, in the same cycle
+      case_armed <= armed_now;
       restart <= restart_now;
       clear_events <= restart_now;
     end
