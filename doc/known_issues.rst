@@ -141,6 +141,19 @@ Weaknesses
        ``test-top_drift_fast_320`` and ``_slow_320``). Only the energy share
        bounds it there, not a sample count.
    * - Fine timing
+     - The floor test of the confirmation (``q[p] >= 6 F``) barely lowers
+       the rate at which noise alone is confirmed on one active antenna
+       (about 2 % of windows, ``make study-sync_floor``), and leaves about
+       0.3 % on two, so a lone STF can still become a phantom PPDU there.
+       A threshold that depends on the antenna count was not tried.
+   * - Fine timing
+     - Dense channels of equal taps keep the peak close to the floor test.
+       At 320 MHz with the 74 equal taps of the CP 1/16 limit, four
+       antennas and 3 dB SNR, one of three PPDUs in ``make
+       study-sync_floor`` had ``q[p] = 5.3 F`` and would be taken for a
+       false alarm, and 114 equal taps at 80 MHz (CP 1/4 limit) left 6.3
+       ``F``. No top-level test runs such a channel at low SNR.
+   * - Fine timing
      - The search starts 3N/32 samples after the detector's STF run ends. A
        channel whose delay spread keeps the run going more than 3N/32 past
        the STF would start the search after the first LTF path.

@@ -174,8 +174,9 @@ by whole quarters.
 
 The unit finds the strongest peak ``p`` in its search window (``FT_WINDOW``)
 and confirms it by the second peak N samples later (the metric there must
-lie between 3/4 and 4/3 of the first). A window without a confirmed peak is
-a false alarm. The window starts at the detection. When the packet
+lie between 3/4 and 4/3 of the first) if the peak also stands clear of the
+metric's floor, ``q[p] >= 6 F`` in the terms of the ``T0`` rule below. A
+window without a confirmed peak is a false alarm. The window starts at the detection. When the packet
 detector's qualifying run ends at sample ``e`` and ``e + 3N/32`` lies within
 the window, the window starts at ``e + 3N/32`` instead, and peaks before it
 are not taken. The run ends about N/32 after the STF, so the search starts
@@ -228,6 +229,45 @@ more than ``N + W - 1`` samples before the window's end waits for the end of
 the window, which comes at most ``FT_WINDOW * N/64 - N - W + 1`` samples
 after the label ``p + N + W - 1`` (86, 172 and 343 samples with the
 recommended 77).
+
+The floor test of the confirmation uses the same ``q`` and ``F``, and ``F``
+is complete N/4 labels before ``p + N``, so the test costs no time and the
+verdict keeps the timing given above. On noise alone the strongest label of
+a window and the label N after it often pass the ratio test by themselves,
+because the metric of noise varies little from label to label once several
+antennas add up. ``make study-sync_floor`` plays both rules in the golden
+model on windows of noise of 0.5 LSB rms (4000, 2000 and 1000 windows at
+80, 160 and 320 MHz).
+
+.. list-table:: Windows of noise alone confirmed
+   :header-rows: 1
+
+   * - Active antennas
+     - Ratio test alone
+     - With the floor test
+   * - 1
+     - 2.7, 1.3 and 1.5 %
+     - 2.1, 1.3 and 1.5 %
+   * - 2
+     - 3.2, 2.0 and 1.9 %
+     - 0.3, 0.25 and 0.3 %
+   * - 3
+     - 5.2, 2.7 and 2.3 %
+     - none, none and 0.1 %
+   * - 4
+     - 6.3, 5.2 and 2.9 %
+     - none in 7000 windows
+
+On lone STFs at -28 to -16 dBFS with four antennas the ratio test alone
+confirmed 9 of 60 at 80 MHz and 3 of 30 at 160 MHz, and the floor test none.
+On one antenna the floor test removes little, because the metric of noise
+on a single antenna has peaks far above ``6 F``. A true LTF peak keeps
+``q[p]`` at 8.6 ``F`` or more on equal Rayleigh taps at the CP 1/16
+delay-spread limit at 80 and 160 MHz (3 and 35 dB SNR, every antenna
+count), 31 ``F`` with a dead antenna and 42 ``F`` at the CFO wrap. At 320
+MHz the 74 equal taps of that limit leave 5.3 to 12 ``F``, and with 114
+equal taps at 80 MHz (the CP 1/4 limit) 6.3 ``F``. A PPDU whose peak stays
+below ``6 F`` is taken for a false alarm (known issues page).
 
 A window is placed N/64 samples before the useful part of each field (see
 the air interface page), and it is never slipped. The tag's offset is the
@@ -463,7 +503,12 @@ Packet detector arming
 
 The detector is armed while the enable bit is set, no carrier commit is
 pending, the acquisition register is free and the live sample count has
-passed the last sample of the newest acquired PPDU. Until that PPDU's header
+passed the last sample of the newest acquired PPDU. Only samples judged
+while the detector is armed count towards the plateau. A run that has not
+yet reported a detection starts again from zero at every disarm, so an arm
+in the middle of an STF waits for a full plateau after it, and an arm near
+the end of an STF detects nothing. The same holds for every rearm, after a
+false alarm, an abort, the end of a PPDU or a commit. Until that PPDU's header
 is decoded, its last sample is unknown and the detector stays disarmed. An
 abort or a false alarm of that PPDU arms it within the cycle counts of the
 abort table. No detection is armed while fine timing is still confirming

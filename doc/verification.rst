@@ -1023,12 +1023,15 @@ stand-in for ``ane_fine_metric`` that plays the metrics of both hypotheses
 label by label, so the search sees exactly the values that ``gen.py`` gives
 the model's peak choice, confirmation and energy rule. The cases put a
 record of either hypothesis on the label p + N, place the second peak on
-and just beyond 3/4 and 4/3 of the first, leave the window empty, and draw
-random metrics near the CFO wrap at all three sizes. A verdict must come at
-most 38 cycles after the metric of the last label it can need, so a search
-that misses its confirmation fails on the testbench's cycle count rather
-than by running on. The test passes on three seeds of 32 cases in about
-15 s. The search as it was before its confirmation label was fixed gives no
+and just beyond 3/4 and 4/3 of the first, put the peak's ``q[p]`` exactly
+on and one step below six floors (floor_at, floor_below), play noise alone
+on four antennas drawn until the ratio test alone would confirm it
+(noise_only), leave the window empty, and draw random metrics near the CFO
+wrap at all three sizes. A verdict must come at most 38 cycles after the
+metric of the last label it can need, so a search that misses its
+confirmation fails on the testbench's cycle count rather than by running
+on. The test passes on three seeds of 35 cases in about 15 s. A search
+without the floor test confirms floor_below and noise_only. The search as it was before its confirmation label was fixed gives no
 verdict in the two cases where only the other hypothesis sets a record on
 p + N. ``make test-fine_timing_late`` plays a new record inside the window
 after an earlier choice's label p + N, on 12 cases, and the search must

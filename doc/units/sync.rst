@@ -59,6 +59,16 @@ A run of qualifying samples is counted, and the detector reports the first
 sample at which the run already holds ``PLATEAU * N/128`` samples, provided
 ``i_arm`` is high. Only one detection is reported per run. The run, and with
 it the right to report again, ends at the first sample that does not qualify.
+A run that has not fired is cleared in every cycle in which ``i_arm`` is
+low, so it holds only samples judged while armed. A sample is judged 28
+cycles after it is presented on ``i_live``, one cycle before its detection
+would leave. Without the clear, an arm that came near the end of an STF found
+a run that was already past the plateau and fired at once, on a sample whose
+lag correlation reached into the LTF guard, with a CFO taken there. Every
+rearm reaches the detector through ``i_arm``, so the clear covers the
+rearm after a false alarm, an abort, a PPDU's end or a commit alike. A run
+that has fired keeps counting while disarmed, because fine timing needs its
+end. ``a_run_clear_while_disarmed`` checks the clear.
 With the recommended 24 the run must last three STF periods, so a detection
 typically comes about 4.5 STF periods into the STF.
 
@@ -106,7 +116,7 @@ harm.
    * - ``i_arm``
      - in
      - logic
-     - level, a detection may be reported
+     - level, a detection may be reported and a run may count
    * - ``i_restart``
      - in
      - logic
@@ -210,8 +220,11 @@ all, leaves the window at the detection. The largest metric of each
 hypothesis in the whole window is its peak, and we follow the hypothesis
 with the larger peak (the coarse one on a tie). Its peak is ``p``, and from
 here on ``m`` is the metric of that hypothesis. The peak is confirmed if
-``m[p + N]`` lies between 3/4 and 4/3 of ``m[p]``. Otherwise the verdict is
-a false alarm, and so is a window that ends without any metric above zero.
+``m[p + N]`` lies between 3/4 and 4/3 of ``m[p]`` and ``q[p] >= 6 F`` (the
+floor test of the specification). Otherwise the verdict is a false alarm,
+and so is a window that ends without any metric above zero. The floor test
+keeps noise from being confirmed after a lone STF, where both labels are
+noise and often pass the ratio test (the specification gives the rates).
 
 While the window is open, the choice (the followed hypothesis and its peak)
 can still move. It moves only on a new record, and a new record lies on the
@@ -253,7 +266,12 @@ of its own stage, which gives ``q``. An accumulator sums ``q`` over the N/2
 labels from ``p + N/4`` on, and its top bits (a shift by ``log2 N - 1``)
 give the floor ``F``. The peak metric itself goes through a second
 multiplier for ``q[p]``, and the clip level ``c`` is the larger of ``4F`` and
-``q[p] / 16``. A move of the choice clears the accumulator and recomputes
+``q[p] / 16``. Two registers compare ``q[p]`` with ``6F`` and hand the
+result to the search as ``o_clear``. The floor is complete at the label
+``p + 3N/4 - 1``, at least N/4 cycles before the search takes ``p + N``, so
+the flag has settled for the present choice whenever a confirmation is
+decided. ``a_floor_before_second`` checks that the floor of the present peak
+is complete when its second label enters the energy pipe. A move of the choice clears the accumulator and recomputes
 ``sh``, and nothing is lost, because the floor span starts N/4 labels after
 the new peak. From the
 label ``p + N - W + 1`` on, ``r = max(q - c, 0)`` enters a running sum and
@@ -474,7 +492,8 @@ exact magnitudes and angles. The testbench streams each case at the
 carrier's mean sample rate with random gaps, restarts the detector between
 cases, and checks:
 
-* no detection on noise only, and none while disarmed,
+* no detection on noise only, none while disarmed, and none from a run
+  that began before the arm,
 * one detection inside the STF, within 4 samples of the golden one, with the
   coarse CFO within 4 angle steps of the golden one,
 * one run end within 4 samples of the golden one, and none without a
@@ -559,6 +578,19 @@ cases, and checks:
      - 80 MHz, 4 and 160 MHz, 2
      - restart within the STF, 20 dB
      - ``T0`` exact
+   * - lone160
+     - 160 MHz, 4
+     - STF at -22 dBFS, then noise of 0.5 LSB rms, drawn until the ratio
+       test alone confirms the noise
+     - false alarm
+   * - latearm80
+     - 80 MHz, 4
+     - one path, 20 dB, armed with STF sample 524 (in the LTF guard)
+     - no detection
+   * - midarm160
+     - 160 MHz, 4
+     - two paths, 20 dB, armed with STF sample 400
+     - detection a full plateau after the arm, ``T0`` exact
 
 .. list-table:: Results
    :header-rows: 1
@@ -567,9 +599,9 @@ cases, and checks:
      - What it runs
      - Result
    * - ``make test-sync``
-     - all checks above on seeds 1, 2 and 3 (18 cases, 221 checks each),
+     - all checks above on seeds 1, 2 and 3 (21 cases, 250 checks each),
        then seed 3 again with each unit started from a random state
-     - PASS, about 40 s
+     - PASS, about 45 s
    * - ``make test-sync_earliest``
      - seed 1 with ``T0`` against the earliest path (within ``N/64``) on
        every PPDU case
@@ -592,6 +624,16 @@ cases, and checks:
        and after ``p + N`` and after ``p + N + W - 1``, and a record just
        before, on and after the last energy label of the earlier choice
      - PASS, about 5 s
+
+The testbench holds its arm back by the 28 cycles from ``i_live`` to the
+judgement, so the arm of latearm80 and midarm160 reaches the detector
+together with the sample it was set with, and the golden detector counts the
+run from that sample.
+
+``make study-sync_floor`` plays the confirmation with and without the floor
+test in the golden model on noise alone, on lone STFs and on PPDUs at the
+delay-spread limit (specification, symbol timing). It is a report and not a
+test.
 
 ``make study-sync`` runs the golden model's energy rule (not the RTL) on
 random channels, 40 of each at 30 and 40 dB SNR. The peak is taken as the

@@ -29,3 +29,10 @@ test-sync_collide:
 study-sync:
 	@mkdir -p $(BUILD)/study_sync
 	cd dv/unit/sync && $(PYTHON) study.py --trials 40 --seed 1 | tee $(abspath $(BUILD))/study_sync/report.txt
+
+# Confirmation of noise, lone STFs and PPDUs at the delay-spread limit with and without the
+# peak's floor test, from the golden model (a report, not a test)
+.PHONY: study-sync_floor
+study-sync_floor:
+	@mkdir -p $(BUILD)/study_sync_floor
+	$(PYTHON) dv/unit/sync/study_floor.py --seed 1 | tee $(abspath $(BUILD))/study_sync_floor/report.txt
