@@ -675,5 +675,7 @@ syntheses predate the delay lines that read ahead and copy the word read
 (about 370 more registers in the detector) and the search over the whole
 window (two flags in the search, a select in place of the second peak
 compare, and two more 32-bit label registers and the peak label in the
-energy rule). They have not been rerun since. Line coverage has not been measured since the reference was
+energy rule), the clear of the detector's run while disarmed, and the floor
+compare of the confirmation (a 36-bit multiple of the floor, a compare and
+two registers). They have not been rerun since. Line coverage has not been measured since the reference was
 turned.
