@@ -7,6 +7,8 @@ import numpy as np
 M_W = 24
 PAD_ONE = 1 << (M_W - 2)
 CASES_PER_CLASS = 150
+# The edge classes take fewer, so that every case number fits the 12-bit tone field
+EDGE_CASES = 50
 
 # Class, description, residual bound, relative inverse error bound
 CLASSES = [
@@ -22,7 +24,13 @@ CLASSES = [
     (9, "rank deficient, 40 dB", 2.0**-3, 2.0**-3),
     (10, "H tiny", 2.0**-9, 2.0**-9),
     (11, "H near full scale", 2.0**-9, 2.0**-9),
+    (12, "zero P, 1 stream", 0.0, 0.0),
+    (13, "rank-1 P, 2 streams, no noise", 0.0, 0.0),
+    (14, "P of one LSB per stream, no noise", 2.0**-16, 2.0**-16),
 ]
+# The Gram unit's exponent of an all-zero P, the lowest of the 12-bit range
+ZERO_EXP = -2048
+SINGULAR_CLASSES = (12, 13)
 
 
 def crandn(rng, *shape):
@@ -73,6 +81,15 @@ def make_case(rng, cls):
         a, b = rng.choice(4, 2, replace=False)
         h[:, b] = h[:, a]
         p = gram(h, 1000**2 * 4 * 1e-4)
+    elif cls == 12:
+        return 1, np.zeros((1, 1), dtype=complex), ZERO_EXP
+    elif cls == 13:
+        h = np.round(crandn(rng, 4, 1) * 1000)
+        p = gram(np.hstack([h, h]), 0.0)
+        n = 2
+    elif cls == 14:
+        n = int(rng.integers(1, 5))
+        p = gram(np.eye(4)[:, :n], 0.0)
     elif cls == 10:
         h = np.round(crandn(rng, 4, 4) * 3)
         p = gram(h, 0.25)
@@ -101,13 +118,16 @@ def main():
     pairs = [(0, 1), (0, 2), (0, 3), (1, 2), (1, 3), (2, 3)]
     lines = []
     for cls, _, res_bound, err_bound in CLASSES:
-        for _ in range(CASES_PER_CLASS):
+        for _ in range(EDGE_CASES if cls >= 12 else CASES_PER_CLASS):
             n, ps, ein = make_case(rng, cls)
             full = np.eye(4, dtype=complex) * PAD_ONE
             full[:n, :n] = ps
+            # A singular P has the inverse 0 and no condition number
+            singular = int(cls in SINGULAR_CLASSES)
             inv = np.zeros((4, 4), dtype=complex)
-            inv[:n, :n] = np.linalg.inv(ps[:n, :n]) * 2.0**-ein
-            kappa = np.linalg.cond(ps[:n, :n])
+            if not singular:
+                inv[:n, :n] = np.linalg.inv(ps[:n, :n]) * 2.0**-ein
+            kappa = np.linalg.cond(ps[:n, :n]) if not singular else 0.0
             fields = [cls, n - 1, ein]
             fields += [int(full[i, i].real) for i in range(4)]
             for i, j in pairs:
@@ -117,7 +137,7 @@ def main():
             for i, j in pairs:
                 gold += [inv[i, j].real, inv[i, j].imag]
             text += " " + " ".join(f"{v:.17e}" for v in gold)
-            text += f" {res_bound:.6e} {err_bound:.6e} {kappa:.6e}"
+            text += f" {res_bound:.6e} {err_bound:.6e} {kappa:.6e} {singular}"
             lines.append(text)
     (out / "inv_cases.txt").write_text("\n".join(lines) + "\n")
     print(f"{len(lines)} cases in {out / 'inv_cases.txt'}")

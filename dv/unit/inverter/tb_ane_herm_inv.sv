@@ -5,7 +5,7 @@ module tb_ane_herm_inv;
   import ane_mmse_pkg::*;
 
   localparam int MAX_CASES = 4096;
-  localparam int N_CLASSES = 12;
+  localparam int N_CLASSES = 15;
   localparam int WATCHDOG = 100000;
 
   logic  clk = 1'b0;
@@ -32,6 +32,7 @@ module tb_ane_herm_inv;
   real case_res_bound[MAX_CASES];
   real case_err_bound[MAX_CASES];
   real case_kappa[MAX_CASES];
+  int case_singular[MAX_CASES];
 
   task automatic load_cases(input string path);
     int fd;
@@ -54,8 +55,15 @@ module tb_ane_herm_inv;
       for (int k = 0; k < 16; k++) begin
         code = $fscanf(fd, "%f", case_gold[n_cases][k]);
       end
-      code = $fscanf(fd, "%f %f %f", case_res_bound[n_cases], case_err_bound[n_cases],
-                     case_kappa[n_cases]);
+      code = $fscanf(
+          fd,
+          "%f %f %f %d",
+          case_res_bound[n_cases],
+          case_err_bound[n_cases],
+          case_kappa[n_cases],
+          case_singular[n_cases]
+      );
+      if (code != 4) $fatal(1, "case %0d: short line in %s", n_cases, path);
       n_cases++;
     end
     $fclose(fd);
@@ -245,6 +253,12 @@ module tb_ane_herm_inv;
             err = d / gold_max;
           end
         end
+      end
+
+      // The inverse of a singular P is zero, whatever its exponent
+      if (case_singular[id] != 0) begin
+        res = (pinv.diag === '0 && pinv.off === '0) ? 0.0 : 1.0;
+        err = res;
       end
 
       if (res > worst_res[case_cls[id]]) begin

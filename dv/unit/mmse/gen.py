@@ -31,6 +31,13 @@ PPDUS = [
 PASS_HDR, PASS_MIMO, PASS_MID, PASS_REFRESH = 0, 1, 2, 3
 # Refresh passes after a PPDU's training passes: every tone once, new channels
 REFRESH_PASSES = {0: 1, 4: 1}
+# Tones whose H is zero or one LSB per stream in every pass of these PPDUs
+EDGE_PPDUS = (0, 2, 7)
+ZERO_TONE, TINY_TONE = 20, 21
+# Smallest c = 1 - b of the weight former's 30-bit grid
+C_MIN = 2.0**-30
+# The Gram unit adds sigma^2 on its grid of 8 fraction bits, dropping the bits below
+P_FRAC = 8
 
 
 def occupied_pairs(n_fft):
@@ -79,6 +86,24 @@ def channel(rng, n_ss, amp, index):
     return quantize(h)
 
 
+def edge_kind(ppdu, index):
+    """1 for a tone with zero H, 2 for one LSB on antenna s of stream s, else 0."""
+    if ppdu not in EDGE_PPDUS:
+        return 0
+    return {ZERO_TONE: 1, TINY_TONE: 2}.get(index, 0)
+
+
+def edge_channel(kind, h):
+    if kind == 1:
+        return np.zeros_like(h)
+    if kind == 2:
+        tiny = np.zeros_like(h)
+        for s in range(h.shape[1]):
+            tiny[s, s] = 1
+        return tiny
+    return h
+
+
 def residual_bound(streams, special, p):
     if streams == 1:
         return ONE_STREAM_BOUND
@@ -122,21 +147,32 @@ def main():
                 lane = tone & 1
                 h = np.zeros((4, 4), dtype=complex)
                 h[:, :streams] = hmats[i][:, :streams] if pass_id else quantize(crandn(rng, 4, 1) * amp)
+                edge = edge_kind(ppdu, i)
+                h[:, :streams] = edge_channel(edge, h[:, :streams])
                 hs = h[:, :streams]
                 g = np.zeros((4, 4), dtype=complex)
                 sinr = np.zeros(4)
                 special = int(pass_id != PASS_HDR and degenerate(n_ss, i))
+                # A singular P gives SINR 0 and zero weights. On the MIMO pass c = 1 - b
+                # is kept at or above the grid's least value and the SINR at or above 0.
+                singular = 0
                 if pass_id == PASS_HDR:
                     p = hs.conj().T @ hs
                     energy = np.real(p[0, 0])
-                    g[0, :] = hs[:, 0].conj() / energy * grid
-                    sinr[0] = energy / sigma2_q
+                    if energy == 0:
+                        singular = 1
+                    else:
+                        g[0, :] = hs[:, 0].conj() / energy * grid
+                        sinr[0] = energy / sigma2_q
                 else:
                     p = hs.conj().T @ hs + sigma2_q * np.eye(streams)
                     pinv = np.linalg.inv(p)
                     b = sigma2_q * np.real(np.diag(pinv))
-                    g[:streams, :] = (pinv @ hs.conj().T) / (1 - b)[:, None] * grid
-                    sinr[:streams] = 1 / b - 1
+                    c = np.maximum(1 - b, C_MIN)
+                    g[:streams, :] = (pinv @ hs.conj().T) / c[:, None] * grid
+                    sinr[:streams] = np.maximum(1 / b - 1, 0.0)
+                    # A zero column has SINR 0 exactly, which 1 / b - 1 meets only to rounding
+                    sinr[:streams][~hs.any(axis=0)] = 0.0
                     sinr_sum += sinr
                 bound = residual_bound(streams, special, p)
                 sym = np.zeros(4, dtype=complex)
@@ -158,6 +194,9 @@ def main():
                              sig[0], sig[1]] + hint)
                 full = np.eye(4, dtype=complex)
                 full[:streams, :streams] = p
+                if pass_id != PASS_HDR:
+                    sigma2_grid = np.floor(sigma2_q * 2**P_FRAC) / 2**P_FRAC
+                    full[:streams, :streams] += (sigma2_grid - sigma2_q) * np.eye(streams)
                 row = [ppdu, pass_id, tone, streams, special, bound]
                 for s in range(4):
                     for r in range(4):
@@ -172,6 +211,7 @@ def main():
                 row += [full[d, d].real for d in range(4)]
                 for a, c in ((0, 1), (0, 2), (0, 3), (1, 2), (1, 3), (2, 3)):
                     row += [full[a, c].real, full[a, c].imag]
+                row += [edge, singular]
                 golds.append(row)
             if pass_id == PASS_MIMO:
                 rpts.append([ppdu] + list(sinr_sum / len(tones)))

@@ -11,7 +11,7 @@ module tb_ane_mmse;
   // Reads in this stride share no factor with 480 or 1920 tones
   localparam int READ_STRIDE = 7;
   localparam int N_REC = 42;
-  localparam int N_GOLD = 77;
+  localparam int N_GOLD = 79;
   localparam int WATCHDOG = 400000;
   localparam int N_KINDS = 7;
   localparam int PASS_ID_HDR = 0;
@@ -27,6 +27,8 @@ module tb_ane_mmse;
   localparam int X_COL = 45;
   localparam int SYM_COL = 53;
   localparam int P_COL = 61;
+  localparam int EDGE_COL = 77;
+  localparam int SINGULAR_COL = 78;
 
   // Bounds of the MMSE page and the accuracy page
   localparam real W_BOUND = 2.0 ** -8;
@@ -37,6 +39,9 @@ module tb_ane_mmse;
   localparam real EVM_LOSS_DB = 0.5;
   // The Gram unit sums exactly and rounds once to 24 bits
   localparam real P_BOUND = 2.0 ** -12;
+  // A regular P whose model SINR is 0 (a zero column of H on the MIMO pass)
+  // comes out within this absolute error of 0
+  localparam real SINR_ZERO_BOUND = 2.0 ** -16;
 
   // Last record of a pass to its flag, the MMSE page's timing table
   localparam int LAST_TO_FLAG = GRAM_LAT + INV_LAT + WFORM_LAT + 1;
@@ -281,13 +286,16 @@ module tb_ane_mmse;
         if (d > diff) diff = d;
       end
     end
-    if (diff / top > worst_p) worst_p = diff / top;
-    if ($isunknown({p[lane].diag, p[lane].off, p[lane].exp}) || diff / top > P_BOUND)
+    // A zero model must come out exactly zero
+    if (top == 0.0) diff = (diff == 0.0) ? 0.0 : 1.0;
+    else diff = diff / top;
+    if (diff > worst_p) worst_p = diff;
+    if ($isunknown({p[lane].diag, p[lane].off, p[lane].exp}) || diff > P_BOUND)
       fail($sformatf(
            "lane %0d tone %0d: Gram error %.3g of the largest diagonal",
            lane,
            p[lane].side.tone,
-           diff / top
+           diff
            ));
     n_checks++;
   endtask
@@ -312,8 +320,16 @@ module tb_ane_mmse;
       return;
     end
     streams = f_streams(n);
-    pm = herm_full(p_seen[lane][tone], 2.0 ** real'(p_seen[lane][tone].exp));
-    xm = herm_full(pinv[lane], 2.0 ** real'(pinv[lane].exp));
+    // The inverse of a singular P is zero
+    if (gold[n][SINGULAR_COL] != 0.0) begin
+      if (pinv[lane].diag !== '0 || pinv[lane].off !== '0)
+        fail($sformatf("lane %0d tone %0d: singular P with a nonzero inverse", lane, tone));
+      p_seen[lane].delete(tone);
+      n_checks++;
+      return;
+    end
+    pm  = herm_full(p_seen[lane][tone], 2.0 ** real'(p_seen[lane][tone].exp));
+    xm  = herm_full(pinv[lane], 2.0 ** real'(pinv[lane].exp));
     res = 0.0;
     for (int i = 0; i < streams; i++) begin
       for (int j = 0; j < streams; j++) begin
@@ -356,8 +372,9 @@ module tb_ane_mmse;
       return;
     end
     if (!hrec_at.exists(tone) || now - hrec_at[tone] != LANE_LAT)
-      fail($sformatf("lane %0d tone %0d: weight write not %0d cycles after its record", lane, tone,
-                     LANE_LAT));
+      fail($sformatf(
+           "lane %0d tone %0d: weight write not %0d cycles after its record", lane, tone, LANE_LAT
+           ));
     if (f_pass(n) == PASS_ID_REFRESH) begin
       n_refresh_writes++;
       if (wwr[lane].first || wwr[lane].last)
@@ -422,6 +439,7 @@ module tb_ane_mmse;
   real err_gold[MAX_PASSES];
   real worst_w[N_KINDS];
   real worst_sinr[N_KINDS];
+  real worst_zero_sinr = 0.0;
   int pass_of_read = 0;
   int latest_weights[2] = '{-1, -1};
   string kind_name[N_KINDS] = '{
@@ -478,8 +496,11 @@ module tb_ane_mmse;
         x_re += g_re * gold[n][Y_COL+2*r] - g_im * gold[n][Y_COL+2*r+1];
         x_im += g_re * gold[n][Y_COL+2*r+1] + g_im * gold[n][Y_COL+2*r];
       end
-      if (diff / row_max > worst_w[kind]) worst_w[kind] = diff / row_max;
-      if ($isunknown({wrec.g[s], wrec.exp[s]}) || diff / row_max > w_bound)
+      // A zero model row must come out exactly zero
+      if (row_max == 0.0) diff = (diff == 0.0) ? 0.0 : 1.0;
+      else diff = diff / row_max;
+      if (diff > worst_w[kind]) worst_w[kind] = diff;
+      if ($isunknown({wrec.g[s], wrec.exp[s]}) || diff > w_bound)
         fail($sformatf(
              "PPDU %0d pass %0d tone %0d stream %0d: weight error %.3g of the row",
              f_ppdu(
@@ -492,13 +513,21 @@ module tb_ane_mmse;
                  n
              ),
              s,
-             diff / row_max
+             diff
              ));
       sinr_hw   = mf_value(wrec.sinr[s]);
       sinr_gold = gold[n][SINR_COL+s];
-      sinr_err  = (sinr_hw - sinr_gold) / sinr_gold;
+      // A model SINR of 0 is met exactly on a singular P and within an
+      // absolute bound otherwise
+      if (sinr_gold == 0.0) begin
+        if (gold[n][SINGULAR_COL] != 0.0) sinr_err = (sinr_hw == 0.0) ? 0.0 : 1.0;
+        else sinr_err = sinr_hw / SINR_ZERO_BOUND * sinr_bound;
+      end else begin
+        sinr_err = (sinr_hw - sinr_gold) / sinr_gold;
+      end
       if (sinr_err < 0.0) sinr_err = -sinr_err;
-      if (sinr_err > worst_sinr[kind]) worst_sinr[kind] = sinr_err;
+      if (sinr_gold != 0.0 && sinr_err > worst_sinr[kind]) worst_sinr[kind] = sinr_err;
+      if (sinr_gold == 0.0 && sinr_hw > worst_zero_sinr) worst_zero_sinr = sinr_hw;
       if ($isunknown(wrec.sinr[s]) || sinr_err > sinr_bound)
         fail($sformatf(
              "PPDU %0d pass %0d tone %0d stream %0d: SINR %.5g, model %.5g",
@@ -516,7 +545,7 @@ module tb_ane_mmse;
              sinr_gold
              ));
       n_checks += 2;
-      if (special[n] != 0) continue;
+      if (special[n] != 0 || gold[n][EDGE_COL] != 0.0) continue;
       err_hw[pass_of_read] += (x_re - gold[n][SYM_COL+2*s]) ** 2
           + (x_im - gold[n][SYM_COL+2*s+1]) ** 2;
       err_gold[pass_of_read] += (gold[n][X_COL+2*s] - gold[n][SYM_COL+2*s]) ** 2
@@ -851,6 +880,7 @@ module tb_ane_mmse;
       $display("%s   %18.3e   %16.3e", kind_name[k], worst_w[k], worst_sinr[k]);
     end
     $display("worst Gram error %.3e of the largest diagonal", worst_p);
+    $display("largest SINR where the model has 0: %.3e", worst_zero_sinr);
     $display("worst residual |P P^-1 - I|: %.3e (2^%.1f), dead or equal %.3e (2^%.1f), %0d over",
              worst_res[0], $ln(worst_res[0] + 1e-30) / $ln(2.0), worst_res[1], $ln
              (worst_res[1] + 1e-30) / $ln(2.0), res_fails);
