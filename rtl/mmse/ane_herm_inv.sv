@@ -3,7 +3,8 @@
 // L = K C^H, and the output blocks follow from these with one reciprocal of
 // det(A) and one of det(E). Every intermediate matrix is renormalized to its
 // own block exponent, and the three output blocks are aligned to one exponent
-// at the end. One tone per cycle, fixed latency INV_LAT, no stall.
+// at the end. One tone per cycle, fixed latency INV_LAT, no stall. A zero
+// det(A) or det(E) marks P as singular, and its inverse comes out as zero.
 module ane_herm_inv
   import ane_pkg::*;
   import ane_mmse_pkg::*;
@@ -141,7 +142,9 @@ module ane_herm_inv
       .o_q  (det_a_exp_ra)
   );
 
-  assign ra_exp = mexp_t'(recip_a_exp) - mexp_t'(RECIP_OUT_W - 1) - det_a_exp_ra;
+  assign ra_exp = exp_sat(
+      mexp_wide_t'(recip_a_exp) - mexp_wide_t'(RECIP_OUT_W - 1) - mexp_wide_t'(det_a_exp_ra)
+  );
 
   // Schur complement E
   herm2_t e_n;
@@ -165,17 +168,14 @@ module ane_herm_inv
   logic recip_e_valid;
   mman_t recip_e_man;
   logic signed [RECIP_EXP_W-1:0] recip_e_exp;
-  // A zero det(E) already gives the largest mantissa
-  /* verilator lint_off UNUSEDSIGNAL */
   logic recip_e_zero;
-  /* verilator lint_on UNUSEDSIGNAL */
   mexp_t det_e_exp_re;
   mexp_t re_exp;
 
   ane_herm_inv_det u_det_e (
       .i_clk(i_clk),
       .i_m  (e_n),
-      .i_exp(e_exp + e_exp),
+      .i_exp(exp_add(e_exp, e_exp)),
       .o_det(det_e),
       .o_exp(det_e_exp)
   );
@@ -203,7 +203,9 @@ module ane_herm_inv
       .o_q  (det_e_exp_re)
   );
 
-  assign re_exp = mexp_t'(recip_e_exp) - mexp_t'(RECIP_OUT_W - 1) - det_e_exp_re;
+  assign re_exp = exp_sat(
+      mexp_wide_t'(recip_e_exp) - mexp_wide_t'(RECIP_OUT_W - 1) - mexp_wide_t'(det_e_exp_re)
+  );
 
   // K and L
   cmat2_t k_n;
@@ -233,8 +235,10 @@ module ane_herm_inv
   mexp_t  l_exp_f;
   mman_t  ra_man_f;
   mexp_t  ra_exp_f;
+  logic   ra_zero_f;
   mman_t  re_man_f;
   mexp_t  re_exp_f;
+  logic   re_zero_f;
   mside_t side_f;
   mexp_t  exp_in_f;
 
@@ -275,21 +279,21 @@ module ane_herm_inv
   );
 
   ane_delay #(
-      .WIDTH(M_W + MEXP_W),
+      .WIDTH(M_W + MEXP_W + 1),
       .DELAY(INV_ST_F - INV_ST_RA)
   ) u_ra_f (
       .i_clk(i_clk),
-      .i_d  ({recip_a_man, ra_exp}),
-      .o_q  ({ra_man_f, ra_exp_f})
+      .i_d  ({recip_a_man, ra_exp, recip_a_zero}),
+      .o_q  ({ra_man_f, ra_exp_f, ra_zero_f})
   );
 
   ane_delay #(
-      .WIDTH(M_W + MEXP_W),
+      .WIDTH(M_W + MEXP_W + 1),
       .DELAY(INV_ST_F - INV_ST_RE)
   ) u_re_f (
       .i_clk(i_clk),
-      .i_d  ({recip_e_man, re_exp}),
-      .o_q  ({re_man_f, re_exp_f})
+      .i_d  ({recip_e_man, re_exp, recip_e_zero}),
+      .o_q  ({re_man_f, re_exp_f, re_zero_f})
   );
 
   ane_delay #(
@@ -302,23 +306,24 @@ module ane_herm_inv
   );
 
   ane_herm_inv_out u_out (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .i_valid (valid_pipe_r[INV_ST_F]),
-      .i_side  (side_f),
-      .i_exp_in(exp_in_f),
-      .i_a     (a_f),
-      .i_e     (e_f),
-      .i_e_exp (e_exp_f),
-      .i_k     (k_f),
-      .i_k_exp (k_exp_f),
-      .i_l     (l_f),
-      .i_l_exp (l_exp_f),
-      .i_ra_man(ra_man_f),
-      .i_ra_exp(ra_exp_f),
-      .i_re_man(re_man_f),
-      .i_re_exp(re_exp_f),
-      .o_pinv  (o_pinv)
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_valid   (valid_pipe_r[INV_ST_F]),
+      .i_singular(ra_zero_f || re_zero_f),
+      .i_side    (side_f),
+      .i_exp_in  (exp_in_f),
+      .i_a       (a_f),
+      .i_e       (e_f),
+      .i_e_exp   (e_exp_f),
+      .i_k       (k_f),
+      .i_k_exp   (k_exp_f),
+      .i_l       (l_f),
+      .i_l_exp   (l_exp_f),
+      .i_ra_man  (ra_man_f),
+      .i_ra_exp  (ra_exp_f),
+      .i_re_man  (re_man_f),
+      .i_re_exp  (re_exp_f),
+      .o_pinv    (o_pinv)
   );
 
   // Assertions

@@ -52,7 +52,7 @@ module ane_herm_inv_kl
       c1_e00_r[i] <= inv_cmul_parts(c_en[i][1], '{re: i_e.m00, im: '0});
       c0_e01_r[i] <= inv_cmul_parts(c_en[i][0], i_e.m01);
     end
-    ce_exp_r  <= c_exp_en + i_e_exp;
+    ce_exp_r  <= exp_add(c_exp_en, i_e_exp);
     ce_exp_sr <= ce_exp_r;
     ce_exp_pr <= ce_exp_sr;
     ce_exp_kr <= ce_exp_pr;
@@ -153,7 +153,7 @@ module ane_herm_inv_kl
     for (int j = 0; j < 2; j++) begin
       l_off_p_r[j] <= inv_cmul_parts(o_k[0][j], c_kn[1][j]);
     end
-    kc_exp_r  <= o_k_exp + c_exp_kn;
+    kc_exp_r  <= exp_add(o_k_exp, c_exp_kn);
     kc_exp_lr <= kc_exp_hr;
   end
 

@@ -1,12 +1,14 @@
 // Output blocks of the Hermitian inverter and the scale-out. With rA = 1/det(A)
 // and rE = 1/det(E) it forms X11 = rE adj(E), X01 = -rA rE K and
 // X00 = rA adj(A) + rA^2 rE L, then aligns the three blocks to one exponent.
+// A singular P leaves as all zeros with the lowest exponent.
 module ane_herm_inv_out
   import ane_mmse_pkg::*;
 (
     input  logic   i_clk,
     input  logic   i_rst_n,
     input  logic   i_valid,
+    input  logic   i_singular,
     input  mside_t i_side,
     input  mexp_t  i_exp_in,
     input  herm2_t i_a,
@@ -42,11 +44,11 @@ module ane_herm_inv_out
 
   // The top bit of the rounded value is dropped: it only repeats the sign
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic mval_t shift_round(input mval_t value, input mexp_t shift);
+  function automatic mval_t shift_round(input mval_t value, input mexp_wide_t shift);
     logic signed [M_W:0] wide;
     if (shift <= 0) begin
       return value;
-    end else if (shift >= mexp_t'(M_W)) begin
+    end else if (shift >= mexp_wide_t'(M_W)) begin
       return '0;
     end else begin
       wide = ((M_W + 1)'(value) + ((M_W + 1)'(1) <<< (shift - 1))) >>> shift;
@@ -89,20 +91,20 @@ module ane_herm_inv_out
 
   always_ff @(posedge i_clk) begin
     ae_prod_r  <= i_ra_man * i_re_man;
-    ae_exp_r   <= i_ra_exp + i_re_exp;
+    ae_exp_r   <= exp_add(i_ra_exp, i_re_exp);
     ra_man_r1  <= i_ra_man;
     ra_exp_r1  <= i_ra_exp;
 
     ae_man_r   <= top_man(ae_prod_r);
-    ae_exp2_r  <= ae_exp_r + top_exp(ae_prod_r);
+    ae_exp2_r  <= exp_add(ae_exp_r, top_exp(ae_prod_r));
     ra_man_r2  <= ra_man_r1;
     ra_exp_r2  <= ra_exp_r1;
 
     aae_prod_r <= ra_man_r2 * ae_man_r;
-    aae_exp_r  <= ra_exp_r2 + ae_exp2_r;
+    aae_exp_r  <= exp_add(ra_exp_r2, ae_exp2_r);
 
     aae_man_r  <= top_man(aae_prod_r);
-    aae_exp2_r <= aae_exp_r + top_exp(aae_prod_r);
+    aae_exp2_r <= exp_add(aae_exp_r, top_exp(aae_prod_r));
   end
 
   // ---------------------------------------------------------------------
@@ -118,7 +120,7 @@ module ane_herm_inv_out
     x11_raw_r[1] <= inv_mul_man(i_e.m00, i_re_man);
     x11_raw_r[2] <= -inv_mul_man(i_e.m01.re, i_re_man);
     x11_raw_r[3] <= -inv_mul_man(i_e.m01.im, i_re_man);
-    x11_exp_r <= i_e_exp + i_re_exp;
+    x11_exp_r <= exp_add(i_e_exp, i_re_exp);
     term1_raw_r[0] <= inv_mul_man(i_a.m11, i_ra_man);
     term1_raw_r[1] <= inv_mul_man(i_a.m00, i_ra_man);
     term1_raw_r[2] <= -inv_mul_man(i_a.m01.re, i_ra_man);
@@ -181,7 +183,7 @@ module ane_herm_inv_out
         x01_raw_r[4*i+2*j+1] <= -inv_mul_man(k_ae[i][j].im, ae_man_r);
       end
     end
-    x01_exp_r <= k_exp_ae + ae_exp2_r;
+    x01_exp_r <= exp_add(k_exp_ae, ae_exp2_r);
   end
 
   logic signed [M_W-1:0] x01_norm_out[8];
@@ -222,7 +224,7 @@ module ane_herm_inv_out
     term2_raw_r[1] <= inv_mul_man(l_aae.m11, aae_man_r);
     term2_raw_r[2] <= inv_mul_man(l_aae.m01.re, aae_man_r);
     term2_raw_r[3] <= inv_mul_man(l_aae.m01.im, aae_man_r);
-    term2_exp_r <= l_exp_aae + aae_exp2_r;
+    term2_exp_r <= exp_add(l_exp_aae, aae_exp2_r);
   end
 
   logic signed [M_W-1:0] term2_norm_out[4];
@@ -260,8 +262,8 @@ module ane_herm_inv_out
   always_comb begin
     x00_exp_nxt = max_exp(term1_exp_sum, term2_exp);
     for (int k = 0; k < 4; k++) begin
-      x00_raw_nxt[k] = (M_W + 1)'(shift_round(term1_sum[k], x00_exp_nxt - term1_exp_sum)) +
-          (M_W + 1)'(shift_round(term2_norm_out[k], x00_exp_nxt - term2_exp));
+      x00_raw_nxt[k] = (M_W + 1)'(shift_round(term1_sum[k], exp_diff(x00_exp_nxt, term1_exp_sum))) +
+          (M_W + 1)'(shift_round(term2_norm_out[k], exp_diff(x00_exp_nxt, term2_exp)));
     end
   end
 
@@ -295,6 +297,7 @@ module ane_herm_inv_out
   mexp_t x01_exp_out;
   mside_t side_out;
   mexp_t exp_in_out;
+  logic singular_out;
   herm_t pinv_nxt;
 
   ane_delay #(
@@ -336,28 +339,28 @@ module ane_herm_inv_out
   );
 
   ane_delay #(
-      .WIDTH(SIDE_W + MEXP_W),
+      .WIDTH(SIDE_W + MEXP_W + 1),
       .DELAY(T_X00)
   ) u_side_out (
       .i_clk(i_clk),
-      .i_d  ({i_side, i_exp_in}),
-      .o_q  ({side_out, exp_in_out})
+      .i_d  ({i_side, i_exp_in, i_singular}),
+      .o_q  ({side_out, exp_in_out, singular_out})
   );
 
   always_comb begin
     mexp_t exp_out;
-    mexp_t shift00;
-    mexp_t shift01;
-    mexp_t shift11;
+    mexp_wide_t shift00;
+    mexp_wide_t shift01;
+    mexp_wide_t shift11;
 
     exp_out = max_exp(max_exp(x00_exp, x01_exp_out), x11_exp_out);
-    shift00 = exp_out - x00_exp;
-    shift01 = exp_out - x01_exp_out;
-    shift11 = exp_out - x11_exp_out;
+    shift00 = exp_diff(exp_out, x00_exp);
+    shift01 = exp_diff(exp_out, x01_exp_out);
+    shift11 = exp_diff(exp_out, x11_exp_out);
 
     pinv_nxt.side = side_out;
     pinv_nxt.side.valid = valid_pipe_r[T_X00-1];
-    pinv_nxt.exp = exp_out - exp_in_out;
+    pinv_nxt.exp = exp_sat(exp_diff(exp_out, exp_in_out));
     pinv_nxt.diag[0] = shift_round(x00_norm_out[0], shift00);
     pinv_nxt.diag[1] = shift_round(x00_norm_out[1], shift00);
     pinv_nxt.off[0].re = shift_round(x00_norm_out[2], shift00);
@@ -371,6 +374,13 @@ module ane_herm_inv_out
         pinv_nxt.off[off_index(i, 2+j)].re = shift_round(x01_out[4*i+2*j], shift01);
         pinv_nxt.off[off_index(i, 2+j)].im = shift_round(x01_out[4*i+2*j+1], shift01);
       end
+    end
+
+    // Singular P
+    if (singular_out) begin
+      pinv_nxt.exp  = MEXP_MIN;
+      pinv_nxt.diag = '0;
+      pinv_nxt.off  = '0;
     end
   end
 

@@ -168,7 +168,7 @@ module ane_herm_inv_schur
     fra_r[1]  <= inv_mul_man(f_q.m11, ra_man_q);
     fra_r[2]  <= inv_mul_man(f_q.m01.re, ra_man_q);
     fra_r[3]  <= inv_mul_man(f_q.m01.im, ra_man_q);
-    fra_exp_r <= f_exp_q + ra_exp_q;
+    fra_exp_r <= exp_add(f_exp_q, ra_exp_q);
   end
 
   localparam inv_sum_t AL_MAX = inv_sum_t'({1'b0, {(AL_W - 1) {1'b1}}});
@@ -177,11 +177,11 @@ module ane_herm_inv_schur
   // F rA never exceeds D for a positive definite P, so a left shift only
   // happens on a broken input and saturates
   always_comb begin
-    mexp_t shift;
-    inv_sum_t shifted;
+    mexp_wide_t shift;
+    inv_sum_t   shifted;
 
     shifted = '0;
-    shift   = fra_exp_r + mexp_t'(E_FRAC);
+    shift   = mexp_wide_t'(fra_exp_r) + mexp_wide_t'(E_FRAC);
     for (int k = 0; k < N_VAL; k++) begin
       if (shift >= 0) begin
         if (fra_r[k] == '0) begin
@@ -190,7 +190,7 @@ module ane_herm_inv_schur
           fra_align_nxt[k] = fra_r[k][INV_SUM_W-1] ? AL_W'(AL_MIN) : AL_W'(AL_MAX);
         end
       end else begin
-        if (-shift >= mexp_t'(INV_SUM_W)) begin
+        if (shift <= -mexp_wide_t'(INV_SUM_W)) begin
           shifted = fra_r[k][INV_SUM_W-1] ? -inv_sum_t'(1) : '0;
         end else begin
           shifted = fra_r[k] >>> (-shift);

@@ -1,6 +1,7 @@
 // Block floating-point normalizer: a group of values shares one exponent.
 // The first stage finds the headroom common to the group, the second shifts
-// every value left by it and keeps the top OUT_W bits, rounded half up.
+// every value left by it and keeps the top OUT_W bits, rounded half up. The
+// exponent saturates to its range, and an all-zero group gets the lowest one.
 module ane_mmse_norm #(
     parameter int unsigned N_VAL = 1,
     parameter int unsigned IN_W  = 48,
@@ -17,7 +18,9 @@ module ane_mmse_norm #(
   localparam int unsigned SHIFT_W = $clog2(IN_W);
   localparam int unsigned DROP = IN_W - OUT_W;
   localparam logic signed [OUT_W-1:0] OUT_MAX = {1'b0, {(OUT_W - 1) {1'b1}}};
-  localparam logic signed [EXP_W-1:0] ZERO_EXP = -(EXP_W'(1) <<< (EXP_W - 2));
+  localparam logic signed [EXP_W-1:0] EXP_LOW = {1'b1, {(EXP_W - 1) {1'b0}}};
+  localparam logic signed [EXP_W-1:0] EXP_HIGH = {1'b0, {(EXP_W - 1) {1'b1}}};
+  localparam logic signed [EXP_W+1:0] DROP_WIDE = (EXP_W + 2)'(DROP);
 
   logic [IN_W-2:0] magnitude_or;
   logic [SHIFT_W-1:0] headroom_nxt;
@@ -27,6 +30,7 @@ module ane_mmse_norm #(
   logic zero_r;
   logic signed [OUT_W-1:0] val_out_nxt[N_VAL];
   logic signed [EXP_W-1:0] exp_out_nxt;
+  logic signed [EXP_W+1:0] exp_sum;
 
   // Headroom of the group
   always_comb begin
@@ -66,12 +70,14 @@ module ane_mmse_norm #(
         val_out_nxt[k] = top;
       end
     end
-    // An all-zero group gets a very low exponent, so it loses every alignment
-    // and the sums of two such exponents still fit
-    if (zero_r) begin
-      exp_out_nxt = ZERO_EXP;
+    // Exponent, saturated
+    exp_sum = (EXP_W + 2)'(exp_r) + DROP_WIDE - $signed((EXP_W + 2)'(headroom_r));
+    if (zero_r || exp_sum < (EXP_W + 2)'(EXP_LOW)) begin
+      exp_out_nxt = EXP_LOW;
+    end else if (exp_sum > (EXP_W + 2)'(EXP_HIGH)) begin
+      exp_out_nxt = EXP_HIGH;
     end else begin
-      exp_out_nxt = exp_r + EXP_W'(DROP) - EXP_W'(headroom_r);
+      exp_out_nxt = EXP_W'(exp_sum);
     end
   end
 

@@ -43,6 +43,32 @@ package ane_mmse_pkg;
   typedef logic signed [MEXP_W-1:0] mexp_t;
   typedef logic [M_W-1:0] mman_t;
 
+  // Exponent range. Sums of exponents saturate to it instead of wrapping, and
+  // an all-zero group takes the lowest exponent.
+  localparam mexp_t MEXP_MIN = {1'b1, {(MEXP_W - 1) {1'b0}}};
+  localparam mexp_t MEXP_MAX = {1'b0, {(MEXP_W - 1) {1'b1}}};
+
+  typedef logic signed [MEXP_W+1:0] mexp_wide_t;
+
+  function automatic mexp_t exp_sat(input mexp_wide_t sum);
+    if (sum > mexp_wide_t'(MEXP_MAX)) begin
+      return MEXP_MAX;
+    end else if (sum < mexp_wide_t'(MEXP_MIN)) begin
+      return MEXP_MIN;
+    end else begin
+      return mexp_t'(sum);
+    end
+  endfunction
+
+  function automatic mexp_t exp_add(input mexp_t a, input mexp_t b);
+    return exp_sat(mexp_wide_t'(a) + mexp_wide_t'(b));
+  endfunction
+
+  // Difference of two exponents, exact in the wide type
+  function automatic mexp_wide_t exp_diff(input mexp_t a, input mexp_t b);
+    return mexp_wide_t'(a) - mexp_wide_t'(b);
+  endfunction
+
   typedef struct packed {
     mval_t re;
     mval_t im;

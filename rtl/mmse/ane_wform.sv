@@ -2,7 +2,9 @@
 // line, each row is unbiased by 1 / (1 - b) with b = sigma^2 [P^-1]_ii and
 // scaled to the Q8 grid of the PPDU's modulation, and the SINR (1 - b) / b
 // goes out as a mini-float. On the header pass b is taken as [P^-1]_00 alone,
-// so the SINR written is |h|^2, and the store applies 1 / sigma^2 at read.
+// so the SINR written is |h|^2, and the store applies 1 / sigma^2 at read. A
+// zero P^-1, which the inverter gives a singular P, writes SINR 0 and zero
+// weights.
 module ane_wform
   import ane_pkg::*;
   import ane_mmse_pkg::*;
@@ -60,11 +62,11 @@ module ane_wform
 
   // Mini-float from a normalized 12-bit mantissa and exponent of its LSB
   function automatic mfloat_t to_mfloat(input logic [MAN_W-1:0] man, input mexp_t lsb_exp);
-    mexp_t exp;
-    exp = lsb_exp + mexp_t'(MAN_W - 1);
-    if (man == '0 || exp < mexp_t'(EXP_MIN)) begin
+    mexp_wide_t exp;
+    exp = mexp_wide_t'(lsb_exp) + mexp_wide_t'(MAN_W - 1);
+    if (man == '0 || exp < mexp_wide_t'(EXP_MIN)) begin
       return '{exp: EXP_MIN, man: '0};
-    end else if (exp > mexp_t'(EXP_MAX)) begin
+    end else if (exp > mexp_wide_t'(EXP_MAX)) begin
       return '{exp: EXP_MAX, man: '1};
     end else begin
       return '{exp: EXP_W'(exp), man: man};
@@ -273,19 +275,19 @@ module ane_wform
     for (int i = 0; i < N_SS_MAX; i++) begin
       b_prod_r[i] <= i_pinv.diag[i][M_W-1] ? '0 : B_W'(i_pinv.diag[i]) * B_W'(s.man);
     end
-    b_exp_r <= i_pinv.exp + mexp_t'(s.exp) - mexp_t'(MAN_W - 1);
+    b_exp_r <= exp_sat(mexp_wide_t'(i_pinv.exp) + mexp_wide_t'(s.exp) - mexp_wide_t'(MAN_W - 1));
   end
 
   // b on a fixed grid of C_FRAC bits, saturated at one
   always_ff @(posedge i_clk) begin
-    mexp_t shift;
-    shift = b_exp_r + mexp_t'(C_FRAC);
+    mexp_wide_t shift;
+    shift = mexp_wide_t'(b_exp_r) + mexp_wide_t'(C_FRAC);
     for (int i = 0; i < N_SS_MAX; i++) begin
       if (b_prod_r[i] == '0) begin
         b_fix_r[i] <= '0;
       end else if (shift >= 0) begin
         b_fix_r[i] <= (C_FRAC + 1)'(1) << C_FRAC;
-      end else if (-shift >= mexp_t'(B_W)) begin
+      end else if (shift <= -mexp_wide_t'(B_W)) begin
         b_fix_r[i] <= '0;
       end else begin
         logic [B_W-1:0] shifted;
@@ -313,10 +315,7 @@ module ane_wform
   logic [N_SS_MAX-1:0] recip_b_valid;
   mman_t recip_b_man[N_SS_MAX];
   logic signed [7:0] recip_b_exp[N_SS_MAX];
-  /* verilator lint_off UNUSEDSIGNAL */
-  // A zero input already gives the largest mantissa, so the flag is not needed
   logic [N_SS_MAX-1:0] recip_b_zero;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [N_SS_MAX-1:0] recip_c_valid;
   mman_t recip_c_man[N_SS_MAX];
   logic signed [7:0] recip_c_exp[N_SS_MAX];
@@ -386,8 +385,10 @@ module ane_wform
   always_ff @(posedge i_clk) begin
     for (int i = 0; i < N_SS_MAX; i++) begin
       sinr_prod_r[i] <= SP_W'(c_fix_rb[i*(C_FRAC+1)+:C_FRAC+1]) * SP_W'(recip_b_man[i]);
-      sinr_exp_r[i] <= mexp_t'(recip_b_exp[i]) - mexp_t'(RECIP_OUT_W - 1) - b_exp_rb
-          - mexp_t'(C_FRAC);
+      sinr_exp_r[i] <= exp_sat(
+          mexp_wide_t'(recip_b_exp[i]) - mexp_wide_t'(RECIP_OUT_W - 1)
+                               - mexp_wide_t'(b_exp_rb) - mexp_wide_t'(C_FRAC)
+      );
     end
   end
 
@@ -416,9 +417,25 @@ module ane_wform
 
   localparam int unsigned ST_SINR = ST_RB + 2 + NORM_LAT;
 
+  // A b of zero on a regular P is an SINR past the format, so it saturates
+  logic [N_SS_MAX-1:0] b_zero_n;
+
+  ane_delay #(
+      .WIDTH(N_SS_MAX),
+      .DELAY(1 + NORM_LAT)
+  ) u_b_zero_n (
+      .i_clk(i_clk),
+      .i_d  (recip_b_zero),
+      .o_q  (b_zero_n)
+  );
+
   always_ff @(posedge i_clk) begin
     for (int i = 0; i < N_SS_MAX; i++) begin
-      sinr_r[i] <= to_mfloat(sinr_n[i][0][MAN_W-1:0], sinr_n_exp[i]);
+      if (b_zero_n[i]) begin
+        sinr_r[i] <= '{exp: EXP_MAX, man: '1};
+      end else begin
+        sinr_r[i] <= to_mfloat(sinr_n[i][0][MAN_W-1:0], sinr_n_exp[i]);
+      end
     end
   end
 
@@ -496,7 +513,7 @@ module ane_wform
         gg_low_r[i][v]  <= entry * $signed({1'b0, k_man_r[i][K_LOW_W-1:0]});
         gg_high_r[i][v] <= entry * $signed({1'b0, k_man_r[i][M_W-1:K_LOW_W]});
       end
-      gg_exp_early_r[i] <= $signed(row[MEXP_W-1:0]) + k_exp2_r[i];
+      gg_exp_early_r[i] <= exp_add($signed(row[MEXP_W-1:0]), k_exp2_r[i]);
     end
   end
 
@@ -574,6 +591,22 @@ module ane_wform
       .o_q  (sinr_scale_out)
   );
 
+  // Singular P, marked by a zero P^-1
+
+  logic singular_in;
+  logic singular_out;
+
+  assign singular_in = i_pinv.diag == '0;
+
+  ane_delay #(
+      .WIDTH(1),
+      .DELAY(W_LAST)
+  ) u_singular_out (
+      .i_clk(i_clk),
+      .i_d  (singular_in),
+      .o_q  (singular_out)
+  );
+
   // Weight record
 
   mfloat_t [N_SS_MAX-1:0] sinr_out;
@@ -602,20 +635,22 @@ module ane_wform
     wwr_nxt.sinr_scale = (side.pass == PASS_HDR) ? sinr_scale_out : MFLOAT_ONE;
     for (int i = 0; i < N_SS_MAX; i++) begin
       if (2'(i) <= side.n_ss_m1) begin
-        mexp_t wexp;
-        wexp = g_n_exp[i] + mexp_t'(SIG_W - 1);
+        mexp_wide_t wexp;
+        logic row_zero;
+        wexp = mexp_wide_t'(g_n_exp[i]) + mexp_wide_t'(SIG_W - 1);
+        row_zero = singular_out || wexp < mexp_wide_t'(EXP_MIN);
         for (int r = 0; r < N_ANT; r++) begin
-          wwr_nxt.w.g[i][r].re = (wexp < mexp_t'(EXP_MIN)) ? '0 : g_n[i][2*r];
-          wwr_nxt.w.g[i][r].im = (wexp < mexp_t'(EXP_MIN)) ? '0 : g_n[i][2*r+1];
+          wwr_nxt.w.g[i][r].re = row_zero ? '0 : g_n[i][2*r];
+          wwr_nxt.w.g[i][r].im = row_zero ? '0 : g_n[i][2*r+1];
         end
-        if (wexp > mexp_t'(EXP_MAX)) begin
-          wwr_nxt.w.exp[i] = EXP_MAX;
-        end else if (wexp < mexp_t'(EXP_MIN)) begin
+        if (row_zero) begin
           wwr_nxt.w.exp[i] = EXP_MIN;
+        end else if (wexp > mexp_wide_t'(EXP_MAX)) begin
+          wwr_nxt.w.exp[i] = EXP_MAX;
         end else begin
           wwr_nxt.w.exp[i] = EXP_W'(wexp);
         end
-        wwr_nxt.w.sinr[i] = sinr_out[i];
+        wwr_nxt.w.sinr[i] = singular_out ? '{exp: EXP_MIN, man: '0} : sinr_out[i];
       end
     end
   end

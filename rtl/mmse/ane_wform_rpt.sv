@@ -248,7 +248,10 @@ module ane_wform_rpt
       logic [MEAN_W+MEXP_W-1:0] entry;
       entry = sum_rc[i*(MEAN_W+1+MEXP_W)+:MEAN_W+MEXP_W];
       mean_prod_r[i] <= entry[MEXP_W+:MEAN_W] * recip_man;
-      mean_exp_r[i]  <= $signed(entry[MEXP_W-1:0]) + mexp_t'(recip_exp) - mexp_t'(MEAN_W - 1);
+      mean_exp_r[i] <= exp_sat(
+          mexp_wide_t'($signed(
+              entry[MEXP_W-1:0])) + mexp_wide_t'(recip_exp) - mexp_wide_t'(MEAN_W - 1)
+      );
     end
   end
 
@@ -269,17 +272,17 @@ module ane_wform_rpt
     rpt_nxt.ppdu = done_ppdu_r;
     for (int i = 0; i < N_SS_MAX; i++) begin
       logic [MAN_W-1:0] man;
-      mexp_t exp;
+      mexp_wide_t exp;
       if (mean_prod_r[i][2*MEAN_W-1]) begin
         man = mean_prod_r[i][2*MEAN_W-1-:MAN_W];
-        exp = mean_exp_r[i] + mexp_t'(2 * MEAN_W - MAN_W) + mexp_t'(MAN_W - 1);
+        exp = mexp_wide_t'(mean_exp_r[i]) + mexp_wide_t'(2 * MEAN_W - 1);
       end else begin
         man = mean_prod_r[i][2*MEAN_W-2-:MAN_W];
-        exp = mean_exp_r[i] + mexp_t'(2 * MEAN_W - MAN_W - 1) + mexp_t'(MAN_W - 1);
+        exp = mexp_wide_t'(mean_exp_r[i]) + mexp_wide_t'(2 * MEAN_W - 2);
       end
-      if (2'(i) > done_n_ss_m1_r || man == '0 || exp < mexp_t'(EXP_MIN)) begin
+      if (2'(i) > done_n_ss_m1_r || man == '0 || exp < mexp_wide_t'(EXP_MIN)) begin
         rpt_nxt.mean_sinr[i] = '{exp: EXP_MIN, man: '0};
-      end else if (exp > mexp_t'(EXP_MAX)) begin
+      end else if (exp > mexp_wide_t'(EXP_MAX)) begin
         rpt_nxt.mean_sinr[i] = '{exp: EXP_MAX, man: '1};
       end else begin
         rpt_nxt.mean_sinr[i] = '{exp: EXP_W'(exp), man: man};
