@@ -1040,3 +1040,19 @@ tone's post-detection SINR for that stream. With the reset value of
 The MMSE SINR of stream ``i`` is ``1 / (sigma^2 [P^-1]_ii) - 1`` with
 ``P = H^H H + sigma^2 I``. For the header pass, which is single-stream with no
 regularization, it is ``|h|^2 / sigma^2``.
+
+A tone whose ``P`` is singular has SINR 0 and a zero weight row on every
+active stream, in every pass of the MMSE lanes (header, MIMO, midamble and
+refresh). ``P`` counts as singular when the lane's inverter finds ``det(A)``
+or ``det(E)`` of its 2x2 blocks zero at its 24-bit precision (a determinant
+that rounding makes negative counts as zero). A header-pass tone whose
+estimate is zero is therefore singular, as is a MIMO tone with a
+rank-deficient ``H`` and ``sigma^2`` of zero. On a regular ``P`` the SINR
+follows the formulas above. A stream whose column of ``H`` is zero has SINR
+0 by the formula, and the lanes put out less than ``2^-16`` for it. An SINR
+beyond the mini-float, such as that of a regular ``P`` with ``sigma^2`` of
+zero, saturates to its largest value.
+
+Inside the lanes each group of values shares a 12-bit signed block exponent.
+Sums of exponents saturate to -2048 .. 2047 instead of wrapping, and an
+all-zero group has the exponent -2048.

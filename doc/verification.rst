@@ -997,8 +997,9 @@ the integrated design that also gives the timing figures below.
        length limit at 2048 points
      - pass, 977,004 checks
    * - ``test-mmse``
-     - two lanes with the weight store and the SINR report (MMSE page)
-     - pass, 161,875 checks
+     - two lanes with the weight store and the SINR report, a zero and a
+       one-LSB channel tone in every pass of three PPDUs (MMSE page)
+     - pass, 328,964 checks
    * - ``test-sequencer``
      - a header verdict held back past the overflow of the MLTF4 window,
        a PPDU held at the header gate while a newer one, found with the

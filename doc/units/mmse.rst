@@ -48,7 +48,13 @@ when no refresh tone is in flight, and the mux asserts it
 **Gram and scale-in.** We mask the streams above ``n_ss`` and sum the ten
 unique entries at full precision with 8 fraction bits. Noise is added to the
 active diagonal only. The sixteen real values are then shifted together so
-that the largest fills 24 bits, and the shift goes into the exponent.
+that the largest fills 24 bits, and the shift goes into the exponent. Every
+normalizer of the lanes (``ane_mmse_norm``) works this way, saturates the
+exponent it puts out and gives an all-zero group the lowest exponent, -2048.
+Every other sum of exponents that can leave the 12-bit range also
+saturates (``exp_add`` and ``exp_sat`` in ``ane_mmse_pkg``), and alignment
+shifts are taken as exact differences two bits wider (``exp_diff``), so a
+block at -2048 is shifted out instead of wrapping round to a large value.
 
 **Inverter.** With ``P = [A B; B^H D]`` in 2x2 blocks we compute
 
@@ -59,7 +65,13 @@ that the largest fills 24 bits, and the shift goes into the exponent.
   ``X00 = adj(A) / det(A) + L / (det(A)^2 det(E))``.
 
 Only the upper triangle of each Hermitian block is formed. The two
-reciprocals go through ``ane_recip`` (24-bit mantissa). Every intermediate
+reciprocals go through ``ane_recip`` (24-bit mantissa), which flags a zero
+input. Either flag marks ``P`` as singular, and the inverter then puts out
+``P^-1`` as all zeros with the exponent -2048. No regular ``P`` gives an
+all-zero diagonal, because the largest entry of a positive definite inverse
+lies on its diagonal and the output is normalized to it. On the header pass
+``A`` is ``diag(|h|^2, 2^22)`` after padding, so a zero estimate gives a zero
+``det(A)``. Every intermediate
 matrix is renormalized to its own exponent, so no stage loses headroom on an
 ill-conditioned tone. At the end the three output blocks are aligned to the
 largest exponent (scale-out). Streams above ``n_ss`` are padded with the
@@ -81,7 +93,13 @@ pass). The weight row is ``G_i = q c^-1 [P^-1 H^H]_i`` and the SINR is
 ``c / b``, both from reciprocals, with ``q = 256 sqrt(2 (M - 1) / 3)`` for the
 PPDU's modulation (256 on the header pass). On the MIMO pass this gives the
 unbiased MMSE weight and ``1 / (sigma^2 [P^-1]_ii) - 1``. On the header pass
-it gives ``256 h^H / |h|^2`` and ``|h|^2``. The header pass's noise variance
+it gives ``256 h^H / |h|^2`` and ``|h|^2``. A ``P^-1`` with an all-zero
+diagonal is read as singular, and every active stream of the tone gets SINR 0
+and a zero weight row with exponent -32. A ``b`` of zero on a regular ``P``
+(``sigma^2`` of zero, or a diagonal entry lost below the block's 24 bits)
+takes the reciprocal's zero flag to the largest SINR. On the MIMO pass ``c``
+is kept at or above ``2^-30``, so a stream with a zero column gets a zero
+row (``P^-1 H^H`` is zero) and an SINR near 0, set by the error of ``b``. The header pass's noise variance
 arrives only on its last record, so we send ``1 / sigma^2`` with that record
 and the store multiplies the SINR by it at every read of the bank.
 
@@ -165,7 +183,8 @@ The records between the four modules are in ``ane_mmse_pkg``.
      - side, exp (12-bit signed), diag[4], off[6] (24-bit I and Q)
      - upper triangle of a Hermitian matrix, value ``entry * 2^exp``, off
        order 01, 02, 03, 12, 13, 23. Gram to inverter it is ``P`` in units of
-       LSB^2 of ``H``, inverter to weight former ``P^-1``
+       LSB^2 of ``H``, inverter to weight former ``P^-1``, all zeros with
+       ``exp`` -2048 for a singular ``P``
    * - ``wwr_t``
      - valid, pass, first, last, bank, ppdu, tone, w (``wrec_t``), sinr_scale
      - weight write, sinr_scale is ``1 / sigma^2`` on the header pass's last
@@ -351,12 +370,16 @@ The inverter and weight former check the latency of every reciprocal.
 Verification
 ------------
 
-``make test-inverter`` drives 1800 matrices straight into the inverter, 150
-per class, and checks the residual ``max |P P^-1 - I|`` over the active
-streams and the error against the double-precision inverse (relative to its
-largest entry), each against a bound per class. The inputs are scaled to
-24 bits as the Gram unit does. The classes, their bounds and the measured
-residuals are on the accuracy page, and every class passes.
+``make test-inverter`` drives 1950 matrices straight into the inverter, 150
+in each of twelve classes and 50 in each of three edge classes, and checks
+the residual ``max |P P^-1 - I|`` over the active streams and the error
+against the double-precision inverse (relative to its largest entry), each
+against a bound per class. The inputs are scaled to 24 bits as the Gram unit
+does. The twelve classes, their bounds and the measured residuals are on the
+accuracy page. The edge classes are a zero ``P`` of one stream at the
+exponent -2048 and a rank-1 ``P`` of two streams with no noise, whose
+inverse must be all zeros, and ``P`` of one LSB per stream with no noise,
+which must invert within ``2^-16``. Every class passes.
 
 ``make test-mmse`` builds the block as the top level does: two lanes of
 Gram unit, inverter and weight former in ``g_lane``, then the weight store
@@ -387,7 +410,15 @@ in the lane of its parity, with ``first`` and ``last`` clear. Every weight
 write, refresh or not, must come ``LANE_LAT`` (64) cycles after its record,
 a refresh must leave the flags and the count as they were and give no
 report pulse, and the bank is read back as after a pass.
-The model is a double-precision MMSE written from the specification.
+The model is a double-precision MMSE written from the specification. In
+every pass of PPDUs 0, 2 and 7, tone -221 has a zero ``H`` and tone -220 one
+LSB on antenna ``s`` of stream ``s``. On the header pass the zero tone's
+``P`` is singular, so its inverse must be zero, its SINR exactly 0 and its
+row zero. On the other passes the zero tone's row must be zero and its SINR
+within the specification's bound (at most 2.2e-8 was seen). Both tones are left out of the
+EVM. The Gram reference adds ``sigma^2`` on the unit's grid of 8 fraction
+bits, as the unit does, because ``sigma^2`` alone is the largest entry of a
+zero tone's ``P``.
 
 The test also checks the Gram output and the residual ``|P P^-1 - I|`` of
 each lane against the bound of its conditioning class, that each lane
