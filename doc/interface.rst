@@ -434,8 +434,9 @@ apply to every writable register. Fields not listed read zero.
    * - 0x03C
      - TRACK
      - RW
-     - 0 UPDATE_EN (0), 7:4 MU (4), decision-directed channel update with
-       step ``2^-MU``, taken per PPDU (section Channel update settings)
+     - 0 UPDATE_EN (0), 7:4 MU (4), 2 to 15, decision-directed channel
+       update with step ``2^-MU``, taken per PPDU (section Channel update
+       settings)
    * - 0x040
      - IRQ_STATUS
      - W1C
@@ -510,9 +511,11 @@ Channel update settings
 -----------------------
 
 ``TRACK`` switches the decision-directed channel update of the
-specification on (``UPDATE_EN``) and sets its step exponent ``MU``, from 0
-to 15. Bits 3:1 and 31:8 read zero and ignore writes. The reset value 0x40
-leaves the update off with ``MU`` at 4.
+specification on (``UPDATE_EN``) and sets its step exponent ``MU``, from 2
+to 15. A write of 0 or 1 to ``MU`` stores 2, which reads back, because a
+larger step makes the update diverge (specification, Decision-directed
+channel update). Bits 3:1 and 31:8 read zero and ignore writes. The reset
+value 0x40 leaves the update off with ``MU`` at 4.
 
 A PPDU takes the value of ``TRACK`` in the cycle in which fine timing
 confirms it, which is also the cycle in which it gets its PPDU number, and

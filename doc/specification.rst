@@ -615,9 +615,12 @@ from its own decisions. The new ``H`` of tone ``k`` goes back into the H
 store and through the MMSE lane of ``k``'s parity into the PPDU's weight
 bank, so data symbol ``d + 1`` is detected with weights that include the
 update from symbol ``d`` on every tone. The update is set per PPDU by
-``track_cfg_t`` (``enable`` and the step exponent ``mu``, 0 to 15), which
+``track_cfg_t`` (``enable`` and the step exponent ``mu``, 2 to 15), which
 is latched when fine timing confirms the PPDU (section Contexts). The
-tracking register resets to ``enable`` 0 and ``mu`` 4. With ``enable``
+tracking register resets to ``enable`` 0 and ``mu`` 4, and a write of
+``mu`` 0 or 1 stores 2. The update is an LMS step, which is stable in the
+mean square only for a step below ``2 / |x|^2``, and ``|x|^2`` reaches 4
+for four unit-power streams, so ``mu`` must be at least 2. With ``enable``
 clear the updater takes no tone of the PPDU, and the block behaves exactly
 as without the update.
 

@@ -97,11 +97,13 @@
 #define ANE_LLR_SHIFT_MASK      0x0000000Fu
 
 /* TRACK, taken by each PPDU when fine timing confirms it. The update is
- * H <- H + 2^-MU e x^H. */
+ * H <- H + 2^-MU e x^H. A write of MU below the minimum stores the minimum,
+ * since a larger step makes the update diverge. */
 #define ANE_TRACK_UPDATE_EN_SHIFT 0u
 #define ANE_TRACK_UPDATE_EN_MASK  0x00000001u
 #define ANE_TRACK_MU_SHIFT        4u
 #define ANE_TRACK_MU_MASK         0x000000F0u
+#define ANE_TRACK_MU_MIN          2u
 #define ANE_TRACK_RESET_VALUE     0x00000040u
 
 /* IRQ_STATUS and IRQ_ENABLE */

@@ -485,9 +485,10 @@ counter write in its increment cycle leaves it at 1.
 The reset values of ``DET_THRESH``, ``DET_PLATEAU``, ``FT_WINDOW`` and
 ``SMOOTH_THRESH`` are local parameters at the top of ``ane_csr.sv``. They
 hold the values of the interface page, which the sync and estimator pages
-explain. ``TRACK`` (reset 0x40) goes to ``o_cfg.track`` as it stands, and
-the sequencer does the per-PPDU latch. The two update counters,
-``CNT_TRACK_SKIP`` and ``CNT_TRACK_HOLD``, count the pulses on
+explain. ``TRACK`` (reset 0x40) goes to ``o_cfg.track`` as it stands,
+except that a write of ``MU`` 0 or 1 stores the smallest stable exponent 2
+(``TRACK_MU_MIN``), and the sequencer does the per-PPDU latch. The two
+update counters, ``CNT_TRACK_SKIP`` and ``CNT_TRACK_HOLD``, count the pulses on
 ``i_track_skip`` and ``i_track_hold``, one per cycle, and set no interrupt
 bit.
 

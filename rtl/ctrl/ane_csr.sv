@@ -50,6 +50,10 @@ module ane_csr
   localparam logic [LLR_SHIFT_W-1:0] LLR_SHIFT_RESET = 4'd4;
   localparam track_cfg_t TRACK_RESET = '{enable: 1'b0, mu: TRACK_MU_W'(4)};
 
+  // A step of 2^-1 or more lets the channel update diverge on four
+  // unit-power streams, so a write below this exponent stores it instead.
+  localparam logic [TRACK_MU_W-1:0] TRACK_MU_MIN = TRACK_MU_W'(2);
+
   localparam int unsigned WORD_AW = APB_AW - 2;
   localparam int unsigned N_CNT = 13;
   localparam int unsigned CNT_INDEX_W = $clog2(N_CNT);
@@ -144,6 +148,8 @@ module ane_csr
   logic [LLR_SHIFT_W-1:0] llr_shift_r;
   track_cfg_t track_r;
   logic [APB_DW-1:0] track_read;
+  logic [TRACK_MU_W-1:0] track_mu_written;
+  logic [TRACK_MU_W-1:0] track_mu_nxt;
   logic [N_IRQ-1:0] irq_status_r;
   logic [N_IRQ-1:0] irq_status_nxt;
   logic [N_IRQ-1:0] irq_enable_r;
@@ -260,6 +266,8 @@ module ane_csr
   assign ctrl_nxt = (wr_en && word_addr == ADDR_CTRL) ? CTRL_W'(wr_value) : ctrl_r;
   assign carrier_nxt = (wr_en && word_addr == ADDR_CARRIER) ? CARRIER_W'(wr_value & APB_DW'(CARRIER_WRITE_MASK))
       : carrier_r;
+  assign track_mu_written = wr_value[TRACK_MU_LSB+:TRACK_MU_W];
+  assign track_mu_nxt = (track_mu_written < TRACK_MU_MIN) ? TRACK_MU_MIN : track_mu_written;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -288,7 +296,7 @@ module ane_csr
           ADDR_LLR_SHIFT: llr_shift_r <= LLR_SHIFT_W'(wr_value);
           ADDR_TRACK: begin
             track_r.enable <= wr_value[TRACK_ENABLE];
-            track_r.mu <= wr_value[TRACK_MU_LSB+:TRACK_MU_W];
+            track_r.mu <= track_mu_nxt;
           end
           ADDR_IRQ_ENABLE: irq_enable_r <= N_IRQ'(wr_value);
           default: ;
@@ -405,21 +413,45 @@ module ane_csr
 
   assign irq_level = |(irq_status_r & irq_enable_r);
 
+  // The disable condition reads current values, so it cannot stop a check
+  // on the edge that releases a one-cycle reset. Checks that compare two
+  // cycles therefore also need the reset high on the earlier edge, which
+  // is i_rst_n itself for one that starts there and this flop for one that
+  // looks back.
+  logic sva_past_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sva_past_valid_r <= 1'b0;
+    end else begin
+      sva_past_valid_r <= 1'b1;
+    end
+  end
+
   a_apb_setup_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_psel && !i_penable) |=> (i_psel && i_penable))
+      i_rst_n && apb_setup |=> (i_psel && i_penable))
   else $error("ane_csr: setup phase not followed by access phase");
 
   a_apb_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) apb_setup |=> $stable(apb_request))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && apb_setup |=> ($stable(
+      apb_request
+  )))
   else $error("ane_csr: address or data changed between setup and access");
 
   a_commit_pulse :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_commit_req |=> !o_commit_req)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && o_commit_req |=> !o_commit_req)
   else $error("ane_csr: commit request longer than a cycle");
 
+  a_track_mu_floor :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) track_r.mu >= TRACK_MU_MIN)
+  else $error("ane_csr: TRACK.MU below its minimum");
+
   a_irq_level :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_irq == $past(irq_level))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sva_past_valid_r |-> (o_irq == $past(
+      irq_level
+  )))
   else $error("ane_csr: interrupt does not follow status and enable");
 `endif
 

@@ -6,6 +6,7 @@ module tb_ane_csr;
   localparam int unsigned N_COUNTERS = 13;
   localparam int unsigned N_STAT_COUNTERS = 11;
   localparam logic [11:0] CNT_FIRST = 12'h080;
+  localparam logic [11:0] CNT_PPDU_OK = 12'h084;
   localparam logic [11:0] CNT_MIDAMBLE = 12'h0A8;
   localparam logic [11:0] CNT_TRACK_SKIP = 12'h0AC;
   localparam logic [11:0] CNT_TRACK_HOLD = 12'h0B0;
@@ -161,6 +162,8 @@ module tb_ane_csr;
   initial begin
     reg_t regs[$];
     static logic [11:0] unmapped[5] = '{12'h048, 12'h07C, 12'h0B4, 12'h0FC, 12'hFFC};
+    static logic [3:0] mu_writes[5] = '{4'd0, 4'd1, 4'd2, 4'd15, 4'd0};
+    static logic [3:0] mu_reads[5] = '{4'd2, 4'd2, 4'd2, 4'd15, 4'd2};
     logic [31:0] value;
     logic [31:0] counts[N_COUNTERS];
     logic err;
@@ -218,7 +221,8 @@ module tb_ane_csr;
       wr(regs[i].addr, 32'hFFFF_FFFF);
       rd(regs[i].addr, (regs[i].value & ~regs[i].rw_mask) | regs[i].rw_mask, regs[i].name);
       wr(regs[i].addr, 32'h0000_0000);
-      rd(regs[i].addr, regs[i].value & ~regs[i].rw_mask, regs[i].name);
+      rd(regs[i].addr, regs[i].addr == ADDR_TRACK ? 32'h20 : regs[i].value & ~regs[i].rw_mask,
+         regs[i].name);
     end
     wr(12'h020, 32'h1234_5678, 4'b0001);
     rd(12'h020, 32'h0000_0078, "DET_THRESH byte 0");
@@ -234,7 +238,7 @@ module tb_ane_csr;
     check(cfg.enable && !cfg.smooth_off && cfg.dbg_en, "CTRL to cfg");
 
     // TRACK: fields to cfg, the bits between them read zero, byte strobes
-    check(cfg.track === track_cfg_t'{enable: 1'b0, mu: 4'd0}, "TRACK to cfg after writing zero");
+    check(cfg.track === track_cfg_t'{enable: 1'b0, mu: 4'd2}, "TRACK to cfg after writing zero");
     wr(ADDR_TRACK, 32'hFFFF_FF7B);
     rd(ADDR_TRACK, 32'h71, "TRACK after 0xFFFFFF7B");
     #0.5;
@@ -248,6 +252,17 @@ module tb_ane_csr;
     wr(ADDR_TRACK, 32'h40);
     #0.5;
     check(cfg.track === track_cfg_t'{enable: 1'b0, mu: 4'd4}, "TRACK reset value to cfg");
+
+    // TRACK.MU: 0 and 1 store the smallest stable exponent 2, 2 to 15 as written
+    foreach (mu_writes[i]) begin
+      wr(ADDR_TRACK, {24'h0, mu_writes[i], 4'h1});
+      rd(ADDR_TRACK, {24'h0, mu_reads[i], 4'h1}, $sformatf("TRACK after writing MU %0d",
+                                                           mu_writes[i]));
+      #0.5;
+      check(cfg.track === track_cfg_t'{enable: 1'b1, mu: mu_reads[i]},
+            $sformatf("TRACK to cfg after writing MU %0d", mu_writes[i]));
+    end
+    wr(ADDR_TRACK, 32'h40);
 
     // Unmapped addresses
     foreach (unmapped[i]) begin
@@ -433,6 +448,43 @@ module tb_ane_csr;
     rd(ADDR_TRACK, 32'h40, "TRACK after reset");
     rd(CNT_TRACK_SKIP, 32'd0, "CNT_TRACK_SKIP after reset");
     rd(CNT_TRACK_HOLD, 32'd0, "CNT_TRACK_HOLD after reset");
+
+    // One-cycle resets with PPDU_DONE pending and enabled, with the first of
+    // four update pulses on the reset edge. The reset is released on the
+    // reset edge, then held low from one falling edge to the next.
+    for (int release_on_edge = 1; release_on_edge >= 0; release_on_edge--) begin
+      wr(12'h044, 32'h01);
+      ev = '0;
+      ev.ppdu_ok = 1'b1;
+      pulse(ev);
+      @(posedge clk);
+      #0.5;
+      check(irq, "IRQ with PPDU_DONE pending and enabled");
+      fork
+        track_pulses(2'b11, 4);
+        begin
+          @(posedge clk);
+          if (release_on_edge != 0) begin
+            rst_n <= 1'b0;
+            @(posedge clk);
+            rst_n <= 1'b1;
+          end else begin
+            @(negedge clk);
+            rst_n = 1'b0;
+            @(negedge clk);
+            rst_n = 1'b1;
+          end
+        end
+      join
+      check(!irq, "IRQ after a one-cycle reset");
+      rd(12'h040, 32'h0, "IRQ_STATUS after a one-cycle reset");
+      rd(12'h044, 32'h0, "IRQ_ENABLE after a one-cycle reset");
+      rd(CNT_PPDU_OK, 32'd0, "CNT_PPDU_OK after a one-cycle reset");
+      rd(CNT_TRACK_SKIP, 32'd3, "CNT_TRACK_SKIP counts the pulses after a one-cycle reset");
+      @(posedge clk);
+      #0.5;
+      check(!irq, "IRQ stays low after a one-cycle reset");
+    end
 
     if (checks == 0) $error("tb_ane_csr: no checks ran");
     if (errors == 0) $display("PASS tb_ane_csr: %0d checks", checks);
