@@ -1233,7 +1233,8 @@ module tb_ane_ofdmrx;
     finish_run();
   end
 
-  // Assertions
+  // Assertions. The disable condition reads the current reset, so the
+  // handshake checks also need it high on the edge where they start.
   function automatic void assertion_failed(string name);
     errors++;
     $error("assertion %s failed", name);
@@ -1241,18 +1242,18 @@ module tb_ane_ofdmrx;
 
   a_llr_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-    llr_tvalid && !llr_tready |=> llr_tvalid && $stable({llr_tdata, llr_tkeep, llr_tuser, llr_tlast}))
+    rst_n && llr_tvalid && !llr_tready |=> llr_tvalid && $stable({llr_tdata, llr_tkeep, llr_tuser, llr_tlast}))
   else assertion_failed("a_llr_stable");
 
   a_hdr_req_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-    hdr_req_tvalid && !hdr_req_tready |=>
+    rst_n && hdr_req_tvalid && !hdr_req_tready |=>
       hdr_req_tvalid && $stable({hdr_req_tdata, hdr_req_tkeep, hdr_req_tlast, hdr_req_tuser}))
   else assertion_failed("a_hdr_req_stable");
 
   a_rpt_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-    rpt_tvalid && !rpt_tready |=> rpt_tvalid && $stable(rpt_tdata))
+    rst_n && rpt_tvalid && !rpt_tready |=> rpt_tvalid && $stable(rpt_tdata))
   else assertion_failed("a_rpt_stable");
 
   a_ready_outside_reset :

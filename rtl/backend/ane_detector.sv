@@ -250,7 +250,7 @@ module ane_detector
 `ifndef SYNTHESIS
   a_one_read_per_tone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_wrd.valid |-> ##(WSTORE_RD_LAT + CMUL_LATENCY + 4) o_eq.valid)
+    i_rst_n && o_wrd.valid |-> ##(WSTORE_RD_LAT + CMUL_LATENCY + 4) o_eq.valid)
   else $error("ane_detector: weight read without its equalized tone");
 
   a_streams_in_range :

@@ -641,19 +641,23 @@ module ane_llr_framer
   assign hdr_beat = {o_hdr_tdata, o_hdr_tkeep, o_hdr_tuser, o_hdr_tlast};
 
   a_llr_stable_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) llr_stalled |=> o_llr_tvalid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && llr_stalled |=> o_llr_tvalid)
   else $error("ane_llr_framer: LLR beat changed under backpressure");
 
   a_llr_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) llr_stalled |=> $stable(llr_beat))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && llr_stalled |=> $stable(
+      llr_beat
+  ))
   else $error("ane_llr_framer: LLR beat changed under backpressure");
 
   a_hdr_stable_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) hdr_stalled |=> o_hdr_tvalid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && hdr_stalled |=> o_hdr_tvalid)
   else $error("ane_llr_framer: header beat changed under backpressure");
 
   a_hdr_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) hdr_stalled |=> $stable(hdr_beat))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && hdr_stalled |=> $stable(
+      hdr_beat
+  ))
   else $error("ane_llr_framer: header beat changed under backpressure");
 
   a_abort_beat_closes :

@@ -149,7 +149,7 @@ module ane_cordic_rot
   end
 
   a_valid_latency :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> ##LATENCY o_valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && i_valid |-> ##LATENCY o_valid)
   else $error("ane_cordic_rot: valid lost in the pipeline");
 `endif
 

@@ -130,7 +130,7 @@ module ane_cordic_vec
   end
 
   a_valid_latency :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> ##LATENCY o_valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && i_valid |-> ##LATENCY o_valid)
   else $error("ane_cordic_vec: valid lost in the pipeline");
 
   a_x_positive :

@@ -182,7 +182,7 @@ module ane_fifo #(
 
   a_head_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_valid && !i_ready) |=> (o_valid && $stable(
+      i_rst_n && (o_valid && !i_ready) |=> (o_valid && $stable(
       o_data
   )))
   else $error("ane_fifo: head changed while stalled");

@@ -171,7 +171,7 @@ module ane_recip
   end
 
   a_valid_latency :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> ##LATENCY o_valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && i_valid |-> ##LATENCY o_valid)
   else $error("ane_recip: valid lost in the pipeline");
 
   a_man_normalized :

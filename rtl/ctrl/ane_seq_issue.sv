@@ -223,11 +223,13 @@ module ane_seq_issue
   assign desc_stalled = o_desc_valid && !i_desc_ready;
 
   a_desc_stable_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) desc_stalled |=> o_desc_valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && desc_stalled |=> o_desc_valid)
   else $error("ane_seq_issue: descriptor changed before it was taken");
 
   a_desc_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) desc_stalled |=> $stable(o_desc))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && desc_stalled |=> $stable(
+      o_desc
+  ))
   else $error("ane_seq_issue: descriptor changed before it was taken");
 
   a_start_when_idle :

@@ -260,11 +260,13 @@ module ane_seq_report
   assign report_held = i_report_acq ? (i_acq_valid && i_acq_ppdu == i_report_ppdu) : report_live;
 
   a_rpt_stable_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rpt_stalled |=> o_rpt_tvalid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && rpt_stalled |=> o_rpt_tvalid)
   else $error("ane_seq_report: report changed under backpressure");
 
   a_rpt_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rpt_stalled |=> $stable(o_rpt_tdata))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && rpt_stalled |=> $stable(
+      o_rpt_tdata
+  ))
   else $error("ane_seq_report: report changed under backpressure");
 
   a_rssi_before_found :

@@ -744,6 +744,19 @@ module ane_sequencer
 
   // Assertions
 `ifndef SYNTHESIS
+  // The disable condition reads current values, so a check that compares
+  // cycles also needs the reset high on its earlier edge: i_rst_n where it
+  // starts, and this flop where it looks back.
+  logic sva_past_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sva_past_valid_r <= 1'b0;
+    end else begin
+      sva_past_valid_r <= 1'b1;
+    end
+  end
+
   initial begin
     assert ($bits(hdr_fields_t) == HDR_INFO_W)
     else $error("ane_sequencer: header info and decoded fields differ in width");
@@ -769,11 +782,13 @@ module ane_sequencer
   assign desc_stalled = o_desc_valid && !i_desc_ready;
 
   a_desc_stable_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) desc_stalled |=> o_desc_valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && desc_stalled |=> o_desc_valid)
   else $error("ane_sequencer: descriptor changed before it was taken");
 
   a_desc_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) desc_stalled |=> $stable(o_desc))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && desc_stalled |=> $stable(
+      o_desc
+  ))
   else $error("ane_sequencer: descriptor changed before it was taken");
 
   a_entries_distinct :
@@ -856,7 +871,7 @@ module ane_sequencer
 
   a_refused_keeps_carrier :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_stat.commit_refused |-> (o_carrier == sva_carrier_r))
+      sva_past_valid_r && o_stat.commit_refused |-> (o_carrier == sva_carrier_r))
   else $error("ane_sequencer: refused commit changed the live carrier");
 
   a_refused_flagged :
@@ -869,7 +884,7 @@ module ane_sequencer
   // cycles later unless a detection, a commit or ENABLE intervenes
   for (genvar e = 0; e < N_EV; e++) begin : g_ev_served
     a_event_served :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && sva_past_valid_r && $rose(
         ev_r[e]
     ) |-> ##[0:N_EV-1] ev_pick[e])
     else $error("ane_sequencer: event %0d waited more than %0d cycles", e, N_EV);
@@ -888,7 +903,7 @@ module ane_sequencer
 
   a_rearm :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      sva_rearm_r && i_cfg.enable && !commit_pending_r && !i_commit_req && !acq_valid_r
+      i_rst_n && sva_rearm_r && i_cfg.enable && !commit_pending_r && !i_commit_req && !acq_valid_r
       && !search_r && !i_det.valid && !found |=> o_det_arm)
   else $error("ane_sequencer: detector not armed after an abort or a false alarm");
 
@@ -915,13 +930,15 @@ module ane_sequencer
   // A write to the tracking register never reaches a PPDU in flight
   for (genvar k = 0; k < 2; k++) begin : g_track_check
     a_track_held :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) ctx_r[k].valid |=> $stable(track_r[k]))
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && ctx_r[k].valid |=> $stable(
+        track_r[k]
+    ))
     else $error("ane_sequencer: update settings of entry %0d changed while it was valid", k);
   end
 
   for (genvar k = 0; k < 2; k++) begin : g_free_check
     a_free_after_done :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) $fell(
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) sva_past_valid_r && $fell(
         ctx_r[k].valid
     ) |-> sva_done_seen_r[k])
     else $error("ane_sequencer: entry %0d freed before its last beat was accepted", k);

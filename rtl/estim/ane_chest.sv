@@ -689,7 +689,7 @@ module ane_chest
   // abort is registered
   a_abort_ends_pass :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !cover_live_r |-> !store_rd_en && !mimo_valid ##1 store_wr_en == '0)
+      i_rst_n && !cover_live_r |-> !store_rd_en && !mimo_valid ##1 store_wr_en == '0)
   else $error("ane_chest: pass of PPDU %0d goes on after its abort", cover_ppdu_r);
 
   // The symbols of an MLTF group or a midamble come in order, from one PPDU
@@ -746,7 +746,7 @@ module ane_chest
 
   a_abort_ends_noise :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !ltf2_live_r |=> !sva_noise_pass && !noise_valid && !release_held)
+      i_rst_n && !ltf2_live_r |=> !sva_noise_pass && !noise_valid && !release_held)
   else $error("ane_chest: noise pass of PPDU %0d goes on after its abort", ltf2_ppdu_r);
 
   // A new LTF would overwrite a store that the noise pass still reads
@@ -756,7 +756,8 @@ module ane_chest
   else $error("ane_chest: LTF of PPDU %0d during the noise pass", ppdu_r);
 
   a_icfo_pulse :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_icfo.valid |=> !o_icfo.valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && o_icfo.valid |=> !o_icfo.valid)
   else $error("ane_chest: integer CFO verdict longer than one cycle");
 
   a_lanes_together :

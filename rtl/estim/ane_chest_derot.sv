@@ -171,7 +171,8 @@ module ane_chest_derot
   // Assertions
 `ifndef SYNTHESIS
   a_latency_matches_package :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> ##(DEROT_LATENCY) o_valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && i_valid |-> ##(DEROT_LATENCY) o_valid)
   else $error("ane_chest_derot: latency differs from DEROT_LATENCY");
 
   a_rotators_aligned :

@@ -415,7 +415,7 @@ module ane_chest_icfo
   // Assertions
 `ifndef SYNTHESIS
   a_done_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) done_r |=> !done_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && done_r |=> !done_r)
   else $error("ane_chest_icfo: verdict longer than one cycle");
 `endif
 

@@ -261,7 +261,7 @@ module ane_chest_noise
 
   a_abort_ends_pass :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_abort |=> !o_ltf1_rd_en && !o_ltf2_rd_en && !o_valid)
+      i_rst_n && i_abort |=> !o_ltf1_rd_en && !o_ltf2_rd_en && !o_valid)
   else $error("ane_chest_noise: the pass goes on after an abort");
 `endif
 

@@ -514,19 +514,19 @@ module ane_feeder
 `ifndef SYNTHESIS
   a_desc_valid_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_desc_valid && !o_desc_ready) |=> i_desc_valid)
+      i_rst_n && (i_desc_valid && !o_desc_ready) |=> i_desc_valid)
   else $error("ane_feeder: descriptor withdrawn before it was taken");
 
   a_desc_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_desc_valid && !o_desc_ready) |=> $stable(
+      i_rst_n && (i_desc_valid && !o_desc_ready) |=> $stable(
       i_desc
   ))
   else $error("ane_feeder: descriptor changed before it was taken");
 
   a_rd_request_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_rd_valid && !i_rd_ready) |=> (o_rd_valid && $stable(
+      i_rst_n && (o_rd_valid && !i_rd_ready) |=> (o_rd_valid && $stable(
       o_rd_cnt
   )))
   else $error("ane_feeder: read request dropped before it was taken");
@@ -576,7 +576,7 @@ module ane_feeder
   else $error("ane_feeder: pair read counts out of step");
 
   a_size_steady :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_idle |=> $stable(log2n_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && !o_idle |=> $stable(log2n_r))
   else $error("ane_feeder: FFT size changed while busy");
 `endif
 

@@ -324,7 +324,7 @@ module ane_ingress
 
   a_read_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      rd_accept |-> ##INGRESS_RD_LAT o_rd_data_valid)
+      i_rst_n && rd_accept |-> ##INGRESS_RD_LAT o_rd_data_valid)
   else $error("ane_ingress: read data not %0d cycles after the request", INGRESS_RD_LAT);
 
   a_read_written :
@@ -341,7 +341,7 @@ module ane_ingress
   else $error("ane_ingress: read of sample %0d, already overwritten (%0d)", i_rd_cnt, o_wr_cnt);
 
   a_overflow_pulse :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_overflow |=> !o_overflow)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && o_overflow |=> !o_overflow)
   else $error("ane_ingress: overflow longer than a pulse");
 `endif
 

@@ -246,7 +246,7 @@ module ane_ingress_power
   // Assertions
 `ifndef SYNTHESIS
   a_loss_pulse :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_sig_loss |=> !o_sig_loss)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && o_sig_loss |=> !o_sig_loss)
   else $error("ane_ingress_power: signal loss longer than a pulse");
 
   // The sum is a signal so that the property sees sampled sub-blocks. A

@@ -112,6 +112,21 @@ module ane_hstore
 
   // Assertions
 `ifndef SYNTHESIS
+  // The disable condition reads current values, so a check that looks back
+  // also needs the reset high on every edge it reaches, which this counter
+  // of edges since the reset tells.
+  localparam int unsigned SVA_SETTLED_W = $clog2(HSTORE_RD_LAT + 1);
+
+  logic [SVA_SETTLED_W-1:0] sva_settled_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sva_settled_r <= '0;
+    end else if (sva_settled_r != SVA_SETTLED_W'(HSTORE_RD_LAT)) begin
+      sva_settled_r <= sva_settled_r + 1'b1;
+    end
+  end
+
   initial begin
     assert (HSTORE_RD_LAT == 2)
     else $error("ane_hstore: read pipeline does not match HSTORE_RD_LAT");
@@ -134,9 +149,10 @@ module ane_hstore
     else $error("ane_hstore: refresh write-back of half %0d met a read", h);
 
     a_read_latency :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_hwords.valid[h] == $past(
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        sva_settled_r == SVA_SETTLED_W'(HSTORE_RD_LAT) |-> (o_hwords.valid[h] == $past(
         read_taken[h], HSTORE_RD_LAT
-    ))
+    )))
     else $error("ane_hstore: half %0d words out of step with their reads", h);
   end
 

@@ -664,7 +664,7 @@ module ane_wform
 
     a_h_read_in_flight :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        g_h_group[g].u_h_delay.i_rd_en |-> h_in_flight_r != '0 ##1 i_pinv.side.valid)
+        i_rst_n && g_h_group[g].u_h_delay.i_rd_en |-> h_in_flight_r != '0 ##1 i_pinv.side.valid)
     else $error("ane_wform: H delay column %0d read with no tone in flight", g);
   end
 

@@ -247,6 +247,19 @@ module ane_wstore
 
   // Assertions
 `ifndef SYNTHESIS
+  // The disable condition reads current values, so a check that compares
+  // cycles also needs the reset high on its earlier edge: i_rst_n where it
+  // starts, and this flop where it looks back.
+  logic sva_past_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sva_past_valid_r <= 1'b0;
+    end else begin
+      sva_past_valid_r <= 1'b1;
+    end
+  end
+
   logic [N_LANES-1:0] pass_write;
   logic [N_LANES-1:0] refresh_write;
 
@@ -391,12 +404,12 @@ module ane_wstore
   for (genvar b = 0; b < N_BANKS; b++) begin : g_flag_check
     a_flags_cleared_on_reassign :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        reassigned[b] |=> !o_wflag.hdr_done[b] && !o_wflag.mimo_done[b]
+        i_rst_n && reassigned[b] |=> !o_wflag.hdr_done[b] && !o_wflag.mimo_done[b]
         && o_wflag.mid_done[b] == '0)
     else $error("ane_wstore: flag of bank %0d left set when its entry took a new PPDU", b);
 
     a_hdr_flag_rise :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) sva_past_valid_r && $rose(
         flag_r.hdr_done[b]
     ) |-> $past(
         last_hdr[b] != '0 && (ended_r[b] | last_any[b]) == '1 && (opens[b] & ~last_hdr[b]) == '0
@@ -404,7 +417,7 @@ module ane_wstore
     else $error("ane_wstore: header flag of bank %0d rose before both lanes ended", b);
 
     a_mimo_flag_rise :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) sva_past_valid_r && $rose(
         flag_r.mimo_done[b]
     ) |-> $past(
         last_mimo[b] != '0 && (ended_r[b] | last_any[b]) == '1 && (opens[b] & ~last_mimo[b]) == '0
@@ -412,7 +425,8 @@ module ane_wstore
     else $error("ane_wstore: MIMO flag of bank %0d rose before both lanes ended", b);
 
     a_mid_count_step :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) flag_r.mid_done[b] != $past(
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        sva_past_valid_r && flag_r.mid_done[b] != $past(
         flag_r.mid_done[b]
     ) |-> flag_r.mid_done[b] == '0 && $past(
         reassigned[b] || opens_ppdu[b] != '0
@@ -430,15 +444,15 @@ module ane_wstore
 
     a_flag_clear :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        opens_ppdu[b] != '0 && (last_hdr[b] | last_mimo[b]) == '0 |=> !flag_r.mimo_done[b]
-        && flag_r.mid_done[b] == '0 && !($past(
+        i_rst_n && opens_ppdu[b] != '0 && (last_hdr[b] | last_mimo[b]) == '0
+        |=> !flag_r.mimo_done[b] && flag_r.mid_done[b] == '0 && !($past(
         opens_hdr[b] != '0
     ) && flag_r.hdr_done[b]))
     else $error("ane_wstore: flag of bank %0d still set after a pass began", b);
 
     a_mid_keeps_flags :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        opens_mid[b] != '0 && opens_ppdu[b] == '0 && !reassigned[b]
+        i_rst_n && opens_mid[b] != '0 && opens_ppdu[b] == '0 && !reassigned[b]
         && (last_hdr[b] | last_mimo[b]) == '0 |=> $stable(
         flag_r.hdr_done[b]
     ) && $stable(

@@ -499,6 +499,19 @@ module ane_symbuf
 
   // Assertions
 `ifndef SYNTHESIS
+  // The disable condition reads current values, so a check that compares
+  // cycles also needs the reset high on its earlier edge: i_rst_n where it
+  // starts, and this flop where it looks back.
+  logic sva_past_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sva_past_valid_r <= 1'b0;
+    end else begin
+      sva_past_valid_r <= 1'b1;
+    end
+  end
+
   a_no_overwrite :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_fft.valid |-> bank_state_r[wr_bank_r] != BANK_FULL)
@@ -645,7 +658,8 @@ module ane_symbuf
   else $error("ane_symbuf: tone %0d issued in a cycle of the other parity", tone_r);
 
   a_read_after_refresh :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue && sva_hold_due |-> sva_refreshed)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      sva_past_valid_r && issue && sva_hold_due |-> sva_refreshed)
   else
     $error(
         "ane_symbuf: tone %0d of DATA %0d of PPDU %0d read before its refresh",

@@ -460,7 +460,8 @@ module ane_fine_timing
   assign t0_lead = peak_pos_r[sel_r] - energy_t0;
 
   a_one_cycle_sync :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_sync.valid |=> !o_sync.valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && o_sync.valid |=> !o_sync.valid)
   else $error("ane_fine_timing: verdict held for two cycles");
 
   a_found_has_valid :
@@ -469,7 +470,7 @@ module ane_fine_timing
 
   a_busy_until_verdict :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_busy && !(solve_done || false_alarm) |=> o_busy)
+      i_rst_n && o_busy && !(solve_done || false_alarm) |=> o_busy)
   else $error("ane_fine_timing: busy dropped without a verdict");
 
   logic [SCNT_W-1:0] tree_from_start;

@@ -263,7 +263,8 @@ module ane_ltf_corr
   end
 
   a_valid_latency :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && full |-> ##LATENCY o_valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && i_valid && full |-> ##LATENCY o_valid)
   else $error("ane_ltf_corr: valid lost in the tree");
 `endif
 

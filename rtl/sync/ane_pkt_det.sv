@@ -539,6 +539,19 @@ module ane_pkt_det
 
   // Assertions
 `ifndef SYNTHESIS
+  // The disable condition reads current values, so a check that compares
+  // cycles also needs the reset high on its earlier edge: i_rst_n where it
+  // starts, and this flop where it looks back.
+  logic sva_past_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sva_past_valid_r <= 1'b0;
+    end else begin
+      sva_past_valid_r <= 1'b1;
+    end
+  end
+
   // Live samples and the CORDIC input traced alongside the pipeline
   logic [LATENCY-1:0] live_valid_trace_r;
   logic [SCNT_W-1:0] live_cnt_trace_r[LATENCY];
@@ -641,11 +654,11 @@ module ane_pkt_det
   else $error("ane_pkt_det: window line word is not the term %0d back", lag);
 
   a_one_cycle_det :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_det.valid |=> !o_det.valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && o_det.valid |=> !o_det.valid)
   else $error("ane_pkt_det: detection held for two cycles");
 
   a_one_cycle_run_end :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_run_end |=> !o_run_end)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && o_run_end |=> !o_run_end)
   else $error("ane_pkt_det: run end held for two cycles");
 
   a_run_end_after_det :
@@ -653,7 +666,8 @@ module ane_pkt_det
   else $error("ane_pkt_det: run end together with its detection");
 
   a_det_on_plateau :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_det.valid |-> $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      sva_past_valid_r && o_det.valid |-> $past(
       above_r && run_r >= plateau_samples_r && i_arm
   ))
   else $error("ane_pkt_det: detection without a qualified plateau");
@@ -668,7 +682,7 @@ module ane_pkt_det
   else $error("ane_pkt_det: lag beyond the delay line");
 
   a_term_from_live_sample :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) a_valid_r |-> $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sva_past_valid_r && a_valid_r |-> $past(
       live_valid_r && !restart
   ))
   else $error("ane_pkt_det: term without a live sample since the restart");

@@ -756,7 +756,7 @@ module ane_ofdmrx
 
   a_llr_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_llr_tvalid && !i_llr_tready |=> o_llr_tvalid && $stable(
+    i_rst_n && o_llr_tvalid && !i_llr_tready |=> o_llr_tvalid && $stable(
       o_llr_tdata
   ) && $stable(
       o_llr_tkeep
@@ -769,7 +769,7 @@ module ane_ofdmrx
 
   a_hdr_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_hdr_req_tvalid && !i_hdr_req_tready |=> o_hdr_req_tvalid && $stable(
+    i_rst_n && o_hdr_req_tvalid && !i_hdr_req_tready |=> o_hdr_req_tvalid && $stable(
       o_hdr_req_tdata
   ) && $stable(
       o_hdr_req_tkeep
@@ -782,7 +782,7 @@ module ane_ofdmrx
 
   a_rpt_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_rpt_tvalid && !i_rpt_tready |=> o_rpt_tvalid && $stable(
+    i_rst_n && o_rpt_tvalid && !i_rpt_tready |=> o_rpt_tvalid && $stable(
       o_rpt_tdata
   ))
   else $error("ane_ofdmrx: report beat changed or withdrawn while stalled");

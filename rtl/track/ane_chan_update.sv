@@ -583,6 +583,21 @@ module ane_chan_update
   end
 
 `ifndef SYNTHESIS
+  // The disable condition reads current values, so a check that looks back
+  // also needs the reset high on every edge it reaches, which this counter
+  // of edges since the reset tells.
+  localparam int unsigned SVA_SETTLED_W = $clog2(HSTORE_WB_LAT + 1);
+
+  logic [SVA_SETTLED_W-1:0] sva_settled_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sva_settled_r <= '0;
+    end else if (sva_settled_r != SVA_SETTLED_W'(HSTORE_WB_LAT)) begin
+      sva_settled_r <= sva_settled_r + 1'b1;
+    end
+  end
+
   localparam int unsigned LOOP = TRACK_LAT - TRACK_HRD_LAT;
 
   // Reads of the last LOOP cycles, for the loop checks
@@ -800,7 +815,8 @@ module ane_chan_update
 
   for (genvar h = 0; h < N_LANES; h++) begin : g_half_check
     a_read_clear_of_write :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_hrd.valid[h] |-> !$past(
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        sva_settled_r == SVA_SETTLED_W'(HSTORE_WB_LAT) && o_hrd.valid[h] |-> !$past(
         o_href.valid && !o_href.skip && o_href.tone[0] == 1'(h), HSTORE_WB_LAT
     ))
     else $error("ane_chan_update: read of half %0d meets a write-back", h);

@@ -168,12 +168,26 @@ module ane_refresh_loop
   end
 
 `ifndef SYNTHESIS
+  // The disable condition reads current values, so a check that compares
+  // cycles also needs the reset high on its earlier edge: i_rst_n where it
+  // starts, and this flop where it looks back.
+  logic sva_past_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sva_past_valid_r <= 1'b0;
+    end else begin
+      sva_past_valid_r <= 1'b1;
+    end
+  end
+
   a_busy_covers_records :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_href.valid |-> o_busy)
   else $error("ane_refresh_loop: refresh record while not busy");
 
   a_pointer_with_record :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wptr.valid && !$stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      sva_past_valid_r && i_wptr.valid && !$stable(
       i_wptr
   ) |-> i_href.valid)
   else $error("ane_refresh_loop: pointer moved without a record");

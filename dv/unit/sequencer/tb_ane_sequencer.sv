@@ -1357,6 +1357,22 @@ module tb_ane_sequencer;
     check(track_writes_in_flight > 0 && track_writes_waiting > 0 && track_new_values > 10,
           "update settings never changed in flight, in the acquisition register or between PPDUs");
 
+    // One-cycle reset with both entries held by the framer
+    cfg.enable <= 1'b1;
+    wait_cycles(3);
+    run_ppdu(0, 1'b1, first);
+    run_ppdu(7, 1'b1, second);
+    check(busy && ctx[0].valid && ctx[1].valid, "both entries in use before a one-cycle reset");
+    rst_n <= 1'b0;
+    @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    #0.5;
+    check(!busy && !ctx[0].valid && !ctx[1].valid && !desc_valid && !rpt_tvalid,
+          "entries or outputs still busy after a one-cycle reset");
+    wait_cycles(4);
+    check(armed && !busy, "detector not armed after a one-cycle reset");
+
     if (checks == 0) $error("tb_ane_sequencer: no checks ran");
     if (errors == 0) $display("PASS tb_ane_sequencer: %0d checks, %0d PPDUs", checks, next_ppdu);
     else $display("FAIL tb_ane_sequencer: %0d errors in %0d checks", errors, checks);
