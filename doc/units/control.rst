@@ -584,7 +584,10 @@ those of its verdict, not those at its allocation. The run must have seen
 writes while entries were valid and while a PPDU waited, and more than ten
 PPDUs whose settings differ from the previous PPDU's. A copy of the
 sequencer that takes ``i_cfg.track`` at allocation fails on the waiting
-PPDU.
+PPDU. The run ends with two PPDUs held by the framer and a reset of one
+cycle, after which both entries, the descriptor and report ports and
+``o_busy`` must be clear in the first cycle and the detector armed four
+cycles later, with the assertions on.
 
 For the held-back verdict the timeout is set to 20,000 cycles, and the
 testbench runs its own model of the ingress overflow rule: one sample a
@@ -632,13 +635,19 @@ a transfer in the first cycle. For refused commits it checks that
 ``CNT_MIDAMBLE`` must count its own pulse only, leave the other counters
 and ``IRQ_STATUS`` alone, and keep a pulse that meets a clearing write.
 ``TRACK`` is checked for its reset value 0x40, its two fields in ``o_cfg``,
-the zero bits between them and its byte strobes. ``CNT_TRACK_SKIP`` and
+the zero bits between them and its byte strobes, and for writes of ``MU``
+0, 1, 2 and 15, which must read back and reach ``o_cfg`` as 2, 2, 2 and 15. ``CNT_TRACK_SKIP`` and
 ``CNT_TRACK_HOLD`` must count runs of back-to-back pulses one per cycle,
 each its own input only, leave the other counters and ``IRQ_STATUS``
 alone, return the old value to a read in the increment cycle, keep a pulse
 that meets a clearing write, and wrap at 32 bits. For the wrap the
 testbench loads both counter registers near 2^32 through the hierarchy,
-which the simulator reports as a second writer of ``cnt_r``.
+which the simulator reports as a second writer of ``cnt_r``. Two resets of
+one cycle follow, with ``PPDU_DONE`` pending and enabled and update pulses
+running into them, one released on the reset edge and one held low from
+one falling edge to the next. ``o_irq`` must be low from the first cycle
+after each, and the status, enable and counters cleared, with the
+assertions on.
 
 .. list-table:: Results
    :header-rows: 1
@@ -646,9 +655,9 @@ which the simulator reports as a second writer of ``cnt_r``.
    * - Target
      - Result
    * - ``make test-sequencer``
-     - PASS, 17207 checks, 52 PPDUs
+     - PASS, 17264 checks, 54 PPDUs
    * - ``make test-csr``
-     - PASS, 604 checks
+     - PASS, 670 checks
    * - ``make formal-sequencer``
      - PASS, both proofs
 

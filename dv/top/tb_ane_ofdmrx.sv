@@ -46,6 +46,8 @@ module tb_ane_ofdmrx;
   // TRACK: UPDATE_EN in bit 0, MU in bits 7:4
   localparam logic [31:0] TRACK_RESET = 32'h40;
   localparam logic [31:0] TRACK_MASK = 32'hF1;
+  // A write of MU 0 or 1 stores the smallest stable step exponent
+  localparam logic [31:0] TRACK_MU_MIN = 32'd2;
 
   // Reset values of the sync thresholds (sync unit page)
   localparam logic [31:0] DET_THRESH_RESET = 32'h0000_8000;
@@ -1057,11 +1059,12 @@ module tb_ane_ofdmrx;
       apb_expect(addr, 32'h0);
   endtask
 
-  task automatic check_read_write(logic [11:0] addr, logic [31:0] mask, logic [31:0] reset_value);
+  task automatic check_read_write(logic [11:0] addr, logic [31:0] mask, logic [31:0] reset_value,
+                                  logic [31:0] zero_value = 32'h0);
     apb_write(addr, 32'hFFFF_FFFF);
     apb_expect(addr, mask);
     apb_write(addr, 32'h0);
-    apb_expect(addr, 32'h0);
+    apb_expect(addr, zero_value);
     apb_write(addr, 32'h5A5A_5A5A);
     apb_expect(addr, 32'h5A5A_5A5A & mask);
     apb_write(addr, 32'hA5A5_A5A5);
@@ -1098,7 +1101,7 @@ module tb_ane_ofdmrx;
     check_read_write(ADDR_SMOOTH_THRESH, 32'hFFFF, 32'h3333);
     check_read_write(ADDR_LLR_SHIFT, 32'hF, 32'd4);
     check_read_write(ADDR_IRQ_ENABLE, 32'h3F, 32'h0);
-    check_read_write(ADDR_TRACK, TRACK_MASK, TRACK_RESET);
+    check_read_write(ADDR_TRACK, TRACK_MASK, TRACK_RESET, TRACK_MU_MIN << 4);
 
     // The bandwidth field is written with defined codes only
     apb_write(ADDR_CARRIER, 32'hFFFF_FFF2);
