@@ -29,6 +29,8 @@ module ane_sequencer
     output logic         [     SCNT_W-1:0] o_wait_cnt,
     input  logic                           i_overflow,
     input  logic                           i_overflow_wait,
+    input  logic                           i_loss_check,
+    input  logic         [     SCNT_W-1:0] i_loss_cnt,
     input  logic                           i_sig_loss,
     output logic                           o_loss_arm,
     input  logic                           i_hdr_done,
@@ -59,6 +61,12 @@ module ane_sequencer
   localparam int unsigned TIMER_W = 17;
   localparam int unsigned LOG2_N_W = 4;
   localparam int unsigned NSYM_MAX = 512;
+
+  // Samples past the last sample of a training region or of the PPDU after
+  // which the loss check leaves it. The ingress reports a window at most
+  // eight cycles after its last sample, so no window up to that sample is
+  // still on its way.
+  localparam int unsigned LOSS_TAIL = 16;
 
   // Length rule of the header: the data and midamble samples must fit in
   // NSYM_MAX (N + C). In units of N/16 a data symbol takes 17, 18 or 20 and a
@@ -154,8 +162,17 @@ module ane_sequencer
   newest_e newest_r;
   logic [PPDU_W-1:0] newest_ppdu_r;
   logic [SCNT_W-1:0] newest_last_r;
-  logic [SCNT_W-1:0] newest_loss_end_r;
-  logic loss_arm_r;
+
+  logic loss_valid_r;
+  logic loss_known_r;
+  logic [PPDU_W-1:0] loss_ppdu_r;
+  logic [SCNT_W-1:0] loss_last_r;
+  logic loss_mid_r;
+  logic [SCNT_W-1:0] loss_gap_r;
+  logic [SCNT_W-1:0] loss_step_r;
+  logic [SCNT_W-1:0] skip_first_r;
+  logic [SCNT_W-1:0] skip_last_r;
+  logic skip_passed_r;
 
   logic hdr_wait_r;
   logic [PPDU_W-1:0] hdr_ppdu_r;
@@ -169,6 +186,9 @@ module ane_sequencer
   logic [PPDU_W-1:0] span_ppdu_r;
   logic [SCNT_W-1:0] span_r;
   logic [NSYM_W-1:0] mid_syms_r;
+  logic span_mid_r;
+  logic [SCNT_W-1:0] span_gap_r;
+  logic [SCNT_W-1:0] span_step_r;
   logic end_valid_r;
   logic [PPDU_W-1:0] end_ppdu_r;
   logic [SCNT_W-1:0] end_span_r;
@@ -216,6 +236,7 @@ module ane_sequencer
   logic take_done;
   logic take_abort;
   abort_e take_reason;
+  logic loss_judged;
 
   always_comb begin
     ev_pick = '0;
@@ -455,8 +476,15 @@ module ane_sequencer
   assign rsp_match = rsp_accept && ((hdr_wait_r && (i_hdr_rsp_ppdu == hdr_ppdu_r))
       || (done_live && (i_hdr_rsp_ppdu == i_hdr_done_ppdu)));
 
-  // A response in the expiry cycle wins over the timeout.
-  assign timeout = hdr_wait_r && (hdr_timer_r >= TIMER_W'(i_cfg.hdr_timeout)) && !rsp_match;
+  // The timer counts the cycles since the i_hdr_done cycle, so a timeout of
+  // 0 expires in that cycle itself. A response in the expiry cycle wins over
+  // the timeout.
+  logic timeout_wait;
+  logic timeout_now;
+
+  assign timeout_wait = hdr_wait_r && (hdr_timer_r >= TIMER_W'(i_cfg.hdr_timeout));
+  assign timeout_now = done_live && (i_cfg.hdr_timeout == '0);
+  assign timeout = (timeout_wait || timeout_now) && !rsp_match;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -498,13 +526,13 @@ module ane_sequencer
   assign ev_set[EV_VERDICT] = verdict_live && !(verdict_crc_r && verdict_range_ok);
   assign ev_set_ppdu[EV_VERDICT] = verdict_ppdu_r;
   assign ev_set[EV_TIMEOUT] = timeout;
-  assign ev_set_ppdu[EV_TIMEOUT] = hdr_ppdu_r;
+  assign ev_set_ppdu[EV_TIMEOUT] = timeout_wait ? hdr_ppdu_r : i_hdr_done_ppdu;
   assign ev_set[EV_OVERFLOW] = i_overflow;
   assign ev_set_ppdu[EV_OVERFLOW] = fed_ppdu_r;
   assign ev_set[EV_OVERFLOW_WAIT] = i_overflow_wait;
   assign ev_set_ppdu[EV_OVERFLOW_WAIT] = wait_ppdu_r;
-  assign ev_set[EV_SIG_LOSS] = i_sig_loss && (newest_r != NEWEST_NONE);
-  assign ev_set_ppdu[EV_SIG_LOSS] = newest_ppdu_r;
+  assign ev_set[EV_SIG_LOSS] = i_loss_check && i_sig_loss && loss_judged;
+  assign ev_set_ppdu[EV_SIG_LOSS] = loss_ppdu_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -535,7 +563,6 @@ module ane_sequencer
   logic [NSYM_W-1:0] midambles;
   logic [SCNT_W-1:0] mid_span;
   logic [SCNT_W-1:0] wr_past_last;
-  logic [SCNT_W-1:0] wr_past_loss_end;
 
   // n_sym (N + C) + 2N + 25N/4 - 1 with C = N/16, N/8 or N/4
   always_comb begin
@@ -560,6 +587,26 @@ module ane_sequencer
     end
   end
 
+  // Training regions of the loss check. From the end of one region the next
+  // midamble starts M (N + C) samples later and lasts n_mid 5N/4 samples. A
+  // window is skipped from the region's first sample to N - 1 samples past
+  // its last, so the skip bounds move by gap and step.
+  logic [SCNT_W-1:0] period_span;
+  logic [SCNT_W-1:0] midamble_span;
+
+  assign period_span = ((n_samples + (n_samples >> (LOG2_N_W'(4) - LOG2_N_W'(verdict_fields.cp))))
+      << mid_log2(
+      verdict_fields.mid_period
+  ));
+
+  always_comb begin
+    case (verdict_fields.n_ss_m1)
+      2'd0: midamble_span = n_samples + (n_samples >> 2);
+      2'd1: midamble_span = (n_samples << 1) + (n_samples >> 1);
+      default: midamble_span = (n_samples << 2) + n_samples;
+    endcase
+  end
+
   // 5N/4 samples per MID symbol
   assign mid_span = (SCNT_W'(mid_syms_r) << log2_n) + (SCNT_W'(mid_syms_r) << (log2_n - LOG2_N_W'(2)));
 
@@ -569,6 +616,9 @@ module ane_sequencer
       span_ppdu_r <= '0;
       span_r <= '0;
       mid_syms_r <= '0;
+      span_mid_r <= 1'b0;
+      span_gap_r <= '0;
+      span_step_r <= '0;
       end_valid_r <= 1'b0;
       end_ppdu_r <= '0;
       end_span_r <= '0;
@@ -577,6 +627,9 @@ module ane_sequencer
       span_ppdu_r <= verdict_ppdu_r;
       span_r <= span;
       mid_syms_r <= mid_syms;
+      span_mid_r <= (verdict_fields.mid_period != MID_NONE);
+      span_gap_r <= period_span - n_samples + SCNT_W'(2);
+      span_step_r <= period_span + midamble_span;
       end_valid_r <= span_valid_r;
       end_ppdu_r <= span_ppdu_r;
       end_span_r <= span_r + mid_span;
@@ -584,15 +637,12 @@ module ane_sequencer
   end
 
   assign wr_past_last = i_wr_cnt - newest_last_r;
-  assign wr_past_loss_end = i_wr_cnt - newest_loss_end_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       newest_r <= NEWEST_NONE;
       newest_ppdu_r <= '0;
       newest_last_r <= '0;
-      newest_loss_end_r <= '0;
-      loss_arm_r <= 1'b0;
     end else begin
       if (found) begin
         newest_r <= NEWEST_OPEN;
@@ -602,16 +652,86 @@ module ane_sequencer
       end else if (end_valid_r && (end_ppdu_r == newest_ppdu_r) && (newest_r == NEWEST_OPEN)) begin
         newest_r <= NEWEST_KNOWN;
         newest_last_r <= ctx_r[end_ppdu_r[0]].ltf_cnt + end_span_r;
-        newest_loss_end_r <= ctx_r[end_ppdu_r[0]].ltf_cnt + end_span_r - n_samples;
       end else if ((newest_r == NEWEST_KNOWN) && !wr_past_last[SCNT_W-1] && (wr_past_last != '0)) begin
         newest_r <= NEWEST_NONE;
       end
-      loss_arm_r <= (newest_r == NEWEST_OPEN)
-          || ((newest_r == NEWEST_KNOWN) && (wr_past_loss_end[SCNT_W-1] || (wr_past_loss_end == '0)));
     end
   end
 
-  assign o_loss_arm = loss_arm_r;
+  // Signal-loss check of the newest PPDU. The ingress compares every window
+  // of N samples that ends on a sub-block boundary and names its last
+  // sample. A window below the limit counts unless it overlaps a training
+  // region (MLTF1 to MLTF4, or a midamble) or ends after the PPDU's last
+  // sample. The MLTF region is known from T0, and the skip bounds step from
+  // one midamble to the next once the live count is LOSS_TAIL samples past
+  // the current one, which is at least 16 symbols before the next.
+  logic [SCNT_W-1:0] loss_from_first;
+  logic [SCNT_W-1:0] loss_to_last;
+  logic [SCNT_W-1:0] loss_to_end;
+  logic [SCNT_W-1:0] wr_past_skip;
+  logic [SCNT_W-1:0] wr_past_loss;
+  logic loss_in_skip;
+  logic [SCNT_W-1:0] loss_found_first;
+  logic [SCNT_W-1:0] loss_found_last;
+  logic loss_end;
+  logic loss_stop;
+
+  assign loss_from_first = i_loss_cnt - skip_first_r;
+  assign loss_to_last = skip_last_r - i_loss_cnt;
+  assign loss_to_end = loss_last_r - i_loss_cnt;
+  assign loss_in_skip = !loss_from_first[SCNT_W-1] && !loss_to_last[SCNT_W-1];
+  assign loss_judged = loss_valid_r && !loss_in_skip && !(loss_known_r && loss_to_end[SCNT_W-1]);
+
+  assign wr_past_skip = i_wr_cnt - skip_last_r - SCNT_W'(LOSS_TAIL);
+  assign wr_past_loss = i_wr_cnt - loss_last_r - SCNT_W'(LOSS_TAIL);
+  assign loss_end = loss_known_r && !wr_past_loss[SCNT_W-1] && (wr_past_loss != '0);
+  assign loss_stop = take_abort && (ev_ppdu == loss_ppdu_r);
+
+  // MLTF1 starts at T0 + 13N/4 and MLTF4 ends at T0 + 33N/4 - 1
+  assign loss_found_first = i_sync.ltf_cnt + (n_samples << 1) + n_samples + (n_samples >> 2);
+  assign loss_found_last = i_sync.ltf_cnt + (n_samples << 3) + n_samples + (n_samples >> 2)
+      - SCNT_W'(2);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      loss_valid_r <= 1'b0;
+      loss_known_r <= 1'b0;
+      loss_ppdu_r <= '0;
+      loss_last_r <= '0;
+      loss_mid_r <= 1'b0;
+      loss_gap_r <= '0;
+      loss_step_r <= '0;
+      skip_first_r <= '0;
+      skip_last_r <= '0;
+      skip_passed_r <= 1'b0;
+    end else begin
+      skip_passed_r <= 1'b0;
+      if (found) begin
+        loss_valid_r <= 1'b1;
+        loss_known_r <= 1'b0;
+        loss_ppdu_r  <= ppdu_next_r;
+        skip_first_r <= loss_found_first;
+        skip_last_r  <= loss_found_last;
+      end else if (loss_stop || loss_end) begin
+        loss_valid_r <= 1'b0;
+        loss_known_r <= 1'b0;
+      end else if (end_valid_r && loss_valid_r && (end_ppdu_r == loss_ppdu_r)) begin
+        loss_known_r <= 1'b1;
+        loss_last_r  <= ctx_r[end_ppdu_r[0]].ltf_cnt + end_span_r;
+        loss_mid_r   <= span_mid_r;
+        loss_gap_r   <= span_gap_r;
+        loss_step_r  <= span_step_r;
+      end else if (skip_passed_r) begin
+        skip_first_r <= skip_last_r + loss_gap_r;
+        skip_last_r  <= skip_last_r + loss_step_r;
+      end else begin
+        skip_passed_r <= loss_known_r && loss_mid_r && !wr_past_skip[SCNT_W-1]
+            && (wr_past_skip != '0);
+      end
+    end
+  end
+
+  assign o_loss_arm = loss_valid_r;
 
   // Arming and commit
   logic idle_all;
@@ -926,6 +1046,46 @@ module ane_sequencer
     ) |-> sva_done_seen_r[k])
     else $error("ane_sequencer: entry %0d freed before its last beat was accepted", k);
   end
+
+  // The loss verdict on the last window of N samples that ends at or before
+  // the PPDU's last sample is served before the framer's done of the PPDU
+  logic sva_loss_known_r;
+  logic sva_loss_final_r;
+  logic [PPDU_W-1:0] sva_loss_ppdu_r;
+  logic [SCNT_W-1:0] sva_loss_after_r;
+  logic [SCNT_W-1:0] sva_loss_lead;
+
+  assign sva_loss_lead = i_loss_cnt - sva_loss_after_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sva_loss_known_r <= 1'b0;
+      sva_loss_final_r <= 1'b0;
+      sva_loss_ppdu_r  <= '0;
+      sva_loss_after_r <= '0;
+    end else if (found) begin
+      sva_loss_known_r <= 1'b0;
+      sva_loss_final_r <= 1'b0;
+      sva_loss_ppdu_r  <= ppdu_next_r;
+    end else if (loss_valid_r && loss_known_r && !sva_loss_known_r) begin
+      sva_loss_known_r <= 1'b1;
+      sva_loss_after_r <= loss_last_r - (n_samples >> 3);
+    end else if (sva_loss_known_r && i_loss_check && !sva_loss_lead[SCNT_W-1]
+                 && (sva_loss_lead != '0)) begin
+      sva_loss_final_r <= 1'b1;
+    end
+  end
+
+  a_loss_verdict_before_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_ppdu_done && (i_ppdu_done_ppdu == sva_loss_ppdu_r) && sva_loss_known_r
+      && ctx_live(
+      ctx_r, i_ppdu_done_ppdu
+  ) |-> sva_loss_final_r && !ev_r[EV_SIG_LOSS])
+  else
+    $error(
+        "ane_sequencer: PPDU %0d done before the loss verdict on its last window", i_ppdu_done_ppdu
+    );
 `endif
 
 endmodule

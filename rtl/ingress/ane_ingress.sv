@@ -31,6 +31,8 @@ module ane_ingress
     output logic        [          RSSI_W-1:0] o_rssi,
     input  logic                               i_loss_arm,
     input  logic        [    LOSS_SHIFT_W-1:0] i_loss_shift,
+    output logic                               o_loss_check,
+    output logic        [          SCNT_W-1:0] o_loss_cnt,
     output logic                               o_sig_loss
 );
 
@@ -121,6 +123,7 @@ module ane_ingress
   (* keep *)logic   [    SCNT_W-1:0] out_cnt_r;
   (* keep *)ant12_t                  out_samples_r;
   (* keep *)ant12_t                  power_samples_r;
+  logic   [    SCNT_W-1:0] power_cnt_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -137,6 +140,7 @@ module ane_ingress
       out_cnt_r <= in_cnt_r;
       out_samples_r <= ant12_t'(i_s_tdata);
       power_samples_r <= ant12_t'(i_s_tdata);
+      power_cnt_r <= in_cnt_r;
     end
   end
 
@@ -299,12 +303,15 @@ module ane_ingress
       .i_rst_n     (i_rst_n),
       .i_carrier   (i_carrier),
       .i_valid     (live_valid_r),
+      .i_cnt       (power_cnt_r),
       .i_samples   (power_samples_r),
       .i_rssi_latch(i_rssi_latch),
       .o_rssi_valid(o_rssi_valid),
       .o_rssi      (o_rssi),
       .i_loss_arm  (i_loss_arm),
       .i_loss_shift(i_loss_shift),
+      .o_loss_check(o_loss_check),
+      .o_loss_cnt  (o_loss_cnt),
       .o_sig_loss  (o_sig_loss)
   );
 

@@ -2,8 +2,10 @@
 // sample's power, summed over the active antennas, is accumulated in eight
 // sub-blocks of N/8 samples, and a running sum over the last eight complete
 // sub-blocks gives the mean power over the last N samples. A latch copies
-// that mean to the RSSI, and while a PPDU is armed every sub-block boundary
-// compares it with RSSI >> loss_shift.
+// that mean to the RSSI, and while the check is armed every sub-block
+// boundary compares it with RSSI >> loss_shift. Each compare leaves with the
+// count of the window's last sample, and the sequencer decides which windows
+// count.
 module ane_ingress_power
   import ane_pkg::*;
 (
@@ -11,12 +13,15 @@ module ane_ingress_power
     input  logic                        i_rst_n,
     input  carrier_t                    i_carrier,
     input  logic                        i_valid,
+    input  logic     [      SCNT_W-1:0] i_cnt,
     input  ant12_t                      i_samples,
     input  logic                        i_rssi_latch,
     output logic                        o_rssi_valid,
     output logic     [            31:0] o_rssi,
     input  logic                        i_loss_arm,
     input  logic     [LOSS_SHIFT_W-1:0] i_loss_shift,
+    output logic                        o_loss_check,
+    output logic     [      SCNT_W-1:0] o_loss_cnt,
     output logic                        o_sig_loss
 );
 
@@ -55,9 +60,13 @@ module ane_ingress_power
   logic                          power_valid_r;
   logic        [    POWER_W-1:0] power_r;
   logic        [    POWER_W-1:0] power_sum;
+  logic        [     SCNT_W-1:0] square_cnt_r;
+  logic        [     SCNT_W-1:0] ant_cnt_r;
+  logic        [     SCNT_W-1:0] power_cnt_r;
 
   // Sub-blocks and window
   logic        [BLOCK_CNT_W-1:0] block_cnt_r;
+  logic        [     SCNT_W-1:0] block_end_r;
   logic        [    BLOCK_W-1:0] block_acc_r;
   logic        [    BLOCK_W-1:0] block_sum;
   logic                          block_done;
@@ -77,7 +86,7 @@ module ane_ingress_power
   logic                          check_r;
   logic        [     MEAN_W-1:0] check_mean_r;
   logic        [     MEAN_W-1:0] check_floor_r;
-  logic                          loss_seen_r;
+  logic                          loss_check_r;
   logic                          sig_loss_r;
 
   // Any change of the live settings restarts the averages
@@ -131,6 +140,21 @@ module ane_ingress_power
 
   always_ff @(posedge i_clk) begin
     power_r <= power_sum;
+  end
+
+  // Sample count beside the power
+  always_ff @(posedge i_clk) begin
+    square_cnt_r <= i_cnt;
+    ant_cnt_r <= square_cnt_r;
+    power_cnt_r <= ant_cnt_r;
+  end
+
+  // Last sample of the newest complete sub-block, held until the next one
+  // ends at least N/8 samples later
+  always_ff @(posedge i_clk) begin
+    if (block_done) begin
+      block_end_r <= power_cnt_r;
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -228,20 +252,18 @@ module ane_ingress_power
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || clear) begin
       check_r <= 1'b0;
+      loss_check_r <= 1'b0;
       sig_loss_r <= 1'b0;
-      loss_seen_r <= 1'b0;
     end else begin
-      check_r <= window_ready_r && window_full && rssi_held_r && i_loss_arm && !loss_seen_r;
+      check_r <= window_ready_r && window_full && rssi_held_r && i_loss_arm;
+      loss_check_r <= check_r && i_loss_arm;
       sig_loss_r <= check_r && i_loss_arm && (check_mean_r < check_floor_r);
-      if (!i_loss_arm) begin
-        loss_seen_r <= 1'b0;
-      end else if (sig_loss_r) begin
-        loss_seen_r <= 1'b1;
-      end
     end
   end
 
-  assign o_sig_loss = sig_loss_r;
+  assign o_loss_check = loss_check_r;
+  assign o_loss_cnt   = block_end_r;
+  assign o_sig_loss   = sig_loss_r;
 
   // Assertions
 `ifndef SYNTHESIS
@@ -260,6 +282,10 @@ module ane_ingress_power
       blocks_total = blocks_total + WINDOW_W'(block_r[b]);
     end
   end
+
+  a_loss_with_check :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_sig_loss |-> o_loss_check)
+  else $error("ane_ingress_power: signal loss without its window compare");
 
   a_window_sum :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -91,6 +91,8 @@ module ane_ofdmrx
   logic rssi_valid;
   logic [RSSI_W-1:0] rssi;
   logic loss_arm;
+  logic loss_check;
+  logic [SCNT_W-1:0] loss_cnt;
   logic sig_loss;
   logic det_arm;
   logic det_restart;
@@ -182,6 +184,8 @@ module ane_ofdmrx
       .o_rssi         (rssi),
       .i_loss_arm     (loss_arm),
       .i_loss_shift   (cfg.loss_shift),
+      .o_loss_check   (loss_check),
+      .o_loss_cnt     (loss_cnt),
       .o_sig_loss     (sig_loss)
   );
 
@@ -473,6 +477,8 @@ module ane_ofdmrx
       .o_wait_cnt      (wait_cnt),
       .i_overflow      (overflow),
       .i_overflow_wait (overflow_wait),
+      .i_loss_check    (loss_check),
+      .i_loss_cnt      (loss_cnt),
       .i_sig_loss      (sig_loss),
       .o_loss_arm      (loss_arm),
       .i_hdr_done      (hdr_done),

@@ -143,6 +143,60 @@ def held_and_waiting(scenarios, variant, scen_a, scen_b, scen_c):
     return lines
 
 
+def training_symbols(bw, cp, n_sym, mid, n_ss):
+    """First and last sample, from T0, of every MLTF and MID symbol (CP 1/4 included)."""
+    num = air.NUMEROLOGY[BW_MHZ[bw]]
+    n = num.n_fft
+    period = air.MID_PERIODS[mid]
+    useful = [num.mltf_start(m) for m in range(4)]
+    for j in range(1, air.midamble_count(n_sym, period) + 1):
+        useful += [num.mid_start(j, m, cp, period, n_ss) for m in range(air.N_MID[n_ss])]
+    return [(u - n // 4, u + n - 1) for u in useful]
+
+
+def loss_judged(end, n, last, training):
+    """Specification, Aborts: a power window of N samples counts for a cut
+    unless it overlaps an MLTF or MID symbol or ends after the last sample."""
+    if end > last:
+        return False
+    return not any(first <= end and end - n + 1 <= final for first, final in training)
+
+
+def loss_runs(index, scenario):
+    """Windows below the loss limit reported for one PPDU, one run per window that counts.
+
+    Each run sends, in order, the windows at the edges of the training
+    regions that do not count, and then one that does, which must abort the
+    PPDU. The run that ends on the last sample also sends the window one past
+    it first, and one more run sends the window on the last sample alone.
+    """
+    _, _, _, _, n_ss_m1, _, cp, n_sym, _, _, bw, mid = scenario
+    n = FFT_N[bw]
+    n_ss = n_ss_m1 + 1
+    _, last = descriptors(bw, 0, cp, n_sym, mid, n_ss)
+    training = training_symbols(bw, cp, n_sym, mid, n_ss)
+    # Contiguous training symbols form one region
+    regions = []
+    for first, final in training:
+        if regions and regions[-1][1] + 1 == first:
+            regions[-1] = (regions[-1][0], final)
+        else:
+            regions.append((first, final))
+    probes = []
+    for first, final in regions:
+        probes += [first - 1, first, first + n // 2, final + n - 1, final + n]
+    probes += [last + 1, last]
+    runs = []
+    for k, end in enumerate(probes):
+        if loss_judged(end, n, last, training):
+            before = [(e, 0) for e in probes[:k] if not loss_judged(e, n, last, training)]
+            runs.append((index, before + [(end, 1)]))
+    assert runs[-1][1][-1][0] == last and runs[-1][1][-2] == (last + 1, 0)
+    # The window on the last sample alone
+    runs.append((index, [(last, 1)]))
+    return runs
+
+
 def qdb(x):
     return -math.inf if x <= 0 else 40 * math.log10(x)
 
@@ -238,6 +292,20 @@ def main():
     held_lines += held_and_waiting(scenarios, "release", 0, 7, 0)
     held_lines += held_and_waiting(scenarios, "overflow", 0, 7, 0)
     (out / "held_wait.txt").write_text("\n".join(held_lines) + "\n")
+
+    # Signal-loss windows around the training of a one-stream PPDU with
+    # midambles at 80 MHz and a four-stream one at 320 MHz, CP 1/16 both
+    runs = []
+    for index, scenario in enumerate(scenarios):
+        if len(scenario) > 10 and scenario[0] == OK and scenario[10:] in ((0, 1), (2, 1)) \
+                and scenario[6] == 0 and scenario[7] < 100 and air.midamble_count(
+                    scenario[7], air.MID_PERIODS[scenario[11]]) >= 2:
+            runs += loss_runs(index, scenario)
+    assert {scenarios[i][4] for i, _ in runs} == {0, 3}
+    loss_lines = [str(len(runs))]
+    for index, probes in runs:
+        loss_lines.append(f"{index} {len(probes)} " + " ".join(f"{e} {j}" for e, j in probes))
+    (out / "loss.txt").write_text("\n".join(loss_lines) + "\n")
 
 
 if __name__ == "__main__":

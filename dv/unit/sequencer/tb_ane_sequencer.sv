@@ -3,12 +3,14 @@
 module tb_ane_sequencer;
   import ane_pkg::*;
 
-  localparam int unsigned WATCHDOG_CYCLES = 400_000;
+  localparam int unsigned WATCHDOG_CYCLES = 800_000;
   localparam int unsigned HDR_TIMEOUT = 100;
-  localparam int unsigned MAX_PPDUS = 64;
+  localparam int unsigned MAX_PPDUS = 128;
   localparam int unsigned SAT_PULSES = 3;
   localparam int unsigned SAT_EACH = 40;
   localparam int unsigned MAX_WAIT_PHASES = 8;
+  localparam int unsigned MAX_LOSS_RUNS = 20;
+  localparam int unsigned MAX_LOSS_WINDOWS = 16;
 
   // Header outcomes, as in gen.py
   localparam int MODE_OK = 0;
@@ -48,6 +50,8 @@ module tb_ane_sequencer;
   logic overflow;
   logic overflow_wait;
   logic model_overflow_wait;
+  logic loss_check;
+  logic [SCNT_W-1:0] loss_cnt;
   logic sig_loss;
   logic loss_arm;
   logic hdr_done;
@@ -97,6 +101,8 @@ module tb_ane_sequencer;
       .o_wait_cnt      (wait_cnt),
       .i_overflow      (overflow),
       .i_overflow_wait (overflow_wait || model_overflow_wait),
+      .i_loss_check    (loss_check),
+      .i_loss_cnt      (loss_cnt),
       .i_sig_loss      (sig_loss),
       .o_loss_arm      (loss_arm),
       .i_hdr_done      (hdr_done),
@@ -182,6 +188,11 @@ module tb_ane_sequencer;
   int n_scen;
   held_run_t held_run[2];
   int n_held_run;
+  int n_loss_run;
+  int loss_scen[MAX_LOSS_RUNS];
+  int loss_windows[MAX_LOSS_RUNS];
+  longint loss_end[MAX_LOSS_RUNS][MAX_LOSS_WINDOWS];
+  bit loss_counts[MAX_LOSS_RUNS][MAX_LOSS_WINDOWS];
   desc_exp_t desc_exp[$];
   desc_exp_t desc_got[MAX_PPDUS][$];
   int scen_of[MAX_PPDUS];
@@ -196,6 +207,7 @@ module tb_ane_sequencer;
   int errors;
   int cycles;
   int stale_count;
+  int timeout_values[5] = '{0, 1, 2, 20, 300};
   int drop_count;
   int restart_count;
   int restart_base;
@@ -324,6 +336,19 @@ module tb_ane_sequencer;
           "end":   ;
           default: $fatal(1, "bad word %s in held_wait", word);
         endcase
+      end
+    end
+    $fclose(fd);
+
+    fd = $fopen({vec_dir, "/loss.txt"}, "r");
+    if (fd == 0) $fatal(1, "cannot open loss");
+    void'($fscanf(fd, "%d", n_loss_run));
+    if (n_loss_run > MAX_LOSS_RUNS) $fatal(1, "too many signal-loss runs");
+    for (int r = 0; r < n_loss_run; r++) begin
+      void'($fscanf(fd, "%d %d", loss_scen[r], loss_windows[r]));
+      if (loss_windows[r] > MAX_LOSS_WINDOWS) $fatal(1, "too many windows in a signal-loss run");
+      for (int k = 0; k < loss_windows[r]; k++) begin
+        void'($fscanf(fd, "%d %d", loss_end[r][k], loss_counts[r][k]));
       end
     end
     $fclose(fd);
@@ -547,12 +572,31 @@ module tb_ane_sequencer;
     end
   endtask
 
+  // The ingress compares the window that ends on the last sample of a
+  // received PPDU before the framer's done, as in the top level
   task automatic pulse_done(input int ppdu);
+    scenario_t s;
+    s = scen[scen_of[ppdu]];
+    if (!aborted[ppdu] && ctx[ppdu%2].valid && ctx[ppdu%2].hdr_ok
+        && ctx[ppdu%2].ppdu == PPDU_W'(ppdu)) begin
+      send_window(s.last - s.t0 + t0_of[ppdu], 1'b0);
+      wait_cycles(2);
+    end
     @(posedge clk);
     ppdu_done <= 1'b1;
     ppdu_done_ppdu <= PPDU_W'(ppdu);
     @(posedge clk);
     ppdu_done <= 1'b0;
+  endtask
+
+  // One window compare of the ingress, below the loss limit or not
+  task automatic send_window(input longint last, input bit low);
+    loss_check <= 1'b1;
+    loss_cnt   <= SCNT_W'(last);
+    sig_loss   <= low;
+    @(posedge clk);
+    loss_check <= 1'b0;
+    sig_loss   <= 1'b0;
   endtask
 
   task automatic send_icfo(input int i, input int ppdu);
@@ -670,9 +714,8 @@ module tb_ane_sequencer;
     if (mode == MODE_SIG_LOSS) begin
       wait_cycles(4);
       check(loss_arm, "signal-loss watch not armed during the PPDU");
-      sig_loss <= 1'b1;
-      @(posedge clk);
-      sig_loss <= 1'b0;
+      // A window over the LTF and the header
+      send_window(t0_of[ppdu] + 2 * longint'(fft_size(carrier.bw)) + 100, 1'b1);
     end
 
     wait_desc(ppdu, KIND_LTF1);
@@ -1043,6 +1086,123 @@ module tb_ane_sequencer;
     check(!busy, $sformatf("%s: busy after the held-and-waiting case", held_run[v].name));
   endtask
 
+  // Windows below the loss limit around the training of a PPDU with a good
+  // header. The windows that overlap MLTF or MID symbols, or end after the
+  // last sample, must leave the PPDU alone, and the window that counts at
+  // the end of the run must abort it for a signal loss.
+  task automatic loss_run(input int r);
+    int i;
+    int ppdu;
+    longint base;
+    report_t rpt;
+    i = loss_scen[r];
+    if (carrier.bw != bw_e'(scen[i].bw)) set_carrier(bw_e'(scen[i].bw), 4'hF);
+    detect_and_find(i, -1, 1'b0, ppdu);
+    wait_desc(ppdu, KIND_LTF1);
+    send_icfo(i, ppdu);
+    wait_desc(ppdu, KIND_MLTF3);
+    send_hdr_done(ppdu);
+    wait_cycles(10);
+    respond(ppdu, 1'b1, scen[i].info);
+    wait_cycles(6);
+    check(ctx[ppdu%2].hdr_ok, $sformatf("loss run %0d: header not taken", r));
+    base = t0_of[ppdu];
+    for (int k = 0; k < loss_windows[r]; k++) begin
+      wr_cnt <= SCNT_W'(base + loss_end[r][k] + 4);
+      wait_cycles(4);
+      if (loss_counts[r][k]) begin
+        check(loss_arm, $sformatf(
+              "loss run %0d: check not armed for the window ending at T0 + %0d", r, loss_end[r][k]
+              ));
+      end
+      send_window(base + loss_end[r][k], 1'b1);
+      wait_cycles(8);
+      if (loss_counts[r][k]) begin
+        check(aborted[ppdu] && abort_reason[ppdu] == ABORT_SIG_LOSS, $sformatf(
+              "loss run %0d: window ending at T0 + %0d did not abort the PPDU", r, loss_end[r][k]));
+      end else begin
+        check(!aborted[ppdu], $sformatf(
+              "loss run %0d: window ending at T0 + %0d aborted the PPDU", r, loss_end[r][k]));
+      end
+    end
+    wait_cycles(4);
+    check(reports.size() == 1, $sformatf("loss run %0d: %0d reports", r, reports.size()));
+    if (reports.size() != 0) begin
+      rpt = reports.pop_front();
+      check(rpt.ppdu == PPDU_W'(ppdu) && rpt.reason == ABORT_SIG_LOSS && rpt.flags[2], $sformatf(
+            "loss run %0d: report of PPDU %0d reason %0d", r, rpt.ppdu, rpt.reason));
+    end
+    pulse_done(ppdu);
+    wait_cycles(10);
+    check(!busy, "busy after a signal-loss run");
+  endtask
+
+  // Header timeout counted from the cycle in which the request's last beat
+  // is accepted, one cycle before i_hdr_done. A response at most timeout
+  // cycles after i_hdr_done is accepted (delay 0 is the i_hdr_done cycle
+  // itself), a later one is stale. Without a response the detector is armed
+  // timeout + 4 cycles after the beat.
+  task automatic timeout_case(input int timeout, input int delay);
+    int ppdu;
+    int stale_start;
+    bit accepted;
+    scenario_t s;
+    s = scen[0];
+    cfg.hdr_timeout <= 16'(timeout);
+    detect_and_find(0, -1, 1'b0, ppdu);
+    wait_desc(ppdu, KIND_LTF1);
+    send_icfo(0, ppdu);
+    wait_desc(ppdu, KIND_MLTF3);
+    wait_cycles(5);
+    stale_start = stale_count;
+    accepted = (delay >= 0) && (delay <= timeout);
+    if (delay == 0) begin
+      hdr_rsp_valid  <= 1'b1;
+      hdr_rsp_ppdu   <= PPDU_W'(ppdu);
+      hdr_rsp_crc_ok <= 1'b1;
+      hdr_rsp_info   <= HDR_INFO_W'(s.info);
+      send_hdr_done(ppdu);
+      hdr_rsp_valid <= 1'b0;
+    end else begin
+      send_hdr_done(ppdu);
+      if (delay > 0) begin
+        wait_cycles(delay - 1);
+        respond(ppdu, 1'b1, s.info);
+      end else begin
+        wait_cycles(timeout + 1);
+        @(negedge clk);
+        check(!armed, $sformatf("timeout %0d: armed %0d cycles after the beat", timeout, timeout + 3
+              ));
+        @(negedge clk);
+        check(armed, $sformatf(
+              "timeout %0d: not armed %0d cycles after the beat", timeout, timeout + 4));
+      end
+    end
+    if (accepted) begin
+      send_results(0, ppdu);
+      while (desc_got[ppdu].size() < s.n_desc && !aborted[ppdu]) @(posedge clk);
+      check(!aborted[ppdu], $sformatf(
+            "timeout %0d: response %0d cycles after i_hdr_done not accepted", timeout, delay));
+      pulse_done(ppdu);
+      check_report(ppdu, ABORT_NONE);
+      check(stale_count == stale_start, "response in time counted as stale");
+      wr_cnt <= SCNT_W'(s.last - s.t0 + t0_of[ppdu] + 1);
+    end else begin
+      wait_cycles(4);
+      check(aborted[ppdu] && abort_reason[ppdu] == ABORT_HDR_TIMEOUT, $sformatf(
+            "timeout %0d: no timeout abort with the response %0d cycles after i_hdr_done",
+            timeout,
+            delay
+            ));
+      check_report(ppdu, ABORT_HDR_TIMEOUT);
+      check(stale_count == stale_start + ((delay > 0) ? 1 : 0), $sformatf(
+            "timeout %0d: late response not counted as stale", timeout));
+      pulse_done(ppdu);
+    end
+    wait_cycles(10);
+    check(!busy, "busy after a timeout case");
+  endtask
+
   function automatic abort_e reason_of(input int mode);
     case (mode)
       MODE_CRC: return ABORT_HDR_CRC;
@@ -1101,6 +1261,8 @@ module tb_ane_sequencer;
     wait_mismatches = 0;
     abort_count = 0;
     sig_loss = 1'b0;
+    loss_check = 1'b0;
+    loss_cnt = '0;
     hdr_done = 1'b0;
     hdr_done_ppdu = '0;
     hdr_rsp_valid = 1'b0;
@@ -1150,6 +1312,18 @@ module tb_ane_sequencer;
       check(!busy, "busy after the PPDU ended");
     end
     cfg.hdr_timeout <= 16'(HDR_TIMEOUT);
+    set_carrier(BW_80, 4'hF);
+
+    // Header timeout at 0, 1, 2, 20 and 300 cycles
+    foreach (timeout_values[t]) begin
+      timeout_case(timeout_values[t], timeout_values[t]);
+      timeout_case(timeout_values[t], timeout_values[t] + 1);
+      timeout_case(timeout_values[t], -1);
+    end
+    cfg.hdr_timeout <= 16'(HDR_TIMEOUT);
+
+    // Signal-loss windows around the training and at the PPDU's end
+    for (int r = 0; r < n_loss_run; r++) loss_run(r);
     set_carrier(BW_80, 4'hF);
     check(mid_pulse_errors == 0, $sformatf(
           "%0d cycles with the midamble event out of step with the last MID descriptor",
