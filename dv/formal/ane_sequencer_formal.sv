@@ -16,6 +16,8 @@ module ane_sequencer_formal
     input logic                  i_feeder_idle,
     input logic                  i_overflow,
     input logic                  i_overflow_wait,
+    input logic                  i_loss_check,
+    input logic [SCNT_W-1:0]     i_loss_cnt,
     input logic                  i_sig_loss,
     input logic                  i_hdr_done,
     input logic [PPDU_W-1:0]     i_hdr_done_ppdu,
@@ -80,6 +82,8 @@ module ane_sequencer_formal
       .o_wait_cnt      (wait_cnt),
       .i_overflow      (i_overflow),
       .i_overflow_wait (i_overflow_wait),
+      .i_loss_check    (i_loss_check),
+      .i_loss_cnt      (i_loss_cnt),
       .i_sig_loss      (i_sig_loss),
       .o_loss_arm      (loss_arm),
       .i_hdr_done      (i_hdr_done),
@@ -257,7 +261,7 @@ module ane_sequencer_formal
   // Invariants that make the proof inductive
   logic [5:0] timeout_cycles;
 
-  assign timeout_cycles = (i_cfg.hdr_timeout == '0) ? 6'd1 : 6'(i_cfg.hdr_timeout);
+  assign timeout_cycles = 6'(i_cfg.hdr_timeout);
 
   always_comb begin
     if (check) begin

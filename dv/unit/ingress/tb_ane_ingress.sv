@@ -43,6 +43,8 @@ module tb_ane_ingress;
   logic                               loss_arm;
   logic        [                 3:0] loss_shift;
   logic                               sig_loss;
+  logic                               loss_check;
+  logic        [          SCNT_W-1:0] loss_cnt;
 
   logic        [N_ANT*2*SAMPLE_W-1:0] samples        [MAX_SAMPLES];
   logic        [                31:0] events         [   N_EVENTS];
@@ -81,6 +83,8 @@ module tb_ane_ingress;
       .o_rssi         (rssi),
       .i_loss_arm     (loss_arm),
       .i_loss_shift   (loss_shift),
+      .o_loss_check   (loss_check),
+      .o_loss_cnt     (loss_cnt),
       .o_sig_loss     (sig_loss)
   );
 
@@ -299,6 +303,9 @@ module tb_ane_ingress;
   int overflow_count;
   int overflow_wait_count;
   int loss_count;
+  int compare_count;
+  longint last_compare;
+  bw_e last_compare_bw;
   int reads_checked;
 
   initial begin
@@ -310,6 +317,9 @@ module tb_ane_ingress;
     overflow_count = 0;
     overflow_wait_count = 0;
     loss_count = 0;
+    compare_count = 0;
+    last_compare = 0;
+    last_compare_bw = BW_80;
     reads_checked = 0;
     @(posedge clk iff rst_n);
     forever begin
@@ -396,12 +406,39 @@ module tb_ane_ingress;
         checks++;
       end
 
-      // Signal loss at the golden sub-block boundary
-      if (sig_loss !== 1'b0) begin
-        loss_count++;
-        if (sent < int'(events[7]) || sent > int'(events[7]) + LOSS_SLACK) begin
-          fail($sformatf("signal loss at %0d samples, expected at %0d", sent, events[7]));
+      // Every compare names the last sample of its window, one sub-block
+      // after the previous compare under the same carrier
+      if (loss_check !== 1'b0) begin
+        if (compare_count > 0 && last_compare_bw == carrier.bw
+            && longint'(loss_cnt) != last_compare + longint'(fft_size(
+                carrier.bw
+            ) / 8)) begin
+          fail($sformatf("window compare on sample %0d, the previous on %0d", loss_cnt, last_compare
+               ));
         end
+        compare_count++;
+        last_compare = longint'(loss_cnt);
+        last_compare_bw = carrier.bw;
+        checks++;
+      end
+
+      // Signal loss first at the golden sub-block boundary, and then on
+      // every later window below the limit
+      if (sig_loss !== 1'b0) begin
+        if (loss_check !== 1'b1) fail("signal loss without a window compare");
+        if (loss_count == 0) begin
+          if (sent < int'(events[7]) || sent > int'(events[7]) + LOSS_SLACK) begin
+            fail($sformatf("signal loss at %0d samples, expected at %0d", sent, events[7]));
+          end
+          if (longint'(loss_cnt) != longint'(events[7]) - 1) begin
+            fail($sformatf(
+                 "first window below the limit ends on sample %0d, expected %0d",
+                 loss_cnt,
+                 events[7] - 1
+                 ));
+          end
+        end
+        loss_count++;
         checks++;
       end
     end
@@ -418,9 +455,9 @@ module tb_ane_ingress;
         $finish;
       end
     end
-    if (overflow_count != 1 || overflow_wait_count != 1 || loss_count != 1) begin
+    if (overflow_count != 1 || overflow_wait_count != 1 || loss_count < 2) begin
       fail($sformatf(
-           "%0d overflow, %0d waiting overflow and %0d loss pulses, expected one each",
+           "%0d overflow, %0d waiting overflow and %0d loss pulses, expected one, one and several",
            overflow_count,
            overflow_wait_count,
            loss_count
