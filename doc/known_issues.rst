@@ -286,7 +286,7 @@ Verification limits
        top level. A PPDU can be aborted only until the feeder starts the
        next PPDU's LTF1. An overflow aborts the PPDU whose samples the
        feeder still needs, the signal-loss check follows the newest PPDU
-       and stops N samples before its end, and the header aborts come
+       only until 16 samples past its last sample, and the header aborts come
        before any data symbol. The reader drops the aborted PPDU's symbols
        at once, so its refresh tones have all landed 348 cycles after the
        abort (``TRACK_Y_DELAY``, ``TRACK_LAT`` and ``TRACK_WR_LAT``). The

@@ -434,9 +434,11 @@ Aborts
      - abort, terminate the LLR stream, report
      - 5 after the lag first reaches 4080 samples
    * - PPDU cut short
-     - ingress power over one symbol below ``RSSI >> LOSS_SHIFT``
+     - ingress power over a window of N samples below ``RSSI >> LOSS_SHIFT``,
+       for a window that overlaps no MLTF or MID symbol and ends at or
+       before the PPDU's last sample (see PPDU cut short)
      - abort, terminate the LLR stream, report
-     - 11 after the last sample of the first power window below the limit
+     - 11 after the last sample of the first such window below the limit
 
 An abort marks the context entry aborted. The sequencer stops issuing
 descriptors for the PPDU, the feeder finishes the window in progress and
@@ -457,6 +459,36 @@ or another abort, at most five) adds one cycle. None of this depends on the
 LDPC decoder, so a stalled decoder never delays the return to search. If a
 newer PPDU has already been acquired, the detector stays disarmed under the
 arming rule below until that PPDU's last sample has arrived.
+
+PPDU cut short
+--------------
+
+The ingress buffer measures the input power over a running window of N
+samples that moves in sub-blocks of N/8 (ingress page), and compares each
+window with ``RSSI >> LOSS_SHIFT``, the preamble's power as chain 0 sends
+it. A window below that limit aborts the newest PPDU unless it overlaps an
+MLTF or MID symbol (CP included) or ends after the PPDU's last sample. The
+training symbols are skipped because each sends ``sum_i A[i][m] h_i L``,
+which cancels on correlated channel columns and is zero on equal ones, so
+their low power says nothing about the signal. A data window right after a
+training symbol can still hold the symbol's echo over the channel's delay
+spread, at most C of its N samples, which leaves it far above the limit.
+The MLTF symbols lie from ``T0 + 13N/4`` to ``T0 + 33N/4 - 1``, and the
+sequencer places the midambles and the last sample once the header is
+decoded, which happens during the MLTF symbols.
+
+The windows are judged up to the last one that ends at or before the
+PPDU's last sample. A cut of K samples at the end of a PPDU whose power
+equals the RSSI leaves ``N - K + d`` signal samples in that window, where
+``d < N/8`` is the distance from its end to the last sample. The cut is
+therefore caught at every alignment of the sub-blocks when
+``K >= (9/8 - 2^-LOSS_SHIFT) N``, which is N samples at the reset value 3,
+so a PPDU that loses its last data symbol is caught. At CP 1/16 a last
+data symbol that directly follows a midamble may hold no whole window, and
+the cut must then also cover that symbol and the midamble. The verdict on
+the last window leaves the ingress eight cycles after the PPDU's last
+sample, and the abort is served at most six cycles later, before the last
+beat of the PPDU can leave (control page, Signal loss).
 
 Packet detector arming
 ----------------------

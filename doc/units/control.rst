@@ -128,10 +128,13 @@ cycle, and the PPDU's report count ``mid_count`` goes up by one.
 Header request
 ~~~~~~~~~~~~~~
 
-``i_hdr_done`` for a live PPDU starts the response timer. A response is
-accepted if its number matches the outstanding request, up to and including
-the cycle ``i_cfg.hdr_timeout`` cycles after the ``i_hdr_done`` cycle. The
-timeout fires in that cycle only if no response arrives in it. Any other
+``i_hdr_done`` for a live PPDU starts the response timer. It comes one
+cycle after the request's last beat is accepted. A response is accepted if
+its number matches the outstanding request, up to and including the cycle
+``i_cfg.hdr_timeout`` cycles after the ``i_hdr_done`` cycle. The timeout
+fires in that cycle only if no response arrives in it. With a timeout of 0
+that is the ``i_hdr_done`` cycle itself, so the timer compare is made there
+too, and a response in the same cycle is still accepted. Any other
 response is dropped and counted as stale, which includes a response after a
 timeout and one for a PPDU aborted meanwhile. ``o_hdr_rsp_ready`` comes
 from a flop that loads ``i_rst_n``, so it is low from the second cycle of
@@ -277,9 +280,44 @@ two cycles after the abort event is served (the abort table of the
 specification counts these from the event).
 ``o_det_arm`` is registered and drops in the cycle after a detection.
 
-``o_loss_arm`` is high from the sync verdict of the newest PPDU until
-``i_wr_cnt`` comes within N samples of its last sample, so that the last
-power block of the signal-loss check never reaches past the PPDU.
+Signal loss
+~~~~~~~~~~~
+
+The ingress compares a window of N samples with the loss limit every N/8
+samples while ``o_loss_arm`` is high, and reports each compare on
+``i_loss_check`` with the count of the window's last sample on
+``i_loss_cnt`` and ``i_sig_loss`` set if the window is below the limit.
+The sequencer follows the newest PPDU from its sync verdict and queues a
+signal-loss event for a window below the limit unless the window overlaps
+the current training region or ends after the PPDU's last sample (the rule
+of the specification, PPDU cut short). ``o_loss_arm`` is high while it
+follows a PPDU.
+
+The training region is held as the range of window ends to skip, from its
+first sample to N - 1 samples past its last. At the sync verdict it is the
+MLTF region, ``T0 + 13N/4`` to ``T0 + 37N/4 - 2``. When the header is
+decoded, the last sample is known, together with the step to the next
+midamble, ``M (N + C) + n_mid 5N/4``. Once ``i_wr_cnt`` is 16 samples past
+the region's end, the range moves on by that step in the next cycle. The
+16 samples cover the ingress's eight cycles from a window's last sample to
+its compare, so no window of the old region is still on its way, and the
+next midamble is at least 16 symbols ahead, so one compare per cycle keeps
+up. With no midambles the range stays on the MLTF region. The sequencer
+stops following the PPDU when it is aborted, when a newer one is found, or
+once ``i_wr_cnt`` is 16 samples past its last sample.
+
+The verdict on the last window that ends at or before the last sample
+comes before the PPDU's last beat. The last FFT window ends N/64 samples
+before the last sample, which arrives 36 cycles later at every size (N/64
+samples at 2, 4 or 8 in 9 cycles). The ingress compares the window eight
+cycles after that, and the event is served within six more. The last beat
+cannot leave before the FFT has put out the last symbol, which takes at
+least 26 + N/2 - 1 cycles after its last pair went in (feeder and FFT
+page), 281 cycles at 512 points, plus the symbol buffer, detection and
+demapper. An assertion (``a_loss_verdict_before_done``) checks that the
+framer's done of a live PPDU comes only after a compare of a window ending
+less than N/8 samples before its last sample (or later), with no
+signal-loss event still queued, since the done event is served first.
 
 Commit
 ~~~~~~
@@ -407,9 +445,13 @@ Sequencer ports
    * - ``i_overflow``, ``i_overflow_wait``
      - in
      - overflow of the fed or the waiting PPDU
-   * - ``i_sig_loss``, ``o_loss_arm``
-     - in, out
-     - signal loss of the newest PPDU, watch enable
+   * - ``i_loss_check``, ``i_loss_cnt``, ``i_sig_loss``
+     - in
+     - a power window compared, the count of its last sample, and below the
+       loss limit
+   * - ``o_loss_arm``
+     - out
+     - signal-loss check enable
    * - ``i_hdr_done``, ``i_hdr_done_ppdu``
      - in
      - header request sent
@@ -572,6 +614,21 @@ in no other cycle. For every good PPDU the detector must stay disarmed
 with ``i_wr_cnt`` at the last sample and be armed two cycles after it
 passes, which checks the last sample with its midambles.
 
+A directed section runs the header timeout at 0, 1, 2, 20 and 300 cycles,
+each with a response in the expiry cycle (``i_hdr_done`` itself at 0),
+which must be accepted, a response one cycle later, which must end in a
+timeout abort and count as stale, and no response, where the detector must
+be armed exactly ``HDR_TIMEOUT + 4`` cycles after the request's last beat.
+Another section sends windows below the loss limit for a one-stream PPDU
+with two midambles at 80 MHz and a four-stream one at 320 MHz. ``gen.py``
+places the MLTF and MID symbols from the reference model and judges each
+window end by the rule of the specification. The windows at both edges of
+every training region and in its middle, and the one just past the last
+sample, must leave the PPDU alone, while each window just outside a region
+and the one on the last sample must abort it for a signal loss with
+``o_loss_arm`` high. Every PPDU received in the testbench gets a compare
+on its last sample before its done.
+
 The update settings are checked in every cycle of the run. The testbench
 writes a random value to ``i_cfg.track`` in about one cycle in 150, notes
 the value in each cycle with a found verdict, and requires ``o_track`` of
@@ -645,7 +702,7 @@ which the simulator reports as a second writer of ``cnt_r``.
    * - Target
      - Result
    * - ``make test-sequencer``
-     - PASS, 17207 checks, 52 PPDUs
+     - PASS, 20258 checks, 83 PPDUs
    * - ``make test-csr``
      - PASS, 604 checks
    * - ``make formal-sequencer``

@@ -56,9 +56,13 @@ Ports
    * - ``i_rssi_latch``, ``o_rssi_valid``, ``o_rssi``
      - logic, logic, 32 bits
      - RSSI latch and result
-   * - ``i_loss_arm``, ``i_loss_shift``, ``o_sig_loss``
-     - logic, 4 bits, logic
-     - signal-loss check, see Power
+   * - ``i_loss_arm``, ``i_loss_shift``
+     - logic, 4 bits
+     - signal-loss check enable and limit, see Power
+   * - ``o_loss_check``, ``o_loss_cnt``, ``o_sig_loss``
+     - logic, 32 bits, logic
+     - one window compared, the count of its last sample, and the window
+       below the limit, see Power
 
 Counts are sample indices since reset, modulo 2^32. Every comparison of
 two counts uses their difference as a signed 32-bit number.
@@ -130,10 +134,15 @@ zero-extended), and ``o_rssi_valid`` is high in the next cycle. ``o_rssi``
 holds until the next latch.
 
 While ``i_loss_arm`` is high, an RSSI has been latched and the window holds
-eight sub-blocks, each new window is compared with the RSSI. If
-``floor(window / N) < o_rssi >> i_loss_shift``, ``o_sig_loss`` is high for
-one cycle, eight cycles after the last sample of the sub-block was
-accepted. After a pulse it stays low until ``i_loss_arm`` has been low.
+eight sub-blocks, each new window is compared with the RSSI. The compare
+pulses ``o_loss_check`` for one cycle, eight cycles after the last sample
+of the sub-block was accepted, with that sample's count on ``o_loss_cnt``.
+``o_sig_loss`` is high in the same cycle if
+``floor(window / N) < o_rssi >> i_loss_shift``. Every window below the
+limit pulses, because the sequencer decides which windows count (the
+specification skips those over training symbols). The count travels with
+the power through the pipeline, so it names the window's last sample
+exactly whatever the input rate.
 
 A change of ``i_carrier`` clears the window and the sub-block count, and
 the loss check then waits for a new RSSI latch (``o_rssi`` keeps its old
@@ -201,8 +210,13 @@ with the input later. The runs cover pair reads at 512, 1024 and
        request is accepted at once, also while the feeder is behind
    * - RSSI
      - equal to the golden value at both latches
+   * - window compares
+     - each ``o_loss_cnt`` N/8 samples after the previous one under the
+       same carrier
    * - signal loss
-     - one pulse, within 16 samples after the golden boundary
+     - the first pulse within 16 samples after the golden boundary, with
+       ``o_loss_cnt`` on the window's last sample, every pulse with a
+       compare, and more pulses on the noise that follows
    * - overflow
      - with the feeder stopped, one ``o_overflow`` and one
        ``o_overflow_wait`` pulse, each within 3 samples of the rule above
@@ -215,19 +229,19 @@ with the input later. The runs cover pair reads at 512, 1024 and
      - Pairs read
      - Cycles with a pair read and a write
    * - 80 MHz
-     - 36,709
+     - 37,183
      - 8,704
      - 5,590
    * - 320 MHz
-     - 37,027
+     - 37,140
      - 9,022
      - 5,841
    * - 80 to 160 MHz
-     - 35,173
+     - 35,407
      - 7,168
      - 4,086
    * - 320 to 80 MHz
-     - 34,963
+     - 35,439
      - 6,958
      - 4,049
 
