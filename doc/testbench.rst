@@ -1397,11 +1397,11 @@ report's ``mid_count`` and ``CNT_MIDAMBLE``.
        then only the last data symbol)
    * - ``test-top_mid_abort_80``
      - ``midamble.abort_80``, 134
-     - PPDU A (4 streams, M = 16, 24 data symbols) stops a quarter into the
-       useful part of the first MID symbol of its first midamble, so it is
-       aborted for the signal loss inside the midamble: reason 5, one abort
-       beat and ``mid_count`` 0. PPDU B's STF starts 896 samples after the
-       cut, and B must be received
+     - PPDU A (4 streams, M = 16, 24 data symbols) stops at the first
+       sample of data symbol 15, the last before its first midamble, so it
+       is aborted for the signal loss as the midamble arrives: reason 5, one
+       abort beat and ``mid_count`` 0. PPDU B's STF starts 1184 samples
+       after the cut, and B must be received
    * - ``test-top_mid_stall_80``
      - ``midamble.stall_80``, 135
      - the decoder is held for 30 us from the first sample of data symbol
@@ -1434,7 +1434,7 @@ before the abort. For an overflow or a signal loss the monitor therefore
 bounds ``mid_count`` by the midambles whose window before the last MID
 symbol had ended when the report arrived, and ``CNT_MIDAMBLE`` must equal
 the sum of the reports' counts. In ``test-top_mid_abort_80`` that bound is
-0, because the report comes about 2.2 N samples before the window ahead of
+0, because the report comes about 3.7 N samples before the window ahead of
 the last MID symbol ends.
 
 At 100 Hz the EVM is set by the channel's ageing, raised by the MMSE's

@@ -46,13 +46,15 @@ def echo(delay):
             "smooth_off": 1}
 
 
-# PPDU A is cut a quarter into the useful part of the first MID symbol of its
-# first midamble, so the signal loss aborts it inside the midamble, well before
-# the feeder can take the last MID symbol. PPDU B's STF starts N/2 after the
-# end of the first whole silent block of N samples from A's T0.
+# PPDU A is cut at the first sample of data symbol 15, the last before its
+# first midamble. The loss check skips windows over MID symbols, so the cut
+# is N + C samples ahead of the midamble, which puts a whole silent window
+# just before it, and the signal loss aborts A as the midamble arrives, well
+# before the feeder can take the last MID symbol. PPDU B's STF starts N/2
+# after the end of the first whole silent block of N samples from A's T0.
 N_80 = 512
 ABORT_A = {"n_ss": 4, "modulation": "qam16", "cp": "1/16", "n_sym": 24, "mid": 16}
-ABORT_CUT = air.NUMEROLOGY[80].mid_start(1, 0, 0, 16, 4) + N_80 // 4
+ABORT_CUT = air.NUMEROLOGY[80].data_start(15, 0, 16, 4) - N_80 // 16
 ABORT_NEXT_STF = (-(-ABORT_CUT // N_80) + 1) * N_80 + N_80 // 2
 ABORT_A_END = air.NUMEROLOGY[80].ppdu_end(24, 0, 16, 4)
 
