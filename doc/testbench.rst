@@ -76,8 +76,12 @@ checks the CRC. The decoded header must equal the one sent, and the request's
 soft bits are compared with the model's HDR line like a DATA symbol. The
 answer carries the request's PPDU number and goes out ``HDR_LATENCY`` cycles
 after the last beat, unless the case gives the PPDU its own latency in
-``ppdu.txt``. Such a PPDU is either never answered or answered late, and a
-late answer is timed to arrive while the next PPDU's request is outstanding.
+``ppdu.txt``, counted from the cycle in which the last beat is accepted to
+the answer's first cycle. Such a PPDU is never answered, answered late, or
+answered in a given cycle around the timeout. A late answer without a given
+cycle is timed to arrive while the next PPDU's request is outstanding. An
+answer is late when it comes more than ``HDR_TIMEOUT + 1`` cycles after the
+beat, with the PPDU's own ``HDR_TIMEOUT`` where the case writes one.
 Answers go out in the order in which they fall due. A late answer is counted
 as stale when it is handed over and is not kept for the report check. A
 second request while an on-time answer is still due is an error unless
@@ -500,6 +504,8 @@ Any case of ``python3 -m dv.model.stimulus --list`` runs by hand like this:
 where the simulator is called as ``SIM_RUN`` in the tools folder does. The
 plusargs are ``CASE_DIR``, ``RUN_DIR`` (for the wall-clock file), ``TEST``
 (``traffic`` or ``registers``), ``RESET_AT`` (sample count),
+``RESET_CYCLES`` (16, the length of that reset), ``RESET_IRQ_PENDING`` (the
+reset must find ``o_irq`` high, a report seen and samples still to play),
 ``MAX_CYCLES``, ``HDR_LATENCY`` (300), ``HDR_READY_PCT``, ``HDR_TIMEOUT``
 (written to the register when given), ``LLR_READY_PCT``,
 ``LLR_STALL_PER_MILLE``, ``LLR_STALL_CYCLES`` (2000), ``RPT_READY_PCT``,
@@ -1318,6 +1324,42 @@ speed line.
      - 259,814
      - 38.9
      - pass, tracker share 0.029 dB on the design and 0.028 dB in the model
+
+Robustness tests
+~~~~~~~~~~~~~~~~
+
+The cases of ``dv/tests/cases/robust.py`` are in ``dv/top/test_robust.mk``,
+and the verification page lists what each must show. Their checks come
+from case keys, and every check of the traffic flow applies.
+
+* ``lone_stfs``. The stimulus adds each STF to the samples after the front
+  end and before the model, rounded and clipped like them. The run must end
+  with ``CNT_FALSE_ALARM`` equal to the number of lone STFs, one header
+  request per PPDU and ``IRQ_STATUS.FALSE_ALARM`` set.
+* ``kept_symbols_<i>`` (from ``cut_symbol``). No beat of PPDU ``i`` may
+  carry that data symbol or a later one, and its abort beat must follow the
+  last beat of the symbol before. In these two cases ``IRQ_STATUS.ABORT``
+  must be set exactly when some PPDU is expected to end otherwise than
+  received.
+* ``enable_off_<i>``, ``enable_on_<i>``, ``hdr_timeout_<i>``. A second
+  thread writes ``CTRL`` and ``HDR_TIMEOUT`` at these samples, in case
+  order. After the last request beat of a PPDU that gets no answer it reads
+  ``STATUS`` back to back until ``ARMED`` is set, starting at once for the
+  first such PPDU of a timeout and a cycle later for the second, so that
+  the earlier of the two gives the first cycle in which ``ARMED`` reads 1.
+  For every unanswered PPDU, the report's cycle and that cycle less
+  ``HDR_TIMEOUT`` must be the same at every timeout. The access cycle of a
+  read is the one counted, since the interface page times ``STATUS`` by
+  nothing finer.
+* ``MAY_MISS`` in ``alt_reason``. A PPDU that made no header request by
+  the end of the samples counts as missed. It must have no report, and the
+  report count and ``CNT_RPT_DROP`` leave it out.
+
+One assertion of the testbench holds in every test: in the first cycle
+after a reset of any length the three readies and ``o_irq`` are low, and no
+output transfer is accepted. The front end then presents its first sample
+in that cycle, which must be taken in the next one, and the APB access that
+``configure`` sets up in it must have no wait state.
 
 Midamble tests
 ~~~~~~~~~~~~~~

@@ -135,6 +135,26 @@ what the testbench does around them:
    * - ``t0_truth_check``
      - check the reported ``T0`` against the true first path, for channels
        on which the specification bounds that error in samples
+   * - ``lone_stfs``
+     - STFs with nothing behind them, each given as the PPDU that follows
+       it, the samples of noise between its end and that PPDU's STF, and its
+       level in dBFS. Each goes through a flat channel of random phase per
+       antenna. Every one must end as a false alarm (testbench page)
+   * - ``cut_symbol`` (per PPDU)
+     - the transmitter stops at the first sample of this data symbol, and
+       the PPDU must end with reason 5 and an abort beat after the last beat
+       of the symbol before
+   * - ``may_miss`` (per PPDU)
+     - the PPDU may go undetected, with no header request and no report, in
+       place of being received
+   * - ``hdr_after`` (per PPDU)
+     - the header answer's first cycle, counted in cycles from the cycle in
+       which the request's last beat is accepted
+   * - ``hdr_timeout`` (per PPDU)
+     - ``HDR_TIMEOUT`` written a quarter symbol before the PPDU's STF
+   * - ``enable_off_stf``, ``enable_on_stf`` (per PPDU)
+     - ``CTRL.ENABLE`` written 0 and then 1 when these samples of the
+       PPDU's STF arrive
 
 Stimulus file formats
 ---------------------
@@ -179,10 +199,11 @@ files count the valid lines from 0.
    * - bw
      - bandwidth code of the PPDU's carrier
    * - alt_reason
-     - a second reason that the PPDU may end with, or -1
+     - a second reason that the PPDU may end with, -2 if it may go
+       undetected, or -1
    * - hdr_latency
-     - header answer latency in cycles, 0 for the testbench's default and -1
-       for no answer
+     - cycles from the cycle of the request's last beat to the first cycle
+       of the answer, 0 for the testbench's default and -1 for no answer
 
 ``report.txt`` holds the model's report fields, one line per PPDU:
 ``index rssi_qdb snr_qdb0 snr_qdb1 snr_qdb2 snr_qdb3 cfo ltf_cnt t0_tol
@@ -360,11 +381,57 @@ The cases live in ``dv/tests/cases/``.
        same stalls from data symbol 10 of 48 with M = 16 (update on and off,
        four streams and one), a stall that makes the reader hold, and the
        back-to-back runs of 4 and 50 PPDUs with M = 16
+   * - ``robust``
+     - lone STFs ahead of PPDUs, PPDUs cut at their last data symbol, the
+       detector armed again at the end of an STF, answers at the exact
+       header timeout, and one-cycle resets (below)
    * - ``catchup``
      - two PPDUs at 320 MHz whose LTF1 is complete in the buffer at the
        sync decision, two PPDUs at each bandwidth with the header answer
        held back until MLTF4 waits in the buffer, and one PPDU at each
        bandwidth with a decoder stall of 40, 26 or 11 us from data symbol 2
+
+The ``robust`` cases stand for faults that the ports show on legal input.
+Their tests are in ``dv/top/test_robust.mk``, and the testbench page gives
+their checks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault
+     - Make target
+     - What must hold
+   * - a lone STF taken for a PPDU
+     - ``test-top_lone_stf_160``
+     - 24 lone STFs at 160 MHz and -28 to -16 dBFS, with noise of 0.5 LSB
+       rms, each 2N to 3N samples ahead of a one-stream QPSK PPDU: every
+       STF counted in ``CNT_FALSE_ALARM`` with no header request, no abort,
+       and every PPDU received
+   * - a PPDU whose last data symbol never arrives
+     - ``test-top_cut_last_80``
+     - three QPSK PPDUs of 3 data symbols at -22 dBFS whose transmitter
+       stops at the first sample of data symbol 2: reason 5, ``CNT_SIG_LOSS``,
+       ``ABORT``, an abort beat after the last beat of symbol 1 and no beat
+       of symbol 2
+   * - arming near the end of an STF that the detector saw while disarmed
+     - ``test-top_late_arm_80``
+     - ``ENABLE`` cleared at STF sample 79 and set at one of 16 samples from
+       400 to 600: each PPDU received or missed, never a bad header
+   * - the header timeout at 0, 1, 2 and 20
+     - ``test-top_hdr_exact_80``
+     - an answer ``HDR_TIMEOUT + 1`` cycles after the request's last beat
+       received, one a cycle later stale (reason 3, ``CNT_HDR_STALE``), and
+       without an answer the report and the rearm the same number of
+       cycles after ``HDR_TIMEOUT`` at every value
+   * - assertions that compare across a one-cycle reset
+     - ``test-top_reset_pulse_stf_80``, ``test-top_reset_pulse_hdr_80``,
+       ``test-top_reset_pulse_data_80``
+     - ``i_rst_n`` low for one cycle with ``PPDU_DONE`` pending and enabled,
+       in the STF, the header or the DATA symbols of the next PPDU: no
+       assertion fires, no transfer and no interrupt in the first cycle
+       after the reset, an APB access set up in it has no wait state, a
+       sample held in it is taken in the next, and the whole case is
+       received again
 
 Targets
 -------

@@ -41,6 +41,7 @@ DEFAULTS = {
     "irq_enable": None,     # IRQ_ENABLE of the run, PPDU_DONE when None
     "abort_beats": None,    # abort beats the run must show
     "doppler_hz": 0.0,      # maximum Doppler frequency of a time-varying channel, 0 static
+    "lone_stfs": (),        # STFs with nothing behind: (PPDU after it, gap in samples, dBFS)
 }
 PPDU_DEFAULTS = {"n_ss": 1, "modulation": "bpsk", "cp": 2, "n_sym": 4, "ldpc": 0,
                  "bad_crc": False, "keep_symbols": None, "hdr_answer": "on_time",
@@ -48,9 +49,15 @@ PPDU_DEFAULTS = {"n_ss": 1, "modulation": "bpsk", "cp": 2, "n_sym": 4, "ldpc": 0
                  "mid": 0,  # midamble period in data symbols (0, 16, 32 or 64)
                  "track": None,  # decision-directed update: {"enable": 1, "mu": 4}
                  "track_during": None,  # TRACK written in the middle of the PPDU, not taken
-                 "cut_at": None}     # samples kept from T0, the rest of the PPDU silent
+                 "cut_at": None,     # samples kept from T0, the rest of the PPDU silent
+                 "cut_symbol": None,  # silent from the first sample of this data symbol
+                 "may_miss": False,  # neither detected nor reported is allowed
+                 "hdr_after": None,  # answer this many cycles after the request's last beat
+                 "hdr_timeout": None,  # HDR_TIMEOUT written ahead of this PPDU
+                 "enable_off_stf": None, "enable_on_stf": None}  # CTRL.ENABLE at STF samples
 CP_CODES = {"1/16": 0, "1/8": 1, "1/4": 2}
 NO_ANSWER = -1
+MAY_MISS = -2
 HDR_TIMEOUT_CYCLES = 1440
 LATE_INSIDE_NEXT = 150
 
@@ -126,6 +133,9 @@ def generate(case):
                                                           spec["n_ss"]))
         elif spec["cut_at"] is not None:
             truncate.append(ppdu.t0 + spec["cut_at"])
+        elif spec["cut_symbol"] is not None:
+            truncate.append(ppdu.t0 + ppdu.num.data_start(spec["cut_symbol"], cp, spec["mid"],
+                                                          spec["n_ss"]) - ppdu.num.cp_len(cp))
         else:
             truncate.append(None)
     gaps = np.broadcast_to(np.asarray(case["gap_us"], dtype=float), (len(ppdus),)).tolist()
@@ -133,6 +143,8 @@ def generate(case):
         ppdus, rng, channels, gaps, lead_us=case["lead_us"], cfo_hz=case["cfo_hz"],
         offset_ppm=case["offset_ppm"], snr_db=case["snr_db"], level_dbfs=case["level_dbfs"],
         dead=case["dead"], truncate=truncate)
+    if case["lone_stfs"]:
+        add_lone_stfs(samples, truths, case, air.NUMEROLOGY[bw])
     options = {"ant_mask": case["ant_mask"], "llr_shift": case["llr_shift"],
                "smooth": False if case["smooth_off"] else "auto"}
     if any(spec["track"] for spec in case["ppdus"]):
@@ -153,6 +165,25 @@ def generate(case):
                                 if result is not None and result.reason == rx.REASON_OK else None
                                 for result in paired]
     return ppdus, truths, samples, results, info
+
+
+def add_lone_stfs(samples, truths, case, num):
+    """Add STFs with no LTF behind, each through a flat channel of random phase per antenna.
+
+    Each ends its gap of samples before the STF of the PPDU that it names.
+    """
+    rng = np.random.default_rng(case["seed"] + 7919)
+    n_fft = num.n_fft
+    stf = tx.build(case["bw"], seed=0).waveform[0, :n_fft]
+    stf = stf / np.sqrt(np.mean(np.abs(stf) ** 2))
+    for ppdu, gap, level_dbfs in case["lone_stfs"]:
+        end = truths[ppdu]["t0"] - 5 * n_fft // 4 - gap
+        phases = np.exp(2j * np.pi * rng.random(4))[:, None]
+        added = samples[:, end - n_fft:end] + phases * stf * channel.level_gain(1.0, level_dbfs)
+        samples[:, end - n_fft:end] = (np.clip(np.rint(added.real), -channel.FULL_SCALE,
+                                               channel.SAMPLE_MAX)
+                                       + 1j * np.clip(np.rint(added.imag), -channel.FULL_SCALE,
+                                                      channel.SAMPLE_MAX))
 
 
 def tones_only(result):
@@ -218,7 +249,8 @@ def expected_reason(spec, ant_mask=0xF, bw=80):
     fields = header_fields(spec, code(spec["modulation"], air.MOD_NAMES), code(spec["cp"], CP_CODES))
     if not header_in_range(fields, ant_mask, bw):
         return rx.REASON_RANGE
-    if spec["keep_symbols"] is not None or spec["cut_at"] is not None:
+    if (spec["keep_symbols"] is not None or spec["cut_at"] is not None
+            or spec["cut_symbol"] is not None):
         return rx.REASON_SIG_LOSS
     return rx.REASON_OK
 
@@ -293,6 +325,8 @@ def header_latency(spec, truths, index, num):
     """Answer latency of the header decoder model in cycles, 0 for its default."""
     if spec["hdr_answer"] == "none":
         return NO_ANSWER
+    if spec["hdr_after"] is not None:
+        return spec["hdr_after"]
     if spec["hdr_answer"] != "late":
         return 0
 
@@ -354,6 +388,16 @@ def write(case, out):
                                                                 carrier["ppdus"])):
             reason = expected_reason(spec, carrier["ant_mask"], carrier["bw"])
             alternative = rx.REASON_OVERFLOW if spec["may_overflow"] else -1
+            if spec["may_miss"]:
+                alternative = MAY_MISS
+            stf_start = truth["t0"] + offset - 5 * num.n_fft // 4
+            for key in ("enable_off_stf", "enable_on_stf"):
+                if spec[key] is not None:
+                    extra[f"{key[:-4]}_{index}"] = int(stf_start + spec[key])
+            if spec["hdr_timeout"] is not None:
+                extra[f"hdr_timeout_{index}"] = int(spec["hdr_timeout"])
+            if spec["cut_symbol"] is not None:
+                extra[f"kept_symbols_{index}"] = int(spec["cut_symbol"])
             fields = air.header_fields(ppdu.hdr_bits)
             ppdu_lines.append(f"{index} {air.bits_to_hex(ppdu.hdr_bits)} {fields['n_ss']} "
                               f"{fields['modulation']} {fields['cp']} {fields['n_sym']} "
@@ -475,6 +519,8 @@ def write(case, out):
         "rpt_hold": int(case["rpt_hold"]), "smoothed": smoothed,
         "overlap": int(case["overlap"]),
     }
+    if case["lone_stfs"]:
+        summary["lone_stfs"] = len(case["lone_stfs"])
     for key in ("irq_enable", "abort_beats"):
         if case[key] is not None:
             summary[key] = int(case[key])

@@ -40,6 +40,9 @@ module ane_tb_hdr_decoder
   int soft_bits[SOFT_MAX];
   int requests;
 
+  // Cycle of each case PPDU's last request beat in the first pass
+  longint request_end[int];
+
   initial begin
     if (!$value$plusargs("HDR_LATENCY=%d", latency)) latency = 300;
     if (!$value$plusargs("HDR_READY_PCT=%d", ready_percent)) ready_percent = 100;
@@ -92,8 +95,15 @@ module ane_tb_hdr_decoder
     end
 
     requests++;
+    if (case_pass(int'(request_ppdu)) == 0) request_end[index] = cycle;
+
+    // A case's latency counts from the cycle of the last beat to the first
+    // cycle of the answer, which the answer selection below reaches one
+    // cycle after its due cycle
     answer_latency = latency;
-    if (index < ppdu_table.size() && ppdu_table[index].hdr_latency != HDR_LATENCY_DEFAULT)
+    if (index < ppdu_table.size() && ppdu_table[index].hdr_latency > HDR_LATENCY_DEFAULT)
+      answer_latency = ppdu_table[index].hdr_latency - 1;
+    else if (index < ppdu_table.size() && ppdu_table[index].hdr_latency != HDR_LATENCY_DEFAULT)
       answer_latency = ppdu_table[index].hdr_latency;
     if (answer_latency == HDR_NO_ANSWER) begin
       $display("header request of PPDU %0d left unanswered, cycle %0d", request_ppdu, cycle);
@@ -103,7 +113,7 @@ module ane_tb_hdr_decoder
     response.ppdu = request_ppdu;
     response.crc_ok = crc_ok;
     response.info = hdr[HDR_INFO_W-1:0];
-    response.late = answer_latency > timeout;
+    response.late = answer_latency > summary_int($sformatf("hdr_timeout_%0d", index), timeout);
     pending.push_back(response);
   endfunction
 
@@ -143,13 +153,16 @@ module ane_tb_hdr_decoder
         decode_request();
       end
     end
+    answer();
   end
 
-  // Responses, the earliest due first. A late answer is one that the block must
-  // drop as stale, so it is counted here and not kept for the report check.
+  // Responses, the earliest due first, chosen after the request beat of the
+  // same cycle so that an answer due at once leaves in the next cycle. A late
+  // answer is one that the block must drop as stale, so it is counted here and
+  // not kept for the report check.
   int next;
 
-  always @(posedge i_clk) begin
+  task automatic answer();
     if (!i_rst_n) begin
       o_rsp_valid <= 1'b0;
     end else begin
@@ -176,6 +189,6 @@ module ane_tb_hdr_decoder
         o_rsp_valid <= 1'b0;
       end
     end
-  end
+  endtask
 
 endmodule

@@ -242,11 +242,19 @@ module ane_tb_llr_sink
                         i_tkeep, user.stream, i_tlast));
         check(may_abort(case_index(int'(user.ppdu))),
               $sformatf("PPDU %0d aborted, expected to be received", user.ppdu));
+        if (summary.exists($sformatf("kept_symbols_%0d", index)))
+          check(dsym == summary_int($sformatf("kept_symbols_%0d", index), 0) && position == 0,
+                $sformatf("abort beat of PPDU %0d at beat %0d of symbol %0d, expected after the last beat of symbol %0d",
+                          ppdu, position, dsym, summary_int($sformatf("kept_symbols_%0d", index), 0) - 1));
         in_ppdu = 1'b0;
         ppdus_aborted++;
       end else begin
         if (!in_ppdu) open_ppdu(user);
         check_beat(user, i_tkeep, i_tlast);
+        if (user.first_beat && summary.exists($sformatf("kept_symbols_%0d", index)))
+          check(int'(user.dsym) < summary_int($sformatf("kept_symbols_%0d", index), 0),
+                $sformatf("beat of symbol %0d of PPDU %0d, whose transmitter stopped before it",
+                          user.dsym, ppdu));
         collect(i_tdata);
         position++;
         if (position == n_beats * n_ss) begin

@@ -10,6 +10,9 @@ package ane_tb_pkg;
   localparam int HDR_LATENCY_DEFAULT = 0;
   localparam int HDR_NO_ANSWER = -1;
 
+  // Second outcome of ppdu.txt for a PPDU that may go undetected
+  localparam int MAY_MISS = -2;
+
   // Report reasons
   localparam int REASON_OK = 0;
   localparam int REASON_CRC = 1;

@@ -55,6 +55,7 @@ module tb_ane_ofdmrx;
   // Interrupt bits
   localparam int unsigned IRQ_PPDU_DONE = 0;
   localparam int unsigned IRQ_ABORT = 1;
+  localparam int unsigned IRQ_FALSE_ALARM = 2;
   localparam int unsigned IRQ_RPT_DROP = 3;
   localparam int unsigned IRQ_OVERFLOW = 4;
   localparam int unsigned IRQ_COMMIT_REFUSED = 5;
@@ -112,6 +113,7 @@ module tb_ane_ofdmrx;
   string test;
   string run_dir;
   longint reset_at;
+  int reset_cycles;
   longint max_cycles;
   longint cycle;
   longint wall_start_ns;
@@ -602,6 +604,135 @@ module tb_ane_ofdmrx;
     $fclose(fd);
   endfunction
 
+  // Register writes that the case places at given samples, in case order:
+  // HDR_TIMEOUT a quarter symbol ahead of a PPDU's STF, and CTRL.ENABLE
+  // cleared and set again at samples of its STF. After a request that gets no
+  // answer, STATUS is read back to back to find the first cycle with ARMED.
+  bit case_writes_done;
+  longint arm_offset[int];
+  longint request_end_cycle[int];
+  int arm_polls_at[int];
+
+  function automatic string indexed(string key, int index);
+    return $sformatf("%s_%0d", key, index);
+  endfunction
+
+  task automatic set_enable(int index, string key, bit enable);
+    longint at;
+    at = longint'(summary_int(indexed(key, index), 0));
+    wait (sample_count > at);
+    apb_write(ADDR_CTRL, {29'h0, 1'b1, 1'(summary_int("smooth_off", 0)), enable});
+    $display("ENABLE %0d for PPDU %0d at sample %0d (STF sample %0d), cycle %0d", enable, index,
+             sample_count, sample_count - ppdu_table[index].t0
+             + 5 * longint'(fft_size(ppdu_bw(index))) / 4, cycle);
+  endtask
+
+  // The poll starts at once or a cycle later, so that the reads of two PPDUs
+  // at one timeout cover both parities of the cycle count
+  task automatic poll_arm(int index, int parity);
+    longint beat;
+    logic [31:0] data;
+    int polls;
+    do @(posedge clk); while (!(hdr_req_tvalid && hdr_req_tready && hdr_req_tlast));
+    beat = cycle;
+    request_end_cycle[index] = beat;
+    if (parity != 0) @(posedge clk);
+    polls = 0;
+    do begin
+      apb_read(ADDR_STATUS, data);
+      if (polls == 0)
+        check(!data[2], $sformatf("PPDU %0d: ARMED already %0d cycles after the request's last beat",
+                                  index, cycle - beat));
+      polls++;
+    end while (!data[2] && polls < 1000);
+    arm_offset[index] = cycle - beat;
+    $display("PPDU %0d: HDR_TIMEOUT %0d, last request beat at cycle %0d, ARMED first read in the access cycle %0d cycles later",
+             index, summary_int(indexed("hdr_timeout", index), 0), beat, arm_offset[index]);
+  endtask
+
+  task automatic case_writes();
+    int timeout;
+    foreach (ppdu_table[i]) begin
+      if (summary.exists(indexed("hdr_timeout", i))) begin
+        timeout = summary_int(indexed("hdr_timeout", i), 0);
+        wait (sample_count >= track_write_point(i));
+        @(posedge clk);
+        apb_write(ADDR_HDR_TIMEOUT, timeout);
+        if (ppdu_table[i].hdr_latency == HDR_NO_ANSWER) begin
+          poll_arm(i, arm_polls_at.exists(timeout) ? arm_polls_at[timeout] % 2 : 0);
+          arm_polls_at[timeout] = arm_polls_at.exists(timeout) ? arm_polls_at[timeout] + 1 : 1;
+        end
+      end
+      if (summary.exists(indexed("enable_off", i))) set_enable(i, "enable_off", 1'b0);
+      if (summary.exists(indexed("enable_on", i))) set_enable(i, "enable_on", 1'b1);
+    end
+    case_writes_done = 1'b1;
+  endtask
+
+  // Each unanswered request's report and rearm, less its HDR_TIMEOUT, must
+  // come the same number of cycles after its last beat at every timeout. The
+  // rearm of a timeout is the earlier of its two polls, which between them
+  // read every cycle.
+  task automatic check_timeout_timing();
+    longint arm_by_timeout[int];
+    longint report_by_timeout[int];
+    longint report;
+    int timeout;
+    int number;
+    foreach (arm_offset[i]) begin
+      timeout = summary_int(indexed("hdr_timeout", i), 0);
+      number = -1;
+      foreach (report_cycle[n]) if (case_index(n) == i && case_pass(n) == 0) number = n;
+      if (number < 0) begin
+        check(0, $sformatf("PPDU %0d: no report to time", i));
+        continue;
+      end
+      report = report_cycle[number] - request_end_cycle[i];
+      $display("PPDU %0d: HDR_TIMEOUT %0d, report %0d cycles after the last request beat", i,
+               timeout, report);
+      if (!arm_by_timeout.exists(timeout) || arm_offset[i] < arm_by_timeout[timeout])
+        arm_by_timeout[timeout] = arm_offset[i];
+      if (report_by_timeout.exists(timeout))
+        check(report == report_by_timeout[timeout],
+              $sformatf("HDR_TIMEOUT %0d: reports %0d and %0d cycles after the last beat",
+                        timeout, report, report_by_timeout[timeout]));
+      report_by_timeout[timeout] = report;
+    end
+    check(arm_by_timeout.num() > 1, "fewer than two timeouts with an unanswered request");
+    foreach (arm_by_timeout[t]) begin
+      $display("HDR_TIMEOUT %0d: armed again in the cycle read %0d cycles after the last beat, report %0d cycles after it",
+               t, arm_by_timeout[t], report_by_timeout[t]);
+      foreach (arm_by_timeout[u])
+        if (u > t)
+          check(arm_by_timeout[u] - u == arm_by_timeout[t] - t
+                && report_by_timeout[u] - u == report_by_timeout[t] - t,
+                $sformatf("HDR_TIMEOUT %0d and %0d: rearm %0d and %0d, report %0d and %0d cycles after the last beat, not apart by the timeouts",
+                          t, u, arm_by_timeout[t], arm_by_timeout[u], report_by_timeout[t],
+                          report_by_timeout[u]));
+    end
+  endtask
+
+  function automatic bit summary_has_prefix(string prefix);
+    foreach (summary[key])
+      if (key.len() >= prefix.len() && key.substr(0, prefix.len() - 1) == prefix) return 1;
+    return 0;
+  endfunction
+
+  // Lone STFs are false alarms alone, and a PPDU cut short raises ABORT
+  task automatic check_false_alarms_and_aborts(int aborts);
+    logic [31:0] data;
+    if (summary.exists("lone_stfs")) begin
+      apb_expect(ADDR_CNT_FALSE_ALARM, summary_int("lone_stfs", 0));
+      check(u_hdr_decoder.requests == ppdu_table.size() * play_repeat,
+            $sformatf("%0d header requests for %0d PPDUs", u_hdr_decoder.requests,
+                      ppdu_table.size() * play_repeat));
+      apb_expect(ADDR_IRQ_STATUS, 32'h1 << IRQ_FALSE_ALARM, 32'h1 << IRQ_FALSE_ALARM);
+    end
+    apb_read(ADDR_IRQ_STATUS, data);
+    check(data[IRQ_ABORT] == (aborts > 0),
+          $sformatf("IRQ_STATUS %h with %0d aborts expected", data, aborts));
+  endtask
+
   // Traffic test
   function automatic int expected_with_reason(int reason);
     int count;
@@ -840,6 +971,7 @@ module tb_ane_ofdmrx;
     bit all_requested;
     longint model_saturated;
     longint saturation_max;
+    int missed;
 
     reset_dut(8);
     configure();
@@ -862,17 +994,41 @@ module tb_ane_ofdmrx;
         track_writes();
       join_none
     end
+    case_writes_done = 1'b1;
+    if (summary_has_prefix("hdr_timeout_") || summary_has_prefix("enable_o")) begin
+      case_writes_done = 1'b0;
+      fork
+        case_writes();
+      join_none
+    end
     if (reset_at > 0) begin
       wait (sample_count >= reset_at);
       @(posedge clk);
-      $display("reset at sample %0d, cycle %0d", sample_count, cycle);
-      reset_dut(16);
+      $display("reset of %0d cycles at sample %0d, cycle %0d", reset_cycles, sample_count, cycle);
+      if ($test$plusargs("RESET_IRQ_PENDING"))
+        check(irq === 1'b1 && reports_seen > 0 && !play_done,
+              $sformatf("reset with o_irq %b after %0d reports", irq, reports_seen));
+      reset_dut(reset_cycles);
       configure();
     end
 
-    wait (play_done && commit_done && track_done);
+    wait (play_done && commit_done && track_done && case_writes_done);
     done_cycle = cycle;
-    expected_reports = ppdu_table.size() * play_repeat;
+
+    // A PPDU that may be missed and made no request by the end of the samples
+    // was missed, and it must not be reported
+    missed = 0;
+    foreach (ppdu_table[i]) begin
+      bit found;
+      found = 1'b0;
+      foreach (hdr_requested[ppdu]) if (ppdu_index[ppdu] == i && ppdu_pass[ppdu] == 0) found = 1'b1;
+      if (ppdu_table[i].alt_reason == MAY_MISS && !found && play_repeat == 1) begin
+        outcome[outcome_key(i, 0)] = MAY_MISS;
+        missed++;
+        $display("PPDU %0d missed", i);
+      end
+    end
+    expected_reports = ppdu_table.size() * play_repeat - missed;
     if (summary_int("rpt_hold", 0) != 0 && expected_reports > RPT_FIFO_DEPTH)
       expected_reports = RPT_FIFO_DEPTH;
     while ((reports_seen < expected_reports || !llr_idle
@@ -892,7 +1048,7 @@ module tb_ane_ofdmrx;
         if (!found) all_requested = 1'b0;
 
         // An overflow or a signal loss can abort a PPDU before its header request
-        if (!(expected_outcome(i, pass) inside {REASON_OVERFLOW, REASON_SIG_LOSS}))
+        if (!(expected_outcome(i, pass) inside {REASON_OVERFLOW, REASON_SIG_LOSS, MAY_MISS}))
           check(found, $sformatf("PPDU %0d of pass %0d made no header request", i, pass));
       end
     end
@@ -1005,13 +1161,17 @@ module tb_ane_ofdmrx;
     apb_expect(ADDR_CNT_SIG_LOSS, expected_with_reason(REASON_SIG_LOSS));
     apb_expect(ADDR_CNT_HDR_TIMEOUT, expected_with_reason(REASON_TIMEOUT));
     apb_expect(ADDR_CNT_OVERFLOW, expected_with_reason(REASON_OVERFLOW));
-    apb_expect(ADDR_CNT_RPT_DROP, ppdu_table.size() * play_repeat - expected_reports);
+    apb_expect(ADDR_CNT_RPT_DROP, ppdu_table.size() * play_repeat - missed - expected_reports);
     apb_expect(ADDR_CNT_HDR_STALE, stale_answers);
     if (summary.exists("midambles")) begin
       apb_read(ADDR_CNT_MIDAMBLE, data);
       u_midamble.check_counter(data, reports_seen == ppdu_table.size() * play_repeat);
     end
-    if (expected_reports < ppdu_table.size() * play_repeat)
+    if (summary.exists("lone_stfs") || summary_has_prefix("kept_symbols_"))
+      check_false_alarms_and_aborts(ppdu_table.size() * play_repeat - missed
+                                    - expected_with_reason(REASON_OK));
+    if (request_end_cycle.num() > 0) check_timeout_timing();
+    if (expected_reports < ppdu_table.size() * play_repeat - missed)
       apb_expect(ADDR_IRQ_STATUS, 32'h1 << IRQ_RPT_DROP, 32'h1 << IRQ_RPT_DROP);
     apb_read(ADDR_CNT_DETECT, data);
     check(data >= expected_reports, $sformatf("CNT_DETECT %0d below %0d", data, expected_reports));
@@ -1216,6 +1376,7 @@ module tb_ane_ofdmrx;
     if (!$value$plusargs("TEST=%s", test)) test = "traffic";
     if (!$value$plusargs("RUN_DIR=%s", run_dir)) run_dir = ".";
     if (!$value$plusargs("RESET_AT=%d", reset_at)) reset_at = 0;
+    if (!$value$plusargs("RESET_CYCLES=%d", reset_cycles)) reset_cycles = 16;
     if ($value$plusargs("CASE_DIR=%s", case_dir)) begin
       load_case(case_dir);
       play_repeat = summary_int("repeat", 1);
@@ -1264,6 +1425,13 @@ module tb_ane_ofdmrx;
     !s_tready && !hdr_rsp_ready && !pready && !llr_tvalid && !hdr_req_tvalid && !rpt_tvalid
     && !dbg_valid && !irq)
   else assertion_failed("a_quiet_in_reset");
+
+  // The first cycle after a reset of any length accepts no transfer
+  a_quiet_after_reset :
+  assert property (@(posedge clk) rst_n && !$past(rst_n) |->
+    !s_tready && !hdr_rsp_ready && !pready && !irq && !(llr_tvalid && llr_tready)
+    && !(hdr_req_tvalid && hdr_req_tready) && !(rpt_tvalid && rpt_tready))
+  else assertion_failed("a_quiet_after_reset");
 
   a_known_controls :
   assert property (@(posedge clk) rst_n |->
