@@ -2119,16 +2119,18 @@ from the test's seed. A run in four states from unknown values is the
 stricter check, because an unknown value that reaches a port fails
 ``a_known_controls`` or ``a_known_payload``, and a two-state design cannot
 show one. It is also about three times slower. We therefore keep four
-states for twelve short top-level tests that together take every
-bandwidth, MIMO, reset under traffic, the error, abort and timeout paths, a
+states for fifteen short top-level tests that together take every
+bandwidth, MIMO, reset under traffic (one-cycle resets included), the error, abort and timeout paths, a
 commit, a midamble, the channel update with its refresh hold and the
-registers through the design (``TOP_FOUR_STATE`` in ``dv/top/test.mk``):
+registers through the design (``TOP_FOUR_STATE`` in ``dv/top/test.mk`` and
+``dv/top/test_robust.mk``):
 
 .. code-block:: none
 
    top_registers top_reset top_bpsk_80 top_mixed_160 top_mixed_320
    top_mimo_4x4 top_bad_crc top_hdr_timeout top_commit top_abort_ltf2_320
-   top_mid_abort_80 top_track_hold_80
+   top_mid_abort_80 top_track_hold_80 top_reset_pulse_stf_80
+   top_reset_pulse_hdr_80 top_reset_pulse_data_80
 
 The update's test joined the list after the first four-state run with the
 update on (``make test-gate_track``, the gate-level case on the RTL) failed

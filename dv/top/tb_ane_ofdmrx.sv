@@ -687,6 +687,9 @@ module tb_ane_ofdmrx;
         check(0, $sformatf("PPDU %0d: no report to time", i));
         continue;
       end
+      check(u_hdr_decoder.request_end.exists(i) && u_hdr_decoder.request_end[i] == request_end_cycle[i],
+            $sformatf("PPDU %0d: last request beat seen at cycle %0d is not its own", i,
+                      request_end_cycle[i]));
       report = report_cycle[number] - request_end_cycle[i];
       $display("PPDU %0d: HDR_TIMEOUT %0d, report %0d cycles after the last request beat", i,
                timeout, report);
