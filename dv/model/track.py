@@ -23,6 +23,10 @@ UNIT_FACTOR = {1: (32768, 15), 2: (46341, 16), 4: (41449, 17), 6: (40450, 18),
 
 DEFAULT_MU = 4
 
+# TRACK.MU takes no value below 2, where the step would overshoot on its own
+# tone: a write of 0 or 1 stores 2 (interface page)
+MU_MIN = 2
+
 # The design decides the gate on its own fixed-point SINR, so a tone whose
 # deciding SINR lies this close to the threshold in the model may fall on
 # the other side in the design. The testbench bounds the difference in
@@ -68,9 +72,14 @@ def settings(options, t0, num):
         chosen = near[0] if near else None
     if not chosen or not chosen.get("enable"):
         return None
-    return {"enable": True, "mu": int(chosen.get("mu", DEFAULT_MU)),
+    return {"enable": True, "mu": stored_mu(chosen.get("mu", DEFAULT_MU)),
             "gate": bool(chosen.get("gate", True)), "gate_shift": chosen.get("gate_shift"),
             "gate_error": chosen.get("gate_error"), "gate_form": chosen.get("gate_form", "any")}
+
+
+def stored_mu(mu):
+    """MU as TRACK holds it after a write of mu."""
+    return max(MU_MIN, int(mu))
 
 
 def decide(x, m):
