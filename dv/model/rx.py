@@ -547,7 +547,10 @@ def receive_ppdu(samples, num, t0, cfo, options, known=None):
     # Signal loss over one-symbol blocks
     end = t0 + num.ppdu_end(n_sym, cp, period, n_ss)
     floor = 10.0 ** (rssi / 40.0) / 2.0 ** options["loss_shift"]
+    covered = cancelling_training(num, n_sym, cp, period, n_ss)
     for first in range(t0, end - n_fft + 1, n_fft):
+        if covered[first - t0:first - t0 + n_fft].all():
+            continue
         block = np.mean(np.sum(np.abs(samples[ants, first:first + n_fft]) ** 2, axis=0))
         if block < floor:
             result.reason = REASON_SIG_LOSS
@@ -597,6 +600,23 @@ def receive_ppdu(samples, num, t0, cfo, options, known=None):
         result.info["track_updated"] = updater.updated
         result.info["track_near"] = updater.near
     return result
+
+
+def cancelling_training(num, n_sym, cp, period, n_ss):
+    """Samples from T0 that lie in an MLTF or MID symbol whose cover is -1 for a present stream.
+
+    Such a symbol sends sum_i A[i][m] h_i L, which cancels on correlated
+    columns, so a block lying wholly within them is not taken for a loss.
+    """
+    n_fft = num.n_fft
+    covered = np.zeros(num.ppdu_end(n_sym, cp, period, n_ss), dtype=bool)
+    minus = [m for m in range(4) if np.any(air.HADAMARD[:n_ss, m] < 0)]
+    starts = [num.mltf_start(m) for m in minus]
+    for j in range(1, air.midamble_count(n_sym, period) + 1):
+        starts += [num.mid_start(j, m, cp, period, n_ss) for m in minus if m < air.N_MID[n_ss]]
+    for start in starts:
+        covered[start - n_fft // 4:start + n_fft] = True
+    return covered
 
 
 def receive(samples, bw_mhz, options=None, genie=None):
