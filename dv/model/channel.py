@@ -58,6 +58,49 @@ def limit_rank(taps, rank):
     return taps
 
 
+def null_taps(rng, n_fft, tone, n_rx=4, n_tx=4):
+    """Two equal Rayleigh taps one sample apart, H(k) = h (1 - exp(-j 2 pi (k - tone) / N)).
+
+    Every antenna pair has its null exactly on the tone.
+    """
+    h = (rng.standard_normal((n_rx, n_tx)) + 1j * rng.standard_normal((n_rx, n_tx))) / 2.0
+    return np.stack([h, -h * np.exp(2j * np.pi * tone / n_fft)], axis=-1)
+
+
+def correlated_taps(rng, share, n_rx=4, n_tx=4):
+    """Flat Rayleigh channel whose tx columns 1 on are column 0 plus share times a column of their own."""
+    g = (rng.standard_normal((n_rx, n_tx)) + 1j * rng.standard_normal((n_rx, n_tx))) / np.sqrt(2.0)
+    h = g[:, :1] + share * g
+    h[:, 0] = g[:, 0]
+    return h[..., None]
+
+
+def unitary_taps(rng, n=4):
+    """Flat channel of a random unitary matrix, scaled to unit mean power per antenna pair."""
+    a = rng.standard_normal((n, n)) + 1j * rng.standard_normal((n, n))
+    q, r = np.linalg.qr(a)
+    q = q * (np.diag(r) / np.abs(np.diag(r)))[None, :]
+    return (np.sqrt(n) * q)[..., None]
+
+
+def shaped_taps(rng, shape, n_fft):
+    """Taps of a per-PPDU channel shape: null, correlated or unitary."""
+    if shape["kind"] == "null":
+        return null_taps(rng, n_fft, shape["tone"])
+    if shape["kind"] == "correlated":
+        return correlated_taps(rng, shape["share"])
+    if shape["kind"] == "unitary":
+        return unitary_taps(rng)
+    raise ValueError(f"unknown channel shape {shape['kind']}")
+
+
+def preamble_gain(received, level_dbfs):
+    """Gain of each antenna that puts its preamble's mean power at level_dbfs, 0 where it is silent."""
+    power = np.mean(np.abs(received) ** 2, axis=1)
+    target = FULL_SCALE ** 2 * 10.0 ** (level_dbfs / 10.0)
+    return np.where(power > 0.0, np.sqrt(target / np.maximum(power, 1e-300)), 0.0)
+
+
 class FadingTaps:
     """Rayleigh taps that change with time under a classic (Jakes) Doppler spectrum.
 
@@ -264,13 +307,18 @@ def noise_variance(signal_power, snr_db, num):
 
 def front_end(ppdus, rng, channels, gaps_us, lead_us=8.0, tail_us=8.0, cfo_hz=0.0,
               offset_ppm=0.0, snr_db=40.0, level_dbfs=-15.0, dead=(), truncate=None,
-              tap_spacing=1):
+              tap_spacing=1, preamble_dbfs=None, noise_lsb=None):
     """Run PPDUs through channels and the front end into one 12-bit sample stream.
 
     channels holds one tap array or FadingTaps per PPDU, gaps_us the gap after each PPDU,
     cfo_hz one value or one per PPDU, truncate a per-PPDU count of samples kept
     (None keeps all). Returns the samples (4, n) as complex integers and the truth.
+    preamble_dbfs puts the preamble (STF and LTF) of every PPDU at that level on
+    each antenna in place of level_dbfs, and noise_lsb then gives the noise in LSB
+    rms per antenna in place of snr_db.
     """
+    if noise_lsb is not None and preamble_dbfs is None:
+        raise ValueError("noise in LSB needs the preamble level")
     num = air.NUMEROLOGY[ppdus[0].bw_mhz]
     fs = num.sample_rate
     cfos = np.broadcast_to(np.asarray(cfo_hz, dtype=float), (len(ppdus),))
@@ -293,6 +341,9 @@ def front_end(ppdus, rng, channels, gaps_us, lead_us=8.0, tail_us=8.0, cfo_hz=0.
         else:
             received = apply_taps(ppdu.waveform, channels[index], tap_spacing)
         received = rotate(received, cfos[index], fs, starts[index])
+        if preamble_dbfs is not None:
+            preamble = received[:, :ppdu.t0 + 2 * num.n_fft]
+            received *= preamble_gain(preamble, preamble_dbfs)[:, None]
         if truncate[index] is not None:
             received[:, truncate[index]:] = 0.0
         end = min(total, starts[index] + received.shape[1])
@@ -307,9 +358,12 @@ def front_end(ppdus, rng, channels, gaps_us, lead_us=8.0, tail_us=8.0, cfo_hz=0.
     ratio = 1.0 + offset_ppm * 1e-6
     clean = resample(clean, offset_ppm)
     signal_power = float(np.mean(powers))
-    variance = noise_variance(signal_power, snr_db, num)
+    if noise_lsb is not None:
+        variance = noise_lsb ** 2
+    else:
+        variance = noise_variance(signal_power, snr_db, num)
     noisy = clean + awgn(rng, clean.shape, variance)
-    gain = level_gain(signal_power + variance, level_dbfs)
+    gain = 1.0 if preamble_dbfs is not None else level_gain(signal_power + variance, level_dbfs)
     samples, clipped = quantize(noisy, gain)
 
     for index, ppdu in enumerate(ppdus):

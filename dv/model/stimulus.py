@@ -41,6 +41,9 @@ DEFAULTS = {
     "irq_enable": None,     # IRQ_ENABLE of the run, PPDU_DONE when None
     "abort_beats": None,    # abort beats the run must show
     "doppler_hz": 0.0,      # maximum Doppler frequency of a time-varying channel, 0 static
+    "preamble_dbfs": None,  # every antenna's preamble at this level, in place of level_dbfs
+    "noise_lsb": None,      # noise in LSB rms per antenna, in place of snr_db (with preamble_dbfs)
+    "sure_mismatch_fraction": None,  # share of sure soft bits allowed wrong, SURE_MISMATCH_FRACTION
 }
 PPDU_DEFAULTS = {"n_ss": 1, "modulation": "bpsk", "cp": 2, "n_sym": 4, "ldpc": 0,
                  "bad_crc": False, "keep_symbols": None, "hdr_answer": "on_time",
@@ -48,7 +51,8 @@ PPDU_DEFAULTS = {"n_ss": 1, "modulation": "bpsk", "cp": 2, "n_sym": 4, "ldpc": 0
                  "mid": 0,  # midamble period in data symbols (0, 16, 32 or 64)
                  "track": None,  # decision-directed update: {"enable": 1, "mu": 4}
                  "track_during": None,  # TRACK written in the middle of the PPDU, not taken
-                 "cut_at": None}     # samples kept from T0, the rest of the PPDU silent
+                 "cut_at": None,     # samples kept from T0, the rest of the PPDU silent
+                 "channel": None}    # shaped channel in place of the case's taps (channel.shaped_taps)
 CP_CODES = {"1/16": 0, "1/8": 1, "1/4": 2}
 NO_ANSWER = -1
 HDR_TIMEOUT_CYCLES = 1440
@@ -113,7 +117,9 @@ def generate(case):
         ppdus.append(ppdu)
         if case["doppler_hz"] and case["fading"] != "rayleigh":
             raise ValueError("a Doppler channel fades as Rayleigh only")
-        if case["doppler_hz"]:
+        if spec["channel"] is not None:
+            channels.append(channel.shaped_taps(rng, spec["channel"], ppdu.num.n_fft))
+        elif case["doppler_hz"]:
             channels.append(channel.FadingTaps(rng, case["doppler_hz"], ppdu.num.sample_rate,
                                                case["taps"], case["profile"], case["decay_db"],
                                                rank=case["rank"]))
@@ -132,7 +138,8 @@ def generate(case):
     samples, truths, info = channel.front_end(
         ppdus, rng, channels, gaps, lead_us=case["lead_us"], cfo_hz=case["cfo_hz"],
         offset_ppm=case["offset_ppm"], snr_db=case["snr_db"], level_dbfs=case["level_dbfs"],
-        dead=case["dead"], truncate=truncate)
+        dead=case["dead"], truncate=truncate, preamble_dbfs=case["preamble_dbfs"],
+        noise_lsb=case["noise_lsb"])
     options = {"ant_mask": case["ant_mask"], "llr_shift": case["llr_shift"],
                "smooth": False if case["smooth_off"] else "auto"}
     if any(spec["track"] for spec in case["ppdus"]):
@@ -460,15 +467,18 @@ def write(case, out):
 
     num = air.NUMEROLOGY[case["bw"]]
     evm = 10.0 * math.log10(error_power / ideal_power) if ideal_power else 0.0
+    fraction = case["sure_mismatch_fraction"]
+    if fraction is None:
+        fraction = SURE_MISMATCH_FRACTION
     summary = {
         "bw": num.bw_code, "ant_mask": case["ant_mask"], "llr_shift": case["llr_shift"],
         "smooth_off": case["smooth_off"], "n_ppdu": index, "cycles": cycles,
         "repeat": case["repeat"], "evm_model_db": round(evm, 2),
         "evm_limit_db": round(evm + EVM_MARGIN_DB, 2), "sure_margin": SURE_MARGIN,
         "sure_bits": sure_bits,
-        "sure_mismatch_max": int(math.floor(SURE_MISMATCH_FRACTION * sure_bits)),
+        "sure_mismatch_max": int(math.floor(fraction * sure_bits)),
         "sat_bits": sat_bits,
-        "sat_mismatch_max": int(math.floor(SURE_MISMATCH_FRACTION * sat_bits)),
+        "sat_mismatch_max": int(math.floor(fraction * sat_bits)),
         "t0_tol": max(2, num.n_fft // 256),
         "cfo_tol": int(round(CFO_TOL_HZ / num.sample_rate * 2 ** 32)),
         "rssi_tol_qdb": RSSI_TOL_QDB, "snr_tol_qdb": SNR_TOL_QDB, "seed": case["seed"],
