@@ -46,6 +46,7 @@ module tb_ane_ofdmrx;
   // TRACK: UPDATE_EN in bit 0, MU in bits 7:4
   localparam logic [31:0] TRACK_RESET = 32'h40;
   localparam logic [31:0] TRACK_MASK = 32'hF1;
+  localparam logic [3:0] TRACK_MU_MIN = 4'd2;
 
   // Reset values of the sync thresholds (sync unit page)
   localparam logic [31:0] DET_THRESH_RESET = 32'h0000_8000;
@@ -383,6 +384,15 @@ module tb_ane_ofdmrx;
           $sformatf("register %h reads %h, expected %h (mask %h)", addr, data, expected, mask));
   endtask
 
+  // Value that a register holds after a write. TRACK.MU takes no value below
+  // TRACK_MU_MIN, so a write of a smaller MU stores TRACK_MU_MIN.
+  function automatic logic [31:0] stored_value(logic [11:0] addr, logic [31:0] written);
+    logic [31:0] stored;
+    stored = written;
+    if (addr == ADDR_TRACK && stored[7:4] < TRACK_MU_MIN) stored[7:4] = TRACK_MU_MIN;
+    return stored;
+  endfunction
+
   task automatic reset_dut(int cycles);
     rst_n <= 1'b0;
     psel <= 1'b0;
@@ -414,7 +424,7 @@ module tb_ane_ofdmrx;
     apb_write(ADDR_IRQ_ENABLE, summary_int("irq_enable", 1 << IRQ_PPDU_DONE));
     if (track_table.size() > 0) begin
       apb_write(ADDR_TRACK, 32'(track_table[0].word));
-      apb_expect(ADDR_TRACK, 32'(track_table[0].word));
+      apb_expect(ADDR_TRACK, stored_value(ADDR_TRACK, 32'(track_table[0].word)));
     end
     apb_write(ADDR_CTRL, {29'h0, 1'b1, 1'(summary_int("smooth_off", 0)), 1'b1});
   endtask
@@ -978,7 +988,10 @@ module tb_ane_ofdmrx;
       $display("tap EVM %0.2f dB over %0d stream tones (model %0.2f dB, limit %0.2f dB), distance to the model %0.2f dB",
                evm_db, tap_data_tones, summary["evm_model_db"], limit_db,
                db10(tap_model_power, tap_ideal_power));
-      check(evm_db <= limit_db, $sformatf("tap EVM %0.2f dB above %0.2f dB", evm_db, limit_db));
+      // Under +TAP_EVM_PRINTED_ONLY a comparison of runs judges the EVM instead
+      if ($test$plusargs("TAP_EVM_PRINTED_ONLY"))
+        $display("tap EVM printed only against the limit %0.2f dB", limit_db);
+      else check(evm_db <= limit_db, $sformatf("tap EVM %0.2f dB above %0.2f dB", evm_db, limit_db));
 
       // Against the model with its windows on the true first path
       if (summary.exists("evm_ideal_db"))
@@ -1059,13 +1072,13 @@ module tb_ane_ofdmrx;
 
   task automatic check_read_write(logic [11:0] addr, logic [31:0] mask, logic [31:0] reset_value);
     apb_write(addr, 32'hFFFF_FFFF);
-    apb_expect(addr, mask);
+    apb_expect(addr, stored_value(addr, mask));
     apb_write(addr, 32'h0);
-    apb_expect(addr, 32'h0);
+    apb_expect(addr, stored_value(addr, 32'h0));
     apb_write(addr, 32'h5A5A_5A5A);
-    apb_expect(addr, 32'h5A5A_5A5A & mask);
+    apb_expect(addr, stored_value(addr, 32'h5A5A_5A5A & mask));
     apb_write(addr, 32'hA5A5_A5A5);
-    apb_expect(addr, 32'hA5A5_A5A5 & mask);
+    apb_expect(addr, stored_value(addr, 32'hA5A5_A5A5 & mask));
     apb_write(addr, reset_value);
     apb_expect(addr, reset_value);
   endtask

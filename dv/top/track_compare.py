@@ -8,6 +8,9 @@ BENEFIT_BOTH_DB = 10.0
 BENEFIT_UPDATE_DB = 6.0
 STATIC_WORSE_DB = 0.2
 
+# The design may lose this much more than the model against the update off
+EVM_MARGIN_DB = 0.5
+
 
 def figures(folder, keys):
     """The figures of the run's evm.txt; a missing one is an error."""
@@ -60,9 +63,26 @@ def static(on, off):
     return ok
 
 
+def near_off(on, off):
+    """The update at the smallest MU against the update off on the same samples."""
+    keys = ("design", "model")
+    runs = {"on": figures(on, keys), "off": figures(off, keys)}
+    print("EVM in dB over every data symbol, update at the smallest MU and off")
+    print(f"{'update':>8} {'design':>8} {'model':>8}")
+    for name, values in runs.items():
+        print(f"{name:>8} {values['design']:>8.2f} {values['model']:>8.2f}")
+    model_worse = runs["on"]["model"] - runs["off"]["model"]
+    design_worse = runs["on"]["design"] - runs["off"]["design"]
+    limit = model_worse + EVM_MARGIN_DB
+    verdict = "within" if design_worse <= limit else "above"
+    print(f"the update on is {design_worse:.2f} dB worse than off in the design and "
+          f"{model_worse:.2f} dB in the model, {verdict} the limit of {limit:.2f} dB")
+    return design_worse <= limit
+
+
 def main(argv=None):
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("kind", choices=("benefit", "static"))
+    parser.add_argument("kind", choices=("benefit", "static", "near_off"))
     parser.add_argument("folders", nargs="+", help="run folders: both, update, none; or on, off")
     args = parser.parse_args(argv)
     try:
@@ -70,8 +90,10 @@ def main(argv=None):
             ok = benefit(*args.folders)
         elif args.kind == "static" and len(args.folders) == 2:
             ok = static(*args.folders)
+        elif args.kind == "near_off" and len(args.folders) == 2:
+            ok = near_off(*args.folders)
         else:
-            parser.error("benefit takes three folders, static two")
+            parser.error("benefit takes three folders, static and near_off two")
     except (OSError, ValueError) as error:
         print(f"track compare: {error}")
         return 1
