@@ -135,6 +135,19 @@ what the testbench does around them:
    * - ``t0_truth_check``
      - check the reported ``T0`` against the true first path, for channels
        on which the specification bounds that error in samples
+   * - ``channel`` (per PPDU)
+     - a shaped channel in place of the case's Rayleigh taps: ``null``
+       (two equal taps one sample apart, ``H(k) = h (1 - exp(-j 2 pi (k -
+       tone) / N))`` on every antenna pair), ``correlated`` (flat, each
+       column from 1 on is column 0 plus ``share`` times a Rayleigh column
+       of its own) or ``unitary`` (flat, a random unitary matrix)
+   * - ``preamble_dbfs``, ``noise_lsb``
+     - every antenna's preamble (STF and LTF) at this level in place of
+       ``level_dbfs``, and the noise in LSB rms per antenna in place of
+       ``snr_db``
+   * - ``sure_mismatch_fraction``
+     - the share of sure soft bits allowed of the wrong sign, and of soft
+       bits at twice the limit allowed unsaturated, 0.001 by default
 
 Stimulus file formats
 ---------------------
@@ -365,6 +378,12 @@ The cases live in ``dv/tests/cases/``.
        sync decision, two PPDUs at each bandwidth with the header answer
        held back until MLTF4 waits in the buffer, and one PPDU at each
        bandwidth with a decoder stall of 40, 26 or 11 us from data symbol 2
+   * - ``corner_channel``
+     - at 80 MHz, a null on pilot 107 under one stream and on pilot -17
+       under two streams with a midamble and the update, two and four QPSK
+       streams on correlated columns with and without a midamble, and four
+       streams of 4096-QAM on a unitary channel with ``TRACK.MU`` written 0
+       and 1
 
 Targets
 -------
@@ -905,6 +924,34 @@ reader is back to the steady latency 14 symbols after the stall instead of
 is printed and not checked (known issues page), so 4139 cycles against one
 symbol period (2448) does not fail the test.
 
+Channel corners
+~~~~~~~~~~~~~~~
+
+The tests of ``dv/top/test_channel_corner.mk`` (testbench page) play legal
+PPDUs on channels that the Rayleigh cases rarely draw. Each must be
+received with every soft bit compared with the model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault
+     - Make targets
+     - Expected
+   * - a zero channel estimate on a pilot of the header pass, or of the
+       MIMO, midamble and refresh passes
+     - ``test-top_null_pilot_80``, ``test-top_null_pilot_mimo_80``
+     - reason 0, the header right, the tap EVM within 0.5 dB of the model
+   * - a Hadamard-coded MLTF or MID symbol that cancels on correlated
+       columns taken for a lost signal at ``LOSS_SHIFT`` 3
+     - ``test-top_correlated_2ss_80``, ``test-top_correlated_mid_2ss_80``,
+       ``test-top_correlated_mid_4ss_80``
+     - reason 0, no ``CNT_SIG_LOSS``, every data symbol delivered
+   * - the channel update at the smallest ``MU`` that ``TRACK`` stores
+     - ``test-top_track_mu0_80``, ``test-top_track_mu1_80``
+     - ``TRACK`` reads back ``MU`` 2, no sure soft bit of the wrong sign,
+       and the tap EVM at most 0.5 dB further above the update-off run's
+       than the model's
+
 Model choices
 -------------
 
@@ -921,6 +968,11 @@ tones at the winning shift, and the smoothing threshold is the register's
 reset value (13107). The SNR report is the linear mean of the per-tone MMSE
 SINR over data tones. The report's CFO is the offset itself (positive for a
 carrier above nominal), not its negation.
+
+The signal-loss check takes blocks of N samples from ``T0``. A block that
+lies wholly within MLTF or MID symbols whose cover is -1 for a present
+stream is not judged, because such a symbol sends ``sum_i A[i][m] h_i L``,
+which cancels on correlated columns.
 
 Ideal-timing model
 ------------------
