@@ -4,38 +4,20 @@ Known issues
 The receiver runs every feature of the specification end to end. Every
 test of ``make test`` passes except ``test-lane_mux_both``, which drives
 the lane input mux with both of its sources in one cycle, a case that the
-specification excludes (weaknesses). No data corruption or hang is known.
+specification excludes (weaknesses), and the two tests of section Tests
+that fail. No data corruption or hang is known.
 The items below are weaknesses found by tests, proofs or reasoning, and
 work that was not run. ``make test`` reads failing tests from
-``dv/known_issues.txt``, which holds this one.
+``dv/known_issues.txt``, which holds these three.
 
-Receiver faults under test
---------------------------
+Tests that fail
+---------------
 
-Seven top-level tests fail on the present RTL and are listed in
-``dv/known_issues.txt`` (verification page, robust cases):
-
-* ``test-top_lone_stf_160``. Fine timing confirms a label in the noise
-  after 4 of 24 lone STFs. Each phantom makes a header request of noise and
-  ends with reason 1 and a CFO near 16 tones, and some PPDUs behind a
-  phantom are not received.
-* ``test-top_cut_last_80``. Three PPDUs whose transmitter stops at data
-  symbol 2 are reported received, with symbol 2's soft bits sent and TLAST.
-* ``test-top_late_arm_80``. Armed at STF samples 525 to 533, the detector
-  fires at once with a CFO of about 142,600,000 (17 tones) and the header
-  fails its CRC (reason 1, flags 0x0C).
-* ``test-top_hdr_exact_80``. With ``HDR_TIMEOUT`` 0 an answer 2 cycles
-  after the last request beat is taken, and without an answer the report
-  and the rearm come 5 cycles after the beat, one cycle later than at the
-  other values.
-* ``test-top_reset_pulse_stf_80``, ``test-top_reset_pulse_hdr_80`` and
-  ``test-top_reset_pulse_data_80``. After a one-cycle reset, assertions
-  that compare with the cycle before the reset fire (``ane_csr``
-  ``a_irq_level``, ``ane_sequencer`` ``a_free_after_done`` and
-  ``a_track_held``, ``ane_seq_issue`` and ``ane_sequencer``
-  ``a_desc_stable_valid``, ``ane_feeder`` ``a_desc_valid_held``,
-  ``ane_fine_timing`` busy without a verdict, and ``ane_ltf_corr``
-  ``a_valid_latency`` on every antenna), though the ports are right.
+``test-top_null_pilot_80`` and ``test-top_null_pilot_mimo_80`` run PPDUs
+through a channel with a null on a pilot tone. Every PPDU is received and
+its header is right, but the design's tap EVM lies 1.2 dB above the
+model's (-34.31 dB against -35.52 dB, and -31.86 dB against -33.08 dB),
+past the bound of 0.5 dB. The excess sits on the tones around the null.
 
 Targets
 -------
