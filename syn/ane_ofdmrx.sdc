@@ -46,21 +46,26 @@ set data_inputs [delete_from_list [all_inputs] $clock_port]
 set_input_delay -clock clk -reference_pin $reference_pin -max $input_delay_max $data_inputs
 set_input_delay -clock clk -reference_pin $reference_pin -min $input_delay_min $data_inputs
 
+# Each input is driven by a small ASAP7 RVT buffer in the neighbour, so its
+# slew grows with the load that we hang on it and layout must buffer a wide
+# fan-out. The buffer's own delay adds to the input delays above.
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+
 # Outputs: sample ready, soft bits, header request and response ready,
 # reports, debug tap, APB read data and response, IRQ
 set data_outputs [all_outputs]
 set_output_delay -clock clk -reference_pin $reference_pin -max $output_delay_max $data_outputs
 set_output_delay -clock clk -reference_pin $reference_pin -min $output_delay_min $data_outputs
 
+# Each output drives 5 fF, about 25 um of signal wire (0.17 fF/um in the
+# platform's RC) to the neighbour and the input of one of its ASAP7 flops or
+# buffers (0.5 fF).
+set_load 5 $data_outputs
+
 # Reset
-# The reset is synchronous and reaches flops at their data pins only, so it is
-# timed as a data input with the port budget above. It gets no driving cell
-# because its net stays unbuffered until placement, where it is buffered.
-set reset_port [get_ports -quiet i_rst_n]
-if {[llength $reset_port] > 0} {
-  set_input_delay -clock clk -reference_pin $reference_pin -max $input_delay_max $reset_port
-  set_input_delay -clock clk -reference_pin $reference_pin -min $input_delay_min $reset_port
-}
+# The reset is synchronous and reaches flops at their data pins only, so it
+# is one of the data inputs above, with their budget and driving cell.
+# Layout buffers its wide net from that driving cell like any other input.
 
 # Design rules
 # The libraries' own slew limit, given for the whole design so that synthesis
