@@ -13,6 +13,11 @@ DELAY_RE = re.compile(
     r"^set_(input|output)_delay\s+\S+\s+-clock\s+\[get_clocks \{\w+\}\]\s+-(min|max)\s+-add_delay"
     r"(?:\s+-reference_pin\s+\[get_pins \{[^}]+\}\])?\s+\[get_ports \{(.+)\}\]$"
 )
+LOAD_RE = re.compile(r"^set_load\s+-pin_load\s+([\d.]+)\s+\[get_ports \{(.+)\}\]$")
+DRIVE_RE = re.compile(
+    r"^set_driving_cell\s+-lib_cell\s+(\S+)\s+-pin\s+\{\w+\}"
+    r"(?:\s+-input_transition_(?:rise|fall)\s+[\d.]+)*\s+\[get_ports \{(.+)\}\]$"
+)
 
 
 class Fault(Exception):
@@ -72,9 +77,11 @@ def port_bits(netlist, top):
     return bits
 
 
-def port_delays(sdc):
-    """Ports that carry a min and a max delay in the routed constraints."""
+def port_constraints(sdc):
+    """Ports that carry a min and a max delay, a load or a driving cell in the routed constraints."""
     found = {(direction, bound): set() for direction in ("input", "output") for bound in ("min", "max")}
+    found["load"] = set()
+    found["drive"] = set()
     for line in read_lines(sdc):
         if line.startswith(("set_input_delay", "set_output_delay")):
             match = DELAY_RE.match(line)
@@ -82,6 +89,17 @@ def port_delays(sdc):
                 raise Fault(f"{sdc}: unparsed line: {line}")
             direction, bound, port = match.groups()
             found[(direction, bound)].add(port)
+        elif line.startswith("set_load"):
+            match = LOAD_RE.match(line)
+            if not match:
+                raise Fault(f"{sdc}: unparsed line: {line}")
+            if float(match[1]) > 0:
+                found["load"].add(match[2])
+        elif line.startswith("set_driving_cell"):
+            match = DRIVE_RE.match(line)
+            if not match:
+                raise Fault(f"{sdc}: unparsed line: {line}")
+            found["drive"].add(match[2])
     return found
 
 
@@ -109,18 +127,23 @@ def judge(work):
         faults.append(f"{checks['unrouted_nets']} unrouted nets, such as {' '.join(unrouted[:3])}")
     if checks["constraint_gaps"]:
         faults.append("ports without delays or unconstrained endpoints (flow.log, check_setup)")
-    if checks[("setup_ws", "WC")] < 0:
-        faults.append(f"setup slack {checks[('setup_ws', 'WC')]} ps at WC")
-    if checks[("hold_ws", "BC")] < 0:
-        faults.append(f"hold slack {checks[('hold_ws', 'BC')]} ps at BC")
+    for check in ("setup", "hold"):
+        for corner in CORNERS:
+            slack = checks[(f"{check}_ws", corner)]
+            if slack < 0:
+                faults.append(f"{check} slack {slack} ps at {corner}")
 
     bits = port_bits(results / "6_final.v", unit)
-    delays = port_delays(results / "6_final.sdc")
+    constraints = port_constraints(results / "6_final.sdc")
     for direction in ("input", "output"):
         for bound in ("min", "max"):
-            missing = bits[direction] - delays[(direction, bound)]
+            missing = bits[direction] - constraints[(direction, bound)]
             if missing:
                 faults.append(f"{len(missing)} {direction}s without a {bound} delay, such as {sorted(missing)[0]}")
+    for direction, key, name in (("input", "drive", "driving cell"), ("output", "load", "load")):
+        missing = bits[direction] - constraints[key]
+        if missing:
+            faults.append(f"{len(missing)} {direction}s without a {name}, such as {sorted(missing)[0]}")
 
     verdicts = []
     for proof in ("rtl", "layout"):
@@ -146,6 +169,8 @@ def judge(work):
         "unit": unit,
         **metrics,
         "setup_wc": checks[("setup_ws", "WC")],
+        "setup_bc": checks[("setup_ws", "BC")],
+        "hold_wc": checks[("hold_ws", "WC")],
         "hold_bc": checks[("hold_ws", "BC")],
         "drc": drc,
         "equivalence": verdict,
@@ -173,13 +198,14 @@ def main():
 
     if args.table:
         print(f"{'unit':16} {'area um2':>10} {'util':>5} {'cells':>8} {'macros':>6} "
-              f"{'setup WC':>9} {'hold BC':>8} {'DRC':>4}  equivalence  verdict")
+              f"{'setup WC':>9} {'setup BC':>9} {'hold WC':>8} {'hold BC':>8} {'DRC':>4}  equivalence  verdict")
         for row in rows:
             if "area" not in row:
                 print(f"{row['unit']:16} FAIL {row['faults'][0]}")
                 continue
             print(f"{row['unit']:16} {row['area']:10.0f} {row['utilization']:5.2f} {row['cells']:8d} "
-                  f"{row['macros']:6d} {row['setup_wc']:9.1f} {row['hold_bc']:8.1f} {row['drc']:4d}  "
+                  f"{row['macros']:6d} {row['setup_wc']:9.1f} {row['setup_bc']:9.1f} {row['hold_wc']:8.1f} "
+                  f"{row['hold_bc']:8.1f} {row['drc']:4d}  "
                   f"{row['equivalence']:12} {'FAIL ' + '; '.join(row['faults']) if row['faults'] else 'pass'}")
     else:
         for row in rows:
