@@ -39,15 +39,29 @@ Constraints
      - 500 ps maximum, 50 ps minimum
    * - Output delay, every output
      - 500 ps maximum, -20 ps minimum
+   * - Driving cell, every input but ``i_clk``
+     - ``BUFx2_ASAP7_75t_R`` (ASAP7 RVT), output ``Y``
+   * - Load, every output
+     - 5 fF
    * - Reset ``i_rst_n``
-     - timed as a data input with the input budget
+     - timed as a data input, with the input budget and driving cell
    * - Slew limit, whole design
      - 320 ps, the libraries' own default
    * - Timing exceptions
      - none
 
+Every input is driven by a small ASAP7 RVT buffer, which stands for the
+last cell of the neighbour that sends it. Its slew therefore grows with
+the load that the unit hangs on the port, and a port with a wide fan-out
+must be buffered, where an ideal edge would have hidden it. The buffer's
+own delay comes on top of the input delays. Every output drives 5 fF, which
+stands for about 25 um of signal wire to the neighbour (0.17 fF/um in the
+platform's RC settings) and the input of one of its flops or buffers
+(0.5 fF).
+
 The reset is synchronous, so it reaches the flops only at their data pins
-and is timed like any other input. The three readies are driven from flops
+and is timed like any other input, from the same driving cell. Its wide
+net is buffered like that of any other input. The three readies are driven from flops
 (see the interface page, section Reset), so no path runs from ``i_rst_n`` to
 an output port. The port budgets leave a neighbour on the same clock 500 ps
 for its clock-to-output time, logic and wire.

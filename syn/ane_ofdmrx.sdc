@@ -65,7 +65,7 @@ set_load 5 $data_outputs
 # Reset
 # The reset is synchronous and reaches flops at their data pins only, so it
 # is one of the data inputs above, with their budget and driving cell.
-# Layout buffers its wide net from that driving cell like any other input.
+# Its wide net is buffered like that of any other input.
 
 # Design rules
 # The libraries' own slew limit, given for the whole design so that synthesis
