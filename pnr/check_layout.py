@@ -15,7 +15,7 @@ DELAY_RE = re.compile(
 )
 LOAD_RE = re.compile(r"^set_load\s+-pin_load\s+([\d.]+)\s+\[get_ports \{(.+)\}\]$")
 DRIVE_RE = re.compile(
-    r"^set_driving_cell\s+-lib_cell\s+(\S+)\s+-pin\s+\{\w+\}"
+    r"^set_driving_cell(?:\s+-library\s+\S+)?\s+-lib_cell\s+(\S+)\s+-pin\s+\{\w+\}"
     r"(?:\s+-input_transition_(?:rise|fall)\s+[\d.]+)*\s+\[get_ports \{(.+)\}\]$"
 )
 
