@@ -476,8 +476,8 @@ Aborts
      - 5 after the lag first reaches 4080 samples
    * - PPDU cut short
      - ingress power over a window of N samples below ``RSSI >> LOSS_SHIFT``,
-       for a window that overlaps no MLTF or MID symbol and ends at or
-       before the PPDU's last sample (see PPDU cut short)
+       for a window that has at most N/4 samples in MLTF or MID symbols and
+       ends at or before the PPDU's last sample (see PPDU cut short)
      - abort, terminate the LLR stream, report
      - 11 after the last sample of the first such window below the limit
 
@@ -507,29 +507,45 @@ PPDU cut short
 The ingress buffer measures the input power over a running window of N
 samples that moves in sub-blocks of N/8 (ingress page), and compares each
 window with ``RSSI >> LOSS_SHIFT``, the preamble's power as chain 0 sends
-it. A window below that limit aborts the newest PPDU unless it overlaps an
-MLTF or MID symbol (CP included) or ends after the PPDU's last sample. The
-training symbols are skipped because each sends ``sum_i A[i][m] h_i L``,
-which cancels on correlated channel columns and is zero on equal ones, so
-their low power says nothing about the signal. A data window right after a
-training symbol can still hold the symbol's echo over the channel's delay
-spread, at most C of its N samples, which leaves it far above the limit.
-The MLTF symbols lie from ``T0 + 13N/4`` to ``T0 + 33N/4 - 1``, and the
-sequencer places the midambles and the last sample once the header is
-decoded, which happens during the MLTF symbols.
+it. A window below that limit aborts the newest PPDU unless more than N/4
+of its samples lie in MLTF or MID symbols (CP included), or it ends after
+the PPDU's last sample. The MLTF symbols lie from ``T0 + 13N/4`` to
+``T0 + 33N/4 - 1``, and the sequencer places the midambles and the last
+sample once the header is decoded, which happens during the MLTF symbols.
+
+The training symbols need the allowance because each sends
+``sum_i A[i][m] h_i L``, which cancels on correlated channel columns and is
+zero on equal ones. Every other field reaches each receive antenna at the
+preamble's power or more, because every transmit chain sends the same mean
+power and chain 0 alone sends the preamble. A judged window therefore holds
+at least 3/4 of the RSSI whatever the training symbols cancel to, which is
+above the limit for every ``LOSS_SHIFT`` of 1 or more. At ``LOSS_SHIFT`` 0
+the limit is the RSSI itself. A judged window of a whole PPDU can then fall
+below it, through cancelled training in it or through the spread of
+one-stream data power around its mean, so that setting can abort PPDUs
+that are whole. The channel's delay spread carries a training symbol's low
+power at most C samples into the next symbol, which still leaves a judged
+window at least half the RSSI.
 
 The windows are judged up to the last one that ends at or before the
-PPDU's last sample. A cut of K samples at the end of a PPDU whose power
-equals the RSSI leaves ``N - K + d`` signal samples in that window, where
-``d < N/8`` is the distance from its end to the last sample. The cut is
-therefore caught at every alignment of the sub-blocks when
-``K >= (9/8 - 2^-LOSS_SHIFT) N``, which is N samples at the reset value 3,
-so a PPDU that loses its last data symbol is caught. At CP 1/16 a last
-data symbol that directly follows a midamble may hold no whole window, and
-the cut must then also cover that symbol and the midamble. The verdict on
-the last window leaves the ingress eight cycles after the PPDU's last
-sample, and the abort is served at most six cycles later, before the last
-beat of the PPDU can leave (control page, Signal loss).
+PPDU's last sample. That window ends ``d < N/8`` samples before the last
+sample, so it starts ``d - C`` samples before the last data symbol when d
+exceeds C. Only at CP 1/16 can it reach into a midamble (or into MLTF4
+when ``n_sym`` is 1), by at most N/16 - 1 samples, so the last window is
+always judged. A cut of K samples at the end of a PPDU received at the
+RSSI's power leaves ``N - K + d`` signal samples in that window (noise
+neglected). The shortest cut that is caught at every alignment of the
+sub-blocks is therefore ``K = (9/8 - 2^-LOSS_SHIFT) N``, which is N
+samples at the reset value 3, so a PPDU that loses its last data symbol
+is caught at every CP, with no exception. A PPDU received at p times the
+RSSI, as with several streams, is caught at every alignment when
+``K >= (9/8 - 2^-LOSS_SHIFT / p) N``. At the reset value that still lies
+within the last data symbol at CP 1/8 and 1/4 for any p, and at CP 1/16
+for p up to 2.
+
+The verdict on the last window leaves the ingress eight cycles after the
+PPDU's last sample, and the abort is served at most six cycles later,
+before the last beat of the PPDU can leave (control page, Signal loss).
 
 Packet detector arming
 ----------------------

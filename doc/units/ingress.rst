@@ -140,7 +140,8 @@ of the sub-block was accepted, with that sample's count on ``o_loss_cnt``.
 ``o_sig_loss`` is high in the same cycle if
 ``floor(window / N) < o_rssi >> i_loss_shift``. Every window below the
 limit pulses, because the sequencer decides which windows count (the
-specification skips those over training symbols). The count travels with
+specification skips those with more than N/4 samples in training
+symbols). The count travels with
 the power through the pipeline, so it names the window's last sample
 exactly whatever the input rate.
 
