@@ -1127,8 +1127,10 @@ the integrated design that also gives the timing figures below.
        offered and not taken across the verdict, refused carrier commits,
        and midamble descriptors, positions and last samples against the
        model for one to four streams and M of 16, 32 and 64, with the length
-       limit and one symbol past it at each CP
-     - pass, 13,080 checks, 49 PPDUs
+       limit and one symbol past it at each CP, signal-loss windows at both
+       edges of the N/4 training allowance, and the lost data symbol after
+       a midamble at CP 1/16 (control page)
+     - pass, 21,634 checks, 95 PPDUs
    * - ``test-hstore``
      - writes of a MIMO pass and a midamble pass over every occupied tone at
        512 and 2048 points, read back against the test's own record

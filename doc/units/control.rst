@@ -288,23 +288,33 @@ samples while ``o_loss_arm`` is high, and reports each compare on
 ``i_loss_check`` with the count of the window's last sample on
 ``i_loss_cnt`` and ``i_sig_loss`` set if the window is below the limit.
 The sequencer follows the newest PPDU from its sync verdict and queues a
-signal-loss event for a window below the limit unless the window overlaps
-the current training region or ends after the PPDU's last sample (the rule
-of the specification, PPDU cut short). ``o_loss_arm`` is high while it
-follows a PPDU.
+signal-loss event for a window below the limit unless more than N/4 of its
+samples lie in the current training region or it ends after the PPDU's
+last sample (the rule of the specification, PPDU cut short). ``o_loss_arm``
+is high while it follows a PPDU.
 
-The training region is held as the range of window ends to skip, from its
-first sample to N - 1 samples past its last. At the sync verdict it is the
-MLTF region, ``T0 + 13N/4`` to ``T0 + 37N/4 - 2``. When the header is
-decoded, the last sample is known, together with the step to the next
-midamble, ``M (N + C) + n_mid 5N/4``. Once ``i_wr_cnt`` is 16 samples past
-the region's end, the range moves on by that step in the next cycle. The
-16 samples cover the ingress's eight cycles from a window's last sample to
-its compare, so no window of the old region is still on its way, and the
-next midamble is at least 16 symbols ahead, so one compare per cycle keeps
-up. With no midambles the range stays on the MLTF region. The sequencer
-stops following the PPDU when it is aborted, when a newer one is found, or
-once ``i_wr_cnt`` is 16 samples past its last sample.
+A training region is one run of MLTF or MID symbols, at least 5N/4
+samples long, so a window holds more than N/4 of its samples exactly when
+it ends from N/4 samples past the region's first sample to 3N/4 - 1
+samples past its last. The sequencer holds that range of window ends to
+skip. At the sync verdict it is the MLTF region's, ``T0 + 7N/2`` to
+``T0 + 9N - 2``. When the header is decoded, the last sample is known,
+together with the step to the next midamble, ``M (N + C) + n_mid 5N/4``.
+Once ``i_wr_cnt`` is 16 samples past the range's end, the range moves on
+by that step in the next cycle. The 16 samples cover the ingress's eight
+cycles from a window's last sample to its compare, so no window of the
+old range is still on its way, and the next midamble is at least 16
+symbols ahead, so one compare per cycle keeps up. With no midambles the
+range stays on the MLTF region. The sequencer stops following the PPDU
+when it is aborted, when a newer one is found, or once ``i_wr_cnt`` is 16
+samples past its last sample.
+
+For example, at 512 points and CP 1/16 with a midamble every 16 symbols
+and ``n_sym`` = 33 (one stream), the last MID symbol ends at ``T0 + 22911``
+and the last sample is ``T0 + 23455``. Window ends from ``T0 + 22400`` to
+``T0 + 23294`` are skipped. The last window can end at ``T0 + 23392``, 63
+samples before the last sample, and then holds 31 MID samples, so it is
+judged and a lost last data symbol aborts the PPDU.
 
 The verdict on the last window that ends at or before the last sample
 comes before the PPDU's last beat. The last FFT window ends N/64 samples
@@ -620,15 +630,21 @@ each with a response in the expiry cycle (``i_hdr_done`` itself at 0),
 which must be accepted, a response one cycle later, which must end in a
 timeout abort and count as stale, and no response, where the detector must
 be armed exactly ``HDR_TIMEOUT + 4`` cycles after the request's last beat.
-Another section sends windows below the loss limit for a one-stream PPDU
-with two midambles at 80 MHz and a four-stream one at 320 MHz. ``gen.py``
-places the MLTF and MID symbols from the reference model and judges each
-window end by the rule of the specification. The windows at both edges of
-every training region and in its middle, and the one just past the last
-sample, must leave the PPDU alone, while each window just outside a region
-and the one on the last sample must abort it for a signal loss with
-``o_loss_arm`` high. Every PPDU received in the testbench gets a compare
-on its last sample before its done.
+Another section sends windows below the loss limit for two one-stream
+PPDUs with two midambles at 80 MHz and a four-stream one at 320 MHz.
+``gen.py`` places the MLTF and MID symbols from the reference model and
+judges each window end by the rule of the specification. The windows with
+N/4 + 1 training samples at both edges of every training region, the one
+in its middle, and the one just past the last sample must leave the PPDU
+alone, while each window with exactly N/4 training samples and the one on
+the last sample must abort it for a signal loss with ``o_loss_arm`` high.
+One more run cuts the data symbol that follows the last midamble of a
+PPDU at CP 1/16 (``n_sym`` = 33). ``gen.py`` lays windows every N/8
+samples with the last one N/8 - 1 samples before the last sample, and
+sends those that hold fewer than N/8 samples before the cut. The only
+such window reaches 31 samples into the MID symbol and must abort the PPDU
+with reason 5. Every PPDU received in the testbench gets a compare on its
+last sample before its done.
 
 The update settings are checked in every cycle of the run. The testbench
 writes a random value to ``i_cfg.track`` in about one cycle in 150, notes

@@ -589,8 +589,9 @@ module ane_sequencer
 
   // Training regions of the loss check. From the end of one region the next
   // midamble starts M (N + C) samples later and lasts n_mid 5N/4 samples. A
-  // window is skipped from the region's first sample to N - 1 samples past
-  // its last, so the skip bounds move by gap and step.
+  // window holds more than N/4 training samples when it ends from N/4
+  // samples past the region's first sample to 3N/4 - 1 past its last, so the
+  // skip bounds move by gap and step.
   logic [SCNT_W-1:0] period_span;
   logic [SCNT_W-1:0] midamble_span;
 
@@ -628,7 +629,7 @@ module ane_sequencer
       span_r <= span;
       mid_syms_r <= mid_syms;
       span_mid_r <= (verdict_fields.mid_period != MID_NONE);
-      span_gap_r <= period_span - n_samples + SCNT_W'(2);
+      span_gap_r <= period_span - (n_samples >> 1) + SCNT_W'(2);
       span_step_r <= period_span + midamble_span;
       end_valid_r <= span_valid_r;
       end_ppdu_r <= span_ppdu_r;
@@ -660,11 +661,12 @@ module ane_sequencer
 
   // Signal-loss check of the newest PPDU. The ingress compares every window
   // of N samples that ends on a sub-block boundary and names its last
-  // sample. A window below the limit counts unless it overlaps a training
-  // region (MLTF1 to MLTF4, or a midamble) or ends after the PPDU's last
-  // sample. The MLTF region is known from T0, and the skip bounds step from
-  // one midamble to the next once the live count is LOSS_TAIL samples past
-  // the current one, which is at least 16 symbols before the next.
+  // sample. A window below the limit counts unless more than N/4 of its
+  // samples lie in a training region (MLTF1 to MLTF4, or a midamble) or it
+  // ends after the PPDU's last sample. The MLTF region is known from T0, and
+  // the skip bounds step from one midamble to the next once the live count
+  // is LOSS_TAIL samples past the current one, which is at least 16 symbols
+  // before the next.
   logic [SCNT_W-1:0] loss_from_first;
   logic [SCNT_W-1:0] loss_to_last;
   logic [SCNT_W-1:0] loss_to_end;
@@ -687,10 +689,10 @@ module ane_sequencer
   assign loss_end = loss_known_r && !wr_past_loss[SCNT_W-1] && (wr_past_loss != '0);
   assign loss_stop = take_abort && (ev_ppdu == loss_ppdu_r);
 
-  // MLTF1 starts at T0 + 13N/4 and MLTF4 ends at T0 + 33N/4 - 1
-  assign loss_found_first = i_sync.ltf_cnt + (n_samples << 1) + n_samples + (n_samples >> 2);
-  assign loss_found_last = i_sync.ltf_cnt + (n_samples << 3) + n_samples + (n_samples >> 2)
-      - SCNT_W'(2);
+  // MLTF1 starts at T0 + 13N/4 and MLTF4 ends at T0 + 33N/4 - 1, so the
+  // skip runs from T0 + 7N/2 to T0 + 9N - 2
+  assign loss_found_first = i_sync.ltf_cnt + (n_samples << 1) + n_samples + (n_samples >> 1);
+  assign loss_found_last = i_sync.ltf_cnt + (n_samples << 3) + n_samples - SCNT_W'(2);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -154,12 +154,18 @@ def training_symbols(bw, cp, n_sym, mid, n_ss):
     return [(u - n // 4, u + n - 1) for u in useful]
 
 
+def training_share(end, n, training):
+    """Samples of the window of N samples ending at end that lie in MLTF or MID symbols."""
+    return sum(max(0, min(end, final) - max(end - n + 1, first) + 1) for first, final in training)
+
+
 def loss_judged(end, n, last, training):
-    """Specification, Aborts: a power window of N samples counts for a cut
-    unless it overlaps an MLTF or MID symbol or ends after the last sample."""
+    """Specification, PPDU cut short: a power window of N samples counts for a
+    cut unless more than N/4 of its samples lie in MLTF or MID symbols or it
+    ends after the last sample."""
     if end > last:
         return False
-    return not any(first <= end and end - n + 1 <= final for first, final in training)
+    return 4 * training_share(end, n, training) <= n
 
 
 def loss_runs(index, scenario):
@@ -184,7 +190,8 @@ def loss_runs(index, scenario):
             regions.append((first, final))
     probes = []
     for first, final in regions:
-        probes += [first - 1, first, first + n // 2, final + n - 1, final + n]
+        probes += [first + n // 4 - 1, first + n // 4, first + n // 2,
+                   final + 3 * n // 4 - 1, final + 3 * n // 4]
     probes += [last + 1, last]
     runs = []
     for k, end in enumerate(probes):
@@ -195,6 +202,32 @@ def loss_runs(index, scenario):
     # The window on the last sample alone
     runs.append((index, [(last, 1)]))
     return runs
+
+
+def cut_run(index, scenario):
+    """Windows below the loss limit of a one-stream PPDU whose last data symbol is lost.
+
+    The windows end every N/8 samples, the last one N/8 - 1 samples before
+    the last sample, which is the alignment that leaves the most signal in
+    it. Every sample before the cut has the RSSI's power, and a window is
+    below the limit at LOSS_SHIFT 3 when fewer than N/8 of its samples do.
+    The run stops at the first window that counts, which must abort the PPDU.
+    """
+    _, _, _, _, n_ss_m1, _, cp, n_sym, _, _, bw, mid = scenario
+    n = FFT_N[bw]
+    _, last = descriptors(bw, 0, cp, n_sym, mid, n_ss_m1 + 1)
+    training = training_symbols(bw, cp, n_sym, mid, n_ss_m1 + 1)
+    cut = last - (n + n // CP_DIV[cp]) + 1
+    windows = []
+    for end in range(last - n // 8 + 1, last - 4 * n, -(n // 8)):
+        if 8 * max(0, cut - (end - n + 1)) < n:
+            windows.insert(0, (end, int(loss_judged(end, n, last, training))))
+    counted = [k for k, (_, judged) in enumerate(windows) if judged]
+    assert counted, "the lost last symbol is not caught"
+    windows = windows[:counted[0] + 1]
+    # The case of interest: the window that counts reaches back into the midamble
+    assert training_share(windows[-1][0], n, training) > 0
+    return [(index, windows)]
 
 
 def qdb(x):
@@ -240,6 +273,8 @@ def main():
         (0, 2, 1, 3, 128),
         (1, 0, 3, 2, 17),
         (0, 1, 3, 1, 64),
+        # Last data symbol right after a midamble, CP 1/16
+        (0, 0, 1, 1, 33),
         # No midamble: the rule's entry for M = 0 is n_sym 512 at any CP
         (2, 0, 4, 0, 512),
     ]
@@ -293,8 +328,8 @@ def main():
     held_lines += held_and_waiting(scenarios, "overflow", 0, 7, 0)
     (out / "held_wait.txt").write_text("\n".join(held_lines) + "\n")
 
-    # Signal-loss windows around the training of a one-stream PPDU with
-    # midambles at 80 MHz and a four-stream one at 320 MHz, CP 1/16 both
+    # Signal-loss windows around the training of two one-stream PPDUs with
+    # midambles at 80 MHz and a four-stream one at 320 MHz, CP 1/16 all
     runs = []
     for index, scenario in enumerate(scenarios):
         if len(scenario) > 10 and scenario[0] == OK and scenario[10:] in ((0, 1), (2, 1)) \
@@ -302,6 +337,13 @@ def main():
                     scenario[7], air.MID_PERIODS[scenario[11]]) >= 2:
             runs += loss_runs(index, scenario)
     assert {scenarios[i][4] for i, _ in runs} == {0, 3}
+
+    # A one-stream PPDU at CP 1/16 that loses the data symbol after its last midamble
+    cut_cases = [i for i, s in enumerate(scenarios) if len(s) > 10 and s[0] == OK and s[4] == 0
+                 and s[6] == 0 and s[11] != 0 and s[7] > air.MID_PERIODS[s[11]]
+                 and s[7] % air.MID_PERIODS[s[11]] == 1]
+    assert cut_cases
+    runs += cut_run(cut_cases[0], scenarios[cut_cases[0]])
     loss_lines = [str(len(runs))]
     for index, probes in runs:
         loss_lines.append(f"{index} {len(probes)} " + " ".join(f"{e} {j}" for e, j in probes))

@@ -9,7 +9,7 @@ module tb_ane_sequencer;
   localparam int unsigned SAT_PULSES = 3;
   localparam int unsigned SAT_EACH = 40;
   localparam int unsigned MAX_WAIT_PHASES = 8;
-  localparam int unsigned MAX_LOSS_RUNS = 20;
+  localparam int unsigned MAX_LOSS_RUNS = 32;
   localparam int unsigned MAX_LOSS_WINDOWS = 16;
 
   // Header outcomes, as in gen.py
@@ -374,21 +374,26 @@ module tb_ane_sequencer;
   end
 
   // The midamble event pulses in the cycle after the feeder takes the last
-  // MID descriptor of a midamble, and in no other cycle
+  // MID descriptor of a midamble of a live PPDU, and in no other cycle. A
+  // descriptor already offered when its PPDU is aborted is still taken, but
+  // not counted.
   bit mid_pulse_due;
   int mid_pulses;
   int mid_pulse_errors;
 
   always @(posedge clk) begin
     int mid_size;
+    bit mid_live;
     mid_size = int'(n_mid(2'(scen[scen_of[desc.tag.ppdu]].n_ss_m1)));
+    mid_live = ctx[desc.tag.ppdu[0]].valid && ctx[desc.tag.ppdu[0]].ppdu == desc.tag.ppdu
+        && !ctx[desc.tag.ppdu[0]].aborted;
     if (!rst_n) begin
       mid_pulse_due <= 1'b0;
     end else begin
       if (stat.midamble) mid_pulses++;
       if (stat.midamble !== mid_pulse_due) mid_pulse_errors++;
       mid_pulse_due <= desc_valid && desc_ready && desc.tag.kind == KIND_MID
-          && int'(desc.tag.mid) == mid_size - 1;
+          && int'(desc.tag.mid) == mid_size - 1 && mid_live;
     end
   end
 
@@ -1087,9 +1092,10 @@ module tb_ane_sequencer;
   endtask
 
   // Windows below the loss limit around the training of a PPDU with a good
-  // header. The windows that overlap MLTF or MID symbols, or end after the
-  // last sample, must leave the PPDU alone, and the window that counts at
-  // the end of the run must abort it for a signal loss.
+  // header. The windows with more than N/4 samples in MLTF or MID symbols,
+  // or that end after the last sample, must leave the PPDU alone, and the
+  // window that counts at the end of the run must abort it for a signal
+  // loss.
   task automatic loss_run(input int r);
     int i;
     int ppdu;
