@@ -257,6 +257,15 @@ Weaknesses
        header verdict for the same PPDU with a smaller ``n_sym`` would run
        it past the end. The framer sends one header request per PPDU, so
        this needs a fault elsewhere, and the sequencer proof assumes it.
+   * - Sequencer
+     - The loss limit is referred to the preamble, which chain 0 sends
+       alone, so a PPDU of several streams arrives at about ``n_ss`` times
+       the RSSI. At CP 1/16 and ``LOSS_SHIFT`` 3, such a PPDU that loses
+       only its last data symbol is caught at every alignment of the
+       sub-blocks only when it arrives below about twice the RSSI
+       (specification, PPDU cut short). At four times the RSSI the last
+       window keeps enough signal in about a quarter of the alignments, and
+       the cut must be about N/32 samples longer. No test runs that case.
    * - Channel tracking
      - Midambles alone do not hold a fast channel. At 100 Hz maximum
        Doppler, 4x4 4096-QAM at 320 MHz and 40 dB with a midamble every 32
