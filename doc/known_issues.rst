@@ -17,7 +17,19 @@ Tests that fail
 through a channel with a null on a pilot tone. Every PPDU is received and
 its header is right, but the design's tap EVM lies 1.2 dB above the
 model's (-34.31 dB against -35.52 dB, and -31.86 dB against -33.08 dB),
-past the bound of 0.5 dB. The excess sits on the tones around the null.
+past the bound of 0.5 dB. The excess sits on the two tones beside the
+null, where ``|H|`` is about 4 LSB. In the one-stream case it comes from
+the specified word lengths, not from a fault. The model, given the
+design's own ``H`` records and data bins, reproduces the design's EVM to
+-58 dB, so every stage after the estimator follows the specified
+arithmetic. The model's EVM with the design's 16-bit FFT bins alone is
+0.95 dB worse than with exact bins, and with the design's ``H`` alone, which
+is rounded to one bin LSB, 0.36 dB worse. Over twelve seeds the two
+roundings together cost 0.5 dB on average and up to 1.9 dB, because two
+tones of four symbols dominate the figure. In the two-stream case with a
+midamble and the update, the same two roundings explain 0.43 dB of the
+1.22 dB, and the rest was not traced (the midamble pass, the refresh
+records and the H store were not checked on this case).
 
 Targets
 -------
