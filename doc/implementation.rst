@@ -385,7 +385,8 @@ leaves to layout's buffering. The same run with the former aim of the whole
 period gave -338.0 ps, so the miss does not come from the changes above. In
 the block the abort comes from a register, and the same FIFO count is the
 worst end at SS with +240.8 ps. Laid out, the framer meets setup at WC by
-1197.3 ps (Layout section), with the port budgets of the same SDC.
+1,175.5 ps (Layout section), with the port budgets, loads and driving cells
+of the same SDC.
 
 ``ane_wstore`` fails static timing at SS by 292.1 ps. Its latest path runs
 from the ``i_wwr`` port, 500 ps after the clock, through the write address
@@ -397,7 +398,8 @@ Synthesis does not see the macro pins' load, so which gate it picks there is
 chance. In the block ``i_wwr`` comes from the weight former's output
 register and static timing meets the clock at SS with at least 240.8 ps.
 Laid out with its macros in column groups, the unit meets setup at WC by
-673.3 ps with the port budgets of the same SDC (section Layout).
+437.5 ps with the port budgets, loads and driving cells of the same SDC
+(section Layout).
 
 Two units stopped in the check before. ``ane_pilot_track`` stopped on a
 synthesis warning that its output could carry x from the running phase
@@ -539,10 +541,11 @@ carries the weight (11 minutes for ``ane_herm_inv``).
    * - Cells
      - ASAP7 RVT
    * - Corners
-     - WC (SS, 0.63 V, 100 C) for optimization and setup, BC (FF, 0.77 V,
-       25 C) for hold
+     - WC (SS, 0.63 V, 100 C), which drives optimization, and BC (FF,
+       0.77 V, 25 C), both judged for setup and hold
    * - Clock and ports
-     - as in the SDC, every port with a minimum and a maximum delay
+     - as in the SDC, every port with a minimum and a maximum delay, every
+       input with a driving cell and every output with a load
    * - Core utilization, placement density
      - 45 % and 0.62, and 30 % and 0.45 in ``ane_wform`` and in every unit with
        register-file macros
@@ -568,10 +571,11 @@ of ``6_checks.rpt`` that the script does not know, fails the unit as well.
      - ``6_checks.rpt``, written by the hook ``pnr/final_checks.tcl``
    * - no router DRC violation and no antenna violation
      - ``5_2_route.json`` and ``5_route_drc.rpt``
-   * - no negative setup slack at WC and no negative hold slack at BC, on
-       the parasitics extracted from the routed layout
+   * - no negative setup slack and no negative hold slack, each at WC and
+       at BC, on the parasitics extracted from the routed layout
      - ``6_checks.rpt``
-   * - every port but the clock has a minimum and a maximum delay, and no
+   * - every port but the clock has a minimum and a maximum delay, every
+       input but the clock a driving cell and every output a load, and no
        endpoint is unconstrained
      - ``6_final.sdc`` against the ports of ``6_final.v``, and
        ``check_setup`` in ``6_checks.rpt``
@@ -581,118 +585,85 @@ of ``6_checks.rpt`` that the script does not know, fails the unit as well.
 Results
 ~~~~~~~
 
-Every figure below was measured by ``make pnr PNR_UNIT=<unit>
-PNR_CORES=2`` on a shared machine. Area counts standard cells and macros,
-and the cell count leaves out fill and tap cells. The run time covers the
-whole target, synthesis and both proofs included, and it depends on the load
-of the machine. The RTL column names the commit of the RTL that the run
-read (``ane_fft`` read the working tree that became ``9895329``).
+Area counts standard cells and macros, and the cell count leaves out fill
+and tap cells. The run time covers the whole target, synthesis and both
+proofs included, and it depends on the load of the machine. The Commit
+column names the tree that the run read.
 
-The final RTL of release 1.0.1 is commit ``644bf8b``. ``ane_pkt_det`` and
-``ane_wform``, whose logic changed last, were laid out on it, both at once.
-On ``ded16b7`` they had given 18,767 and 304,917 cells after synthesis,
-445.7 and 197.4 ps of setup slack and 23.6 and 26.8 ps of hold slack. Seven
-more units changed earlier in the release and were laid out on ``ded16b7``,
-two at a time. The other nine rows are from release 1.0 and were shown in
-the same way to hold for its final RTL, commit ``76c857f``.
+Thirteen units were laid out on the present constraints, with the load and
+the driving cell on every port (section Constraints), and judged at both
+corners: ``ane_chest``, ``ane_chan_update``, ``ane_fft``,
+``ane_pilot_track``, ``ane_demapper``, ``ane_llr_framer``,
+``ane_detector``, ``ane_feeder``, ``ane_hstore``, ``ane_wstore``,
+``ane_refresh_loop``, ``ane_symbuf`` and ``ane_ingress``. Each ran as
+``make pnr PNR_UNIT=<unit> PNR_JOBS=1 PNR_CORES=3 SYN_THREADS=3``, two
+units at a time. Commits ``c77c87f``, ``73e8524`` and ``9e0870c`` hold the
+same RTL and the same constraints, and differ only in a comment of the
+SDC, the layout check and this page. Twelve of these units pass every
+criterion, and ``ane_chan_update`` fails on its proof against the RTL
+(below). ``ane_refresh_loop`` needs a core utilization of 30 % because
+its 2,160 ports need more core edge than 45 % leaves. ``ane_lane_mux`` has
+no register, so it has no clock pin for the constraints' port reference,
+and its paths are timed in the block by ``make synth``.
 
-The units that channel tracking changed or added were laid out on commit
-``a2a76df`` (``ane_refresh_loop`` and ``ane_wform`` on ``175e072``, whose
-RTL is the same), with ``PNR_CORES=2`` beside other work, and
-``ane_chan_update`` again on ``da86968``, after the change of its delay
-line. ``ane_hstore``, the midamble H store, is laid out for the first
-time, and ``ane_refresh_loop`` needs a
-core utilization of 30 % because its 2,160 ports need more core edge than
-45 % leaves. ``ane_lane_mux`` has no register, so it has no clock pin for
-the constraints' port reference, and its paths are timed in the block by
-``make synth``. ``ane_herm_inv`` and ``ane_wform`` came out with the same
-figures as on the earlier tree, since their logic did not change.
-
-Commits after ``a2a76df`` renamed widths, moved types between packages,
-reformatted ports and added assertions in several of these units. Read and
-compared as described below, ``ane_refresh_loop``, ``ane_hstore``,
+The other eight rows are earlier runs, on the commits shown, with the
+former constraints, which put no load on the outputs and an ideal edge at
+every input. The check of those runs judged setup at WC and hold at BC
+alone, and their setup at BC and hold at WC were not recorded.
+``ane_pkt_det`` was laid out on ``644bf8b``, the final RTL of release
+1.0.1, and ``ane_fine_timing`` on ``ded16b7``. ``ane_gram`` and
+``ane_wform_rpt`` are from release 1.0 and were shown to hold for its
+final RTL, commit ``76c857f``. ``ane_herm_inv``, ``ane_sequencer`` and
+``ane_csr`` were laid out on ``a2a76df``, and ``ane_wform`` on
+``175e072``, whose RTL is the same. Commits after ``a2a76df`` renamed
+widths, moved types between packages, reformatted ports and added
+assertions in several units. Read and compared as described below,
 ``ane_sequencer``, ``ane_csr``, ``ane_wform`` and ``ane_herm_inv`` give the
-same netlist on ``a2a76df`` and on ``0280b74``, the RTL of this release.
-``ane_pilot_track`` and ``ane_symbuf`` differ only in the numbers that the
-elaborator gives two and one unnamed scopes in wire names, with the same
-cells and connections, so their rows hold too. The weight store and the
-estimator were laid out on ``66bb766``, and no file that they read changed
-after it.
+same netlist on ``a2a76df`` and on ``0280b74``.
 
-The midamble pass of the estimator was merged after ``644bf8b``, so
-``ane_chest`` on ``66bb766`` no longer gives the netlist of ``ded16b7`` when
-both are read and compared as described below. Its training and record ports
-are wider, the symbol kind has a fourth bit and the midamble pass adds
-registers. We therefore laid it out again on ``66bb766`` with ``make pnr
-PNR_UNIT=ane_chest PNR_CORES=2 SYN_THREADS=2`` beside other work, and it
-passes every criterion. On ``ded16b7`` it had given 257,128 cells after
-synthesis, 323.6 ps of setup slack at WC and 24.5 ps of hold slack at BC.
+A row is carried over to a later commit when the unit's netlist is shown
+unchanged. We read the unit on both commits with Yosys (``read_slang
+--ignore-assertions -D SYNTHESIS``, macros as black boxes), flatten it,
+remove the source-line attributes and compare the two netlists.
+``ane_gram`` and ``ane_wform_rpt`` gave the same netlist on release 1.0
+(``76c857f``) and on ``ded16b7``, and ``ane_fine_timing`` and
+``ane_sequencer`` the same on ``ded16b7`` and ``644bf8b``. ``ane_csr``
+differs between those two only in the numbering of its nets, because
+STATUS is now a named signal, so it was proved equal with Yosys's
+equivalence passes instead, with memories mapped to registers and the
+registers paired by name (``equiv_simple`` and ``equiv_induct``). All 964
+points were proved, and a copy of ``ane_csr`` with two STATUS bits swapped
+fails the same proof at those two bits.
 
-One of these units fails. ``ane_chan_update`` meets timing and its routed
-netlist is proved equal to its synthesis netlist, but no tool proved that
-netlist equal to the RTL in either of its two attempts. In the first attempt, on
-``a2a76df``, the bin delay line kept the tag fields in a third column of
-macros that only an assertion read. Synthesis removed that column, and the
-checker stopped on the macros of the reference that had no partner in the
-netlist. With those macros set to unknown in a scratch copy of the
-reference, 8 bits of the step products (``uprod_r``) were still undecided
-after 3,300 s. The delay line now holds the bins alone and the tags go
-through a copy that only simulation sees (updater page, section Memories).
-The second attempt, ``make pnr PNR_UNIT=ane_chan_update PNR_CORES=2`` on
-``da86968``, synthesized the same 114,062 cells and eight macros as before
-and gave the same routed figures (table Layout results). The proof against
-the RTL now starts with every macro paired, but it again gave no answer
-within its budget of 1,800 s, at a peak of 3.1 GB. The checker's help
-lists no option for multipliers, so we also ran the open-tool proof of
-section Channel updater proof, which gave no answer either. The unit is
-written down as a miss on this proof. The gate thresholds changed after
-``da86968``, so the unit was laid out once more on ``435cf33``, whose RTL
-is that of ``0280b74``. It gave the figures of the table (setup at WC
-+213.7 ps and hold at BC +17.1 ps, against +351.5 ps and +21.1 ps on
-``da86968``), and again no answer against the RTL within 1,800 s.
+``ane_chan_update`` fails. It meets setup and hold at both corners, and
+its routed netlist is proved equal to its synthesis netlist (exit code 0),
+but the proof of that netlist against the RTL gave no answer within its
+budget of 1,800 s (exit code 2), as in every earlier attempt. In the first
+attempt the bin delay line kept the tag fields in a third column of macros
+that only an assertion read, and synthesis removed that column. With those
+macros set to unknown in a scratch copy of the reference, 8 bits of the
+step products (``uprod_r``) were still undecided after 3,300 s. The delay
+line now holds the bins alone and the tags go through a copy that only
+simulation sees (updater page, section Memories), so the proof starts with
+every macro paired, and it still gives no answer. The checker's help lists
+no option for multipliers, and the open-tool proof of section Channel
+updater proof gave no answer either, so the unit is written down as a
+miss on this proof.
 
 ``ane_wstore`` failed its first layout on ``a2a76df`` by 6,266.7 ps of setup
 at WC (2,408.3 ps at BC). Its worst path, from ``rd_scale_r`` into
 ``sinr_prod_r`` through the SINR mantissa multiply, had 8 logic cells but
 223 repeaters over 10.8 mm of wire on a 700 um die, and the slack was
 already -13.1 ns after global placement, where synthesis had estimated
-+63 ps. A rerun of the same settings on ``66bb766``, with the flow of ``make
-pnr`` stopped after global placement, gave the same slack and shows where
-the cells went. The pin placer had put the ports of the read record and of
-the write data on all four edges, the SINR bits of the record on both the
-top edge (60 of 72) and the bottom edge (12), and each register group of the
-read path was pulled between them. The 18 flops of ``rd_scale_r`` lay
-between 23 and 694 um in x and between 12 and 689 um in y, the 52 flops of
-``sinr_prod_r`` and the 536 of ``rec_r`` spread as wide, and the full adders
-of one multiply stood up to 600 um apart, joined by chains of repeaters. The
-second attempt therefore places the macros in column groups and keeps each
-group's data ports beside it (section Weight store macros). ``make pnr
-PNR_UNIT=ane_wstore`` on ``66bb766`` then passes. Setup at WC is met by
-673.3 ps and hold at BC by 23.6 ps, with no router fault, and both proofs
-pass. The worst path is still the multiply from ``rd_scale_r`` into
-``sinr_prod_r``, now without a repeater, and the unit has 18,696 cells after
-layout where the first attempt had 50,534. The RTL and the weight read
-latency are unchanged.
-
-A row is carried over to a later commit when the unit's netlist is shown
-unchanged. We read the unit on both commits with Yosys (``read_slang
---ignore-assertions -D SYNTHESIS``, macros as black boxes), flatten it,
-remove the source-line attributes and compare the two netlists. The nine
-release 1.0 units gave the same netlist on release 1.0 (``76c857f``) and
-on ``ded16b7``, and none of their files changed after that. Between
-``ded16b7`` and ``644bf8b``, ``ane_chest``, ``ane_fine_timing`` and
-``ane_sequencer`` give the same netlist. ``ane_pilot_track`` differs only in
-the name attribute of one wire, which names an unnamed scope of the
-elaborator, and ``ane_csr`` only in the numbering of its nets, because
-STATUS is now a named signal. Those two were proved equal with Yosys's
-equivalence passes instead, with memories mapped to registers and the
-registers paired by name (``equiv_simple`` and ``equiv_induct``). All
-36,131 points of ``ane_pilot_track`` and all 964 of ``ane_csr`` were
-proved, and a copy of ``ane_csr`` with two STATUS bits swapped fails the
-same proof at those two bits. No file of ``ane_llr_framer`` or
-``ane_symbuf`` changed after ``ded16b7``. Every row of the release 1.0.1
-runs therefore holds for ``644bf8b``, and the row of ``ane_chest`` has since
-been replaced by its run on ``66bb766``.
++63 ps. The pin placer had put the ports of the read record and of the
+write data on all four edges, and each register group of the read path was
+pulled between them. The 18 flops of ``rd_scale_r`` lay between 23 and
+694 um in x and between 12 and 689 um in y, and the full adders of one
+multiply stood up to 600 um apart, joined by chains of repeaters. The
+macros are therefore placed in column groups, with each group's data
+ports beside it (section Weight store macros). The worst path at WC is
+still the multiply from ``rd_scale_r`` into ``sinr_prod_r``, now without a
+repeater, and it meets the clock by 437.5 ps.
 
 .. list-table:: Layout results (``make pnr``)
    :header-rows: 1
@@ -704,24 +675,28 @@ been replaced by its run on ``66bb766``.
      - Cells after layout
      - Macros
      - Setup WC (ps)
+     - Setup BC (ps)
+     - Hold WC (ps)
      - Hold BC (ps)
      - Router DRC
-     - Equivalence
+     - Proofs, synthesis against RTL and routed against synthesis (exit codes)
      - Run time (min)
-     - RTL
+     - Commit
      - Result
    * - ane_ingress
-     - 8,198
-     - 19,980
+     - 8,203
+     - 19,967
      - 32 %
-     - 17,868
+     - 17,748
      - 64
-     - 594.1
-     - 22.4
+     - 610.3
+     - 1477.7
+     - 65.7
+     - 22.8
      - 0
-     - equivalent
-     - 4
-     - ``30d7e10``
+     - equivalent (0, 0)
+     - 1
+     - ``9e0870c``
      - pass
    * - ane_pkt_det
      - 19,311
@@ -730,12 +705,14 @@ been replaced by its run on ``66bb766``.
      - 21,432
      - 4
      - 401.7
+     - not judged
+     - not judged
      - 18.4
      - 0
-     - equivalent
+     - equivalent (0, 0)
      - 3
      - ``644bf8b``
-     - pass
+     - pass on the former constraints and check
    * - ane_fine_timing
      - 374,982
      - 51,416
@@ -743,63 +720,73 @@ been replaced by its run on ``66bb766``.
      - 391,458
      - 0
      - 546.0
+     - not judged
+     - not judged
      - 27.6
      - 0
-     - equivalent
+     - equivalent (0, 0)
      - 30
      - ``ded16b7``
-     - pass
+     - pass on the former constraints and check
    * - ane_feeder
-     - 47,375
-     - 7,838
+     - 47,417
+     - 7,852
      - 47 %
-     - 50,054
+     - 50,169
      - 0
-     - 788.6
-     - 27.9
+     - 748.8
+     - 1610.2
+     - 40.7
+     - 27.3
      - 0
-     - equivalent
-     - 5
-     - ``6796b04``
+     - equivalent (0, 0)
+     - 1
+     - ``9e0870c``
      - pass
    * - ane_fft
-     - 170,758
-     - 41,076
+     - 171,988
+     - 41,240
      - 32 %
-     - 194,698
+     - 196,652
      - 54
-     - 391.1
-     - 22.0
+     - 413.0
+     - 1534.4
+     - 43.2
+     - 25.3
      - 0
-     - equivalent
-     - 21
-     - ``9895329``
+     - equivalent (0, 0)
+     - 5
+     - ``9e0870c``
      - pass
    * - ane_symbuf
-     - 2,805
-     - 55,235
-     - 46 %
-     - 4,825
+     - 2,798
+     - 55,057
+     - 45 %
+     - 5,183
      - 16
-     - 1572.4
-     - 27.4
+     - 1386.1
+     - 1842.7
+     - 36.0
+     - 29.4
      - 0
-     - equivalent
-     - 3
-     - ``a2a76df``
+     - equivalent (0, 0)
+     - 1
+     - ``9e0870c``
      - pass
    * - ane_chest
-     - 257,559
-     - 72,596
+     - 257,565
+     - 72,800
      - 32 %
-     - 291,759
+     - 294,402
      - 112
-     - 371.0
-     - 18.1
+     - 261.2
+     - 1304.0
+     - 38.8
+     - 22.5
      - 0
-     - equivalent
-     - 34
-     - ``66bb766``
+     - equivalent (0, 0)
+     - 7
+     - ``c77c87f``
      - pass
    * - ane_gram
      - 70,203
@@ -808,12 +795,14 @@ been replaced by its run on ``66bb766``.
      - 75,808
      - 0
      - 344.0
+     - not judged
+     - not judged
      - 28.4
      - 0
-     - equivalent
+     - equivalent (0, 0)
      - 7
      - ``6796b04``
-     - pass
+     - pass on the former constraints and check
    * - ane_herm_inv
      - 202,251
      - 29,674
@@ -821,12 +810,14 @@ been replaced by its run on ``66bb766``.
      - 219,738
      - 0
      - 262.7
+     - not judged
+     - not judged
      - 24.8
      - 0
-     - equivalent
+     - equivalent (0, 0)
      - 27
      - ``a2a76df``
-     - pass
+     - pass on the former constraints and check
    * - ane_wform
      - 313,914
      - 47,701
@@ -834,12 +825,14 @@ been replaced by its run on ``66bb766``.
      - 345,532
      - 8
      - 145.9
+     - not judged
+     - not judged
      - 26.1
      - 0
-     - equivalent
+     - equivalent (0, 0)
      - 36
      - ``175e072``
-     - pass
+     - pass on the former constraints and check
    * - ane_wform_rpt
      - 11,139
      - 1,580
@@ -847,76 +840,88 @@ been replaced by its run on ``66bb766``.
      - 11,957
      - 0
      - 420.7
+     - not judged
+     - not judged
      - 27.9
      - 0
-     - equivalent
+     - equivalent (0, 0)
      - 2
      - ``6796b04``
-     - pass
+     - pass on the former constraints and check
    * - ane_wstore
-     - 6,056
-     - 220,084
+     - 6,055
+     - 220,203
      - 46 %
-     - 18,696
+     - 20,430
      - 64
-     - 673.3
-     - 23.6
+     - 437.5
+     - 1410.1
+     - 32.8
+     - 25.3
      - 0
-     - equivalent
-     - 4
-     - ``66bb766``
+     - equivalent (0, 0)
+     - 1
+     - ``9e0870c``
      - pass
    * - ane_detector
-     - 42,918
-     - 6,258
+     - 43,362
+     - 6,269
      - 48 %
-     - 45,701
+     - 45,976
      - 0
-     - 428.4
-     - 28.2
+     - 424.6
+     - 1366.8
+     - 33.8
+     - 28.6
      - 0
-     - equivalent
-     - 5
-     - ``88b0ec2``
+     - equivalent (0, 0)
+     - 1
+     - ``9e0870c``
      - pass
    * - ane_pilot_track
-     - 76,140
-     - 15,210
+     - 76,145
+     - 15,206
      - 32 %
-     - 83,022
+     - 82,882
      - 10
-     - 366.3
-     - 18.6
+     - 361.8
+     - 1325.3
+     - 29.2
+     - 27.6
      - 0
-     - equivalent
-     - 15
-     - ``a2a76df``
+     - equivalent (0, 0)
+     - 2
+     - ``73e8524``
      - pass
    * - ane_demapper
-     - 79,896
-     - 10,305
+     - 79,554
+     - 10,276
      - 47 %
-     - 84,771
+     - 84,159
      - 0
-     - 338.2
+     - 318.8
+     - 1583.6
+     - 37.9
      - 28.4
      - 0
-     - equivalent
-     - 7
-     - ``88b0ec2``
+     - equivalent (0, 0)
+     - 2
+     - ``9e0870c``
      - pass
    * - ane_llr_framer
-     - 35,666
-     - 15,964
+     - 36,411
+     - 16,003
      - 32 %
-     - 45,273
+     - 46,228
      - 35
-     - 1197.3
-     - 28.5
+     - 1175.5
+     - 1737.4
+     - 33.2
+     - 27.3
      - 0
-     - equivalent
-     - 8
-     - ``ded16b7``
+     - equivalent (0, 0)
+     - 1
+     - ``9e0870c``
      - pass
    * - ane_sequencer
      - 8,342
@@ -925,12 +930,14 @@ been replaced by its run on ``66bb766``.
      - 9,607
      - 0
      - 986.7
+     - not judged
+     - not judged
      - 29.6
      - 0
-     - equivalent
+     - equivalent (0, 0)
      - 2
      - ``a2a76df``
-     - pass
+     - pass on the former constraints and check
    * - ane_csr
      - 2,557
      - 332
@@ -938,79 +945,87 @@ been replaced by its run on ``66bb766``.
      - 2,807
      - 0
      - 1289.3
+     - not judged
+     - not judged
      - 31.4
      - 0
-     - equivalent
+     - equivalent (0, 0)
      - 1
      - ``a2a76df``
-     - pass
+     - pass on the former constraints and check
    * - ane_chan_update
-     - 114,062
-     - 18,990
+     - 111,610
+     - 18,986
      - 32 %
-     - 123,968
+     - 122,804
      - 8
-     - 213.7
-     - 17.1
+     - 240.5
+     - 1488.0
+     - 42.1
+     - 21.1
      - 0
-     - no answer against the RTL, equivalent against synthesis
-     - 38
-     - ``435cf33``
+     - no answer (2), equivalent (0)
+     - 32
+     - ``9e0870c``
      - fail
    * - ane_hstore
      - 9,534
-     - 46,731
+     - 46,747
      - 46 %
-     - 17,217
+     - 17,941
      - 16
-     - 1670.8
-     - 25.8
+     - 1584.9
+     - 1925.5
+     - 77.0
+     - 23.5
      - 0
-     - equivalent
-     - 5
-     - ``a2a76df``
+     - equivalent (0, 0)
+     - 1
+     - ``9e0870c``
      - pass
    * - ane_refresh_loop
      - 5,194
-     - 860
-     - 35 %
-     - 5,926
+     - 748
+     - 31 %
+     - 4,785
      - 0
-     - 1478.6
-     - 27.9
+     - 1428.0
+     - 1606.3
+     - 36.9
+     - 28.9
      - 0
-     - equivalent
-     - 2
-     - ``175e072``
+     - equivalent (0, 0)
+     - 1
+     - ``9e0870c``
      - pass
 
-Every unit passes, at full size and on the present constraints, except
-``ane_chan_update`` (proof against the RTL).
-``ane_ingress`` passed at its second run, and again after its live
-registers were copied for the sync units (commit ``30d7e10``). It buffers
-its samples in 64 register-file macros, and its first run left 758 router
-faults at their pins, which the placement on the M3 grid removed (section
-Register-file macros).
-The hold miss at the ingress buffer's outputs and the failed hold repair of
-``ane_wform`` in earlier runs did not come back under the port reference of
-the present constraints. On ``644bf8b`` the hold repair of ``ane_wform``
-inserts 3,486 buffers, 2,217 after the clock tree and 1,269 after global
-routing (1,995 on ``ded16b7``). The smallest setup slacks at WC are those of
+Every unit passes on its commit except ``ane_chan_update`` (proof against
+the RTL). Of the units on the present constraints, the smallest setup
+slack at WC is that of ``ane_chan_update`` (240.5 ps, from the step
+products ``uprod_r`` into the sums ``usum_re_r``) and then that of
+``ane_chest`` (261.2 ps). The smallest hold slack at BC is also that of
+``ane_chan_update`` (21.1 ps, at a data pin of a macro of its bin delay
+line), and then that of ``ane_chest`` (22.5 ps).
+The estimator's latest path at WC starts at the input ``i_smooth_thresh``
+and runs into the smoothing flag of ``u_icfo``. Its input delay counts from
+a reference register whose clock arrives 477 ps into the tree, and the
+driving cell adds 2.6 ps to it. Its smallest hold slack at BC lies between
+two stages of a derotator CORDIC (``y_r[15]`` to ``y_r[16]`` of
+``u_mimo.u_derot``). Setup at BC is met by 1,304 ps or more in every unit,
+and hold at WC by 29.2 ps or more. Every unit with register-file
+macros routed with no fault.
+
+Among the earlier rows, the smallest setup slacks at WC are those of
 ``ane_wform`` (145.9 ps on ``a2a76df``, 135.3 ps on ``644bf8b``) and
-``ane_herm_inv`` (262.7 ps on ``a2a76df``, 147.7 ps on ``6796b04``). On
-``644bf8b`` the latest path of ``ane_wform`` ran between two stages of a
-reciprocal (``r_r[4]`` to ``r_r[5]`` of ``g_recip[1].u_recip_b``), as it
-did on ``ded16b7`` in ``u_recip_c``, and that logic did not change, so the
-62 ps lost then was the spread between two layouts. The smallest hold
-slack at BC of any routed unit is that of ``ane_chan_update`` (17.1 ps).
-Among the units that pass, the smallest are those of ``ane_chest``
-(18.1 ps), at a write data pin of a
-register-file macro in its second training store (``u_store1``), and
-``ane_pkt_det`` (18.4 ps), at a data pin of its window delay line's
-register-file macro. The five units with register-file
-macros that were laid out again for release 1.0.1 (``ane_pkt_det``,
-``ane_pilot_track``, ``ane_llr_framer``, ``ane_chest`` and ``ane_wform``)
-routed with no fault.
+``ane_herm_inv`` (262.7 ps). On ``644bf8b`` the latest path of
+``ane_wform`` ran between two stages of a reciprocal (``r_r[4]`` to
+``r_r[5]`` of ``g_recip[1].u_recip_b``), as it did on ``ded16b7`` in
+``u_recip_c``, and that logic did not change, so the 62 ps lost then was
+the spread between two layouts. On ``644bf8b`` the hold repair of
+``ane_wform`` inserts 3,486 buffers, 2,217 after the clock tree and 1,269
+after global routing. The smallest hold slack at BC of those rows is that
+of ``ane_pkt_det`` (18.4 ps), at a data pin of its window delay line's
+register-file macro.
 
 Register-file macros
 ~~~~~~~~~~~~~~~~~~~~
