@@ -590,50 +590,35 @@ and tap cells. The run time covers the whole target, synthesis and both
 proofs included, and it depends on the load of the machine. The Commit
 column names the tree that the run read.
 
-Thirteen units were laid out on the present constraints, with the load and
-the driving cell on every port (section Constraints), and judged at both
-corners: ``ane_chest``, ``ane_chan_update``, ``ane_fft``,
-``ane_pilot_track``, ``ane_demapper``, ``ane_llr_framer``,
-``ane_detector``, ``ane_feeder``, ``ane_hstore``, ``ane_wstore``,
-``ane_refresh_loop``, ``ane_symbuf`` and ``ane_ingress``. Each ran as
-``make pnr PNR_UNIT=<unit> PNR_JOBS=1 PNR_CORES=3 SYN_THREADS=3``, two
-units at a time. Commits ``c77c87f``, ``73e8524`` and ``9e0870c`` hold the
-same RTL and the same constraints, and differ only in a comment of the
-SDC, the layout check and this page. Twelve of these units pass every
-criterion, and ``ane_chan_update`` fails on its proof against the RTL
-(below). ``ane_refresh_loop`` needs a core utilization of 30 % because
-its 2,160 ports need more core edge than 45 % leaves. ``ane_lane_mux`` has
-no register, so it has no clock pin for the constraints' port reference,
-and its paths are timed in the block by ``make synth``.
+Every unit of the layout list was laid out on the present constraints,
+with the load and the driving cell on every port (section Constraints),
+and judged at both corners. Twelve units that this release changes only
+in their assertions were laid out on ``c77c87f``, ``73e8524`` or
+``9e0870c``, two at a time with ``make pnr PNR_UNIT=<unit> PNR_JOBS=1
+PNR_CORES=3 SYN_THREADS=3``. Those three commits hold the same RTL and the
+same constraints, and differ only in a comment of the SDC, the layout
+check and this page. The eight units whose logic this release changes
+(``ane_fine_timing``, ``ane_wform``, ``ane_herm_inv``, ``ane_gram``,
+``ane_pkt_det``, ``ane_wform_rpt``, ``ane_ingress`` and ``ane_csr``) were
+laid out on ``30ab836``, three at a time with ``PNR_JOBS=3 PNR_CORES=2
+SYN_THREADS=2``, and ``ane_sequencer`` on ``8676d72``, the final RTL of
+this release. Every unit passes every criterion but ``ane_chan_update``,
+which fails on its proof against the RTL (below). ``ane_refresh_loop``
+needs a core utilization of 30 % because its 2,160 ports need more core
+edge than 45 % leaves. ``ane_lane_mux`` has no register, so it has no
+clock pin for the constraints' port reference, and its paths are timed
+in the block by ``make synth``.
 
-The other eight rows are earlier runs, on the commits shown, with the
-former constraints, which put no load on the outputs and an ideal edge at
-every input. The check of those runs judged setup at WC and hold at BC
-alone, and their setup at BC and hold at WC were not recorded.
-``ane_pkt_det`` was laid out on ``644bf8b``, the final RTL of release
-1.0.1, and ``ane_fine_timing`` on ``ded16b7``. ``ane_gram`` and
-``ane_wform_rpt`` are from release 1.0 and were shown to hold for its
-final RTL, commit ``76c857f``. ``ane_herm_inv``, ``ane_sequencer`` and
-``ane_csr`` were laid out on ``a2a76df``, and ``ane_wform`` on
-``175e072``, whose RTL is the same. Commits after ``a2a76df`` renamed
-widths, moved types between packages, reformatted ports and added
-assertions in several units. Read and compared as described below,
-``ane_sequencer``, ``ane_csr``, ``ane_wform`` and ``ane_herm_inv`` give the
-same netlist on ``a2a76df`` and on ``0280b74``.
-
-A row is carried over to a later commit when the unit's netlist is shown
-unchanged. We read the unit on both commits with Yosys (``read_slang
+A row holds for the final RTL when the unit's netlist is shown unchanged.
+We read the unit on both commits with Yosys (``read_slang
 --ignore-assertions -D SYNTHESIS``, macros as black boxes), flatten it,
-remove the source-line attributes and compare the two netlists.
-``ane_gram`` and ``ane_wform_rpt`` gave the same netlist on release 1.0
-(``76c857f``) and on ``ded16b7``, and ``ane_fine_timing`` and
-``ane_sequencer`` the same on ``ded16b7`` and ``644bf8b``. ``ane_csr``
-differs between those two only in the numbering of its nets, because
-STATUS is now a named signal, so it was proved equal with Yosys's
-equivalence passes instead, with memories mapped to registers and the
-registers paired by name (``equiv_simple`` and ``equiv_induct``). All 964
-points were proved, and a copy of ``ane_csr`` with two STATUS bits swapped
-fails the same proof at those two bits.
+drop the source-line attributes and compare the two netlists as text.
+Every one of the twenty units laid out before ``8676d72`` gives the same
+netlist on its layout commit and on ``8676d72``. The changes in between
+touch only their assertions, which synthesis does not read, and, for the
+eight units of ``30ab836``, the sequencer alone. The same comparison tells
+``ane_sequencer`` and ``ane_csr`` apart between ``9e0870c`` and
+``8676d72``, which shows that it sees a change of logic.
 
 ``ane_chan_update`` fails. It meets setup and hold at both corners, and
 its routed netlist is proved equal to its synthesis netlist (exit code 0),
@@ -684,50 +669,50 @@ repeater, and it meets the clock by 437.5 ps.
      - Commit
      - Result
    * - ane_ingress
-     - 8,203
-     - 19,967
+     - 8,545
+     - 20,036
      - 32 %
-     - 17,748
+     - 18,277
      - 64
-     - 610.3
-     - 1477.7
-     - 65.7
-     - 22.8
+     - 611.5
+     - 1486.5
+     - 63.1
+     - 19.1
+     - 0
+     - equivalent (0, 0)
+     - 2
+     - ``30ab836``
+     - pass
+   * - ane_pkt_det
+     - 19,310
+     - 4,246
+     - 32 %
+     - 21,341
+     - 4
+     - 439.9
+     - 1641.1
+     - 32.8
+     - 25.4
      - 0
      - equivalent (0, 0)
      - 1
-     - ``9e0870c``
+     - ``30ab836``
      - pass
-   * - ane_pkt_det
-     - 19,311
-     - 4,254
-     - 32 %
-     - 21,432
-     - 4
-     - 401.7
-     - not judged
-     - not judged
-     - 18.4
-     - 0
-     - equivalent (0, 0)
-     - 3
-     - ``644bf8b``
-     - pass on the former constraints and check
    * - ane_fine_timing
-     - 374,982
-     - 51,416
+     - 372,900
+     - 51,445
      - 47 %
-     - 391,458
+     - 391,785
      - 0
-     - 546.0
-     - not judged
-     - not judged
-     - 27.6
+     - 374.1
+     - 1362.0
+     - 36.5
+     - 27.1
      - 0
      - equivalent (0, 0)
-     - 30
-     - ``ded16b7``
-     - pass on the former constraints and check
+     - 9
+     - ``30ab836``
+     - pass
    * - ane_feeder
      - 47,417
      - 7,852
@@ -789,65 +774,65 @@ repeater, and it meets the clock by 437.5 ps.
      - ``c77c87f``
      - pass
    * - ane_gram
-     - 70,203
-     - 9,895
+     - 71,323
+     - 9,965
      - 48 %
-     - 75,808
+     - 76,748
      - 0
-     - 344.0
-     - not judged
-     - not judged
-     - 28.4
+     - 372.9
+     - 1353.8
+     - 63.7
+     - 29.1
      - 0
      - equivalent (0, 0)
-     - 7
-     - ``6796b04``
-     - pass on the former constraints and check
+     - 3
+     - ``30ab836``
+     - pass
    * - ane_herm_inv
-     - 202,251
-     - 29,674
+     - 211,333
+     - 30,295
      - 48 %
-     - 219,738
+     - 228,277
      - 0
-     - 262.7
-     - not judged
-     - not judged
-     - 24.8
+     - 315.0
+     - 1579.2
+     - 36.1
+     - 24.1
      - 0
      - equivalent (0, 0)
-     - 27
-     - ``a2a76df``
-     - pass on the former constraints and check
+     - 5
+     - ``30ab836``
+     - pass
    * - ane_wform
-     - 313,914
-     - 47,701
+     - 312,866
+     - 47,775
      - 32 %
-     - 345,532
+     - 346,326
      - 8
-     - 145.9
-     - not judged
-     - not judged
-     - 26.1
+     - 191.7
+     - 1267.8
+     - 29.2
+     - 27.0
      - 0
      - equivalent (0, 0)
-     - 36
-     - ``175e072``
-     - pass on the former constraints and check
+     - 12
+     - ``30ab836``
+     - pass
    * - ane_wform_rpt
-     - 11,139
+     - 11,141
      - 1,580
      - 48 %
-     - 11,957
+     - 12,028
      - 0
-     - 420.7
-     - not judged
-     - not judged
-     - 27.9
+     - 473.6
+     - 1639.9
+     - 34.9
+     - 28.2
      - 0
      - equivalent (0, 0)
-     - 2
-     - ``6796b04``
-     - pass on the former constraints and check
+     - 1
+     - ``30ab836``
+     - pass
    * - ane_wstore
      - 6,055
      - 220,203
@@ -924,35 +909,35 @@ repeater, and it meets the clock by 437.5 ps.
      - ``9e0870c``
      - pass
    * - ane_sequencer
-     - 8,342
-     - 1,261
+     - 9,137
+     - 1,364
      - 50 %
-     - 9,607
+     - 10,430
      - 0
-     - 986.7
-     - not judged
-     - not judged
-     - 29.6
-     - 0
-     - equivalent (0, 0)
-     - 2
-     - ``a2a76df``
-     - pass on the former constraints and check
-   * - ane_csr
-     - 2,557
-     - 332
-     - 51 %
-     - 2,807
-     - 0
-     - 1289.3
-     - not judged
-     - not judged
-     - 31.4
+     - 464.9
+     - 1386.2
+     - 33.7
+     - 29.1
      - 0
      - equivalent (0, 0)
      - 1
-     - ``a2a76df``
-     - pass on the former constraints and check
+     - ``8676d72``
+     - pass
+   * - ane_csr
+     - 2,550
+     - 330
+     - 50 %
+     - 2,791
+     - 0
+     - 1147.9
+     - 1480.5
+     - 65.9
+     - 31.3
+     - 0
+     - equivalent (0, 0)
+     - 1
+     - ``30ab836``
+     - pass
    * - ane_chan_update
      - 111,610
      - 18,986
