@@ -1030,17 +1030,23 @@ exact magnitudes of the correlations where the design has a CORDIC, and the
 integer steps of the ``T0`` rule (the bit length of ``m[p]``, the scaled
 metric ``u``) act on the metric rounded down. The reference is the quadrant
 of each LTF sample turned by the coarse CFO in double precision, not through
-the 8-bit phase table of the unit page. RSSI is measured over the STF. The ramp coherence
+the 8-bit phase table of the unit page. The reported RSSI is measured over the STF. The ramp coherence
 divides the winning LTF1 correlation by the energy of LTF1 on the occupied
 tones at the winning shift, and the smoothing threshold is the register's
 reset value (13107). The SNR report is the linear mean of the per-tone MMSE
 SINR over data tones. The report's CFO is the offset itself (positive for a
 carrier above nominal), not its negation.
 
-The signal-loss check takes blocks of N samples from ``T0``. A block that
-lies wholly within MLTF or MID symbols whose cover is -1 for a present
-stream is not judged, because such a symbol sends ``sum_i A[i][m] h_i L``,
-which cancels on correlated columns.
+The signal-loss check follows the specification (PPDU cut short) on the
+ingress's grid of N/8-sample sub-blocks, counted from the first sample of
+the stream. The model does not know the cycle in which a commit changes the
+carrier after reset, so a case whose first carrier differs from the reset
+value counts the grid from the same first sample. The limit is the window
+that ends last by the last sample of the second LTF peak's correlation
+(``T0 + N + 255``), shifted right by ``LOSS_SHIFT``, and the first window
+judged is the first one that ends after the fine-timing verdict, taken
+``W - 1`` labels later. Which of these windows the design takes can differ
+by a sub-block, and every one of them lies in the preamble or the HDR.
 
 Ideal-timing model
 ------------------

@@ -562,18 +562,14 @@ def receive_ppdu(samples, num, t0, cfo, options, known=None):
     result.sinr = sinr[data_index].T
     result.snr_qdb = [qdb(np.mean(result.sinr[i])) if i < n_ss else 0 for i in range(4)]
 
-    # Signal loss over one-symbol blocks
+    # Signal loss over the ingress's running windows
     end = t0 + num.ppdu_end(n_sym, cp, period, n_ss)
-    floor = 10.0 ** (rssi / 40.0) / 2.0 ** options["loss_shift"]
-    covered = cancelling_training(num, n_sym, cp, period, n_ss)
-    for first in range(t0, end - n_fft + 1, n_fft):
-        if covered[first - t0:first - t0 + n_fft].all():
-            continue
-        block = np.mean(np.sum(np.abs(samples[ants, first:first + n_fft]) ** 2, axis=0))
-        if block < floor:
-            result.reason = REASON_SIG_LOSS
-            result.info["loss_at"] = first
-            return result
+    loss = loss_window(samples, num, ants, t0, options["loss_shift"],
+                       training_samples(num, t0, n_sym, cp, period, n_ss), end)
+    if loss is not None:
+        result.reason = REASON_SIG_LOSS
+        result.info["loss_at"] = loss - n_fft + 1
+        return result
 
     # Data symbols with pilot tracking, new weights after each midamble
     cfg = track_settings(options, t0, num)
@@ -620,21 +616,49 @@ def receive_ppdu(samples, num, t0, cfo, options, known=None):
     return result
 
 
-def cancelling_training(num, n_sym, cp, period, n_ss):
-    """Samples from T0 that lie in an MLTF or MID symbol whose cover is -1 for a present stream.
+def training_samples(num, t0, n_sym, cp, period, n_ss):
+    """Sample indices from T0 on that lie in an MLTF or MID symbol, CP included."""
+    n_fft = num.n_fft
+    inside = np.zeros(t0 + num.ppdu_end(n_sym, cp, period, n_ss), dtype=bool)
+    inside[t0 + num.mltf_start(0) - n_fft // 4:t0 + num.mltf_start(3) + n_fft] = True
+    for j in range(1, air.midamble_count(n_sym, period) + 1):
+        for m in range(air.N_MID[n_ss]):
+            start = t0 + num.mid_start(j, m, cp, period, n_ss)
+            inside[start - n_fft // 4:start + n_fft] = True
+    return inside
 
-    Such a symbol sends sum_i A[i][m] h_i L, which cancels on correlated
-    columns, so a block lying wholly within them is not taken for a loss.
+
+def loss_window(samples, num, ants, t0, loss_shift, training, end):
+    """Last sample of the first judged window below RSSI >> LOSS_SHIFT, or None.
+
+    The windows hold N samples and end on the grid of N/8 sub-blocks counted
+    from the first sample of the stream. The RSSI is the last window that
+    ends by the last sample of the second LTF peak's correlation, and the
+    watch starts at the fine-timing verdict, W labels later. A window with
+    more than N/4 training samples, or one that ends after the PPDU's last
+    sample, is not judged.
     """
     n_fft = num.n_fft
-    covered = np.zeros(num.ppdu_end(n_sym, cp, period, n_ss), dtype=bool)
-    minus = [m for m in range(4) if np.any(air.HADAMARD[:n_ss, m] < 0)]
-    starts = [num.mltf_start(m) for m in minus]
-    for j in range(1, air.midamble_count(n_sym, period) + 1):
-        starts += [num.mid_start(j, m, cp, period, n_ss) for m in minus if m < air.N_MID[n_ss]]
-    for start in starts:
-        covered[start - n_fft // 4:start + n_fft] = True
-    return covered
+    step = n_fft // 8
+    power = np.sum(np.abs(samples[ants, :end]) ** 2, axis=0)
+    power = np.rint(power).astype(np.int64)
+    total = np.concatenate([[0], np.cumsum(power)])
+
+    def window(last):
+        return int(total[last + 1] - total[last + 1 - n_fft]) // n_fft
+
+    confirm = t0 + n_fft + FT_TAPS - 1
+    rssi = window((confirm + 1) // step * step - 1)
+    limit = rssi >> loss_shift
+    verdict = confirm + FT_ENERGY_WINDOW[num.bw_mhz] - 1
+    first = (verdict // step + 1) * step - 1
+    counted = np.concatenate([[0], np.cumsum(training)])
+    for last in range(first, min(end, samples.shape[1]), step):
+        if counted[last + 1] - counted[last + 1 - n_fft] > n_fft // 4:
+            continue
+        if window(last) < limit:
+            return last
+    return None
 
 
 def receive(samples, bw_mhz, options=None, genie=None):
