@@ -1385,6 +1385,13 @@ The cases of ``dv/tests/cases/corner_channel.py`` are in
        0.5 LSB rms of noise per antenna, no CFO, through two equal taps one
        sample apart whose null falls exactly on pilot 107 on every antenna.
        The PPDU must be received with the header right
+   * - ``test-top_null_pilot_hdr_80``
+     - ``corner_channel.null_pilot_hdr_80``, 178
+     - the same on a draw (case seed 1526) whose smoothed header estimate
+       of tone 107 lies within 0.45 LSB of zero on all four antennas
+       (``hdr_zero_tone``), so the design rounds it to zero everywhere and
+       the header pass meets an all-zero ``P`` on a pilot. The PPDU must be
+       received with the header right
    * - ``test-top_null_pilot_mimo_80``
      - ``corner_channel.null_pilot_mimo_80``, 172
      - two 16-QAM streams, CP 1/16, 17 data symbols with M = 16 and the

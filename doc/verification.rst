@@ -169,6 +169,11 @@ what the testbench does around them:
    * - ``sure_mismatch_fraction``
      - the share of sure soft bits allowed of the wrong sign, and of soft
        bits at twice the limit allowed unsaturated, 0.001 by default
+   * - ``hdr_zero_tone``
+     - a tone whose smoothed header estimate, in the model and at the
+       scale of the FFT's bins, must lie within 0.45 LSB of zero in both
+       parts on every active antenna, so that the design rounds it to
+       zero. The stimulus stops with an error when the draw misses this.
 
 Stimulus file formats
 ---------------------
@@ -1007,7 +1012,8 @@ received with every soft bit compared with the model.
      - Expected
    * - a zero channel estimate on a pilot of the header pass, or of the
        MIMO, midamble and refresh passes
-     - ``test-top_null_pilot_80``, ``test-top_null_pilot_mimo_80``
+     - ``test-top_null_pilot_80``, ``test-top_null_pilot_hdr_80``,
+       ``test-top_null_pilot_mimo_80``
      - reason 0, the header right, the tap EVM within 0.5 dB of the model
    * - a Hadamard-coded MLTF or MID symbol that cancels on correlated
        columns taken for a lost signal at ``LOSS_SHIFT`` 3

@@ -540,7 +540,7 @@ def receive_ppdu(samples, num, t0, cfo, options, known=None):
                     hdr_x=x_hdr[data_index], hdr_soft=hdr_soft,
                     hdr_sinr=hdr_sinr[data_index])
     result.info.update(common=common, slope=slope, ramp=ramp, coherence=coherence,
-                       smooth=smoothing)
+                       smooth=smoothing, h_hdr=h_ltf)
     if known is None:
         if not fields["crc_ok"]:
             result.reason = REASON_CRC

@@ -45,6 +45,7 @@ DEFAULTS = {
     "preamble_dbfs": None,  # every antenna's preamble at this level, in place of level_dbfs
     "noise_lsb": None,      # noise in LSB rms per antenna, in place of snr_db (with preamble_dbfs)
     "sure_mismatch_fraction": None,  # share of sure soft bits allowed wrong, SURE_MISMATCH_FRACTION
+    "hdr_zero_tone": None,  # tone whose header estimate must round to zero on every antenna
 }
 PPDU_DEFAULTS = {"n_ss": 1, "modulation": "bpsk", "cp": 2, "n_sym": 4, "ldpc": 0,
                  "bad_crc": False, "keep_symbols": None, "hdr_answer": "on_time",
@@ -76,6 +77,13 @@ SNR_TOL_QDB = 8
 CFO_TOL_HZ = 2000.0
 EVM_MARGIN_DB = 0.5
 EQ_COLUMNS = 20
+
+# Bins over the DFT of the input samples: the feeder's gain of 8 over the
+# FFT's 2^S (FFT unit page)
+BIN_SCALE = {512: 8 / 64, 1024: 8 / 64, 2048: 8 / 128}
+# Largest part of a header estimate, in bin LSB, taken to round to zero in
+# the design, which leaves 0.05 LSB for the FFT's own rounding
+ZERO_ESTIMATE_MAX = 0.45
 
 # Allowed T0 error against the first path on a compact channel (specification, symbol timing)
 T0_EARLY_TOL = 2
@@ -157,6 +165,8 @@ def generate(case):
     if any(spec["track"] for spec in case["ppdus"]):
         options["track"] = [(truth["t0"], spec["track"]) for truth, spec in zip(truths, case["ppdus"])]
     results = rx.receive(samples, bw, options)
+    if case["hdr_zero_tone"] is not None:
+        check_zero_estimate(results, case, air.NUMEROLOGY[bw])
 
     # The same PPDUs with every window placed from the true first path
     paired = match(results, truths, air.NUMEROLOGY[bw])
@@ -172,6 +182,18 @@ def generate(case):
                                 if result is not None and result.reason == rx.REASON_OK else None
                                 for result in paired]
     return ppdus, truths, samples, results, info
+
+
+def check_zero_estimate(results, case, num):
+    """Stop when a draw no longer puts the header estimate of the tone near zero everywhere."""
+    index = np.searchsorted(num.occupied, case["hdr_zero_tone"])
+    ants = rx.active({"ant_mask": case["ant_mask"]})
+    for result in results:
+        h = result.info["h_hdr"][ants, index] * BIN_SCALE[num.n_fft]
+        largest = float(np.max(np.maximum(np.abs(h.real), np.abs(h.imag))))
+        if largest > ZERO_ESTIMATE_MAX:
+            raise ValueError(f"header estimate of tone {case['hdr_zero_tone']} reaches "
+                             f"{largest:.3f} LSB, above {ZERO_ESTIMATE_MAX}")
 
 
 def add_lone_stfs(samples, truths, case, num):

@@ -1,11 +1,16 @@
 # Channel corners at 80 MHz: a null on a pilot, correlated columns with
 # cancelling MLTF and MID symbols, and the channel update at the smallest MU
-TOP_TESTS += top_null_pilot_80 top_null_pilot_mimo_80 top_correlated_2ss_80 \
+TOP_TESTS += top_null_pilot_80 top_null_pilot_hdr_80 top_null_pilot_mimo_80 top_correlated_2ss_80 \
 	top_correlated_mid_2ss_80 top_correlated_mid_4ss_80 top_track_mu0_80 top_track_mu1_80
 
 # One 16-QAM stream, every antenna's null on pilot 107: received, header right
 test-top_null_pilot_80:
 	@$(call TOP_CASE,top_null_pilot_80,corner_channel.null_pilot_80,171,)
+
+# The same on a draw whose header estimate of tone 107 rounds to zero on
+# every antenna: received, header right
+test-top_null_pilot_hdr_80:
+	@$(call TOP_CASE,top_null_pilot_hdr_80,corner_channel.null_pilot_hdr_80,178,)
 
 # Two 16-QAM streams, nulls on pilot -17, a midamble and the update on
 test-top_null_pilot_mimo_80:

@@ -32,6 +32,13 @@ CASES = {
     "null_pilot_80": dict(QUIET_80, seed=171,
                           ppdus=[{"n_ss": 1, "modulation": "qam16", "cp": "1/8", "n_sym": 4,
                                   "channel": NULL_107}]),
+    # The noise of this seed leaves the smoothed header estimate of tone 107
+    # within 0.45 LSB of zero on all four antennas, so it rounds to zero
+    # everywhere and the header pass meets an all-zero P. The stimulus stops
+    # if a change of the model or channel loses that draw.
+    "null_pilot_hdr_80": dict(QUIET_80, seed=1526, hdr_zero_tone=107,
+                              ppdus=[{"n_ss": 1, "modulation": "qam16", "cp": "1/8", "n_sym": 4,
+                                      "channel": NULL_107}]),
     "null_pilot_mimo_80": dict(QUIET_80, seed=172,
                                ppdus=[{"n_ss": 2, "modulation": "qam16", "cp": "1/16",
                                        "n_sym": 17, "mid": 16, "channel": NULL_MINUS_17,
