@@ -12,7 +12,7 @@ work that was not run. ``make test`` reads failing tests from
 Receiver faults under test
 --------------------------
 
-Seven top-level tests fail on the present RTL and are listed in
+Eight top-level tests fail on the present RTL and are listed in
 ``dv/known_issues.txt`` (verification page, robust cases):
 
 * ``test-top_lone_stf_160``. Fine timing confirms a label in the noise
@@ -21,6 +21,12 @@ Seven top-level tests fail on the present RTL and are listed in
   phantom are not received.
 * ``test-top_cut_last_80``. Three PPDUs whose transmitter stops at data
   symbol 2 are reported received, with symbol 2's soft bits sent and TLAST.
+* ``test-top_cut_single_80``. Three PPDUs of one data symbol whose
+  transmitter stops at that symbol are reported received, with the
+  symbol's soft bits sent and TLAST. Every window that would catch the cut
+  still holds 8 to 24 MLTF4 samples. The design skips any window that
+  overlaps a training symbol, while the model judges a window unless more
+  than N/4 of its samples lie in MLTF or MID symbols.
 * ``test-top_late_arm_80``. Armed at STF samples 525 to 533, the detector
   fires at once with a CFO of about 142,600,000 (17 tones) and the header
   fails its CRC (reason 1, flags 0x0C).

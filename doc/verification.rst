@@ -438,6 +438,14 @@ their checks.
        stops at the first sample of data symbol 2: reason 5, ``CNT_SIG_LOSS``,
        ``ABORT``, an abort beat after the last beat of symbol 1 and no beat
        of symbol 2
+   * - a PPDU whose only data symbol never arrives, where the last window
+       that the loss check judges still holds a few MLTF4 samples
+     - ``test-top_cut_single_80``
+     - three QPSK PPDUs of 1 data symbol, CP 1/16, at -22 dBFS, with ``T0``
+       at 8, 16 and 24 samples past the ingress's N/8 grid, whose
+       transmitter stops at the first sample of the data symbol: reason 5,
+       ``CNT_SIG_LOSS``, ``ABORT`` and an abort beat with no beat of the
+       symbol
    * - arming near the end of an STF that the detector saw while disarmed
      - ``test-top_late_arm_80``
      - ``ENABLE`` cleared at STF sample 79 and set at one of 16 samples from

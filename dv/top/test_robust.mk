@@ -1,6 +1,6 @@
 # Lone STFs, a PPDU cut before its last symbol, arming at the end of an STF,
 # exact header timeouts and one-cycle resets
-TOP_TESTS += top_lone_stf_160 top_cut_last_80 top_late_arm_80 top_hdr_exact_80 \
+TOP_TESTS += top_lone_stf_160 top_cut_last_80 top_cut_single_80 top_late_arm_80 top_hdr_exact_80 \
 	top_reset_pulse_stf_80 top_reset_pulse_hdr_80 top_reset_pulse_data_80
 TOP_FOUR_STATE += top_reset_pulse_stf_80 top_reset_pulse_hdr_80 top_reset_pulse_data_80
 
@@ -12,6 +12,10 @@ test-top_lone_stf_160:
 # Three PPDUs whose transmitter stops at the first sample of data symbol 2
 test-top_cut_last_80:
 	@$(call TOP_CASE,top_cut_last_80,robust.cut_last_80,132,)
+
+# Three PPDUs of one data symbol whose transmitter stops at its first sample
+test-top_cut_single_80:
+	@$(call TOP_CASE,top_cut_single_80,robust.cut_single_80,136,)
 
 # ENABLE cleared at STF sample 79 and set at STF samples 400 to 600: each PPDU
 # received or missed
