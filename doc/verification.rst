@@ -169,6 +169,11 @@ what the testbench does around them:
    * - ``sure_mismatch_fraction``
      - the share of sure soft bits allowed of the wrong sign, and of soft
        bits at twice the limit allowed unsaturated, 0.001 by default
+   * - ``hdr_zero_tone``
+     - a tone whose smoothed header estimate, in the model and at the
+       scale of the FFT's bins, must lie within 0.45 LSB of zero in both
+       parts on every active antenna, so that the design rounds it to
+       zero. The stimulus stops with an error when the draw misses this.
 
 Stimulus file formats
 ---------------------
@@ -433,6 +438,14 @@ their checks.
        stops at the first sample of data symbol 2: reason 5, ``CNT_SIG_LOSS``,
        ``ABORT``, an abort beat after the last beat of symbol 1 and no beat
        of symbol 2
+   * - a PPDU whose only data symbol never arrives, where the last window
+       that the loss check judges still holds a few MLTF4 samples
+     - ``test-top_cut_single_80``
+     - three QPSK PPDUs of 1 data symbol, CP 1/16, at -22 dBFS, with ``T0``
+       at 8, 16 and 24 samples past the ingress's N/8 grid, whose
+       transmitter stops at the first sample of the data symbol: reason 5,
+       ``CNT_SIG_LOSS``, ``ABORT`` and an abort beat with no beat of the
+       symbol
    * - arming near the end of an STF that the detector saw while disarmed
      - ``test-top_late_arm_80``
      - ``ENABLE`` cleared at STF sample 79 and set at one of 16 samples from
@@ -1007,7 +1020,8 @@ received with every soft bit compared with the model.
      - Expected
    * - a zero channel estimate on a pilot of the header pass, or of the
        MIMO, midamble and refresh passes
-     - ``test-top_null_pilot_80``, ``test-top_null_pilot_mimo_80``
+     - ``test-top_null_pilot_80``, ``test-top_null_pilot_hdr_80``,
+       ``test-top_null_pilot_mimo_80``
      - reason 0, the header right, the tap EVM within 0.5 dB of the model
    * - a Hadamard-coded MLTF or MID symbol that cancels on correlated
        columns taken for a lost signal at ``LOSS_SHIFT`` 3
@@ -1030,17 +1044,23 @@ exact magnitudes of the correlations where the design has a CORDIC, and the
 integer steps of the ``T0`` rule (the bit length of ``m[p]``, the scaled
 metric ``u``) act on the metric rounded down. The reference is the quadrant
 of each LTF sample turned by the coarse CFO in double precision, not through
-the 8-bit phase table of the unit page. RSSI is measured over the STF. The ramp coherence
+the 8-bit phase table of the unit page. The reported RSSI is measured over the STF. The ramp coherence
 divides the winning LTF1 correlation by the energy of LTF1 on the occupied
 tones at the winning shift, and the smoothing threshold is the register's
 reset value (13107). The SNR report is the linear mean of the per-tone MMSE
 SINR over data tones. The report's CFO is the offset itself (positive for a
 carrier above nominal), not its negation.
 
-The signal-loss check takes blocks of N samples from ``T0``. A block that
-lies wholly within MLTF or MID symbols whose cover is -1 for a present
-stream is not judged, because such a symbol sends ``sum_i A[i][m] h_i L``,
-which cancels on correlated columns.
+The signal-loss check follows the specification (PPDU cut short) on the
+ingress's grid of N/8-sample sub-blocks, counted from the first sample of
+the stream. The model does not know the cycle in which a commit changes the
+carrier after reset, so a case whose first carrier differs from the reset
+value counts the grid from the same first sample. The limit is the window
+that ends last by the last sample of the second LTF peak's correlation
+(``T0 + N + 255``), shifted right by ``LOSS_SHIFT``, and the first window
+judged is the first one that ends after the fine-timing verdict, taken
+``W - 1`` labels later. Which of these windows the design takes can differ
+by a sub-block, and every one of them lies in the preamble or the HDR.
 
 Ideal-timing model
 ------------------
