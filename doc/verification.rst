@@ -444,8 +444,8 @@ their checks.
      - three QPSK PPDUs of 1 data symbol, CP 1/16, at -22 dBFS, with ``T0``
        at 8, 16 and 24 samples past the ingress's N/8 grid, whose
        transmitter stops at the first sample of the data symbol: reason 5,
-       ``CNT_SIG_LOSS``, ``ABORT`` and an abort beat with no beat of the
-       symbol
+       ``CNT_SIG_LOSS``, ``ABORT``, no beat of the symbol and no abort beat,
+       because no beat of the PPDU has left
    * - arming near the end of an STF that the detector saw while disarmed
      - ``test-top_late_arm_80``
      - ``ENABLE`` cleared at STF sample 79 and set at one of 16 samples from

@@ -66,8 +66,9 @@ CASES = {
                          ppdus=[dict(QPSK, n_sym=3, cut_symbol=2)] * 3),
     # One data symbol, missing, behind MLTF4 at T0 = 8, 16 and 24 modulo N/8:
     # every window wholly in the silence ends after the last sample, so only
-    # a window that still holds 8 to 24 MLTF4 samples can catch the cut
-    "cut_single_80": quiet(80, seed=303, lead_us=8.1, gap_us=[15.7, 15.7, 16.0], abort_beats=3,
+    # a window that still holds 8 to 24 MLTF4 samples can catch the cut. No
+    # beat of these PPDUs leaves before the abort, so none owes an abort beat.
+    "cut_single_80": quiet(80, seed=303, lead_us=8.1, gap_us=[15.7, 15.7, 16.0], abort_beats=0,
                            ppdus=[dict(QPSK, n_sym=1, cut_symbol=0)] * 3),
     "late_arm_80": {"bw": 80, "snr_db": 35.0, "level_dbfs": LEVEL_DBFS, "taps": 1, "seed": 133,
                     "ppdus": [dict(QPSK, n_sym=2, may_miss=True, enable_off_stf=79,
