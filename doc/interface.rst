@@ -428,7 +428,12 @@ strobes. Fields not listed read zero.
      - LOSS_SHIFT
      - RW
      - 3:0 signal loss below ``RSSI >> LOSS_SHIFT`` (3), where the RSSI is
-       the linear mean power per sample, so each step is 3.01 dB
+       the linear mean power per sample, so each step is 3.01 dB. The power
+       is judged over windows of N samples in steps of N/8, up to the last
+       window that ends by the PPDU's last sample, leaving out windows with
+       more than N/4 samples of MLTF or MID symbols. A cut of
+       ``(9/8 - 2^-LOSS_SHIFT) N`` samples or more at the end of a PPDU
+       received at the RSSI's power is caught (N at the reset value)
    * - 0x034
      - SMOOTH_THRESH
      - RW
