@@ -94,16 +94,11 @@ Results
 ~~~~~~~
 
 The figures below were measured by ``make synth`` on the full-size block at
-commit ``0280b74``. Its RTL holds every feature of the specification,
-channel tracking with the midambles and the decision-directed update
-included. Since the previous run on ``a2a76df`` the channel updater's bin
-delay line holds only the bins, and the update gate has its new thresholds.
-Synthesis peaked at 15.6 GB (15,928 MB in its own report), and the run took
-34 minutes on four threads of the shared machine, of which 12 were
-synthesis and the rest static timing at the two corners. The run needs
-about 16 GB free. Two earlier tries of it on the same commit were stopped
-by the machine running out of memory, while other jobs held 5 to 8 GB
-beside it.
+commit ``8676d72``, the final RTL of release 1.0.3, with the present
+constraints (a load on every output and a driving cell on every input).
+The run took 12 minutes on four threads, of which 4 were synthesis and 8
+static timing at the two corners, and synthesis peaked at about 15.4 GB
+of resident memory. The run needs about 16 GB free.
 
 .. list-table::
    :header-rows: 1
@@ -111,9 +106,9 @@ beside it.
    * - Figure
      - Value
    * - Cells (registers)
-     - 2,503,995 (405,227)
+     - 2,579,585 (405,693)
    * - Cell area
-     - 736,256 um2, macros included
+     - 742,511 um2, macros included
    * - Macros
      - 399: 80 ``fakeram7_2048x39``, 16 ``fakeram7_256x256`` and 303
        ``fakeregfile_128x64``
@@ -122,25 +117,27 @@ beside it.
    * - Arrays kept as flops
      - 19 arrays, 23,278 bits
    * - Setup slack, estimate of synthesis (SS)
-     - +32 ps, latest path in ``g_lane[1].u_herm_inv.u_cmat`` (into ``c_r``)
+     - +4 ps, latest path in ``u_chest.u_ltf`` (into the slope product
+       ``o_p_im``)
    * - Setup slack, static timing at SS
-     - +354.1 ps, worst end in ``g_lane[1].u_herm_inv.u_kl`` (into ``k_r``)
+     - +417.5 ps, worst end in ``g_lane[0].u_wform`` (``g_half_im_r``)
    * - Hold slack, static timing at FF
-     - -0.6 ps (TNS -0.6 ps), at a data pin of an H-delay macro of
+     - -4.9 ps (TNS -14.9 ps), at a data pin of an H-delay macro of
        ``g_lane[1].u_wform``, left to layout's repair
    * - Pins over the libraries' slew limit (320 ps)
-     - 23,947 at SS, 14,595 at FF, left to layout's buffering
+     - 22,945 at SS, 16,067 at FF, left to layout's buffering
    * - Pins over the libraries' load limit
-     - 1,123 at SS, 1,124 at FF, left to layout's buffering
+     - 1,217 at SS, 1,217 at FF, left to layout's buffering
 
-The run on ``a2a76df`` gave the same registers and macros, 2,485,179 cells
-and 734,790 um2, +30 ps in the estimate (into ``k_r`` of the inverter's K
-stage in lane 0), +277.0 ps at SS (a FIFO count register of
-``u_llr_framer``) and -1.0 ps of hold at FF (TNS -1.2 ps, at the same
-macros), in 43 minutes and 15.6 GB. This run has 18,816 more cells and
-1,466 um2 more area. The worst path at SS is now the inverter's 50-bit K
-add, the same add that carried the estimate's latest path before, and it
-still meets the clock by 354.1 ps.
+Against the run on ``0280b74`` of release 1.0.2 (2,503,995 cells, +32 ps in
+the estimate, +354.1 ps at SS, -0.6 ps of hold at FF, on the former
+constraints), this run has 75,590 more cells and 466 more registers. The
+changes between the two are the load and driving cells of the constraints,
+the saturating exponents of the MMSE lanes, the sequencer's loss tracker
+and the ingress's window count, and the extra cells were not attributed to
+them one by one. The estimate's margin shrank to 4 ps on a path
+that no change of this release touches, and static timing at SS gained
+63 ps.
 
 The update added 132,154 cells and 27,189 registers on ``a2a76df`` to the
 run before it, which had the midambles and the stage splits below but not

@@ -110,43 +110,31 @@ doc/implementation.rst gives the settings and results.
 
 ## Release status
 
-This is release 1.0.2. It follows release 1.0.1, which fixed the
-weaknesses of release 1.0 that a production block should not ship with,
-and the midamble half of channel tracking. Release 1.0.2 brings:
+This is release 1.0.3. It follows release 1.0.2, which completed channel
+tracking with the decision-directed update. Release 1.0.3 mends eight
+receiver faults that lost or misreported PPDUs on legal input, each with a
+test that fails on release 1.0.2:
 
-- CI time: the top-level tests start the design in two states from a
-  random state, except twelve short four-state tests, each simulation runs
-  on a core of its own, four-state runs share one build cache, the model's
-  stimulus is vectorized, the coverage run takes the cheapest set of tests
-  that keeps every line, branch and required bin of a measured run of all
-  tests, and planted-fault runs stop at their first error.
-- A clean `make synth`: the inverter's k stage and two adds of the weight
-  former take two stages each, and the pilot tracker's phase adder is
-  reset, so the estimate of synthesis meets 360 MHz and every unit
-  synthesizes alone.
-- Tighter model comparisons: the model saturates its equalized tones to the
-  tap's 16 bits as the design does, and the unit testbenches compare the
-  design's outputs by case equality.
-- The decision-directed channel update, which completes channel tracking:
-  the channel updater, the reader's parity slots and refresh hold, the
-  tracker's data pass, the H store's write-back, refresh tones through the
-  MMSE lanes, the `TRACK` register and two statistics, with unit tests of
-  the updater, the refresh loop and the lane input, 15 top-level tests, a
-  check at the top level that every tone's weights are refreshed before
-  they are read, proofs and planted faults.
-- The update's gate at a hard-decision error rate of 0.4 per axis, so it
-  skips only tones whose decisions are little better than a guess. A tone
-  that the gate skips keeps a stale `H` and never recovers before the next
-  midamble, which cost the former gate the benefit target.
-- Tracking closed out: the weight store laid out with its macros in column
-  groups, the estimator laid out again, the updater's bin delay line
-  without the tag column that only an assertion read, the whole block
-  synthesized again and simulated at gate level with a PPDU that runs the
-  update and its gate.
-- More top-level tests of the update: a training read held by refresh
-  tones in flight, decoder stalls whose catch-up spans a midamble, and the
-  reader's hold started in four states, which found and fixed an indexing
-  fault in the top level's refresh assertions.
+- A zero or singular `P` in the MMSE lanes (a channel null on a header-pass
+  tone) gives SINR 0 and zero weights in every pass, and block exponents
+  saturate instead of wrapping, so a null on a pilot no longer takes the
+  header with it.
+- The signal-loss check leaves out windows with more than N/4 samples of
+  MLTF or MID symbols, whose Hadamard-coded power cancels on correlated
+  channel columns, and judges the PPDU up to its last sample before its
+  last beat can leave, so a PPDU that loses its last data symbol is
+  aborted.
+- Fine timing confirms a peak only when it stands clear of the metric's
+  noise floor, so a lone STF ends as a false alarm with four antennas.
+- The packet detector counts its qualifying run only while armed.
+- `TRACK.MU` takes no value below 2, the smallest stable LMS step.
+- `HDR_TIMEOUT` 0 expires in the cycle the interface page gives.
+- No assertion compares across a one-cycle reset.
+
+The constraints now put a load on every output and an ASAP7 buffer at
+every input, every unit was laid out again with them, and the layout check
+judges setup and hold at both corners. The interface page states the port
+rules that only the unit pages gave.
 
 Every feature of the requirements is in the RTL and tested at the top level,
 and lint, test, elab, coverage, formal and mutants pass. Every target of
