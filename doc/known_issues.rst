@@ -37,39 +37,36 @@ Targets
 Every target of the requirements is met but the proof of the channel
 updater's layout against its RTL: the sustained throughput, weight timing
 and latency by the top-level tests, the accuracy by the EVM tests, and
-360 MHz by static timing of the synthesized block. ``make synth``
-passes on the whole block at commit ``0280b74``, the RTL of this release
-(+32 ps in the estimate of synthesis, +354.1 ps by static timing at SS).
+360 MHz by static timing of the synthesized block. ``make synth`` passes
+on the whole block at commit ``8676d72``, the RTL of this release, with
+the present constraints (+4 ps in the estimate of synthesis, +417.5 ps by
+static timing at SS).
 
-Every unit that channel tracking changed or added passes ``make pnr`` but
-the channel updater. Its layout meets timing with no router fault, and its
-routed netlist is proved equal to its synthesis netlist, but no proof of
-that netlist against the RTL came to an answer in two attempts, one with
-the equivalence checker and one with the open tools (implementation page,
-section Channel updater proof). The weight store, which missed setup by
-6,266.7 ps at its first layout, passes with its macros placed in column
-groups (+673.3 ps at WC), and the estimator, which the midambles changed,
-passes again on the present RTL. The lane input mux has no register and is
-timed only in the block.
+Every unit of the layout list passes ``make pnr`` on the present
+constraints, judged for setup and hold at both WC and BC, but the channel
+updater. Its layout meets timing at both corners with no router fault, and
+its routed netlist is proved equal to its synthesis netlist, but no proof
+of that netlist against the RTL has come to an answer, with the
+equivalence checker or with the open tools (implementation page, section
+Channel updater proof). The lane input mux has no register and is timed
+only in the block.
 
+On the former constraints, without the load and driving cells,
 ``ane_llr_framer`` synthesized alone (``make synth
-SYN_TOP=ane_llr_framer``) fails static timing at SS by 294.2 ps, on a path
+SYN_TOP=ane_llr_framer``) failed static timing at SS by 294.2 ps, on a path
 from its ``i_abort`` port, with the SDC's 500 ps input budget, into a
-FIFO's read logic through a gate that drives unbuffered macro pins. It did
-so at the former aim as well (-338.0 ps). ``ane_wstore`` alone fails it by
-292.1 ps, from its ``i_wwr`` port into unbuffered macro address pins. At the
-former aim that run passed with +97.9 ps, because synthesis, which does not
-see the macro pins' load, had picked a stronger gate for that net. Both
-units meet the clock in the block, the framer also after layout, and every
-other unit passes ``make synth`` alone (implementation page, section Units
-synthesized alone). Registering those inputs would cost a cycle of the abort
-and of the weight write and was not done.
+FIFO's read logic through a gate that drives unbuffered macro pins.
+``ane_wstore`` alone failed it by 292.1 ps, from its ``i_wwr`` port into unbuffered macro address pins. These runs
+alone were not repeated on the present constraints. Both units meet the
+clock in the block and after layout (implementation page, section Units
+synthesized alone). Registering those inputs would cost a cycle of the
+abort and of the weight write and was not done.
 
-Before layout, synthesis leaves 20,800 pins at SS over the libraries' slew
+Before layout, synthesis leaves 22,945 pins at SS over the libraries' slew
 limit, almost all macro inputs that it does not buffer, and a hold slack of
--4.9 ps at the data pins of register-file macros. Layout buffers and repairs
-both, and every routed unit meets setup at WC and hold at BC (implementation
-page).
+-4.9 ps at a data pin of a register-file macro. Layout buffers and repairs
+both, and every routed unit meets setup and hold at WC and BC
+(implementation page).
 
 Weight times of the top-level tests that were not rerun after the weight
 former gained a stage (the throughput runs and the midamble runs other than
