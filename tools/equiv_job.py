@@ -20,6 +20,8 @@ def main():
     parser.add_argument("--clock", action="append", required=True)
     parser.add_argument("--lib", action="append", required=True)
     parser.add_argument("--budget", type=int, required=True, help="wall-clock seconds")
+    parser.add_argument("--reset", help="NAME=VALUE of the reset, which the proof then starts from")
+    parser.add_argument("--reset-cycles", type=int, default=2, help="cycles the reset is held")
     args = parser.parse_args()
 
     if not args.paired and not args.hints:
@@ -43,6 +45,11 @@ def main():
             f"  - {quoted([args.netlist, boxes])}",
         ]
         claims = ["mode: replace", "golden_x: free", "coarse_cells: true", f"hints: {quoted([args.hints])}"]
+        if args.reset:
+            name, _, value = args.reset.partition("=")
+            if value not in ("0", "1"):
+                parser.error("--reset takes NAME=0 or NAME=1")
+            claims += [f"reset: {{{name}: {value}}}", f"reset_cycles: {args.reset_cycles}"]
     lines = inputs + [
         f"verilog_design1_top: '{args.top}'",
         f"verilog_design2_top: '{args.top}'",

@@ -36,7 +36,8 @@ EQUIV_SYNTH = $(SYNTH) --top $(1) $(addprefix --lib ,$(6)) --threads $(PNR_CORES
 # file; reference, netlist and hints lie in a folder below the job's
 EQUIV_JOB = $(PYTHON) tools/equiv_job.py --folder $(1) --top $(2) \
 	--reference $(3) --netlist $(4) --hints $(5) --clock i_clk \
-	--budget $(EQUIV_BUDGET) $(addprefix --lib ,$(6))
+	--budget $(EQUIV_BUDGET) $(addprefix --lib ,$(6)) \
+	$(if $(filter $(2),$(EQUIV_FROM_RESET)),--reset i_rst_n=0 --reset-cycles 2)
 EQUIV_BUDGET ?= 1800
 
 # $(call EQUIV_PAIRED_JOB,folder,top,reference netlist,netlist,libraries):
