@@ -13,6 +13,12 @@ PNR_JOBS ?= 2
 # PNR_SYNTH=0 lays out the netlist already in the unit's synthesis folder
 PNR_SYNTH ?= 1
 
+# Units whose proof against the RTL starts from a reset of two cycles. Without
+# it the checker pairs none of the channel updater's registers and gives no
+# answer, so that proof claims equality from reset on rather than from any
+# power-up state.
+EQUIV_FROM_RESET ?= ane_chan_update
+
 PNR_SELECTED = $(if $(PNR_UNIT),$(PNR_UNIT),$(PNR_UNITS))
 PNR_WORK = $(BUILD)/layout/$(1)
 PNR_RESULTS = $(BUILD)/layout/$(1)/results/asap7/$(1)/base
