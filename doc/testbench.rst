@@ -1244,15 +1244,17 @@ can start while the cut one would still have been on the air.
      - Stimulus and checks
    * - ``test-top_abort_ltf2_320``
      - ``release.abort_ltf2_320``, 111
-     - PPDU A (one QPSK stream) stops 5600 samples after its ``T0``, inside
-       its HDR, so it is aborted for the signal loss while the estimator's
+     - PPDU A (one QPSK stream) stops 5248 samples after its ``T0``, inside
+       its HDR, so the last window before MLTF1 that the loss check judges
+       (ending 7167 samples after ``T0``, with N/4 MLTF samples) is below the
+       limit, and A is aborted for the signal loss while the estimator's
        noise pass after LTF2 runs. Its report must arrive 7055 to 7979
        samples after ``T0``, the 1039 cycles of the noise pass before the
        header-pass flag, which rose 4369 cycles after A's last LTF2 sample
        in a run of the same case without the cut. A must make no header
        request.
        PPDU B (two 16-QAM streams) starts its STF 8448 samples after A's
-       ``T0``, about 3 us after the abort, and must be received with the
+       ``T0``, about 4 us after the abort, and must be received with the
        model's SNR
    * - ``test-top_commit_refused_80``
      - ``release.refused_commit_80``, 112
