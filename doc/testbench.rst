@@ -1244,11 +1244,12 @@ can start while the cut one would still have been on the air.
      - Stimulus and checks
    * - ``test-top_abort_ltf2_320``
      - ``release.abort_ltf2_320``, 111
-     - PPDU A (one QPSK stream) stops 5248 samples after its ``T0``, inside
-       its HDR, so the last window before MLTF1 that the loss check judges
-       (ending 7167 samples after ``T0``, with N/4 MLTF samples) is below the
-       limit, and A is aborted for the signal loss while the estimator's
-       noise pass after LTF2 runs. Its report must arrive 7055 to 7979
+     - PPDU A (one QPSK stream) stops 5197 samples after its ``T0``, inside
+       its HDR, with ``T0`` 70 samples past the ingress's grid of N/8
+       sub-blocks, so the last window before MLTF1 that the loss check judges
+       (about 7100 samples after ``T0``, with fewer than N/4 MLTF samples) is
+       below the limit, and A is aborted for the signal loss while the
+       estimator's noise pass after LTF2 runs. Its report must arrive 7055 to 7979
        samples after ``T0``, the 1039 cycles of the noise pass before the
        header-pass flag, which rose 4369 cycles after A's last LTF2 sample
        in a run of the same case without the cut. A must make no header
