@@ -444,10 +444,8 @@ top-level testbench probes inside the block have no port, so the wrapper
 ties them to zero and the requirement targets are not measured at gate
 level.
 
-On the netlist of the synthesis run above (commit ``0280b74``) all three
-runs pass. We ran the target's three runs side by side, with the same
-commands as ``make gatesim``, because each of the PPDU cases takes about 13
-minutes. Each PPDU run peaked at 6.0 GB.
+On the netlist of the synthesis run above (commit ``8676d72``) all three
+runs pass, run one after another by ``make gatesim`` in 10 minutes.
 
 .. list-table::
    :header-rows: 1
@@ -459,24 +457,23 @@ minutes. Each PPDU run peaked at 6.0 GB.
    * - ``gate_reset``
      - 172
      - pass
-     - 23 s in all
+     - 6 s in all
    * - ``gate_top``
      - 7,480
      - pass, tap EVM -33.59 dB (model -33.71 dB, limit -33.21 dB), no wrong
        hard decision
-     - 28,698 cycles in 761 s (38 a second)
+     - 28,698 cycles in 308 s (93 a second)
    * - ``gate_track``
      - 12,946
      - pass, tap EVM -6.87 dB (model -6.87 dB, limit -6.37 dB), no sure
        soft bit of the wrong sign, ``CNT_TRACK_SKIP`` 113 as in the model;
-       symbols 1 and 2 at -40.9 and -38.4 dB from the model with the
-       update, and at -24.0 and -21.6 dB from the model without it
-     - 33,594 cycles in 773 s (43 a second), 6.2 GB
+       symbols 1 and 2 at -40.94 and -38.42 dB from the model with the
+       update, and at -24.02 and -21.59 dB from the model without it
+     - 33,594 cycles in 279 s (120 a second)
 
 The tap dump of ``gate_track`` is the same, byte for byte, as that of
-``make test-gate_track`` on the RTL of the same commit. On ``a2a76df`` the
-netlist gave the same ``gate_reset`` and ``gate_top`` figures at about 24
-cycles a second, and ``gate_track`` had not yet been run on a netlist.
+``make test-gate_track`` on the RTL of the same commit. The netlist of
+``0280b74``, release 1.0.2, gave the same figures.
 
 The update case first had two QPSK streams. With the gate thresholds of
 ``0280b74`` it gated no tone, in the design or in the model, so the gate's

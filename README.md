@@ -227,7 +227,7 @@ machine (eight cores, shared with other jobs).
 | Synthesis, whole block, at `8676d72` | 2,579,585 cells (405,693 registers), 742,511 um2 with macros, 399 macros (80 `fakeram7_2048x39`, 16 `fakeram7_256x256`, 303 `fakeregfile_128x64`) holding 9,920,512 bits; 12 minutes, about 15.4 GB | `make synth` |
 | Setup slack at the slow corner, at `8676d72` | +4 ps in the synthesis estimate, +417.5 ps by static timing before layout | `make synth` |
 | Hold slack at the fast corner | -4.9 ps before layout at `8676d72` (a `fakeregfile` data pin in `u_wform`), left to layout's repair; met after layout in every unit at both corners (smallest +19.1 ps at BC, `ane_ingress`, and +29.2 ps at WC, `ane_pilot_track`) | `make synth`, `make pnr` |
-| Gate-level simulation of the synthesized block, at `0280b74` | reset from x leaves every control output known (172 checks); one 80 MHz BPSK PPDU decoded (7,480 checks, tap EVM -33.59 dB, model -33.71 dB); a three-symbol PPDU of four 64-QAM streams with the update on (12,946 checks, tap EVM -6.87 dB as in the model, 113 tones gated as in the model, tap dump equal to the RTL's) | `make gatesim` |
+| Gate-level simulation of the synthesized block, at `8676d72` | reset from x leaves every control output known (172 checks); one 80 MHz BPSK PPDU decoded (7,480 checks, tap EVM -33.59 dB, model -33.71 dB); a three-symbol PPDU of four 64-QAM streams with the update on (12,946 checks, tap EVM -6.87 dB as in the model, 113 tones gated as in the model, tap dump equal to the RTL's) | `make gatesim` |
 | Fine-timing split against the former single module | proved equal, unbounded, by the open equivalence passes | `make equiv-fine-timing` |
 | Layout, unit by unit, on the present constraints | 20 of 21 units pass at full size, each judged for setup and hold at WC and BC, laid out on `8676d72` or on a commit whose netlist of the unit is the same; every net routed, no router or antenna fault, smallest setup slack +191.7 ps at WC and +1267.8 ps at BC (`ane_wform`), smallest hold slack +19.1 ps at BC (`ane_ingress`) and +29.2 ps at WC (`ane_pilot_track`), routed netlist proved equal to its RTL; `ane_chan_update` meets timing at both corners and its routed netlist is proved equal to its synthesis netlist, but no proof against the RTL has given an answer. The lane input mux, which has no register, is timed in the block | `make pnr` |
 
