@@ -657,25 +657,13 @@ removed. With 128 samples a share of 1/32 instead of 1/16 sent some 16-tap
 2048-point channels 64 samples early, and 1/8 missed the review's early path
 on about one channel in six.
 
-``make synth SYN_TOP=ane_fine_timing`` gives 372,052 cells and 64,669
-registers for fine timing. Setup has 230 ps of slack at the slow corner in
-static timing and 11 ps by the synthesis estimate of the layout (its latest
-path ends in the complex multiplier of the fine CFO), hold has 14 ps at the
-fast corner, and no pin is over the slew limit. About three quarters of the
-cells are the four correlators, a fifth of them their first adder stage and
-a tenth their tap lines (6,144 register bits each). The 256-sample reference
-costs about four times the cells of the 64-sample one (90,600 cells in the
-last synthesis before the reference was turned).
-``make synth SYN_TOP=ane_pkt_det`` gives 19,247 cells, 4,515 registers and
-the four register-file macros for the packet detector, with a setup slack
-of 163 ps at the slow corner and 2 ps by the synthesis estimate. Its 97 pins
-over the slew limit at the slow corner lie on the 16 nets that drive pins of
-the register-file macros, whose buffers synthesis leaves to layout. Both
-syntheses predate the delay lines that read ahead and copy the word read
-(about 370 more registers in the detector) and the search over the whole
-window (two flags in the search, a select in place of the second peak
-compare, and two more 32-bit label registers and the peak label in the
-energy rule), the clear of the detector's run while disarmed, and the floor
-compare of the confirmation (a 36-bit multiple of the floor, a compare and
-two registers). They have not been rerun since. Line coverage has not been measured since the reference was
+The layouts of ``make pnr`` on the final RTL of release 1.0.3 give the
+size and timing of both units (implementation page). Fine timing has
+372,900 cells after synthesis and 391,785 after layout, and the packet
+detector 19,310 and 21,341 with its four register-file macros. Both meet setup and hold at both corners. About
+three quarters of fine timing's cells are the four correlators, a fifth of
+them their first adder stage and a tenth their tap lines (6,144 register
+bits each), as the last synthesis of the unit alone showed. The 256-sample
+reference costs about four times the cells of the 64-sample one (90,600
+cells in the last synthesis before the reference was turned). Line coverage has not been measured since the reference was
 turned.
