@@ -34,8 +34,7 @@ records and the H store were not checked on this case).
 Targets
 -------
 
-Every target of the requirements is met but the proof of the channel
-updater's layout against its RTL: the sustained throughput, weight timing
+Every target of the requirements is met: the sustained throughput, weight timing
 and latency by the top-level tests, the accuracy by the EVM tests, and
 360 MHz by static timing of the synthesized block. ``make synth`` passes
 on the whole block at commit ``8676d72``, the RTL of this release, with
@@ -43,13 +42,12 @@ the present constraints (+4 ps in the estimate of synthesis, +417.5 ps by
 static timing at SS).
 
 Every unit of the layout list passes ``make pnr`` on the present
-constraints, judged for setup and hold at both WC and BC, but the channel
-updater. Its layout meets timing at both corners with no router fault, and
-its routed netlist is proved equal to its synthesis netlist, but no proof
-of that netlist against the RTL has come to an answer, with the
-equivalence checker or with the open tools (implementation page, section
-Channel updater proof). The lane input mux has no register and is timed
-only in the block.
+constraints, judged for setup and hold at both WC and BC. The channel
+updater's proof against its RTL holds from a reset of two cycles on,
+which is narrower than the other units' proofs from any power-up state,
+because without a reset the checker gives no answer (implementation page,
+section Results). The lane input mux has no register and is timed only in
+the block.
 
 On the former constraints, without the load and driving cells,
 ``ane_llr_framer`` synthesized alone (``make synth

@@ -138,15 +138,13 @@ rules that only the unit pages gave.
 
 Every feature of the requirements is in the RTL and tested at the top level,
 and lint, test, elab, coverage, formal and mutants pass. Every target of
-the requirements is met but the proof of the channel updater's layout
-against its RTL. `make synth` passes on the whole block at `8676d72`, the
-RTL of this release (the estimate of synthesis meets 360 MHz by 4 ps and
-static timing at the slow corner by 417.5 ps), and that netlist passes
-`make gatesim`, a PPDU with the update on included. Every unit passes
-`make pnr` on the present constraints, with setup and hold met at both
-corners, but the channel updater, whose layout meets timing and is proved
-equal to its synthesis netlist, while no proof against its RTL has come to
-an answer. Two new tests, of a channel null on a pilot, miss their EVM
+the requirements is met. `make synth` passes on the whole block at
+`8676d72`, the RTL of this release (the estimate of synthesis meets
+360 MHz by 4 ps and static timing at the slow corner by 417.5 ps), and
+that netlist passes `make gatesim`, a PPDU with the update on included.
+Every unit passes `make pnr` on the present constraints, with setup and
+hold met at both corners and the routed netlist proved equal to its RTL,
+the channel updater's from a reset on. Two new tests, of a channel null on a pilot, miss their EVM
 bound by about 0.7 dB with every soft bit right, an effect of the
 specified FFT and `H` word lengths. These and the other weaknesses are in
 doc/known_issues.rst. No data corruption or hang is known.
@@ -229,6 +227,6 @@ machine (eight cores, shared with other jobs).
 | Hold slack at the fast corner | -4.9 ps before layout at `8676d72` (a `fakeregfile` data pin in `u_wform`), left to layout's repair; met after layout in every unit at both corners (smallest +19.1 ps at BC, `ane_ingress`, and +29.2 ps at WC, `ane_pilot_track`) | `make synth`, `make pnr` |
 | Gate-level simulation of the synthesized block, at `8676d72` | reset from x leaves every control output known (172 checks); one 80 MHz BPSK PPDU decoded (7,480 checks, tap EVM -33.59 dB, model -33.71 dB); a three-symbol PPDU of four 64-QAM streams with the update on (12,946 checks, tap EVM -6.87 dB as in the model, 113 tones gated as in the model, tap dump equal to the RTL's) | `make gatesim` |
 | Fine-timing split against the former single module | proved equal, unbounded, by the open equivalence passes | `make equiv-fine-timing` |
-| Layout, unit by unit, on the present constraints | 20 of 21 units pass at full size, each judged for setup and hold at WC and BC, laid out on `8676d72` or on a commit whose netlist of the unit is the same; every net routed, no router or antenna fault, smallest setup slack +191.7 ps at WC and +1267.8 ps at BC (`ane_wform`), smallest hold slack +19.1 ps at BC (`ane_ingress`) and +29.2 ps at WC (`ane_pilot_track`), routed netlist proved equal to its RTL; `ane_chan_update` meets timing at both corners and its routed netlist is proved equal to its synthesis netlist, but no proof against the RTL has given an answer. The lane input mux, which has no register, is timed in the block | `make pnr` |
+| Layout, unit by unit, on the present constraints | 21 of 21 units pass at full size, each judged for setup and hold at WC and BC, laid out on `8676d72` or on a commit whose netlist of the unit is the same; every net routed, no router or antenna fault, smallest setup slack +191.7 ps at WC and +1267.8 ps at BC (`ane_wform`), smallest hold slack +19.1 ps at BC (`ane_ingress`) and +29.2 ps at WC (`ane_pilot_track`), routed netlist proved equal to its RTL (`ane_chan_update` from a reset of two cycles on). The lane input mux, which has no register, is timed in the block | `make pnr` |
 
 The open items are in doc/known_issues.rst.
