@@ -392,15 +392,12 @@ Verification limits
        13 minutes, and the training-start monitor, which probes inside the
        block, is left out of the netlist runs.
    * - CI time
-     - The requirements aim at half an hour. On eight cores ``.ci/run``
-       took 36 minutes (2,151 s, commit ``a401e11``), set by the 50-PPDU
-       throughput run on two threads. On two cores it took 72 minutes
-       (4,314 s) on commit ``c036b1b``, and 80 minutes (4,814 s) on
-       ``82bf9b7``, with other work on the remaining cores in both runs. The
-       throughput run alone took 2,108 s and 2,517 s of one core in the two
-       runs, so the two-core time moves by several minutes with the load of
-       the machine. Both cores were busy to the end of the test phase, so
-       only less simulation would shorten it.
+     - On two cores ``.ci/run`` took 25 minutes (1,504 s, commit
+       ``970b4e7``) with layout proofs beside it, and 72 minutes on
+       ``c036b1b`` of release 1.0.2. The 50-PPDU throughput run simulated
+       three and a half times as fast in the later run, so the figure
+       depends on the machine and its load more than on the suite, and a
+       slower or busier machine can take over half an hour again.
    * - Fine-timing split
      - The split of the fine-timing unit into four modules is proved equal
        to the former single module by ``make equiv-fine-timing`` with

@@ -2076,10 +2076,12 @@ proofs first (``FORMAL_PROOFS`` in ``dv/formal/formal.mk``).
 Measured time
 ~~~~~~~~~~~~~
 
-The table gives ``.ci/run`` on fresh clones with an empty HOME, twice
-pinned to two cores with ``taskset`` while other work ran on the other six
-cores, and once on all eight cores of the same machine with nothing else
-running. The latest two-core run, on commit ``c036b1b``, had synthesis of
+The table gives ``.ci/run`` on fresh clones with an empty HOME, three
+times pinned to two cores with ``taskset`` while other work ran on the
+other six cores, and once on all eight cores of the same machine with
+nothing else running. The run on ``970b4e7`` is that of release 1.0.3,
+with layout proofs and a gate-level check beside it. The two-core run on
+commit ``c036b1b`` had synthesis of
 the whole block, gate-level runs and a layout beside it, and the one on
 ``82bf9b7`` had layouts and a simulation. Between ``82bf9b7`` and
 ``a401e11`` the commits change documents, layout settings and the line
@@ -2090,43 +2092,55 @@ one more four-state test and the present update gate.
    :header-rows: 1
 
    * - Phase
+     - Two cores, ``970b4e7``
      - Two cores, ``c036b1b``
      - Two cores, ``82bf9b7``
      - Eight cores, ``a401e11``
    * - lint
+     - 8 s
      - 21 s
      - 22 s
      - 19 s
    * - test
+     - 1,026 s (149 tests, three listed known issues)
      - 2,967 s (133 tests, one listed known issue)
      - 3,472 s (131 tests, two)
      - 1,679 s (131 tests, two)
    * - elab
+     - 0 s
      - 1 s
      - 2 s
      - 1 s
    * - coverage (29 tests)
+     - 325 s
      - 914 s
      - 913 s
      - 280 s
    * - formal (22 properties, 8 proofs)
+     - 112 s
      - 302 s
      - 311 s
      - 117 s
    * - mutants (44 planted faults)
+     - 32 s
      - 105 s
      - 89 s
      - 52 s
    * - whole of ``.ci/run``
+     - 1,504 s (25 minutes)
      - 4,314 s (72 minutes)
      - 4,814 s (80 minutes)
      - 2,151 s (36 minutes)
    * - CPU time (user and system)
+     - not measured
      - 8,463 s
      - 9,396 s
      - 9,762 s
 
-On two cores the test phase is the largest part. In the run on ``c036b1b``
+In the run on ``970b4e7`` the 50-PPDU throughput run simulated at 43,651
+cycles a second (592 s), against 12,267 in the run on ``c036b1b``, so the
+machine, not the suite, made most of the difference. On two cores the test
+phase is the largest part. In the run on ``c036b1b``
 its simulations ran for 5,139 s in all, 2,108 s of them in the
 requirements' 50-PPDU throughput run (25.9 million cycles at 12,267 cycles
 a second on one core), which leaves 3,031 s for the other 132 tests. On

@@ -152,34 +152,32 @@ doc/known_issues.rst. No data corruption or hang is known.
 ## CI time
 
 CI runs `.ci/run`, which prints the wall time of each phase. The table
-gives three runs of it on fresh clones with an empty HOME. Two were pinned
-to two cores of this machine with `taskset`: the latest on commit
-`c036b1b`, while synthesis, gate-level runs and a layout ran on the other
-six cores, and the one before on commit `82bf9b7`, beside layouts and a
-simulation. The third ran on all eight cores on commit `a401e11` with
-nothing else running.
+gives the run of this release, on a fresh clone of commit `970b4e7` with
+an empty HOME, pinned to two cores of this machine with `taskset` while
+layout proofs and a gate-level check ran on other cores, and the last
+two-core run of release 1.0.2 on `c036b1b`. The commits after `970b4e7`
+change documents and the layout target's equivalence job, which CI does
+not run.
 
-| Phase | Two cores, `c036b1b` | Two cores, `82bf9b7` | Eight cores, `a401e11` |
-| --- | --- | --- | --- |
-| lint | 21 s | 22 s | 19 s |
-| test | 2,967 s (133 tests, one listed known issue) | 3,472 s (131 tests, two) | 1,679 s (131 tests, two) |
-| elab | 1 s | 2 s | 1 s |
-| coverage (29 tests) | 914 s | 913 s | 280 s |
-| formal (22 properties, 8 proofs) | 302 s | 311 s | 117 s |
-| mutants (44 planted faults) | 105 s | 89 s | 52 s |
-| whole of `.ci/run` | 4,314 s (72 minutes) | 4,814 s (80 minutes) | 2,151 s (36 minutes) |
-| CPU time (user and system) | 8,463 s | 9,396 s | 9,762 s |
+| Phase | Two cores, `970b4e7` | Two cores, `c036b1b` (release 1.0.2) |
+| --- | --- | --- |
+| lint | 8 s | 21 s |
+| test | 1,026 s (149 tests, three listed known issues) | 2,967 s (133 tests, one listed known issue) |
+| elab | 0 s | 1 s |
+| coverage (29 tests) | 325 s | 914 s |
+| formal (22 properties, 8 proofs) | 112 s | 302 s |
+| mutants (44 planted faults) | 32 s | 105 s |
+| whole of `.ci/run` | 1,504 s (25 minutes) | 4,314 s (72 minutes) |
 
-CI passed on two cores in 72 minutes on `c036b1b`, inside the 75 minutes
-set for the previous release and the 120-minute limit, and on eight cores
-in 36 minutes against the requirements' aim of half an hour. The two-core
-figure moves with the load of the other cores: the same throughput run
-simulated at 12,267 cycles a second in the latest run and at 10,277 in the
-one before. The largest item is the requirements' 50-PPDU throughput run in
-`make test`, 25.9 million cycles that took 2,108 s of one core. The
-commits after `c036b1b` change documents, the gate-level case and a proof
-target outside CI. doc/verification.rst gives the cuts of the previous
-release and doc/known_issues.rst the remaining items.
+CI passed on two cores in 25 minutes, inside the requirements' aim of half
+an hour and the 120-minute limit. The figure moves with the machine: the
+requirements' 50-PPDU throughput run in `make test` simulated its 25.9
+million cycles at 43,651 cycles a second on one core in this run
+(592 s), and at 12,267 cycles a second in the run on `c036b1b` (2,108 s).
+The 16 tests that this release adds are short, at 80 MHz but one. Nothing
+was left out of `make test`, `make coverage` or the planted-fault table to
+reach this time. doc/verification.rst gives the earlier runs and
+doc/known_issues.rst the remaining items.
 
 ## Measured results
 
@@ -188,10 +186,10 @@ machine (eight cores, shared with other jobs).
 
 | Result | Figure | Make target |
 | --- | --- | --- |
-| Unit and top-level tests | 133 tests: 132 pass, 1 listed known issue (`test-lane_mux_both`), in the two-core `.ci/run` of `c036b1b` | `make test` |
+| Unit and top-level tests | 149 tests: 146 pass, 3 listed known issues (`test-lane_mux_both`, `test-top_null_pilot_80`, `test-top_null_pilot_mimo_80`), in the two-core `.ci/run` of `970b4e7` | `make test` |
 | Lint, both linters | clean | `make lint` |
 | Structural check (latches, loops, drivers) | clean | `make elab` |
-| Line and branch coverage of `rtl/`, unit and top-level tests | 97.9 % of lines (1,296 of 1,324) and 97.5 % of branches (1,287 of 1,320), limit 90 %, 69 of 69 required cover bins, over the 29 tests of the coverage set, at `c036b1b` | `make coverage` |
+| Line and branch coverage of `rtl/`, unit and top-level tests | 97.9 % of lines (1,327 of 1,356) and 97.6 % of branches (1,318 of 1,350), limit 90 %, 69 of 69 required cover bins, over the 29 tests of the coverage set, at `970b4e7` | `make coverage` |
 | Formal proofs (framer, symbol buffer, weight ping-pong, sequencer) | 22 properties in 8 proofs, all unbounded (k-induction) | `make formal` |
 | Planted faults | 42 of 44 killed, 2 proved equivalent by the equivalence checker and waived | `make mutants`, `make mutant-equiv` |
 | FFT SQNR, worst of Gaussian input at -12 dBFS and full scale | 74.0, 76.9, 74.1 dB at 512, 1024, 2048 points (bound 55 dB) | `make test-fft` |
