@@ -201,7 +201,7 @@ machine (eight cores, shared with other jobs).
 | Weight time after the last MLTF sample, every CP | 625, 1126 and 2119 cycles at 512, 1024 and 2048 points (limit 2448, 2592, 2880 at CP 1/16, 1/8, 1/4) | `make test-top_targets_80`, `_160`, `_320` |
 | Latency, last sample of a data symbol to its last soft bit, every CP | 1036, 1777 and 3250 cycles at 512, 1024 and 2048 points (limit 5256, 5544, 6120 at CP 1/16, 1/8, 1/4) | `make test-top_targets_80`, `_160`, `_320` |
 | 2048-point PPDU of 24 data symbols, 4x4 4096-QAM, decoder ready and stalled for 2, 4.7 and 10 us | no overflow, weight time 2119 cycles, every soft bit against the model; a 30 us stall aborts by overflow | `make test-top_two_lane_ready_320`, `_stall_2us_320`, `_stall_5us_320`, `_stall_10us_320`, `_overflow_320` |
-| Sustained throughput, 50 PPDUs of 200 symbols, 4x4 4096-QAM, 320 MHz, 16 us gaps | no sample dropped (22,988,800 accepted), every soft bit delivered and 890,972,800 compared, 25.9 million cycles in 2,517 s on one core, in `make test` at `82bf9b7` | `make test-top_throughput` |
+| Sustained throughput, 50 PPDUs of 200 symbols, 4x4 4096-QAM, 320 MHz, 16 us gaps | no sample dropped (22,988,800 accepted), every soft bit delivered and 890,972,800 compared, 25.9 million cycles in 592 s on one core, in `make test` at `970b4e7` | `make test-top_throughput` |
 | Header request's end after the HDR's last sample, decoder ready | 1036 cycles at 512 points, 3681 at 2048 points (specification: about 3700) | `make test-top_targets_80`, `_320` |
 | Midamble weight time after the last MID sample, every CP | 625, 1126 and 2119 cycles at 512, 1024 and 2048 points, equal to the MIMO pass (limit 2448, 2592, 2880 at CP 1/16, 1/8, 1/4) | `make test-top_mid_targets_80`, `_160`, `_320` |
 | Latency with midambles, every data symbol | worst 1039, 1780 and 3253 cycles at 512, 1024 and 2048 points (limit 5256) | `make test-top_mid_targets_80`, `_160`, `_320` |
