@@ -58,6 +58,7 @@ package ane_pkg;
 
   // Register fields
   localparam int unsigned DET_THRESH_W = 16;
+  localparam int unsigned DET_POWER_W = 2 * SAMPLE_W + 2 + FFT_LOG2_MAX - 4;
   localparam int unsigned DET_PLATEAU_W = 8;
   localparam int unsigned FT_WINDOW_W = 12;
   localparam int unsigned HDR_TIMEOUT_W = 16;
