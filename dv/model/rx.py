@@ -19,8 +19,9 @@ TAP_MIN = -32768
 FT_TAPS = 256
 FT_ENERGY_WINDOW = {80: 19, 160: 37, 320: 74}
 FT_SAFE_TONES = 7
-# The peak's scaled square must reach this many floors (specification, symbol timing)
-FT_CLEAR_FLOORS = 6
+# The peak's scaled square times 2^(2 sh) N must reach this many times A P (specification,
+# symbol timing)
+FT_LEVEL_SCALE = 512
 
 DEFAULT_OPTIONS = {
     "ant_mask": 0xF,
@@ -120,9 +121,12 @@ def saturate(soft):
 
 # Acquisition
 def detect(samples, num, options, start):
-    """First detection at or after start: (index, coarse CFO, end of the detecting run) or None.
+    """First detection at or after start: (index, coarse CFO, end of the detecting run, power)
+    or None.
 
     The run end is the first sample after the detection that no longer qualifies, or None.
+    The power is P on the detecting sample, the sum of |x|^2 over the last N/16 samples and
+    the active antennas.
     """
     lag = num.n_fft // 16
     plateau = options["det_plateau"] * num.n_fft // 128
@@ -146,7 +150,7 @@ def detect(samples, num, options, start):
         if detected < end:
             cfo = np.angle(corr[detected]) / (2.0 * np.pi * lag)
             run_end = base + int(end) if end < len(above) else None
-            return base + int(detected), cfo, run_end
+            return base + int(detected), cfo, run_end, float(power[detected])
     return None
 
 
@@ -207,8 +211,11 @@ def convolve_valid(signal, kernel):
     return np.fft.ifft(product, size)[len(kernel) - 1:len(signal)]
 
 
-def fine_timing(samples, num, options, detected, coarse_cfo, run_end=None):
-    """T0 and total CFO after a detection; None for a false alarm."""
+def fine_timing(samples, num, options, detected, coarse_cfo, run_end=None, power=0.0):
+    """T0 and total CFO after a detection; None for a false alarm.
+
+    power is the detector's P on the detecting sample.
+    """
     n_fft = num.n_fft
     ants = active(options)
     first = detected
@@ -231,11 +238,11 @@ def fine_timing(samples, num, options, detected, coarse_cfo, run_end=None):
     if metric[peak] <= 0.0:
         return None
 
-    # Confirmation by the second LTF copy, with the peak clear of the floor
+    # Confirmation by the second LTF copy, with the peak at the STF's level
     second = metric[peak + n_fft]
-    if not 0.75 * metric[peak] <= second <= 4.0 / 3.0 * metric[peak]:
+    if not 0.5 * metric[peak] <= second <= 2.0 * metric[peak]:
         return None
-    if not peak_clear(metric, peak, num):
+    if not peak_loud(metric, peak, num, len(ants), power):
         return None
     t0 = earliest_path(metric, peak, num)
 
@@ -259,10 +266,11 @@ def metric_floor(square, peak, n_fft):
     return np.floor(np.sum(square[peak + n_fft // 4:peak + 3 * n_fft // 4]) / (n_fft // 2))
 
 
-def peak_clear(metric, peak, num):
-    """Whether q[p] reaches FT_CLEAR_FLOORS times the floor."""
-    square = scaled_square(metric, peak)
-    return square[peak] >= FT_CLEAR_FLOORS * metric_floor(square, peak, num.n_fft)
+def peak_loud(metric, peak, num, n_active, power):
+    """Whether q[p] 2^(2 sh) N reaches FT_LEVEL_SCALE A P."""
+    shift = max(0, int(metric[peak]).bit_length() - 16)
+    square = (int(metric[peak]) >> shift) ** 2
+    return (square << (2 * shift)) * num.n_fft >= FT_LEVEL_SCALE * n_active * int(power)
 
 
 def earliest_path(metric, peak, num):
@@ -682,8 +690,8 @@ def receive(samples, bw_mhz, options=None, genie=None):
         found = detect(samples, num, options, position)
         if found is None:
             break
-        detected, coarse, run_end = found
-        timing = fine_timing(samples, num, options, detected, coarse, run_end)
+        detected, coarse, run_end, power = found
+        timing = fine_timing(samples, num, options, detected, coarse, run_end, power)
         if timing is None:
             false_alarms += 1
             position = run_end if run_end is not None else detected + num.n_fft // 16
