@@ -174,9 +174,10 @@ tones if it is negative), with each group of N/64 reference samples turned
 by whole quarters.
 
 The unit finds the strongest peak ``p`` in its search window (``FT_WINDOW``)
-and confirms it by the second peak N samples later (the metric there must
-lie between 3/4 and 4/3 of the first) if the peak also stands clear of the
-metric's floor, ``q[p] >= 6 F`` in the terms of the ``T0`` rule below. A
+and confirms it by two tests. The second peak, N samples later, must lie
+between 1/2 and 2 times the first (``2 m[p + N] >= m[p]`` and
+``m[p + N] <= 2 m[p]``), and the peak must carry the power that the STF had
+(the level test below). A
 window without a confirmed peak is a false alarm. The window starts at the detection. When the packet
 detector's qualifying run ends at sample ``e`` and ``e + 3N/32`` lies within
 the window, the window starts at ``e + 3N/32`` instead, and peaks before it
@@ -231,44 +232,29 @@ the window, which comes at most ``FT_WINDOW * N/64 - N - W + 1`` samples
 after the label ``p + N + W - 1`` (86, 172 and 343 samples with the
 recommended 77).
 
-The floor test of the confirmation uses the same ``q`` and ``F``, and ``F``
-is complete N/4 labels before ``p + N``, so the test costs no time and the
-verdict keeps the timing given above. On noise alone the strongest label of
-a window and the label N after it often pass the ratio test by themselves,
-because the metric of noise varies little from label to label once several
-antennas add up. ``make study-sync_floor`` plays both rules in the golden
-model on windows of noise of 0.5 LSB rms (4000, 2000 and 1000 windows at
-80, 160 and 320 MHz).
+The level test compares the peak with the detector's power sum ``P`` on
+the detecting sample, the sum of ``|x|^2`` over the last N/16 samples and
+the ``A`` active antennas (``o_det_power`` of the packet detector). In the
+terms of the ``T0`` rule above the peak passes when
 
-.. list-table:: Windows of noise alone confirmed
-   :header-rows: 1
+``q[p] * 2^(2 sh) * N >= 512 * A * P``
 
-   * - Active antennas
-     - Ratio test alone
-     - With the floor test
-   * - 1
-     - 2.7, 1.3 and 1.5 %
-     - 2.1, 1.3 and 1.5 %
-   * - 2
-     - 3.2, 2.0 and 1.9 %
-     - 0.3, 0.25 and 0.3 %
-   * - 3
-     - 5.2, 2.7 and 2.3 %
-     - none, none and 0.1 %
-   * - 4
-     - 6.3, 5.2 and 2.9 %
-     - none in 7000 windows
-
-On lone STFs at -28 to -16 dBFS with four antennas the ratio test alone
-confirmed 9 of 60 at 80 MHz and 3 of 30 at 160 MHz, and the floor test none.
-On one antenna the floor test removes little, because the metric of noise
-on a single antenna has peaks far above ``6 F``. A true LTF peak keeps
-``q[p]`` at 8.6 ``F`` or more on equal Rayleigh taps at the CP 1/16
-delay-spread limit at 80 and 160 MHz (3 and 35 dB SNR, every antenna
-count), 31 ``F`` with a dead antenna and 42 ``F`` at the CFO wrap. At 320
-MHz the 74 equal taps of that limit leave 5.3 to 12 ``F``, and with 114
-equal taps at 80 MHz (the CP 1/4 limit) 6.3 ``F``. A PPDU whose peak stays
-below ``6 F`` is taken for a false alarm (known issues page).
+so the test asks for about ``m[p]^2 >= A * 32 P / (N/16)``. A signal
+without structure gives each antenna's correlation a mean square of 32 times
+the antenna's mean sample power (256 products of magnitude squared 2, over
+16), so ``32 P / (N/16)`` is the mean square of the correlations summed over
+the antennas, and such a signal at the STF's power leaves ``m^2`` at about
+pi/4 of the right-hand side. The LTF arrives on chain 0 at the STF's power,
+and its peak adds the path that lines up with the reference to that, so it
+passes on every channel. A lone STF, one whose LTF never comes, is followed
+by the noise floor, and the search then finds only the metric of noise, far
+below the test. The test looks at the peak alone and needs no floor, so a
+channel of many equal paths, whose peak holds a small share of the energy,
+passes it as well as a short one. The ratio band is wide for the same
+reason: on such a channel at low SNR the peak is the largest of many labels
+of about the same size and sits high on its noise, while the label N later
+does not. Both tests are settled before the label ``p + N`` arrives, so the
+verdict keeps the timing given above.
 
 A window is placed N/64 samples before the useful part of each field (see
 the air interface page), and it is never slipped. The tag's offset is the
