@@ -5,7 +5,8 @@
 // lowest input level, and a run of qualifying samples longer than
 // the plateau setting reports a detection with the coarse CFO taken from the
 // angle of C on the detecting sample. The end of the detecting run is reported
-// as well, because fine timing uses it to skip the guard before the LTF.
+// as well, because fine timing uses it to skip the guard before the LTF, and so
+// is P on the detecting sample, against which fine timing weighs the LTF peak.
 module ane_pkt_det
   import ane_pkg::*;
 (
@@ -18,6 +19,7 @@ module ane_pkt_det
     input  logic     [ DET_THRESH_W-1:0] i_thresh,
     input  logic     [DET_PLATEAU_W-1:0] i_plateau,
     output det_t                         o_det,
+    output logic     [  DET_POWER_W-1:0] o_det_power,
     output logic                         o_run_end,
     output logic     [       SCNT_W-1:0] o_run_end_cnt
 );
@@ -422,6 +424,7 @@ module ane_pkt_det
   logic [THRESH_W-1:0] thresh_r;
   logic [ACC_P_W-1:0] power_floor_r;
   logic cmp_power_r;
+  logic [ACC_P_W-1:0] cmp_power_sum_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || restart) begin
@@ -447,6 +450,7 @@ module ane_pkt_det
     cmp_rhs_r <= RHS_W'(side_p) * RHS_W'(thresh_r);
     cmp_cnt_r <= side_cnt;
     cmp_angle_r <= angle;
+    cmp_power_sum_r <= side_p;
   end
 
   // Compare
@@ -454,6 +458,7 @@ module ane_pkt_det
   logic above_r;
   logic [SCNT_W-1:0] above_cnt_r;
   logic signed [ANGLE_W-1:0] above_angle_r;
+  logic [ACC_P_W-1:0] above_power_sum_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || restart) begin
@@ -466,8 +471,9 @@ module ane_pkt_det
   end
 
   always_ff @(posedge i_clk) begin
-    above_cnt_r   <= cmp_cnt_r;
+    above_cnt_r <= cmp_cnt_r;
     above_angle_r <= cmp_angle_r;
+    above_power_sum_r <= cmp_power_sum_r;
   end
 
   // Plateau qualification
@@ -522,7 +528,8 @@ module ane_pkt_det
     o_run_end_cnt <= above_cnt_r;
   end
 
-  // Detection record, CFO per sample is the angle over N/16 samples
+  // Detection record, CFO per sample is the angle over N/16 samples, and P of the
+  // detecting sample for the level test of fine timing
   logic [NCO_W-1:0] coarse_cfo;
 
   assign coarse_cfo = unsigned'(NCO_W'(above_angle_r))
@@ -539,6 +546,12 @@ module ane_pkt_det
   always_ff @(posedge i_clk) begin
     o_det.cnt <= above_cnt_r;
     o_det.coarse_cfo <= coarse_cfo;
+    o_det_power <= DET_POWER_W'(above_power_sum_r);
+  end
+
+  // The power sum leaves at the width fine timing takes
+  if (ACC_P_W != DET_POWER_W) begin : g_power_width_check
+    $error("ane_pkt_det: power sum of %0d bits, port of %0d", ACC_P_W, DET_POWER_W);
   end
 
   // Assertions
@@ -664,6 +677,11 @@ module ane_pkt_det
   a_one_cycle_run_end :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && o_run_end |=> !o_run_end)
   else $error("ane_pkt_det: run end held for two cycles");
+
+  a_det_power_above_floor :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_det.valid |-> o_det_power >= DET_POWER_W'(power_floor_r))
+  else $error("ane_pkt_det: detection with a power sum below the floor");
 
   a_run_end_after_det :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_det.valid |-> !o_run_end)
