@@ -1,25 +1,29 @@
-// Energy rule of fine timing. The chosen metric is scaled by the bit length of
-// its peak and squared, and the excess over a clip level (from the sidelobe
-// floor and the peak) is summed over a running window of W labels. The latest
-// window start that holds 15/16 of the largest window energy is T0.
+// Energy rule and level test of fine timing. The chosen metric is scaled by
+// the bit length of its peak and squared, and the excess over a clip level
+// (from the sidelobe floor and the peak) is summed over a running window of W
+// labels. The latest window start that holds 15/16 of the largest window
+// energy is T0. The scaled square of the peak itself, shifted back by its
+// scale, is also weighed against the detector's power sum for the level test.
 module ane_fine_energy
   import ane_pkg::*;
 #(
     parameter int unsigned METRIC_W = 23
 ) (
-    input  logic                i_clk,
-    input  logic                i_rst_n,
-    input  bw_e                 i_bw,
-    input  logic [  SCNT_W-1:0] i_lag_n,
-    input  logic                i_valid,
-    input  logic [  SCNT_W-1:0] i_label,
-    input  logic [METRIC_W-1:0] i_metric,
-    input  logic [METRIC_W-1:0] i_peak_val,
-    input  logic [  SCNT_W-1:0] i_peak_pos,
-    output logic                o_clear,
-    output logic                o_done,
-    output logic [  SCNT_W-1:0] o_peak,
-    output logic [  SCNT_W-1:0] o_t0
+    input  logic                   i_clk,
+    input  logic                   i_rst_n,
+    input  bw_e                    i_bw,
+    input  logic [     SCNT_W-1:0] i_lag_n,
+    input  logic                   i_valid,
+    input  logic [     SCNT_W-1:0] i_label,
+    input  logic [   METRIC_W-1:0] i_metric,
+    input  logic [   METRIC_W-1:0] i_peak_val,
+    input  logic [     SCNT_W-1:0] i_peak_pos,
+    input  logic [DET_POWER_W-1:0] i_det_power,
+    input  logic [  ANT_CNT_W-1:0] i_active_ants,
+    output logic                   o_loud,
+    output logic                   o_done,
+    output logic [     SCNT_W-1:0] o_peak,
+    output logic [     SCNT_W-1:0] o_t0
 );
 
   localparam int unsigned SCALE_W = 16;
@@ -29,7 +33,12 @@ module ane_fine_energy
   localparam int unsigned CLIP_W = SQUARE_W + 2;
   localparam int unsigned CLIP_FLOORS_LOG2 = 2;
   localparam int unsigned PEAK_CLIP_LOG2 = 4;
-  localparam int unsigned CLEAR_FLOORS = 6;
+  localparam int unsigned LEVEL_SCALE_LOG2 = 9;
+  localparam int unsigned LEVEL_SHIFT_MAX = 2 * (METRIC_W - SCALE_W) + FFT_LOG2_MAX
+      - LEVEL_SCALE_LOG2;
+  localparam int unsigned LEVEL_SHIFT_W = $clog2(LEVEL_SHIFT_MAX + 1);
+  localparam int unsigned LEVEL_W = SQUARE_W + LEVEL_SHIFT_MAX;
+  localparam int unsigned ANT_POWER_W = DET_POWER_W + $clog2(N_ANT);
   localparam int unsigned ENERGY_W = SQUARE_W + 8;
   localparam int unsigned ENERGY_X16_W = ENERGY_W + 4;
   localparam int unsigned WIN_MAX = 74;
@@ -93,6 +102,7 @@ module ane_fine_energy
   // Scale from the bit length of the chosen peak
   logic [ SHIFT_W-1:0] shift;
   logic [ SHIFT_W-1:0] shift_r;
+  logic [ SHIFT_W-1:0] scaled_shift_r;
   logic [ SCALE_W-1:0] peak_scaled_r;
   logic [SQUARE_W-1:0] peak_square_r;
 
@@ -107,8 +117,31 @@ module ane_fine_energy
 
   always_ff @(posedge i_clk) begin
     shift_r <= shift;
+    scaled_shift_r <= shift_r;
     peak_scaled_r <= SCALE_W'(i_peak_val >> shift_r);
     peak_square_r <= SQUARE_W'(peak_scaled_r) * SQUARE_W'(peak_scaled_r);
+  end
+
+  // Level test, q[p] 2^(2 sh) N >= 512 A P. N is 512 or more, so we drop the
+  // 512 from both sides and shift q[p] left by 2 sh + log2 N - 9. The shift
+  // and the compare take a stage each, and the verdict settles five cycles
+  // after the peak, long before its second label. The shifted square
+  // saturates at the width of A P, which it then exceeds, so the compare
+  // stays exact.
+  logic [LEVEL_SHIFT_W-1:0] level_shift_r;
+  logic [ANT_POWER_W-1:0] level_power_r;
+  logic [LEVEL_W-1:0] level_shifted;
+  logic [ANT_POWER_W-1:0] level_square_r;
+  logic loud_r;
+
+  assign level_shifted = LEVEL_W'(peak_square_r) << level_shift_r;
+
+  always_ff @(posedge i_clk) begin
+    level_shift_r <= (LEVEL_SHIFT_W'(scaled_shift_r) << 1) + LEVEL_SHIFT_W'(log2_n)
+        - LEVEL_SHIFT_W'(LEVEL_SCALE_LOG2);
+    level_power_r <= ANT_POWER_W'(i_det_power) * ANT_POWER_W'(i_active_ants);
+    level_square_r <= |level_shifted[LEVEL_W-1:ANT_POWER_W] ? '1 : ANT_POWER_W'(level_shifted);
+    loud_r <= level_square_r >= level_power_r;
   end
 
   // Stage 1: offset from the peak and the scaled metric
@@ -188,15 +221,6 @@ module ane_fine_energy
     end else if (e2_valid_r && e2_floor_r) begin
       floor_sum_r <= floor_sum_r + FLOOR_SUM_W'(e2_square_r);
     end
-  end
-
-  // Peak clear of the floor, settled a few cycles after the label p + 3N/4 - 1
-  logic [CLIP_W+1:0] floor_clear_r;
-  logic clear_r;
-
-  always_ff @(posedge i_clk) begin
-    floor_clear_r <= (CLIP_W + 2)'(floor_sum_r >> (log2_n - 1'b1)) * (CLIP_W + 2)'(CLEAR_FLOORS);
-    clear_r <= (CLIP_W + 2)'(peak_square_r) >= floor_clear_r;
   end
 
   always_ff @(posedge i_clk) begin
@@ -336,11 +360,16 @@ module ane_fine_energy
     end
   end
 
+  // The level shift assumes N of 512 or more
+  if (32'(fft_log2(BW_80)) < LEVEL_SCALE_LOG2) begin : g_level_shift_check
+    $error("ane_fine_energy: level test needs N of at least 2^%0d", LEVEL_SCALE_LOG2);
+  end
+
   // The peak goes with the result, so the caller can tell a result of an earlier peak
-  assign o_clear = clear_r;
+  assign o_loud = loud_r;
   assign o_done = energy_done_r;
   assign o_peak = energy_peak_r;
-  assign o_t0 = energy_start_r;
+  assign o_t0   = energy_start_r;
 
   // Assertions
 `ifndef SYNTHESIS
@@ -379,7 +408,7 @@ module ane_fine_energy
       e3_step && !sum_open_r |-> e3_offset_r == energy_first_r)
   else $error("ane_fine_energy: sum starts %0d labels after the peak", $sampled(e3_offset_r));
 
-  // The floor of the present peak is complete before its second label enters
+  // The floor of the present peak is complete before its energy span enters
   logic floor_done_r;
 
   always_ff @(posedge i_clk) begin
@@ -390,10 +419,10 @@ module ane_fine_energy
     end
   end
 
-  a_floor_before_second :
+  a_floor_before_energy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      e2_valid_r && e2_offset_r == energy_full_r |-> floor_done_r)
-  else $error("ane_fine_energy: second label before the floor of its peak");
+      e2_valid_r && e2_offset_r == energy_first_r |-> floor_done_r)
+  else $error("ane_fine_energy: energy span before the floor of its peak");
 `endif
 
 endmodule

@@ -2,14 +2,15 @@
 // coarse CFO and, near the CFO wrap, the one 16 tones away on its other side.
 // After a detection we keep the largest metric of each hypothesis in the
 // whole search window, follow the larger of the two and confirm it by a metric
-// of about the same size N samples later, which may still lie inside the
+// within a factor of two N samples later, which may still lie inside the
 // window, so the present choice keeps its second label and its T0 from
-// ane_fine_energy until the window ends. The peak must also stand clear of the
-// metric's floor, which ane_fine_energy measures for the energy rule and has
-// settled long before p + N. ane_fine_cfo then measures the fine
-// CFO between the two peaks. When the packet detector reports the end of its
-// run inside the window, the window restarts 3N/32 samples after it, because
-// a sidelobe in the LTF guard could otherwise be taken for the peak.
+// ane_fine_energy until the window ends. The peak must also carry the STF's
+// power. ane_fine_energy weighs its scaled square against the detector's power
+// sum, and the verdict has settled long before p + N. ane_fine_cfo then
+// measures the fine CFO between the two peaks. When the packet detector
+// reports the end of its run inside the window, the window restarts 3N/32
+// samples after it, because a sidelobe in the LTF guard could otherwise be
+// taken for the peak.
 module ane_fine_timing
   import ane_pkg::*;
 (
@@ -18,6 +19,7 @@ module ane_fine_timing
     input  carrier_t                   i_carrier,
     input  live_t                      i_live,
     input  det_t                       i_det,
+    input  logic     [DET_POWER_W-1:0] i_det_power,
     input  logic                       i_run_end,
     input  logic     [     SCNT_W-1:0] i_run_end_cnt,
     input  logic     [FT_WINDOW_W-1:0] i_window,
@@ -159,6 +161,8 @@ module ane_fine_timing
   corr_vec_t second_vec_r;
   logic [SCNT_W-1:0] t0_r;
   logic confirm_r;
+  logic [DET_POWER_W-1:0] det_power_r;
+  logic [ANT_CNT_W-1:0] active_ants_r;
 
   // Search start after the detector's run
   logic run_end_r;
@@ -237,22 +241,19 @@ module ane_fine_timing
   logic peak_found;
   logic at_second;
   logic confirm;
-  logic [METRIC_W+1:0] second_x4;
-  logic [METRIC_W+1:0] second_x3;
-  logic [METRIC_W+1:0] peak_x4;
-  logic [METRIC_W+1:0] peak_x3;
+  logic [METRIC_W:0] second_x2;
+  logic [METRIC_W:0] peak_x2;
   logic no_peak;
-  logic peak_clear;
+  logic peak_loud;
 
   assign sel_metric = metric_r[sel_r];
   assign sel_peak_val = peak_val_r[sel_r];
   assign peak_found = |peak_found_r;
   assign at_second = peak_found && metric_label_r == second_pos_r[sel_r];
-  assign second_x4 = (METRIC_W + 2)'(sel_metric) << 2;
-  assign second_x3 = ((METRIC_W + 2)'(sel_metric) << 1) + (METRIC_W + 2)'(sel_metric);
-  assign peak_x4 = (METRIC_W + 2)'(sel_peak_val) << 2;
-  assign peak_x3 = ((METRIC_W + 2)'(sel_peak_val) << 1) + (METRIC_W + 2)'(sel_peak_val);
-  assign confirm = sel_peak_val != '0 && peak_clear && second_x4 >= peak_x3 && second_x3 <= peak_x4;
+  assign second_x2 = (METRIC_W + 1)'(sel_metric) << 1;
+  assign peak_x2 = (METRIC_W + 1)'(sel_peak_val) << 1;
+  assign confirm = sel_peak_val != '0 && peak_loud && second_x2 >= (METRIC_W + 1)'(sel_peak_val)
+      && (METRIC_W + 1)'(sel_metric) <= peak_x2;
   assign no_peak = !peak_found && past_window;
 
   logic search_step;
@@ -356,6 +357,8 @@ module ane_fine_timing
       win_start_r <= i_det.cnt;
       win_end_r <= i_det.cnt + SCNT_W'(win_len);
       coarse_cfo_r <= i_det.coarse_cfo;
+      det_power_r <= i_det_power;
+      active_ants_r <= ANT_CNT_W'(unsigned'($countones(i_carrier.ant_mask)));
       for (int unsigned h = 0; h < HYPS; h++) begin
         peak_val_r[h] <= '0;
       end
@@ -395,19 +398,21 @@ module ane_fine_timing
   ane_fine_energy #(
       .METRIC_W(METRIC_W)
   ) u_energy (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_bw      (i_carrier.bw),
-      .i_lag_n   (lag_n_r),
-      .i_valid   (energy_valid),
-      .i_label   (metric_label_r),
-      .i_metric  (metric_r[sel_nxt]),
-      .i_peak_val(sel_peak_val),
-      .i_peak_pos(peak_pos_r[sel_r]),
-      .o_clear   (peak_clear),
-      .o_done    (energy_done),
-      .o_peak    (energy_peak),
-      .o_t0      (energy_t0)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_bw         (i_carrier.bw),
+      .i_lag_n      (lag_n_r),
+      .i_valid      (energy_valid),
+      .i_label      (metric_label_r),
+      .i_metric     (metric_r[sel_nxt]),
+      .i_peak_val   (sel_peak_val),
+      .i_peak_pos   (peak_pos_r[sel_r]),
+      .i_det_power  (det_power_r),
+      .i_active_ants(active_ants_r),
+      .o_loud       (peak_loud),
+      .o_done       (energy_done),
+      .o_peak       (energy_peak),
+      .o_t0         (energy_t0)
   );
 
   // Fine CFO between the two peaks
@@ -541,6 +546,33 @@ module ane_fine_timing
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       search_step && peak_found && !second_have_r |-> past_second[SCNT_W-1] || past_second == '0)
   else $error("ane_fine_timing: search went past the second label of its peak");
+
+  // The level verdict taken with the second label is that of the present peak,
+  // q[p] 2^(2 sh) N >= 512 A P worked out here in full
+  localparam int unsigned SCALE_W = 16;
+  localparam int unsigned LEVEL_SCALE = 512;
+
+  int unsigned level_shift;
+  longint unsigned level_scaled;
+  longint unsigned level_left;
+  longint unsigned level_right;
+
+  always_comb begin
+    level_shift = 0;
+    for (int unsigned b = SCALE_W; b < METRIC_W; b++) begin
+      if (sel_peak_val[b]) begin
+        level_shift = b - SCALE_W + 1;
+      end
+    end
+    level_scaled = longint'(sel_peak_val) >> level_shift;
+    level_left   = ((level_scaled * level_scaled) << (2 * level_shift)) * longint'(n_fft);
+    level_right  = longint'(LEVEL_SCALE) * longint'(active_ants_r) * longint'(det_power_r);
+  end
+
+  a_level_of_present_peak :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      second_take |-> peak_loud == (level_left >= level_right))
+  else $error("ane_fine_timing: level verdict not that of the peak at %0d", peak_pos_r[sel_r]);
 `endif
 
 endmodule
