@@ -97,6 +97,7 @@ module ane_ofdmrx
   logic det_arm;
   logic det_restart;
   det_t det;
+  logic [DET_POWER_W-1:0] det_power;
   logic run_end;
   logic [SCNT_W-1:0] run_end_cnt;
   sync_t sync;
@@ -200,6 +201,7 @@ module ane_ofdmrx
       .i_thresh     (cfg.det_thresh),
       .i_plateau    (cfg.det_plateau),
       .o_det        (det),
+      .o_det_power  (det_power),
       .o_run_end    (run_end),
       .o_run_end_cnt(run_end_cnt)
   );
@@ -210,6 +212,7 @@ module ane_ofdmrx
       .i_carrier    (carrier),
       .i_live       (live),
       .i_det        (det),
+      .i_det_power  (det_power),
       .i_run_end    (run_end),
       .i_run_end_cnt(run_end_cnt),
       .i_window     (cfg.ft_window),
