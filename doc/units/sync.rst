@@ -81,6 +81,12 @@ pair a guard sample with an STF sample, so on a single path the run ends
 about ``N/32`` samples after the STF. Fine timing uses this count to skip
 the LTF guard.
 
+With each detection the detector also gives ``P`` of the detecting sample
+on ``o_det_power``, the same sum that the sample's threshold compare used.
+It is carried through the compare stages beside the count and leaves
+together with ``o_det``, and its value is defined only in that cycle. Fine
+timing holds it for its level test.
+
 The coarse CFO comes from the angle of ``C`` on the detecting sample. The
 angle is the phase advance over ``L`` samples, so the NCO step is
 ``angle * 2^16 / L``, a left shift by 11, 10 or 9 at 80, 160 and 320 MHz.
@@ -133,6 +139,10 @@ harm.
      - out
      - ``det_t``
      - one-cycle valid, count of the detecting sample, coarse CFO
+   * - ``o_det_power``
+     - out
+     - [32:0]
+     - ``P`` of the detecting sample, valid with ``o_det``
    * - ``o_run_end``
      - out
      - logic
@@ -220,11 +230,20 @@ all, leaves the window at the detection. The largest metric of each
 hypothesis in the whole window is its peak, and we follow the hypothesis
 with the larger peak (the coarse one on a tie). Its peak is ``p``, and from
 here on ``m`` is the metric of that hypothesis. The peak is confirmed if
-``m[p + N]`` lies between 3/4 and 4/3 of ``m[p]`` and ``q[p] >= 6 F`` (the
-floor test of the specification). Otherwise the verdict is a false alarm,
-and so is a window that ends without any metric above zero. The floor test
-keeps noise from being confirmed after a lone STF, where both labels are
-noise and often pass the ratio test (the specification gives the rates).
+``m[p + N]`` lies between 1/2 and 2 times ``m[p]`` (``2 m[p + N] >= m[p]``
+and ``m[p + N] <= 2 m[p]``) and the peak passes the level test of the
+specification,
+
+``q[p] * 2^(2 sh) * N >= 512 * A * P``
+
+where ``P`` is the detector's power sum on the detecting sample, ``A`` the
+number of active antennas, and ``q[p]`` and ``sh`` are those of the energy
+rule below. Otherwise the verdict is a false alarm, and so is a window that
+ends without any metric above zero. The level test asks the peak for the
+power that the STF had. After a lone STF the search finds only the metric of
+noise, far below the test. The test looks at the peak alone and needs no
+floor, so a channel of many equal paths, whose peak holds a small share of
+the energy, is judged like a short one (specification, Symbol timing).
 
 While the window is open, the choice (the followed hypothesis and its peak)
 can still move. It moves only on a new record, and a new record lies on the
@@ -266,12 +285,10 @@ of its own stage, which gives ``q``. An accumulator sums ``q`` over the N/2
 labels from ``p + N/4`` on, and its top bits (a shift by ``log2 N - 1``)
 give the floor ``F``. The peak metric itself goes through a second
 multiplier for ``q[p]``, and the clip level ``c`` is the larger of ``4F`` and
-``q[p] / 16``. Two registers compare ``q[p]`` with ``6F`` and hand the
-result to the search as ``o_clear``. The floor is complete at the label
-``p + 3N/4 - 1``, at least N/4 cycles before the search takes ``p + N``, so
-the flag has settled for the present choice whenever a confirmation is
-decided. ``a_floor_before_second`` checks that the floor of the present peak
-is complete when its second label enters the energy pipe. A move of the choice clears the accumulator and recomputes
+``q[p] / 16``. The floor is complete at the label ``p + 3N/4 - 1``, well
+before the energy span, and ``a_floor_before_energy`` checks that the floor
+of the present peak is complete when the first label of its span enters the
+energy pipe. A move of the choice clears the accumulator and recomputes
 ``sh``, and nothing is lost, because the floor span starts N/4 labels after
 the new peak. From the
 label ``p + N - W + 1`` on, ``r = max(q - c, 0)`` enters a running sum and
@@ -288,6 +305,19 @@ of the final ``Emax``, exactly as the rule asks, without storing the sums.
 of the span enters once and in order. ``a_sum_starts_at_first`` checks that
 the first label into the sum after a peak is ``p + N - W + 1``, and
 ``a_sum_labels_in_order`` that each later one is the one after the last.
+
+The level test is made beside ``q[p]`` in ``ane_fine_energy``.
+``ane_fine_timing`` takes ``P`` on ``i_det_power`` with the detection and
+holds it, together with the number of active antennas, until the verdict,
+and ``ane_fine_energy`` forms ``A * P`` from the two. ``N`` is 512 or more,
+so we divide both sides by 512 and shift ``q[p]`` left by
+``2 sh + log2 N - 9`` (0 to 16 bits), which is still exact. The ``sh`` of
+``q[p]`` follows it down the multiplier pipe, the shift and the compare
+take a register stage each, and the verdict has settled five cycles after a
+new peak. The search reads it at ``p + N``, at least N labels after the peak, so
+the test costs the verdict no time. ``a_level_of_present_peak`` works the
+test out in full from the present peak at every second label the search
+takes and compares the result with the verdict.
 
 .. list-table:: Energy window
    :header-rows: 1
@@ -390,6 +420,10 @@ meanwhile.
      - in
      - ``det_t``
      - detection from the packet detector
+   * - ``i_det_power``
+     - in
+     - [32:0]
+     - ``P`` of the detecting sample, taken with ``i_det``
    * - ``i_run_end``, ``i_run_end_cnt``
      - in
      - logic, [31:0]
@@ -447,6 +481,8 @@ Word lengths
      - 16 and 32 bits unsigned
    * - Floor sum, window energy ``E``
      - 42 and 40 bits unsigned, exact
+   * - Level test ``A P`` and shifted ``q[p]``
+     - 35 bits unsigned, exact, the shifted ``q[p]`` saturated at ``2^35 - 1``
    * - Peak product ``Z``
      - 41 bits per antenna, 43-bit sum, normalized to 20 bits
    * - Angle CORDIC
