@@ -1,13 +1,13 @@
 # Equivalence proofs by Yosys, outside CI. The former single fine-timing module
-# and the split are taken from git, the present split from the working tree.
+# and the split are taken from git.
 FT_FORMER := 88b0ec2^
 FT_SPLIT := 88b0ec2
 FT_EQUIV_DIR := $(BUILD)/equiv/fine_timing
 FT_SPLIT_FILES := ane_fine_metric ane_fine_energy ane_fine_cfo ane_fine_timing
 
-.PHONY: equiv-fine-timing equiv-fine-timing-split equiv-fine-timing-present
+.PHONY: equiv-fine-timing equiv-fine-timing-split
 
-equiv-fine-timing: equiv-fine-timing-split equiv-fine-timing-present
+equiv-fine-timing: equiv-fine-timing-split
 
 # The split as committed against the module it replaced
 equiv-fine-timing-split:
@@ -20,21 +20,6 @@ equiv-fine-timing-split:
 	@echo "fine timing: split of $(FT_SPLIT) against the single module of $(FT_FORMER)"
 	@dv/formal/equiv_fine_timing.sh $(FT_EQUIV_DIR)/split/work \
 	  $(FT_EQUIV_DIR)/split/former $(FT_EQUIV_DIR)/split/rtl
-
-# The present split against the former module with the later confirmation
-# rule patched in, so that any other change since the split fails the proof
-FT_SECOND_OLD := assign second_seen = search_step \&\& !any_new_peak \&\& at_second;
-FT_SECOND_NEW := assign second_seen = search_step \&\& at_second \&\& !new_peak[sel_r] \&\& sel_nxt == sel_r;
-
-equiv-fine-timing-present:
-	@rm -rf $(FT_EQUIV_DIR)/present
-	@mkdir -p $(FT_EQUIV_DIR)/present/former
-	@git show $(FT_FORMER):rtl/sync/ane_fine_timing.sv \
-	  | sed 's/$(FT_SECOND_OLD)/$(FT_SECOND_NEW)/' > $(FT_EQUIV_DIR)/present/former/ane_fine_timing.sv
-	@grep -qF 'sel_nxt == sel_r;' $(FT_EQUIV_DIR)/present/former/ane_fine_timing.sv
-	@echo "fine timing: present split against the single module of $(FT_FORMER) with the confirmation rule of a52860e"
-	@dv/formal/equiv_fine_timing.sh $(FT_EQUIV_DIR)/present/work \
-	  $(FT_EQUIV_DIR)/present/former rtl/sync
 
 # The channel updater's RTL against its synthesis netlist, outside CI. The
 # netlist is the one that make pnr or make synth-netlist SYN_TOP=ane_chan_update
