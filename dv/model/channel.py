@@ -84,7 +84,9 @@ def unitary_taps(rng, n=4):
 
 
 def shaped_taps(rng, shape, n_fft):
-    """Taps of a per-PPDU channel shape: null, correlated or unitary."""
+    """Taps of a per-PPDU channel shape: null, correlated, unitary or uniform."""
+    if shape["kind"] == "uniform":
+        return rayleigh_taps(rng, shape["taps"], "uniform")
     if shape["kind"] == "null":
         return null_taps(rng, n_fft, shape["tone"])
     if shape["kind"] == "correlated":
@@ -305,6 +307,20 @@ def noise_variance(signal_power, snr_db, num):
     return signal_power * num.n_fft / (num.n_occ * 10.0 ** (snr_db / 10.0))
 
 
+def segment_variance(ppdus, starts, powers, snr_db, num, n_samples, ratio):
+    """Noise per sample at one SNR per PPDU over that PPDU's own power.
+
+    Each PPDU's noise starts at the end of the PPDU before it (the first's at
+    sample 0), so the gap ahead of a PPDU carries its noise.
+    """
+    edges = [0] + [int(round((starts[index] + ppdus[index].length) / ratio))
+                   for index in range(len(ppdus) - 1)] + [n_samples]
+    variance = np.empty(n_samples)
+    for index, (first, last) in enumerate(zip(edges[:-1], edges[1:])):
+        variance[first:last] = noise_variance(powers[index], snr_db[index], num)
+    return variance
+
+
 def front_end(ppdus, rng, channels, gaps_us, lead_us=8.0, tail_us=8.0, cfo_hz=0.0,
               offset_ppm=0.0, snr_db=40.0, level_dbfs=-15.0, dead=(), truncate=None,
               tap_spacing=1, preamble_dbfs=None, noise_lsb=None):
@@ -315,10 +331,13 @@ def front_end(ppdus, rng, channels, gaps_us, lead_us=8.0, tail_us=8.0, cfo_hz=0.
     (None keeps all). Returns the samples (4, n) as complex integers and the truth.
     preamble_dbfs puts the preamble (STF and LTF) of every PPDU at that level on
     each antenna in place of level_dbfs, and noise_lsb then gives the noise in LSB
-    rms per antenna in place of snr_db.
+    rms per antenna in place of snr_db. With preamble_dbfs, snr_db may also hold
+    one SNR per PPDU (segment_variance).
     """
     if noise_lsb is not None and preamble_dbfs is None:
         raise ValueError("noise in LSB needs the preamble level")
+    if np.ndim(snr_db) and preamble_dbfs is None:
+        raise ValueError("an SNR per PPDU needs the preamble level")
     num = air.NUMEROLOGY[ppdus[0].bw_mhz]
     fs = num.sample_rate
     cfos = np.broadcast_to(np.asarray(cfo_hz, dtype=float), (len(ppdus),))
@@ -360,6 +379,8 @@ def front_end(ppdus, rng, channels, gaps_us, lead_us=8.0, tail_us=8.0, cfo_hz=0.
     signal_power = float(np.mean(powers))
     if noise_lsb is not None:
         variance = noise_lsb ** 2
+    elif np.ndim(snr_db):
+        variance = segment_variance(ppdus, starts, powers, snr_db, num, clean.shape[1], ratio)
     else:
         variance = noise_variance(signal_power, snr_db, num)
     noisy = clean + awgn(rng, clean.shape, variance)

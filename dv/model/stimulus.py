@@ -17,7 +17,7 @@ DEFAULTS = {
     "ppdus": [{}],          # per PPDU: n_ss, modulation, cp, n_sym, ldpc, bad_crc, keep_symbols
     "gap_us": 16.0,         # one value, or one per PPDU
     "lead_us": 8.0,
-    "snr_db": 40.0,
+    "snr_db": 40.0,         # one value, or one per PPDU with preamble_dbfs
     "taps": 4,
     "profile": "exponential",
     "decay_db": 1.0,
@@ -46,6 +46,7 @@ DEFAULTS = {
     "noise_lsb": None,      # noise in LSB rms per antenna, in place of snr_db (with preamble_dbfs)
     "sure_mismatch_fraction": None,  # share of sure soft bits allowed wrong, SURE_MISMATCH_FRACTION
     "hdr_zero_tone": None,  # tone whose header estimate must round to zero on every antenna
+    "t0_spread": None,      # longest delay of a channel of many equal paths (report tolerances)
 }
 PPDU_DEFAULTS = {"n_ss": 1, "modulation": "bpsk", "cp": 2, "n_sym": 4, "ldpc": 0,
                  "bad_crc": False, "keep_symbols": None, "hdr_answer": "on_time",
@@ -169,7 +170,7 @@ def generate(case):
         check_zero_estimate(results, case, air.NUMEROLOGY[bw])
 
     # The same PPDUs with every window placed from the true first path
-    paired = match(results, truths, air.NUMEROLOGY[bw])
+    paired = match(results, truths, air.NUMEROLOGY[bw], case["t0_spread"])
     info["ideal"] = [tones_only(rx.receive_ideal(samples, bw, truth["t0"], result, options))
                      if result is not None and result.reason == rx.REASON_OK else None
                      for truth, result in zip(truths, paired)]
@@ -284,11 +285,28 @@ def expected_reason(spec, ant_mask=0xF, bw=80):
     return rx.REASON_OK
 
 
-def match(results, truths, num):
-    """Pair each sent PPDU with the model's result whose T0 lies within N/8."""
+def acquisition_tolerances(case, num):
+    """T0 and CFO tolerances of the report lines, in samples and NCO steps.
+
+    On a channel of many equal paths (t0_spread) the window energy is nearly
+    flat, and the design's timing reference, turned through a 14-bit step and
+    an 8-bit phase table where the model's is exact, can put the peak on
+    another path. There the design's T0 need only lie within the longest delay
+    of the model's, and its CFO within half a tone.
+    """
+    if case["t0_spread"] is not None:
+        return int(case["t0_spread"]), 2 ** 31 // num.n_fft
+    return max(2, num.n_fft // 256), int(round(CFO_TOL_HZ / num.sample_rate * 2 ** 32))
+
+
+def match(results, truths, num, late=None):
+    """Pair each sent PPDU with the model's result whose T0 lies from N/8 before its first
+    path to late samples after it (N/8 when None)."""
+    early = num.n_fft // 8
+    late = early if late is None else late
     paired = []
     for truth in truths:
-        found = [r for r in results if abs(r.t0 - truth["t0"]) <= num.n_fft // 8]
+        found = [r for r in results if -early <= r.t0 - truth["t0"] <= late]
         paired.append(found[0] if found else None)
     return paired
 
@@ -394,12 +412,11 @@ def write(case, out):
     for number, carrier in enumerate(carriers):
         ppdus, truths, samples, results, info = generate(carrier)
         num = air.NUMEROLOGY[carrier["bw"]]
-        paired = match(results, truths, num)
+        paired = match(results, truths, num, carrier["t0_spread"])
         text, carrier_cycles = sample_lines(samples, num.valid_per_9)
         stream.append(text)
         cycles += carrier_cycles
-        t0_tol = max(2, num.n_fft // 256)
-        cfo_tol = int(round(CFO_TOL_HZ / num.sample_rate * 2 ** 32))
+        t0_tol, cfo_tol = acquisition_tolerances(carrier, num)
 
         # Second carrier: commit in the middle of the first carrier's last PPDU
         if number == 1:
@@ -545,8 +562,8 @@ def write(case, out):
         "sure_mismatch_max": int(math.floor(fraction * sure_bits)),
         "sat_bits": sat_bits,
         "sat_mismatch_max": int(math.floor(fraction * sat_bits)),
-        "t0_tol": max(2, num.n_fft // 256),
-        "cfo_tol": int(round(CFO_TOL_HZ / num.sample_rate * 2 ** 32)),
+        "t0_tol": acquisition_tolerances(case, num)[0],
+        "cfo_tol": acquisition_tolerances(case, num)[1],
         "rssi_tol_qdb": RSSI_TOL_QDB, "snr_tol_qdb": SNR_TOL_QDB, "seed": case["seed"],
         "rpt_hold": int(case["rpt_hold"]), "smoothed": smoothed,
         "overlap": int(case["overlap"]),

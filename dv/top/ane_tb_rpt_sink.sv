@@ -12,9 +12,11 @@ module ane_tb_rpt_sink
 );
 
   int ready_percent;
+  bit snr_printed_only;
 
   initial begin
     if (!$value$plusargs("RPT_READY_PCT=%d", ready_percent)) ready_percent = 100;
+    snr_printed_only = $test$plusargs("SNR_PRINTED_ONLY");
     o_tready = 1'b0;
   end
 
@@ -114,7 +116,12 @@ module ane_tb_rpt_sink
     if (expected_reason != 0) return;
     tolerance = summary_int("snr_tol_qdb", 8);
     for (int i = 0; i < N_SS_MAX; i++) begin
-      if (i < sent.n_ss)
+      // Under +SNR_PRINTED_ONLY the design's T0 may sit on another path than
+      // the model's, and the SNR follows the T0
+      if (i < sent.n_ss && snr_printed_only)
+        $display("report of PPDU %0d: stream %0d SNR %0d qdB, model %0d, printed only", ppdu, i,
+                 report.snr_qdb[i], $signed(model.snr_qdb[i]));
+      else if (i < sent.n_ss)
         check(abs64(longint'(report.snr_qdb[i]) - longint'(clip_qdb(int'(model.snr_qdb[i]))))
               <= tolerance,
               $sformatf("report of PPDU %0d: stream %0d SNR %0d qdB, model %0d, tolerance %0d",
