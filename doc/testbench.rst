@@ -141,7 +141,9 @@ its header request. No run may compare more than the model's count.
 **Report reader.** ``i_rpt_tready`` is high in ``RPT_READY_PCT`` percent of
 the cycles. When the summary sets ``rpt_hold``, it stays low until the front
 end has played the file and the soft-bit stream is idle. Each report is
-checked as below.
+checked as below. Under ``+SNR_PRINTED_ONLY`` the SNR of each present stream
+is printed next to the model's and not checked, for cases in which the
+design's ``T0`` may sit on another path than the model's.
 
 **Second outcome.** A PPDU can carry a second allowed reason in ``ppdu.txt``
 (the stall cases allow an overflow). Its report decides which of the two
@@ -290,8 +292,8 @@ Checks and bounds
    * - Report ``rssi_qdb``
      - ``rssi_tol_qdb``
    * - Report ``snr_qdb`` of each present stream, received PPDUs only
-     - ``snr_tol_qdb``, the model's value clipped to 0 .. 255; absent
-       streams read 0
+     - ``snr_tol_qdb``, the model's value clipped to 0 .. 255, unless
+       ``+SNR_PRINTED_ONLY``; absent streams read 0
    * - Report ``ppdu``, ``kind``, ``reason``, ``reserved``
      - exact; one report per PPDU number, and the numbers from 0 after
        reset with no gap, in any order (reports follow the order in which
@@ -1436,6 +1438,57 @@ arithmetic puts its tap EVM about 1 dB above the model's with the update
 off as well. The model's EVM at ``MU`` 2 lies 0.9 dB above its EVM with
 the update off on the same samples (-51.97 against -52.88 dB and -52.08
 against -52.94 dB).
+
+Dense channel tests
+~~~~~~~~~~~~~~~~~~~
+
+The cases of ``dv/tests/cases/dense_channel.py`` are in
+``dv/top/test_dense.mk``, and the verification page lists what each must
+show. Each PPDU is one BPSK symbol from chain 0, with the preamble at
+-22 dBFS on every antenna, no CFO and N samples of noise before the next
+one. It goes through a new ``uniform`` channel: complex Gaussian taps of
+equal mean power, independent for every antenna pair, at every delay from 0
+to the delay-spread limit of its CP, with unit mean power per antenna from
+chain 0. Each PPDU has its own SNR (``snr_db`` as a list). Every check of
+the traffic flow applies, with the report's ``T0`` and CFO tolerances of
+``t0_spread`` and the SNR report printed (``+SNR_PRINTED_ONLY``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Make target
+     - Case, seed
+     - Stimulus and checks
+   * - ``test-top_dense_80``
+     - ``dense_channel.cp4_80``, 191
+     - 24 PPDUs at 80 MHz and CP 1/4 on 114 taps (delays 0 to 113), 12 at
+       10 dB, 6 at 20 dB and 6 at 30 dB. Every PPDU must be received
+   * - ``test-top_dense_320``
+     - ``dense_channel.cp4_cp8_320``, 192
+     - 16 PPDUs at 320 MHz, CP 1/4 on 454 taps and CP 1/8 on 201 taps in
+       turn, each CP at 20 and 30 dB. Every PPDU must be received
+   * - ``test-top_dense_lone_80``
+     - ``dense_channel.lone_cp4_80``, 193
+     - 16 PPDUs at 80 MHz and CP 1/4 on 114 taps, at 20 and 30 dB in turn,
+       40 us apart, each behind a lone STF drawn as in
+       ``robust.lone_stf_160`` (-28 to -16 dBFS, 2N to 3N samples of noise
+       before the PPDU's STF). The run must end with ``CNT_FALSE_ALARM``
+       16, one header request per PPDU and every PPDU received
+
+On these channels the peak of the timing metric lies on one of many paths
+of about the same size, and the window energy of the ``T0`` rule is nearly
+flat. The model turns its timing reference exactly, and the design through
+a step of 2^-14 turn a sample and an 8-bit phase table (sync unit page). A
+turn of a quarter of that step put the model's own peak, ``T0`` and CFO
+where the design put them on PPDU 6 of ``test-top_dense_80`` (``T0`` 92
+samples after the first path in place of 53, the CFO 270,952 NCO steps in
+place of -20,116, and the design 267,520). The cases therefore pair the
+model's ``T0`` with a PPDU up to the longest delay after its first path,
+and allow the design's ``T0`` that far from the model's and its CFO half a
+tone. The SNR follows the ``T0``: the model's SNR of PPDU 18 (30 dB) is
+16.5 dB with ``T0`` 100 samples after the first path and 35.8 dB with
+``T0`` on it, so it is printed. The soft bits, the tap EVM and the counters are
+checked as in every traffic test.
 
 Midamble tests
 ~~~~~~~~~~~~~~

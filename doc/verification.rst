@@ -103,6 +103,11 @@ what the testbench does around them:
      - Effect
    * - ``cfo_hz``
      - one CFO for every PPDU, or a list with one per PPDU
+   * - ``snr_db``
+     - one SNR for every PPDU, or, with ``preamble_dbfs``, a list with one
+       per PPDU. Each PPDU's SNR is taken over its own power, and its noise
+       starts at the end of the PPDU before it, so the gap ahead of a PPDU
+       carries its noise
    * - ``then``
      - a second carrier, given as overrides of the case keys (``bw``,
        ``lead_us``, ``ppdus``, ``seed``). Its samples follow the first
@@ -161,7 +166,15 @@ what the testbench does around them:
        (two equal taps one sample apart, ``H(k) = h (1 - exp(-j 2 pi (k -
        tone) / N))`` on every antenna pair), ``correlated`` (flat, each
        column from 1 on is column 0 plus ``share`` times a Rayleigh column
-       of its own) or ``unitary`` (flat, a random unitary matrix)
+       of its own), ``unitary`` (flat, a random unitary matrix) or
+       ``uniform`` (``taps`` Rayleigh taps of equal mean power at delays 0
+       to ``taps - 1``, unit total power per antenna pair)
+   * - ``t0_spread``
+     - the longest delay of a channel of many equal paths, on which ``T0``
+       may sit on any path. The model's ``T0`` pairs with a PPDU up to this
+       many samples after its first path, and the report's ``T0`` may lie
+       this far from the model's and its CFO half a tone (testbench page,
+       section Dense channel tests)
    * - ``preamble_dbfs``, ``noise_lsb``
      - every antenna's preamble (STF and LTF) at this level in place of
        ``level_dbfs``, and the noise in LSB rms per antenna in place of
@@ -415,6 +428,11 @@ The cases live in ``dv/tests/cases/``.
        streams on correlated columns with and without a midamble, and four
        streams of 4096-QAM on a unitary channel with ``TRACK.MU`` written 0
        and 1
+   * - ``dense_channel``
+     - one BPSK symbol per PPDU through a new channel of equal Rayleigh taps
+       at every delay up to the delay-spread limit, at CP 1/4 at 80 MHz
+       (114 taps) and at CP 1/4 and 1/8 at 320 MHz (454 and 201 taps), 10 to
+       30 dB, N samples of noise apart or each behind a lone STF
 
 The ``robust`` cases stand for faults that the ports show on legal input.
 Their tests are in ``dv/top/test_robust.mk``, and the testbench page gives
@@ -1033,6 +1051,39 @@ received with every soft bit compared with the model.
      - ``TRACK`` reads back ``MU`` 2, no sure soft bit of the wrong sign,
        and the tap EVM at most 0.5 dB further above the update-off run's
        than the model's
+
+Dense channels
+~~~~~~~~~~~~~~
+
+The tests of ``dv/top/test_dense.mk`` (testbench page) send PPDUs through
+channels of equal paths at every delay up to the delay-spread limit of the
+operating limits, where the peak of the timing metric holds only a small
+share of the energy. Every PPDU must be confirmed and received, with the
+header right and every soft bit compared with the model. The report's
+``T0`` and CFO are compared within the tolerances that ``t0_spread`` gives
+(section Reference model), and its SNR is printed, because on these
+channels the design's ``T0`` can sit on another path than the model's.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault
+     - Make target
+     - Expected
+   * - an LTF on 114 equal paths taken for a false alarm at 80 MHz, CP 1/4
+     - ``test-top_dense_80``
+     - 24 PPDUs, 12 at 10 dB, 6 at 20 dB and 6 at 30 dB: 24 reports of
+       reason 0, ``CNT_PPDU_OK`` 24, the tap EVM within 0.5 dB of the model
+   * - the same on 454 and 201 equal paths at 320 MHz, CP 1/4 and 1/8
+     - ``test-top_dense_320``
+     - 16 PPDUs, the two CPs in turn at 20 and 30 dB: every one received
+   * - a lone STF taken for a PPDU, or a PPDU on 114 equal paths taken for
+       a false alarm, when both come in turn
+     - ``test-top_dense_lone_80``
+     - 16 lone STFs at -28 to -16 dBFS, drawn as in
+       ``test-top_lone_stf_160`` at 80 MHz, each 2N to 3N samples ahead of
+       a PPDU at CP 1/4 on 114 equal paths at 20 or 30 dB:
+       ``CNT_FALSE_ALARM`` 16, 16 header requests and every PPDU received
 
 Model choices
 -------------
