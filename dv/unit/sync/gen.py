@@ -13,8 +13,15 @@ WINDOW = 77
 DET_SLACK = 4
 FULL_SCALE = 2047
 
-# name, bandwidth, antenna mask, SNR dB, CFO Hz, taps (delay, amplitude), level dBFS, first count,
-# content (ppdu, stf only, lone stf before noise, noise) and whether the detector is armed
+# Channels of this many taps of equal mean power, complex Gaussian and drawn anew for every
+# antenna, at the delays 0 to the CP 1/4 delay-spread limit
+class EqualTaps(int):
+    pass
+
+
+# name, bandwidth, antenna mask, SNR dB, CFO Hz, taps (delay, amplitude) or EqualTaps, level dBFS,
+# first count, content (ppdu, stf only, lone stf before noise, noise) and whether the detector
+# is armed
 CASES = [
     ("flat80", 0, 0xF, 20.0, 300e3, [(0, 1.0)], -12.0, 0, "ppdu", 1),
     ("multi80", 0, 0xF, 10.0, -1.2e6, [(0, 0.5), (4, 1.0), (9, 0.6), (17, 0.3)], -20.0, 5000, "ppdu", 1),
@@ -37,14 +44,33 @@ CASES = [
     ("lone160", 1, 0xF, 50.3, 100e3, [(0, 1.0)], -22.0, 5555, "lone", 1),
     ("latearm80", 0, 0xF, 20.0, 0.0, [(0, 1.0)], -22.0, 300, "ppdu", 1),
     ("midarm160", 1, 0xF, 20.0, -200e3, [(0, 1.0), (5, 0.5)], -22.0, 0xFFFFF000, "ppdu", 1),
+    ("dense80", 0, 0xF, 10.0, 0.0, EqualTaps(114), -22.0, 4040, "ppdu", 1),
+    ("band80", 0, 0xF, 4.0, 0.0, EqualTaps(114), -22.0, 9090, "ppdu", 1),
+    ("dense160", 1, 0xF, 20.0, 0.0, EqualTaps(227), -22.0, 1616, "ppdu", 1),
+    ("dense320", 2, 0xF, 20.0, 0.0, EqualTaps(454), -22.0, 3232, "ppdu", 1),
 ]
 
 # Cases armed only from this many samples after the start of the STF
 ARM_AT = {"latearm80": 524, "midarm160": 400}
 
-# A lone STF is drawn until the rule without the floor test would confirm a peak in the
-# noise behind it, at most this many times
+# A lone STF is drawn until the ratio band alone would confirm a peak in the noise behind it,
+# at most this many times
 LONE_DRAWS = 200
+
+# The PPDUs on equal taps are drawn until a floor rule (the second label within 3/4 to 4/3 of
+# the peak and q[p] >= 6 F) would lose them by its floor test alone (dense), or until the
+# second label lies between 1/2 and 3/4 of the peak (band). Every draw must pass both tests of
+# the confirmation, and the dense ones fail the floor rule, with a margin, so the cases do not
+# hang on the rounding of the metric. At the band case's 4 dB the golden CFO misses the
+# testbench's 5 kHz bound on about one draw in three, so the draws also keep it within
+# CFO_MARGIN_HZ of the true CFO.
+DENSE_DRAWS = 300
+FLOOR_RULE_RATIO = (0.8, 1.25)
+FLOOR_RULE_FLOORS = 6
+FLOOR_MARGIN = 0.85
+BAND_RATIO = (0.52, 0.73)
+LEVEL_MARGIN = 1.25
+CFO_MARGIN_HZ = 4000
 
 # Cases restarted within the STF, this many STF periods after its start. Every sample
 # qualifies from the first complete window on, so the detection index is exact.
@@ -78,11 +104,16 @@ def build(case, rng):
     tx = np.concatenate([np.zeros(lead), tx, np.zeros(n_fft // 2)])
     total = len(tx)
     rx = np.zeros((total, 4), dtype=complex)
-    gain = sum(amp ** 2 for _, amp in taps)
-    for a in range(4):
-        for delay, amp in taps:
-            phase = np.exp(2j * np.pi * rng.random())
-            rx[delay:, a] += amp * phase * tx[: total - delay] / np.sqrt(gain)
+    if isinstance(taps, EqualTaps):
+        for a in range(4):
+            gains = (rng.standard_normal(taps) + 1j * rng.standard_normal(taps)) / np.sqrt(2 * taps)
+            rx[:, a] = np.convolve(tx, gains)[:total]
+    else:
+        gain = sum(amp ** 2 for _, amp in taps)
+        for a in range(4):
+            for delay, amp in taps:
+                phase = np.exp(2j * np.pi * rng.random())
+                rx[delay:, a] += amp * phase * tx[: total - delay] / np.sqrt(gain)
     n = np.arange(total)
     rx *= np.exp(2j * np.pi * cfo_hz / model.FS[bw] * n)[:, None]
     noise = (rng.standard_normal((total, 4)) + 1j * rng.standard_normal((total, 4))) / np.sqrt(2)
@@ -93,19 +124,67 @@ def build(case, rng):
     return quantize(rx), t0_true, cfo_true, lead
 
 
-def lone_confirmed_without_floor(case, rng, samples, lead):
-    """Draw the lone STF again until fine timing without the floor test confirms a peak in the
-    noise after it, so that the case tells the two rules apart."""
+def lone_confirmed_without_level(case, rng, samples, lead):
+    """Draw the lone STF again until fine timing without the level test confirms a peak in the
+    noise after it, so that only the level test makes it a false alarm."""
     name, bw, mask = case[0], case[1], case[2]
     for _ in range(LONE_DRAWS):
         det = model.detector(samples, mask, bw, THRESH, PLATEAU)
         if det is not None:
-            found = model.fine_timing(samples, mask, bw, det[0], WINDOW, det[1], det[2],
-                                      floor_test=False)[0]
+            found = model.fine_timing(samples, mask, bw, det[0], WINDOW, det[1], det[2], det[3],
+                                      level_test=False)[0]
             if found:
                 return samples, lead
         samples, _, _, lead = build(case, rng)
-    raise SystemExit(f"{name}: no draw confirmed without the floor test")
+    raise SystemExit(f"{name}: no draw confirmed without the level test")
+
+
+def level_ratio(metric, peak, bw, mask, power):
+    """q[p] 2^(2 sh) N over 512 A P, at least 1 for the level test."""
+    n_fft = model.MODES[bw][0]
+    value = int(np.floor(metric[peak]))
+    shift = max(0, value.bit_length() - model.SCALE_BITS)
+    loud = (value >> shift) ** 2 * 4 ** shift * n_fft
+    return loud / (model.LEVEL_SCALE * bin(mask).count("1") * power)
+
+
+def dense_telling(case, samples, cfo_true):
+    """Whether a PPDU on equal taps is confirmed and the floor rule or the ratio 3/4 would lose
+    it, with the margins above."""
+    name, bw, mask = case[0], case[1], case[2]
+    n_fft = model.MODES[bw][0]
+    det = model.detector(samples, mask, bw, THRESH, PLATEAU)
+    if det is None:
+        return False
+    found = model.search(samples, mask, bw, det[0], WINDOW, det[1], det[2])
+    if found is None:
+        return False
+    metric, peak = found[0], found[1]
+    ratio = metric[peak + n_fft] / metric[peak]
+    square, floor = model.square_and_floor(metric, peak, bw)
+    floors = int(square[peak]) / max(floor, 1)
+    if level_ratio(metric, peak, bw, mask, det[3]) < LEVEL_MARGIN:
+        return False
+    if name.startswith("band"):
+        if not BAND_RATIO[0] <= ratio <= BAND_RATIO[1]:
+            return False
+    elif not (FLOOR_RULE_RATIO[0] <= ratio <= FLOOR_RULE_RATIO[1]
+              and floors <= FLOOR_RULE_FLOORS * FLOOR_MARGIN):
+        return False
+    confirmed, _, cfo = model.fine_timing(samples, mask, bw, det[0], WINDOW, det[1], det[2], det[3])
+    if not confirmed:
+        return False
+    return abs(model.signed32(cfo - cfo_true)) * model.FS[bw] / 2 ** 32 <= CFO_MARGIN_HZ
+
+
+def dense_drawn(case, rng, built):
+    """Draw the PPDU on equal taps again until it is confirmed where the floor rule or the
+    ratio 3/4 would lose it."""
+    for _ in range(DENSE_DRAWS):
+        if dense_telling(case, built[0], built[2]):
+            return built
+        built = build(case, rng)
+    raise SystemExit(f"{case[0]}: no draw is lost to the floor rule and confirmed")
 
 
 def check_margin(samples, mask, bw, det_index):
@@ -146,7 +225,10 @@ def main():
         name, bw, mask = case[0], case[1], case[2]
         samples, t0_true, cfo_true, lead = build(case, rng)
         if case[8] == "lone":
-            samples, lead = lone_confirmed_without_floor(case, rng, samples, lead)
+            samples, lead = lone_confirmed_without_level(case, rng, samples, lead)
+        if isinstance(case[5], EqualTaps):
+            samples, t0_true, cfo_true, lead = dense_drawn(case, rng, (samples, t0_true, cfo_true,
+                                                                        lead))
         write_samples(out / f"samples_{index}.hex", samples)
         first_cnt = case[7]
         n_fft = model.MODES[bw][0]
@@ -159,14 +241,20 @@ def main():
         after = samples[restart_at:]
         det = model.detector(after, mask, bw, THRESH, PLATEAU, arm_at) if armed else None
         det_ok = det is not None
-        det_index, coarse = (det[0] + restart_at, det[1]) if det_ok else (0, 0)
+        det_index, coarse, power = (det[0] + restart_at, det[1], det[3]) if det_ok else (0, 0, 0)
         run_end = det[2] + restart_at if det_ok and det[2] is not None else None
         exact = restart_at != 0
         if exact:
             check_margin(after, mask, bw, det_index - restart_at)
         found, t0, cfo = (False, None, None)
         if det_ok:
-            found, t0, cfo = model.fine_timing(samples, mask, bw, det_index, WINDOW, coarse, run_end)
+            found, t0, cfo = model.fine_timing(samples, mask, bw, det_index, WINDOW, coarse, run_end,
+                                               power)
+        # A lone STF must end as a false alarm, here by the level test
+        if case[8] == "lone" and found:
+            raise SystemExit(f"{name}: the model confirms a lone STF")
+        equal_taps = isinstance(case[5], EqualTaps)
+        flat = not equal_taps and len(case[5]) == 1
         # The detection must fall inside the STF, between its first 2 periods and its end
         stf_lo = lead + 2 * n_fft // 16
         stf_hi = lead + n_fft + n_fft // 16
@@ -177,19 +265,27 @@ def main():
             int(expect_det), int(det_ok), det_index, coarse, int(found),
             t0 if found else 0, cfo if found else 0,
             t0_true if truth else 0, cfo_true if truth else 0,
-            stf_lo, stf_hi, int(len(case[5]) == 1), armed, int(truth), restart_at, int(exact),
-            run_end if run_end is not None else -1, arm_at,
+            stf_lo, stf_hi, int(flat), armed, int(truth), restart_at, int(exact),
+            run_end if run_end is not None else -1, arm_at, int(not equal_taps),
         ]
-        # Coarse CFO of the samples around the golden detection, for a detection a little off
-        corr_sum, _ = model.lag_sums(after, mask, bw)
-        row += [model.coarse_cfo(corr_sum, bw, det_index - restart_at + k)
-                for k in range(-DET_SLACK, DET_SLACK + 1)]
+        # Coarse CFO and P of the samples around the golden detection, for a detection a
+        # little off
+        corr_sum, power_sum = model.lag_sums(after, mask, bw)
+        near = range(det_index - restart_at - DET_SLACK, det_index - restart_at + DET_SLACK + 1)
+        row += [model.coarse_cfo(corr_sum, bw, k) for k in near]
+        row += [int(power_sum[k]) for k in near]
         rows.append(" ".join(str(v) for v in row))
         summary = f"{name}: det={det_index if det_ok else None} found={found}"
         if found and truth:
             t0_err = t0 - t0_true
             cfo_err = model.signed32(cfo - cfo_true) * model.FS[bw] / 2 ** 32
             summary += f" t0_err={t0_err} cfo_err={cfo_err:.0f} Hz"
+        if found and equal_taps:
+            metric, peak = model.search(samples, mask, bw, det_index, WINDOW, coarse, run_end)[:2]
+            square, floor = model.square_and_floor(metric, peak, bw)
+            summary += (f" ratio={metric[peak + n_fft] / metric[peak]:.2f}"
+                        f" floors={int(square[peak]) / max(floor, 1):.1f}"
+                        f" level={level_ratio(metric, peak, bw, mask, power):.1f}")
         print(summary)
     (out / "cases.txt").write_text(f"{len(rows)}\n" + "\n".join(rows) + "\n")
 

@@ -16,8 +16,8 @@ ENERGY_WINDOW = {0: 19, 1: 37, 2: 74}
 SCALE_BITS = 16
 CLIP_FLOORS = 4
 PEAK_CLIP_DIV = 16
-# q[p] must reach this many floors for a confirmation
-CLEAR_FLOORS = 6
+# Level test: q[p] 2^(2 sh) N must reach this many times A P
+LEVEL_SCALE = 512
 
 
 def lfsr_bits(width, taps, count):
@@ -125,10 +125,18 @@ def square_and_floor(metric, peak, bw):
     return square, int(np.sum(square[peak + n_fft // 4:peak + 3 * n_fft // 4])) // (n_fft // 2)
 
 
-def peak_clear(metric, peak, bw):
-    """Whether the peak stands clear of the floor: q[p] >= CLEAR_FLOORS F."""
-    square, floor = square_and_floor(metric, peak, bw)
-    return int(square[peak]) >= CLEAR_FLOORS * floor
+def ratio_in_band(first, second):
+    """Whether the second label lies between 1/2 and 2 times the peak."""
+    return 2 * second >= first and second <= 2 * first
+
+
+def peak_loud(metric, peak, bw, mask, power):
+    """Whether the peak carries the STF's level: q[p] 2^(2 sh) N >= LEVEL_SCALE A P."""
+    n_fft = MODES[bw][0]
+    value = int(np.floor(metric[peak]))
+    shift = max(0, value.bit_length() - SCALE_BITS)
+    square = (value >> shift) ** 2
+    return square * 4 ** shift * n_fft >= LEVEL_SCALE * bin(mask).count("1") * int(power)
 
 
 def energy_t0(metric, peak, bw):
@@ -176,9 +184,10 @@ def coarse_cfo(corr_sum, bw, index):
 
 
 def detector(samples, mask, bw, thresh, plateau, arm_at=0):
-    """Streaming detector model. samples: (n, 4) complex integers. Returns (index, coarse CFO, run end)
-    or None. The run end is the first sample after the detection that does not qualify, or None.
-    The detector is armed from sample arm_at on, and a run counts only armed samples."""
+    """Streaming detector model. samples: (n, 4) complex integers. Returns (index, coarse CFO, run
+    end, P) or None. The run end is the first sample after the detection that does not qualify, or
+    None, and P is the power sum on the detecting sample. The detector is armed from sample arm_at
+    on, and a run counts only armed samples."""
     n_fft = MODES[bw][0]
     lag = n_fft // 16
     log2_n = n_fft.bit_length() - 1
@@ -195,7 +204,7 @@ def detector(samples, mask, bw, thresh, plateau, arm_at=0):
         if run >= plateau_samples:
             ends = np.flatnonzero(~above[n + 1:])
             run_end = n + 1 + int(ends[0]) if len(ends) else None
-            return n, coarse_cfo(corr_sum, bw, n), run_end
+            return n, coarse_cfo(corr_sum, bw, n), run_end, int(power_sum[n])
         run += 1
     return None
 
@@ -212,9 +221,9 @@ def search_start(bw, det_index, window, run_end):
     return det_index
 
 
-def fine_timing(samples, mask, bw, det_index, window, coarse, run_end=None, floor_test=True):
-    """Fine timing model. Returns (found, T0 index, total CFO) with indices into samples.
-    floor_test False leaves out the peak's floor test, for picking stimulus only."""
+def search(samples, mask, bw, det_index, window, coarse, run_end=None):
+    """Peak search of fine timing. Returns (metric, peak, correlations, CFO offset) of the
+    followed hypothesis on the label p + N, or None when the window holds no peak."""
     n_fft = MODES[bw][0]
     log2_n = n_fft.bit_length() - 1
     x = samples * np.array([(mask >> a) & 1 for a in range(4)])[None, :]
@@ -241,25 +250,40 @@ def fine_timing(samples, mask, bw, det_index, window, coarse, run_end=None, floo
             continue
         if all(pos is None for pos in peak_pos):
             if label >= win_end:
-                return False, None, None
+                return None
             continue
         sel = 1 if len(vecs) == 2 and peak_val[1] > peak_val[0] else 0
-        value = metrics[sel][label]
         if label == peak_pos[sel] + n_fft:
-            if not (4 * value >= 3 * peak_val[sel] and 3 * value <= 4 * peak_val[sel]):
-                return False, None, None
-            if floor_test and not peak_clear(metrics[sel], peak_pos[sel], bw):
-                return False, None, None
-            if peak_pos[sel] + n_fft + ENERGY_WINDOW[bw] > count:
-                return False, None, None
-            vec = vecs[sel]
-            z = np.sum(vec[label] * np.conj(vec[peak_pos[sel]]))
-            fine = signed32(angle16(z) << (16 - log2_n))
-            base = wrap32(coarse + offsets[sel])
-            diff = (fine - base) & 0xFFFFFFFF
-            width = 32 - log2_n
-            wrapped = diff & ((1 << width) - 1)
-            if wrapped >> (width - 1):
-                wrapped -= 1 << width
-            return True, energy_t0(metrics[sel], peak_pos[sel], bw), wrap32(base + wrapped)
-    return False, None, None
+            return metrics[sel], peak_pos[sel], vecs[sel], offsets[sel]
+    return None
+
+
+def fine_timing(samples, mask, bw, det_index, window, coarse, run_end=None, power=0,
+                level_test=True):
+    """Fine timing model. Returns (found, T0 index, total CFO) with indices into samples. power
+    is the detector's P on the detecting sample. level_test False leaves out the level test, for
+    picking stimulus only."""
+    n_fft = MODES[bw][0]
+    log2_n = n_fft.bit_length() - 1
+    found = search(samples, mask, bw, det_index, window, coarse, run_end)
+    if found is None:
+        return False, None, None
+    metric, peak, vec, offset = found
+
+    # Confirmation by the second copy and the STF's level
+    if not ratio_in_band(metric[peak], metric[peak + n_fft]):
+        return False, None, None
+    if level_test and not peak_loud(metric, peak, bw, mask, power):
+        return False, None, None
+    if peak + n_fft + ENERGY_WINDOW[bw] > len(metric):
+        return False, None, None
+
+    z = np.sum(vec[peak + n_fft] * np.conj(vec[peak]))
+    fine = signed32(angle16(z) << (16 - log2_n))
+    base = wrap32(coarse + offset)
+    diff = (fine - base) & 0xFFFFFFFF
+    width = 32 - log2_n
+    wrapped = diff & ((1 << width) - 1)
+    if wrapped >> (width - 1):
+        wrapped -= 1 << width
+    return True, energy_t0(metric, peak, bw), wrap32(base + wrapped)

@@ -21,6 +21,7 @@ module tb_ane_sync;
   logic [7:0] plateau;
   logic [11:0] window;
   det_t det;
+  logic [DET_POWER_W-1:0] det_power;
   logic run_end;
   logic [SCNT_W-1:0] run_end_cnt;
   sync_t sync;
@@ -39,6 +40,7 @@ module tb_ane_sync;
       .i_thresh     (thresh),
       .i_plateau    (plateau),
       .o_det        (det),
+      .o_det_power  (det_power),
       .o_run_end    (run_end),
       .o_run_end_cnt(run_end_cnt)
   );
@@ -49,6 +51,7 @@ module tb_ane_sync;
       .i_carrier    (carrier),
       .i_live       (live),
       .i_det        (det),
+      .i_det_power  (det_power),
       .i_run_end    (run_end),
       .i_run_end_cnt(run_end_cnt),
       .i_window     (window),
@@ -64,6 +67,7 @@ module tb_ane_sync;
   int run_end_count;
   logic [SCNT_W-1:0] run_end_seen;
   det_t det_seen;
+  logic [DET_POWER_W-1:0] det_power_seen;
   sync_t sync_seen;
   logic case_armed;
   logic clear_events;
@@ -88,7 +92,8 @@ module tb_ane_sync;
     // An unknown pulse counts, so that the count checks fail on it
     if (det.valid !== 1'b0) begin
       det_count <= det_count + 1;
-      det_seen  <= det;
+      det_seen <= det;
+      det_power_seen <= det_power;
     end
     if (sync.valid !== 1'b0) begin
       sync_count <= sync_count + 1;
@@ -153,19 +158,20 @@ module tb_ane_sync;
     int index, bw, mask, th, pl, win, count, expect_det, gold_det, gold_found;
     longint first_cnt, gold_det_index, gold_coarse, gold_t0, gold_cfo, true_t0, true_cfo;
     int stf_lo, stf_hi, flat, armed, truth, log2_n, n_fft, rate;
-    int restart_at, det_exact, arm_at;
+    int restart_at, det_exact, arm_at, t0_truth;
     longint gold_run_end, run_end_index;
     bit armed_now;
     bit burst;
     bit restart_now;
     int fields;
     longint coarse_near[2*DET_SLACK+1];
+    longint power_near[2*DET_SLACK+1];
     longint det_index, t0_index, tone_nco, err;
     string name;
 
     fields = $fscanf(
         fd,
-        "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
+        "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
         index,
         bw,
         mask,
@@ -191,12 +197,16 @@ module tb_ane_sync;
         restart_at,
         det_exact,
         gold_run_end,
-        arm_at
+        arm_at,
+        t0_truth
     );
     for (int k = 0; k < 2 * DET_SLACK + 1; k++) begin
       fields += $fscanf(fd, "%d", coarse_near[k]);
     end
-    if (fields != 26 + 2 * DET_SLACK + 1) begin
+    for (int k = 0; k < 2 * DET_SLACK + 1; k++) begin
+      fields += $fscanf(fd, "%d", power_near[k]);
+    end
+    if (fields != 27 + 2 * (2 * DET_SLACK + 1)) begin
       $error("case file: %0d fields read", fields);
       $finish;
     end
@@ -290,6 +300,14 @@ module tb_ane_sync;
       check(!$isunknown(det_seen.coarse_cfo
             ) && err >= -(longint'(4) << (20 - log2_n)) && err <= (longint'(4) << (20 - log2_n)),
             $sformatf("%s: coarse CFO %0d, golden %0d", name, det_seen.coarse_cfo, gold_coarse));
+      check(!$isunknown(det_power_seen
+            ) && longint'(det_power_seen) == power_near[det_index-gold_det_index+DET_SLACK],
+            $sformatf(
+            "%s: detector power %0d, golden %0d",
+            name,
+            det_power_seen,
+            power_near[det_index-gold_det_index+DET_SLACK]
+            ));
     end
 
     // End of the detecting run
@@ -315,7 +333,9 @@ module tb_ane_sync;
     check(!$isunknown(sync_seen.ltf_cnt
           ) && t0_index >= gold_t0 - T0_SLACK && t0_index <= gold_t0 + T0_SLACK, $sformatf(
           "%s: T0 %0d, golden %0d", name, t0_index, gold_t0));
-    if (check_t0_truth || flat) begin
+    // On equal taps up to the CP 1/4 limit the rule may place T0 after strong early paths, so
+    // those cases are checked against the golden T0 alone
+    if ((check_t0_truth && t0_truth) || flat) begin
       check(t0_index >= true_t0 - n_fft / 64 && t0_index <= true_t0 + n_fft / 64, $sformatf(
             "%s: T0 %0d, earliest path at %0d", name, t0_index, true_t0));
     end
