@@ -4,6 +4,7 @@ import argparse
 import os
 import sys
 from dataclasses import dataclass
+from math import isqrt
 
 import numpy as np
 
@@ -19,6 +20,10 @@ LEAD = 64
 TAIL = 64
 # Live samples per 9 cycles, 9 being one a cycle
 FULL_RATE = 9
+# Detector power P of the hand-placed cases, low enough that their peaks pass the level test
+QUIET_POWER = 1_000_000
+# Random cases whose P lies above the level of their peak
+FAINT_SHARE = 0.15
 
 
 @dataclass
@@ -32,12 +37,17 @@ class Case:
     run_end: int = -1          # label of the first sample after the detecting run, or -1
     rate: int = FULL_RATE
     second_det: int = 0        # a further detection while the search is busy
+    power: int = QUIET_POWER   # the detector's P on the detecting sample
     metric: np.ndarray = None  # (2, labels) metrics of the coarse and the other hypothesis
     sign: np.ndarray = None    # (2, labels) 1 where the correlations are negated
 
     @property
     def num(self):
         return air.NUMEROLOGY[self.bw]
+
+    @property
+    def antennas(self):
+        return bin(self.ant_mask).count("1")
 
     @property
     def det(self):
@@ -85,11 +95,11 @@ def expected(case):
     if metric[peak] <= 0.0:
         return 0, 0, 0, peak, hyp
 
-    # Confirmation by the second copy
+    # Confirmation by the second copy and the STF's level
     second = metric[peak + n_fft]
-    if not 0.75 * metric[peak] <= second <= 4.0 / 3.0 * metric[peak]:
+    if not 0.5 * metric[peak] <= second <= 2.0 * metric[peak]:
         return 0, 0, 0, peak, hyp
-    if not rx.peak_clear(metric, peak, case.num):
+    if not rx.peak_loud(metric, peak, case.num, case.antennas, case.power):
         return 0, 0, 0, peak, hyp
     t0 = rx.earliest_path(metric, peak, case.num)
 
@@ -143,20 +153,38 @@ def noise_metric(rng, count, antennas=4, rms=200.0):
     return np.floor(np.sum(np.hypot(parts[0], parts[1]), axis=0)).astype(np.int64)
 
 
+def noise_power(case, rms=200.0):
+    """P of noise whose correlations have the given rms on every active antenna. The mean
+    square of a correlation is 32 times the mean sample power (specification, symbol timing)."""
+    return int(case.antennas * case.num.n_fft // 16 * rms**2 / 32)
+
+
 def noise_confirmed_by_ratio(rng, case, draws=500):
-    """Fill the coarse hypothesis with noise until its window peak passes the ratio test."""
+    """Fill the coarse hypothesis with noise until its window peak passes the ratio band."""
     n_fft = case.num.n_fft
     for _ in range(draws):
         case.metric[0][case.det:] = noise_metric(rng, case.length - case.det)
         peak = case.det + int(np.argmax(case.metric[0][case.det:case.window_end]))
         second = case.metric[0][peak + n_fft]
-        if 4 * second >= 3 * case.metric[0][peak] and 3 * second <= 4 * case.metric[0][peak]:
+        if 2 * second >= case.metric[0][peak] and second <= 2 * case.metric[0][peak]:
             return case
-    raise SystemExit(f"{case.name}: no draw passed the ratio test")
+    raise SystemExit(f"{case.name}: no draw passed the ratio band")
+
+
+def level_power(bw, mask, value):
+    """P that puts a peak of this metric exactly on the level test: q[p] 2^(2 sh) N = 512 A P."""
+    n_fft = air.NUMEROLOGY[bw].n_fft
+    shift = max(0, value.bit_length() - 16)
+    loud = (value >> shift) ** 2 * 4**shift * n_fft
+    scale = rx.FT_LEVEL_SCALE * bin(mask).count("1")
+    if loud % scale:
+        raise SystemExit(f"level case of {value} at {bw} MHz is not exact")
+    return loud // scale
 
 
 def named_cases(rng):
-    """Hand-placed metrics at 80 MHz: the window is labels 64 to 679, N is 512."""
+    """Hand-placed metrics, at 80 MHz unless named otherwise: the window is labels 64 to 679,
+    N is 512."""
     cases = []
     base = 1_000_000
     peak = 20_000
@@ -164,7 +192,8 @@ def named_cases(rng):
 
     def new(name, **options):
         nonlocal base
-        case = Case(name=name, bw=80, coarse=options.pop("coarse", near_wrap), base=base, **options)
+        bw = options.pop("bw", 80)
+        case = Case(name=name, bw=bw, coarse=options.pop("coarse", near_wrap), base=base, **options)
         base += 20_000
         background(rng, case, 40, 120)
         # Labels ahead of the window carry more than any peak and must not count
@@ -241,26 +270,39 @@ def named_cases(rng):
         put(case, 0, 350, peak)
         put(case, 0, 350 + 512, peak)
 
-    # Confirmation limits: 3/4 and 4/3 are in, one step beyond is out
-    for name, second in (("ratio_low_in", 9000), ("ratio_low_out", 8999),
-                         ("ratio_high_in", 16000), ("ratio_high_out", 16001)):
+    # Ratio band: m[p] / 2 (rounded up) and 2 m[p] are in, one step beyond is out
+    for name, first, second in (("ratio_low_in", 12_000, 6000), ("ratio_low_out", 12_000, 5999),
+                                ("ratio_low_odd_in", 12_001, 6001),
+                                ("ratio_low_odd_out", 12_001, 6000),
+                                ("ratio_high_in", 12_000, 24_000),
+                                ("ratio_high_out", 12_000, 24_001)):
         case = new(name)
-        put(case, 0, 300, 12_000)
+        put(case, 0, 300, first)
         put(case, 0, 300 + 512, second)
 
-    # The peak's square one below and exactly at six floors, with a matching second label
-    for name, step in (("floor_below", -1), ("floor_at", 0)):
-        case = new(name, coarse=tones(80, 3.3))
-        label = 300
-        square = case.metric[0].astype(np.int64) ** 2
-        floor = int(np.sum(square[label + 128:label + 384])) // 256
-        value = int(np.ceil(np.sqrt(rx.FT_CLEAR_FLOORS * floor))) + step
-        put(case, 0, label, value)
-        put(case, 0, label + 512, value)
+    # Level test: the peak exactly on it, one below it, and P one above it, at several
+    # sizes, shifts and antenna counts. The last three put P at 2^32, the largest the detector
+    # can give, and one above it.
+    for bw, mask, value, label in ((80, 0xF, 30_000, 300), (80, 0xB, 90_000, 300),
+                                   (160, 0x5, 40_000, 600), (320, 0x1, 12_000, 1000),
+                                   (320, 0xF, 65_536, 1000)):
+        power = level_power(bw, mask, value)
+        n_fft = air.NUMEROLOGY[bw].n_fft
+        for suffix, peak_value, case_power in (("at", value, power),
+                                               ("metric_below", value - 1, power),
+                                               ("power_above", value, power + 1)):
+            shift = max(0, value.bit_length() - 16)
+            case = new(f"level{bw}_a{bin(mask).count('1')}_sh{shift}_{suffix}", bw=bw,
+                       coarse=tones(bw, 3.3), ant_mask=mask, power=case_power)
+            put(case, 0, label, peak_value)
+            put(case, 0, label + n_fft, peak_value)
 
-    # Noise alone on four antennas, drawn until the ratio test alone would confirm it
-    case = new("noise_only", coarse=tones(80, 3.3))
-    noise_confirmed_by_ratio(rng, case)
+    # Noise alone on four antennas, drawn until the ratio band alone would confirm it, with P
+    # of the same noise and with P of an STF 20 dB above it
+    for name, gain in (("noise_only", 1), ("noise_after_stf", 100)):
+        case = new(name, coarse=tones(80, 3.3))
+        noise_confirmed_by_ratio(rng, case)
+        case.power = gain * noise_power(case)
 
     # Nothing in the window
     case = new("no_peak")
@@ -344,7 +386,11 @@ def random_case(rng, bw, index, base):
     case = Case(name=f"random{bw}_{index}", bw=bw, coarse=tones(bw, value), base=base,
                 window=int(rng.integers(76, 81)), ant_mask=int(rng.choice([0xF, 0x3, 0x9, 0x1])),
                 rate=int(rng.choice([num.valid_per_9, FULL_RATE])))
-    peak = int(rng.integers(2**11, 2**22))
+    # A share of the cases gets a P above the level of its peak. The detector's P reaches 2^32
+    # at most, so the peak of such a case stays below the level of 2^31.
+    faint = rng.random() < FAINT_SHARE
+    level_peak_max = isqrt(2**31 * rx.FT_LEVEL_SCALE * case.antennas // n_fft)
+    peak = int(rng.integers(2**11, level_peak_max if faint else 2**22))
     background(rng, case, 0, max(1, peak // int(rng.integers(12, 40))))
     if rng.random() < 0.4:
         case.run_end = case.det + int(rng.integers(1, n_fft // 4))
@@ -368,7 +414,7 @@ def random_case(rng, bw, index, base):
     delays = np.sort(rng.choice(width - 1, size=int(rng.integers(1, 5)), replace=False))
     paths[delays] = rng.uniform(0.2, 1.0, size=delays.size)
     paths /= paths.max()
-    ratio = rng.choice([rng.uniform(0.8, 1.25), rng.uniform(0.55, 0.74), rng.uniform(1.34, 1.6)],
+    ratio = rng.choice([rng.uniform(0.8, 1.25), rng.uniform(0.3, 0.49), rng.uniform(2.05, 2.6)],
                        p=[0.86, 0.07, 0.07])
     for copy, scale in ((0, 1.0), (1, ratio)):
         labels = start + copy * n_fft + np.arange(width)
@@ -378,7 +424,7 @@ def random_case(rng, bw, index, base):
     if decoy >= 0:
         level = peak * rng.uniform(0.4, 0.9)
         case.metric[follow][decoy] = int(level)
-        case.metric[follow][decoy + n_fft] = int(level * rng.choice([rng.uniform(0.8, 1.25), 0.5]))
+        case.metric[follow][decoy + n_fft] = int(level * rng.choice([rng.uniform(0.8, 1.25), 0.4]))
 
     # Sidelobes on the followed hypothesis, and strong ones on the other
     for hyp, level in ((follow, 0.3), (1 - follow, rng.choice([0.5, 0.9, 1.1], p=[0.45, 0.45, 0.1]))):
@@ -387,6 +433,11 @@ def random_case(rng, bw, index, base):
             case.metric[hyp][label] = max(case.metric[hyp][label],
                                           int(peak * level * rng.uniform(0.3, 1.0)))
     np.minimum(case.metric, METRIC_MAX, out=case.metric)
+
+    # P below the level of the followed peak, or above it for a faint one
+    loud = peak**2 * n_fft / (rx.FT_LEVEL_SCALE * case.antennas)
+    share = rng.uniform(1.05, 2.0) if faint else rng.uniform(0.2, 0.95)
+    case.power = min(int(loud * share), 2**32)
     return case
 
 
@@ -423,7 +474,7 @@ def main():
         case_lines.append(
             f"{case.name} {BW_CODE[case.bw]} {case.ant_mask} {case.window} {case.base} "
             f"{case.det} {run_end} {case.coarse % NCO} {case.rate} {case.second_det} {case.length} "
-            f"{case.bound} {verdict} {t0} {cfo} {peak} {hyp}")
+            f"{case.bound} {verdict} {t0} {cfo} {peak} {hyp} {case.power}")
         for label in range(case.length):
             signs = case.sign[0][label] | case.sign[1][label] << 1
             metric_lines.append(f"{(case.base + label) % NCO} {case.metric[0][label]} "

@@ -25,6 +25,7 @@ module tb_ane_fine_timing;
   carrier_t carrier;
   live_t live;
   det_t det;
+  logic [DET_POWER_W-1:0] det_power;
   logic run_end;
   logic [SCNT_W-1:0] run_end_cnt;
   logic [11:0] window;
@@ -40,6 +41,7 @@ module tb_ane_fine_timing;
       .i_carrier    (carrier),
       .i_live       (live),
       .i_det        (det),
+      .i_det_power  (det_power),
       .i_run_end    (run_end),
       .i_run_end_cnt(run_end_cnt),
       .i_window     (window),
@@ -147,7 +149,7 @@ module tb_ane_fine_timing;
   task automatic run_case(input int fd);
     string name;
     int bw, mask, win, rate, second_det, length, bound, found, peak, hyp, fields;
-    longint base, det_rel, run_end_at, coarse, t0, cfo;
+    longint base, det_rel, run_end_at, coarse, t0, cfo, power;
     int log2_n, n_fft, width;
     longint cfo_slack, err, t0_got, t0_want, decide_cycle, verdict_cycle;
     logic [SCNT_W-1:0] cnt;
@@ -155,7 +157,7 @@ module tb_ane_fine_timing;
 
     fields = $fscanf(
         fd,
-        "%s %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
+        "%s %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
         name,
         bw,
         mask,
@@ -172,9 +174,10 @@ module tb_ane_fine_timing;
         t0,
         cfo,
         peak,
-        hyp
+        hyp,
+        power
     );
-    if (fields != 17) begin
+    if (fields != 18) begin
       $error("cases.txt: %0d fields read", fields);
       $finish;
     end
@@ -223,6 +226,11 @@ module tb_ane_fine_timing;
       det.valid <= det_now || second_now;
       det.cnt <= SCNT_W'(base + det_rel + (second_now ? SECOND_DET_AT - DET_DELAY : 0));
       det.coarse_cfo <= second_now ? '0 : NCO_W'(coarse);
+      // P is defined only with a detection. The ignored one carries the largest P, which the
+      // peak of its case does not pass, and every other cycle random bits.
+      if (det_now) det_power <= DET_POWER_W'(power);
+      else if (second_now) det_power <= '1;
+      else det_power <= DET_POWER_W'({$urandom, $urandom});
       run_end <= run_end_now;
       run_end_cnt <= SCNT_W'(run_end_at);
       searching <= searching || det_now;
@@ -306,6 +314,7 @@ module tb_ane_fine_timing;
     if (!$value$plusargs("VEC_DIR=%s", vec_dir)) vec_dir = ".";
     live = '0;
     det = '0;
+    det_power = '0;
     run_end = 1'b0;
     run_end_cnt = '0;
     carrier = '0;
