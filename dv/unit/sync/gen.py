@@ -98,7 +98,8 @@ def build(case, rng):
         # The STF alone, then noise of about 0.5 LSB rms
         tx[n_fft:] = 0.0
     if content == "stf":
-        # The STF followed by random symbols instead of the LTF: a false alarm for fine timing
+        # The STF followed by random symbols instead of the LTF. Only the ratio band can
+        # reject it, so the verdict is the model's, a false alarm on most draws
         tx[n_fft:] = model.unit_power(rng.standard_normal(len(tx) - n_fft)
                                       + 1j * rng.standard_normal(len(tx) - n_fft))
     tx = np.concatenate([np.zeros(lead), tx, np.zeros(n_fft // 2)])
