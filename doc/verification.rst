@@ -173,7 +173,7 @@ what the testbench does around them:
      - the longest delay of a channel of many equal paths, on which ``T0``
        may sit on any path. The model's ``T0`` pairs with a PPDU up to this
        many samples after its first path, and the report's ``T0`` may lie
-       this far from the model's and its CFO half a tone (testbench page,
+       this far from the model's and its CFO a quarter of a tone (testbench page,
        section Dense channel tests)
    * - ``preamble_dbfs``, ``noise_lsb``
      - every antenna's preamble (STF and LTF) at this level in place of

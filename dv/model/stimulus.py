@@ -292,10 +292,12 @@ def acquisition_tolerances(case, num):
     flat, and the design's timing reference, turned through a 14-bit step and
     an 8-bit phase table where the model's is exact, can put the peak on
     another path. There the design's T0 need only lie within the longest delay
-    of the model's, and its CFO within half a tone.
+    of the model's, and its CFO within a quarter of a tone, because the two
+    measure the fine CFO on the labels of different paths, each with its own
+    noise.
     """
     if case["t0_spread"] is not None:
-        return int(case["t0_spread"]), 2 ** 31 // num.n_fft
+        return int(case["t0_spread"]), 2 ** 30 // num.n_fft
     return max(2, num.n_fft // 256), int(round(CFO_TOL_HZ / num.sample_rate * 2 ** 32))
 
 
