@@ -1210,28 +1210,46 @@ the integrated design that also gives the timing figures below.
      - the sync cases of seed 1 with a register-file model that returns an
        unknown word when a read meets a write of its address and in every
        cycle after the one that follows a read
-     - pass
+     - pass, 25 cases, 327 checks
 
 ``make test-fine_timing`` runs ``ane_fine_timing`` with a testbench
 stand-in for ``ane_fine_metric`` that plays the metrics of both hypotheses
 label by label, so the search sees exactly the values that ``gen.py`` gives
-the model's peak choice, confirmation and energy rule. The cases put a
-record of either hypothesis on the label p + N, place the second peak on
-and just beyond 3/4 and 4/3 of the first, put the peak's ``q[p]`` exactly
-on and one step below six floors (floor_at, floor_below), play noise alone
-on four antennas drawn until the ratio test alone would confirm it
-(noise_only), leave the window empty, and draw random metrics near the CFO
-wrap at all three sizes. A verdict must come at most 38 cycles after the
-metric of the last label it can need, so a search that misses its
-confirmation fails on the testbench's cycle count rather than by running
-on. The test passes on three seeds of 35 cases in about 15 s. A search
-without the floor test confirms floor_below and noise_only. The search as it was before its confirmation label was fixed gives no
-verdict in the two cases where only the other hypothesis sets a record on
-p + N. ``make test-fine_timing_late`` plays a new record inside the window
-after an earlier choice's label p + N, on 12 cases, and the search must
-take the later record, as the model does. The testbench checks the cycle of
-the verdict and of the RSSI latch exactly, and the random cases include
-earlier peaks whose p + N falls inside the window.
+the model's peak choice, confirmation and energy rule. Each case also gives
+the detector's ``P``, which the testbench drives on ``i_det_power`` with the
+detection and replaces by random bits in every other cycle. The second
+detection, which arrives while the search is busy and must be ignored,
+carries the largest ``P``, so a search that took it would fail the plain
+case. The cases put a record of either hypothesis on the label p + N, and
+place the second peak exactly on the ratio bounds of 1/2 and 2 and one step
+outside them (ratio_low_in and ratio_low_out, ratio_low_odd_in and
+ratio_low_odd_out with an odd ``m[p]`` for the rounding of ``m[p] / 2``,
+ratio_high_in and ratio_high_out). The level cases put the peak exactly on
+the level test, one below it (metric_below), and ``P`` one above it
+(power_above), at 80 MHz with four antennas and ``sh`` 0 and with three and
+``sh`` 1, at 160 MHz with two and ``sh`` 0, and at 320 MHz with one and
+``sh`` 0 and with four and ``sh`` 1, the last at ``P = 2^32``, the largest
+that the detector gives. Noise alone on four antennas, drawn until the
+ratio band alone would confirm it, is played with ``P`` of the same noise
+(noise_only) and with ``P`` of an STF 20 dB above it (noise_after_stf).
+Against the noise's own ``P`` the largest metric of the noise passes the
+level test, so the model confirms noise_only on every seed, and it takes
+noise_after_stf for a false alarm. One case leaves the window empty, one
+restarts it at the run end, and 15 random cases draw metrics near the CFO
+wrap at all three sizes. Their ``P`` lies below the level of their peak,
+or above it for about 15 % of them, and about one in seven has its second
+peak outside the ratio band (0.3 to 0.49 or 2.05 to 2.6 of the first). A
+verdict must come at most 38 cycles after the metric of the last label it
+can need, so a search that misses its confirmation fails on the
+testbench's cycle count rather than by running on. The test passes on
+three seeds of 51 cases (465 to 489 checks each) in about 5 s. The search
+as it was before its confirmation label was fixed gives no verdict in the
+two cases where only the other hypothesis sets a record on p + N.
+``make test-fine_timing_late`` plays a new record inside the window after
+an earlier choice's label p + N, on 12 cases in about 1 s, and the search
+must take the later record, as the model does. The testbench checks the
+cycle of the verdict and of the RSSI latch exactly, and the random cases
+include earlier peaks whose p + N falls inside the window.
 
 Unknown values in compares
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -521,8 +521,9 @@ Verification
 
 ``dv/unit/sync/gen.py`` builds the preamble from the air interface page (STF,
 LTF with its guard, and a random BPSK symbol with CP 1/4 from chain 0),
-passes it through fixed multipath taps with random phases per antenna,
-applies the CFO and noise, and quantizes it to 12 bits at the stated level.
+passes it through fixed multipath taps with random phases per antenna, or
+through equal Rayleigh taps drawn anew for every antenna, applies the CFO
+and noise, and quantizes it to 12 bits at the stated level.
 ``model.py`` is the golden model, a NumPy implementation of both units with
 exact magnitudes and angles. The testbench streams each case at the
 carrier's mean sample rate with random gaps, restarts the detector between
@@ -531,7 +532,8 @@ cases, and checks:
 * no detection on noise only, none while disarmed, and none from a run
   that began before the arm,
 * one detection inside the STF, within 4 samples of the golden one, with the
-  coarse CFO within 4 angle steps of the golden one,
+  coarse CFO within 4 angle steps of the golden one and ``o_det_power``
+  exactly equal to the golden ``P`` on the sample where the design detected,
 * one run end within 4 samples of the golden one, and none without a
   detection,
 * on the two restart cases, which restart the detector within the STF with
@@ -542,7 +544,9 @@ cases, and checks:
 * one verdict that agrees with the golden one on ``found``, and one RSSI
   latch for each confirmed verdict,
 * ``T0`` within 2 samples of the golden ``T0`` and, on flat channels, within
-  ``N/64`` of the true first LTF sample,
+  ``N/64`` of the true first LTF sample (on equal taps the rule may place
+  ``T0`` after strong early paths, so those cases are held to the golden
+  ``T0`` alone),
 * the CFO within 4 fine angle steps of the golden CFO, and within 5 kHz of
   the true CFO modulo 16 tones.
 
@@ -604,8 +608,8 @@ cases, and checks:
      - no detection
    * - stf80, stf320
      - 80 and 320 MHz, 4
-     - STF followed by random samples
-     - false alarm
+     - STF followed by random samples at its own power
+     - false alarm, as the golden model
    * - noise80, noise320
      - 80 and 320 MHz, 4
      - noise only, -15 dBFS
@@ -617,7 +621,7 @@ cases, and checks:
    * - lone160
      - 160 MHz, 4
      - STF at -22 dBFS, then noise of 0.5 LSB rms, drawn until the ratio
-       test alone confirms the noise
+       band alone would confirm a peak in the noise
      - false alarm
    * - latearm80
      - 80 MHz, 4
@@ -627,6 +631,38 @@ cases, and checks:
      - 160 MHz, 4
      - two paths, 20 dB, armed with STF sample 400
      - detection a full plateau after the arm, ``T0`` exact
+   * - dense80
+     - 80 MHz, 4
+     - 114 equal taps (delays 0 to 113), 10 dB, -22 dBFS
+     - ``T0`` 17 late, as the golden model, CFO error 1997 Hz
+   * - band80
+     - 80 MHz, 4
+     - 114 equal taps, 4 dB, -22 dBFS, ``m[p + N]`` between 0.52 and 0.73
+       of ``m[p]``
+     - ``T0`` 68 late, as the golden model, CFO error 3037 Hz
+   * - dense160
+     - 160 MHz, 4
+     - 227 equal taps, 20 dB, -22 dBFS
+     - ``T0`` 50 late, as the golden model, CFO error -491 Hz
+   * - dense320
+     - 320 MHz, 4
+     - 454 equal taps, 20 dB, -22 dBFS
+     - ``T0`` 195 late, as the golden model, CFO error -81 Hz
+
+The verdict of stf80 and stf320 is the golden model's. The random samples
+after the STF carry its power, so the largest of their metrics can pass the
+level test, and only the ratio band then rejects it. Most draws end as a
+false alarm, but stf80 is confirmed on seed 2. Because of its draw, only
+the level test makes lone160 a false alarm.
+
+The four PPDUs on equal taps lie at the CP 1/4 delay-spread limit of their
+bandwidth, with no CFO. Each is drawn again until the golden model confirms
+it, with the peak above the level test by a factor of at least 1.25 and the
+golden CFO within 4 kHz of the truth. The dense cases also need ``m[p + N]``
+within 0.8 to 1.25 of ``m[p]`` and ``q[p]`` of at most 5.1 ``F`` (the
+floor of the energy rule), so their peak holds a small share of the energy.
+On the three seeds the dense cases hold ``q[p]`` between 3.6 and 5.0 ``F``,
+and all four pass the level test by a factor of 2.6 to 4.2.
 
 .. list-table:: Results
    :header-rows: 1
@@ -635,13 +671,13 @@ cases, and checks:
      - What it runs
      - Result
    * - ``make test-sync``
-     - all checks above on seeds 1, 2 and 3 (21 cases, 250 checks each),
+     - all checks above on seeds 1, 2 and 3 (25 cases, 327 checks each),
        then seed 3 again with each unit started from a random state
-     - PASS, about 45 s
+     - PASS, about 25 s
    * - ``make test-sync_earliest``
      - seed 1 with ``T0`` against the earliest path (within ``N/64``) on
-       every PPDU case
-     - PASS, about 9 s
+       every PPDU case but the four on equal taps (338 checks)
+     - PASS, about 6 s
    * - ``make test-sync_collide``
      - seed 1 with a testbench copy of the register-file model that returns
        an unknown word when a read meets a write of its address, and in
@@ -649,27 +685,34 @@ cases, and checks:
      - PASS, about 6 s
    * - ``make test-fine_timing``
      - ``ane_fine_timing`` on metrics played by a stand-in for
-       ``ane_fine_metric``, against the model's peak choice, confirmation
-       and energy rule (verification page), and the cycles of the RSSI
-       latch and the verdict given above, seeds 1, 2 and 3
-     - PASS, about 15 s
+       ``ane_fine_metric`` and the detector's ``P`` on ``i_det_power``,
+       against the model's peak choice, confirmation and energy rule
+       (verification page), and the cycles of the RSSI latch and the
+       verdict given above, seeds 1, 2 and 3 (51 cases, 465 to 489 checks
+       each)
+     - PASS, about 5 s
    * - ``make test-fine_timing_late``
      - as above, on twelve cases whose ``p + N`` or whole energy window
        lies inside the search window: later records of either hypothesis
        after a confirmed or failed ``p + N``, the window ending before, on
        and after ``p + N`` and after ``p + N + W - 1``, and a record just
        before, on and after the last energy label of the earlier choice
-     - PASS, about 5 s
+       (128 checks)
+     - PASS, about 1 s
 
 The testbench holds its arm back by the 28 cycles from ``i_live`` to the
 judgement, so the arm of latearm80 and midarm160 reaches the detector
 together with the sample it was set with, and the golden detector counts the
 run from that sample.
 
-``make study-sync_floor`` plays the confirmation with and without the floor
-test in the golden model on noise alone, on lone STFs and on PPDUs at the
-delay-spread limit (specification, symbol timing). It is a report and not a
-test.
+``make study-sync_confirm`` (``dv/unit/sync/study_confirm.py``) reports how
+the confirmation of the golden model judges PPDUs on equal Rayleigh taps at
+the delay-spread limit of every CP, at every bandwidth and antenna count and
+from 3 to 30 dB SNR, as well as lone STFs, windows of noise alone and
+continuous tones (specification, symbol timing). For each it counts the
+detections that the specification's rule and the ratio band alone confirm,
+and gives the level margins ``q[p] 2^(2 sh) N / (512 A P)`` of the peaks.
+It is a report and not a test.
 
 ``make study-sync`` runs the golden model's energy rule (not the RTL) on
 random channels, 40 of each at 30 and 40 dB SNR. The peak is taken as the
