@@ -19,9 +19,10 @@ TAP_MIN = -32768
 FT_TAPS = 256
 FT_ENERGY_WINDOW = {80: 19, 160: 37, 320: 74}
 FT_SAFE_TONES = 7
-# The peak's scaled square times 2^(2 sh) N must reach this many times A P (specification,
-# symbol timing)
+# The peak's scaled square times 2^(2 sh) N must reach this many times A P, and the scaled
+# square itself this many floors (specification, symbol timing)
 FT_LEVEL_SCALE = 512
+FT_CLEAR_FLOORS = 2
 
 DEFAULT_OPTIONS = {
     "ant_mask": 0xF,
@@ -238,11 +239,14 @@ def fine_timing(samples, num, options, detected, coarse_cfo, run_end=None, power
     if metric[peak] <= 0.0:
         return None
 
-    # Confirmation by the second LTF copy, with the peak at the STF's level
+    # Confirmation by the second LTF copy, with the peak at the STF's level and clear of
+    # the floor
     second = metric[peak + n_fft]
     if not 0.5 * metric[peak] <= second <= 2.0 * metric[peak]:
         return None
     if not peak_loud(metric, peak, num, len(ants), power):
+        return None
+    if not peak_clear(metric, peak, num):
         return None
     t0 = earliest_path(metric, peak, num)
 
@@ -264,6 +268,12 @@ def scaled_square(metric, peak):
 def metric_floor(square, peak, n_fft):
     """F, the mean of q over the N/2 labels from p + N/4, rounded down."""
     return np.floor(np.sum(square[peak + n_fft // 4:peak + 3 * n_fft // 4]) / (n_fft // 2))
+
+
+def peak_clear(metric, peak, num):
+    """Whether q[p] reaches FT_CLEAR_FLOORS times the floor."""
+    square = scaled_square(metric, peak)
+    return square[peak] >= FT_CLEAR_FLOORS * metric_floor(square, peak, num.n_fft)
 
 
 def peak_loud(metric, peak, num, n_active, power):
