@@ -174,10 +174,11 @@ tones if it is negative), with each group of N/64 reference samples turned
 by whole quarters.
 
 The unit finds the strongest peak ``p`` in its search window (``FT_WINDOW``)
-and confirms it by two tests. The second peak, N samples later, must lie
+and confirms it by three tests. The second peak, N samples later, must lie
 between 1/2 and 2 times the first (``2 m[p + N] >= m[p]`` and
-``m[p + N] <= 2 m[p]``), and the peak must carry the power that the STF had
-(the level test below). A
+``m[p + N] <= 2 m[p]``), the peak must carry the power that the STF had
+(the level test below), and it must stand out of the metric's floor,
+``q[p] >= 2 F`` in the terms of the ``T0`` rule below. A
 window without a confirmed peak is a false alarm. The window starts at the detection. When the packet
 detector's qualifying run ends at sample ``e`` and ``e + 3N/32`` lies within
 the window, the window starts at ``e + 3N/32`` instead, and peaks before it
@@ -253,8 +254,14 @@ channel of many equal paths, whose peak holds a small share of the energy,
 passes it as well as a short one. The ratio band is wide for the same
 reason: on such a channel at low SNR the peak is the largest of many labels
 of about the same size and sits high on its noise, while the label N later
-does not. Both tests are settled before the label ``p + N`` arrives, so the
-verdict keeps the timing given above.
+does not. The floor test rejects a flat metric, such as that of a
+continuous tone, whose peak stands barely above its mean however strong the
+tone is. The metric of noise, of data and of the LTF on any channel within
+the limits has its largest label at least about 2.5 times its mean square,
+even on four antennas, which average each other out, so ``2 F`` leaves
+every LTF peak through. All three tests are settled before the label
+``p + N`` arrives (``F`` is complete N/4 labels before it), so the verdict
+keeps the timing given above.
 
 A window is placed N/64 samples before the useful part of each field (see
 the air interface page), and it is never slipped. The tag's offset is the
