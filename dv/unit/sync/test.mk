@@ -30,9 +30,11 @@ study-sync:
 	@mkdir -p $(BUILD)/study_sync
 	cd dv/unit/sync && $(PYTHON) study.py --trials 40 --seed 1 | tee $(abspath $(BUILD))/study_sync/report.txt
 
-# Confirmation of noise, lone STFs and PPDUs at the delay-spread limit with and without the
-# peak's floor test, from the golden model (a report, not a test)
-.PHONY: study-sync_floor
-study-sync_floor:
-	@mkdir -p $(BUILD)/study_sync_floor
-	$(PYTHON) dv/unit/sync/study_floor.py --seed 1 | tee $(abspath $(BUILD))/study_sync_floor/report.txt
+# Fine timing's confirmation under the current rule, release 1.0.3's and the ratio band alone, on
+# PPDUs at the delay-spread limits, lone STFs, noise and tones, from the golden model (a report,
+# not a test)
+.PHONY: study-sync_confirm
+study-sync_confirm:
+	@mkdir -p $(BUILD)/study_sync_confirm
+	$(PYTHON) dv/unit/sync/study_confirm.py --seed 1 --jobs $(JOBS) > $(BUILD)/study_sync_confirm/report.txt
+	@cat $(BUILD)/study_sync_confirm/report.txt
