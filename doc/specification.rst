@@ -223,8 +223,14 @@ the first path. On a channel longer than that, which CP 1/8 and CP 1/4
 allow, the window cannot hold every path, and a path more than ``W - 1``
 samples ahead of the window that holds the most energy is not followed
 whatever its share, so ``T0`` can then sit after strong early paths. The
-backoff absorbs these errors together with the drift (see the operating
-limits above and the accuracy page). The verdict leaves fine timing after
+backoff absorbs the errors on channels within ``W - 1`` samples together
+with the drift (see the operating limits above and the accuracy page). It
+cannot absorb those of a longer channel. On a channel of many paths of
+equal power up to the CP 1/8 or CP 1/4 limit, the peak can lie on any
+path, ``T0`` lies at most ``W - 1`` samples before it, and so ``T0`` can
+sit up to the channel's length after its first path. The paths ahead of the
+FFT window then leak the next symbol into it (known issues page). The
+verdict leaves fine timing after
 both the label ``p + N + W - 1`` and the end of the search window have been
 seen. For a true LTF peak with the recommended ``FT_WINDOW`` the window ends
 first, so the verdict comes about W samples after the confirmation. A peak
