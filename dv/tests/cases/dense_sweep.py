@@ -12,7 +12,7 @@ SNRS_DB = (6.0, 10.0, 20.0, 30.0)
 PREAMBLE_DBFS = -22.0
 
 # PPDUs at each SNR, fewer at the wider bandwidths, whose PPDUs take longer to model
-ROUNDS = {80: 8, 160: 8, 320: 6}
+ROUNDS = {80: 16, 160: 16, 320: 12}
 
 
 def dense_ppdu(bw, cp):
