@@ -231,19 +231,24 @@ hypothesis in the whole window is its peak, and we follow the hypothesis
 with the larger peak (the coarse one on a tie). Its peak is ``p``, and from
 here on ``m`` is the metric of that hypothesis. The peak is confirmed if
 ``m[p + N]`` lies between 1/2 and 2 times ``m[p]`` (``2 m[p + N] >= m[p]``
-and ``m[p + N] <= 2 m[p]``) and the peak passes the level test of the
+and ``m[p + N] <= 2 m[p]``), the peak passes the level test of the
 specification,
 
 ``q[p] * 2^(2 sh) * N >= 512 * A * P``
 
-where ``P`` is the detector's power sum on the detecting sample, ``A`` the
-number of active antennas, and ``q[p]`` and ``sh`` are those of the energy
-rule below. Otherwise the verdict is a false alarm, and so is a window that
-ends without any metric above zero. The level test asks the peak for the
-power that the STF had. After a lone STF the search finds only the metric of
-noise, far below the test. The test looks at the peak alone and needs no
-floor, so a channel of many equal paths, whose peak holds a small share of
-the energy, is judged like a short one (specification, Symbol timing).
+and it stands at twice the floor, ``q[p] >= 2 F``. ``P`` is the detector's
+power sum on the detecting sample, ``A`` the number of active antennas, and
+``q[p]``, ``sh`` and ``F`` are those of the energy rule below. Otherwise
+the verdict is a false alarm, and so is a window that ends without any
+metric above zero. The level test asks the peak for the power that the STF
+had. After a lone STF the search finds only the metric of noise, far below
+the test. The level test looks at the peak alone, so a channel of many
+equal paths, whose peak holds a small share of the energy, is judged like a
+short one. The floor test catches what the level test lets through, a flat
+metric such as that of a continuous tone, whose peak stands barely above
+its mean however strong the tone is. At ``2 F`` it is low enough that the
+LTF on any channel within the limits passes it (specification, Symbol
+timing).
 
 While the window is open, the choice (the followed hypothesis and its peak)
 can still move. It moves only on a new record, and a new record lies on the
@@ -306,7 +311,7 @@ of the span enters once and in order. ``a_sum_starts_at_first`` checks that
 the first label into the sum after a peak is ``p + N - W + 1``, and
 ``a_sum_labels_in_order`` that each later one is the one after the last.
 
-The level test is made beside ``q[p]`` in ``ane_fine_energy``.
+Both tests of the peak are made beside ``q[p]`` in ``ane_fine_energy``.
 ``ane_fine_timing`` takes ``P`` on ``i_det_power`` with the detection and
 holds it, together with the number of active antennas, until the verdict,
 and ``ane_fine_energy`` forms ``A * P`` from the two. ``N`` is 512 or more,
@@ -318,6 +323,17 @@ new peak. The search reads it at ``p + N``, at least N labels after the peak, so
 the test costs the verdict no time. ``a_level_of_present_peak`` works the
 test out in full from the present peak at every second label the search
 takes and compares the result with the verdict.
+
+The floor test compares ``q[p]`` with ``2 F``, the clip's floor shifted
+left by one, in a register stage of its own. ``F`` is below ``2^32``
+because it is the mean of N/2 squares of 16-bit values, so ``2 F`` takes 33
+bits and the compare is exact. The verdict has settled five cycles after
+the label ``p + 3N/4 - 1`` reaches ``ane_fine_energy``, N/4 labels before
+the search reads it at ``p + N``. ``a_floor_of_present_peak`` sums ``q``
+over the floor span once more in simulation code, from the chosen metric
+that the search sees after the present choice. At every second label taken
+it checks that the sum holds N/2 labels and that the verdict is
+``q[p] >= 2 F`` worked out from it.
 
 .. list-table:: Energy window
    :header-rows: 1
@@ -481,6 +497,8 @@ Word lengths
      - 16 and 32 bits unsigned
    * - Floor sum, window energy ``E``
      - 42 and 40 bits unsigned, exact
+   * - Floor ``F`` and ``2 F`` of the floor test
+     - 32 and 33 bits unsigned, exact
    * - Level test ``A P`` and shifted ``q[p]``
      - 35 bits unsigned, exact, the shifted ``q[p]`` saturated at ``2^35 - 1``
    * - Peak product ``Z``

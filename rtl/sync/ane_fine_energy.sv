@@ -1,9 +1,10 @@
-// Energy rule and level test of fine timing. The chosen metric is scaled by
-// the bit length of its peak and squared, and the excess over a clip level
-// (from the sidelobe floor and the peak) is summed over a running window of W
-// labels. The latest window start that holds 15/16 of the largest window
+// Energy rule, level test and floor test of fine timing. The chosen metric is
+// scaled by the bit length of its peak and squared, and the excess over a clip
+// level (from the sidelobe floor and the peak) is summed over a running window
+// of W labels. The latest window start that holds 15/16 of the largest window
 // energy is T0. The scaled square of the peak itself, shifted back by its
-// scale, is also weighed against the detector's power sum for the level test.
+// scale, is also weighed against the detector's power sum for the level test,
+// and against twice the floor for the floor test.
 module ane_fine_energy
   import ane_pkg::*;
 #(
@@ -21,6 +22,7 @@ module ane_fine_energy
     input  logic [DET_POWER_W-1:0] i_det_power,
     input  logic [  ANT_CNT_W-1:0] i_active_ants,
     output logic                   o_loud,
+    output logic                   o_clear,
     output logic                   o_done,
     output logic [     SCNT_W-1:0] o_peak,
     output logic [     SCNT_W-1:0] o_t0
@@ -33,6 +35,7 @@ module ane_fine_energy
   localparam int unsigned CLIP_W = SQUARE_W + 2;
   localparam int unsigned CLIP_FLOORS_LOG2 = 2;
   localparam int unsigned PEAK_CLIP_LOG2 = 4;
+  localparam int unsigned CLEAR_FLOORS_LOG2 = 1;
   localparam int unsigned LEVEL_SCALE_LOG2 = 9;
   localparam int unsigned LEVEL_SHIFT_MAX = 2 * (METRIC_W - SCALE_W) + FFT_LOG2_MAX
       - LEVEL_SCALE_LOG2;
@@ -199,6 +202,7 @@ module ane_fine_energy
 
   // Stage 3: floor sum and clip
   logic [FLOOR_SUM_W-1:0] floor_sum_r;
+  logic [SQUARE_W-1:0] floor_mean;
   logic [CLIP_W-1:0] floor_clip;
   logic [CLIP_W-1:0] peak_clip;
   logic [CLIP_W-1:0] clip_r;
@@ -211,7 +215,8 @@ module ane_fine_energy
   logic e3_drop_r;
   logic e3_last_r;
 
-  assign floor_clip = CLIP_W'(floor_sum_r >> (log2_n - 1'b1)) << CLIP_FLOORS_LOG2;
+  assign floor_mean = SQUARE_W'(floor_sum_r >> (log2_n - 1'b1));
+  assign floor_clip = CLIP_W'(floor_mean) << CLIP_FLOORS_LOG2;
   assign peak_clip  = CLIP_W'(peak_square_r >> PEAK_CLIP_LOG2);
 
   always_ff @(posedge i_clk) begin
@@ -221,6 +226,18 @@ module ane_fine_energy
     end else if (e2_valid_r && e2_floor_r) begin
       floor_sum_r <= floor_sum_r + FLOOR_SUM_W'(e2_square_r);
     end
+  end
+
+  // Floor test, q[p] >= 2 F. F is the mean of N/2 squares below 2^32, so its
+  // 32 bits lose nothing. The verdict settles five cycles after the label
+  // p + 3N/4 - 1 arrives, N/4 labels before p + N.
+  logic [SQUARE_W:0] floor_twice;
+  logic clear_r;
+
+  assign floor_twice = (SQUARE_W + 1)'(floor_mean) << CLEAR_FLOORS_LOG2;
+
+  always_ff @(posedge i_clk) begin
+    clear_r <= (SQUARE_W + 1)'(peak_square_r) >= floor_twice;
   end
 
   always_ff @(posedge i_clk) begin
@@ -367,9 +384,10 @@ module ane_fine_energy
 
   // The peak goes with the result, so the caller can tell a result of an earlier peak
   assign o_loud = loud_r;
+  assign o_clear = clear_r;
   assign o_done = energy_done_r;
   assign o_peak = energy_peak_r;
-  assign o_t0   = energy_start_r;
+  assign o_t0 = energy_start_r;
 
   // Assertions
 `ifndef SYNTHESIS

@@ -5,8 +5,9 @@
 // within a factor of two N samples later, which may still lie inside the
 // window, so the present choice keeps its second label and its T0 from
 // ane_fine_energy until the window ends. The peak must also carry the STF's
-// power. ane_fine_energy weighs its scaled square against the detector's power
-// sum, and the verdict has settled long before p + N. ane_fine_cfo then
+// power and stand at twice the metric's floor. ane_fine_energy weighs its
+// scaled square against the detector's power sum and against the floor, and
+// both verdicts have settled long before p + N. ane_fine_cfo then
 // measures the fine CFO between the two peaks. When the packet detector
 // reports the end of its run inside the window, the window restarts 3N/32
 // samples after it, because a sidelobe in the LTF guard could otherwise be
@@ -245,6 +246,7 @@ module ane_fine_timing
   logic [METRIC_W:0] peak_x2;
   logic no_peak;
   logic peak_loud;
+  logic peak_clear;
 
   assign sel_metric = metric_r[sel_r];
   assign sel_peak_val = peak_val_r[sel_r];
@@ -252,8 +254,8 @@ module ane_fine_timing
   assign at_second = peak_found && metric_label_r == second_pos_r[sel_r];
   assign second_x2 = (METRIC_W + 1)'(sel_metric) << 1;
   assign peak_x2 = (METRIC_W + 1)'(sel_peak_val) << 1;
-  assign confirm = sel_peak_val != '0 && peak_loud && second_x2 >= (METRIC_W + 1)'(sel_peak_val)
-      && (METRIC_W + 1)'(sel_metric) <= peak_x2;
+  assign confirm = sel_peak_val != '0 && peak_loud && peak_clear
+      && second_x2 >= (METRIC_W + 1)'(sel_peak_val) && (METRIC_W + 1)'(sel_metric) <= peak_x2;
   assign no_peak = !peak_found && past_window;
 
   logic search_step;
@@ -410,6 +412,7 @@ module ane_fine_timing
       .i_det_power  (det_power_r),
       .i_active_ants(active_ants_r),
       .o_loud       (peak_loud),
+      .o_clear      (peak_clear),
       .o_done       (energy_done),
       .o_peak       (energy_peak),
       .o_t0         (energy_t0)
@@ -573,6 +576,44 @@ module ane_fine_timing
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       second_take |-> peak_loud == (level_left >= level_right))
   else $error("ane_fine_timing: level verdict not that of the peak at %0d", peak_pos_r[sel_r]);
+
+  // The floor verdict taken with the second label is that of the present peak,
+  // q[p] >= 2 F with F summed here from the chosen metric of every label
+  // p + N/4 .. p + 3N/4 - 1 that the search has seen since the choice
+  localparam int unsigned SCALE_MAX = 65535;
+  localparam int unsigned CLEAR_FLOORS = 2;
+
+  logic [SCNT_W-1:0] floor_offset;
+  logic floor_label;
+  longint unsigned floor_shifted;
+  longint unsigned floor_scaled;
+  longint unsigned floor_sum_r;
+  longint unsigned floor_labels_r;
+  longint unsigned floor_mean;
+  logic floor_clear;
+
+  assign floor_offset = metric_label_r - peak_pos_r[sel_r];
+  assign floor_label = floor_offset >= SCNT_W'(n_fft >> 2)
+      && floor_offset < SCNT_W'(n_fft >> 2) * 3;
+  assign floor_shifted = longint'(sel_metric) >> level_shift;
+  assign floor_scaled = floor_shifted > longint'(SCALE_MAX) ? longint'(SCALE_MAX) : floor_shifted;
+  assign floor_mean = floor_sum_r / (longint'(n_fft) >> 1);
+  assign floor_clear = level_scaled * level_scaled >= longint'(CLEAR_FLOORS) * floor_mean;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || (state_r == IDLE && i_det.valid) || restart_search || choice_moves) begin
+      floor_sum_r <= '0;
+      floor_labels_r <= '0;
+    end else if (search_step && peak_found && floor_label) begin
+      floor_sum_r <= floor_sum_r + floor_scaled * floor_scaled;
+      floor_labels_r <= floor_labels_r + 1'b1;
+    end
+  end
+
+  a_floor_of_present_peak :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      second_take |-> floor_labels_r == (longint'(n_fft) >> 1) && peak_clear == floor_clear)
+  else $error("ane_fine_timing: floor verdict not that of the peak at %0d", peak_pos_r[sel_r]);
 `endif
 
 endmodule
