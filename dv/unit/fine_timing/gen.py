@@ -22,6 +22,8 @@ TAIL = 64
 FULL_RATE = 9
 # Detector power P of the hand-placed cases, low enough that their peaks pass the level test
 QUIET_POWER = 1_000_000
+# Fix-up labels of a floor case, whose squares make up the floor sum exactly
+FIXUP_LABELS = 4
 # Random cases whose P lies above the level of their peak
 FAINT_SHARE = 0.15
 
@@ -95,11 +97,13 @@ def expected(case):
     if metric[peak] <= 0.0:
         return 0, 0, 0, peak, hyp
 
-    # Confirmation by the second copy and the STF's level
+    # Confirmation by the second copy, the STF's level and the floor
     second = metric[peak + n_fft]
     if not 0.5 * metric[peak] <= second <= 2.0 * metric[peak]:
         return 0, 0, 0, peak, hyp
     if not rx.peak_loud(metric, peak, case.num, case.antennas, case.power):
+        return 0, 0, 0, peak, hyp
+    if not rx.peak_clear(metric, peak, case.num):
         return 0, 0, 0, peak, hyp
     t0 = rx.earliest_path(metric, peak, case.num)
 
@@ -317,6 +321,77 @@ def named_cases(rng):
     return cases
 
 
+def squares_summing_to(total, count):
+    """count values whose squares add up to total exactly. All but FIXUP_LABELS of them lie
+    within one of the root of the mean square, and the last four make up the remainder, as
+    every integer is a sum of four squares."""
+    bulk = count - FIXUP_LABELS
+    low = isqrt(total // bulk)
+    rest = total - bulk * low**2
+    higher = rest // (2 * low + 1)
+    rest -= higher * (2 * low + 1)
+    values = [low + 1] * higher + [low] * (bulk - higher)
+    for a in range(isqrt(rest), -1, -1):
+        for b in range(min(a, isqrt(rest - a * a)), -1, -1):
+            left = rest - a * a - b * b
+            for c in range(min(b, isqrt(left)), -1, -1):
+                d = isqrt(left - c * c)
+                if d <= c and c * c + d * d == left:
+                    return values + [a, b, c, d]
+    raise SystemExit(f"no four squares add up to {rest}")
+
+
+def floor_cases(rng):
+    """Peaks exactly on the floor test and one step off it, and flat metrics.
+
+    Each peak has its second label N later, past the window, and passes the
+    level test by far. The N/2 labels from p + N/4 carry a floor sum S with
+    F = floor(S / (N/2)) = q[p] / 2, and the largest such S, so one more in
+    S or one less in m[p] fails the test. With sh > 0 the floor labels carry
+    random bits below the scale.
+    """
+    cases = []
+    base = 2_500_000
+
+    def new(name, **options):
+        nonlocal base
+        bw = options.pop("bw", 80)
+        case = Case(name=name, bw=bw, coarse=tones(bw, 3.3), base=base, **options)
+        base += 20_000
+        background(rng, case, 40, 120)
+        cases.append(case)
+        return case
+
+    for bw, mask, value, label in ((80, 0xF, 20_000, 300), (160, 0x5, 200_000, 600),
+                                   (320, 0x1, 3_000, 1000), (320, 0xF, 120_000, 1000)):
+        n_fft = air.NUMEROLOGY[bw].n_fft
+        shift = max(0, value.bit_length() - 16)
+        scaled = value >> shift
+        if scaled % 2 or scaled << shift != value:
+            raise SystemExit(f"floor case of {value} is not exact")
+        half = n_fft // 2
+        exact = scaled**2 // 2 * half + half - 1
+        for suffix, peak_value, total in (("at", value, exact),
+                                          ("sum_above", value, exact + 1),
+                                          ("metric_below", value - 1, exact)):
+            case = new(f"floor{bw}_a{bin(mask).count('1')}_sh{shift}_{suffix}", bw=bw,
+                       ant_mask=mask)
+            floor_labels = label + n_fft // 4 + np.arange(half)
+            values = np.array(squares_summing_to(total, half), dtype=np.int64)
+            case.metric[0][floor_labels] = rng.permutation(values) << shift
+            case.metric[0][floor_labels] += rng.integers(0, 1 << shift, size=half)
+            case.metric[0][label] = peak_value
+            case.metric[0][label + n_fft] = value
+
+    # A flat metric, as a continuous tone gives: every label near the same value, so the
+    # ratio band and the level test pass any peak, and the floor test none
+    for bw, mask, level in ((80, 0xF, 20_000), (320, 0x9, 100_000)):
+        case = new(f"flat{bw}_a{bin(mask).count('1')}", bw=bw, ant_mask=mask)
+        flat = rng.integers(0, level // 50, size=case.length - case.det)
+        case.metric[0][case.det:] = level + flat
+    return cases
+
+
 def late_cases(rng):
     """Second labels and energy windows inside the search window, at 80 MHz.
 
@@ -455,7 +530,7 @@ def main():
     if args.late:
         cases = late_cases(rng)
     else:
-        cases = named_cases(rng)
+        cases = named_cases(rng) + floor_cases(np.random.default_rng([args.seed, 1]))
         # The first draws cross the sign bit and the wrap of the sample count
         bases = [2**31 - 1500, 2**32 - 700] + [3_000_000 + 20_000 * k for k in range(3 * args.draws)]
         for index in range(args.draws):

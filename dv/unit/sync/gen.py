@@ -20,8 +20,8 @@ class EqualTaps(int):
 
 
 # name, bandwidth, antenna mask, SNR dB, CFO Hz, taps (delay, amplitude) or EqualTaps, level dBFS,
-# first count, content (ppdu, stf only, lone stf before noise, noise) and whether the detector
-# is armed
+# first count, content (ppdu, stf only, lone stf before noise, noise, tone) and whether the
+# detector is armed
 CASES = [
     ("flat80", 0, 0xF, 20.0, 300e3, [(0, 1.0)], -12.0, 0, "ppdu", 1),
     ("multi80", 0, 0xF, 10.0, -1.2e6, [(0, 0.5), (4, 1.0), (9, 0.6), (17, 0.3)], -20.0, 5000, "ppdu", 1),
@@ -48,28 +48,36 @@ CASES = [
     ("band80", 0, 0xF, 4.0, 0.0, EqualTaps(114), -22.0, 9090, "ppdu", 1),
     ("dense160", 1, 0xF, 20.0, 0.0, EqualTaps(227), -22.0, 1616, "ppdu", 1),
     ("dense320", 2, 0xF, 20.0, 0.0, EqualTaps(454), -22.0, 3232, "ppdu", 1),
+    ("tone80", 0, 0xF, 30.0, 0.0, [(0, 1.0)], -22.0, 0xFFFFFF00, "tone", 1),
 ]
 
 # Cases armed only from this many samples after the start of the STF
 ARM_AT = {"latearm80": 524, "midarm160": 400}
 
-# A lone STF is drawn until the ratio band alone would confirm a peak in the noise behind it,
-# at most this many times
+# A lone STF is drawn until the ratio band and the floor test would confirm a peak in the noise
+# behind it, at most this many times
 LONE_DRAWS = 200
 
-# The PPDUs on equal taps are drawn until a floor rule (the second label within 3/4 to 4/3 of
-# the peak and q[p] >= 6 F) would lose them by its floor test alone (dense), or until the
-# second label lies between 1/2 and 3/4 of the peak (band). Every draw must pass both tests of
-# the confirmation, and the dense ones fail the floor rule, with a margin, so the cases do not
-# hang on the rounding of the metric. At the band case's 4 dB the golden CFO misses the
-# testbench's 5 kHz bound on about one draw in three, so the draws also keep it within
-# CFO_MARGIN_HZ of the true CFO.
+# A continuous tone, in tones of the FFT, from the case's lead to its end. Its metric is flat,
+# so the ratio band and the level test pass it and only the floor test rejects it. It is drawn
+# until the model without the floor test confirms it, at most this many times.
+TONE = 100.5
+TONE_DRAWS = 20
+
+# The PPDUs on equal taps are drawn until release 1.0.3's rule (the second label within 3/4 to
+# 4/3 of the peak and q[p] >= 6 F) would lose them by its floor test alone (dense), or until the
+# second label lies between 1/2 and 3/4 of the peak (band). Every draw must pass the level test
+# and the floor test of 2 F with a margin, and the dense ones fail the 6 F of the old rule with
+# a margin, so the cases do not hang on the rounding of the metric. At the band case's 4 dB
+# the golden CFO misses the testbench's 5 kHz bound on about one draw in three, so the draws
+# also keep it within CFO_MARGIN_HZ of the true CFO.
 DENSE_DRAWS = 300
 FLOOR_RULE_RATIO = (0.8, 1.25)
 FLOOR_RULE_FLOORS = 6
 FLOOR_MARGIN = 0.85
 BAND_RATIO = (0.52, 0.73)
 LEVEL_MARGIN = 1.25
+CLEAR_MARGIN = 1.25
 CFO_MARGIN_HZ = 4000
 
 # Cases restarted within the STF, this many STF periods after its start. Every sample
@@ -98,11 +106,16 @@ def build(case, rng):
         # The STF alone, then noise of about 0.5 LSB rms
         tx[n_fft:] = 0.0
     if content == "stf":
-        # The STF followed by random symbols instead of the LTF. Only the ratio band can
-        # reject it, so the verdict is the model's, a false alarm on most draws
+        # The STF followed by random symbols instead of the LTF. The level and floor tests
+        # pass a full-power signal of noise, so only the ratio band can reject it, and the
+        # verdict is the model's, a false alarm on most draws
         tx[n_fft:] = model.unit_power(rng.standard_normal(len(tx) - n_fft)
                                       + 1j * rng.standard_normal(len(tx) - n_fft))
-    tx = np.concatenate([np.zeros(lead), tx, np.zeros(n_fft // 2)])
+    tail = np.zeros(n_fft // 2)
+    if content == "tone":
+        tx = np.exp(2j * np.pi * TONE / n_fft * np.arange(len(tx) + n_fft // 2))
+        tail = np.zeros(0)
+    tx = np.concatenate([np.zeros(lead), tx, tail])
     total = len(tx)
     rx = np.zeros((total, 4), dtype=complex)
     if isinstance(taps, EqualTaps):
@@ -125,19 +138,20 @@ def build(case, rng):
     return quantize(rx), t0_true, cfo_true, lead
 
 
-def lone_confirmed_without_level(case, rng, samples, lead):
-    """Draw the lone STF again until fine timing without the level test confirms a peak in the
-    noise after it, so that only the level test makes it a false alarm."""
+def confirmed_without(case, rng, samples, lead, test, draws):
+    """Draw the case again until fine timing without the given test (level or floor) confirms
+    it, so that only that test makes it a false alarm."""
     name, bw, mask = case[0], case[1], case[2]
-    for _ in range(LONE_DRAWS):
+    for _ in range(draws):
         det = model.detector(samples, mask, bw, THRESH, PLATEAU)
         if det is not None:
             found = model.fine_timing(samples, mask, bw, det[0], WINDOW, det[1], det[2], det[3],
-                                      level_test=False)[0]
+                                      level_test=test != "level",
+                                      floor_test=test != "floor")[0]
             if found:
                 return samples, lead
         samples, _, _, lead = build(case, rng)
-    raise SystemExit(f"{name}: no draw confirmed without the level test")
+    raise SystemExit(f"{name}: no draw confirmed without the {test} test")
 
 
 def level_ratio(metric, peak, bw, mask, power):
@@ -165,6 +179,8 @@ def dense_telling(case, samples, cfo_true):
     square, floor = model.square_and_floor(metric, peak, bw)
     floors = int(square[peak]) / max(floor, 1)
     if level_ratio(metric, peak, bw, mask, det[3]) < LEVEL_MARGIN:
+        return False
+    if floors < CLEAR_MARGIN * model.CLEAR_FLOORS:
         return False
     if name.startswith("band"):
         if not BAND_RATIO[0] <= ratio <= BAND_RATIO[1]:
@@ -226,7 +242,9 @@ def main():
         name, bw, mask = case[0], case[1], case[2]
         samples, t0_true, cfo_true, lead = build(case, rng)
         if case[8] == "lone":
-            samples, lead = lone_confirmed_without_level(case, rng, samples, lead)
+            samples, lead = confirmed_without(case, rng, samples, lead, "level", LONE_DRAWS)
+        if case[8] == "tone":
+            samples, lead = confirmed_without(case, rng, samples, lead, "floor", TONE_DRAWS)
         if isinstance(case[5], EqualTaps):
             samples, t0_true, cfo_true, lead = dense_drawn(case, rng, (samples, t0_true, cfo_true,
                                                                         lead))
@@ -251,9 +269,10 @@ def main():
         if det_ok:
             found, t0, cfo = model.fine_timing(samples, mask, bw, det_index, WINDOW, coarse, run_end,
                                                power)
-        # A lone STF must end as a false alarm, here by the level test
-        if case[8] == "lone" and found:
-            raise SystemExit(f"{name}: the model confirms a lone STF")
+        # A lone STF must end as a false alarm, here by the level test, and a tone by the
+        # floor test
+        if case[8] in ("lone", "tone") and found:
+            raise SystemExit(f"{name}: the model confirms a {case[8]}")
         equal_taps = isinstance(case[5], EqualTaps)
         flat = not equal_taps and len(case[5]) == 1
         # The detection must fall inside the STF, between its first 2 periods and its end
@@ -281,7 +300,7 @@ def main():
             t0_err = t0 - t0_true
             cfo_err = model.signed32(cfo - cfo_true) * model.FS[bw] / 2 ** 32
             summary += f" t0_err={t0_err} cfo_err={cfo_err:.0f} Hz"
-        if found and equal_taps:
+        if (found and equal_taps) or (det_ok and case[8] == "tone"):
             metric, peak = model.search(samples, mask, bw, det_index, WINDOW, coarse, run_end)[:2]
             square, floor = model.square_and_floor(metric, peak, bw)
             summary += (f" ratio={metric[peak + n_fft] / metric[peak]:.2f}"

@@ -16,8 +16,10 @@ ENERGY_WINDOW = {0: 19, 1: 37, 2: 74}
 SCALE_BITS = 16
 CLIP_FLOORS = 4
 PEAK_CLIP_DIV = 16
-# Level test: q[p] 2^(2 sh) N must reach this many times A P
+# Level test: q[p] 2^(2 sh) N must reach this many times A P, and floor test: q[p] must reach
+# this many floors F
 LEVEL_SCALE = 512
+CLEAR_FLOORS = 2
 
 
 def lfsr_bits(width, taps, count):
@@ -137,6 +139,12 @@ def peak_loud(metric, peak, bw, mask, power):
     shift = max(0, value.bit_length() - SCALE_BITS)
     square = (value >> shift) ** 2
     return square * 4 ** shift * n_fft >= LEVEL_SCALE * bin(mask).count("1") * int(power)
+
+
+def peak_clear(metric, peak, bw):
+    """Whether the peak stands out of the metric's floor: q[p] >= CLEAR_FLOORS F."""
+    square, floor = square_and_floor(metric, peak, bw)
+    return int(square[peak]) >= CLEAR_FLOORS * floor
 
 
 def energy_t0(metric, peak, bw):
@@ -259,10 +267,10 @@ def search(samples, mask, bw, det_index, window, coarse, run_end=None):
 
 
 def fine_timing(samples, mask, bw, det_index, window, coarse, run_end=None, power=0,
-                level_test=True):
+                level_test=True, floor_test=True):
     """Fine timing model. Returns (found, T0 index, total CFO) with indices into samples. power
-    is the detector's P on the detecting sample. level_test False leaves out the level test, for
-    picking stimulus only."""
+    is the detector's P on the detecting sample. level_test or floor_test False leaves that test
+    out, for picking stimulus only."""
     n_fft = MODES[bw][0]
     log2_n = n_fft.bit_length() - 1
     found = search(samples, mask, bw, det_index, window, coarse, run_end)
@@ -270,10 +278,12 @@ def fine_timing(samples, mask, bw, det_index, window, coarse, run_end=None, powe
         return False, None, None
     metric, peak, vec, offset = found
 
-    # Confirmation by the second copy and the STF's level
+    # Confirmation by the second copy, the STF's level and the floor
     if not ratio_in_band(metric[peak], metric[peak + n_fft]):
         return False, None, None
     if level_test and not peak_loud(metric, peak, bw, mask, power):
+        return False, None, None
+    if floor_test and not peak_clear(metric, peak, bw):
         return False, None, None
     if peak + n_fft + ENERGY_WINDOW[bw] > len(metric):
         return False, None, None
