@@ -1210,7 +1210,7 @@ the integrated design that also gives the timing figures below.
      - the sync cases of seed 1 with a register-file model that returns an
        unknown word when a read meets a write of its address and in every
        cycle after the one that follows a read
-     - pass, 25 cases, 327 checks
+     - pass, 26 cases, 337 checks
 
 ``make test-fine_timing`` runs ``ane_fine_timing`` with a testbench
 stand-in for ``ane_fine_metric`` that plays the metrics of both hypotheses
@@ -1229,22 +1229,32 @@ the level test, one below it (metric_below), and ``P`` one above it
 (power_above), at 80 MHz with four antennas and ``sh`` 0 and with three and
 ``sh`` 1, at 160 MHz with two and ``sh`` 0, and at 320 MHz with one and
 ``sh`` 0 and with four and ``sh`` 1, the last at ``P = 2^32``, the largest
-that the detector gives. Noise alone on four antennas, drawn until the
+that the detector gives. The floor cases put ``q[p]`` exactly on ``2F``
+with the largest floor sum that gives this ``F``, then add one to that sum
+(sum_above) or take one off ``m[p]`` (metric_below). They run at 80 MHz
+with four antennas and ``sh`` 0, at 160 MHz with two and ``sh`` 2, and at
+320 MHz with one and ``sh`` 0 and with four and ``sh`` 1. Where ``sh`` is
+above 0 the floor labels carry random bits below the scale. Two flat
+metrics, every label within 2 % of one value as a continuous tone gives,
+pass the ratio band and the level test and must end as false alarms
+(flat80_a4 and flat320_a2). Noise alone on four antennas, drawn until the
 ratio band alone would confirm it, is played with ``P`` of the same noise
 (noise_only) and with ``P`` of an STF 20 dB above it (noise_after_stf).
 Against the noise's own ``P`` the largest metric of the noise passes the
-level test, so the model confirms noise_only on every seed, and it takes
-noise_after_stf for a false alarm. One case leaves the window empty, one
-restarts it at the run end, and 15 random cases draw metrics near the CFO
-wrap at all three sizes. Their ``P`` lies below the level of their peak,
+level and floor tests, so the model confirms noise_only on every seed, and
+it takes noise_after_stf for a false alarm. One case leaves the window
+empty, one restarts it at the run end, and 15 random cases draw metrics near
+the CFO wrap at all three sizes. Their ``P`` lies below the level of their peak,
 or above it for about 15 % of them, and about one in seven has its second
 peak outside the ratio band (0.3 to 0.49 or 2.05 to 2.6 of the first). A
 verdict must come at most 38 cycles after the metric of the last label it
 can need, so a search that misses its confirmation fails on the
 testbench's cycle count rather than by running on. The test passes on
-three seeds of 51 cases (465 to 489 checks each) in about 5 s. The search
+three seeds of 65 cases (579 to 603 checks each) in about 3 s. The search
 as it was before its confirmation label was fixed gives no verdict in the
-two cases where only the other hypothesis sets a record on p + N.
+two cases where only the other hypothesis sets a record on p + N, and the
+design without the floor test confirms both flat metrics and the sum_above
+and metric_below cases of every setup.
 ``make test-fine_timing_late`` plays a new record inside the window after
 an earlier choice's label p + N, on 12 cases in about 1 s, and the search
 must take the later record, as the model does. The testbench checks the

@@ -639,7 +639,7 @@ cases, and checks:
    * - lone160
      - 160 MHz, 4
      - STF at -22 dBFS, then noise of 0.5 LSB rms, drawn until the ratio
-       band alone would confirm a peak in the noise
+       band and the floor test would confirm a peak in the noise
      - false alarm
    * - latearm80
      - 80 MHz, 4
@@ -666,21 +666,35 @@ cases, and checks:
      - 320 MHz, 4
      - 454 equal taps, 20 dB, -22 dBFS
      - ``T0`` 195 late, as the golden model, CFO error -81 Hz
+   * - tone80
+     - 80 MHz, 4
+     - continuous tone at 100.5 tones (15.7 MHz) with a random phase per
+       antenna, -22 dBFS, 30 dB above the noise
+     - false alarm
 
 The verdict of stf80 and stf320 is the golden model's. The random samples
 after the STF carry its power, so the largest of their metrics can pass the
-level test, and only the ratio band then rejects it. Most draws end as a
-false alarm, but stf80 is confirmed on seed 2. Because of its draw, only
-the level test makes lone160 a false alarm.
+level and floor tests, and only the ratio band then rejects it. Most draws
+end as a false alarm, but stf80 is confirmed on seed 2. Because of its draw,
+only the level test makes lone160 a false alarm.
+
+The tone of tone80 starts where an STF would and stays on to the end of the
+case. The detector takes it for an STF, and its metric is flat, so the peak
+passes the ratio band (``m[p + N]`` is 0.96 to 0.97 of ``m[p]``) and the
+level test (by a factor of 2.2) and stands at only 1.0 to 1.1 ``F``. The
+case is drawn until the golden model without the floor test would confirm
+it, so only the floor test makes it a false alarm. The design before the
+floor test confirmed it on every seed.
 
 The four PPDUs on equal taps lie at the CP 1/4 delay-spread limit of their
 bandwidth, with no CFO. Each is drawn again until the golden model confirms
-it, with the peak above the level test by a factor of at least 1.25 and the
-golden CFO within 4 kHz of the truth. The dense cases also need ``m[p + N]``
+it, with the peak above the level test by a factor of at least 1.25,
+``q[p]`` at least 2.5 ``F`` (1.25 times the floor test) and the golden CFO
+within 4 kHz of the truth. The dense cases also need ``m[p + N]``
 within 0.8 to 1.25 of ``m[p]`` and ``q[p]`` of at most 5.1 ``F`` (the
 floor of the energy rule), so their peak holds a small share of the energy.
-On the three seeds the dense cases hold ``q[p]`` between 3.6 and 5.0 ``F``,
-and all four pass the level test by a factor of 2.6 to 4.2.
+On the three seeds the four cases hold ``q[p]`` between 3.6 and 5.2 ``F``,
+and pass the level test by a factor of 2.6 to 4.2.
 
 .. list-table:: Results
    :header-rows: 1
@@ -689,13 +703,13 @@ and all four pass the level test by a factor of 2.6 to 4.2.
      - What it runs
      - Result
    * - ``make test-sync``
-     - all checks above on seeds 1, 2 and 3 (25 cases, 327 checks each),
+     - all checks above on seeds 1, 2 and 3 (26 cases, 337 checks each),
        then seed 3 again with each unit started from a random state
-     - PASS, about 25 s
+     - PASS, about 22 s
    * - ``make test-sync_earliest``
      - seed 1 with ``T0`` against the earliest path (within ``N/64``) on
-       every PPDU case but the four on equal taps (338 checks)
-     - PASS, about 6 s
+       every PPDU case but the four on equal taps (348 checks)
+     - PASS, about 5 s
    * - ``make test-sync_collide``
      - seed 1 with a testbench copy of the register-file model that returns
        an unknown word when a read meets a write of its address, and in
@@ -706,9 +720,9 @@ and all four pass the level test by a factor of 2.6 to 4.2.
        ``ane_fine_metric`` and the detector's ``P`` on ``i_det_power``,
        against the model's peak choice, confirmation and energy rule
        (verification page), and the cycles of the RSSI latch and the
-       verdict given above, seeds 1, 2 and 3 (51 cases, 465 to 489 checks
+       verdict given above, seeds 1, 2 and 3 (65 cases, 579 to 603 checks
        each)
-     - PASS, about 5 s
+     - PASS, about 3 s
    * - ``make test-fine_timing_late``
      - as above, on twelve cases whose ``p + N`` or whole energy window
        lies inside the search window: later records of either hypothesis
