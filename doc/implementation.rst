@@ -94,10 +94,10 @@ Results
 ~~~~~~~
 
 The figures below were measured by ``make synth`` on the full-size block at
-commit ``8676d72``, the final RTL of release 1.0.3, with the present
+commit ``bd488ed``, the final RTL of this release, with the present
 constraints (a load on every output and a driving cell on every input).
-The run took 12 minutes on four threads, of which 4 were synthesis and 8
-static timing at the two corners, and synthesis peaked at about 15.4 GB
+The run took 15 minutes on four threads, of which 5 were synthesis and 10
+static timing at the two corners, and synthesis peaked at about 15.7 GB
 of resident memory. The run needs about 16 GB free.
 
 .. list-table::
@@ -106,9 +106,9 @@ of resident memory. The run needs about 16 GB free.
    * - Figure
      - Value
    * - Cells (registers)
-     - 2,579,585 (405,693)
+     - 2,471,520 (405,863)
    * - Cell area
-     - 742,511 um2, macros included
+     - 734,415 um2, macros included
    * - Macros
      - 399: 80 ``fakeram7_2048x39``, 16 ``fakeram7_256x256`` and 303
        ``fakeregfile_128x64``
@@ -117,35 +117,50 @@ of resident memory. The run needs about 16 GB free.
    * - Arrays kept as flops
      - 19 arrays, 23,278 bits
    * - Setup slack, estimate of synthesis (SS)
-     - +4 ps, latest path in ``u_chest.u_ltf`` (into the slope product
-       ``o_p_im``)
+     - +13 ps, latest path in ``g_lane[0].u_herm_inv.u_cmat`` (the 50-bit
+       add from ``c_part_r`` into ``c_r``)
    * - Setup slack, static timing at SS
-     - +417.5 ps, worst end in ``g_lane[0].u_wform`` (``g_half_im_r``)
+     - +214.4 ps, worst end in ``u_llr_framer.g_stream[2].u_fifo``
+       (``ram_count_r``)
    * - Hold slack, static timing at FF
-     - -4.9 ps (TNS -14.9 ps), at a data pin of an H-delay macro of
-       ``g_lane[1].u_wform``, left to layout's repair
+     - -4.4 ps (TNS -42.8 ps), at a data pin of a register-file macro of
+       ``u_llr_framer.u_hdr_fifo``, left to layout's repair
    * - Pins over the libraries' slew limit (320 ps)
-     - 22,945 at SS, 16,067 at FF, left to layout's buffering
+     - 22,531 at SS, 15,183 at FF, left to layout's buffering
    * - Pins over the libraries' load limit
-     - 1,217 at SS, 1,217 at FF, left to layout's buffering
+     - 1,157 at SS, 1,157 at FF, left to layout's buffering
+
+Against the run on ``8676d72`` of release 1.0.3 (2,579,585 cells with
+405,693 registers, +4 ps in the estimate, +417.5 ps at SS and -4.9 ps of
+hold at FF), this run has 108,065 fewer cells and 170 more registers.
+Between the two, the RTL gains the detector's power sum with its registers
+in ``ane_pkt_det`` and ``ane_fine_timing``, fine timing's new confirmation
+and a new version word, which together add about 2,300 cells in the unit
+syntheses of ``make pnr``. The rest of the difference was not attributed to
+units. The worst end at SS is a count of an LLR framer FIFO, which no
+change of this release touches. Its path runs through the FIFO's read
+enable, a small gate that drives the pins of seven macros (36 fF) with
+1.5 ns of slew, which synthesis leaves to layout's buffering. The framer
+laid out alone meets setup at WC by 1,175.5 ps.
 
 Against the run on ``0280b74`` of release 1.0.2 (2,503,995 cells, +32 ps in
 the estimate, +354.1 ps at SS, -0.6 ps of hold at FF, on the former
-constraints), this run has 75,590 more cells and 466 more registers. The
-changes between the two are the load and driving cells of the constraints,
-the saturating exponents of the MMSE lanes, the sequencer's loss tracker
-and the ingress's window count, and the extra cells were not attributed to
-them one by one. The estimate's margin shrank to 4 ps on a path
-that no change of this release touches, and static timing at SS gained
-63 ps.
+constraints), the run on ``8676d72`` had 75,590 more cells and 466 more
+registers. The changes between the two are the load and driving cells of
+the constraints, the saturating exponents of the MMSE lanes, the
+sequencer's loss tracker and the ingress's window count, and the extra
+cells were not attributed to them one by one. The estimate's margin shrank
+to 4 ps on a path that no change of release 1.0.3 touches, and static
+timing at SS gained 63 ps.
 
 The update added 132,154 cells and 27,189 registers on ``a2a76df`` to the
 run before it, which had the midambles and the stage splits below but not
 the update (2,353,025 cells, +28 ps in the estimate, +240.8 ps at SS and
 -4.9 ps of hold at FF, on a tree whose commits were not kept).
 
-``make synth`` passes on this run, as it did on ``a2a76df`` and on the
-run before the update. The release 1.0.1 run, on commit
+``make synth`` passes on this run, as it did on ``8676d72``, on
+``a2a76df`` and on the run before the update. The release 1.0.1 run, on
+commit
 ``ded16b7``, had failed on the estimate alone. Its latest path was the
 50-bit subtraction into ``k_part_r`` in the inverter's K stage
 (``ane_herm_inv_kl``), which synthesis built as a chain of 44 full adders
@@ -249,8 +264,8 @@ runs. A unit synthesized alone could miss it by a few picoseconds where the
 block met it (``ane_herm_inv`` alone at -5 ps on the inverter's C sum).
 With the aim at 99% of the period the block and every unit run alone met
 the estimate by 28 ps or more before the update (section Units synthesized
-alone), and the block with the update meets it by 32 ps (30 ps on
-``a2a76df``).
+alone), and the block with the update meets it by 13 ps (by 4 to 32 ps
+in the runs from ``a2a76df`` on).
 
 Units synthesized alone
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -444,8 +459,9 @@ top-level testbench probes inside the block have no port, so the wrapper
 ties them to zero and the requirement targets are not measured at gate
 level.
 
-On the netlist of the synthesis run above (commit ``8676d72``) all three
-runs pass, run one after another by ``make gatesim`` in 10 minutes.
+On the netlist of the synthesis run above (commit ``bd488ed``) all three
+runs pass, run one after another by ``make gatesim`` in 21 minutes on a
+loaded machine.
 
 .. list-table::
    :header-rows: 1
@@ -457,23 +473,24 @@ runs pass, run one after another by ``make gatesim`` in 10 minutes.
    * - ``gate_reset``
      - 172
      - pass
-     - 6 s in all
+     - 9 s in all
    * - ``gate_top``
      - 7,480
      - pass, tap EVM -33.59 dB (model -33.71 dB, limit -33.21 dB), no wrong
        hard decision
-     - 28,698 cycles in 308 s (93 a second)
+     - 28,698 cycles in 726 s (40 a second)
    * - ``gate_track``
      - 12,946
      - pass, tap EVM -6.87 dB (model -6.87 dB, limit -6.37 dB), no sure
        soft bit of the wrong sign, ``CNT_TRACK_SKIP`` 113 as in the model;
        symbols 1 and 2 at -40.94 and -38.42 dB from the model with the
        update, and at -24.02 and -21.59 dB from the model without it
-     - 33,594 cycles in 279 s (120 a second)
+     - 33,594 cycles in 527 s (64 a second)
 
 The tap dump of ``gate_track`` is the same, byte for byte, as that of
-``make test-gate_track`` on the RTL of the same commit. The netlist of
-``0280b74``, release 1.0.2, gave the same figures.
+``make test-gate_track`` on the RTL of the same commit. The netlists of
+``8676d72`` (release 1.0.3) and ``0280b74`` (release 1.0.2) gave the same
+figures.
 
 The update case first had two QPSK streams. With the gate thresholds of
 ``0280b74`` it gated no tone, in the design or in the model, so the gate's
@@ -496,7 +513,7 @@ assertions, whose bookkeeping indexed its arrays by the signed tone
 Layout
 ------
 
-The block is laid out unit by unit. Its 18 units come to about 1.73 million
+The block is laid out unit by unit. Its 21 units come to about 1.87 million
 cells after synthesis (the sum of the table below), far past the 40,000
 cells up to which the requirements expect a layout of the whole block, so
 each unit that the top instantiates is laid out as its own top. The flow
@@ -586,17 +603,21 @@ column names the tree that the run read.
 
 Every unit of the layout list was laid out on the present constraints,
 with the load and the driving cell on every port (section Constraints),
-and judged at both corners. Twelve units that this release changes only
-in their assertions were laid out on ``c77c87f``, ``73e8524`` or
-``9e0870c``, two at a time with ``make pnr PNR_UNIT=<unit> PNR_JOBS=1
-PNR_CORES=3 SYN_THREADS=3``. Those three commits hold the same RTL and the
-same constraints, and differ only in a comment of the SDC, the layout
-check and this page. The eight units whose logic this release changes
-(``ane_fine_timing``, ``ane_wform``, ``ane_herm_inv``, ``ane_gram``,
-``ane_pkt_det``, ``ane_wform_rpt``, ``ane_ingress`` and ``ane_csr``) were
-laid out on ``30ab836``, three at a time with ``PNR_JOBS=3 PNR_CORES=2
-SYN_THREADS=2``, and ``ane_sequencer`` on ``8676d72``, the final RTL of
-this release. Every unit passes every criterion, ``ane_chan_update`` with
+and judged at both corners. The three units whose logic this release
+changes (``ane_fine_timing``, ``ane_pkt_det`` and ``ane_csr``) were laid
+out on ``bd488ed``, the final RTL of this release, with ``make pnr
+PNR_UNIT=<unit> PNR_JOBS=1 PNR_CORES=2 SYN_THREADS=2``, the packet
+detector and the register block side by side and fine timing alone. The
+other eighteen were laid out on the RTL of release 1.0.3. Twelve of them
+were laid out on ``c77c87f``, ``73e8524`` or ``9e0870c``, two at a time
+with ``make pnr PNR_UNIT=<unit> PNR_JOBS=1 PNR_CORES=3 SYN_THREADS=3``.
+Those three commits hold the same RTL and the same constraints, and differ
+only in a comment of the SDC, the layout check and this page. Five
+(``ane_wform``, ``ane_herm_inv``, ``ane_gram``, ``ane_wform_rpt`` and
+``ane_ingress``) were laid out on ``30ab836``, three at a time with
+``PNR_JOBS=3 PNR_CORES=2 SYN_THREADS=2``, and ``ane_sequencer`` on
+``8676d72``, the final RTL of release 1.0.3. Every unit passes every
+criterion, ``ane_chan_update`` with
 its proof against the RTL started from reset (below). ``ane_refresh_loop``
 needs a core utilization of 30 % because its 2,160 ports need more core
 edge than 45 % leaves. ``ane_lane_mux`` has no register, so it has no
@@ -607,11 +628,14 @@ A row holds for the final RTL when the unit's netlist is shown unchanged.
 We read the unit on both commits with Yosys (``read_slang
 --ignore-assertions -D SYNTHESIS``, macros as black boxes), flatten it,
 drop the source-line attributes and compare the two netlists as text.
-Every one of the twenty units laid out before ``8676d72`` gives the same
-netlist on its layout commit and on ``8676d72``. The changes in between
-touch only their assertions, which synthesis does not read, and, for the
-eight units of ``30ab836``, the sequencer alone. The same comparison tells
-``ane_sequencer`` and ``ane_csr`` apart between ``9e0870c`` and
+Each of the other eighteen units gives the same netlist on its layout
+commit, on ``8676d72`` and on ``bd488ed``. Up to ``8676d72`` the changes
+touch only their assertions, which synthesis does not read, and after it
+the package gains the width of the detector's power and a new version
+word, which none of these units reads. The same comparison tells
+``ane_fine_timing``, ``ane_pkt_det`` and ``ane_csr`` apart between
+``8676d72`` and ``bd488ed`` (in the register block only the version word
+differs), and ``ane_sequencer`` and ``ane_csr`` between ``9e0870c`` and
 ``8676d72``, which shows that it sees a change of logic.
 
 ``ane_chan_update`` passes with its proof against the RTL started from a
@@ -675,34 +699,34 @@ repeater, and it meets the clock by 437.5 ps.
      - ``30ab836``
      - pass
    * - ane_pkt_det
-     - 19,310
-     - 4,246
+     - 19,444
+     - 4,272
      - 32 %
-     - 21,341
+     - 21,458
      - 4
-     - 439.9
-     - 1641.1
-     - 32.8
+     - 384.4
+     - 1623.5
+     - 32.5
+     - 22.7
+     - 0
+     - equivalent (0, 0)
+     - 2
+     - ``bd488ed``
+     - pass
+   * - ane_fine_timing
+     - 375,096
+     - 51,301
+     - 47 %
+     - 390,415
+     - 0
+     - 453.6
+     - 1482.2
+     - 33.3
      - 25.4
      - 0
      - equivalent (0, 0)
-     - 1
-     - ``30ab836``
-     - pass
-   * - ane_fine_timing
-     - 372,900
-     - 51,445
-     - 47 %
-     - 391,785
-     - 0
-     - 374.1
-     - 1362.0
-     - 36.5
-     - 27.1
-     - 0
-     - equivalent (0, 0)
-     - 9
-     - ``30ab836``
+     - 11
+     - ``bd488ed``
      - pass
    * - ane_feeder
      - 47,417
@@ -915,19 +939,19 @@ repeater, and it meets the clock by 437.5 ps.
      - ``8676d72``
      - pass
    * - ane_csr
-     - 2,550
+     - 2,555
      - 330
      - 50 %
-     - 2,791
+     - 2,799
      - 0
-     - 1147.9
-     - 1480.5
-     - 65.9
-     - 31.3
+     - 1157.7
+     - 1486.4
+     - 71.7
+     - 32.5
      - 0
      - equivalent (0, 0)
      - 1
-     - ``30ab836``
+     - ``bd488ed``
      - pass
    * - ane_chan_update
      - 111,610
@@ -975,23 +999,25 @@ repeater, and it meets the clock by 437.5 ps.
      - ``9e0870c``
      - pass
 
-Every unit passes on its commit except ``ane_chan_update`` (proof against
-the RTL). Of the units on the present constraints, the smallest setup
-slack at WC is that of ``ane_chan_update`` (240.5 ps, from the step
-products ``uprod_r`` into the sums ``usum_re_r``) and then that of
-``ane_chest`` (261.2 ps). The smallest hold slack at BC is also that of
-``ane_chan_update`` (21.1 ps, at a data pin of a macro of its bin delay
-line), and then that of ``ane_chest`` (22.5 ps).
+Every unit passes on its commit. The smallest setup slack at WC is that
+of ``ane_wform`` (191.7 ps), then those of ``ane_chan_update`` (240.5 ps,
+from the step products ``uprod_r`` into the sums ``usum_re_r``) and
+``ane_chest`` (261.2 ps). The smallest hold slack at BC is that of
+``ane_ingress`` (19.1 ps), then those of ``ane_chan_update`` (21.1 ps, at
+a data pin of a macro of its bin delay line), ``ane_chest`` (22.5 ps) and
+``ane_pkt_det`` (22.7 ps).
 The estimator's latest path at WC starts at the input ``i_smooth_thresh``
 and runs into the smoothing flag of ``u_icfo``. Its input delay counts from
 a reference register whose clock arrives 477 ps into the tree, and the
 driving cell adds 2.6 ps to it. Its smallest hold slack at BC lies between
 two stages of a derotator CORDIC (``y_r[15]`` to ``y_r[16]`` of
-``u_mimo.u_derot``). Setup at BC is met by 1,304 ps or more in every unit,
-and hold at WC by 29.2 ps or more. Every unit with register-file
-macros routed with no fault.
+``u_mimo.u_derot``). Setup at BC is met by 1,267.8 ps or more in every
+unit (``ane_wform``), and hold at WC by 29.2 ps or more (``ane_wform`` and
+``ane_pilot_track``). Every unit with register-file macros routed with no
+fault.
 
-Among the earlier rows, the smallest setup slacks at WC are those of
+Among earlier layouts on the former constraints, which the table no longer
+holds, the smallest setup slacks at WC were those of
 ``ane_wform`` (145.9 ps on ``a2a76df``, 135.3 ps on ``644bf8b``) and
 ``ane_herm_inv`` (262.7 ps). On ``644bf8b`` the latest path of
 ``ane_wform`` ran between two stages of a reciprocal (``r_r[4]`` to
@@ -999,8 +1025,8 @@ Among the earlier rows, the smallest setup slacks at WC are those of
 ``u_recip_c``, and that logic did not change, so the 62 ps lost then was
 the spread between two layouts. On ``644bf8b`` the hold repair of
 ``ane_wform`` inserts 3,486 buffers, 2,217 after the clock tree and 1,269
-after global routing. The smallest hold slack at BC of those rows is that
-of ``ane_pkt_det`` (18.4 ps), at a data pin of its window delay line's
+after global routing. The smallest hold slack at BC of those layouts was
+that of ``ane_pkt_det`` (18.4 ps), at a data pin of its window delay line's
 register-file macro.
 
 Register-file macros

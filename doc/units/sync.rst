@@ -768,13 +768,14 @@ removed. With 128 samples a share of 1/32 instead of 1/16 sent some 16-tap
 2048-point channels 64 samples early, and 1/8 missed the review's early path
 on about one channel in six.
 
-The layouts of ``make pnr`` on the final RTL of release 1.0.3 give the
-size and timing of both units (implementation page). Fine timing has
-372,900 cells after synthesis and 391,785 after layout, and the packet
-detector 19,310 and 21,341 with its four register-file macros. Both meet setup and hold at both corners. About
-three quarters of fine timing's cells are the four correlators, a fifth of
-them their first adder stage and a tenth their tap lines (6,144 register
-bits each), as the last synthesis of the unit alone showed. The 256-sample
-reference costs about four times the cells of the 64-sample one (90,600
-cells in the last synthesis before the reference was turned). Line coverage has not been measured since the reference was
+The layouts of ``make pnr`` on the final RTL give the size and timing of
+both units (implementation page). Fine timing has 375,096 cells after
+synthesis and 390,415 after layout, and the packet detector 19,444 and
+21,458 with its four register-file macros. Both meet setup and hold at
+both corners. About three quarters of fine timing's cells are the four
+correlators, a fifth of them their first adder stage and a tenth their tap
+lines (6,144 register bits each), as the last synthesis of the unit alone
+showed. The 256-sample reference costs about four times the cells of the
+64-sample one (90,600 cells in the last synthesis before the reference was
+turned). Line coverage has not been measured since the reference was
 turned.
