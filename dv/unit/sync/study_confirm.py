@@ -4,6 +4,7 @@ import argparse
 import os
 import sys
 import time
+from dataclasses import replace
 from multiprocessing import Pool
 
 # One BLAS thread per process, because the pool already fills the cores
@@ -35,7 +36,8 @@ BAND = (0.5, 2.0)
 LONE_SNRS_DB = (3.0, 6.0, 10.0, 20.0)
 TONES = (5.0, 37.0, 100.5)
 TONE_DBFS = -22.0
-TONE_SNR_DB = 30.0
+TONE_SNRS_DB = (30.0, 20.0, 10.0)
+RANDOM_SNRS_DB = (10.0, 20.0)
 DETECTOR_NOISE_DBFS = -40.0
 DETECTOR_CHUNK = 1 << 20
 
@@ -66,6 +68,11 @@ def in_band(metric, peak, n_fft, band):
     return band[0] * metric[peak] <= metric[peak + n_fft] <= band[1] * metric[peak]
 
 
+def floor_ratio(square, floor):
+    """q[p] / F, infinite on a zero floor."""
+    return square / floor if floor > 0.0 else np.inf
+
+
 def level_margin(metric, peak, num, n_active, power):
     """q[p] 2^(2 sh) N / (512 A P), at least 1 to pass the level test."""
     shift = max(0, int(metric[peak]).bit_length() - 16)
@@ -74,21 +81,24 @@ def level_margin(metric, peak, num, n_active, power):
 
 
 def judge(samples, num, options, found):
-    """Verdicts of one detection: new rule, ratio band alone, old rule, and the peak's figures."""
+    """Verdicts of one detection: new rule, ratio band alone, band and level test without the
+    floor test, old rule, and the peak's figures."""
     detected, coarse, run_end, power = found
     metric, peak = search(samples, num, options, detected, coarse, run_end)
     n_fft = num.n_fft
     live = metric[peak] > 0.0
     band = live and in_band(metric, peak, n_fft, BAND)
     loud = rx.peak_loud(metric, peak, num, len(rx.active(options)), power)
-    new = band and loud
     square = rx.scaled_square(metric, peak)
     floor = rx.metric_floor(square, peak, n_fft)
+    clear = square[peak] >= rx.FT_CLEAR_FLOORS * floor
+    new = band and loud and clear
     old = live and in_band(metric, peak, n_fft, OLD_BAND) and square[peak] >= OLD_FLOORS * floor
     model = rx.fine_timing(samples, num, options, detected, coarse, run_end, power) is not None
     if model != new:
         raise SystemExit(f"study and golden model disagree on a detection at {detected}")
-    return {"peak": peak, "new": new, "band": band, "old": old,
+    return {"peak": peak, "new": new, "band": band, "old": old, "no_floor": band and loud,
+            "band_floor": band and clear, "floors": floor_ratio(square[peak], floor),
             "margin": level_margin(metric, peak, num, len(rx.active(options)), power),
             "ratio": metric[peak + n_fft] / metric[peak] if live else 0.0}
 
@@ -128,25 +138,29 @@ def dense_cell(job):
 
 
 def summarize(verdicts):
-    """Counts over the detections, margin and ratio over those whose peak lies in the channel."""
+    """Counts over the detections, margin, floors and ratio over those whose peak lies in the
+    channel."""
     seen = [v for v in verdicts if v is not None]
     near = [v for v in seen if not v["far"]]
     return {"count": len(verdicts), "det": len(seen),
             "new": sum(v["new"] for v in seen), "old": sum(v["old"] for v in seen),
-            "band": sum(v["band"] for v in seen), "far": sum(v["far"] for v in seen),
+            "band": sum(v["band"] for v in seen),
+            "floor_lost": sum(v["no_floor"] and not v["new"] for v in seen),
+            "far": sum(v["far"] for v in seen),
             "far_new": sum(v["far"] and v["new"] for v in seen),
             "margin": min((v["margin"] for v in near), default=np.nan),
+            "floors": min((v["floors"] for v in near if v["no_floor"]), default=np.nan),
             "low": min((v["ratio"] for v in near), default=np.nan),
             "high": max((v["ratio"] for v in near), default=np.nan)}
 
 
 def dense_line(label, row):
     return (f"  {label} {row['det']:4d}/{row['count']:<4d} {row['new']:4d} {row['old']:4d} "
-            f"{row['band']:4d} {row['far']:4d} {row['far_new']:4d} {row['margin']:7.2f} "
-            f"{row['low']:5.2f} {row['high']:5.2f}")
+            f"{row['band']:4d} {row['floor_lost']:4d} {row['far']:4d} {row['far_new']:4d} "
+            f"{row['margin']:7.2f} {row['floors']:6.2f} {row['low']:5.2f} {row['high']:5.2f}")
 
 
-DENSE_HEADER = ("  {:<{}} det/run  new  old band  far  f+n  margin  rmin  rmax")
+DENSE_HEADER = ("  {:<{}} det/run  new  old band  flr  far  f+n  margin    q/F  rmin  rmax")
 
 
 # Part b: lone STFs
@@ -181,10 +195,13 @@ def lone_cell(job):
 
 
 def lone_line(label, verdicts):
+    """Counts over the detections, and the largest level margin and q[p] / F in the band."""
     seen = [v for v in verdicts if v is not None]
     top = max((v["margin"] for v in seen if v["band"]), default=np.nan)
-    return (f"  {label} {len(seen):4d}/{len(verdicts):<4d} {sum(v['new'] for v in seen):4d} "
-            f"{sum(v['band'] for v in seen):4d} {sum(v['old'] for v in seen):4d} {top:10.3g}")
+    floors = max((v["floors"] for v in seen if v["band"]), default=np.nan)
+    counts = [sum(v[key] for v in seen) for key in ("new", "band", "no_floor", "band_floor", "old")]
+    return (f"  {label} {len(seen):4d}/{len(verdicts):<4d} "
+            + " ".join(f"{count:4d}" for count in counts) + f" {top:10.3g} {floors:6.2f}")
 
 
 # Part c: noise alone
@@ -208,7 +225,8 @@ def noise_cell(job):
     reference, _ = rx.timing_references(num, rng.uniform(-7.0, 7.0) / n_fft)[0]
     metric = np.sum(np.abs(rx.correlations(samples, reference, ants)), axis=0)
     energy = np.concatenate([[0.0], np.cumsum(np.sum(np.abs(samples[ants]) ** 2, axis=0))])
-    band = old_band = old = loud = 0
+    band = old_band = old = loud = clear = confirmed = 0
+    floors = np.nan
     for start in range(lag, lag + windows * 2 * n_fft, 2 * n_fft):
         peak = start + int(np.argmax(metric[start:start + width]))
         if metric[peak] <= 0.0:
@@ -219,11 +237,17 @@ def noise_cell(job):
         power = energy[start] - energy[start - lag]
         in_new = in_band(local, 0, n_fft, BAND)
         in_old = in_band(local, 0, n_fft, OLD_BAND)
+        is_loud = rx.peak_loud(local, 0, num, antennas, power)
+        is_clear = square[0] >= rx.FT_CLEAR_FLOORS * floor
         band += in_new
         old_band += in_old
         old += in_old and square[0] >= OLD_FLOORS * floor
-        loud += in_new and rx.peak_loud(local, 0, num, antennas, power)
-    return band, loud, old_band, old
+        loud += in_new and is_loud
+        clear += in_new and is_clear
+        confirmed += in_new and is_loud and is_clear
+        if in_new:
+            floors = np.fmax(floors, floor_ratio(square[0], floor))
+    return band, loud, clear, confirmed, floors, old_band, old
 
 
 def detector_cell(job):
@@ -251,14 +275,14 @@ def detector_cell(job):
 
 # Part d: a continuous tone
 def tone_cell(job):
-    """One complex sinusoid on every antenna at a random phase, 30 dB above white noise."""
-    seed, bw, tone, trials, masks = job
-    rng = seeded(seed, 5, bw, int(tone * 2))
+    """One complex sinusoid on every antenna at a random phase, above white noise."""
+    seed, bw, tone, snr_db, trials, masks = job
+    rng = seeded(seed, 5, bw, int(tone * 2), int(snr_db))
     num = air.NUMEROLOGY[bw]
     n_fft = num.n_fft
     length = 6 * n_fft
     amplitude = channel.FULL_SCALE * 10.0 ** (TONE_DBFS / 20.0)
-    variance = amplitude ** 2 / 10.0 ** (TONE_SNR_DB / 10.0)
+    variance = amplitude ** 2 / 10.0 ** (snr_db / 10.0)
     turn = np.exp(2j * np.pi * tone / n_fft * np.arange(length))
     rows = {mask: [] for mask in masks}
     for _ in range(trials):
@@ -276,10 +300,42 @@ def tone_line(label, verdicts):
     seen = [v for v in verdicts if v is not None]
     margins = [v["margin"] for v in seen]
     ratios = [v["ratio"] for v in seen]
+    floors = [v["floors"] for v in seen]
     return (f"  {label} {len(seen):3d}/{len(verdicts):<3d} {sum(v['new'] for v in seen):3d} "
-            f"{sum(v['band'] for v in seen):4d} {sum(v['old'] for v in seen):3d} "
+            f"{sum(v['band'] for v in seen):4d} {sum(v['no_floor'] for v in seen):4d} "
+            f"{sum(v['old'] for v in seen):3d} "
             f"{min(margins, default=np.nan):6.2f} {max(margins, default=np.nan):6.2f} "
-            f"{min(ratios, default=np.nan):5.2f} {max(ratios, default=np.nan):5.2f}")
+            f"{min(ratios, default=np.nan):5.2f} {max(ratios, default=np.nan):5.2f} "
+            f"{max(floors, default=np.nan):6.2f}")
+
+
+# Part e: the STF followed by a random signal at full power
+def random_cell(job):
+    """A one-stream STF followed by complex Gaussian samples at its power on the same chain, on a
+    flat channel (one phase-only tap) or on equal Rayleigh taps at the CP 1/4 limit."""
+    seed, bw, dense, snr_db, count, masks = job
+    rng = seeded(seed, 6, bw, int(dense), int(snr_db))
+    num = air.NUMEROLOGY[bw]
+    n_fft = num.n_fft
+    rows = {mask: [] for mask in masks}
+    for _ in range(count):
+        ppdu = tx.build(bw, n_sym=1, cp=2, seed=int(rng.integers(1 << 30)))
+        waveform = ppdu.waveform.copy()
+        stf_power = np.mean(np.abs(waveform[0, :n_fft]) ** 2)
+        waveform[:, n_fft:] = 0.0
+        waveform[0, n_fft:] = channel.awgn(rng, waveform.shape[1] - n_fft, stf_power)
+        if dense:
+            taps = channel.rayleigh_taps(rng, DELAY_LIMIT[bw, 2] + 1, "uniform")
+        else:
+            taps = channel.rayleigh_taps(rng, 1, fading="phase")
+        samples, _, _ = channel.front_end([replace(ppdu, waveform=waveform)], rng, [taps], [0.0],
+                                          lead_us=3.0, tail_us=4.0, snr_db=snr_db,
+                                          preamble_dbfs=PREAMBLE_DBFS)
+        for mask in masks:
+            options = dict(rx.DEFAULT_OPTIONS, ant_mask=mask)
+            found = rx.detect(samples, num, options, 0)
+            rows[mask].append(None if found is None else judge(samples, num, options, found))
+    return rows
 
 
 def main():
@@ -293,7 +349,9 @@ def main():
     parser.add_argument("--windows", type=int, default=4000, help="noise windows at 80 MHz")
     parser.add_argument("--noise-samples", type=int, default=16 << 20,
                         help="white-noise samples for the packet detector at 80 MHz")
-    parser.add_argument("--tone-trials", type=int, default=16)
+    parser.add_argument("--tone-trials", type=int, default=32)
+    parser.add_argument("--random", type=int, default=200,
+                        help="STFs followed by a random signal per cell at 80 MHz")
     parser.add_argument("--jobs", type=int, default=2)
     args = parser.parse_args()
     begin = time.time()
@@ -329,8 +387,10 @@ def main():
     noise_jobs = [(seed, bw, antennas, scaled(args.windows, bw))
                   for bw in BANDWIDTHS for antennas in (1, 2, 3, 4)]
     detector_jobs = [(seed, 80, DETECTOR_NOISE_DBFS, args.noise_samples, (0x1, 0xF))]
-    tone_jobs = [(seed, bw, tone, args.tone_trials, (0x1, 0xF))
-                 for bw in BANDWIDTHS for tone in TONES]
+    tone_jobs = [(seed, bw, tone, snr, args.tone_trials, (0x1, 0xF))
+                 for bw in BANDWIDTHS for tone in TONES for snr in TONE_SNRS_DB]
+    random_jobs = [(seed, bw, dense, snr, scaled(args.random, bw, 4), (0x1, 0xF))
+                   for bw in BANDWIDTHS for dense in (False, True) for snr in RANDOM_SNRS_DB]
 
     with Pool(args.jobs) as pool:
         dense = pool.map_async(dense_cell, dense_jobs + [job for _, job in extra_rows], 1)
@@ -338,23 +398,31 @@ def main():
         noise = pool.map_async(noise_cell, noise_jobs, 1)
         detector = pool.map_async(detector_cell, detector_jobs, 1)
         tones = pool.map_async(tone_cell, tone_jobs, 1)
-        dense, lone, noise, detector, tones = (dense.get(), lone.get(), noise.get(),
-                                               detector.get(), tones.get())
+        randoms = pool.map_async(random_cell, random_jobs, 1)
+        dense, lone, noise, detector, tones, randoms = (dense.get(), lone.get(), noise.get(),
+                                                        detector.get(), tones.get(),
+                                                        randoms.get())
 
     print(f"Fine timing's confirmation in the golden model, seed {seed}")
-    print("new: 2 m[p+N] >= m[p], m[p+N] <= 2 m[p] and q[p] 2^(2sh) N >= 512 A P")
-    print("old: 3/4 m[p] <= m[p+N] <= 4/3 m[p] and q[p] >= 6 F; band: the new ratio band alone")
+    print("new: 2 m[p+N] >= m[p], m[p+N] <= 2 m[p], q[p] 2^(2sh) N >= 512 A P and q[p] >= 2 F")
+    print("old: 3/4 m[p] <= m[p+N] <= 4/3 m[p] and q[p] >= 6 F; band: the new ratio band alone;")
+    print("b+l: the ratio band and the level test without the floor test; q/F: q[p] / F")
     print()
     print(f"a) PPDUs on equal Rayleigh taps at the delay-spread limit of their CP, preamble at "
           f"{PREAMBLE_DBFS:.0f} dBFS per antenna")
-    print("   det/run: detected of those sent; new, old, band: confirmed of those detected; far: "
-          "peak more than N/4")
-    print("   from T0; f+n: far and confirmed by the new rule; margin: smallest "
-          "q[p] 2^(2sh) N / (512 A P);")
-    print("   rmin, rmax: smallest and largest m[p+N] / m[p]; margin and ratios over the peaks "
-          "within N/4")
+    print("   det/run: detected of those sent; new, old, band: confirmed of those detected; flr: "
+          "b+l but")
+    print("   not new (lost by the floor test alone); far: peak more than N/4 from T0; f+n: far "
+          "and")
+    print("   confirmed by the new rule; margin: smallest q[p] 2^(2sh) N / (512 A P); q/F: "
+          "smallest q[p] / F")
+    print("   of the b+l peaks; rmin, rmax: smallest and largest m[p+N] / m[p]; margin, q/F and "
+          "ratios")
+    print("   over the peaks within N/4 of T0")
     label_width = 24
     lowest = {}
+    least_floors = []
+    lost_loud = []
     for index, (_, bw, cp, snr, _, _) in enumerate(dense_jobs):
         if cp == CP_CODES[0] and snr == SNRS_DB[0]:
             print()
@@ -366,6 +434,9 @@ def main():
                      f"{snr:2.0f} dB")
             print(dense_line(f"{label:<{label_width}}", row))
             lowest.setdefault((antennas, bw, cp), []).append((snr, row["new"] == row["det"]))
+            least_floors.append((row["floors"], label))
+            if snr >= 10.0 and row["new"] < row["det"]:
+                lost_loud.append((row["det"] - row["new"], row["floor_lost"], label))
     print()
     print("   Dead antenna and CFO wrap, four active antennas (the wrap alternates +1.25 and "
           "-1.25 MHz)")
@@ -373,6 +444,17 @@ def main():
     for offset, (label, _) in enumerate(extra_rows):
         row = summarize(dense[len(dense_jobs) + offset][0xF])
         print(dense_line(f"{label:<58}", row))
+        least_floors.append((row["floors"], label))
+    print()
+    smallest = min((entry for entry in least_floors if not np.isnan(entry[0])), default=None)
+    if smallest is not None:
+        print(f"   Smallest q[p] / F of a b+l peak within N/4 of T0 in a): {smallest[0]:.2f} "
+              f"({smallest[1].strip()})")
+    print("   Detected PPDUs not confirmed by the new rule at 10 dB and above, in the main table: "
+          f"{sum(entry[0] for entry in lost_loud)}, of them lost by the floor test alone: "
+          f"{sum(entry[1] for entry in lost_loud)}")
+    for lost, floor_lost, label in lost_loud:
+        print(f"     {label}: {lost} ({floor_lost} by the floor test alone)")
     print()
     print("   Lowest SNR from which every detected PPDU is confirmed by the new rule (dB)")
     print("   A " + " ".join(f"{bw:3d}/{CP_NAMES[cp]:<4s}" for bw in BANDWIDTHS
@@ -391,9 +473,12 @@ def main():
 
     print()
     print("b) Lone STFs on one phase-only tap, noise running on after them")
-    print("   det/run: detected of those sent; new, band, old: confirmed of those detected;")
-    print("   top margin: largest q[p] 2^(2sh) N / (512 A P) among those in the ratio band")
-    print(f"  {'':<38} det/run  new band  old  top margin")
+    print("   det/run: detected of those sent; new, band, b+l, b+f, old: confirmed of those "
+          "detected,")
+    print("   b+f by the ratio band and the floor test; top margin and q/F: largest "
+          "q[p] 2^(2sh) N / (512 A P)")
+    print("   and q[p] / F among those in the ratio band")
+    print(f"  {'':<38} det/run  new band  b+l  b+f  old top margin    q/F")
     for index, (_, bw, snr, _, masks) in enumerate(lone_jobs):
         for mask in masks:
             antennas = bin(mask).count("1")
@@ -409,11 +494,14 @@ def main():
           "each window")
     print("   band: in the new ratio band; +level: also passes the level test against the "
           "noise's own P;")
+    print("   +floor: in the band and q[p] >= 2 F; new: all three; q/F: largest q[p] / F in the "
+          "band;")
     print("   old band: in 3/4 to 4/3; old: release 1.0.3's rule")
-    print("  MHz A windows   band  +level  old band  old")
+    print("  MHz A windows   band  +level  +floor    new    q/F  old band  old")
     for index, (_, bw, antennas, windows) in enumerate(noise_jobs):
-        band, loud, old_band, old = noise[index]
-        print(f"  {bw:3d} {antennas} {windows:7d} {band:6d} {loud:7d} {old_band:9d} {old:4d}")
+        band, loud, clear, confirmed, floors, old_band, old = noise[index]
+        print(f"  {bw:3d} {antennas} {windows:7d} {band:6d} {loud:7d} {clear:7d} {confirmed:6d} "
+              f"{floors:6.2f} {old_band:9d} {old:4d}")
     print("   A detection on noise alone would take P from the noise itself, so the level test "
           "cannot")
     print("   reject such a window. The packet detector on white noise above its power floor:")
@@ -426,16 +514,32 @@ def main():
                   "samples")
 
     print()
-    print(f"d) One tone on every antenna at {TONE_DBFS:.0f} dBFS, {TONE_SNR_DB:.0f} dB above "
-          "white noise, random phase per antenna")
-    print("   det/run: detected of the trials; new, band, old: confirmed of those detected;")
+    print(f"d) One tone on every antenna at {TONE_DBFS:.0f} dBFS above white noise, random phase "
+          "per antenna")
+    print("   det/run: detected of the trials; new, band, b+l, old: confirmed of those detected;")
     print("   margin: smallest and largest level margin; ratio: smallest and largest "
-          "m[p+N] / m[p]")
-    print(f"  {'':<22} det/run new band old   margin       ratio")
-    for index, (_, bw, tone, _, masks) in enumerate(tone_jobs):
+          "m[p+N] / m[p];")
+    print("   q/F: largest q[p] / F")
+    print(f"  {'':<31} det/run new band  b+l old   margin       ratio        q/F")
+    for index, (_, bw, tone, snr, _, masks) in enumerate(tone_jobs):
         for mask in masks:
-            label = f"{bw:3d} MHz tone {tone:5.1f} A {bin(mask).count('1')}"
-            print(tone_line(f"{label:<22}", tones[index][mask]))
+            label = f"{bw:3d} MHz tone {tone:5.1f} {snr:2.0f} dB A {bin(mask).count('1')}"
+            print(tone_line(f"{label:<31}", tones[index][mask]))
+
+    print()
+    print(f"e) A one-stream STF followed by complex Gaussian samples at its power, preamble at "
+          f"{PREAMBLE_DBFS:.0f} dBFS")
+    print("   per antenna; flat: one phase-only tap; dense: equal Rayleigh taps at the CP 1/4 "
+          "limit; SNR per tone")
+    print("   det/run: detected of those sent; new, band, b+l, b+f, old: confirmed of those "
+          "detected;")
+    print("   top margin and q/F: largest level margin and q[p] / F among those in the ratio band")
+    print(f"  {'':<38} det/run  new band  b+l  b+f  old top margin    q/F")
+    for index, (_, bw, dense_channel, snr, _, masks) in enumerate(random_jobs):
+        for mask in masks:
+            shape = f"{DELAY_LIMIT[bw, 2] + 1} taps" if dense_channel else "flat"
+            label = f"{bw:3d} MHz, {snr:2.0f} dB, A {bin(mask).count('1')}, {shape}"
+            print(lone_line(f"{label:<38}", randoms[index][mask]))
 
     print()
     print(f"Run time {time.time() - begin:.0f} s on {args.jobs} processes")
