@@ -31,8 +31,8 @@ study-sync:
 	cd dv/unit/sync && $(PYTHON) study.py --trials 40 --seed 1 | tee $(abspath $(BUILD))/study_sync/report.txt
 
 # Fine timing's confirmation under the current rule, release 1.0.3's and the ratio band alone, on
-# PPDUs at the delay-spread limits, lone STFs, noise and tones, from the golden model (a report,
-# not a test)
+# PPDUs at the delay-spread limits, lone STFs, noise, tones and STFs followed by a random signal,
+# from the golden model (a report, not a test)
 .PHONY: study-sync_confirm
 study-sync_confirm:
 	@mkdir -p $(BUILD)/study_sync_confirm
