@@ -260,14 +260,55 @@ channel of many equal paths, whose peak holds a small share of the energy,
 passes it as well as a short one. The ratio band is wide for the same
 reason: on such a channel at low SNR the peak is the largest of many labels
 of about the same size and sits high on its noise, while the label N later
-does not. The floor test rejects a flat metric, such as that of a
-continuous tone, whose peak stands barely above its mean however strong the
-tone is. The metric of noise, of data and of the LTF on any channel within
-the limits has its largest label at least about 2.5 times its mean square,
-even on four antennas, which average each other out, so ``2 F`` leaves
-every LTF peak through. All three tests are settled before the label
-``p + N`` arrives (``F`` is complete N/4 labels before it), so the verdict
-keeps the timing given above.
+does not. The floor test rejects a flat metric, such as that of a strong
+continuous tone, whose peak stands barely above its mean. The metric of the
+LTF on a channel within the limits keeps its peak well above ``2 F``, even
+on four antennas, which average each other out. All three tests are settled
+before the label ``p + N`` arrives (``F`` is complete N/4 labels before it),
+so the verdict keeps the timing given above.
+
+``make study-sync_confirm`` plays the rule in the golden model (a report,
+not a test). It sends PPDUs through equal Rayleigh taps at the delay-spread
+limit of each CP, at every bandwidth, with one to four active antennas and
+a per-tone SNR of 3 to 30 dB, about 85,000 detections in all. From 10 dB on
+every detected PPDU was confirmed. Below that the ratio band loses some,
+at most 14 % of those detected at 3 dB on one antenna, and the table gives
+the lowest SNR from which none was lost. No LTF peak within the channel
+failed the level test or the floor test. The smallest level margin was 2.2
+(a dead antenna at 3 dB) and the smallest ``q[p] / F`` 2.9 (the CFO wrap
+at 160 MHz, 3 dB).
+
+.. list-table:: Lowest SNR (dB) from which every detected PPDU on equal
+   taps at the delay-spread limit was confirmed
+   :header-rows: 1
+
+   * - Active antennas
+     - 80 MHz, CP 1/16, 1/8, 1/4
+     - 160 MHz, CP 1/16, 1/8, 1/4
+     - 320 MHz, CP 1/16, 1/8, 1/4
+   * - 1 and 2
+     - 3, 6, 10
+     - 3, 6, 10
+     - 6, 10, 10
+   * - 3
+     - 3, 3, 6
+     - 3, 6, 6
+     - 6, 6, 6
+   * - 4
+     - 3, 3, 6
+     - 3, 6, 6
+     - 3, 3, 6
+
+The same study gives the cases that the rule rejects. None of 105 lone
+STFs at -28 to -16 dBFS, with four antennas and noise of 0.5 LSB rms
+behind them, was confirmed, and their level margin was at most 1.3e-4. With
+the STF 10 dB or more above the noise none was confirmed on one or on four
+antennas. A tone 20 or 30 dB above the noise was never confirmed at tones
+5, 37 and 100.5 of any bandwidth. The packet detector made no detection in
+2 x 16.8 million samples of white noise at -40 dBFS, above its power floor,
+so fine timing meets noise alone only behind an STF. What the rule still
+confirms (a lone STF in strong noise, a weak tone, an STF followed by
+another signal at its power) is on the known issues page.
 
 A window is placed N/64 samples before the useful part of each field (see
 the air interface page), and it is never slipped. The tag's offset is the
