@@ -158,22 +158,60 @@ Weaknesses
        ``test-top_drift_fast_320`` and ``_slow_320``). Only the energy share
        bounds it there, not a sample count.
    * - Fine timing
-     - The floor test of the confirmation (``q[p] >= 6 F``) barely lowers
-       the rate at which noise alone is confirmed on one active antenna
-       (about 2 % of windows, ``make study-sync_floor``), and leaves about
-       0.3 % on two, so a lone STF can still become a phantom PPDU there.
-       A threshold that depends on the antenna count was not tried.
+     - A lone STF in strong noise can be confirmed. With the STF 3 dB
+       above the noise, 71 of 400 at 80 MHz on one antenna and 15 of 100
+       at 320 MHz on four passed all three tests, and 22 of 100 at 320 MHz
+       at 6 dB on one antenna (``make study-sync_confirm``). The noise behind the STF
+       then holds nearly the STF's power, so the level test passes, and on
+       one antenna the noise metric has peaks far above ``2 F``. The
+       phantom PPDU ends with a bad header, and a PPDU whose STF arrives
+       before the receiver is armed again is missed
+       (``dense_sweep.lone_m1_80`` of ``make study-top_dense``). From 10
+       dB on none was confirmed.
    * - Fine timing
-     - Dense channels of equal taps keep the peak close to the floor test.
-       At 320 MHz with the 74 equal taps of the CP 1/16 limit, four
-       antennas and 3 dB SNR, one of three PPDUs in ``make
-       study-sync_floor`` had ``q[p] = 5.3 F`` and would be taken for a
-       false alarm, and 114 equal taps at 80 MHz (CP 1/4 limit) left 6.3
-       ``F``. No top-level test runs such a channel at low SNR.
+     - A continuous tone 10 dB above the noise is often confirmed (31 of
+       32 at tone 100.5 on one antenna at 320 MHz, 10 of 32 at tone 5 on
+       four antennas at 160 MHz, ``make study-sync_confirm``), because the
+       noise lifts its metric above ``2 F``. From 20 dB on none was. The
+       receiver then asks for a header and aborts on it. Narrowband
+       interference handling is later work.
+   * - Fine timing
+     - An STF followed by another signal at its power, such as random
+       samples from a colliding transmitter, is confirmed in 14 to 27 %
+       of cases on a flat channel and in 57 to 65 % with four antennas on
+       equal taps at the CP 1/4 limit (``make study-sync_confirm``). Only
+       the ratio band can reject it, and a band narrow enough to would
+       lose LTFs at low SNR. Such a confirmation ends with a bad header.
+   * - Fine timing
+     - Below 10 dB per-tone SNR, on channels of equal taps at the CP 1/8
+       and 1/4 limits, the ratio band loses up to 14 % of the detected
+       PPDUs on one antenna at 3 dB (specification, symbol timing). Their
+       peak sits high on its noise, and the label N later does not.
+   * - Fine timing
+     - On channels of equal taps at the CP 1/4 limit the largest label of
+       the search window can be a sidelobe after the last path. In ``make
+       study-sync_confirm`` 3 or 4 of 200 PPDUs at 320 MHz on one antenna
+       at 10, 20 and 30 dB, and 1 and 2 of 400 at 160 MHz at 10 dB, were
+       confirmed on such a peak. ``T0`` then lies past the CP, and ``make
+       study-top_dense`` lost 3 of its PPDUs at 20 and 30 dB at 320 MHz
+       this way, in the model as in the design.
+   * - Fine timing
+     - On channels of equal taps longer than the energy window (CP 1/8 and
+       1/4), ``T0`` follows the peak to within ``W - 1`` samples and can
+       sit up to the channel's length after the first path, so the early
+       paths leak the next symbol into the FFT window (specification,
+       symbol timing). One 30 dB PPDU of ``test-top_dense_80`` had an SNR
+       of 16.5 dB in the model against 35.8 dB with ``T0`` on the first
+       path. ``T0`` can also sit before the first path, by up to 266
+       samples at 320 MHz and CP 1/8 (``make study-top_dense``), in the
+       model as in the design. The rule's energy window is the CP 1/16
+       limit, and no longer window was found that works at 2048 points.
    * - Fine timing
      - The search starts 3N/32 samples after the detector's STF run ends. A
        channel whose delay spread keeps the run going more than 3N/32 past
-       the STF would start the search after the first LTF path.
+       the STF would start the search after the first LTF path. On 114
+       equal taps at 80 MHz the search started only 3 to 35 samples ahead
+       of the first path (``test-top_dense_80``).
    * - Fine timing
      - The 256-sample reference makes the unit about four times the cells
        of the 64-sample version (370,949 cells and 64,669 registers by
@@ -404,7 +442,28 @@ Verification limits
        Yosys's equivalence passes (unbounded), with the shared blocks as
        black boxes that are compared only at their instances. The team's
        equivalence checker gave no answer on it within 1500 s in two runs,
-       so the proof rests on the open tools alone.
+       so the proof rests on the open tools alone. It proves the split as
+       committed. The present unit, whose confirmation has changed since,
+       is not compared with the former module; its layout is proved
+       against its own RTL by ``make pnr``.
+   * - Dense channel tests
+     - On channels of equal taps the design's timing reference, turned
+       through a 14-bit step and an 8-bit phase table, can put the peak on
+       another path than the model's exact one. ``test-top_dense_80``,
+       ``_320`` and ``_lone_80`` therefore accept the report's ``T0``
+       within the channel's length of the model's and its CFO within a
+       quarter of a tone, and print the SNR report without checking it.
+       Soft bits, tap EVM, the header and the counters are checked as
+       everywhere.
+   * - ``make study-top_dense``
+     - After a lost PPDU the testbench checks the next PPDU's header taps
+       under the lost PPDU's number, which floods the log with taps not in
+       the model and, past the cap of 20 printed errors, hides other
+       errors of that run. The report's RSSI tolerance of 4 qdB is also
+       missed by 5 to 7 qdB on dense channels with one or two antennas,
+       because the model measures the STF and the design an N-sample block
+       near the LTF. The sweep is a report, not a test, and counts such
+       PPDUs as wrong rather than failing.
    * - Pilot tracker weighting
      - The top-level EVM cases cannot tell the SINR weighting of release
        1.0.1 from the former one: the two rules move the model's EVM by at
