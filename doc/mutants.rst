@@ -289,6 +289,53 @@ rows 40 and 44 moved up by ten lines. ``run.py --ids 40 44`` killed both
 again, row 40 at the testbench's compare of the new H with the model and
 row 44 at the join assertion, which now reads the copy.
 
+Release 1.0.4 changed fine timing's confirmation (the level test, the ratio
+band and the floor test of 2 F) and gave the packet detector an output for
+the power sum of the detecting sample. A sixth draw took four rows from the
+lines added or changed since commit ``4cd6e81``, release 1.0.3, two control
+and two data:
+
+.. code-block:: sh
+
+   dv/mutants/draw.py --since 4cd6e81 --units sync fine_timing --control 2 \
+       --data 2 --seed 6 --source sha256
+
+The fine-timing unit test instantiates ``ane_fine_timing`` at its top, so
+the lines of ``ane_fine_timing.sv`` and ``ane_fine_energy.sv`` belong to it
+and not to the sync test. That test was not in ``in_ci.txt``, and no row
+belonged to it. It passed on the unchanged RTL and joined ``in_ci.txt`` in
+the commit of the new rows. The pool had 18 fine-timing
+lines, nine of each kind, and four packet-detector lines of the sync test,
+one control and three data. The top level's new connection lies outside the
+drawn folders, and the new width is in the package. Note that two of the
+fine-timing lines are the elaboration check that N is large enough for the
+level test. The draw keeps them because their ``if`` calls a function, and
+the operator on the second line changes a digit of the message. A fault on
+either could show at most as a build error, which is no kill. With two
+units and two rows of each kind, each unit gave one line of each kind. Rows
+48 to 51 were committed before they ran. Like every row, they are deliberate faults for
+testing the tests, and the runner applies them only to copies in
+``build/mutants``.
+
+``run.py --ids 48 49 50 51`` killed all four, with no build error, time-out
+or lost line, in under three seconds each. Row 48 never loads
+``active_ants_r``, the antenna count A of the level test, and fired the
+assertion in ``ane_fine_timing`` that the level verdict is that of the peak.
+Row 49 keeps the packet detector's ``above_cnt_r`` and fired its assertion
+that a detection comes 29 cycles after its sample. Row 50 divides the floor
+sum by 2N instead of N/2, so F is a quarter of its value, and the
+fine-timing testbench found T0 at 96 instead of 114 in its noise-only case.
+Row 51 keeps ``above_power_sum_r``, so the detector reports a stale P, and
+fired its assertion that a detection's power sum lies above the floor. No
+survivor needed a new test case or a waiver.
+
+Edits before release 1.0.3 moved rows 10, 15, 23, 28, 32 and 37 by one to
+24 lines, and the detector's new output moved row 3 by two. They now name
+their new lines. The results in the table below are from ``make mutants
+JOBS=2`` on two cores of a loaded machine, with the moved rows updated. It
+ran all 48 rows, killed 46 and left the waived rows 27 and 37, with no build
+error, time-out or lost line. The phase took 71 s and 72 s of CPU time.
+
 .. list-table::
    :header-rows: 1
 
@@ -313,7 +360,7 @@ row 44 at the join assertion, which now reads the copy.
    * - 3
      - sync
      - control
-     - ``ane_pkt_det.sv:149``
+     - ``ane_pkt_det.sv:151``
      - ``1'b0`` to ``1'b1``
      - killed
    * - 4
@@ -355,7 +402,7 @@ row 44 at the join assertion, which now reads the copy.
    * - 10
      - csr
      - control
-     - ``ane_csr.sv:354``
+     - ``ane_csr.sv:362``
      - ``'0`` to ``'1``
      - killed
    * - 11
@@ -379,13 +426,13 @@ row 44 at the join assertion, which now reads the copy.
    * - 15
      - inverter
      - control
-     - ``ane_herm_inv.sv:85``
+     - ``ane_herm_inv.sv:86``
      - ``'0`` to ``'1``
      - killed
    * - 32
      - ingress
      - control
-     - ``ane_ingress.sv:99``
+     - ``ane_ingress.sv:101``
      - ``&&`` to ``||``
      - killed
    * - 17
@@ -421,7 +468,7 @@ row 44 at the join assertion, which now reads the copy.
    * - 23
      - csr
      - data
-     - ``ane_csr.sv:214``
+     - ``ane_csr.sv:220``
      - ``'0`` to ``'1``
      - killed
    * - 24
@@ -451,7 +498,7 @@ row 44 at the join assertion, which now reads the copy.
    * - 28
      - ingress
      - data
-     - ``ane_ingress_power.sv:171``
+     - ``ane_ingress_power.sv:195``
      - ``'0`` to ``'1``
      - killed
    * - 29
@@ -499,7 +546,7 @@ row 44 at the join assertion, which now reads the copy.
    * - 37
      - sequencer
      - data
-     - ``ane_sequencer.sv:91``
+     - ``ane_sequencer.sv:99``
      - constant plus one
      - waived
    * - 38
@@ -560,6 +607,30 @@ row 44 at the join assertion, which now reads the copy.
      - hstore
      - data
      - ``ane_hstore.sv:49``
+     - register holds
+     - killed
+   * - 48
+     - fine_timing
+     - control
+     - ``ane_fine_timing.sv:363``
+     - register holds
+     - killed
+   * - 49
+     - sync
+     - control
+     - ``ane_pkt_det.sv:474``
+     - register holds
+     - killed
+   * - 50
+     - fine_timing
+     - data
+     - ``ane_fine_energy.sv:218``
+     - ``-`` to ``+``
+     - killed
+   * - 51
+     - sync
+     - data
+     - ``ane_pkt_det.sv:476``
      - register holds
      - killed
 
