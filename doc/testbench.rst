@@ -1484,8 +1484,9 @@ where the design put them on PPDU 6 of ``test-top_dense_80`` (``T0`` 92
 samples after the first path in place of 53, the CFO 270,952 NCO steps in
 place of -20,116, and the design 267,520). The cases therefore pair the
 model's ``T0`` with a PPDU up to the longest delay after its first path,
-and allow the design's ``T0`` that far from the model's and its CFO half a
-tone. The SNR follows the ``T0``: the model's SNR of PPDU 18 (30 dB) is
+and allow the design's ``T0`` that far from the model's and its CFO a
+quarter of a tone, because the two measure the fine CFO on the labels of
+different paths. The SNR follows the ``T0``: the model's SNR of PPDU 18 (30 dB) is
 16.5 dB with ``T0`` 100 samples after the first path and 35.8 dB with
 ``T0`` on it, so it is printed. The soft bits, the tap EVM and the counters are
 checked as in every traffic test.
