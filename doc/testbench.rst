@@ -1491,6 +1491,26 @@ different paths. The SNR follows the ``T0``: the model's SNR of PPDU 18 (30 dB) 
 ``T0`` on it, so it is printed. The soft bits, the tap EVM and the counters are
 checked as in every traffic test.
 
+``make study-top_dense`` runs the same kind of PPDU on the design over
+every bandwidth, CP and antenna mask (one to four antennas, and four with
+one dead), rotating 6, 10, 20 and 30 dB, with 64 PPDUs a case at 80 and 160
+MHz and 48 at 320 MHz, and five cases of lone STFs ahead of such PPDUs
+(``dv/tests/cases/dense_sweep.py``). It is a report, not a test.
+``dv/top/dense_table.py`` counts for each case the PPDUs received (a
+reason-0 report within N/2 of the PPDU's ``T0``), lost, and named by an
+error, and the lost ones that the model loses too. On the present RTL it
+sent 2661 PPDUs and received 2590. The model lost 48 of the 50 lost ones
+as well. Of the other two, one went to the design's coarser timing
+reference at 6 dB on two antennas (a model with that reference loses it
+too), and one sat behind a lone STF on one antenna that design and model
+both confirmed, where the model searches again at once and the design only
+after the header's abort. No PPDU was lost on four live antennas. Of the
+50 lost, 44 were at 6 dB, 3 at 10 dB and 3, at 320 MHz, at 20 and 30 dB
+(known issues page). The 21 named by an error were RSSI misses of 5 to 7
+qdB on one or two antennas, ``T0`` further than the channel's length from
+the model's, and errors after a lost PPDU (known issues page). The run took
+39 minutes on two cores.
+
 Midamble tests
 ~~~~~~~~~~~~~~
 
