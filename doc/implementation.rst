@@ -94,11 +94,11 @@ Results
 ~~~~~~~
 
 The figures below were measured by ``make synth`` on the full-size block at
-commit ``bd488ed``, the final RTL of this release, with the present
+commit ``31843f1``, the final RTL of this release, with the present
 constraints (a load on every output and a driving cell on every input).
-The run took 15 minutes on four threads, of which 5 were synthesis and 10
-static timing at the two corners, and synthesis peaked at about 15.7 GB
-of resident memory. The run needs about 16 GB free.
+The run took 18 minutes on two threads (``SYN_THREADS=2``), of which 7 were
+synthesis and 11 static timing at the two corners, and synthesis peaked at
+about 15.5 GB of resident memory. The run needs about 16 GB free.
 
 .. list-table::
    :header-rows: 1
@@ -106,9 +106,9 @@ of resident memory. The run needs about 16 GB free.
    * - Figure
      - Value
    * - Cells (registers)
-     - 2,471,520 (405,863)
+     - 2,489,860 (405,864)
    * - Cell area
-     - 734,415 um2, macros included
+     - 735,296 um2, macros included
    * - Macros
      - 399: 80 ``fakeram7_2048x39``, 16 ``fakeram7_256x256`` and 303
        ``fakeregfile_128x64``
@@ -117,31 +117,57 @@ of resident memory. The run needs about 16 GB free.
    * - Arrays kept as flops
      - 19 arrays, 23,278 bits
    * - Setup slack, estimate of synthesis (SS)
-     - +13 ps, latest path in ``g_lane[0].u_herm_inv.u_cmat`` (the 50-bit
+     - +22 ps, latest path in ``g_lane[0].u_herm_inv.u_cmat`` (the 50-bit
        add from ``c_part_r`` into ``c_r``)
    * - Setup slack, static timing at SS
-     - +214.4 ps, worst end in ``u_llr_framer.g_stream[2].u_fifo``
-       (``ram_count_r``)
+     - +167.2 ps, worst end in ``u_llr_framer.g_stream[3].u_fifo``
+       (``rd_ptr_r``)
    * - Hold slack, static timing at FF
-     - -4.4 ps (TNS -42.8 ps), at a data pin of a register-file macro of
-       ``u_llr_framer.u_hdr_fifo``, left to layout's repair
+     - -2.3 ps (TNS -7.4 ps), at a data pin of a register-file macro of
+       the H delay of ``g_lane[1].u_wform``, left to layout's repair
    * - Pins over the libraries' slew limit (320 ps)
-     - 22,531 at SS, 15,183 at FF, left to layout's buffering
+     - 21,923 at SS, 15,418 at FF, left to layout's buffering
    * - Pins over the libraries' load limit
-     - 1,157 at SS, 1,157 at FF, left to layout's buffering
+     - 1,190 at SS, 1,190 at FF, left to layout's buffering
+
+Against the run on ``bd488ed`` (2,471,520 cells with 405,863 registers,
++13 ps in the estimate, +214.4 ps at SS and -4.4 ps of hold at FF), this
+run has 18,340 more cells and one more register, in fine timing. Only fine
+timing's confirmation changes between the two, and fine timing synthesized
+alone in ``make pnr`` has 347 fewer cells on ``31843f1`` than on
+``bd488ed``. The extra cells are spread over many cell types. The flat
+netlist names registers by unit but numbers its gates, so they could not
+be placed in units.
 
 Against the run on ``8676d72`` of release 1.0.3 (2,579,585 cells with
 405,693 registers, +4 ps in the estimate, +417.5 ps at SS and -4.9 ps of
-hold at FF), this run has 108,065 fewer cells and 170 more registers.
-Between the two, the RTL gains the detector's power sum with its registers
-in ``ane_pkt_det`` and ``ane_fine_timing``, fine timing's new confirmation
-and a new version word, which together add about 2,300 cells in the unit
-syntheses of ``make pnr``. The rest of the difference was not attributed to
-units. The worst end at SS is a count of an LLR framer FIFO, which no
+hold at FF), this run has 89,725 fewer cells and 171 more registers. The
+synthesis is repeatable: ``make synth-netlist`` on ``8676d72`` again, on
+two threads instead of four, gave the same cells, registers, area and
+estimate, and static timing of that netlist the same +417.5 ps. The
+difference therefore comes from the RTL between the two commits, but not
+from logic that was removed. That RTL adds the detector's power sum with
+its registers in ``ane_pkt_det`` and ``ane_fine_timing``, fine timing's
+new confirmation and a new version word, which add about 2,000 cells in
+the unit syntheses of ``make pnr``. The register counts differ only in fine
+timing (+80), the packet detector (+99) and the estimator (-8). Almost all
+of the drop lies in the form of the adders: this run has 44,306 more
+full-adder cells than that of ``8676d72``, about 80,200 fewer XOR and XNOR
+gates and about 33,800 fewer majority gates, so synthesis builds more of
+the block's adds from full-adder cells. Which adds changed form, and why a
+change in two units moves adds elsewhere, could not be told from the
+numbered gates.
+
+The worst end at SS is a pointer of an LLR framer FIFO, whose logic no
 change of this release touches. Its path runs through the FIFO's read
-enable, a small gate that drives the pins of seven macros (36 fF) with
-1.5 ns of slew, which synthesis leaves to layout's buffering. The framer
-laid out alone meets setup at WC by 1,175.5 ps.
+enable, which drives the pins of seven macros (36 fF) from one small gate
+with 1.5 ns of slew and is left to layout's buffering. On ``8676d72``
+every path into the framer's FIFO registers met the clock at SS by
+1,212 ps or more, and the latest of them passed a read enable driven by an
+inverter at 0.37 ns of slew. The framer's paths thus lost about 1,050 ps,
+and the block's worst slack 250 ps, through the gate that synthesis picks
+for that unbuffered net. The framer laid out alone meets setup at WC by
+1,175.5 ps.
 
 Against the run on ``0280b74`` of release 1.0.2 (2,503,995 cells, +32 ps in
 the estimate, +354.1 ps at SS, -0.6 ps of hold at FF, on the former
@@ -158,10 +184,10 @@ run before it, which had the midambles and the stage splits below but not
 the update (2,353,025 cells, +28 ps in the estimate, +240.8 ps at SS and
 -4.9 ps of hold at FF, on a tree whose commits were not kept).
 
-``make synth`` passes on this run, as it did on ``8676d72``, on
-``a2a76df`` and on the run before the update. The release 1.0.1 run, on
-commit
-``ded16b7``, had failed on the estimate alone. Its latest path was the
+``make synth`` passes on this run, as it did on ``bd488ed``, on
+``8676d72``, on ``a2a76df`` and on the run before the update. The release
+1.0.1 run, on commit ``ded16b7``, had failed on the estimate alone. Its
+latest path was the
 50-bit subtraction into ``k_part_r`` in the inverter's K stage
 (``ane_herm_inv_kl``), which synthesis built as a chain of 44 full adders
 and put 7 ps over the clock, and two wide adds of the weight former (into
@@ -264,7 +290,7 @@ runs. A unit synthesized alone could miss it by a few picoseconds where the
 block met it (``ane_herm_inv`` alone at -5 ps on the inverter's C sum).
 With the aim at 99% of the period the block and every unit run alone met
 the estimate by 28 ps or more before the update (section Units synthesized
-alone), and the block with the update meets it by 13 ps (by 4 to 32 ps
+alone), and the block with the update meets it by 22 ps (by 4 to 32 ps
 in the runs from ``a2a76df`` on).
 
 Units synthesized alone
@@ -459,9 +485,9 @@ top-level testbench probes inside the block have no port, so the wrapper
 ties them to zero and the requirement targets are not measured at gate
 level.
 
-On the netlist of the synthesis run above (commit ``bd488ed``) all three
-runs pass, run one after another by ``make gatesim`` in 21 minutes on a
-loaded machine.
+On the netlist of the synthesis run above (commit ``31843f1``) all three
+runs pass, run one after another by ``make gatesim`` in 16 minutes on two
+cores of a loaded machine.
 
 .. list-table::
    :header-rows: 1
@@ -478,19 +504,19 @@ loaded machine.
      - 7,480
      - pass, tap EVM -33.59 dB (model -33.71 dB, limit -33.21 dB), no wrong
        hard decision
-     - 28,698 cycles in 726 s (40 a second)
+     - 28,698 cycles in 604 s (47 a second)
    * - ``gate_track``
      - 12,946
      - pass, tap EVM -6.87 dB (model -6.87 dB, limit -6.37 dB), no sure
        soft bit of the wrong sign, ``CNT_TRACK_SKIP`` 113 as in the model;
        symbols 1 and 2 at -40.94 and -38.42 dB from the model with the
        update, and at -24.02 and -21.59 dB from the model without it
-     - 33,594 cycles in 527 s (64 a second)
+     - 33,594 cycles in 319 s (105 a second)
 
 The tap dump of ``gate_track`` is the same, byte for byte, as that of
 ``make test-gate_track`` on the RTL of the same commit. The netlists of
-``8676d72`` (release 1.0.3) and ``0280b74`` (release 1.0.2) gave the same
-figures.
+``bd488ed``, ``8676d72`` (release 1.0.3) and ``0280b74`` (release 1.0.2)
+gave the same figures.
 
 The update case first had two QPSK streams. With the gate thresholds of
 ``0280b74`` it gated no tone, in the design or in the model, so the gate's
@@ -604,10 +630,10 @@ column names the tree that the run read.
 Every unit of the layout list was laid out on the present constraints,
 with the load and the driving cell on every port (section Constraints),
 and judged at both corners. The three units whose logic this release
-changes (``ane_fine_timing``, ``ane_pkt_det`` and ``ane_csr``) were laid
-out on ``bd488ed``, the final RTL of this release, with ``make pnr
-PNR_UNIT=<unit> PNR_JOBS=1 PNR_CORES=2 SYN_THREADS=2``, the packet
-detector and the register block side by side and fine timing alone. The
+changes were laid out with ``make pnr PNR_UNIT=<unit> PNR_JOBS=1
+PNR_CORES=2 SYN_THREADS=2``: ``ane_fine_timing`` alone on ``31843f1``, the
+final RTL of this release, and ``ane_pkt_det`` and ``ane_csr`` side by
+side on ``bd488ed``, which holds the final RTL of those two units. The
 other eighteen were laid out on the RTL of release 1.0.3. Twelve of them
 were laid out on ``c77c87f``, ``73e8524`` or ``9e0870c``, two at a time
 with ``make pnr PNR_UNIT=<unit> PNR_JOBS=1 PNR_CORES=3 SYN_THREADS=3``.
@@ -628,12 +654,15 @@ A row holds for the final RTL when the unit's netlist is shown unchanged.
 We read the unit on both commits with Yosys (``read_slang
 --ignore-assertions -D SYNTHESIS``, macros as black boxes), flatten it,
 drop the source-line attributes and compare the two netlists as text.
-Each of the other eighteen units gives the same netlist on its layout
-commit, on ``8676d72`` and on ``bd488ed``. Up to ``8676d72`` the changes
-touch only their assertions, which synthesis does not read, and after it
-the package gains the width of the detector's power and a new version
-word, which none of these units reads. The same comparison tells
-``ane_fine_timing``, ``ane_pkt_det`` and ``ane_csr`` apart between
+Every unit of the layout list but ``ane_fine_timing`` gives the same
+netlist on its layout commit and on ``31843f1``. For the eighteen units
+laid out on the RTL of release 1.0.3, the changes up to ``8676d72`` touch
+only their assertions, which synthesis does not read, and after it the
+package gains the width of the detector's power and a new version word,
+which none of these units reads. After ``bd488ed`` only fine timing's
+confirmation changes (``ane_fine_timing`` and ``ane_fine_energy``). The
+same comparison tells ``ane_fine_timing`` apart between ``bd488ed`` and
+``31843f1``, ``ane_fine_timing``, ``ane_pkt_det`` and ``ane_csr`` between
 ``8676d72`` and ``bd488ed`` (in the register block only the version word
 differs), and ``ane_sequencer`` and ``ane_csr`` between ``9e0870c`` and
 ``8676d72``, which shows that it sees a change of logic.
@@ -714,19 +743,19 @@ repeater, and it meets the clock by 437.5 ps.
      - ``bd488ed``
      - pass
    * - ane_fine_timing
-     - 375,096
-     - 51,301
+     - 374,749
+     - 51,320
      - 47 %
-     - 390,415
+     - 390,451
      - 0
-     - 453.6
-     - 1482.2
-     - 33.3
-     - 25.4
+     - 422.6
+     - 1465.6
+     - 33.5
+     - 25.2
      - 0
      - equivalent (0, 0)
-     - 11
-     - ``bd488ed``
+     - 14
+     - ``31843f1``
      - pass
    * - ane_feeder
      - 47,417

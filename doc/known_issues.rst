@@ -37,8 +37,8 @@ Targets
 Every target of the requirements is met: the sustained throughput, weight timing
 and latency by the top-level tests, the accuracy by the EVM tests, and
 360 MHz by static timing of the synthesized block. ``make synth`` passes
-on the whole block at commit ``8676d72``, the RTL of this release, with
-the present constraints (+4 ps in the estimate of synthesis, +417.5 ps by
+on the whole block at commit ``31843f1``, the RTL of this release, with
+the present constraints (+22 ps in the estimate of synthesis, +167.2 ps by
 static timing at SS).
 
 Every unit of the layout list passes ``make pnr`` on the present
@@ -60,9 +60,9 @@ clock in the block and after layout (implementation page, section Units
 synthesized alone). Registering those inputs would cost a cycle of the
 abort and of the weight write and was not done.
 
-Before layout, synthesis leaves 22,945 pins at SS over the libraries' slew
+Before layout, synthesis leaves 21,923 pins at SS over the libraries' slew
 limit, almost all macro inputs that it does not buffer, and a hold slack of
--4.9 ps at a data pin of a register-file macro. Layout buffers and repairs
+-2.3 ps at a data pin of a register-file macro. Layout buffers and repairs
 both, and every routed unit meets setup and hold at WC and BC
 (implementation page).
 

@@ -769,8 +769,8 @@ removed. With 128 samples a share of 1/32 instead of 1/16 sent some 16-tap
 on about one channel in six.
 
 The layouts of ``make pnr`` on the final RTL give the size and timing of
-both units (implementation page). Fine timing has 375,096 cells after
-synthesis and 390,415 after layout, and the packet detector 19,444 and
+both units (implementation page). Fine timing has 374,749 cells after
+synthesis and 390,451 after layout, and the packet detector 19,444 and
 21,458 with its four register-file macros. Both meet setup and hold at
 both corners. About three quarters of fine timing's cells are the four
 correlators, a fifth of them their first adder stage and a tenth their tap
