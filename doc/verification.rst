@@ -1932,6 +1932,11 @@ not see until the 90 % limits or a required bin fail. A run with
 again and measures the tests above that the ``cc09ea1`` run left out. A new
 test joins the coverage run only once it is added to ``COV_SET``, and it
 stays there until such a run shows that it adds nothing.
+The three dense channel tests (``test-top_dense_80``, ``_320`` and
+``_lone_80``) are not in ``COV_SET`` and their contribution was not
+measured. The unit tests of the confirmation, ``test-fine_timing`` and
+``test-sync_collide`` (the sync cases on the register-file model that
+returns unknown words), are in it.
 
 The model's self-test runs no RTL. ``top_throughput`` (26 million cycles)
 would take about four hours of a loaded core under coverage. It plays the
@@ -2158,8 +2163,10 @@ Measured time
 The table gives ``.ci/run`` on fresh clones with an empty HOME, three
 times pinned to two cores with ``taskset`` while other work ran on the
 other six cores, and once on all eight cores of the same machine with
-nothing else running. The run on ``970b4e7`` is that of release 1.0.3,
-with layout proofs and a gate-level check beside it. The two-core run on
+nothing else running. The run on ``f5ab348`` is that of release 1.0.4,
+with synthesis of the whole block, a layout and the dense sweep beside it,
+and the one on ``970b4e7`` that of release 1.0.3, with layout proofs and a
+gate-level check beside it. The two-core run on
 commit ``c036b1b`` had synthesis of
 the whole block, gate-level runs and a layout beside it, and the one on
 ``82bf9b7`` had layouts and a simulation. Between ``82bf9b7`` and
@@ -2171,53 +2178,62 @@ one more four-state test and the present update gate.
    :header-rows: 1
 
    * - Phase
+     - Two cores, ``f5ab348``
      - Two cores, ``970b4e7``
      - Two cores, ``c036b1b``
      - Two cores, ``82bf9b7``
      - Eight cores, ``a401e11``
    * - lint
+     - 9 s
      - 8 s
      - 21 s
      - 22 s
      - 19 s
    * - test
+     - 1,382 s (152 tests, three listed known issues)
      - 1,026 s (149 tests, three listed known issues)
      - 2,967 s (133 tests, one listed known issue)
      - 3,472 s (131 tests, two)
      - 1,679 s (131 tests, two)
    * - elab
+     - 1 s
      - 0 s
      - 1 s
      - 2 s
      - 1 s
    * - coverage (29 tests)
+     - 405 s
      - 325 s
      - 914 s
      - 913 s
      - 280 s
    * - formal (22 properties, 8 proofs)
+     - 147 s
      - 112 s
      - 302 s
      - 311 s
      - 117 s
-   * - mutants (44 planted faults)
+   * - mutants (48 planted faults, 44 until ``970b4e7``)
+     - 39 s
      - 32 s
      - 105 s
      - 89 s
      - 52 s
    * - whole of ``.ci/run``
+     - 1,984 s (33 minutes)
      - 1,504 s (25 minutes)
      - 4,314 s (72 minutes)
      - 4,814 s (80 minutes)
      - 2,151 s (36 minutes)
    * - CPU time (user and system)
      - not measured
+     - not measured
      - 8,463 s
      - 9,396 s
      - 9,762 s
 
-In the run on ``970b4e7`` the 50-PPDU throughput run simulated at 43,651
-cycles a second (592 s), against 12,267 in the run on ``c036b1b``, so the
+In the run on ``f5ab348`` the 50-PPDU throughput run simulated at 31,369
+cycles a second (825 s), and in the run on ``970b4e7`` at 43,651 (592 s), against 12,267 in the run on ``c036b1b``, so the
 machine, not the suite, made most of the difference. On two cores the test
 phase is the largest part. In the run on ``c036b1b``
 its simulations ran for 5,139 s in all, 2,108 s of them in the
