@@ -430,12 +430,13 @@ Verification limits
        13 minutes, and the training-start monitor, which probes inside the
        block, is left out of the netlist runs.
    * - CI time
-     - On two cores ``.ci/run`` took 25 minutes (1,504 s, commit
-       ``970b4e7``) with layout proofs beside it, and 72 minutes on
-       ``c036b1b`` of release 1.0.2. The 50-PPDU throughput run simulated
-       three and a half times as fast in the later run, so the figure
-       depends on the machine and its load more than on the suite, and a
-       slower or busier machine can take over half an hour again.
+     - On two cores ``.ci/run`` took 33 minutes (1,984 s, commit
+       ``f5ab348``) with synthesis of the whole block, a layout and a
+       sweep beside it, past the aim of half an hour, 25 minutes on
+       ``970b4e7`` of release 1.0.3 and 72 minutes on ``c036b1b`` of
+       release 1.0.2. The 50-PPDU throughput run simulated at 31,369,
+       43,651 and 12,267 cycles a second in these runs, so the figure
+       depends on the machine and its load more than on the suite.
    * - Fine-timing split
      - The split of the fine-timing unit into four modules is proved equal
        to the former single module by ``make equiv-fine-timing`` with

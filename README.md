@@ -110,74 +110,65 @@ doc/implementation.rst gives the settings and results.
 
 ## Release status
 
-This is release 1.0.3. It follows release 1.0.2, which completed channel
-tracking with the decision-directed update. Release 1.0.3 mends eight
-receiver faults that lost or misreported PPDUs on legal input, each with a
-test that fails on release 1.0.2:
+This is release 1.0.4. It mends fine timing's confirmation, which took
+real PPDUs on channels of many equal paths for false alarms. The peak is
+now confirmed when the label N later lies within 1/2 and 2 times it, the
+peak carries the power that the packet detector measured on the STF (the
+detector's power sum, a new port between the two units), and the peak
+stands at twice the metric's floor. A lone STF followed by the noise floor
+still ends as a false alarm, and a strong continuous tone is still
+rejected. In the golden model every detected PPDU on equal taps at the
+delay-spread limit of every CP, bandwidth and antenna count is confirmed
+from 10 dB per-tone SNR on (`make study-sync_confirm`). Three new
+top-level tests run such channels at 80 and 320 MHz, alone and behind lone
+STFs, and fail on release 1.0.3. The specification's symbol timing section
+gives the rule and its figures, and doc/known_issues.rst what the rule
+still confirms or loses at low SNR.
 
-- A zero or singular `P` in the MMSE lanes (a channel null on a header-pass
-  tone) gives SINR 0 and zero weights in every pass, and block exponents
-  saturate instead of wrapping, so a null on a pilot no longer takes the
-  header with it.
-- The signal-loss check leaves out windows with more than N/4 samples of
-  MLTF or MID symbols, whose Hadamard-coded power cancels on correlated
-  channel columns, and judges the PPDU up to its last sample before its
-  last beat can leave, so a PPDU that loses its last data symbol is
-  aborted.
-- Fine timing confirms a peak only when it stands clear of the metric's
-  noise floor, so a lone STF ends as a false alarm with four antennas.
-- The packet detector counts its qualifying run only while armed.
-- `TRACK.MU` takes no value below 2, the smallest stable LMS step.
-- `HDR_TIMEOUT` 0 expires in the cycle the interface page gives.
-- No assertion compares across a one-cycle reset.
-
-The constraints now put a load on every output and an ASAP7 buffer at
-every input, every unit was laid out again with them, and the layout check
-judges setup and hold at both corners. The interface page states the port
-rules that only the unit pages gave.
-
-Every feature of the requirements is in the RTL and tested at the top level,
-and lint, test, elab, coverage, formal and mutants pass. Every target of
-the requirements is met. `make synth` passes on the whole block at
-`8676d72`, the RTL of this release (the estimate of synthesis meets
-360 MHz by 4 ps and static timing at the slow corner by 417.5 ps), and
-that netlist passes `make gatesim`, a PPDU with the update on included.
-Every unit passes `make pnr` on the present constraints, with setup and
-hold met at both corners and the routed netlist proved equal to its RTL,
-the channel updater's from a reset on. Two new tests, of a channel null on a pilot, miss their EVM
-bound by about 0.7 dB with every soft bit right, an effect of the
-specified FFT and `H` word lengths. These and the other weaknesses are in
-doc/known_issues.rst. No data corruption or hang is known.
+Every feature of the requirements is in the RTL and tested at the top
+level, and lint, test, elab, coverage, formal and mutants pass. Every
+target of the requirements is met. `make synth` passes on the whole block
+at `31843f1`, the RTL of this release (the estimate of synthesis meets
+360 MHz by 22 ps and static timing at the slow corner by 167.2 ps), and
+that netlist passes `make gatesim`. Every unit passes `make pnr`, with
+setup and hold met at both corners and the routed netlist proved equal to
+its RTL, the channel updater's from a reset on. Fine timing was laid out
+again on `31843f1`, and the packet detector and the register block on
+`bd488ed`. The other units keep their earlier layouts, and every unit's
+netlist on its layout commit is the same as on `31843f1`. Two tests of a
+channel null on a pilot miss their EVM bound by about 0.7 dB with every
+soft bit right, an effect of the specified FFT and `H` word lengths. These
+and the other weaknesses are in doc/known_issues.rst. No data corruption or
+hang is known.
 
 ## CI time
 
 CI runs `.ci/run`, which prints the wall time of each phase. The table
-gives the run of this release, on a fresh clone of commit `970b4e7` with
+gives the run of this release, on a fresh clone of commit `f5ab348` with
 an empty HOME, pinned to two cores of this machine with `taskset` while
-layout proofs and a gate-level check ran on other cores, and the last
-two-core run of release 1.0.2 on `c036b1b`. The commits after `970b4e7`
-change documents and the layout target's equivalence job, which CI does
-not run.
+synthesis of the whole block, a layout and the dense sweep ran on other
+cores, and the run of release 1.0.3 on `970b4e7`. The commits after
+`f5ab348` change documents only.
 
-| Phase | Two cores, `970b4e7` | Two cores, `c036b1b` (release 1.0.2) |
+| Phase | Two cores, `f5ab348` | Two cores, `970b4e7` (release 1.0.3) |
 | --- | --- | --- |
-| lint | 8 s | 21 s |
-| test | 1,026 s (149 tests, three listed known issues) | 2,967 s (133 tests, one listed known issue) |
-| elab | 0 s | 1 s |
-| coverage (29 tests) | 325 s | 914 s |
-| formal (22 properties, 8 proofs) | 112 s | 302 s |
-| mutants (44 planted faults) | 32 s | 105 s |
-| whole of `.ci/run` | 1,504 s (25 minutes) | 4,314 s (72 minutes) |
+| lint | 9 s | 8 s |
+| test | 1,382 s (152 tests, three listed known issues) | 1,026 s (149 tests, three listed known issues) |
+| elab | 1 s | 0 s |
+| coverage (29 tests) | 405 s | 325 s |
+| formal (22 properties, 8 proofs) | 147 s | 112 s |
+| mutants (48 planted faults, 44 before) | 39 s | 32 s |
+| whole of `.ci/run` | 1,984 s (33 minutes) | 1,504 s (25 minutes) |
 
-CI passed on two cores in 25 minutes, inside the requirements' aim of half
-an hour and the 120-minute limit. The figure moves with the machine: the
-requirements' 50-PPDU throughput run in `make test` simulated its 25.9
-million cycles at 43,651 cycles a second on one core in this run
-(592 s), and at 12,267 cycles a second in the run on `c036b1b` (2,108 s).
-The 16 tests that this release adds are short, at 80 MHz but one. Nothing
-was left out of `make test`, `make coverage` or the planted-fault table to
-reach this time. doc/verification.rst gives the earlier runs and
-doc/known_issues.rst the remaining items.
+CI passed on two cores in 33 minutes, a little over the requirements' aim
+of half an hour and well inside the 120-minute limit. The figure moves with
+the load: the requirements' 50-PPDU throughput run simulated its 25.9
+million cycles at 31,369 cycles a second in this run (825 s), against
+43,651 in the run on `970b4e7`. The three dense channel tests of this
+release took 64 s of the test phase. Nothing was left out of `make test`,
+`make coverage` or the planted-fault table to reach this time.
+doc/verification.rst gives the earlier runs and doc/known_issues.rst the
+remaining items.
 
 ## Measured results
 
@@ -186,12 +177,12 @@ machine (eight cores, shared with other jobs).
 
 | Result | Figure | Make target |
 | --- | --- | --- |
-| Unit and top-level tests | 149 tests: 146 pass, 3 listed known issues (`test-lane_mux_both`, `test-top_null_pilot_80`, `test-top_null_pilot_mimo_80`), in the two-core `.ci/run` of `970b4e7` | `make test` |
+| Unit and top-level tests | 152 tests: 149 pass, 3 listed known issues (`test-lane_mux_both`, `test-top_null_pilot_80`, `test-top_null_pilot_mimo_80`), in the two-core `.ci/run` of `f5ab348` | `make test` |
 | Lint, both linters | clean | `make lint` |
 | Structural check (latches, loops, drivers) | clean | `make elab` |
-| Line and branch coverage of `rtl/`, unit and top-level tests | 97.9 % of lines (1,327 of 1,356) and 97.6 % of branches (1,318 of 1,350), limit 90 %, 69 of 69 required cover bins, over the 29 tests of the coverage set, at `970b4e7` | `make coverage` |
+| Line and branch coverage of `rtl/`, unit and top-level tests | 97.9 % of lines (1,332 of 1,361) and 97.6 % of branches (1,326 of 1,358), limit 90 %, 69 of 69 required cover bins, over the 29 tests of the coverage set, at `f5ab348` | `make coverage` |
 | Formal proofs (framer, symbol buffer, weight ping-pong, sequencer) | 22 properties in 8 proofs, all unbounded (k-induction) | `make formal` |
-| Planted faults | 42 of 44 killed, 2 proved equivalent by the equivalence checker and waived | `make mutants`, `make mutant-equiv` |
+| Planted faults | 46 of 48 killed, 2 proved equivalent by the equivalence checker and waived | `make mutants`, `make mutant-equiv` |
 | FFT SQNR, worst of Gaussian input at -12 dBFS and full scale | 74.0, 76.9, 74.1 dB at 512, 1024, 2048 points (bound 55 dB) | `make test-fft` |
 | Tap EVM, 1 stream, 80 / 160 / 320 MHz | -38.41 / -38.75 / -44.45 dB (model -38.44 / -38.76 / -44.49) | `make test-top_mixed_80`, `_160`, `_320` |
 | Tap EVM, 4x4 4096-QAM, 16 taps, 40 dB, 80 MHz | -25.03 dB (model and ideal-timing model -25.10, limit -24.60) | `make test-top_mimo_4x4` |
@@ -201,7 +192,7 @@ machine (eight cores, shared with other jobs).
 | Weight time after the last MLTF sample, every CP | 625, 1126 and 2119 cycles at 512, 1024 and 2048 points (limit 2448, 2592, 2880 at CP 1/16, 1/8, 1/4) | `make test-top_targets_80`, `_160`, `_320` |
 | Latency, last sample of a data symbol to its last soft bit, every CP | 1036, 1777 and 3250 cycles at 512, 1024 and 2048 points (limit 5256, 5544, 6120 at CP 1/16, 1/8, 1/4) | `make test-top_targets_80`, `_160`, `_320` |
 | 2048-point PPDU of 24 data symbols, 4x4 4096-QAM, decoder ready and stalled for 2, 4.7 and 10 us | no overflow, weight time 2119 cycles, every soft bit against the model; a 30 us stall aborts by overflow | `make test-top_two_lane_ready_320`, `_stall_2us_320`, `_stall_5us_320`, `_stall_10us_320`, `_overflow_320` |
-| Sustained throughput, 50 PPDUs of 200 symbols, 4x4 4096-QAM, 320 MHz, 16 us gaps | no sample dropped (22,988,800 accepted), every soft bit delivered and 890,972,800 compared, 25.9 million cycles in 592 s on one core, in `make test` at `970b4e7` | `make test-top_throughput` |
+| Sustained throughput, 50 PPDUs of 200 symbols, 4x4 4096-QAM, 320 MHz, 16 us gaps | no sample dropped (22,988,800 accepted), every soft bit delivered and 890,972,800 compared, 25.9 million cycles in 825 s on one core, in `make test` at `f5ab348` | `make test-top_throughput` |
 | Header request's end after the HDR's last sample, decoder ready | 1036 cycles at 512 points, 3681 at 2048 points (specification: about 3700) | `make test-top_targets_80`, `_320` |
 | Midamble weight time after the last MID sample, every CP | 625, 1126 and 2119 cycles at 512, 1024 and 2048 points, equal to the MIMO pass (limit 2448, 2592, 2880 at CP 1/16, 1/8, 1/4) | `make test-top_mid_targets_80`, `_160`, `_320` |
 | Latency with midambles, every data symbol | worst 1039, 1780 and 3253 cycles at 512, 1024 and 2048 points (limit 5256) | `make test-top_mid_targets_80`, `_160`, `_320` |
@@ -219,12 +210,15 @@ machine (eight cores, shared with other jobs).
 | Fifty back-to-back PPDUs of 200 symbols with midambles every 16 and the update on, 4x4 4096-QAM, 320 MHz | no sample dropped (29,132,800 accepted), every soft bit delivered and 890,972,800 compared, 5450 wrong-sign sure soft bits (bound 679,350), 600 midambles with weight time 2119 cycles each, tap EVM -24.23 dB (model -24.29), 32.8 million cycles in 1,759 s on two threads, with the present gate thresholds; outside `make test` | `make test-top_track_throughput` |
 | PPDU length limit with midambles | 399, 400 and 412 data symbols at CP 1/16, 1/8, 1/4 (4 streams, M = 16) received; one symbol more rejected and counted | `make test-top_mid_range_80`, `test-top_mid_limit_*_80`, `test-sequencer` |
 | Robustness cases of release 1.0.3 | 24 of 24 lone STFs counted as false alarms, every PPDU behind them received; PPDUs cut at their last or only data symbol aborted with reason 5; two and four streams on correlated channel columns, with midambles, received; a null on pilot 107 with the header estimate at zero received with the header right; `TRACK.MU` written 0 and 1 read back as 2, four streams of 4096-QAM with no wrong soft bit; the header timeout exact at `HDR_TIMEOUT` 0, 1, 2 and 20; one-cycle resets in the STF, header and data with no assertion firing | `make test-top_lone_stf_160`, `test-top_cut_last_80`, `test-top_cut_single_80`, `test-top_correlated_*`, `test-top_null_pilot_hdr_80`, `test-top_track_mu0_80`, `_mu1_80`, `test-top_hdr_exact_80`, `test-top_reset_pulse_*` |
+| Dense channels of release 1.0.4 | every PPDU on equal taps at the CP 1/4 limit received: 24 at 80 MHz at 10 to 30 dB, 16 at 320 MHz at CP 1/4 and 1/8 and 20 to 30 dB, and 16 at 80 MHz behind lone STFs, all 16 STFs counted as false alarms | `make test-top_dense_80`, `_320`, `_lone_80` |
+| Confirmation in the golden model, equal taps at every CP limit, bandwidth and one to four antennas | every detected PPDU confirmed from 10 dB on (about 85,000 detections at 3 to 30 dB); no lone STF at 10 dB or more above the noise, and no tone 20 dB or more above it, confirmed | `make study-sync_confirm` |
+| Dense sweep on the design, every bandwidth, CP and antenna mask at 6 to 30 dB | 2,590 of 2,661 PPDUs received, 50 lost (48 of them by the model too, none on four live antennas, 44 at 6 dB) | `make study-top_dense` |
 | Simulation speed of the whole block | 2,000 to 34,000 cycles per second, depending on the case and load | every top-level test |
-| Synthesis, whole block, at `8676d72` | 2,579,585 cells (405,693 registers), 742,511 um2 with macros, 399 macros (80 `fakeram7_2048x39`, 16 `fakeram7_256x256`, 303 `fakeregfile_128x64`) holding 9,920,512 bits; 12 minutes, about 15.4 GB | `make synth` |
-| Setup slack at the slow corner, at `8676d72` | +4 ps in the synthesis estimate, +417.5 ps by static timing before layout | `make synth` |
-| Hold slack at the fast corner | -4.9 ps before layout at `8676d72` (a `fakeregfile` data pin in `u_wform`), left to layout's repair; met after layout in every unit at both corners (smallest +19.1 ps at BC, `ane_ingress`, and +29.2 ps at WC, `ane_pilot_track`) | `make synth`, `make pnr` |
-| Gate-level simulation of the synthesized block, at `8676d72` | reset from x leaves every control output known (172 checks); one 80 MHz BPSK PPDU decoded (7,480 checks, tap EVM -33.59 dB, model -33.71 dB); a three-symbol PPDU of four 64-QAM streams with the update on (12,946 checks, tap EVM -6.87 dB as in the model, 113 tones gated as in the model, tap dump equal to the RTL's) | `make gatesim` |
-| Fine-timing split against the former single module | proved equal, unbounded, by the open equivalence passes | `make equiv-fine-timing` |
-| Layout, unit by unit, on the present constraints | 21 of 21 units pass at full size, each judged for setup and hold at WC and BC, laid out on `8676d72` or on a commit whose netlist of the unit is the same; every net routed, no router or antenna fault, smallest setup slack +191.7 ps at WC and +1267.8 ps at BC (`ane_wform`), smallest hold slack +19.1 ps at BC (`ane_ingress`) and +29.2 ps at WC (`ane_pilot_track`), routed netlist proved equal to its RTL (`ane_chan_update` from a reset of two cycles on). The lane input mux, which has no register, is timed in the block | `make pnr` |
+| Synthesis, whole block, at `31843f1` | 2,489,860 cells (405,864 registers), 735,296 um2 with macros, 399 macros (80 `fakeram7_2048x39`, 16 `fakeram7_256x256`, 303 `fakeregfile_128x64`) holding 9,920,512 bits; 18 minutes on two threads, about 15.5 GB | `make synth` |
+| Setup slack at the slow corner, at `31843f1` | +22 ps in the synthesis estimate, +167.2 ps by static timing before layout | `make synth` |
+| Hold slack at the fast corner | -2.3 ps before layout at `31843f1` (a `fakeregfile` data pin in `g_lane[1].u_wform`), left to layout's repair; met after layout in every unit at both corners (smallest +19.1 ps at BC, `ane_ingress`, and +29.2 ps at WC, `ane_pilot_track` and `ane_wform`) | `make synth`, `make pnr` |
+| Gate-level simulation of the synthesized block, at `31843f1` | reset from x leaves every control output known (172 checks); one 80 MHz BPSK PPDU decoded (7,480 checks, tap EVM -33.59 dB, model -33.71 dB); a three-symbol PPDU of four 64-QAM streams with the update on (12,946 checks, tap EVM -6.87 dB as in the model, 113 tones gated as in the model, tap dump equal to the RTL's) | `make gatesim` |
+| Fine-timing split of `88b0ec2` against the former single module | proved equal, unbounded, by the open equivalence passes | `make equiv-fine-timing` |
+| Layout, unit by unit, on the present constraints | 21 of 21 units pass at full size, each judged for setup and hold at WC and BC, laid out on `31843f1` or on a commit whose netlist of the unit is the same; every net routed, no router or antenna fault, smallest setup slack +191.7 ps at WC and +1267.8 ps at BC (`ane_wform`), smallest hold slack +19.1 ps at BC (`ane_ingress`) and +29.2 ps at WC (`ane_pilot_track`), routed netlist proved equal to its RTL (`ane_chan_update` from a reset of two cycles on). The lane input mux, which has no register, is timed in the block | `make pnr` |
 
 The open items are in doc/known_issues.rst.
