@@ -36,7 +36,9 @@ DEFAULTS = {
     "rpt_hold": 0,          # report reader held until every PPDU has ended
     "fading": "rayleigh",   # or "phase": every tap keeps its power, random phase
     "ideal_check": None,    # EVM bound against the ideal-timing model; None: accuracy cases only
+    "ideal_margin_db": None,  # that bound's margin, EVM_MARGIN_DB when None
     "t0_truth_check": False,  # reported T0 against the true first path
+    "t0_truth_range": None,   # lowest and highest T0 less the first path, compact channel's when None
     "overlap": 0,           # each PPDU's STF must arrive before the previous one's TLAST
     "irq_enable": None,     # IRQ_ENABLE of the run, PPDU_DONE when None
     "abort_beats": None,    # abort beats the run must show
@@ -247,6 +249,20 @@ def ideal_check(case):
     return (case["snr_db"] == 40.0 and case["taps"] == 16 and case["profile"] == "exponential"
             and case["ant_mask"] == 0xF and not case["dead"] and case["rank"] is None
             and all(spec["n_ss"] == 4 for spec in case["ppdus"]))
+
+
+def ideal_margin(case):
+    return EVM_MARGIN_DB if case["ideal_margin_db"] is None else float(case["ideal_margin_db"])
+
+
+def truth_early(case):
+    """Samples that the reported T0 may lie before the true first path."""
+    return T0_EARLY_TOL if case["t0_truth_range"] is None else -int(case["t0_truth_range"][0])
+
+
+def truth_late(case):
+    """Samples that the reported T0 may lie after the true first path."""
+    return T0_LATE_TOL if case["t0_truth_range"] is None else int(case["t0_truth_range"][1])
 
 
 def header_fields(spec, modulation, cp):
@@ -469,7 +485,7 @@ def write(case, out):
                 warnings.append(f"PPDU {index - 1}: model reason {result.reason}, "
                                 f"expected {reason}")
             if carrier["t0_truth_check"] and not (
-                    -T0_EARLY_TOL <= result.t0 - truth["t0"] <= T0_LATE_TOL):
+                    -truth_early(carrier) <= result.t0 - truth["t0"] <= truth_late(carrier)):
                 warnings.append(f"PPDU {index - 1}: model T0 {result.t0 - truth['t0']} samples "
                                 f"from the first path")
             snr = " ".join(str(v) for v in result.snr_qdb)
@@ -577,8 +593,8 @@ def write(case, out):
             summary[key] = int(case[key])
     summary.update(extra)
     if case["t0_truth_check"]:
-        summary["t0_truth_early"] = T0_EARLY_TOL
-        summary["t0_truth_late"] = T0_LATE_TOL
+        summary["t0_truth_early"] = truth_early(case)
+        summary["t0_truth_late"] = truth_late(case)
 
     # Channel tracking figures, with midambles used and kept out
     if any(tracking(carrier) for carrier in carriers):
@@ -605,7 +621,7 @@ def write(case, out):
         timed_evm = 10.0 * math.log10(timed_error_power / ideal_power)
         summary["evm_ideal_db"] = round(timed_evm, 2)
         if ideal_check(case):
-            summary["evm_ideal_limit_db"] = round(timed_evm + EVM_MARGIN_DB, 2)
+            summary["evm_ideal_limit_db"] = round(timed_evm + ideal_margin(case), 2)
     elif ideal_check(case):
         raise RuntimeError("no ideal-timing EVM for a case that is bounded by it")
     (out / "samples.hex").write_bytes(b"".join(stream))

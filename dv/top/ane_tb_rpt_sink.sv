@@ -93,8 +93,9 @@ module ane_tb_rpt_sink
       $display("report of PPDU %0d: ltf_cnt %0d samples from the first path", ppdu, t0);
       check(t0 >= -longint'(summary_int("t0_truth_early", 0))
             && t0 <= longint'(summary_int("t0_truth_late", 0)),
-            $sformatf("report of PPDU %0d: ltf_cnt %0d samples from the first path, allowed -%0d to %0d",
-                      ppdu, t0, summary_int("t0_truth_early", 0), summary_int("t0_truth_late", 0)));
+            $sformatf("report of PPDU %0d: ltf_cnt %0d samples from the first path, allowed %0d to %0d",
+                      ppdu, t0, -summary_int("t0_truth_early", 0),
+                      summary_int("t0_truth_late", 0)));
     end
 
     // Measurements
