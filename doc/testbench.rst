@@ -280,7 +280,8 @@ Checks and bounds
    * - EVM of the DATA tones on the tap
      - ``evm_limit_db`` (the model's EVM plus 0.5 dB)
    * - The same EVM, when the summary gives ``evm_ideal_limit_db``
-     - ``evm_ideal_limit_db`` (the ideal-timing model's EVM plus 0.5 dB)
+     - ``evm_ideal_limit_db`` (the ideal-timing model's EVM plus the case's
+       ``ideal_margin_db``, 0.5 dB by default)
    * - Report ``ltf_cnt``
      - the line's ``t0_tol`` samples from the model's ``T0``, plus the
        samples of the earlier passes
@@ -1510,6 +1511,79 @@ after the header's abort. No PPDU was lost on four live antennas. Of the
 qdB on one or two antennas, ``T0`` further than the channel's length from
 the model's, and errors after a lost PPDU (known issues page). The run took
 39 minutes on two cores.
+
+Long channel tests
+~~~~~~~~~~~~~~~~~~
+
+The cases of ``dv/tests/cases/long_channel.py`` are in
+``dv/top/test_long.mk``, and the verification page lists what each must
+show. They hold the FFT window against the true first path on channels
+longer than the CP 1/16 limit, which the fine-timing window of ``W`` labels
+cannot span. Each PPDU is one 16-QAM stream of four data symbols from chain
+0, with the preamble at -22 dBFS on every antenna, no CFO and N samples of
+noise before the next one. It goes through a new draw of its channel,
+independent for every antenna pair, with unit mean power per antenna from
+chain 0. There are two channels. The first is the accuracy page's three
+Rayleigh paths, with 0.3, 1 and 0.3 of the power at 0, 40 and 112 samples
+at 80 MHz and at 0, 160 and 448 samples at 320 MHz. The second has equal
+Rayleigh taps at every delay up to a delay-spread limit, as in the dense
+channel tests. Every check of the traffic flow applies, and the report's
+SNR is checked. The report's ``T0`` and CFO are held to the model's within
+the tolerances of ``t0_spread``, set to the channel's longest delay as in
+the dense channel tests, because on these channels the design's ``T0``
+can sit on another path than the model's.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Make target
+     - Case, seed
+     - Stimulus and checks
+   * - ``test-top_long_three_80``
+     - ``long_channel.three_path_80``, 201
+     - 16 PPDUs at 80 MHz and CP 1/4 on the three paths at 35 dB. The tap
+       EVM must lie within 1 dB of the ideal-timing model's
+       (``ideal_margin_db``)
+   * - ``test-top_long_three_320``
+     - ``long_channel.three_path_320``, 202
+     - the same with 12 PPDUs at 320 MHz
+   * - ``test-top_long_equal_80``
+     - ``long_channel.equal_80``, 203
+     - 16 PPDUs at 80 MHz and CP 1/4 on 114 equal taps (delays 0 to 113,
+       the CP 1/4 limit) at 35 dB, bounded in the same way
+   * - ``test-top_long_equal_320``
+     - ``long_channel.equal_320``, 204
+     - the same with 12 PPDUs at 320 MHz on 454 taps
+   * - ``test-top_long_cp8_80``
+     - ``long_channel.cp8_80``, 205
+     - 24 PPDUs at 80 MHz and CP 1/8 on 51 equal taps (the CP 1/8 limit) at
+       10 dB. Every PPDU must be received, and the report's ``T0`` must lie
+       0 to 2 samples after the true first path (``t0_truth_range``)
+   * - ``test-top_long_cp8_320``
+     - ``long_channel.cp8_320``, 206
+     - 16 PPDUs at 320 MHz and CP 1/8 on 201 equal taps at 10 dB, the
+       report's ``T0`` 0 to 8 samples after the true first path
+
+The 35 dB cases are bounded by the ideal-timing model as well as by the
+model, because the model would carry a misplaced ``T0`` into its own EVM.
+The ideal-timing model's windows start N/64 samples before the true first
+path. The margin is 1 dB rather than the 0.5 dB of the accuracy target,
+whose conditions these channels are not. The 10 dB cases print the
+ideal-timing model's EVM without bounding it.
+
+The ``T0`` range of the 10 dB cases is the window budget of the accuracy
+page. A path ``tau`` samples after ``T0`` is clean while ``-N/64 <= tau <=
+CP - N/64`` holds at every symbol, and over the longest PPDU the sampling
+offset moves ``tau`` by up to the worst drift of the operating limits (6
+samples at 80 MHz and 24 at 320 MHz for CP 1/8), so the drift comes off
+both ends. For a ``T0`` that lies ``e`` samples after the first path, the
+first path (``tau = -e``) is clean while ``e`` is at most N/64 less the
+drift. The last path sits at the delay-spread limit, CP less N/64 less the
+drift, and is clean while ``e`` is at least 0. This gives 0 to 2 samples
+at 80 MHz and 0 to 8 at 320 MHz. The case file computes the drift, the
+limit and the range from the numerology, so no ``T0`` before the first path
+is allowed on these channels, not even the sample or two that the
+specification allows on a compact one.
 
 Midamble tests
 ~~~~~~~~~~~~~~

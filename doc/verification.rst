@@ -137,9 +137,14 @@ what the testbench does around them:
      - bound the tap EVM by the ideal-timing model as well (below). By
        default this holds for the accuracy target's conditions: 40 dB SNR,
        16 exponential taps, four streams on four live antennas
+   * - ``ideal_margin_db``
+     - the margin of the ideal-timing bound in dB, 0.5 by default
    * - ``t0_truth_check``
      - check the reported ``T0`` against the true first path, for channels
        on which the specification bounds that error in samples
+   * - ``t0_truth_range``
+     - the lowest and highest ``T0`` less the true first path that this
+       check allows, in place of the compact channel's -2 to 1
    * - ``lone_stfs``
      - STFs with nothing behind them, each given as the PPDU that follows
        it, the samples of noise between its end and that PPDU's STF, and its
@@ -308,11 +313,13 @@ leaves ``TRACK`` at its reset value (update off).
        PPDU again with ``T0`` on the true first path, the acquired CFO and
        header)
    * - evm_ideal_limit_db
-     - ``evm_ideal_db`` plus 0.5 dB, only on cases with ``ideal_check``
+     - ``evm_ideal_db`` plus ``ideal_margin_db`` (0.5 dB by default), only
+       on cases with ``ideal_check``
    * - t0_truth_early, t0_truth_late
      - the reported ``T0`` may lie this many samples before and after the
        true first path (2 and 1, the specification's bound on a compact
-       channel), only on cases with ``t0_truth_check``
+       channel, unless the case gives ``t0_truth_range``), only on cases
+       with ``t0_truth_check``
    * - sure_margin, sure_mismatch_max, sat_bits, sat_mismatch_max
      - as in ``llr.txt``
    * - sure_bits
@@ -433,6 +440,12 @@ The cases live in ``dv/tests/cases/``.
        at every delay up to the delay-spread limit, at CP 1/4 at 80 MHz
        (114 taps) and at CP 1/4 and 1/8 at 320 MHz (454 and 201 taps), 10 to
        30 dB, N samples of noise apart or each behind a lone STF
+   * - ``long_channel``
+     - one 16-QAM stream of four data symbols per PPDU through a new draw
+       of a channel longer than the CP 1/16 limit: three Rayleigh paths of
+       0.3, 1 and 0.3 of the power up to 112 samples at 80 MHz and 448 at
+       320 MHz, and equal taps up to the CP 1/4 limit, at 35 dB and CP 1/4,
+       and equal taps up to the CP 1/8 limit at 10 dB and CP 1/8
 
 The ``robust`` cases stand for faults that the ports show on legal input.
 Their tests are in ``dv/top/test_robust.mk``, and the testbench page gives
@@ -1084,6 +1097,40 @@ channels the design's ``T0`` can sit on another path than the model's.
        ``test-top_lone_stf_160`` at 80 MHz, each 2N to 3N samples ahead of
        a PPDU at CP 1/4 on 114 equal paths at 20 or 30 dB:
        ``CNT_FALSE_ALARM`` 16, 16 header requests and every PPDU received
+
+Long channels
+~~~~~~~~~~~~~
+
+The tests of ``dv/top/test_long.mk`` (testbench page) hold the FFT window
+against the true first path on channels that the fine-timing window of
+``W`` labels cannot span. At 35 dB the tap EVM is bounded by the
+ideal-timing model plus 1 dB, and at 10 dB the report's ``T0`` by the
+window budget of the accuracy page. Every PPDU must be received, with the
+header right and every soft bit compared with the model. The report's
+``T0`` and CFO are compared within the tolerances of ``t0_spread``, the
+channel's longest delay.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault
+     - Make target
+     - Expected
+   * - ``T0`` on the strongest path of three, with the early path's next
+       symbol in every window, at 80 and 320 MHz, CP 1/4
+     - ``test-top_long_three_80``, ``test-top_long_three_320``
+     - 16 and 12 PPDUs at 35 dB: every one received, the tap EVM within
+       1 dB of the ideal-timing model
+   * - ``T0`` on any path or sidelobe of equal taps up to the CP 1/4 limit
+     - ``test-top_long_equal_80``, ``test-top_long_equal_320``
+     - 16 PPDUs on 114 taps and 12 on 454 taps at 35 dB, bounded the same
+       way
+   * - ``T0`` outside the window budget on equal taps up to the CP 1/8
+       limit
+     - ``test-top_long_cp8_80``, ``test-top_long_cp8_320``
+     - 24 PPDUs on 51 taps and 16 on 201 taps at 10 dB: every one received,
+       the report's ``T0`` 0 to 2 samples (80 MHz) and 0 to 8 samples
+       (320 MHz) after the true first path
 
 Model choices
 -------------
@@ -1933,8 +1980,9 @@ again and measures the tests above that the ``cc09ea1`` run left out. A new
 test joins the coverage run only once it is added to ``COV_SET``, and it
 stays there until such a run shows that it adds nothing.
 The three dense channel tests (``test-top_dense_80``, ``_320`` and
-``_lone_80``) are not in ``COV_SET`` and their contribution was not
-measured. The unit tests of the confirmation, ``test-fine_timing`` and
+``_lone_80``) and the six long channel tests (``test-top_long_three_*``,
+``_equal_*`` and ``_cp8_*``) are not in ``COV_SET`` and their contribution
+was not measured. The unit tests of the confirmation, ``test-fine_timing`` and
 ``test-sync_collide`` (the sync cases on the register-file model that
 returns unknown words), are in it.
 
