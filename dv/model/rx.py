@@ -17,7 +17,11 @@ DET_POWER_FLOOR = 64
 TAP_MAX = 32767
 TAP_MIN = -32768
 FT_TAPS = 256
-FT_ENERGY_WINDOW = {80: 19, 160: 37, 320: 74}
+# T0 rule (specification, symbol timing): window of the CP 1/4 delay-spread limit plus one,
+# starts up to N/16 after the peak, clip at two floors and at 1/32 of the peak
+FT_ENERGY_WINDOW = {80: 114, 160: 227, 320: 454}
+FT_CLIP_FLOORS = 2
+FT_CLIP_PEAK = 32
 FT_SAFE_TONES = 7
 # The peak's scaled square times 2^(2 sh) N must reach this many times A P, and the scaled
 # square itself this many floors (specification, symbol timing)
@@ -176,19 +180,30 @@ def quadrant(values):
     return np.where(values.real >= 0, 1.0, -1.0) + 1j * np.where(values.imag >= 0, 1.0, -1.0)
 
 
+def ref2_offset(num):
+    """First LTF sample of the second timing reference."""
+    return num.n_fft // 8
+
+
 def timing_references(num, coarse_cfo):
     """Quadrant references of the coarse CFO and, near the wrap, of its other side.
 
-    Returns a list of (reference, CFO of the hypothesis), the coarse one first.
+    Returns a list of (reference, second reference, CFO of the hypothesis), the
+    coarse one first. The second reference holds the LTF samples from N/8 on,
+    turned the same way.
     """
     taps = np.arange(FT_TAPS)
-    turned = ltf_symbol(num)[:FT_TAPS] * np.exp(2j * np.pi * coarse_cfo * taps)
-    references = [(quadrant(turned), coarse_cfo)]
+    spin = np.exp(2j * np.pi * coarse_cfo * taps)
+    first = ref2_offset(num)
+    ltf = ltf_symbol(num)
+    primary = quadrant(ltf[:FT_TAPS] * spin)
+    second = quadrant(ltf[first:first + FT_TAPS] * spin)
+    references = [(primary, second, coarse_cfo)]
     if abs(coarse_cfo) * num.n_fft > FT_SAFE_TONES:
         sign = -1 if coarse_cfo > 0 else 1
         quarters = (sign * (taps // (num.n_fft // 64))) % 4
-        references.append((references[0][0] * 1j ** quarters,
-                            coarse_cfo + sign * 16.0 / num.n_fft))
+        references.append((primary * 1j ** quarters, second * 1j ** quarters,
+                           coarse_cfo + sign * 16.0 / num.n_fft))
     return references
 
 
@@ -223,19 +238,24 @@ def fine_timing(samples, num, options, detected, coarse_cfo, run_end=None, power
     window_end = detected + options["ft_window"] * n_fft // 64
     if run_end is not None and run_end + 3 * n_fft // 32 < window_end:
         first = run_end + 3 * n_fft // 32
-    last = window_end + n_fft + FT_ENERGY_WINDOW[num.bw_mhz] + FT_TAPS
+    lag = ref2_offset(num)
+    last = window_end + n_fft + n_fft // 16 + FT_ENERGY_WINDOW[num.bw_mhz] + lag + FT_TAPS
     if last > samples.shape[1]:
         return None
 
     # Peak of each hypothesis in the window, the larger one followed (the coarse one on a tie)
     best = None
-    for reference, cfo in timing_references(num, coarse_cfo):
+    for reference, second, cfo in timing_references(num, coarse_cfo):
         y = correlations(samples[:, :last], reference, ants)
         metric = np.sum(np.abs(y), axis=0)
         peak = first + int(np.argmax(metric[first:window_end]))
         if best is None or metric[peak] > best["metric"][best["peak"]]:
-            best = {"y": y, "metric": metric, "peak": peak, "cfo": cfo}
+            best = {"y": y, "metric": metric, "peak": peak, "cfo": cfo, "second": second}
     metric, peak = best["metric"], best["peak"]
+    # Second metric, labelled by the primary's window start
+    y2 = correlations(samples[:, :last], best["second"], ants)
+    metric2 = np.zeros_like(metric)
+    metric2[:len(metric) - lag] = np.sum(np.abs(y2), axis=0)[lag:]
     if metric[peak] <= 0.0:
         return None
 
@@ -248,14 +268,14 @@ def fine_timing(samples, num, options, detected, coarse_cfo, run_end=None, power
         return None
     if not peak_clear(metric, peak, num):
         return None
-    t0 = earliest_path(metric, peak, num)
+    t0 = earliest_path(metric, metric2, peak, num)
 
     # Fine CFO between the two peaks, resolved within half a tone of the hypothesis
     z = np.sum(best["y"][:, peak + n_fft] * np.conj(best["y"][:, peak]))
     fine = np.angle(z) / (2.0 * np.pi * n_fft)
     tone = 1.0 / n_fft
     offset = (fine - best["cfo"] + tone / 2.0) % tone - tone / 2.0
-    return t0, best["cfo"] + offset
+    return t0, best["cfo"] + offset, peak
 
 
 def scaled_square(metric, peak):
@@ -283,20 +303,32 @@ def peak_loud(metric, peak, num, n_active, power):
     return (square << (2 * shift)) * num.n_fft >= FT_LEVEL_SCALE * n_active * int(power)
 
 
-def earliest_path(metric, peak, num):
-    """T0 by the energy of the metric over W labels on the second LTF copy."""
+def earliest_path(metric, metric2, peak, num):
+    """T0 by the energy of the lesser of the two metrics on the second LTF copy.
+
+    Each label keeps the smaller scaled value of the two references, so that a
+    correlator sidelobe of one reference is cut by the other. The window holds
+    the CP 1/4 delay-spread limit plus one labels, and its start runs from
+    W - 1 labels before the peak to N/16 after it.
+    """
     n_fft = num.n_fft
     width = FT_ENERGY_WINDOW[num.bw_mhz]
-    square = scaled_square(metric, peak)
+    shift = max(0, int(metric[peak]).bit_length() - 16)
+    lesser = np.minimum(np.minimum(np.floor(metric / 2.0 ** shift),
+                                   np.floor(metric2 / 2.0 ** shift)), 65535.0)
+    square = lesser ** 2
 
-    # Clip at four times the sidelobe floor between the copies, at least 1/16 of the peak
+    # Clip at twice the floor between the copies, at least 1/32 of the peak
     floor = metric_floor(square, peak, n_fft)
-    clip = max(4.0 * floor, np.floor(square[peak] / 16.0))
+    clip = max(FT_CLIP_FLOORS * floor, np.floor(square[peak] / FT_CLIP_PEAK))
     clipped = np.maximum(square - clip, 0.0)
 
     # Window energy of each start, the latest one within 15/16 of the largest
-    starts = np.arange(peak - width + 1, peak + 1)
-    energy = np.array([np.sum(clipped[start + n_fft:start + n_fft + width]) for start in starts])
+    starts = np.arange(peak - width + 1, peak + n_fft // 16 + 1)
+    total = np.concatenate([[0.0], np.cumsum(clipped[starts[0] + n_fft:starts[-1] + n_fft + width])])
+    energy = total[width:] - total[:-width]
+    if energy.max() <= 0.0:
+        return peak
     chosen = starts[16.0 * energy >= 15.0 * energy.max()]
     return int(chosen[-1])
 
@@ -492,7 +524,7 @@ def training_pass(windows, num, prior, starts, n_ss, smoothing):
 
 
 # One PPDU
-def receive_ppdu(samples, num, t0, cfo, options, known=None):
+def receive_ppdu(samples, num, t0, cfo, options, known=None, peak=None):
     """Process one acquired PPDU from T0; known holds header truth for genie runs."""
     n_fft = num.n_fft
     ants = active(options)
@@ -582,7 +614,7 @@ def receive_ppdu(samples, num, t0, cfo, options, known=None):
 
     # Signal loss over the ingress's running windows
     end = t0 + num.ppdu_end(n_sym, cp, period, n_ss)
-    loss = loss_window(samples, num, ants, t0, options["loss_shift"],
+    loss = loss_window(samples, num, ants, t0 if peak is None else peak, options["loss_shift"],
                        training_samples(num, t0, n_sym, cp, period, n_ss), end)
     if loss is not None:
         result.reason = REASON_SIG_LOSS
@@ -646,7 +678,7 @@ def training_samples(num, t0, n_sym, cp, period, n_ss):
     return inside
 
 
-def loss_window(samples, num, ants, t0, loss_shift, training, end):
+def loss_window(samples, num, ants, peak, loss_shift, training, end):
     """Last sample of the first judged window below RSSI >> LOSS_SHIFT, or None.
 
     The windows hold N samples and end on the grid of N/8 sub-blocks counted
@@ -665,10 +697,10 @@ def loss_window(samples, num, ants, t0, loss_shift, training, end):
     def window(last):
         return int(total[last + 1] - total[last + 1 - n_fft]) // n_fft
 
-    confirm = t0 + n_fft + FT_TAPS - 1
+    confirm = peak + n_fft + FT_TAPS - 1
     rssi = window((confirm + 1) // step * step - 1)
     limit = rssi >> loss_shift
-    verdict = confirm + FT_ENERGY_WINDOW[num.bw_mhz] - 1
+    verdict = confirm + n_fft // 16 + FT_ENERGY_WINDOW[num.bw_mhz] - 1 + ref2_offset(num)
     first = (verdict // step + 1) * step - 1
     counted = np.concatenate([[0], np.cumsum(training)])
     for last in range(first, min(end, samples.shape[1]), step):
@@ -706,10 +738,10 @@ def receive(samples, bw_mhz, options=None, genie=None):
             false_alarms += 1
             position = run_end if run_end is not None else detected + num.n_fft // 16
             continue
-        t0, cfo = timing
+        t0, cfo, peak = timing
         if t0 + num.ppdu_end(1, 0) > samples.shape[1]:
             break
-        result = receive_ppdu(samples, num, t0, cfo, options)
+        result = receive_ppdu(samples, num, t0, cfo, options, peak=peak)
         result.info["false_alarms_before"] = false_alarms
         results.append(result)
         if result.reason in (REASON_OK,):
