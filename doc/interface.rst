@@ -378,7 +378,7 @@ strobes. Fields not listed read zero.
    * - 0x004
      - VERSION
      - RO
-     - 0x00010004, release 1.0.4 (major in bits 31:16, minor in 15:8,
+     - 0x00010005, release 1.0.5 (major in bits 31:16, minor in 15:8,
        patch in 7:0)
    * - 0x008
      - INSTANCE

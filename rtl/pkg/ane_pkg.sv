@@ -78,7 +78,7 @@ package ane_pkg;
 
   // Identification
   localparam logic [31:0] ANE_ID = 32'h414E_4558;
-  localparam logic [31:0] ANE_VERSION = 32'h0001_0004;
+  localparam logic [31:0] ANE_VERSION = 32'h0001_0005;
 
   // Carrier and PPDU settings
   typedef enum logic [1:0] {

@@ -197,7 +197,7 @@ module tb_ane_csr;
     // Reset values, one transfer in the first cycle after reset
     regs = '{
         '{12'h000, 32'h414E4558, 32'h0, "ID"},
-        '{12'h004, 32'h00010004, 32'h0, "VERSION"},
+        '{12'h004, 32'h00010005, 32'h0, "VERSION"},
         '{12'h008, 32'h0000000A, 32'h0, "INSTANCE"},
         '{12'h010, 32'h00000000, 32'h7, "CTRL"},
         '{12'h018, 32'h000000F0, 32'hF3, "CARRIER"},
