@@ -22,6 +22,11 @@ FT_TAPS = 256
 FT_ENERGY_WINDOW = {80: 114, 160: 227, 320: 454}
 FT_CLIP_FLOORS = 2
 FT_CLIP_PEAK = 32
+# A label counts only where the clipped squares of the N/64 labels around it reach 3/32 of a
+# floor each, and T0 is the latest start within 31/32 of the largest energy (15/16 at 320 MHz)
+FT_DENSE_NUM = 3
+FT_DENSE_DEN = 32
+FT_CHOICE = {80: (31, 32), 160: (31, 32), 320: (15, 16)}
 FT_SAFE_TONES = 7
 # The peak's scaled square times 2^(2 sh) N must reach this many times A P, and the scaled
 # square itself this many floors (specification, symbol timing)
@@ -307,12 +312,15 @@ def earliest_path(metric, metric2, peak, num):
     """T0 by the energy of the lesser of the two metrics on the second LTF copy.
 
     Each label keeps the smaller scaled value of the two references, so that a
-    correlator sidelobe of one reference is cut by the other. The window holds
-    the CP 1/4 delay-spread limit plus one labels, and its start runs from
-    W - 1 labels before the peak to N/16 after it.
+    correlator sidelobe of one reference is cut by the other. A clipped square
+    counts only inside a run of N/64 labels that holds 3/32 of a floor per label,
+    which drops lone sidelobes and noise peaks. The window holds the CP 1/4
+    delay-spread limit plus one labels, and its start runs from W - 1 labels
+    before the peak to N/16 after it.
     """
     n_fft = num.n_fft
     width = FT_ENERGY_WINDOW[num.bw_mhz]
+    run = n_fft // 64
     shift = max(0, int(metric[peak]).bit_length() - 16)
     lesser = np.minimum(np.minimum(np.floor(metric / 2.0 ** shift),
                                    np.floor(metric2 / 2.0 ** shift)), 65535.0)
@@ -321,15 +329,25 @@ def earliest_path(metric, metric2, peak, num):
     # Clip at twice the floor between the copies, at least 1/32 of the peak
     floor = metric_floor(square, peak, n_fft)
     clip = max(FT_CLIP_FLOORS * floor, np.floor(square[peak] / FT_CLIP_PEAK))
-    clipped = np.maximum(square - clip, 0.0)
 
-    # Window energy of each start, the latest one within 15/16 of the largest
-    starts = np.arange(peak - width + 1, peak + n_fft // 16 + 1)
-    total = np.concatenate([[0.0], np.cumsum(clipped[starts[0] + n_fft:starts[-1] + n_fft + width])])
+    # Clipped squares of the second copy's span, with N/32 labels around it for the runs
+    first = peak - width + 1
+    last = peak + n_fft // 16 + width - 1
+    span = square[first + n_fft - run // 2:last + n_fft + run // 2]
+    clipped = np.maximum(span - clip, 0.0)
+    sums = np.concatenate([[0.0], np.cumsum(clipped)])
+    runs = sums[run:] - sums[:-run]
+    kept = np.where(FT_DENSE_DEN * runs >= FT_DENSE_NUM * run * floor,
+                    clipped[run // 2:len(clipped) - run // 2 + 1], 0.0)[:last - first + 1]
+
+    # Window energy of each start, the latest one near the largest
+    total = np.concatenate([[0.0], np.cumsum(kept)])
     energy = total[width:] - total[:-width]
     if energy.max() <= 0.0:
         return peak
-    chosen = starts[16.0 * energy >= 15.0 * energy.max()]
+    num_, den = FT_CHOICE[num.bw_mhz]
+    starts = np.arange(first, peak + n_fft // 16 + 1)
+    chosen = starts[den * energy >= num_ * energy.max()]
     return int(chosen[-1])
 
 
