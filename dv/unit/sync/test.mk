@@ -38,3 +38,11 @@ study-sync_confirm:
 	@mkdir -p $(BUILD)/study_sync_confirm
 	$(PYTHON) dv/unit/sync/study_confirm.py --seed 1 --jobs $(JOBS) > $(BUILD)/study_sync_confirm/report.txt
 	@cat $(BUILD)/study_sync_confirm/report.txt
+
+# T0 of the whole golden model against the true first path on compact, sparse and dense channels
+# at every bandwidth, and the interference of its error in a data symbol (a report, not a test)
+.PHONY: study-sync_t0
+study-sync_t0:
+	@mkdir -p $(BUILD)/study_sync_t0
+	$(PYTHON) dv/unit/sync/study_t0.py --seed 1 --jobs $(JOBS) > $(BUILD)/study_sync_t0/report.txt
+	@cat $(BUILD)/study_sync_t0/report.txt
