@@ -60,6 +60,32 @@ def inside_budget(error, delays, n_fft, cp_len, worst_drift):
     return bool(np.all((tau >= -backoff + worst_drift) & (tau <= cp_len - backoff - worst_drift)))
 
 
+def sidelobes(bw):
+    """Largest sidelobe in dB, and its lag, of the primary, second and lesser metric of a clean
+    single path, more than 2 labels from the peak within the rule's starts and window (ahead of
+    the peak, and anywhere)."""
+    num = air.NUMEROLOGY[bw]
+    n_fft = num.n_fft
+    width = rx.FT_ENERGY_WINDOW[bw]
+    ltf = rx.ltf_symbol(num)
+    samples = np.concatenate([np.zeros(n_fft), ltf[-n_fft // 4:], ltf, ltf, np.zeros(2 * n_fft)])
+    primary, second, _ = rx.timing_references(num, 0.0)[0]
+    metric = np.abs(rx.convolve_valid(samples, np.conj(primary[::-1])))
+    metric2 = np.zeros_like(metric)
+    metric2[:-rx.ref2_offset(num)] = np.abs(rx.convolve_valid(samples, np.conj(second[::-1])))[
+        rx.ref2_offset(num):]
+    peak = 2 * n_fft + n_fft // 4
+    lags = np.arange(-width + 1, n_fft // 16 + width)
+    lags = lags[np.abs(lags) > 2]
+    row = []
+    for values in (metric, metric2, np.minimum(metric, metric2)):
+        level = 20.0 * np.log10(values[peak + lags] / values[peak])
+        for chosen in (lags < 0, lags == lags):
+            best = int(np.argmax(np.where(chosen, level, -np.inf)))
+            row.append((level[best], lags[best]))
+    return row
+
+
 def cell(job):
     """PPDUs through one channel and SNR, each received at every antenna count."""
     seed, bw, index, snr_db, count = job
@@ -103,6 +129,17 @@ def main():
     with Pool(args.jobs) as pool:
         cells = pool.map(cell, jobs, 1)
 
+    print("Largest sidelobe of a clean single path at integer delay, no CFO, more than 2 labels "
+          "from the peak")
+    print("within the starts and window of the T0 rule, in dB of the peak (lag in labels), ahead "
+          "of the peak and anywhere")
+    print("  MHz metric          ahead     anywhere")
+    for bw in BANDWIDTHS:
+        row = sidelobes(bw)
+        for index, name in enumerate(("primary", "second", "lesser")):
+            (ahead, ahead_lag), (top, top_lag) = row[2 * index:2 * index + 2]
+            print(f"  {bw:3d} {name:<8} {ahead:6.1f} ({ahead_lag:4d}) {top:6.1f} ({top_lag:4d})")
+    print()
     print(f"T0 of rx.receive less the true first path, seed {args.seed}, preamble at "
           f"{PREAMBLE_DBFS:.0f} dBFS, no CFO, no sampling offset")
     print("one 16-QAM stream, Rayleigh taps independent per antenna pair; leak: interference "
