@@ -112,7 +112,7 @@ def cell(job):
             leak = interference(error, delays, shares, num.n_fft, num.cp_len(CP_CODES[cp]))
             budget = inside_budget(error, delays, num.n_fft, num.cp_len(CP_CODES[cp]),
                                    drift(bw, cp))
-            rows[mask].append((error, leak, budget))
+            rows[mask].append((error, leak, budget, shares[0] if error > num.backoff else 0.0))
     return rows
 
 
@@ -147,10 +147,12 @@ def main():
     print("outside -N/64 <= tau <= CP - N/64 into a data symbol of the channel's CP, "
           f"> {LOSS_DB} dB counted;")
     print("out: some path outside that range less the worst drift at both ends; lost: no PPDU "
-          "received")
+          "received;")
+    print("skipped: largest share of the power on the first path among the PPDUs whose T0 lies "
+          "more than N/64 after it")
     print()
     print(f"  {'MHz channel':<30} {'CP':<4} {'SNR':>3} A PPDUs lost   min    med   max"
-          "  leak  out  worst leak (dB)")
+          "  leak  out  worst leak (dB)  skipped")
     for (_, bw, index, snr, _), rows in zip(jobs, cells):
         name, cp, _ = channels(bw)[index]
         for mask in MASKS:
@@ -165,7 +167,8 @@ def main():
             worst = f"{10.0 * np.log10(max(leaks)):6.1f}" if max(leaks) > 0.0 else "  none"
             print(f"{label} {len(rows[mask]) - len(seen):4d} {min(errors):5d} "
                   f"{np.median(errors):6.1f} {max(errors):5d} {loud:5d} "
-                  f"{sum(not row[2] for row in seen):4d}  {worst}")
+                  f"{sum(not row[2] for row in seen):4d}  {worst:>15}  "
+                  f"{max(row[3] for row in seen):7.3f}")
     print()
     print(f"Run time {time.time() - begin:.0f} s on {args.jobs} processes")
 
