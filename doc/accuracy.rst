@@ -150,75 +150,168 @@ two budgets.
      - 1
      - 2
      - 5
-   * - Fine-timing energy window ``W``
-     - 19
-     - 37
-     - 74
 
 On the early side of the window, drift towards later windows and a late
 ``T0`` share the backoff. The fine-timing rule may leave paths ahead of
 ``T0`` that hold together up to 1/16 of the clipped energy of its window,
-and paths whose squared metric stays below its clip level (four times the
-sidelobe floor, and at least 1/16 of the peak).
-Only the part of such a path beyond the margin in the table does harm. A
-path with a share ``rho`` of the power that lies ``delta`` samples beyond the
-margin leaks about ``2 rho delta / N`` of the power into the neighbouring
-symbol, so a tap of 1/19 of the power 4 samples beyond at 512 points costs
--31 dB, and the early path of the design review (a third of the power 60
-samples ahead at 2048 points) would cost -20 dB if it were missed.
+and paths whose squared metric stays below its clip level (twice the floor
+of the lesser metric, and at least 1/32 of the peak). Only the part of such
+a path beyond the margin in the table does harm. A path with a share
+``rho`` of the power that lies ``delta`` samples beyond the margin leaks
+about ``2 rho delta / N`` of the power into the neighbouring symbol, with
+``delta`` taken at most N. A tap of 1/114 of the power 10 samples beyond
+at 512 points costs -34.6 dB, while a first path of a tenth of the power
+that ``T0`` skips by 40 samples at 512 points lies 32 samples ahead of the
+window and costs -19 dB.
 
-On the late side, drift towards earlier windows comes out of the delay-spread
-allowance, as the specification's limits state. The rule can put ``T0`` one
-or two samples ahead of a path that falls between two samples. It does so
-only while its window of ``W`` labels, exactly the delay-spread limit of CP
-1/16 plus one, still holds 15/16 of the energy, so a channel within that
-limit stays inside the window.
+On the late side, drift towards earlier windows comes out of the
+delay-spread allowance, as the specification's limits state. The rule's
+window of ``W`` labels, the delay-spread limit of CP 1/4 plus one, holds
+every path of a channel within the limits, and ``T0`` can sit one or two
+samples ahead of a path that falls between two samples. A ``T0`` placed on a
+correlator sidelobe ahead of the channel moves every path later in the
+window by as much, and the last ones then run past the CP.
 
-``make study-sync`` measures both errors with the golden model of the sync
-units (40 random channels each at 30 and at 40 dB SNR, with a random
-fractional delay and a random coarse CFO). The leak is the interference of
-the paths outside the CP 1/16 window at the worse end of the drift, by the
-formula above.
+``make study-sync_t0`` measures both sides with the whole golden model. It
+sends PPDUs of one 16-QAM stream on the channels below, at 10 and 35 dB per
+tone, with 1, 2 and 4 active antennas and 20 PPDUs each (120 receptions per
+row), and takes the interference of every path outside
+``-N/64 <= tau <= CP - N/64`` into a data symbol of the channel's CP, with
+no drift, by the formula above. -32.4 dB of interference costs 1 dB of EVM
+at the -26.5 dB of the ideal-timing model at 35 dB on equal taps
+(``make test-top_long_equal_80``), and the table counts the receptions above
+it.
 
-.. list-table:: ``T0`` minus the first path in samples, ``make study-sync``
+.. list-table:: ``T0`` minus the first path in samples, ``make study-sync_t0``
    :header-rows: 1
 
-   * - Channel
+   * - Channel (data CP)
+     - MHz
      - Smallest
      - Largest
+     - Above -32.4 dB
      - Worst leak (dB)
-   * - two paths at 2048 points, a third of the power 60 samples early
-     - -0.5
-     - 0.6
+   * - three Rayleigh paths of 0.3, 1 and 0.3 of the power at 0, 40 and 112
+       samples at 80 MHz, the delays scaled with the bandwidth (1/4)
+     - 80
+     - 0
+     - 112
+     - 20
+     - -15.6
+   * -
+     - 160
+     - 0
+     - 80
+     - 32
+     - -18.8
+   * -
+     - 320
+     - 0
+     - 160
+     - 25
+     - -18.6
+   * - a third of the power at 0, the rest at the CP 1/4 limit (1/4)
+     - 80
+     - 0
+     - 113
+     - 18
+     - -14.1
+   * -
+     - 160
+     - 0
+     - 226
+     - 16
+     - -14.6
+   * -
+     - 320
+     - 0
+     - 453
+     - 20
+     - -9.4
+   * - four Rayleigh taps, 1 dB per tap (1/16)
+     - 80
+     - 0
+     - 1
+     - 0
      - none
-   * - 19 equal Rayleigh taps at 512 points (the CP 1/16 limit)
-     - -0.6
-     - 3.6
-     - -33.6
-   * - 16-tap Rayleigh, 1 dB per tap, 512 / 1024 / 2048 points
-     - -0.8
-     - 1.3
+   * -
+     - 160
+     - -2
+     - 1
+     - 0
      - none
-   * - one path at 2048 points
-     - -1.9
-     - 0.2
+   * -
+     - 320
+     - -168
+     - 2
+     - 4
+     - -11.5
+   * - equal Rayleigh taps at the CP 1/16 limit (1/16)
+     - 80
+     - 0
+     - 5
+     - 0
      - none
-   * - CFO 16 tones from the coarse value (512 flat, 2048 16-tap)
-     - -0.8
-     - 1.2
-     - none
+   * -
+     - 160
+     - -148
+     - 4
+     - 10
+     - -6.3
+   * -
+     - 320
+     - -284
+     - 14
+     - 57
+     - -6.6
+   * - equal Rayleigh taps at the CP 1/8 limit (1/8)
+     - 80
+     - 0
+     - 14
+     - 1
+     - -30.7
+   * -
+     - 160
+     - -23
+     - 28
+     - 2
+     - -27.6
+   * -
+     - 320
+     - -242
+     - 81
+     - 59
+     - -9.4
+   * - equal Rayleigh taps at the CP 1/4 limit (1/4)
+     - 80
+     - 1
+     - 33
+     - 8
+     - -20.1
+   * -
+     - 160
+     - 0
+     - 87
+     - 10
+     - -16.9
+   * -
+     - 320
+     - -31
+     - 92
+     - 13
+     - -23.6
 
-"None" means every path of every channel stayed inside the window. Channels
-longer than the CP 1/16 limit are outside this budget. The study's last
-channel has Rayleigh paths of 0.3, 1 and 0.3 of the power at 0, 40 and 112
-samples at 512 points, within the CP 1/4 limit, and the leak is taken into a
-CP 1/4 PPDU. ``T0`` sat a median of 40 samples after the first path (at
-worst 112, where the middle path had faded), and 76 of the 80 channels
-leaked more than -30 dB (at worst -5.9 dB). That is a limit of the rule,
-listed on the known-issues page. The
-19-tap channel is the one that uses the late margin: its first taps each
-hold 1/19 of the power, and the rule leaves up to four of them ahead of
-``T0`` when they fade.
+"None" means every path of every reception stayed inside the window. On
+the two sparse channels the errors are a faded first path that ``T0``
+skips, so ``T0`` sits on a later path. They are most frequent on one
+antenna, where the first path fades deepest. Equal taps at the CP 1/4 limit
+put ``T0`` a few taps late, each of 1/W of the power. At 320 MHz the
+sidelobes of the lesser metric reach the clip level (specification, symbol
+timing), and ``T0`` sat up to 284 samples ahead of the first path on equal
+taps at the CP 1/16 and CP 1/8 limits, in about half of the receptions, and
+on four taps with one or two antennas in 4 of 120. The same happened at
+160 MHz on one antenna. Such a ``T0`` puts the last paths past the CP, and
+the worst of these receptions leaked -6.6 dB.
 
 FFT scaling and SQNR
 --------------------

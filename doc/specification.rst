@@ -62,13 +62,13 @@ The design relies on these limits, and nothing is promised outside them.
        pipeline
 
 Drift is the sampling offset times the longest PPDU (512 data symbols),
-rounded up. The FFT window starts N/64 samples before ``T0``, which sits on
-the earliest path within the errors of the fine-timing rule (see symbol
-timing below). Drift towards later windows and a late ``T0`` are absorbed by
-that backoff, and drift towards earlier windows and an early ``T0`` come out
-of the delay-spread allowance. The backoff leaves 1, 2 and 5 samples beyond
-the worst drift at 80, 160 and 320 MHz for a late ``T0``, and the accuracy
-page gives the budget.
+rounded up. The FFT window starts N/64 samples before ``T0``, which fine
+timing places on the earliest path within the errors that symbol timing
+lists below. Drift towards later windows and a late ``T0`` share that
+backoff, and drift towards earlier windows and an early ``T0`` come out of
+the delay-spread allowance. The backoff leaves 1, 2 and 5 samples beyond the
+worst drift at 80, 160 and 320 MHz for a late ``T0``, and the accuracy page
+gives the budget and what a path outside it costs.
 
 .. list-table:: Delay-spread limit in samples (drift in brackets)
    :header-rows: 1
@@ -178,8 +178,10 @@ and confirms it by three tests. The second peak, N samples later, must lie
 between 1/2 and 2 times the first (``2 m[p + N] >= m[p]`` and
 ``m[p + N] <= 2 m[p]``), the peak must carry the power that the STF had
 (the level test below), and it must stand out of the metric's floor,
-``q[p] >= 2 F`` in the terms of the ``T0`` rule below. A
-window without a confirmed peak is a false alarm. The window starts at the detection. When the packet
+``q1[p] >= 2 F``. In the terms of the ``T0`` rule below, ``q1[s] = u1[s]^2``
+is the square of the primary metric alone and ``F`` is its floor, formed
+like ``Fm`` from ``q1``. A window without a confirmed peak is a false alarm.
+The window starts at the detection. When the packet
 detector's qualifying run ends at sample ``e`` and ``e + 3N/32`` lies within
 the window, the window starts at ``e + 3N/32`` instead, and peaks before it
 are not taken. The run ends about N/32 after the STF, so the search starts
@@ -188,63 +190,102 @@ would otherwise present as a confirmed peak. The hypothesis with the larger
 peak in the window is followed (the unturned one on a tie), ``m`` is its
 metric from here on, and the reported CFO is resolved around it.
 
-``T0`` is then placed by the energy of the metric around the peak, so that
-the FFT window holds the earliest path that carries a fair share of the
+``T0`` is then placed by the energy of the metric around the peak, to put
+the FFT window on the earliest path that carries a fair share of the
 energy, even when a later path is stronger. The rule works on integers as
 follows.
 
+#. Second reference and lesser metric. A second reference holds the
+   quadrants of the LTF samples N/8 to N/8 + 255, turned like the first one
+   (tap ``j`` by ``j`` times the CFO of the hypothesis, and by the same
+   quarter turns per group of N/64 taps on the other side of the wrap).
+   Each antenna has a second correlator against it, and the magnitudes over
+   the active antennas add up to ``m2`` for both hypotheses, of which the
+   followed one is used. ``m2[s]`` is labelled like ``m[s]``, so its
+   correlation window starts at sample ``s + N/8`` and it is complete N/8
+   samples after ``m[s]``.
 #. Scale. ``b`` is the bit length of ``m[p]`` and ``sh = max(0, b - 16)``.
-   Every label gets ``u[s] = min(floor(m[s] / 2^sh), 65535)`` and
-   ``q[s] = u[s]^2``.
-#. Floor. ``F = floor(S / (N/2))``, where ``S`` is the sum of ``q[s]`` over
+   Every label gets ``u1[s] = min(floor(m[s] / 2^sh), 65535)``,
+   ``u2[s] = min(floor(m2[s] / 2^sh), 65535)`` and
+   ``q[s] = min(u1[s], u2[s])^2`` (32 bits).
+#. Floor. ``Fm = floor(S / (N/2))``, where ``S`` is the sum of ``q[s]`` over
    the N/2 labels ``p + N/4`` to ``p + 3N/4 - 1``. That span holds only
    correlator sidelobes and noise as long as the channel is shorter than
    N/4.
-#. Clip. ``c = max(4F, floor(q[p] / 16))`` and ``r[s] = max(q[s] - c, 0)``.
-   The first term removes the floor, and the second the clean sidelobes of
-   a strong path, which reach about a third of its metric next to it.
-#. Window energy. For each start ``s`` from ``p - W + 1`` to ``p``,
-   ``E[s]`` is the sum of ``r[k + N]`` over ``k = s .. s + W - 1``, taken on
-   the second LTF copy, which repeats the metric of the first one N samples
-   later. ``W`` is 19, 37 and 74 labels at 80, 160 and 320 MHz, the
-   delay-spread limit of CP 1/16 plus one.
+#. Clip. ``c = max(2 Fm, floor(q[p] / 32))`` and ``r[s] = max(q[s] - c, 0)``.
+#. Window energy. ``W`` is 114, 227 and 454 labels at 80, 160 and 320 MHz,
+   the delay-spread limit of CP 1/4 plus one. For each start ``s`` from
+   ``p - W + 1`` to ``p + N/16``, ``E[s]`` is the sum of ``r[k + N]`` over
+   ``k = s .. s + W - 1``, taken on the second LTF copy, which repeats the
+   metric of the first one N samples later.
 #. Choice. ``Emax`` is the largest ``E[s]``, and ``T0`` is the latest start
-   ``s`` with ``16 E[s] >= 15 Emax``. If every ``r`` is zero this is ``p``.
+   ``s`` with ``16 E[s] >= 15 Emax``. If every ``E[s]`` is zero this is
+   ``p``.
 
-The rule therefore allows two errors. A path whose ``q`` stays below the
-clip level ``c`` does not count, and the paths ahead of ``T0`` may together
-hold up to 1/16 of the clipped energy of the window, so ``T0`` can sit after
-weak early paths. A path that falls between two samples spreads over two
-labels, so ``T0`` can also sit a sample or two before the earliest path. On
-a channel whose paths all lie within ``W - 1`` samples of the first one, and
-whose first path clears ``c`` and holds more than 1/16 of the clipped
-energy, ``T0`` therefore lies between 2 samples before and 1 sample after
-the first path. On a channel longer than that, which CP 1/8 and CP 1/4
-allow, the window cannot hold every path, and a path more than ``W - 1``
-samples ahead of the window that holds the most energy is not followed
-whatever its share, so ``T0`` can then sit after strong early paths. The
-backoff absorbs the errors on channels within ``W - 1`` samples together
-with the drift (see the operating limits above and the accuracy page). It
-cannot absorb those of a longer channel. On a channel of many paths of
-equal power up to the CP 1/8 or CP 1/4 limit, the peak can lie on any
-path, ``T0`` lies at most ``W - 1`` samples before it, and so ``T0`` can
-sit up to the channel's length after its first path. The paths ahead of the
-FFT window then leak the next symbol into it (known issues page). The
-verdict leaves fine timing after
-both the label ``p + N + W - 1`` and the end of the search window have been
-seen. For a true LTF peak with the recommended ``FT_WINDOW`` the window ends
-first, so the verdict comes about W samples after the confirmation. A peak
-more than ``N + W - 1`` samples before the window's end waits for the end of
-the window, which comes at most ``FT_WINDOW * N/64 - N - W + 1`` samples
-after the label ``p + N + W - 1`` (86, 172 and 343 samples with the
-recommended 77).
+The data CP is not known when fine timing decides, so the window holds the
+longest channel that any CP allows, and every path of a channel within the
+limits lies within ``W - 1`` labels of the peak. Starts run up to N/16 after
+the peak for a peak on a correlator sidelobe ahead of the channel. A window
+that wide also sees every sidelobe that clears the clip in the
+``2W + N/16 - 1`` labels from ``p - W + 1`` on, and those of the primary
+reference alone are strong. On a clean single path its largest sidelobe
+more than 2 labels from the peak reaches -16.1, -12.7 and -10.8 dB of the
+peak at 80, 160 and 320 MHz (286 labels ahead of it at 320 MHz). The second reference is a different stretch of the LTF, so
+its sidelobes lie at other lags, and the lesser of the two keeps those of
+the pair at -17.2, -17.5 and -13.5 dB, and ahead of the peak at -20.1, -17.5
+and -14.8 dB. The clip at 1/32 of the peak (-15.1 dB) therefore removes them
+on a clean path at 80 and 160 MHz, while at 320 MHz the largest ones reach
+it. ``make study-sync_t0`` gives these figures.
+
+The rule allows these errors, and ``make study-sync_t0`` measures them by
+playing the golden model at every bandwidth, with 1, 2 and 4 active
+antennas, at 10 and 35 dB per tone, on 20 PPDUs per case. The accuracy page
+(FFT window placement) gives what each error costs in a data symbol.
+
+* A path whose ``q`` stays below the clip level ``c`` does not count, and
+  the paths ahead of ``T0`` may together hold up to 1/16 of the clipped
+  energy of the window, so ``T0`` can sit after weak early paths. A path
+  that falls between two samples spreads over two labels, so ``T0`` can
+  also sit a sample or two before the earliest path. On four taps of 1 dB
+  decay ``T0`` lay between 2 samples before and 2 after the first path,
+  apart from the cases at 320 MHz below.
+* On a sparse channel the sidelobes of the strong path lie in the same wide
+  window and compete with a weak first path. On the accuracy page's three
+  paths, and on a third of the power at 0 with the rest at the CP 1/4
+  limit, ``T0`` skipped a faded first path and sat on a later one (40 to
+  453 samples late) in up to 10 of 20 PPDUs on one antenna and up to 5 of
+  20 on four. The skipped first path held up to 0.13 of the power at 80
+  and 160 MHz, and up to 0.28 at 320 MHz.
+* On a dense channel the clipped sidelobes and noise ahead of the first
+  path can reach 1/16 of the window energy. On equal taps at the CP 1/16
+  and CP 1/8 limits at 320 MHz, ``T0`` sat up to 284 samples before the
+  first path, and 3 to 15 of 20 PPDUs per case leaked more than -32.4 dB
+  into a data symbol, on four antennas as well. At 160 MHz this happened
+  only on one antenna (up to 148 samples early on the CP 1/16 limit), and
+  on four taps of 1 dB decay at 320 MHz in one PPDU of 20 with one or two
+  antennas (102 to 168 samples early).
+* On equal taps at the CP 1/4 limit ``T0`` lies after the first path by a
+  median of 5.5 to 9.5, 11 to 16 and 23 to 33.5 samples at 80, 160 and
+  320 MHz (at most 33, 87 and 92), more than the backoff leaves for a late
+  ``T0``.
+  Each tap ahead of it holds 1/W of the power, so most such PPDUs stay
+  within -32.4 dB, and at most 5 of 20 per case leak more.
+
+The verdict leaves fine timing once the second metric of the label
+``p + N + N/16 + W - 1`` has been seen (at the sample
+``p + 17N/16 + N/8 + W + 254``) and the search window has ended. With the
+recommended ``FT_WINDOW`` of 77 the window always ends first, because it
+ends at most ``77N/64`` labels after ``p``, less than the
+``19N/16 + W - 1`` labels after ``p`` at which that second metric arrives.
+The verdict then comes ``3N/16 + W - 1`` labels after the confirmation's
+label ``p + N`` (209, 418 and 837 samples, 2.6 us at every bandwidth).
 
 The level test compares the peak with the detector's power sum ``P`` on
 the detecting sample, the sum of ``|x|^2`` over the last N/16 samples and
 the ``A`` active antennas (``o_det_power`` of the packet detector). In the
 terms of the ``T0`` rule above the peak passes when
 
-``q[p] * 2^(2 sh) * N >= 512 * A * P``
+``q1[p] * 2^(2 sh) * N >= 512 * A * P``
 
 so the test asks for about ``m[p]^2 >= A * 32 P / (N/16)``. A signal
 without structure gives each antenna's correlation a mean square of 32 times
@@ -275,7 +316,7 @@ every detected PPDU was confirmed. Below that the ratio band loses some,
 at most 14 % of those detected at 3 dB on one antenna, and the table gives
 the lowest SNR from which none was lost. No LTF peak within the channel
 failed the level test or the floor test. The smallest level margin was 2.2
-(a dead antenna at 3 dB) and the smallest ``q[p] / F`` 2.9 (the CFO wrap
+(a dead antenna at 3 dB) and the smallest ``q1[p] / F`` 2.9 (the CFO wrap
 at 160 MHz, 3 dB).
 
 .. list-table:: Lowest SNR (dB) from which every detected PPDU on equal

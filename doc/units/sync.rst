@@ -160,14 +160,18 @@ each with that of the live sample 29 cycles earlier.
 Fine timing
 -----------
 
-Each antenna runs a sliding correlation against the first 256 samples of the
-LTF symbol, with the reference quantized to the signs of its I and Q parts.
-A tap then only adds or subtracts the I and Q parts of its sample, and a
-five-stage adder tree sums the 256 taps (pairs, then groups of four, four and
-four, then the last pair). The 22-bit sum is divided by 4 to 20 bits. A vectoring CORDIC per antenna
-gives the magnitude, and the magnitudes of the active antennas add up to the
-timing metric ``m[s]``, labelled with the first sample ``s`` of its
-correlation window. The metric peaks at ``s = T0`` on a single path.
+Each antenna runs two sliding correlations over one tap line of 256
+samples, against two references quantized to the signs of their I and Q
+parts: the primary one holds LTF samples 0 to 255, and the second one LTF
+samples N/8 to N/8 + 255. A tap then only adds or subtracts the I and Q
+parts of its sample, and a five-stage adder tree per reference sums the 256
+taps (pairs, then groups of four, four and four, then the last pair). The
+22-bit sum is divided by 4 to 20 bits. A vectoring CORDIC per antenna and
+reference gives the magnitude, and the magnitudes of the active antennas add
+up to the timing metric ``m[s]`` and the second metric ``m2[s]``, both
+labelled with the first sample ``s`` of the primary correlation window. The
+second metric of a label is therefore complete N/8 samples after the primary
+one. The metric peaks at ``s = T0`` on a single path.
 
 A reference of 256 samples spans four turns of the largest CFO at 80 MHz, so
 it is turned by the coarse CFO before it is quantized. At each detection
@@ -175,10 +179,12 @@ it is turned by the coarse CFO before it is quantized. At each detection
 
 ``phi[j] = theta[j] + j * step``
 
-for ``j = 0 .. 255``, where ``theta`` is the phase of LTF sample ``j`` in
-2^-8 turn (``ane_ltf_ref_rom.sv``, written by ``rtl/sync/gen_ltf_ref.py``
-from the air interface page, and rounded within the sample's own quadrant)
-and ``step`` is the top 14 bits of the coarse CFO, in 2^-14 turn. The
+for ``j = 0 .. 255``, where ``theta`` is the phase of LTF sample ``j``
+(primary) or ``N/8 + j`` (second) in 2^-8 turn (``ane_ltf_ref_rom.sv``,
+written by ``rtl/sync/gen_ltf_ref.py`` from the air interface page, and
+rounded within the sample's own quadrant) and ``step`` is the top 14 bits of
+the coarse CFO, in 2^-14 turn. Both references take the same ``j * step``,
+so tap ``j`` of each turns by the same phase. The
 quadrant of ``phi[j]`` gives the two signs of tap ``j``. Sixteen multiples
 of ``step`` are formed once and shared by all taps (``j * step`` is the
 multiple ``j / 16`` shifted left by four plus the multiple ``j mod 16``), so
@@ -199,9 +205,9 @@ quarter turn every ``N/64`` samples (8, 16 or 32), so the tail of a second
 tree turns each group of eight taps by the whole quarters of its group of
 ``N/64`` samples (a swap of I and Q and a negation) before summing. Within a
 group the reference is not turned further, which costs about 10 % of the
-peak of this hypothesis at 80 MHz. The tail is held at zero while the
-hypothesis is off, and a second CORDIC per antenna gives its metric
-``m'[s]``.
+peak of this hypothesis at 80 MHz. Each reference's tree has such a tail,
+held at zero while the hypothesis is off, and further CORDICs give the
+metrics ``m'[s]`` and ``m2'[s]`` of that hypothesis.
 
 As an example, at 80 MHz a coarse CFO of +7.9 tones (+1.23 MHz) turns the
 reference by 7.9 tones and enables the second hypothesis at -8.1 tones,
@@ -209,11 +215,10 @@ whose 32 groups of eight taps turn by 0, 1, 2, 3, 0, 1, ... quarters
 from the oldest on. If the true CFO was -8.1 tones, ``m`` sees only
 sidelobes and ``m'`` peaks at about 0.9 of a full peak.
 
-On a clean single path the 256-sample reference keeps its sidelobes below
-0.11, 0.15 and 0.30 of the peak within ``W + 8`` labels of it (``W`` below)
-at 80, 160 and 320 MHz, and below 0.16, 0.23 and 0.30 within ``N/4``. A
-shorter reference does much worse at 2048 points. There the LTF sequence
-repeats about every 511 tones, so the symbol is nearly periodic in short
+The specification (symbol timing) gives the sidelobes of the two
+references and of their lesser on a clean single path, which is why the
+energy rule takes the lesser. A shorter reference does much worse at 2048
+points. There the LTF sequence repeats about every 511 tones, so the symbol is nearly periodic in short
 stretches, and 128 samples leave sidelobes of 0.36 and 0.27 of the peak 64
 and 32 labels before it, as strong as a real path at a third of the power.
 The largest sidelobe of the 256-sample reference there sits two labels from
@@ -234,11 +239,12 @@ here on ``m`` is the metric of that hypothesis. The peak is confirmed if
 and ``m[p + N] <= 2 m[p]``), the peak passes the level test of the
 specification,
 
-``q[p] * 2^(2 sh) * N >= 512 * A * P``
+``q1[p] * 2^(2 sh) * N >= 512 * A * P``
 
-and it stands at twice the floor, ``q[p] >= 2 F``. ``P`` is the detector's
-power sum on the detecting sample, ``A`` the number of active antennas, and
-``q[p]``, ``sh`` and ``F`` are those of the energy rule below. Otherwise
+and it stands at twice the floor, ``q1[p] >= 2 F``. ``P`` is the detector's
+power sum on the detecting sample, ``A`` the number of active antennas,
+``sh`` is the shift of the energy rule below, and ``q1`` and ``F`` are the
+square of the primary metric alone and its floor. Otherwise
 the verdict is a false alarm, and so is a window that ends without any
 metric above zero. The level test asks the peak for the power that the STF
 had. After a lone STF the search finds only the metric of noise, far below
@@ -254,8 +260,9 @@ While the window is open, the choice (the followed hypothesis and its peak)
 can still move. It moves only on a new record, and a new record lies on the
 label being searched, so every label that the final ``p`` needs comes after
 the label at which ``p`` became the choice. These are ``p + N`` for the
-confirmation and the fine CFO, ``p + N/4`` to ``p + 3N/4 - 1`` for the floor
-and ``p + N - W + 1`` to ``p + N + W - 1`` for the energy windows. Nothing
+confirmation and the fine CFO, ``p + N/4`` to ``p + 3N/4 - 1`` for the floors
+and ``p + N - W + 1`` to ``p + N + N/16 + W - 1`` for the energy windows,
+whose second metrics arrive N/8 labels later. Nothing
 seen before the present choice is ever needed, so the search only keeps
 what the present choice has seen so far, and starts afresh each time the
 choice moves:
@@ -263,8 +270,8 @@ choice moves:
 * at the label ``p + N`` it takes ``m[p + N]``, the confirmation and the
   correlations, even inside the window, unless a record on that label moves
   the choice there,
-* when the energy rule finishes on ``p + N + W - 1`` it takes ``T0``, again
-  even inside the window,
+* when the energy rule finishes on ``p + N + N/16 + W - 1`` it takes ``T0``,
+  again even inside the window,
 * a move of the choice drops both.
 
 The first label past the window ends the search. If the second label has
@@ -277,63 +284,69 @@ already gone by.
 
 A result of the energy rule comes with the label of the peak that it
 belongs to, and only a result for the present peak is taken. This matters
-when the choice moves just after ``p + N + W - 1``, because the result of
-the old peak then leaves the energy pipe up to seven cycles after the move.
+when the choice moves just after the last energy label, because the result
+of the old peak then leaves the energy pipe a few cycles after the move.
 ``a_solve_on_present_choice`` records the peak label of every result that
 is taken and checks, while the fine CFO is solved, that ``T0`` came from a
 result of this search whose peak label is that of the present choice.
 
-``T0`` follows the specification's energy rule. From each new peak on, the
-chosen metric goes through a pipe that shifts it by ``sh`` (from the bit
-length of the peak), saturates it to 16 bits and squares it in a multiplier
-of its own stage, which gives ``q``. An accumulator sums ``q`` over the N/2
-labels from ``p + N/4`` on, and its top bits (a shift by ``log2 N - 1``)
-give the floor ``F``. The peak metric itself goes through a second
-multiplier for ``q[p]``, and the clip level ``c`` is the larger of ``4F`` and
-``q[p] / 16``. The floor is complete at the label ``p + 3N/4 - 1``, well
-before the energy span, and ``a_floor_before_energy`` checks that the floor
-of the present peak is complete when the first label of its span enters the
-energy pipe. A move of the choice clears the accumulator and recomputes
-``sh``, and nothing is lost, because the floor span starts N/4 labels after
-the new peak. From the
-label ``p + N - W + 1`` on, ``r = max(q - c, 0)`` enters a running sum and
-a delay line of ``W`` words, so that the sum holds the last ``W`` values of
-``r``. From the label ``p + N`` to ``p + N + W - 1`` each sum is the window
-energy ``E[s]`` of one start ``s``, oldest first. We keep the largest sum
-``Emax`` and the candidate start. A sum above ``Emax`` becomes the new
-``Emax`` and its start the candidate, and any other sum with
-``16 E >= 15 Emax`` also moves the candidate to its start. Because later
-starts always win, the last candidate is the latest start that holds 15/16
-of the final ``Emax``, exactly as the rule asks, without storing the sums.
-``15 Emax`` is kept in a register next to ``Emax``, so the compare is one
-40-bit subtraction. The sum holds the last ``W`` values only if every label
-of the span enters once and in order. ``a_sum_starts_at_first`` checks that
-the first label into the sum after a peak is ``p + N - W + 1``, and
-``a_sum_labels_in_order`` that each later one is the one after the last.
+``T0`` follows the specification's energy rule. From each new peak on,
+both metrics go through a pipe that shifts them by ``sh`` (from the bit
+length of the peak) and saturates them to 16 bits. The scaled primary
+metric waits N/8 labels in a store of 256 words of 16 bits (flops behind
+the RAM wrapper) for the second metric of the same label, and the lesser
+of the two is squared in a multiplier of its own stage, which gives ``q``.
+The primary's own square ``q1`` serves the tests of the peak. Accumulators
+sum ``q1`` and ``q`` over the N/2 labels from ``p + N/4`` on, and their top
+bits (a shift by ``log2 N - 1``) give the floors ``F`` and ``Fm``. The clip
+level ``c`` is the larger of ``2 Fm`` and ``q[p] / 32``. The floors are
+complete at the label ``p + 3N/4 - 1``, 16, 31 and 60 labels before the
+energy span at 80, 160 and 320 MHz, and
+``a_floor_before_energy`` checks that the floor of the present peak is
+complete when the first label of its span enters the energy pipe. A move of
+the choice clears the accumulators and recomputes ``sh``, and nothing is
+lost, because the floor span starts N/4 labels after the new peak. From the
+label ``p + N - W + 1`` on, ``r = max(q - c, 0)`` enters a running sum that
+holds the last ``W`` values of ``r``. The value that leaves the sum comes
+from a ring of 256 words of 64 bits, two labels to a word, in two
+``fakeregfile_128x64`` tiles behind the RAM wrapper. From the label
+``p + N`` to ``p + N + N/16 + W - 1`` each sum is the window energy
+``E[s]`` of one start ``s``, oldest first, for the starts ``p - W + 1`` to
+``p + N/16``. We keep the largest sum ``Emax`` and the candidate start. A
+sum above ``Emax`` becomes the new ``Emax`` and its start the candidate,
+and any other sum with ``16 E >= 15 Emax`` also moves the candidate to its
+start. Because later starts always win, the last candidate is the latest
+start that holds 15/16 of the final ``Emax``, exactly as the rule asks,
+without storing the sums. ``15 Emax`` is kept in a register next to
+``Emax``, so the compare is one subtraction. The sum holds the last ``W``
+values only if every label of the span enters once and in order.
+``a_sum_starts_at_first`` checks that the first label into the sum after a
+peak is ``p + N - W + 1``, and ``a_sum_labels_in_order`` that each later
+one is the one after the last.
 
-Both tests of the peak are made beside ``q[p]`` in ``ane_fine_energy``.
+Both tests of the peak are made beside ``q1[p]`` in ``ane_fine_energy``.
 ``ane_fine_timing`` takes ``P`` on ``i_det_power`` with the detection and
 holds it, together with the number of active antennas, until the verdict,
 and ``ane_fine_energy`` forms ``A * P`` from the two. ``N`` is 512 or more,
-so we divide both sides by 512 and shift ``q[p]`` left by
+so we divide both sides by 512 and shift ``q1[p]`` left by
 ``2 sh + log2 N - 9`` (0 to 16 bits), which is still exact. The ``sh`` of
-``q[p]`` follows it down the multiplier pipe, the shift and the compare
+``q1[p]`` follows it down the multiplier pipe, the shift and the compare
 take a register stage each, and the verdict has settled five cycles after a
 new peak. The search reads it at ``p + N``, at least N labels after the peak, so
 the test costs the verdict no time. ``a_level_of_present_peak`` works the
 test out in full from the present peak at every second label the search
 takes and compares the result with the verdict.
 
-The floor test compares ``q[p]`` with ``2 F``, the clip's floor shifted
-left by one, in a register stage of its own. ``F`` is below ``2^32``
+The floor test compares ``q1[p]`` with ``2 F``, the primary metric's floor
+shifted left by one, in a register stage of its own. ``F`` is below ``2^32``
 because it is the mean of N/2 squares of 16-bit values, so ``2 F`` takes 33
 bits and the compare is exact. The verdict has settled five cycles after
 the label ``p + 3N/4 - 1`` reaches ``ane_fine_energy``, N/4 labels before
-the search reads it at ``p + N``. ``a_floor_of_present_peak`` sums ``q``
+the search reads it at ``p + N``. ``a_floor_of_present_peak`` sums ``q1``
 over the floor span once more in simulation code, from the chosen metric
 that the search sees after the present choice. At every second label taken
 it checks that the sum holds N/2 labels and that the verdict is
-``q[p] >= 2 F`` worked out from it.
+``q1[p] >= 2 F`` worked out from it.
 
 .. list-table:: Energy window
    :header-rows: 1
@@ -341,19 +354,23 @@ it checks that the sum holds N/2 labels and that the verdict is
    * - Carrier
      - ``W`` (labels)
      - Floor span
-     - ``T0`` known at label
+     - Last energy label
+     - Its second metric arrives with label
    * - 80 MHz
-     - 19
+     - 114
      - ``p + 128 .. p + 383``
-     - ``p + 530``
+     - ``p + 657``
+     - ``p + 721``
    * - 160 MHz
-     - 37
+     - 227
      - ``p + 256 .. p + 767``
-     - ``p + 1060``
+     - ``p + 1314``
+     - ``p + 1442``
    * - 320 MHz
-     - 74
+     - 454
      - ``p + 512 .. p + 1535``
-     - ``p + 2121``
+     - ``p + 2629``
+     - ``p + 2885``
 
 The restart after the run end is there for the guard. The guard repeats the
 end of the LTF, so a correlator sidelobe in the guard is confirmed N samples
@@ -398,17 +415,15 @@ buffer's last N samples lie on the LTF. When ``p + N`` lies inside the
 window, the decision and the pulse wait for the first label past the window,
 and the RSSI then also covers the samples after the LTF up to that label.
 
-The solve pipe for the fine CFO starts 7 cycles after the metric of
-``p + N + W - 1``, or 1 cycle after the metric of the first label past the
-window if that comes later, and ``o_sync`` follows 31 cycles after the
-start. With the recommended window every true LTF peak has ``p + N + W - 1``
-past the window (the window ends at most ``0.953 N`` after ``T0``), so the
-verdict leaves 38 cycles after the metric of ``p + N + W - 1``, as before
-the whole-window rule. Only a peak that lies more than ``N + W - 1`` labels
-before the window's end waits longer, for the end of the window. Its verdict
-then comes up to ``WINDOW * N/64 - N - W + 1`` labels later, less 6 cycles,
-than a decision on ``p + N`` would have given it (86, 172 and 343 labels
-with the recommended 77, about 1.1 us at every size). ``o_busy`` is
+The solve pipe for the fine CFO starts when the energy rule is done, a few
+cycles after the metric that brings the second metric of the last energy
+label (the last column of the table above), or 1 cycle after the metric of
+the first label past the window if that comes later, and ``o_sync`` follows
+31 cycles after the start. With the recommended window the window always
+ends first (specification, symbol timing), so the verdict leaves about
+``3N/16 + W - 1`` labels after ``p + N`` (209, 418 and 837 labels, about
+2.6 us at every size). Only a larger ``FT_WINDOW`` can make a peak wait for
+the end of the window. ``o_busy`` is
 high from the detection to the verdict, and a detection that arrives while
 busy is ignored, so the arming logic should keep the detector disarmed
 meanwhile.
@@ -487,20 +502,20 @@ Word lengths
      - ``C >> 8``, 26 bits, 16 iterations
    * - Reference phase ``theta`` and turned phase ``phi``
      - 8 and 14 bits, 2^8 and 2^14 per turn
-   * - Correlation per antenna and hypothesis
+   * - Correlation per antenna, reference and hypothesis
      - 22-bit exact sum divided by 4 (rounded down) to 20 bits signed per part
    * - Magnitude CORDIC
      - 20-bit input, 12 iterations, 21-bit magnitude
    * - Timing metric
      - 23 bits unsigned
-   * - Scaled metric ``u`` and its square ``q``
+   * - Scaled metrics ``u1`` and ``u2``, squares ``q1`` and ``q``
      - 16 and 32 bits unsigned
    * - Floor sum, window energy ``E``
      - 42 and 40 bits unsigned, exact
    * - Floor ``F`` and ``2 F`` of the floor test
      - 32 and 33 bits unsigned, exact
-   * - Level test ``A P`` and shifted ``q[p]``
-     - 35 bits unsigned, exact, the shifted ``q[p]`` saturated at ``2^35 - 1``
+   * - Level test ``A P`` and shifted ``q1[p]``
+     - 35 bits unsigned, exact, the shifted ``q1[p]`` saturated at ``2^35 - 1``
    * - Peak product ``Z``
      - 41 bits per antenna, 43-bit sum, normalized to 20 bits
    * - Angle CORDIC
@@ -753,7 +768,10 @@ search window play no part. Every channel gets a random fractional delay,
 which also covers the stretch of the preamble by a sampling offset of 20
 ppm (less than a tenth of a sample). The leak is the interference of the
 paths outside the CP 1/16 window at the worse end of the drift, by the
-formula of the accuracy page. The accuracy page gives the figures.
+formula of the accuracy page. ``make study-sync_t0``
+(``dv/unit/sync/study_t0.py``) plays the whole top-level golden model
+instead, from the detector on, on compact, sparse and dense channels up to
+the CP 1/4 limit, and the accuracy page gives its figures.
 
 The reference and the rule were chosen in a scratch study of the same kind
 before the RTL was written. With a 64-sample reference the clean sidelobes
