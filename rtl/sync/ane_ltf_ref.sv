@@ -1,7 +1,8 @@
 // Reference taps of the LTF correlators. At each detection we turn the stored
-// phases of the first 256 LTF samples by the coarse CFO, phi_j = theta_j + j cfo,
-// and keep the quadrant of each result as the signs of its I and Q parts. The
-// correlators then stay adders only and lose nothing to the CFO over 256 taps.
+// phases of LTF samples 0 to 255, and of the second reference from sample N/8
+// on, by the coarse CFO, phi_j = theta_j + j cfo, and keep the quadrant of each
+// result as the signs of its I and Q parts. The correlators then stay adders
+// only and lose nothing to the CFO over 256 taps.
 // Near the CFO wrap the coarse value can be 16 tones off, so there we also
 // enable the second hypothesis on the other side of the wrap and give each
 // group of N/64 taps its quarter turn towards it.
@@ -18,6 +19,8 @@ module ane_ltf_ref
     input  logic [ NCO_W-1:0]      i_cfo,
     output logic [  TAPS-1:0]      o_neg_re,
     output logic [  TAPS-1:0]      o_neg_im,
+    output logic [  TAPS-1:0]      o_second_neg_re,
+    output logic [  TAPS-1:0]      o_second_neg_im,
     output logic                   o_alt_en,
     output logic                   o_alt_up,
     output logic [GROUPS-1:0][1:0] o_alt_rot,
@@ -38,13 +41,15 @@ module ane_ltf_ref
 
   // Stored phases
   logic [TAPS-1:0][PHASE_W-1:0] theta;
+  logic [TAPS-1:0][PHASE_W-1:0] second_theta;
 
   ane_ltf_ref_rom #(
       .TAPS   (TAPS),
       .PHASE_W(PHASE_W)
   ) u_rom (
-      .i_bw   (i_bw),
-      .o_phase(theta)
+      .i_bw          (i_bw),
+      .o_phase       (theta),
+      .o_second_phase(second_theta)
   );
 
   // Load pipe
@@ -96,17 +101,24 @@ module ane_ltf_ref
   end
 
   // Quadrant of each turned sample. Tap k holds the sample k steps back, so
-  // it takes reference sample TAPS-1-k.
+  // it takes reference sample TAPS-1-k. Both references turn by the tap index.
   logic [TAPS-1:0] quad_re;
   logic [TAPS-1:0] quad_im;
+  logic [TAPS-1:0] second_quad_re;
+  logic [TAPS-1:0] second_quad_im;
 
   always_comb begin
     for (int unsigned j = 0; j < TAPS; j++) begin
+      turn_t spin;
       turn_t phi;
-      phi = (turn_t'(theta[j]) << (TURN_W - PHASE_W)) + (multiple_r[j/MULTIPLES] << MULTIPLES_LOG2)
-          + multiple_r[j%MULTIPLES];
+      turn_t second_phi;
+      spin = (multiple_r[j/MULTIPLES] << MULTIPLES_LOG2) + multiple_r[j%MULTIPLES];
+      phi = (turn_t'(theta[j]) << (TURN_W - PHASE_W)) + spin;
+      second_phi = (turn_t'(second_theta[j]) << (TURN_W - PHASE_W)) + spin;
       quad_re[TAPS-1-j] = phi[TURN_W-1] ^ phi[TURN_W-2];
       quad_im[TAPS-1-j] = phi[TURN_W-1];
+      second_quad_re[TAPS-1-j] = second_phi[TURN_W-1] ^ second_phi[TURN_W-2];
+      second_quad_im[TAPS-1-j] = second_phi[TURN_W-1];
     end
   end
 
@@ -132,10 +144,14 @@ module ane_ltf_ref
     if (!i_rst_n) begin
       o_neg_re <= '0;
       o_neg_im <= '0;
+      o_second_neg_re <= '0;
+      o_second_neg_im <= '0;
       o_alt_en <= 1'b0;
     end else if (load_r[1]) begin
       o_neg_re <= quad_re;
       o_neg_im <= quad_im;
+      o_second_neg_re <= second_quad_re;
+      o_second_neg_im <= second_quad_im;
       o_alt_en <= near_wrap_dly_r;
     end
   end

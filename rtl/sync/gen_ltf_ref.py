@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Write ane_ltf_ref_rom.sv: phases of the first 256 LTF samples, 2^8 per turn."""
+"""Write ane_ltf_ref_rom.sv: phases of LTF samples 0 to 255 and N/8 to N/8 + 255, 2^8 per turn."""
 import argparse
 from pathlib import Path
 
@@ -27,9 +27,9 @@ def ltf_symbol(n_fft, k_max):
     return np.fft.ifft(spectrum) * n_fft
 
 
-def phases(n_fft, k_max):
+def phases(n_fft, k_max, first):
     """Rounded phase of each reference sample, kept in the quadrant of the exact sample."""
-    head = ltf_symbol(n_fft, k_max)[:TAPS]
+    head = ltf_symbol(n_fft, k_max)[first:first + TAPS]
     steps = 1 << PHASE_BITS
     quarter = steps // 4
     exact = np.angle(head) / (2 * np.pi) % 1.0
@@ -61,20 +61,26 @@ def main():
         f"    parameter int unsigned PHASE_W = {PHASE_BITS}",
         ") (",
         "    input  bw_e                          i_bw,",
-        "    output logic [TAPS-1:0][PHASE_W-1:0] o_phase",
+        "    output logic [TAPS-1:0][PHASE_W-1:0] o_phase,",
+        "    output logic [TAPS-1:0][PHASE_W-1:0] o_second_phase",
         ");",
         "",
-        "  // Reference sample j in field j",
+        "  // Reference sample j in field j, from LTF sample 0 and from N/8",
         "  always_comb begin",
         "    case (i_bw)",
     ]
     for name, n_fft, k_max in MODES:
         lines += [
-            f"      {name}:",
-            f"      o_phase = {to_hex(phases(n_fft, k_max))};",
+            f"      {name}: begin",
+            f"        o_phase = {to_hex(phases(n_fft, k_max, 0))};",
+            f"        o_second_phase = {to_hex(phases(n_fft, k_max, n_fft // 8))};",
+            "      end",
         ]
     lines += [
-        "      default: o_phase = '0;",
+        "      default: begin",
+        "        o_phase = '0;",
+        "        o_second_phase = '0;",
+        "      end",
         "    endcase",
         "  end",
         "",
