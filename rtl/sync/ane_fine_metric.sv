@@ -1,7 +1,9 @@
-// Timing metric of fine timing. Each antenna is correlated against the turned
-// LTF reference, once per hypothesis, and the CORDIC magnitudes of the active
-// antennas are summed. The metric leaves with the label of the first sample of
-// its correlation window and the correlation vectors it was formed from.
+// Timing metrics of fine timing. Each antenna is correlated against the two
+// turned LTF references, once per hypothesis, and the CORDIC magnitudes of the
+// active antennas are summed for each reference. Both metrics leave with the
+// label of the first sample of their correlation window, so the second one
+// belongs to the label N/8 earlier. The primary metric also carries the
+// correlation vectors it was formed from.
 module ane_fine_metric
   import ane_pkg::*;
 #(
@@ -17,12 +19,15 @@ module ane_fine_metric
     input  live_t                                          i_live,
     input  logic  [  TAPS-1:0]                             i_neg_re,
     input  logic  [  TAPS-1:0]                             i_neg_im,
+    input  logic  [  TAPS-1:0]                             i_second_neg_re,
+    input  logic  [  TAPS-1:0]                             i_second_neg_im,
     input  logic                                           i_alt_en,
     input  logic  [GROUPS-1:0][         1:0]               i_alt_rot,
     output logic                                           o_tap_valid,
     output logic  [SCNT_W-1:0]                             o_tap_label,
     output logic                                           o_valid,
     output logic  [  HYPS-1:0][METRIC_W-1:0]               o_metric,
+    output logic  [  HYPS-1:0][METRIC_W-1:0]               o_metric2,
     output logic  [SCNT_W-1:0]                             o_label,
     output logic  [  HYPS-1:0][   N_ANT-1:0][2*CORR_W-1:0] o_vec
 );
@@ -59,12 +64,17 @@ module ane_fine_metric
   assign o_tap_valid = live_valid_r;
   assign o_tap_label = label_r;
 
-  // Correlation and magnitude per antenna and hypothesis
+  // Correlation and magnitude per antenna, reference and hypothesis
   logic [N_ANT-1:0] corr_valid;
+  logic [N_ANT-1:0] second_corr_valid;
   logic [HYPS-1:0][N_ANT-1:0] mag_valid;
+  logic [HYPS-1:0][N_ANT-1:0] second_mag_valid;
   logic [HYPS-1:0][N_ANT-1:0][2*CORR_W-1:0] corr;
+  logic [HYPS-1:0][N_ANT-1:0][2*CORR_W-1:0] second_corr;
   logic [MAG_W-1:0] mag[HYPS][N_ANT];
+  logic [MAG_W-1:0] second_mag[HYPS][N_ANT];
   wire signed [ANGLE_W-1:0] unused_angle[HYPS][N_ANT];
+  wire signed [ANGLE_W-1:0] unused_second_angle[HYPS][N_ANT];
 
   for (genvar a = 0; a < N_ANT; a++) begin : g_ant
     ane_ltf_corr #(
@@ -87,6 +97,26 @@ module ane_fine_metric
         .o_alt_im (corr[1][a][CORR_W-1:0])
     );
 
+    ane_ltf_corr #(
+        .TAPS  (TAPS),
+        .GROUPS(GROUPS),
+        .OUT_W (CORR_W)
+    ) u_second_corr (
+        .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
+        .i_valid  (live_valid_r),
+        .i_sample (live_s_r[a]),
+        .i_neg_re (i_second_neg_re),
+        .i_neg_im (i_second_neg_im),
+        .i_alt_en (i_alt_en),
+        .i_alt_rot(i_alt_rot),
+        .o_valid  (second_corr_valid[a]),
+        .o_corr_re(second_corr[0][a][2*CORR_W-1:CORR_W]),
+        .o_corr_im(second_corr[0][a][CORR_W-1:0]),
+        .o_alt_re (second_corr[1][a][2*CORR_W-1:CORR_W]),
+        .o_alt_im (second_corr[1][a][CORR_W-1:0])
+    );
+
     for (genvar h = 0; h < HYPS; h++) begin : g_hyp
       ane_cordic_vec #(
           .IN_W(CORR_W),
@@ -100,6 +130,20 @@ module ane_fine_metric
           .o_valid(mag_valid[h][a]),
           .o_mag  (mag[h][a]),
           .o_angle(unused_angle[h][a])
+      );
+
+      ane_cordic_vec #(
+          .IN_W(CORR_W),
+          .ITER(MAG_ITER)
+      ) u_second_mag (
+          .i_clk  (i_clk),
+          .i_rst_n(i_rst_n),
+          .i_valid(second_corr_valid[a]),
+          .i_x    (second_corr[h][a][2*CORR_W-1:CORR_W]),
+          .i_y    (second_corr[h][a][CORR_W-1:0]),
+          .o_valid(second_mag_valid[h][a]),
+          .o_mag  (second_mag[h][a]),
+          .o_angle(unused_second_angle[h][a])
       );
     end
   end
@@ -130,12 +174,15 @@ module ane_fine_metric
 
   // Metric sums
   metric_t metric_sum[HYPS];
+  metric_t second_sum[HYPS];
 
   always_comb begin
     for (int unsigned h = 0; h < HYPS; h++) begin
       metric_sum[h] = '0;
+      second_sum[h] = '0;
       for (int unsigned a = 0; a < N_ANT; a++) begin
         metric_sum[h] = metric_sum[h] + METRIC_W'(mag[h][a]);
+        second_sum[h] = second_sum[h] + METRIC_W'(second_mag[h][a]);
       end
     end
   end
@@ -151,6 +198,7 @@ module ane_fine_metric
   always_ff @(posedge i_clk) begin
     for (int unsigned h = 0; h < HYPS; h++) begin
       o_metric[h] <= metric_sum[h];
+      o_metric2[h] <= second_sum[h];
       o_vec[h] <= corr_dly[h];
     end
     o_label <= label_dly;
@@ -160,8 +208,8 @@ module ane_fine_metric
 `ifndef SYNTHESIS
   a_antennas_in_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      mag_valid == {HYPS * N_ANT{mag_valid[0][0]}})
-  else $error("ane_fine_metric: antenna pipes out of step");
+      mag_valid == {HYPS * N_ANT{mag_valid[0][0]}} && second_mag_valid == mag_valid)
+  else $error("ane_fine_metric: antenna or reference pipes out of step");
 `endif
 
 endmodule
