@@ -7,7 +7,9 @@
 // ane_fine_energy until the window ends. The peak must also carry the STF's
 // power and stand at twice the metric's floor. ane_fine_energy weighs its
 // scaled square against the detector's power sum and against the floor, and
-// both verdicts have settled long before p + N. ane_fine_cfo then
+// both verdicts have settled long before p + N. It also takes the followed
+// hypothesis' metric against the second reference, which starts N/8 into the
+// LTF, and places T0 by the lesser of the two metrics. ane_fine_cfo then
 // measures the fine CFO between the two peaks. When the packet detector
 // reports the end of its run inside the window, the window restarts 3N/32
 // samples after it, because a sidelobe in the LTF guard could otherwise be
@@ -44,7 +46,6 @@ module ane_fine_timing
   localparam int unsigned SIZE_W = 12;
   localparam int unsigned WINDOW_UNIT_LOG2 = 6;
   localparam int unsigned NCO_SHIFT_W = $clog2(NCO_W + 1);
-  localparam int unsigned WIN_MAX = 74;
 
   typedef enum logic [1:0] {
     IDLE,
@@ -82,6 +83,8 @@ module ane_fine_timing
   logic ref_busy;
   logic [TAPS-1:0] neg_re;
   logic [TAPS-1:0] neg_im;
+  logic [TAPS-1:0] second_neg_re;
+  logic [TAPS-1:0] second_neg_im;
   logic alt_en;
   logic alt_up;
   logic [GROUPS-1:0][1:0] alt_rot;
@@ -92,17 +95,19 @@ module ane_fine_timing
       .TAPS  (TAPS),
       .GROUPS(GROUPS)
   ) u_ref (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_bw     (i_carrier.bw),
-      .i_load   (ref_load),
-      .i_cfo    (i_det.coarse_cfo),
-      .o_neg_re (neg_re),
-      .o_neg_im (neg_im),
-      .o_alt_en (alt_en),
-      .o_alt_up (alt_up),
-      .o_alt_rot(alt_rot),
-      .o_busy   (ref_busy)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_bw           (i_carrier.bw),
+      .i_load         (ref_load),
+      .i_cfo          (i_det.coarse_cfo),
+      .o_neg_re       (neg_re),
+      .o_neg_im       (neg_im),
+      .o_second_neg_re(second_neg_re),
+      .o_second_neg_im(second_neg_im),
+      .o_alt_en       (alt_en),
+      .o_alt_up       (alt_up),
+      .o_alt_rot      (alt_rot),
+      .o_busy         (ref_busy)
   );
 
   // Offset of the other hypothesis, 16 tones up or down
@@ -117,6 +122,7 @@ module ane_fine_timing
   logic [SCNT_W-1:0] tap_label;
   logic metric_valid_r;
   logic [HYPS-1:0][METRIC_W-1:0] metric_r;
+  logic [HYPS-1:0][METRIC_W-1:0] metric2_r;
   logic [SCNT_W-1:0] metric_label_r;
   logic [HYPS-1:0][VEC_W-1:0] metric_vec_bits;
   corr_vec_t metric_vec_r[HYPS];
@@ -128,20 +134,23 @@ module ane_fine_timing
       .CORR_W  (CORR_W),
       .METRIC_W(METRIC_W)
   ) u_metric (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_ant_mask (i_carrier.ant_mask),
-      .i_live     (i_live),
-      .i_neg_re   (neg_re),
-      .i_neg_im   (neg_im),
-      .i_alt_en   (alt_en),
-      .i_alt_rot  (alt_rot),
-      .o_tap_valid(tap_valid),
-      .o_tap_label(tap_label),
-      .o_valid    (metric_valid_r),
-      .o_metric   (metric_r),
-      .o_label    (metric_label_r),
-      .o_vec      (metric_vec_bits)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_ant_mask     (i_carrier.ant_mask),
+      .i_live         (i_live),
+      .i_neg_re       (neg_re),
+      .i_neg_im       (neg_im),
+      .i_second_neg_re(second_neg_re),
+      .i_second_neg_im(second_neg_im),
+      .i_alt_en       (alt_en),
+      .i_alt_rot      (alt_rot),
+      .o_tap_valid    (tap_valid),
+      .o_tap_label    (tap_label),
+      .o_valid        (metric_valid_r),
+      .o_metric       (metric_r),
+      .o_metric2      (metric2_r),
+      .o_label        (metric_label_r),
+      .o_vec          (metric_vec_bits)
   );
 
   for (genvar h = 0; h < HYPS; h++) begin : g_vec
@@ -391,7 +400,9 @@ module ane_fine_timing
 
   // Energy rule. The labels enter one cycle late, when the peak registers already hold
   // any peak found on them, so the offset from the chosen peak is zero exactly on a new
-  // peak of the chosen hypothesis, and every stage clears its sums on that label.
+  // peak of the chosen hypothesis, and every stage clears its sums on that label. The
+  // second metric of the same hypothesis goes along, N/8 labels behind the primary, and
+  // TAIL keeps both coming until the energy rule is done.
   logic energy_valid;
 
   assign energy_valid = metric_valid_r
@@ -407,6 +418,7 @@ module ane_fine_timing
       .i_valid      (energy_valid),
       .i_label      (metric_label_r),
       .i_metric     (metric_r[sel_nxt]),
+      .i_metric2    (metric2_r[sel_nxt]),
       .i_peak_val   (sel_peak_val),
       .i_peak_pos   (peak_pos_r[sel_r]),
       .i_det_power  (det_power_r),
@@ -498,10 +510,42 @@ module ane_fine_timing
   assert property (@(posedge i_clk) disable iff (!i_rst_n) energy_take |-> second_have_r)
   else $error("ane_fine_timing: energy window ended before the second label");
 
-  a_t0_not_after_peak :
+  // T0 lies from W - 1 labels before the peak to N/16 after it
+  logic [SCNT_W-1:0] energy_len;
+  logic [SCNT_W-1:0] t0_from_first;
+  logic [SCNT_W-1:0] energy_fed_label_r;
+  logic [SCNT_W-1:0] energy_fed_offset;
+
+  always_comb begin
+    case (i_carrier.bw)
+      BW_80:   energy_len = SCNT_W'(114);
+      BW_160:  energy_len = SCNT_W'(227);
+      default: energy_len = SCNT_W'(454);
+    endcase
+  end
+
+  assign t0_from_first = energy_t0 - peak_pos_r[sel_r] + energy_len - 1'b1;
+
+  a_t0_in_start_span :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      energy_take |-> !t0_lead[SCNT_W-1] && t0_lead < SCNT_W'(WIN_MAX))
-  else $error("ane_fine_timing: T0 outside the energy window before the peak");
+      energy_take |-> t0_from_first <= energy_len - 1'b1 + SCNT_W'(n_fft >> 4))
+  else $error("ane_fine_timing: T0 %0d labels before the peak", signed'(t0_lead));
+
+  // The result needs the second metric of label p + N + N/16 + W - 1, which comes
+  // with the primary of N/8 labels later
+  always_ff @(posedge i_clk) begin
+    if (energy_valid) begin
+      energy_fed_label_r <= metric_label_r;
+    end
+  end
+
+  assign energy_fed_offset = energy_fed_label_r - energy_peak;
+
+  a_energy_after_last_label :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      energy_take |-> energy_fed_offset >= lag_n_r + SCNT_W'(n_fft >> 4) + energy_len - 1'b1
+      + SCNT_W'(n_fft >> 3) && !energy_fed_offset[SCNT_W-1])
+  else $error("ane_fine_timing: T0 decided %0d labels after its peak", energy_fed_offset);
 
   // Peak label of the energy result behind t0_r, taken in this search
   logic t0_taken_r;
