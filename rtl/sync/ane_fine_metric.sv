@@ -37,6 +37,7 @@ module ane_fine_metric
   localparam int unsigned MAG_LAT = MAG_ITER + 3;
   localparam int unsigned MAG_W = CORR_W + 1;
   localparam int unsigned VEC_W = N_ANT * 2 * CORR_W;
+  localparam int unsigned REFS = 2;
 
   typedef logic [METRIC_W-1:0] metric_t;
 
@@ -66,7 +67,10 @@ module ane_fine_metric
 
   // Correlation and magnitude per antenna, reference and hypothesis
   logic [N_ANT-1:0] corr_valid;
-  logic [N_ANT-1:0] second_corr_valid;
+  logic [REFS-1:0][CORR_W-1:0] corr_re[N_ANT];
+  logic [REFS-1:0][CORR_W-1:0] corr_im[N_ANT];
+  logic [REFS-1:0][CORR_W-1:0] alt_re[N_ANT];
+  logic [REFS-1:0][CORR_W-1:0] alt_im[N_ANT];
   logic [HYPS-1:0][N_ANT-1:0] mag_valid;
   logic [HYPS-1:0][N_ANT-1:0] second_mag_valid;
   logic [HYPS-1:0][N_ANT-1:0][2*CORR_W-1:0] corr;
@@ -80,42 +84,29 @@ module ane_fine_metric
     ane_ltf_corr #(
         .TAPS  (TAPS),
         .GROUPS(GROUPS),
-        .OUT_W (CORR_W)
+        .OUT_W (CORR_W),
+        .REFS  (REFS)
     ) u_corr (
         .i_clk    (i_clk),
         .i_rst_n  (i_rst_n),
         .i_valid  (live_valid_r),
         .i_sample (live_s_r[a]),
-        .i_neg_re (i_neg_re),
-        .i_neg_im (i_neg_im),
+        .i_neg_re ({i_second_neg_re, i_neg_re}),
+        .i_neg_im ({i_second_neg_im, i_neg_im}),
         .i_alt_en (i_alt_en),
         .i_alt_rot(i_alt_rot),
         .o_valid  (corr_valid[a]),
-        .o_corr_re(corr[0][a][2*CORR_W-1:CORR_W]),
-        .o_corr_im(corr[0][a][CORR_W-1:0]),
-        .o_alt_re (corr[1][a][2*CORR_W-1:CORR_W]),
-        .o_alt_im (corr[1][a][CORR_W-1:0])
+        .o_corr_re(corr_re[a]),
+        .o_corr_im(corr_im[a]),
+        .o_alt_re (alt_re[a]),
+        .o_alt_im (alt_im[a])
     );
 
-    ane_ltf_corr #(
-        .TAPS  (TAPS),
-        .GROUPS(GROUPS),
-        .OUT_W (CORR_W)
-    ) u_second_corr (
-        .i_clk    (i_clk),
-        .i_rst_n  (i_rst_n),
-        .i_valid  (live_valid_r),
-        .i_sample (live_s_r[a]),
-        .i_neg_re (i_second_neg_re),
-        .i_neg_im (i_second_neg_im),
-        .i_alt_en (i_alt_en),
-        .i_alt_rot(i_alt_rot),
-        .o_valid  (second_corr_valid[a]),
-        .o_corr_re(second_corr[0][a][2*CORR_W-1:CORR_W]),
-        .o_corr_im(second_corr[0][a][CORR_W-1:0]),
-        .o_alt_re (second_corr[1][a][2*CORR_W-1:CORR_W]),
-        .o_alt_im (second_corr[1][a][CORR_W-1:0])
-    );
+    // Coarse hypothesis from the plain tails, the other one from the alt tails
+    assign corr[0][a] = {corr_re[a][0], corr_im[a][0]};
+    assign corr[1][a] = {alt_re[a][0], alt_im[a][0]};
+    assign second_corr[0][a] = {corr_re[a][1], corr_im[a][1]};
+    assign second_corr[1][a] = {alt_re[a][1], alt_im[a][1]};
 
     for (genvar h = 0; h < HYPS; h++) begin : g_hyp
       ane_cordic_vec #(
@@ -138,7 +129,7 @@ module ane_fine_metric
       ) u_second_mag (
           .i_clk  (i_clk),
           .i_rst_n(i_rst_n),
-          .i_valid(second_corr_valid[a]),
+          .i_valid(corr_valid[a]),
           .i_x    (second_corr[h][a][2*CORR_W-1:CORR_W]),
           .i_y    (second_corr[h][a][CORR_W-1:0]),
           .o_valid(second_mag_valid[h][a]),

@@ -1,29 +1,31 @@
-// Sliding correlation of one antenna against the sign-quantized LTF reference.
-// Every tap adds or subtracts the I and Q parts of its sample, so there are no
-// multipliers, and a five-stage adder tree sums the taps. Near the CFO wrap a
-// second tail of the tree turns each group of eight taps by its own quarter
-// turns before summing, which gives the correlation of the other hypothesis.
-// Both sums are divided by 4 on the way out.
+// Sliding correlation of one antenna against REFS sign-quantized LTF
+// references, which share the tap line. Every tap adds or subtracts the I and
+// Q parts of its sample, so there are no multipliers, and a five-stage adder
+// tree per reference sums the taps. Near the CFO wrap a second tail of each
+// tree turns each group of eight taps by its own quarter turns before summing,
+// which gives the correlation of the other hypothesis. All sums are divided by
+// 4 on the way out.
 module ane_ltf_corr
   import ane_pkg::*;
 #(
     parameter int unsigned TAPS   = 256,
     parameter int unsigned GROUPS = TAPS / 8,
-    parameter int unsigned OUT_W  = 20
+    parameter int unsigned OUT_W  = 20,
+    parameter int unsigned REFS   = 1
 ) (
     input  logic                          i_clk,
     input  logic                          i_rst_n,
     input  logic                          i_valid,
     input  cs12_t                         i_sample,
-    input  logic        [  TAPS-1:0]      i_neg_re,
-    input  logic        [  TAPS-1:0]      i_neg_im,
+    input  logic  [  REFS-1:0][ TAPS-1:0] i_neg_re,
+    input  logic  [  REFS-1:0][ TAPS-1:0] i_neg_im,
     input  logic                          i_alt_en,
-    input  logic        [GROUPS-1:0][1:0] i_alt_rot,
+    input  logic  [GROUPS-1:0][      1:0] i_alt_rot,
     output logic                          o_valid,
-    output logic signed [ OUT_W-1:0]      o_corr_re,
-    output logic signed [ OUT_W-1:0]      o_corr_im,
-    output logic signed [ OUT_W-1:0]      o_alt_re,
-    output logic signed [ OUT_W-1:0]      o_alt_im
+    output logic  [  REFS-1:0][OUT_W-1:0] o_corr_re,
+    output logic  [  REFS-1:0][OUT_W-1:0] o_corr_im,
+    output logic  [  REFS-1:0][OUT_W-1:0] o_alt_re,
+    output logic  [  REFS-1:0][OUT_W-1:0] o_alt_im
 );
 
   localparam int unsigned LATENCY = 5;
@@ -78,159 +80,162 @@ module ane_ltf_corr
     return signed_part(sample.im, neg_re) - signed_part(sample.re, neg_im);
   endfunction
 
-  // Tree stage 1: tap pairs
-  logic signed [PAIR_W-1:0] pair_re_r[PAIRS];
-  logic signed [PAIR_W-1:0] pair_im_r[PAIRS];
+  // One tree per reference
+  for (genvar r = 0; r < REFS; r++) begin : g_ref
+    // Tree stage 1: tap pairs
+    logic signed [PAIR_W-1:0] pair_re_r[PAIRS];
+    logic signed [PAIR_W-1:0] pair_im_r[PAIRS];
 
-  always_ff @(posedge i_clk) begin
-    for (int unsigned j = 0; j < PAIRS; j++) begin
-      pair_re_r[j] <= PAIR_W'(term_re(
-          window[2*j], i_neg_re[2*j], i_neg_im[2*j]
-      )) + PAIR_W'(term_re(
-          window[2*j+1], i_neg_re[2*j+1], i_neg_im[2*j+1]
-      ));
-      pair_im_r[j] <= PAIR_W'(term_im(
-          window[2*j], i_neg_re[2*j], i_neg_im[2*j]
-      )) + PAIR_W'(term_im(
-          window[2*j+1], i_neg_re[2*j+1], i_neg_im[2*j+1]
-      ));
-    end
-  end
-
-  // Tree stage 2: groups of eight taps
-  group_t group_re_r[GROUPS];
-  group_t group_im_r[GROUPS];
-
-  always_ff @(posedge i_clk) begin
-    for (int unsigned j = 0; j < GROUPS; j++) begin
-      group_re_r[j] <= GROUP_W'(pair_re_r[4*j]) + GROUP_W'(pair_re_r[4*j+1])
-          + GROUP_W'(pair_re_r[4*j+2]) + GROUP_W'(pair_re_r[4*j+3]);
-      group_im_r[j] <= GROUP_W'(pair_im_r[4*j]) + GROUP_W'(pair_im_r[4*j+1])
-          + GROUP_W'(pair_im_r[4*j+2]) + GROUP_W'(pair_im_r[4*j+3]);
-    end
-  end
-
-  // Tree stage 3: blocks of four groups
-  logic signed [BLOCK_W-1:0] block_re_r[BLOCKS];
-  logic signed [BLOCK_W-1:0] block_im_r[BLOCKS];
-
-  always_ff @(posedge i_clk) begin
-    for (int unsigned j = 0; j < BLOCKS; j++) begin
-      block_re_r[j] <= BLOCK_W'(group_re_r[4*j]) + BLOCK_W'(group_re_r[4*j+1])
-          + BLOCK_W'(group_re_r[4*j+2]) + BLOCK_W'(group_re_r[4*j+3]);
-      block_im_r[j] <= BLOCK_W'(group_im_r[4*j]) + BLOCK_W'(group_im_r[4*j+1])
-          + BLOCK_W'(group_im_r[4*j+2]) + BLOCK_W'(group_im_r[4*j+3]);
-    end
-  end
-
-  // Tree stage 4: halves of four blocks
-  logic signed [HALF_W-1:0] half_re_r[HALVES];
-  logic signed [HALF_W-1:0] half_im_r[HALVES];
-
-  always_ff @(posedge i_clk) begin
-    for (int unsigned j = 0; j < HALVES; j++) begin
-      half_re_r[j] <= HALF_W'(block_re_r[4*j]) + HALF_W'(block_re_r[4*j+1])
-          + HALF_W'(block_re_r[4*j+2]) + HALF_W'(block_re_r[4*j+3]);
-      half_im_r[j] <= HALF_W'(block_im_r[4*j]) + HALF_W'(block_im_r[4*j+1])
-          + HALF_W'(block_im_r[4*j+2]) + HALF_W'(block_im_r[4*j+3]);
-    end
-  end
-
-  // Tree stage 5: the last pair, divided by 4
-  sum_t sum_re;
-  sum_t sum_im;
-
-  assign sum_re = SUM_W'(half_re_r[0]) + SUM_W'(half_re_r[1]);
-  assign sum_im = SUM_W'(half_im_r[0]) + SUM_W'(half_im_r[1]);
-
-  always_ff @(posedge i_clk) begin
-    o_corr_re <= OUT_W'(sum_re >>> OUT_SHIFT);
-    o_corr_im <= OUT_W'(sum_im >>> OUT_SHIFT);
-  end
-
-  // Other hypothesis, stage 3: groups turned by whole quarters. The tail is
-  // held at zero while the hypothesis is off, so it does not toggle.
-  function automatic group_t turn_re(input group_t re, input group_t im, input logic [1:0] rot);
-    case (rot)
-      2'd1: return -im;
-      2'd2: return -re;
-      2'd3: return im;
-      default: return re;
-    endcase
-  endfunction
-
-  function automatic group_t turn_im(input group_t re, input group_t im, input logic [1:0] rot);
-    case (rot)
-      2'd1: return re;
-      2'd2: return -im;
-      2'd3: return -re;
-      default: return im;
-    endcase
-  endfunction
-
-  logic signed [BLOCK_W-1:0] alt_block_re_r[BLOCKS];
-  logic signed [BLOCK_W-1:0] alt_block_im_r[BLOCKS];
-
-  always_ff @(posedge i_clk) begin
-    for (int unsigned j = 0; j < BLOCKS; j++) begin
-      if (!i_alt_en) begin
-        alt_block_re_r[j] <= '0;
-        alt_block_im_r[j] <= '0;
-      end else begin
-        alt_block_re_r[j] <= BLOCK_W'(turn_re(
-            group_re_r[4*j], group_im_r[4*j], i_alt_rot[4*j]
-        )) + BLOCK_W'(turn_re(
-            group_re_r[4*j+1], group_im_r[4*j+1], i_alt_rot[4*j+1]
-        )) + BLOCK_W'(turn_re(
-            group_re_r[4*j+2], group_im_r[4*j+2], i_alt_rot[4*j+2]
-        )) + BLOCK_W'(turn_re(
-            group_re_r[4*j+3], group_im_r[4*j+3], i_alt_rot[4*j+3]
+    always_ff @(posedge i_clk) begin
+      for (int unsigned j = 0; j < PAIRS; j++) begin
+        pair_re_r[j] <= PAIR_W'(term_re(
+            window[2*j], i_neg_re[r][2*j], i_neg_im[r][2*j]
+        )) + PAIR_W'(term_re(
+            window[2*j+1], i_neg_re[r][2*j+1], i_neg_im[r][2*j+1]
         ));
-        alt_block_im_r[j] <= BLOCK_W'(turn_im(
-            group_re_r[4*j], group_im_r[4*j], i_alt_rot[4*j]
-        )) + BLOCK_W'(turn_im(
-            group_re_r[4*j+1], group_im_r[4*j+1], i_alt_rot[4*j+1]
-        )) + BLOCK_W'(turn_im(
-            group_re_r[4*j+2], group_im_r[4*j+2], i_alt_rot[4*j+2]
-        )) + BLOCK_W'(turn_im(
-            group_re_r[4*j+3], group_im_r[4*j+3], i_alt_rot[4*j+3]
+        pair_im_r[j] <= PAIR_W'(term_im(
+            window[2*j], i_neg_re[r][2*j], i_neg_im[r][2*j]
+        )) + PAIR_W'(term_im(
+            window[2*j+1], i_neg_re[r][2*j+1], i_neg_im[r][2*j+1]
         ));
       end
     end
-  end
 
-  // Other hypothesis, stage 4
-  logic signed [HALF_W-1:0] alt_half_re_r[HALVES];
-  logic signed [HALF_W-1:0] alt_half_im_r[HALVES];
+    // Tree stage 2: groups of eight taps
+    group_t group_re_r[GROUPS];
+    group_t group_im_r[GROUPS];
 
-  always_ff @(posedge i_clk) begin
-    for (int unsigned j = 0; j < HALVES; j++) begin
-      if (!i_alt_en) begin
-        alt_half_re_r[j] <= '0;
-        alt_half_im_r[j] <= '0;
-      end else begin
-        alt_half_re_r[j] <= HALF_W'(alt_block_re_r[4*j]) + HALF_W'(alt_block_re_r[4*j+1])
-            + HALF_W'(alt_block_re_r[4*j+2]) + HALF_W'(alt_block_re_r[4*j+3]);
-        alt_half_im_r[j] <= HALF_W'(alt_block_im_r[4*j]) + HALF_W'(alt_block_im_r[4*j+1])
-            + HALF_W'(alt_block_im_r[4*j+2]) + HALF_W'(alt_block_im_r[4*j+3]);
+    always_ff @(posedge i_clk) begin
+      for (int unsigned j = 0; j < GROUPS; j++) begin
+        group_re_r[j] <= GROUP_W'(pair_re_r[4*j]) + GROUP_W'(pair_re_r[4*j+1])
+            + GROUP_W'(pair_re_r[4*j+2]) + GROUP_W'(pair_re_r[4*j+3]);
+        group_im_r[j] <= GROUP_W'(pair_im_r[4*j]) + GROUP_W'(pair_im_r[4*j+1])
+            + GROUP_W'(pair_im_r[4*j+2]) + GROUP_W'(pair_im_r[4*j+3]);
       end
     end
-  end
 
-  // Other hypothesis, stage 5
-  sum_t alt_sum_re;
-  sum_t alt_sum_im;
+    // Tree stage 3: blocks of four groups
+    logic signed [BLOCK_W-1:0] block_re_r[BLOCKS];
+    logic signed [BLOCK_W-1:0] block_im_r[BLOCKS];
 
-  assign alt_sum_re = SUM_W'(alt_half_re_r[0]) + SUM_W'(alt_half_re_r[1]);
-  assign alt_sum_im = SUM_W'(alt_half_im_r[0]) + SUM_W'(alt_half_im_r[1]);
+    always_ff @(posedge i_clk) begin
+      for (int unsigned j = 0; j < BLOCKS; j++) begin
+        block_re_r[j] <= BLOCK_W'(group_re_r[4*j]) + BLOCK_W'(group_re_r[4*j+1])
+            + BLOCK_W'(group_re_r[4*j+2]) + BLOCK_W'(group_re_r[4*j+3]);
+        block_im_r[j] <= BLOCK_W'(group_im_r[4*j]) + BLOCK_W'(group_im_r[4*j+1])
+            + BLOCK_W'(group_im_r[4*j+2]) + BLOCK_W'(group_im_r[4*j+3]);
+      end
+    end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_alt_en) begin
-      o_alt_re <= '0;
-      o_alt_im <= '0;
-    end else begin
-      o_alt_re <= OUT_W'(alt_sum_re >>> OUT_SHIFT);
-      o_alt_im <= OUT_W'(alt_sum_im >>> OUT_SHIFT);
+    // Tree stage 4: halves of four blocks
+    logic signed [HALF_W-1:0] half_re_r[HALVES];
+    logic signed [HALF_W-1:0] half_im_r[HALVES];
+
+    always_ff @(posedge i_clk) begin
+      for (int unsigned j = 0; j < HALVES; j++) begin
+        half_re_r[j] <= HALF_W'(block_re_r[4*j]) + HALF_W'(block_re_r[4*j+1])
+            + HALF_W'(block_re_r[4*j+2]) + HALF_W'(block_re_r[4*j+3]);
+        half_im_r[j] <= HALF_W'(block_im_r[4*j]) + HALF_W'(block_im_r[4*j+1])
+            + HALF_W'(block_im_r[4*j+2]) + HALF_W'(block_im_r[4*j+3]);
+      end
+    end
+
+    // Tree stage 5: the last pair, divided by 4
+    sum_t sum_re;
+    sum_t sum_im;
+
+    assign sum_re = SUM_W'(half_re_r[0]) + SUM_W'(half_re_r[1]);
+    assign sum_im = SUM_W'(half_im_r[0]) + SUM_W'(half_im_r[1]);
+
+    always_ff @(posedge i_clk) begin
+      o_corr_re[r] <= OUT_W'(sum_re >>> OUT_SHIFT);
+      o_corr_im[r] <= OUT_W'(sum_im >>> OUT_SHIFT);
+    end
+
+    // Other hypothesis, stage 3: groups turned by whole quarters. The tail is
+    // held at zero while the hypothesis is off, so it does not toggle.
+    function automatic group_t turn_re(input group_t re, input group_t im, input logic [1:0] rot);
+      case (rot)
+        2'd1: return -im;
+        2'd2: return -re;
+        2'd3: return im;
+        default: return re;
+      endcase
+    endfunction
+
+    function automatic group_t turn_im(input group_t re, input group_t im, input logic [1:0] rot);
+      case (rot)
+        2'd1: return re;
+        2'd2: return -im;
+        2'd3: return -re;
+        default: return im;
+      endcase
+    endfunction
+
+    logic signed [BLOCK_W-1:0] alt_block_re_r[BLOCKS];
+    logic signed [BLOCK_W-1:0] alt_block_im_r[BLOCKS];
+
+    always_ff @(posedge i_clk) begin
+      for (int unsigned j = 0; j < BLOCKS; j++) begin
+        if (!i_alt_en) begin
+          alt_block_re_r[j] <= '0;
+          alt_block_im_r[j] <= '0;
+        end else begin
+          alt_block_re_r[j] <= BLOCK_W'(turn_re(
+              group_re_r[4*j], group_im_r[4*j], i_alt_rot[4*j]
+          )) + BLOCK_W'(turn_re(
+              group_re_r[4*j+1], group_im_r[4*j+1], i_alt_rot[4*j+1]
+          )) + BLOCK_W'(turn_re(
+              group_re_r[4*j+2], group_im_r[4*j+2], i_alt_rot[4*j+2]
+          )) + BLOCK_W'(turn_re(
+              group_re_r[4*j+3], group_im_r[4*j+3], i_alt_rot[4*j+3]
+          ));
+          alt_block_im_r[j] <= BLOCK_W'(turn_im(
+              group_re_r[4*j], group_im_r[4*j], i_alt_rot[4*j]
+          )) + BLOCK_W'(turn_im(
+              group_re_r[4*j+1], group_im_r[4*j+1], i_alt_rot[4*j+1]
+          )) + BLOCK_W'(turn_im(
+              group_re_r[4*j+2], group_im_r[4*j+2], i_alt_rot[4*j+2]
+          )) + BLOCK_W'(turn_im(
+              group_re_r[4*j+3], group_im_r[4*j+3], i_alt_rot[4*j+3]
+          ));
+        end
+      end
+    end
+
+    // Other hypothesis, stage 4
+    logic signed [HALF_W-1:0] alt_half_re_r[HALVES];
+    logic signed [HALF_W-1:0] alt_half_im_r[HALVES];
+
+    always_ff @(posedge i_clk) begin
+      for (int unsigned j = 0; j < HALVES; j++) begin
+        if (!i_alt_en) begin
+          alt_half_re_r[j] <= '0;
+          alt_half_im_r[j] <= '0;
+        end else begin
+          alt_half_re_r[j] <= HALF_W'(alt_block_re_r[4*j]) + HALF_W'(alt_block_re_r[4*j+1])
+              + HALF_W'(alt_block_re_r[4*j+2]) + HALF_W'(alt_block_re_r[4*j+3]);
+          alt_half_im_r[j] <= HALF_W'(alt_block_im_r[4*j]) + HALF_W'(alt_block_im_r[4*j+1])
+              + HALF_W'(alt_block_im_r[4*j+2]) + HALF_W'(alt_block_im_r[4*j+3]);
+        end
+      end
+    end
+
+    // Other hypothesis, stage 5
+    sum_t alt_sum_re;
+    sum_t alt_sum_im;
+
+    assign alt_sum_re = SUM_W'(alt_half_re_r[0]) + SUM_W'(alt_half_re_r[1]);
+    assign alt_sum_im = SUM_W'(alt_half_im_r[0]) + SUM_W'(alt_half_im_r[1]);
+
+    always_ff @(posedge i_clk) begin
+      if (!i_alt_en) begin
+        o_alt_re[r] <= '0;
+        o_alt_im[r] <= '0;
+      end else begin
+        o_alt_re[r] <= OUT_W'(alt_sum_re >>> OUT_SHIFT);
+        o_alt_im[r] <= OUT_W'(alt_sum_im >>> OUT_SHIFT);
+      end
     end
   end
 
@@ -258,7 +263,7 @@ module ane_ltf_corr
   // Assertions
 `ifndef SYNTHESIS
   initial begin
-    assert (TAPS == 256 && GROUPS == 32 && HALVES == 2 && OUT_W == SUM_W - OUT_SHIFT)
+    assert (TAPS == 256 && GROUPS == 32 && HALVES == 2 && OUT_W == SUM_W - OUT_SHIFT && REFS > 0)
     else $error("ane_ltf_corr: the tree is laid out for 256 taps");
   end
 
