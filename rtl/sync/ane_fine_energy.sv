@@ -1,10 +1,12 @@
-// Energy rule, level test and floor test of fine timing. The chosen metric is
-// scaled by the bit length of its peak and squared, and the excess over a clip
-// level (from the sidelobe floor and the peak) is summed over a running window
-// of W labels. The latest window start that holds 15/16 of the largest window
-// energy is T0. The scaled square of the peak itself, shifted back by its
-// scale, is also weighed against the detector's power sum for the level test,
-// and against twice the floor for the floor test.
+// Energy rule, level test and floor test of fine timing. Both metrics are
+// scaled by the bit length of the primary peak, the primary is delayed by N/8
+// labels to meet the second metric of the same label, and the lesser of the
+// two is squared. Its excess over a clip level (from its own floor and its
+// peak) is summed over a running window of W labels on the second LTF copy,
+// and the latest window start that holds 15/16 of the largest window energy
+// is T0. The primary peak's scaled square, shifted back by its scale, is
+// weighed against the detector's power sum for the level test, and against
+// twice the primary floor for the floor test.
 module ane_fine_energy
   import ane_pkg::*;
 #(
@@ -17,6 +19,7 @@ module ane_fine_energy
     input  logic                   i_valid,
     input  logic [     SCNT_W-1:0] i_label,
     input  logic [   METRIC_W-1:0] i_metric,
+    input  logic [   METRIC_W-1:0] i_metric2,
     input  logic [   METRIC_W-1:0] i_peak_val,
     input  logic [     SCNT_W-1:0] i_peak_pos,
     input  logic [DET_POWER_W-1:0] i_det_power,
@@ -32,9 +35,9 @@ module ane_fine_energy
   localparam int unsigned SHIFT_W = $clog2(METRIC_W - SCALE_W + 1);
   localparam int unsigned SQUARE_W = 2 * SCALE_W;
   localparam int unsigned FLOOR_SUM_W = SQUARE_W + FFT_LOG2_MAX - 1;
-  localparam int unsigned CLIP_W = SQUARE_W + 2;
-  localparam int unsigned CLIP_FLOORS_LOG2 = 2;
-  localparam int unsigned PEAK_CLIP_LOG2 = 4;
+  localparam int unsigned CLIP_W = SQUARE_W + 1;
+  localparam int unsigned CLIP_FLOORS_LOG2 = 1;
+  localparam int unsigned PEAK_CLIP_LOG2 = 5;
   localparam int unsigned CLEAR_FLOORS_LOG2 = 1;
   localparam int unsigned LEVEL_SCALE_LOG2 = 9;
   localparam int unsigned LEVEL_SHIFT_MAX = 2 * (METRIC_W - SCALE_W) + FFT_LOG2_MAX
@@ -42,10 +45,16 @@ module ane_fine_energy
   localparam int unsigned LEVEL_SHIFT_W = $clog2(LEVEL_SHIFT_MAX + 1);
   localparam int unsigned LEVEL_W = SQUARE_W + LEVEL_SHIFT_MAX;
   localparam int unsigned ANT_POWER_W = DET_POWER_W + $clog2(N_ANT);
-  localparam int unsigned ENERGY_W = SQUARE_W + 8;
-  localparam int unsigned ENERGY_X16_W = ENERGY_W + 4;
-  localparam int unsigned WIN_MAX = 74;
+  localparam int unsigned WIN_MAX = 454;
   localparam int unsigned WIN_LEN_W = $clog2(WIN_MAX + 1);
+  localparam int unsigned ENERGY_W = SQUARE_W + WIN_LEN_W;
+  localparam int unsigned ENERGY_X16_W = ENERGY_W + 4;
+  localparam int unsigned LAG2_MAX = FFT_N_MAX / 8;
+  localparam int unsigned LAG2_AW = $clog2(LAG2_MAX);
+  localparam int unsigned RING_LABELS = 2 ** $clog2(WIN_MAX + 1);
+  localparam int unsigned RING_DEPTH = RING_LABELS / 2;
+  localparam int unsigned RING_AW = $clog2(RING_DEPTH);
+  localparam int unsigned RING_W = 2 * SQUARE_W;
   localparam int unsigned LOG2_W = 4;
   localparam int unsigned SIZE_W = 12;
 
@@ -55,7 +64,8 @@ module ane_fine_energy
   logic [LOG2_W-1:0] log2_n;
   logic [SIZE_W-1:0] n_fft;
   logic [WIN_LEN_W-1:0] energy_len;
-  logic [WIN_LEN_W-1:0] energy_len_r;
+  logic [SCNT_W-1:0] energy_len_r;
+  logic [SCNT_W-1:0] lag2_r;
   logic [SCNT_W-1:0] floor_first_r;
   logic [SCNT_W-1:0] floor_end_r;
   logic [SCNT_W-1:0] energy_first_r;
@@ -65,41 +75,24 @@ module ane_fine_energy
   assign log2_n = fft_log2(i_bw);
   assign n_fft  = fft_size(i_bw);
 
-  // Energy window, the delay-spread limit of CP 1/16 plus one
+  // Energy window, the delay-spread limit of CP 1/4 plus one
   always_comb begin
     case (i_bw)
-      BW_80:   energy_len = WIN_LEN_W'(19);
-      BW_160:  energy_len = WIN_LEN_W'(37);
+      BW_80:   energy_len = WIN_LEN_W'(114);
+      BW_160:  energy_len = WIN_LEN_W'(227);
       default: energy_len = WIN_LEN_W'(WIN_MAX);
     endcase
   end
 
   // Label offsets from the peak: floor span, energy span, first complete window
   always_ff @(posedge i_clk) begin
-    energy_len_r <= energy_len;
+    energy_len_r <= SCNT_W'(energy_len);
+    lag2_r <= SCNT_W'(n_fft >> 3);
     floor_first_r <= SCNT_W'(n_fft >> 2);
     floor_end_r <= SCNT_W'(n_fft >> 2) * 3;
     energy_first_r <= SCNT_W'(n_fft) - SCNT_W'(energy_len) + 1'b1;
-    energy_last_r <= SCNT_W'(n_fft) + SCNT_W'(energy_len) - 1'b1;
+    energy_last_r <= SCNT_W'(n_fft) + SCNT_W'(n_fft >> 4) + SCNT_W'(energy_len) - 1'b1;
     energy_full_r <= SCNT_W'(n_fft);
-  end
-
-  // Labels enter one cycle behind the peak registers
-  logic ev_valid_r;
-  logic [SCNT_W-1:0] ev_label_r;
-  metric_t ev_metric_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ev_valid_r <= 1'b0;
-    end else begin
-      ev_valid_r <= i_valid;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    ev_label_r  <= i_label;
-    ev_metric_r <= i_metric;
   end
 
   // Scale from the bit length of the chosen peak
@@ -147,90 +140,173 @@ module ane_fine_energy
     loud_r <= level_square_r >= level_power_r;
   end
 
-  // Stage 1: offset from the peak and the scaled metric
-  logic e1_valid_r;
-  logic [SCNT_W-1:0] e1_offset_r;
-  logic [SCNT_W-1:0] e1_label_r;
-  logic [SCALE_W-1:0] e1_scaled_r;
-  metric_t ev_shifted;
-
-  assign ev_shifted = ev_metric_r >> shift_r;
+  // Labels enter one cycle behind the peak registers
+  logic ev_valid_r;
+  logic [SCNT_W-1:0] ev_label_r;
+  metric_t ev_metric_r;
+  metric_t ev_metric2_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      e1_valid_r <= 1'b0;
+      ev_valid_r <= 1'b0;
     end else begin
-      e1_valid_r <= ev_valid_r;
+      ev_valid_r <= i_valid;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    e1_offset_r <= ev_label_r - i_peak_pos;
-    e1_label_r  <= ev_label_r;
-    e1_scaled_r <= |ev_shifted[METRIC_W-1:SCALE_W] ? '1 : SCALE_W'(ev_shifted);
+    ev_label_r   <= i_label;
+    ev_metric_r  <= i_metric;
+    ev_metric2_r <= i_metric2;
   end
 
-  // Stage 2: square, and where the label lies
-  logic e2_valid_r;
-  logic [SCNT_W-1:0] e2_label_r;
-  logic [SQUARE_W-1:0] e2_square_r;
-  logic e2_peak_r;
-  logic e2_floor_r;
-  logic e2_energy_r;
-  logic e2_full_r;
-  logic e2_drop_r;
-  logic e2_last_r;
+  // Stage 1: offsets from the peak of the label and of the label N/8 back.
+  // shift_r now holds the scale of a peak found on this very label.
+  logic a1_valid_r;
+  logic [SCNT_W-1:0] a1_label_r;
+  logic [SCNT_W-1:0] a1_pair_label_r;
+  logic [SCNT_W-1:0] a1_offset_r;
+  logic [SCNT_W-1:0] a1_pair_offset_r;
+  metric_t a1_metric_r;
+  metric_t a1_metric2_r;
+  metric_t a1_shifted;
+  metric_t a1_shifted2;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      e2_valid_r <= 1'b0;
+      a1_valid_r <= 1'b0;
     end else begin
-      e2_valid_r <= e1_valid_r;
+      a1_valid_r <= ev_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    e2_label_r  <= e1_label_r;
-    e2_square_r <= SQUARE_W'(e1_scaled_r) * SQUARE_W'(e1_scaled_r);
-    e2_peak_r   <= e1_offset_r == '0;
-    e2_floor_r  <= e1_offset_r >= floor_first_r && e1_offset_r < floor_end_r;
-    e2_energy_r <= e1_offset_r >= energy_first_r && e1_offset_r <= energy_last_r;
-    e2_full_r   <= e1_offset_r >= energy_full_r;
-    e2_drop_r   <= e1_offset_r > energy_full_r;
-    e2_last_r   <= e1_offset_r == energy_last_r;
+    a1_label_r <= ev_label_r;
+    a1_pair_label_r <= ev_label_r - lag2_r;
+    a1_offset_r <= ev_label_r - i_peak_pos;
+    a1_pair_offset_r <= ev_label_r - lag2_r - i_peak_pos;
+    a1_metric_r <= ev_metric_r;
+    a1_metric2_r <= ev_metric2_r;
   end
 
-  // Stage 3: floor sum and clip
+  assign a1_shifted  = a1_metric_r >> shift_r;
+  assign a1_shifted2 = a1_metric2_r >> shift_r;
+
+  // Stage 2: scaled metrics, and where the labels lie
+  logic a2_valid_r;
+  logic [SCNT_W-1:0] a2_label_r;
+  logic [SCNT_W-1:0] a2_pair_label_r;
+  logic [SCALE_W-1:0] a2_scaled_r;
+  logic [SCALE_W-1:0] a2_scaled2_r;
+  logic a2_peak_r;
+  logic a2_floor_r;
+  logic a2_pair_peak_r;
+  logic a2_pair_floor_r;
+  logic a2_pair_energy_r;
+  logic a2_pair_full_r;
+  logic a2_pair_drop_r;
+  logic a2_pair_last_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      a2_valid_r <= 1'b0;
+    end else begin
+      a2_valid_r <= a1_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    a2_label_r <= a1_label_r;
+    a2_pair_label_r <= a1_pair_label_r;
+    a2_scaled_r <= |a1_shifted[METRIC_W-1:SCALE_W] ? '1 : SCALE_W'(a1_shifted);
+    a2_scaled2_r <= |a1_shifted2[METRIC_W-1:SCALE_W] ? '1 : SCALE_W'(a1_shifted2);
+    a2_peak_r <= a1_offset_r == '0;
+    a2_floor_r <= a1_offset_r >= floor_first_r && a1_offset_r < floor_end_r;
+    a2_pair_peak_r <= a1_pair_offset_r == '0;
+    a2_pair_floor_r <= a1_pair_offset_r >= floor_first_r && a1_pair_offset_r < floor_end_r;
+    a2_pair_energy_r <= a1_pair_offset_r >= energy_first_r && a1_pair_offset_r <= energy_last_r;
+    a2_pair_full_r <= a1_pair_offset_r >= energy_full_r;
+    a2_pair_drop_r <= a1_pair_offset_r > energy_full_r;
+    a2_pair_last_r <= a1_pair_offset_r == energy_last_r;
+  end
+
+  // Primary scaled metric, delayed by N/8 labels. A label's own entry is
+  // read one stage before it is written, so the read never meets a write of
+  // its address, even at a delay of the full depth.
+  logic [LAG2_AW-1:0] lag2_rd_addr;
+  logic [SCALE_W-1:0] lag2_scaled;
+
+  assign lag2_rd_addr = a1_pair_label_r[LAG2_AW-1:0];
+
+  ane_ram_1r1w #(
+      .DEPTH(LAG2_MAX),
+      .WIDTH(SCALE_W)
+  ) u_lag2_ram (
+      .i_clk    (i_clk),
+      .i_wr_en  (a2_valid_r),
+      .i_wr_addr(a2_label_r[LAG2_AW-1:0]),
+      .i_wr_data(a2_scaled_r),
+      .i_rd_en  (a1_valid_r),
+      .i_rd_addr(lag2_rd_addr),
+      .o_rd_data(lag2_scaled)
+  );
+
+  // Stage 3: primary square, and the lesser of the two metrics N/8 back
+  logic a3_valid_r;
+  logic [SQUARE_W-1:0] a3_square_r;
+  logic a3_peak_r;
+  logic a3_floor_r;
+  logic b3_valid_r;
+  logic [SCNT_W-1:0] b3_label_r;
+  logic [SCALE_W-1:0] b3_lesser_r;
+  logic b3_peak_r;
+  logic b3_floor_r;
+  logic b3_energy_r;
+  logic b3_full_r;
+  logic b3_drop_r;
+  logic b3_last_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      a3_valid_r <= 1'b0;
+      b3_valid_r <= 1'b0;
+    end else begin
+      a3_valid_r <= a2_valid_r;
+      b3_valid_r <= a2_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    a3_square_r <= SQUARE_W'(a2_scaled_r) * SQUARE_W'(a2_scaled_r);
+    a3_peak_r   <= a2_peak_r;
+    a3_floor_r  <= a2_floor_r;
+    b3_label_r  <= a2_pair_label_r;
+    b3_lesser_r <= lag2_scaled < a2_scaled2_r ? lag2_scaled : a2_scaled2_r;
+    b3_peak_r   <= a2_pair_peak_r;
+    b3_floor_r  <= a2_pair_floor_r;
+    b3_energy_r <= a2_pair_energy_r;
+    b3_full_r   <= a2_pair_full_r;
+    b3_drop_r   <= a2_pair_drop_r;
+    b3_last_r   <= a2_pair_last_r;
+  end
+
+  // Primary floor sum
   logic [FLOOR_SUM_W-1:0] floor_sum_r;
   logic [SQUARE_W-1:0] floor_mean;
-  logic [CLIP_W-1:0] floor_clip;
-  logic [CLIP_W-1:0] peak_clip;
-  logic [CLIP_W-1:0] clip_r;
-  logic e3_valid_r;
-  logic [SCNT_W-1:0] e3_label_r;
-  logic [SQUARE_W-1:0] e3_excess_r;
-  logic e3_peak_r;
-  logic e3_energy_r;
-  logic e3_full_r;
-  logic e3_drop_r;
-  logic e3_last_r;
 
   assign floor_mean = SQUARE_W'(floor_sum_r >> (log2_n - 1'b1));
-  assign floor_clip = CLIP_W'(floor_mean) << CLIP_FLOORS_LOG2;
-  assign peak_clip  = CLIP_W'(peak_square_r >> PEAK_CLIP_LOG2);
 
   always_ff @(posedge i_clk) begin
-    clip_r <= floor_clip > peak_clip ? floor_clip : peak_clip;
-    if (e2_valid_r && e2_peak_r) begin
+    if (a3_valid_r && a3_peak_r) begin
       floor_sum_r <= '0;
-    end else if (e2_valid_r && e2_floor_r) begin
-      floor_sum_r <= floor_sum_r + FLOOR_SUM_W'(e2_square_r);
+    end else if (a3_valid_r && a3_floor_r) begin
+      floor_sum_r <= floor_sum_r + FLOOR_SUM_W'(a3_square_r);
     end
   end
 
-  // Floor test, q[p] >= 2 F. F is the mean of N/2 squares below 2^32, so its
-  // 32 bits lose nothing. The verdict settles five cycles after the label
-  // p + 3N/4 - 1 arrives, N/4 labels before p + N.
+  // Floor test, q[p] >= 2 F on the primary metric. F is the mean of N/2
+  // squares below 2^32, so its 32 bits lose nothing. The verdict settles a
+  // few cycles after the label p + 3N/4 - 1 arrives, N/4 labels before p + N.
   logic [SQUARE_W:0] floor_twice;
   logic clear_r;
 
@@ -240,108 +316,229 @@ module ane_fine_energy
     clear_r <= (SQUARE_W + 1)'(peak_square_r) >= floor_twice;
   end
 
+  // Stage 4: square of the lesser metric
+  logic b4_valid_r;
+  logic [SCNT_W-1:0] b4_label_r;
+  logic [SQUARE_W-1:0] b4_square_r;
+  logic b4_peak_r;
+  logic b4_floor_r;
+  logic b4_energy_r;
+  logic b4_full_r;
+  logic b4_drop_r;
+  logic b4_last_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      e3_valid_r <= 1'b0;
+      b4_valid_r <= 1'b0;
     end else begin
-      e3_valid_r <= e2_valid_r;
+      b4_valid_r <= b3_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    e3_label_r  <= e2_label_r;
-    e3_excess_r <= CLIP_W'(e2_square_r) > clip_r ? SQUARE_W'(CLIP_W'(e2_square_r) - clip_r) : '0;
-    e3_peak_r   <= e2_peak_r;
-    e3_energy_r <= e2_energy_r;
-    e3_full_r   <= e2_full_r;
-    e3_drop_r   <= e2_drop_r;
-    e3_last_r   <= e2_last_r;
+    b4_label_r  <= b3_label_r;
+    b4_square_r <= SQUARE_W'(b3_lesser_r) * SQUARE_W'(b3_lesser_r);
+    b4_peak_r   <= b3_peak_r;
+    b4_floor_r  <= b3_floor_r;
+    b4_energy_r <= b3_energy_r;
+    b4_full_r   <= b3_full_r;
+    b4_drop_r   <= b3_drop_r;
+    b4_last_r   <= b3_last_r;
   end
 
-  // Stage 4: running sum over the last W labels of the energy span
-  logic [SQUARE_W-1:0] excess_line_r[WIN_MAX];
-  logic [SQUARE_W-1:0] excess_old;
+  // Floor of the lesser metric and the clip, max(2 Fm, q[p] / 32). The clip
+  // settles three cycles after the last floor label, at least N/4 - W + 2
+  // labels before the first energy label.
+  logic [FLOOR_SUM_W-1:0] lesser_sum_r;
+  logic [SQUARE_W-1:0] lesser_peak_r;
+  logic [SQUARE_W-1:0] lesser_mean_r;
+  logic [CLIP_W-1:0] floor_clip;
+  logic [CLIP_W-1:0] peak_clip;
+  logic [CLIP_W-1:0] clip_r;
+
+  assign floor_clip = CLIP_W'(lesser_mean_r) << CLIP_FLOORS_LOG2;
+  assign peak_clip  = CLIP_W'(lesser_peak_r >> PEAK_CLIP_LOG2);
+
+  always_ff @(posedge i_clk) begin
+    if (b4_valid_r && b4_peak_r) begin
+      lesser_sum_r  <= '0;
+      lesser_peak_r <= b4_square_r;
+    end else if (b4_valid_r && b4_floor_r) begin
+      lesser_sum_r <= lesser_sum_r + FLOOR_SUM_W'(b4_square_r);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    lesser_mean_r <= SQUARE_W'(lesser_sum_r >> (log2_n - 1'b1));
+    clip_r <= floor_clip > peak_clip ? floor_clip : peak_clip;
+  end
+
+  // Ring of the clipped squares of the last W labels, two labels to a word.
+  // The entry that leaves the window is read two stages ahead of the write,
+  // so a read never meets a write of its word.
+  logic [RING_AW:0] old_label;
+  logic ring_rd_en;
+  logic ring_wr_en;
+  logic [RING_W-1:0] ring_rd_data;
+  logic [SQUARE_W-1:0] ring_low_r;
+
+  assign old_label  = (RING_AW + 1)'(b4_label_r - energy_len_r);
+  assign ring_rd_en = b4_valid_r && b4_energy_r && b4_drop_r;
+
+  // Stage 5: excess over the clip
+  logic b5_valid_r;
+  logic [SCNT_W-1:0] b5_label_r;
+  logic [SQUARE_W-1:0] b5_excess_r;
+  logic b5_old_high_r;
+  logic b5_peak_r;
+  logic b5_energy_r;
+  logic b5_full_r;
+  logic b5_drop_r;
+  logic b5_last_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      b5_valid_r <= 1'b0;
+    end else begin
+      b5_valid_r <= b4_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    b5_label_r <= b4_label_r;
+    b5_excess_r <= CLIP_W'(b4_square_r) > clip_r ? SQUARE_W'(CLIP_W'(b4_square_r) - clip_r) : '0;
+    b5_old_high_r <= old_label[0];
+    b5_peak_r <= b4_peak_r;
+    b5_energy_r <= b4_energy_r;
+    b5_full_r <= b4_full_r;
+    b5_drop_r <= b4_drop_r;
+    b5_last_r <= b4_last_r;
+  end
+
+  // Stage 6: the square that leaves the window
+  logic b6_valid_r;
+  logic [SCNT_W-1:0] b6_label_r;
+  logic [SQUARE_W-1:0] b6_excess_r;
+  logic [SQUARE_W-1:0] b6_old_r;
+  logic b6_peak_r;
+  logic b6_energy_r;
+  logic b6_full_r;
+  logic b6_drop_r;
+  logic b6_last_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      b6_valid_r <= 1'b0;
+    end else begin
+      b6_valid_r <= b5_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    b6_label_r  <= b5_label_r;
+    b6_excess_r <= b5_excess_r;
+    b6_old_r    <= b5_old_high_r ? ring_rd_data[RING_W-1:SQUARE_W] : ring_rd_data[SQUARE_W-1:0];
+    b6_peak_r   <= b5_peak_r;
+    b6_energy_r <= b5_energy_r;
+    b6_full_r   <= b5_full_r;
+    b6_drop_r   <= b5_drop_r;
+    b6_last_r   <= b5_last_r;
+  end
+
+  // Ring write, an even label waits for the odd one after it
+  logic b6_step;
+
+  assign b6_step = b6_valid_r && b6_energy_r;
+  assign ring_wr_en = b6_step && b6_label_r[0];
+
+  always_ff @(posedge i_clk) begin
+    if (b6_step && !b6_label_r[0]) begin
+      ring_low_r <= b6_excess_r;
+    end
+  end
+
+  ane_ram_1r1w #(
+      .DEPTH(RING_DEPTH),
+      .WIDTH(RING_W)
+  ) u_ring_ram (
+      .i_clk    (i_clk),
+      .i_wr_en  (ring_wr_en),
+      .i_wr_addr(b6_label_r[RING_AW:1]),
+      .i_wr_data({b6_excess_r, ring_low_r}),
+      .i_rd_en  (ring_rd_en),
+      .i_rd_addr(old_label[RING_AW:1]),
+      .o_rd_data(ring_rd_data)
+  );
+
+  // Running sum over the last W labels of the energy span. W squares below
+  // 2^32 need 9 bits more.
   logic [ENERGY_W-1:0] window_sum_r;
-  logic e4_valid_r;
-  logic e4_ready_r;
-  logic e4_peak_r;
-  logic e4_last_r;
-  logic [SCNT_W-1:0] e4_label_r;
-  logic [SCNT_W-1:0] e4_start_r;
-  logic e3_step;
-
-  assign e3_step = e3_valid_r && e3_energy_r;
-  always_comb begin
-    case (energy_len_r)
-      WIN_LEN_W'(19): excess_old = excess_line_r[18];
-      WIN_LEN_W'(37): excess_old = excess_line_r[36];
-      default: excess_old = excess_line_r[WIN_MAX-1];
-    endcase
-  end
 
   always_ff @(posedge i_clk) begin
-    if (e3_step) begin
-      excess_line_r[0] <= e3_excess_r;
-      for (int unsigned k = 1; k < WIN_MAX; k++) begin
-        excess_line_r[k] <= excess_line_r[k-1];
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (e3_valid_r && e3_peak_r) begin
+    if (b6_valid_r && b6_peak_r) begin
       window_sum_r <= '0;
-    end else if (e3_step) begin
-      window_sum_r <= window_sum_r + ENERGY_W'(e3_excess_r)
-          - (e3_drop_r ? ENERGY_W'(excess_old) : '0);
+    end else if (b6_step) begin
+      window_sum_r <= window_sum_r + ENERGY_W'(b6_excess_r)
+          - (b6_drop_r ? ENERGY_W'(b6_old_r) : '0);
     end
   end
+
+  // Stage 7: the window sum of the start W - 1 + N labels back
+  logic b7_valid_r;
+  logic b7_ready_r;
+  logic b7_peak_r;
+  logic b7_last_r;
+  logic [SCNT_W-1:0] b7_label_r;
+  logic [SCNT_W-1:0] b7_start_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      e4_valid_r <= 1'b0;
+      b7_valid_r <= 1'b0;
     end else begin
-      e4_valid_r <= e3_valid_r;
+      b7_valid_r <= b6_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    e4_ready_r <= e3_step && e3_full_r;
-    e4_peak_r  <= e3_peak_r;
-    e4_last_r  <= e3_last_r;
-    e4_label_r <= e3_label_r;
-    e4_start_r <= e3_label_r - i_lag_n - SCNT_W'(energy_len_r) + 1'b1;
+    b7_ready_r <= b6_step && b6_full_r;
+    b7_peak_r  <= b6_peak_r;
+    b7_last_r  <= b6_last_r;
+    b7_label_r <= b6_label_r;
+    b7_start_r <= b6_label_r - i_lag_n - energy_len_r + 1'b1;
   end
 
-  // Stage 5: the energy times 15 for the next compares
-  logic e5_valid_r;
-  logic e5_ready_r;
-  logic e5_peak_r;
-  logic e5_last_r;
-  logic [SCNT_W-1:0] e5_label_r;
-  logic [SCNT_W-1:0] e5_start_r;
-  logic [ENERGY_W-1:0] e5_energy_r;
-  logic [ENERGY_X16_W-1:0] e5_energy_x15_r;
+  // Stage 8: the energy times 15 for the next compares
+  logic b8_valid_r;
+  logic b8_ready_r;
+  logic b8_peak_r;
+  logic b8_last_r;
+  logic b8_nonzero_r;
+  logic [SCNT_W-1:0] b8_label_r;
+  logic [SCNT_W-1:0] b8_start_r;
+  logic [ENERGY_W-1:0] b8_energy_r;
+  logic [ENERGY_X16_W-1:0] b8_energy_x15_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      e5_valid_r <= 1'b0;
+      b8_valid_r <= 1'b0;
     end else begin
-      e5_valid_r <= e4_valid_r;
+      b8_valid_r <= b7_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    e5_ready_r <= e4_ready_r;
-    e5_peak_r <= e4_peak_r;
-    e5_last_r <= e4_last_r;
-    e5_label_r <= e4_label_r;
-    e5_start_r <= e4_start_r;
-    e5_energy_r <= window_sum_r;
-    e5_energy_x15_r <= (ENERGY_X16_W'(window_sum_r) << 4) - ENERGY_X16_W'(window_sum_r);
+    b8_ready_r <= b7_ready_r;
+    b8_peak_r <= b7_peak_r;
+    b8_last_r <= b7_last_r;
+    b8_nonzero_r <= window_sum_r != '0;
+    b8_label_r <= b7_label_r;
+    b8_start_r <= b7_start_r;
+    b8_energy_r <= window_sum_r;
+    b8_energy_x15_r <= (ENERGY_X16_W'(window_sum_r) << 4) - ENERGY_X16_W'(window_sum_r);
   end
 
-  // Stage 6: largest energy and the latest start within 15/16 of it
+  // Stage 9: largest energy and the latest start within 15/16 of it. T0
+  // stays on the peak while every window is empty.
   logic [ENERGY_W-1:0] energy_max_r;
   logic [ENERGY_X16_W-1:0] energy_max_x15_r;
   logic [SCNT_W-1:0] energy_start_r;
@@ -350,21 +547,22 @@ module ane_fine_energy
   logic energy_above;
   logic energy_near;
 
-  assign energy_above = e5_energy_r > energy_max_r;
-  assign energy_near  = (ENERGY_X16_W'(e5_energy_r) << 4) >= energy_max_x15_r;
+  assign energy_above = b8_energy_r > energy_max_r;
+  assign energy_near  = b8_nonzero_r && (ENERGY_X16_W'(b8_energy_r) << 4) >= energy_max_x15_r;
 
   always_ff @(posedge i_clk) begin
-    if (e5_valid_r && e5_peak_r) begin
+    if (b8_valid_r && b8_peak_r) begin
       energy_max_r <= '0;
       energy_max_x15_r <= '0;
-      energy_peak_r <= e5_label_r;
-    end else if (e5_valid_r && e5_ready_r) begin
+      energy_peak_r <= b8_label_r;
+      energy_start_r <= b8_label_r;
+    end else if (b8_valid_r && b8_ready_r) begin
       if (energy_above) begin
-        energy_max_r <= e5_energy_r;
-        energy_max_x15_r <= e5_energy_x15_r;
+        energy_max_r <= b8_energy_r;
+        energy_max_x15_r <= b8_energy_x15_r;
       end
       if (energy_above || energy_near) begin
-        energy_start_r <= e5_start_r;
+        energy_start_r <= b8_start_r;
       end
     end
   end
@@ -373,13 +571,18 @@ module ane_fine_energy
     if (!i_rst_n) begin
       energy_done_r <= 1'b0;
     end else begin
-      energy_done_r <= e5_valid_r && e5_ready_r && e5_last_r;
+      energy_done_r <= b8_valid_r && b8_ready_r && b8_last_r;
     end
   end
 
   // The level shift assumes N of 512 or more
   if (32'(fft_log2(BW_80)) < LEVEL_SCALE_LOG2) begin : g_level_shift_check
     $error("ane_fine_energy: level test needs N of at least 2^%0d", LEVEL_SCALE_LOG2);
+  end
+
+  // The ring must hold a whole window and the label ahead of it
+  if (RING_LABELS < WIN_MAX + 2) begin : g_ring_check
+    $error("ane_fine_energy: ring of %0d labels for a window of %0d", RING_LABELS, WIN_MAX);
   end
 
   // The peak goes with the result, so the caller can tell a result of an earlier peak
@@ -391,56 +594,111 @@ module ane_fine_energy
 
   // Assertions
 `ifndef SYNTHESIS
+  // Label of every delayed entry, to check that the two metrics meet
+  logic [SCNT_W-1:0] lag2_label_r[LAG2_MAX];
+  logic [SCNT_W-1:0] lag2_label_rd_r;
+  logic [SCNT_W-1:0] a2_pair_offset_r;
+
+  always_ff @(posedge i_clk) begin
+    if (a2_valid_r) begin
+      lag2_label_r[a2_label_r[LAG2_AW-1:0]] <= a2_label_r;
+    end
+    if (a1_valid_r) begin
+      lag2_label_rd_r <= lag2_label_r[lag2_rd_addr];
+    end
+    a2_pair_offset_r <= a1_pair_offset_r;
+  end
+
+  a_lag2_aligned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      a2_valid_r && a2_pair_offset_r <= energy_last_r |-> lag2_label_rd_r == a2_pair_label_r)
+  else $error("ane_fine_energy: primary of label %0d delayed N/8", $sampled(lag2_label_rd_r));
+
   // Labels into the running sum since the last peak
   logic sum_open_r;
   logic [SCNT_W-1:0] sum_label_r;
-  logic [SCNT_W-1:0] e2_offset_r;
-  logic [SCNT_W-1:0] e3_offset_r;
+  logic [SCNT_W-1:0] b3_offset_r;
+  logic [SCNT_W-1:0] b4_offset_r;
+  logic [SCNT_W-1:0] b5_offset_r;
+  logic [SCNT_W-1:0] b6_offset_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       sum_open_r <= 1'b0;
-    end else if (e3_valid_r && e3_peak_r) begin
+    end else if (b6_valid_r && b6_peak_r) begin
       sum_open_r <= 1'b0;
-    end else if (e3_step) begin
+    end else if (b6_step) begin
       sum_open_r <= 1'b1;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    e2_offset_r <= e1_offset_r;
-    e3_offset_r <= e2_offset_r;
-    if (e3_step) begin
-      sum_label_r <= e3_label_r;
+    b3_offset_r <= a2_pair_offset_r;
+    b4_offset_r <= b3_offset_r;
+    b5_offset_r <= b4_offset_r;
+    b6_offset_r <= b5_offset_r;
+    if (b6_step) begin
+      sum_label_r <= b6_label_r;
     end
   end
 
-  // The sum holds the last W labels only if every label enters once and in order
+  // The sum and its ring hold the last W labels only if every label enters
+  // once and in order
   a_sum_labels_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      e3_step && sum_open_r |-> e3_label_r == sum_label_r + 1'b1)
-  else $error("ane_fine_energy: label %0d into the sum out of order", $sampled(e3_label_r));
+      b6_step && sum_open_r |-> b6_label_r == sum_label_r + 1'b1)
+  else $error("ane_fine_energy: label %0d into the sum out of order", $sampled(b6_label_r));
 
   a_sum_starts_at_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      e3_step && !sum_open_r |-> e3_offset_r == energy_first_r)
-  else $error("ane_fine_energy: sum starts %0d labels after the peak", $sampled(e3_offset_r));
+      b6_step && !sum_open_r |-> b6_offset_r == energy_first_r)
+  else $error("ane_fine_energy: sum starts %0d labels after the peak", $sampled(b6_offset_r));
 
-  // The floor of the present peak is complete before its energy span enters
+  // Both floors of the present peak are complete, and the clip has settled,
+  // before its energy span enters
+  localparam int unsigned CLIP_SETTLE = 2;
+
   logic floor_done_r;
+  logic lesser_done_r;
+  logic [CLIP_SETTLE-1:0] clip_settle_r;
+  logic [SCNT_W-1:0] a3_offset_r;
+  logic [SCNT_W-1:0] a2_offset_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || (e2_valid_r && e2_peak_r)) begin
+    a2_offset_r <= a1_offset_r;
+    a3_offset_r <= a2_offset_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || (a3_valid_r && a3_peak_r)) begin
       floor_done_r <= 1'b0;
-    end else if (e2_valid_r && e2_offset_r == floor_end_r - 1'b1) begin
+    end else if (a3_valid_r && a3_offset_r == floor_end_r - 1'b1) begin
       floor_done_r <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || (b4_valid_r && b4_peak_r)) begin
+      lesser_done_r <= 1'b0;
+      clip_settle_r <= '0;
+    end else begin
+      if (b4_valid_r && b4_offset_r == floor_end_r - 1'b1) begin
+        lesser_done_r <= 1'b1;
+      end
+      clip_settle_r <= {clip_settle_r[CLIP_SETTLE-2:0], lesser_done_r};
     end
   end
 
   a_floor_before_energy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      e2_valid_r && e2_offset_r == energy_first_r |-> floor_done_r)
+      b4_valid_r && b4_offset_r == energy_first_r |-> floor_done_r && clip_settle_r[CLIP_SETTLE-1])
   else $error("ane_fine_energy: energy span before the floor of its peak");
+
+  // No read of the ring meets a write of its word
+  a_ring_no_collision :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ring_rd_en && ring_wr_en |-> old_label[RING_AW:1] != b6_label_r[RING_AW:1])
+  else $error("ane_fine_energy: ring read and write of word %0d", $sampled(b6_label_r[RING_AW:1]));
 `endif
 
 endmodule
