@@ -160,134 +160,129 @@ module ane_fine_energy
     ev_metric2_r <= i_metric2;
   end
 
-  // Stage 1: offsets from the peak of the label and of the label N/8 back.
-  // shift_r now holds the scale of a peak found on this very label.
-  logic a1_valid_r;
-  logic [SCNT_W-1:0] a1_label_r;
-  logic [SCNT_W-1:0] a1_pair_label_r;
-  logic [SCNT_W-1:0] a1_offset_r;
-  logic [SCNT_W-1:0] a1_pair_offset_r;
-  metric_t a1_metric_r;
-  metric_t a1_metric2_r;
-  metric_t a1_shifted;
-  metric_t a1_shifted2;
+  // Stage 1: both metrics scaled, offsets from the peak of the label and of
+  // the label N/8 back. The scale comes straight from the peak registers,
+  // which already hold a peak found on this label.
+  metric_t ev_shifted;
+  metric_t ev_shifted2;
+  logic s1_valid_r;
+  logic [SCNT_W-1:0] s1_label_r;
+  logic [SCNT_W-1:0] s1_pair_label_r;
+  logic [SCNT_W-1:0] s1_offset_r;
+  logic [SCNT_W-1:0] s1_pair_offset_r;
+  logic [SCALE_W-1:0] s1_scaled_r;
+  logic [SCALE_W-1:0] s1_scaled2_r;
+
+  assign ev_shifted  = ev_metric_r >> shift;
+  assign ev_shifted2 = ev_metric2_r >> shift;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      a1_valid_r <= 1'b0;
+      s1_valid_r <= 1'b0;
     end else begin
-      a1_valid_r <= ev_valid_r;
+      s1_valid_r <= ev_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    a1_label_r <= ev_label_r;
-    a1_pair_label_r <= ev_label_r - lag2_r;
-    a1_offset_r <= ev_label_r - i_peak_pos;
-    a1_pair_offset_r <= ev_label_r - lag2_r - i_peak_pos;
-    a1_metric_r <= ev_metric_r;
-    a1_metric2_r <= ev_metric2_r;
+    s1_label_r <= ev_label_r;
+    s1_pair_label_r <= ev_label_r - lag2_r;
+    s1_offset_r <= ev_label_r - i_peak_pos;
+    s1_pair_offset_r <= ev_label_r - lag2_r - i_peak_pos;
+    s1_scaled_r <= |ev_shifted[METRIC_W-1:SCALE_W] ? '1 : SCALE_W'(ev_shifted);
+    s1_scaled2_r <= |ev_shifted2[METRIC_W-1:SCALE_W] ? '1 : SCALE_W'(ev_shifted2);
   end
 
-  assign a1_shifted  = a1_metric_r >> shift_r;
-  assign a1_shifted2 = a1_metric2_r >> shift_r;
-
-  // Stage 2: scaled metrics, and where the labels lie
-  logic a2_valid_r;
-  logic [SCNT_W-1:0] a2_label_r;
-  logic [SCNT_W-1:0] a2_pair_label_r;
-  logic [SCALE_W-1:0] a2_scaled_r;
-  logic [SCALE_W-1:0] a2_scaled2_r;
-  logic a2_peak_r;
-  logic a2_floor_r;
-  logic a2_pair_peak_r;
-  logic a2_pair_floor_r;
-  logic a2_pair_energy_r;
-  logic a2_pair_full_r;
-  logic a2_pair_drop_r;
-  logic a2_pair_last_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      a2_valid_r <= 1'b0;
-    end else begin
-      a2_valid_r <= a1_valid_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    a2_label_r <= a1_label_r;
-    a2_pair_label_r <= a1_pair_label_r;
-    a2_scaled_r <= |a1_shifted[METRIC_W-1:SCALE_W] ? '1 : SCALE_W'(a1_shifted);
-    a2_scaled2_r <= |a1_shifted2[METRIC_W-1:SCALE_W] ? '1 : SCALE_W'(a1_shifted2);
-    a2_peak_r <= a1_offset_r == '0;
-    a2_floor_r <= a1_offset_r >= floor_first_r && a1_offset_r < floor_end_r;
-    a2_pair_peak_r <= a1_pair_offset_r == '0;
-    a2_pair_floor_r <= a1_pair_offset_r >= floor_first_r && a1_pair_offset_r < floor_end_r;
-    a2_pair_energy_r <= a1_pair_offset_r >= energy_first_r && a1_pair_offset_r <= energy_last_r;
-    a2_pair_full_r <= a1_pair_offset_r >= energy_full_r;
-    a2_pair_drop_r <= a1_pair_offset_r > energy_full_r;
-    a2_pair_last_r <= a1_pair_offset_r == energy_last_r;
-  end
-
-  // Primary scaled metric, delayed by N/8 labels. A label's own entry is
-  // read one stage before it is written, so the read never meets a write of
-  // its address, even at a delay of the full depth.
+  // Primary scaled metric, delayed by N/8 labels. The entry N/8 back is read
+  // one stage before the present label is written, so the read never meets
+  // a write of its address, even at a delay of the full depth.
   logic [LAG2_AW-1:0] lag2_rd_addr;
   logic [SCALE_W-1:0] lag2_scaled;
 
-  assign lag2_rd_addr = a1_pair_label_r[LAG2_AW-1:0];
+  assign lag2_rd_addr = LAG2_AW'(ev_label_r) - LAG2_AW'(lag2_r);
 
   ane_ram_1r1w #(
       .DEPTH(LAG2_MAX),
       .WIDTH(SCALE_W)
   ) u_lag2_ram (
       .i_clk    (i_clk),
-      .i_wr_en  (a2_valid_r),
-      .i_wr_addr(a2_label_r[LAG2_AW-1:0]),
-      .i_wr_data(a2_scaled_r),
-      .i_rd_en  (a1_valid_r),
+      .i_wr_en  (s1_valid_r),
+      .i_wr_addr(s1_label_r[LAG2_AW-1:0]),
+      .i_wr_data(s1_scaled_r),
+      .i_rd_en  (ev_valid_r),
       .i_rd_addr(lag2_rd_addr),
       .o_rd_data(lag2_scaled)
   );
 
-  // Stage 3: primary square, and the lesser of the two metrics N/8 back
-  logic a3_valid_r;
-  logic [SQUARE_W-1:0] a3_square_r;
-  logic a3_peak_r;
-  logic a3_floor_r;
-  logic b3_valid_r;
+  // Ring of the clipped squares of the last W labels, two labels to a word.
+  // The entry that leaves the window is read two stages ahead of the write,
+  // so a read never meets a write of its word.
+  logic [RING_AW:0] old_label;
+  logic ring_wr_en;
+  logic [RING_W-1:0] ring_rd_data;
+  logic [SQUARE_W-1:0] ring_low_r;
   logic [SCNT_W-1:0] b3_label_r;
-  logic [SCALE_W-1:0] b3_lesser_r;
-  logic b3_peak_r;
-  logic b3_floor_r;
-  logic b3_energy_r;
-  logic b3_full_r;
-  logic b3_drop_r;
-  logic b3_last_r;
+  logic [SQUARE_W-1:0] b3_excess_r;
+  logic b3_step;
+
+  assign old_label = (RING_AW + 1)'(s1_pair_label_r - energy_len_r);
+
+  ane_ram_1r1w #(
+      .DEPTH(RING_DEPTH),
+      .WIDTH(RING_W)
+  ) u_ring_ram (
+      .i_clk    (i_clk),
+      .i_wr_en  (ring_wr_en),
+      .i_wr_addr(b3_label_r[RING_AW:1]),
+      .i_wr_data({b3_excess_r, ring_low_r}),
+      .i_rd_en  (s1_valid_r),
+      .i_rd_addr(old_label[RING_AW:1]),
+      .o_rd_data(ring_rd_data)
+  );
+
+  // Stage 2: primary square, the square of the lesser metric N/8 back, and
+  // where the labels lie
+  logic a2_valid_r;
+  logic [SQUARE_W-1:0] a2_square_r;
+  logic a2_peak_r;
+  logic a2_floor_r;
+  logic [SCALE_W-1:0] lesser;
+  logic b2_valid_r;
+  logic [SCNT_W-1:0] b2_label_r;
+  logic [SQUARE_W-1:0] b2_square_r;
+  logic b2_old_high_r;
+  logic b2_peak_r;
+  logic b2_floor_r;
+  logic b2_energy_r;
+  logic b2_full_r;
+  logic b2_drop_r;
+  logic b2_last_r;
+
+  assign lesser = lag2_scaled < s1_scaled2_r ? lag2_scaled : s1_scaled2_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      a3_valid_r <= 1'b0;
-      b3_valid_r <= 1'b0;
+      a2_valid_r <= 1'b0;
+      b2_valid_r <= 1'b0;
     end else begin
-      a3_valid_r <= a2_valid_r;
-      b3_valid_r <= a2_valid_r;
+      a2_valid_r <= s1_valid_r;
+      b2_valid_r <= s1_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    a3_square_r <= SQUARE_W'(a2_scaled_r) * SQUARE_W'(a2_scaled_r);
-    a3_peak_r   <= a2_peak_r;
-    a3_floor_r  <= a2_floor_r;
-    b3_label_r  <= a2_pair_label_r;
-    b3_lesser_r <= lag2_scaled < a2_scaled2_r ? lag2_scaled : a2_scaled2_r;
-    b3_peak_r   <= a2_pair_peak_r;
-    b3_floor_r  <= a2_pair_floor_r;
-    b3_energy_r <= a2_pair_energy_r;
-    b3_full_r   <= a2_pair_full_r;
-    b3_drop_r   <= a2_pair_drop_r;
-    b3_last_r   <= a2_pair_last_r;
+    a2_square_r <= SQUARE_W'(s1_scaled_r) * SQUARE_W'(s1_scaled_r);
+    a2_peak_r <= s1_offset_r == '0;
+    a2_floor_r <= s1_offset_r >= floor_first_r && s1_offset_r < floor_end_r;
+    b2_label_r <= s1_pair_label_r;
+    b2_square_r <= SQUARE_W'(lesser) * SQUARE_W'(lesser);
+    b2_old_high_r <= old_label[0];
+    b2_peak_r <= s1_pair_offset_r == '0;
+    b2_floor_r <= s1_pair_offset_r >= floor_first_r && s1_pair_offset_r < floor_end_r;
+    b2_energy_r <= s1_pair_offset_r >= energy_first_r && s1_pair_offset_r <= energy_last_r;
+    b2_full_r <= s1_pair_offset_r >= energy_full_r;
+    b2_drop_r <= s1_pair_offset_r > energy_full_r;
+    b2_last_r <= s1_pair_offset_r == energy_last_r;
   end
 
   // Primary floor sum
@@ -297,10 +292,10 @@ module ane_fine_energy
   assign floor_mean = SQUARE_W'(floor_sum_r >> (log2_n - 1'b1));
 
   always_ff @(posedge i_clk) begin
-    if (a3_valid_r && a3_peak_r) begin
+    if (a2_valid_r && a2_peak_r) begin
       floor_sum_r <= '0;
-    end else if (a3_valid_r && a3_floor_r) begin
-      floor_sum_r <= floor_sum_r + FLOOR_SUM_W'(a3_square_r);
+    end else if (a2_valid_r && a2_floor_r) begin
+      floor_sum_r <= floor_sum_r + FLOOR_SUM_W'(a2_square_r);
     end
   end
 
@@ -314,36 +309,6 @@ module ane_fine_energy
 
   always_ff @(posedge i_clk) begin
     clear_r <= (SQUARE_W + 1)'(peak_square_r) >= floor_twice;
-  end
-
-  // Stage 4: square of the lesser metric
-  logic b4_valid_r;
-  logic [SCNT_W-1:0] b4_label_r;
-  logic [SQUARE_W-1:0] b4_square_r;
-  logic b4_peak_r;
-  logic b4_floor_r;
-  logic b4_energy_r;
-  logic b4_full_r;
-  logic b4_drop_r;
-  logic b4_last_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      b4_valid_r <= 1'b0;
-    end else begin
-      b4_valid_r <= b3_valid_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    b4_label_r  <= b3_label_r;
-    b4_square_r <= SQUARE_W'(b3_lesser_r) * SQUARE_W'(b3_lesser_r);
-    b4_peak_r   <= b3_peak_r;
-    b4_floor_r  <= b3_floor_r;
-    b4_energy_r <= b3_energy_r;
-    b4_full_r   <= b3_full_r;
-    b4_drop_r   <= b3_drop_r;
-    b4_last_r   <= b3_last_r;
   end
 
   // Floor of the lesser metric and the clip, max(2 Fm, q[p] / 32). The clip
@@ -360,11 +325,11 @@ module ane_fine_energy
   assign peak_clip  = CLIP_W'(lesser_peak_r >> PEAK_CLIP_LOG2);
 
   always_ff @(posedge i_clk) begin
-    if (b4_valid_r && b4_peak_r) begin
+    if (b2_valid_r && b2_peak_r) begin
       lesser_sum_r  <= '0;
-      lesser_peak_r <= b4_square_r;
-    end else if (b4_valid_r && b4_floor_r) begin
-      lesser_sum_r <= lesser_sum_r + FLOOR_SUM_W'(b4_square_r);
+      lesser_peak_r <= b2_square_r;
+    end else if (b2_valid_r && b2_floor_r) begin
+      lesser_sum_r <= lesser_sum_r + FLOOR_SUM_W'(b2_square_r);
     end
   end
 
@@ -373,28 +338,91 @@ module ane_fine_energy
     clip_r <= floor_clip > peak_clip ? floor_clip : peak_clip;
   end
 
-  // Ring of the clipped squares of the last W labels, two labels to a word.
-  // The entry that leaves the window is read two stages ahead of the write,
-  // so a read never meets a write of its word.
-  logic [RING_AW:0] old_label;
-  logic ring_rd_en;
-  logic ring_wr_en;
-  logic [RING_W-1:0] ring_rd_data;
-  logic [SQUARE_W-1:0] ring_low_r;
+  // Stage 3: excess over the clip and the square that leaves the window
+  logic b3_valid_r;
+  logic [SQUARE_W-1:0] b3_old_r;
+  logic b3_peak_r;
+  logic b3_energy_r;
+  logic b3_full_r;
+  logic b3_drop_r;
+  logic b3_last_r;
 
-  assign old_label  = (RING_AW + 1)'(b4_label_r - energy_len_r);
-  assign ring_rd_en = b4_valid_r && b4_energy_r && b4_drop_r;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      b3_valid_r <= 1'b0;
+    end else begin
+      b3_valid_r <= b2_valid_r;
+    end
+  end
 
-  // Stage 5: excess over the clip
+  always_ff @(posedge i_clk) begin
+    b3_label_r <= b2_label_r;
+    b3_excess_r <= CLIP_W'(b2_square_r) > clip_r ? SQUARE_W'(CLIP_W'(b2_square_r) - clip_r) : '0;
+    b3_old_r <= b2_old_high_r ? ring_rd_data[RING_W-1:SQUARE_W] : ring_rd_data[SQUARE_W-1:0];
+    b3_peak_r <= b2_peak_r;
+    b3_energy_r <= b2_energy_r;
+    b3_full_r <= b2_full_r;
+    b3_drop_r <= b2_drop_r;
+    b3_last_r <= b2_last_r;
+  end
+
+  // Ring write, an even label waits for the odd one after it
+  assign b3_step = b3_valid_r && b3_energy_r;
+  assign ring_wr_en = b3_step && b3_label_r[0];
+
+  always_ff @(posedge i_clk) begin
+    if (b3_step && !b3_label_r[0]) begin
+      ring_low_r <= b3_excess_r;
+    end
+  end
+
+  // Running sum over the last W labels of the energy span. W squares below
+  // 2^32 need 9 bits more.
+  logic [ENERGY_W-1:0] window_sum_r;
+
+  always_ff @(posedge i_clk) begin
+    if (b3_valid_r && b3_peak_r) begin
+      window_sum_r <= '0;
+    end else if (b3_step) begin
+      window_sum_r <= window_sum_r + ENERGY_W'(b3_excess_r)
+          - (b3_drop_r ? ENERGY_W'(b3_old_r) : '0);
+    end
+  end
+
+  // Stage 4: the window sum of the start W - 1 + N labels back
+  logic b4_valid_r;
+  logic b4_ready_r;
+  logic b4_peak_r;
+  logic b4_last_r;
+  logic [SCNT_W-1:0] b4_label_r;
+  logic [SCNT_W-1:0] b4_start_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      b4_valid_r <= 1'b0;
+    end else begin
+      b4_valid_r <= b3_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    b4_ready_r <= b3_step && b3_full_r;
+    b4_peak_r  <= b3_peak_r;
+    b4_last_r  <= b3_last_r;
+    b4_label_r <= b3_label_r;
+    b4_start_r <= b3_label_r - i_lag_n - energy_len_r + 1'b1;
+  end
+
+  // Stage 5: the energy times 15 for the next compares
   logic b5_valid_r;
-  logic [SCNT_W-1:0] b5_label_r;
-  logic [SQUARE_W-1:0] b5_excess_r;
-  logic b5_old_high_r;
+  logic b5_ready_r;
   logic b5_peak_r;
-  logic b5_energy_r;
-  logic b5_full_r;
-  logic b5_drop_r;
   logic b5_last_r;
+  logic b5_nonzero_r;
+  logic [SCNT_W-1:0] b5_label_r;
+  logic [SCNT_W-1:0] b5_start_r;
+  logic [ENERGY_W-1:0] b5_energy_r;
+  logic [ENERGY_X16_W-1:0] b5_energy_x15_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -405,139 +433,17 @@ module ane_fine_energy
   end
 
   always_ff @(posedge i_clk) begin
-    b5_label_r <= b4_label_r;
-    b5_excess_r <= CLIP_W'(b4_square_r) > clip_r ? SQUARE_W'(CLIP_W'(b4_square_r) - clip_r) : '0;
-    b5_old_high_r <= old_label[0];
+    b5_ready_r <= b4_ready_r;
     b5_peak_r <= b4_peak_r;
-    b5_energy_r <= b4_energy_r;
-    b5_full_r <= b4_full_r;
-    b5_drop_r <= b4_drop_r;
     b5_last_r <= b4_last_r;
+    b5_nonzero_r <= window_sum_r != '0;
+    b5_label_r <= b4_label_r;
+    b5_start_r <= b4_start_r;
+    b5_energy_r <= window_sum_r;
+    b5_energy_x15_r <= (ENERGY_X16_W'(window_sum_r) << 4) - ENERGY_X16_W'(window_sum_r);
   end
 
-  // Stage 6: the square that leaves the window
-  logic b6_valid_r;
-  logic [SCNT_W-1:0] b6_label_r;
-  logic [SQUARE_W-1:0] b6_excess_r;
-  logic [SQUARE_W-1:0] b6_old_r;
-  logic b6_peak_r;
-  logic b6_energy_r;
-  logic b6_full_r;
-  logic b6_drop_r;
-  logic b6_last_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      b6_valid_r <= 1'b0;
-    end else begin
-      b6_valid_r <= b5_valid_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    b6_label_r  <= b5_label_r;
-    b6_excess_r <= b5_excess_r;
-    b6_old_r    <= b5_old_high_r ? ring_rd_data[RING_W-1:SQUARE_W] : ring_rd_data[SQUARE_W-1:0];
-    b6_peak_r   <= b5_peak_r;
-    b6_energy_r <= b5_energy_r;
-    b6_full_r   <= b5_full_r;
-    b6_drop_r   <= b5_drop_r;
-    b6_last_r   <= b5_last_r;
-  end
-
-  // Ring write, an even label waits for the odd one after it
-  logic b6_step;
-
-  assign b6_step = b6_valid_r && b6_energy_r;
-  assign ring_wr_en = b6_step && b6_label_r[0];
-
-  always_ff @(posedge i_clk) begin
-    if (b6_step && !b6_label_r[0]) begin
-      ring_low_r <= b6_excess_r;
-    end
-  end
-
-  ane_ram_1r1w #(
-      .DEPTH(RING_DEPTH),
-      .WIDTH(RING_W)
-  ) u_ring_ram (
-      .i_clk    (i_clk),
-      .i_wr_en  (ring_wr_en),
-      .i_wr_addr(b6_label_r[RING_AW:1]),
-      .i_wr_data({b6_excess_r, ring_low_r}),
-      .i_rd_en  (ring_rd_en),
-      .i_rd_addr(old_label[RING_AW:1]),
-      .o_rd_data(ring_rd_data)
-  );
-
-  // Running sum over the last W labels of the energy span. W squares below
-  // 2^32 need 9 bits more.
-  logic [ENERGY_W-1:0] window_sum_r;
-
-  always_ff @(posedge i_clk) begin
-    if (b6_valid_r && b6_peak_r) begin
-      window_sum_r <= '0;
-    end else if (b6_step) begin
-      window_sum_r <= window_sum_r + ENERGY_W'(b6_excess_r)
-          - (b6_drop_r ? ENERGY_W'(b6_old_r) : '0);
-    end
-  end
-
-  // Stage 7: the window sum of the start W - 1 + N labels back
-  logic b7_valid_r;
-  logic b7_ready_r;
-  logic b7_peak_r;
-  logic b7_last_r;
-  logic [SCNT_W-1:0] b7_label_r;
-  logic [SCNT_W-1:0] b7_start_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      b7_valid_r <= 1'b0;
-    end else begin
-      b7_valid_r <= b6_valid_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    b7_ready_r <= b6_step && b6_full_r;
-    b7_peak_r  <= b6_peak_r;
-    b7_last_r  <= b6_last_r;
-    b7_label_r <= b6_label_r;
-    b7_start_r <= b6_label_r - i_lag_n - energy_len_r + 1'b1;
-  end
-
-  // Stage 8: the energy times 15 for the next compares
-  logic b8_valid_r;
-  logic b8_ready_r;
-  logic b8_peak_r;
-  logic b8_last_r;
-  logic b8_nonzero_r;
-  logic [SCNT_W-1:0] b8_label_r;
-  logic [SCNT_W-1:0] b8_start_r;
-  logic [ENERGY_W-1:0] b8_energy_r;
-  logic [ENERGY_X16_W-1:0] b8_energy_x15_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      b8_valid_r <= 1'b0;
-    end else begin
-      b8_valid_r <= b7_valid_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    b8_ready_r <= b7_ready_r;
-    b8_peak_r <= b7_peak_r;
-    b8_last_r <= b7_last_r;
-    b8_nonzero_r <= window_sum_r != '0;
-    b8_label_r <= b7_label_r;
-    b8_start_r <= b7_start_r;
-    b8_energy_r <= window_sum_r;
-    b8_energy_x15_r <= (ENERGY_X16_W'(window_sum_r) << 4) - ENERGY_X16_W'(window_sum_r);
-  end
-
-  // Stage 9: largest energy and the latest start within 15/16 of it. T0
+  // Stage 6: largest energy and the latest start within 15/16 of it. T0
   // stays on the peak while every window is empty.
   logic [ENERGY_W-1:0] energy_max_r;
   logic [ENERGY_X16_W-1:0] energy_max_x15_r;
@@ -547,22 +453,22 @@ module ane_fine_energy
   logic energy_above;
   logic energy_near;
 
-  assign energy_above = b8_energy_r > energy_max_r;
-  assign energy_near  = b8_nonzero_r && (ENERGY_X16_W'(b8_energy_r) << 4) >= energy_max_x15_r;
+  assign energy_above = b5_energy_r > energy_max_r;
+  assign energy_near  = b5_nonzero_r && (ENERGY_X16_W'(b5_energy_r) << 4) >= energy_max_x15_r;
 
   always_ff @(posedge i_clk) begin
-    if (b8_valid_r && b8_peak_r) begin
+    if (b5_valid_r && b5_peak_r) begin
       energy_max_r <= '0;
       energy_max_x15_r <= '0;
-      energy_peak_r <= b8_label_r;
-      energy_start_r <= b8_label_r;
-    end else if (b8_valid_r && b8_ready_r) begin
+      energy_peak_r <= b5_label_r;
+      energy_start_r <= b5_label_r;
+    end else if (b5_valid_r && b5_ready_r) begin
       if (energy_above) begin
-        energy_max_r <= b8_energy_r;
-        energy_max_x15_r <= b8_energy_x15_r;
+        energy_max_r <= b5_energy_r;
+        energy_max_x15_r <= b5_energy_x15_r;
       end
       if (energy_above || energy_near) begin
-        energy_start_r <= b8_start_r;
+        energy_start_r <= b5_start_r;
       end
     end
   end
@@ -571,7 +477,7 @@ module ane_fine_energy
     if (!i_rst_n) begin
       energy_done_r <= 1'b0;
     end else begin
-      energy_done_r <= b8_valid_r && b8_ready_r && b8_last_r;
+      energy_done_r <= b5_valid_r && b5_ready_r && b5_last_r;
     end
   end
 
@@ -597,48 +503,44 @@ module ane_fine_energy
   // Label of every delayed entry, to check that the two metrics meet
   logic [SCNT_W-1:0] lag2_label_r[LAG2_MAX];
   logic [SCNT_W-1:0] lag2_label_rd_r;
-  logic [SCNT_W-1:0] a2_pair_offset_r;
 
   always_ff @(posedge i_clk) begin
-    if (a2_valid_r) begin
-      lag2_label_r[a2_label_r[LAG2_AW-1:0]] <= a2_label_r;
+    if (s1_valid_r) begin
+      lag2_label_r[s1_label_r[LAG2_AW-1:0]] <= s1_label_r;
     end
-    if (a1_valid_r) begin
+    if (ev_valid_r) begin
       lag2_label_rd_r <= lag2_label_r[lag2_rd_addr];
     end
-    a2_pair_offset_r <= a1_pair_offset_r;
   end
 
   a_lag2_aligned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      a2_valid_r && a2_pair_offset_r <= energy_last_r |-> lag2_label_rd_r == a2_pair_label_r)
+      s1_valid_r && s1_pair_offset_r <= energy_last_r |-> lag2_label_rd_r == s1_pair_label_r)
   else $error("ane_fine_energy: primary of label %0d delayed N/8", $sampled(lag2_label_rd_r));
 
   // Labels into the running sum since the last peak
   logic sum_open_r;
   logic [SCNT_W-1:0] sum_label_r;
+  logic [SCNT_W-1:0] a2_offset_r;
+  logic [SCNT_W-1:0] b2_offset_r;
   logic [SCNT_W-1:0] b3_offset_r;
-  logic [SCNT_W-1:0] b4_offset_r;
-  logic [SCNT_W-1:0] b5_offset_r;
-  logic [SCNT_W-1:0] b6_offset_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       sum_open_r <= 1'b0;
-    end else if (b6_valid_r && b6_peak_r) begin
+    end else if (b3_valid_r && b3_peak_r) begin
       sum_open_r <= 1'b0;
-    end else if (b6_step) begin
+    end else if (b3_step) begin
       sum_open_r <= 1'b1;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    b3_offset_r <= a2_pair_offset_r;
-    b4_offset_r <= b3_offset_r;
-    b5_offset_r <= b4_offset_r;
-    b6_offset_r <= b5_offset_r;
-    if (b6_step) begin
-      sum_label_r <= b6_label_r;
+    a2_offset_r <= s1_offset_r;
+    b2_offset_r <= s1_pair_offset_r;
+    b3_offset_r <= b2_offset_r;
+    if (b3_step) begin
+      sum_label_r <= b3_label_r;
     end
   end
 
@@ -646,13 +548,13 @@ module ane_fine_energy
   // once and in order
   a_sum_labels_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      b6_step && sum_open_r |-> b6_label_r == sum_label_r + 1'b1)
-  else $error("ane_fine_energy: label %0d into the sum out of order", $sampled(b6_label_r));
+      b3_step && sum_open_r |-> b3_label_r == sum_label_r + 1'b1)
+  else $error("ane_fine_energy: label %0d into the sum out of order", $sampled(b3_label_r));
 
   a_sum_starts_at_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      b6_step && !sum_open_r |-> b6_offset_r == energy_first_r)
-  else $error("ane_fine_energy: sum starts %0d labels after the peak", $sampled(b6_offset_r));
+      b3_step && !sum_open_r |-> b3_offset_r == energy_first_r)
+  else $error("ane_fine_energy: sum starts %0d labels after the peak", $sampled(b3_offset_r));
 
   // Both floors of the present peak are complete, and the clip has settled,
   // before its energy span enters
@@ -661,28 +563,21 @@ module ane_fine_energy
   logic floor_done_r;
   logic lesser_done_r;
   logic [CLIP_SETTLE-1:0] clip_settle_r;
-  logic [SCNT_W-1:0] a3_offset_r;
-  logic [SCNT_W-1:0] a2_offset_r;
 
   always_ff @(posedge i_clk) begin
-    a2_offset_r <= a1_offset_r;
-    a3_offset_r <= a2_offset_r;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || (a3_valid_r && a3_peak_r)) begin
+    if (!i_rst_n || (a2_valid_r && a2_peak_r)) begin
       floor_done_r <= 1'b0;
-    end else if (a3_valid_r && a3_offset_r == floor_end_r - 1'b1) begin
+    end else if (a2_valid_r && a2_offset_r == floor_end_r - 1'b1) begin
       floor_done_r <= 1'b1;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || (b4_valid_r && b4_peak_r)) begin
+    if (!i_rst_n || (b2_valid_r && b2_peak_r)) begin
       lesser_done_r <= 1'b0;
       clip_settle_r <= '0;
     end else begin
-      if (b4_valid_r && b4_offset_r == floor_end_r - 1'b1) begin
+      if (b2_valid_r && b2_offset_r == floor_end_r - 1'b1) begin
         lesser_done_r <= 1'b1;
       end
       clip_settle_r <= {clip_settle_r[CLIP_SETTLE-2:0], lesser_done_r};
@@ -691,14 +586,15 @@ module ane_fine_energy
 
   a_floor_before_energy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      b4_valid_r && b4_offset_r == energy_first_r |-> floor_done_r && clip_settle_r[CLIP_SETTLE-1])
+      b2_valid_r && b2_offset_r == energy_first_r |-> floor_done_r && clip_settle_r[CLIP_SETTLE-1])
   else $error("ane_fine_energy: energy span before the floor of its peak");
 
-  // No read of the ring meets a write of its word
+  // No read of the ring meets a write of its word in the energy span
   a_ring_no_collision :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ring_rd_en && ring_wr_en |-> old_label[RING_AW:1] != b6_label_r[RING_AW:1])
-  else $error("ane_fine_energy: ring read and write of word %0d", $sampled(b6_label_r[RING_AW:1]));
+      s1_valid_r && ring_wr_en && s1_pair_offset_r <= energy_last_r
+      |-> old_label[RING_AW:1] != b3_label_r[RING_AW:1])
+  else $error("ane_fine_energy: ring read and write of word %0d", $sampled(b3_label_r[RING_AW:1]));
 `endif
 
 endmodule
