@@ -41,6 +41,9 @@ class Case:
     second_det: int = 0        # a further detection while the search is busy
     power: int = QUIET_POWER   # the detector's P on the detecting sample
     metric: np.ndarray = None  # (2, labels) metrics of the coarse and the other hypothesis
+    # (2, labels) second metrics, labelled like the primary, so that the one of label s is
+    # played with the primary of label s + N/8
+    metric2: np.ndarray = None
     sign: np.ndarray = None    # (2, labels) 1 where the correlations are negated
 
     @property
@@ -60,13 +63,24 @@ class Case:
         return self.det + self.window * self.num.n_fft // 64
 
     @property
+    def lag(self):
+        return rx.ref2_offset(self.num)
+
+    @property
     def bound(self):
-        """Last label that any verdict of this window can wait for."""
-        return self.window_end - 1 + self.num.n_fft + rx.FT_ENERGY_WINDOW[self.bw] - 1
+        """Last label that any verdict of this window can wait for: the one played with the
+        second metric of the last label of the latest start's energy window."""
+        return self.window_end - 1 + last_offset(self.num)
 
     @property
     def length(self):
         return self.bound + 1 + TAIL
+
+
+def last_offset(num):
+    """Labels from the peak to the one played with the last second metric of its rule."""
+    n_fft = num.n_fft
+    return n_fft + n_fft // 16 + rx.FT_ENERGY_WINDOW[num.bw_mhz] - 1 + rx.ref2_offset(num)
 
 
 def alt_enabled(case):
@@ -94,6 +108,7 @@ def expected(case):
         if best is None or metric[peak] > best["metric"][best["peak"]]:
             best = {"hyp": hyp, "metric": metric, "peak": peak, "cfo": cfo}
     metric, peak, hyp = best["metric"], best["peak"], best["hyp"]
+    metric2 = case.metric2[hyp].astype(float)
     if metric[peak] <= 0.0:
         return 0, 0, 0, peak, hyp
 
@@ -105,7 +120,7 @@ def expected(case):
         return 0, 0, 0, peak, hyp
     if not rx.peak_clear(metric, peak, case.num):
         return 0, 0, 0, peak, hyp
-    t0 = rx.earliest_path(metric, peak, case.num)
+    t0 = rx.earliest_path(metric, metric2, peak, case.num)
 
     # Fine CFO from correlations of equal size and a sign each, as the model resolves it
     z = complex((-1) ** int(case.sign[hyp][peak + n_fft] ^ case.sign[hyp][peak]))
@@ -139,15 +154,31 @@ def late_record(case):
     return any(label == peak + n_fft and (hyp, peak) != final for label, hyp, peak in choices)
 
 
+def put(case, hyp, label, value, second=None):
+    """A label of one hypothesis, in the primary metric and, unless given apart, in the same
+    size in the second."""
+    case.metric[hyp][label] = value
+    case.metric2[hyp][label] = value if second is None else second
+
+
 def tones(bw, value):
     return int(round(value * NCO / air.NUMEROLOGY[bw].n_fft))
 
 
 def background(rng, case, low, high):
-    """Both hypotheses at a noise level, every label, with random correlation signs."""
+    """Both metrics of both hypotheses at a noise level, every label, with random correlation
+    signs."""
     case.metric = rng.integers(low, high + 1, size=(2, case.length)).astype(np.int64)
+    case.metric2 = rng.integers(low, high + 1, size=(2, case.length)).astype(np.int64)
     case.sign = rng.integers(0, 2, size=(2, case.length)).astype(np.int64)
     return case
+
+
+def played_second(case, hyp):
+    """The second metric as the stand-in plays it, by the label of the primary beside it."""
+    played = np.zeros(case.length, dtype=np.int64)
+    played[case.lag:] = case.metric2[hyp][:case.length - case.lag]
+    return played
 
 
 def noise_metric(rng, count, antennas=4, rms=200.0):
@@ -168,6 +199,7 @@ def noise_confirmed_by_ratio(rng, case, draws=500):
     n_fft = case.num.n_fft
     for _ in range(draws):
         case.metric[0][case.det:] = noise_metric(rng, case.length - case.det)
+        case.metric2[0][case.det:] = noise_metric(rng, case.length - case.det)
         peak = case.det + int(np.argmax(case.metric[0][case.det:case.window_end]))
         second = case.metric[0][peak + n_fft]
         if 2 * second >= case.metric[0][peak] and second <= 2 * case.metric[0][peak]:
@@ -202,11 +234,9 @@ def named_cases(rng):
         background(rng, case, 40, 120)
         # Labels ahead of the window carry more than any peak and must not count
         case.metric[:, :case.det] = 3 * peak
+        case.metric2[:, :case.det] = 3 * peak
         cases.append(case)
         return case
-
-    def put(case, hyp, label, value):
-        case.metric[hyp][label] = value
 
     # The other hypothesis sets its record exactly on p + N and the choice stays
     case = new("other_record_on_second")
@@ -311,6 +341,7 @@ def named_cases(rng):
     # Nothing in the window
     case = new("no_peak")
     case.metric[:, case.det:] = 0
+    case.metric2[:, case.det:] = 0
 
     # The run end moves the window start past a stronger early peak
     case = new("run_end_restart", run_end=200)
@@ -345,7 +376,8 @@ def floor_cases(rng):
     """Peaks exactly on the floor test and one step off it, and flat metrics.
 
     Each peak has its second label N later, past the window, and passes the
-    level test by far. The N/2 labels from p + N/4 carry a floor sum S with
+    level test by far. The second metric keeps the background on the floor
+    span, so the floor of the lesser metric lies far below the primary's F. The N/2 labels from p + N/4 carry a floor sum S with
     F = floor(S / (N/2)) = q[p] / 2, and the largest such S, so one more in
     S or one less in m[p] fails the test. With sh > 0 the floor labels carry
     random bits below the scale.
@@ -380,8 +412,8 @@ def floor_cases(rng):
             values = np.array(squares_summing_to(total, half), dtype=np.int64)
             case.metric[0][floor_labels] = rng.permutation(values) << shift
             case.metric[0][floor_labels] += rng.integers(0, 1 << shift, size=half)
-            case.metric[0][label] = peak_value
-            case.metric[0][label + n_fft] = value
+            put(case, 0, label, peak_value)
+            put(case, 0, label + n_fft, value)
 
     # A flat metric, as a continuous tone gives: every label near the same value, so the
     # ratio band and the level test pass any peak, and the floor test none
@@ -389,15 +421,172 @@ def floor_cases(rng):
         case = new(f"flat{bw}_a{bin(mask).count('1')}", bw=bw, ant_mask=mask)
         flat = rng.integers(0, level // 50, size=case.length - case.det)
         case.metric[0][case.det:] = level + flat
+        case.metric2[0][case.det:] = level + rng.permutation(flat)
+    return cases
+
+
+def tie_values(short, floor_clip):
+    """Sizes that put a case exactly on the 15/16 choice, or short of it.
+
+    The peak m[p] = V gives q[p] = V^2, the second copy of the peak V2 and an
+    earlier path u, both in the two metrics, so that with the clip c
+    V2^2 - c = 15 (u^2 - c) - short. The clip is floor(V^2 / 32), or with
+    floor_clip an even value above it (up to twice), which the case's floor
+    then gives as 2 Fm. An even clip leaves 15 u^2 - V2^2 - short a multiple
+    of 4 only for an even short, so that case is two short. Returns
+    (V, V2, u, c).
+    """
+    for value in range(12_000, 40_000):
+        peak_clip = value * value // 32
+        for second in range(value // 2 + 1, 2 * value):
+            if floor_clip:
+                low = isqrt((second * second + 14 * peak_clip) // 15)
+                for path in range(low, low + 64):
+                    excess = 15 * path * path - second * second - short
+                    clip = excess // 14
+                    if (excess % 14 == 0 and clip % 2 == 0 and peak_clip < clip <= 2 * peak_clip
+                            and clip < path * path):
+                        return value, second, path, clip
+            else:
+                total = second * second + 14 * peak_clip + short
+                path = isqrt(total // 15)
+                if 15 * path * path == total:
+                    return value, second, path, peak_clip
+    raise SystemExit("no sizes on the 15/16 choice")
+
+
+def rule_cases(rng):
+    """Edges of the T0 rule: a peak on a sidelobe ahead of the channel, a path W - 1 labels
+    before the peak, the clip and the 15/16 choice on their exact edges, labels where one
+    metric is smaller than the other, and the second metric of each hypothesis.
+
+    Each case names the T0 that it is built for, as an offset from the peak, and the model
+    must give it.
+    """
+    cases = []
+    base = 3_500_000
+    peak = 20_000
+
+    def new(name, want, bw=80, coarse=None):
+        nonlocal base
+        case = Case(name=name, bw=bw, coarse=tones(bw, 3.3) if coarse is None else coarse,
+                    base=base)
+        base += 40_000
+        background(rng, case, 40, 120)
+        case.want = want
+        cases.append(case)
+        return case
+
+    def both_copies(case, hyp, label, value, second=None):
+        n_fft = case.num.n_fft
+        put(case, hyp, label, value, second)
+        put(case, hyp, label + n_fft, value * 19 // 20, None if second is None else second * 19 // 20)
+
+    # The peak on a sidelobe of the primary reference, which the second does not see,
+    # ahead of the paths. T0 may lie up to N/16 after the peak, and no further.
+    for bw, offset, delays in ((80, 150, (0, 17, 50)), (320, 400, (0, 100, 300))):
+        n_fft = air.NUMEROLOGY[bw].n_fft
+        for suffix, ahead in (("at", n_fft // 16), ("beyond", n_fft // 16 + 8)):
+            case = new(f"sidelobe_ahead{bw}_{suffix}", n_fft // 16, bw=bw)
+            label = case.det + offset
+            put(case, 0, label, peak, 100)
+            put(case, 0, label + n_fft, peak, 100)
+            for delay, share in zip(delays, (0.7, 0.9, 0.5)):
+                both_copies(case, 0, label + ahead + delay, int(peak * share))
+
+    # A path W - 1 labels before the peak is held by the earliest start, one W before is not
+    for bw, offset in ((80, 250), (320, 700)):
+        width = rx.FT_ENERGY_WINDOW[bw]
+        for suffix, early, want in (("w_minus_1", width - 1, 1 - width), ("w", width, 0)):
+            case = new(f"path_{suffix}_before{bw}", want, bw=bw)
+            label = case.det + offset
+            both_copies(case, 0, label - early, peak // 2)
+            both_copies(case, 0, label, peak)
+
+    # The 15/16 choice on its edge and one short of it, with the clip of the peak a step
+    # above twice the floor, and with twice the floor a step above the clip of the peak
+    gap = 60
+    for suffix, short, floor_clip in (("peak_clip_tie", 0, False), ("peak_clip_short", 1, False),
+                                      ("floor_clip_tie", 0, True), ("floor_clip_short", 2, True)):
+        value, second, path, clip = tie_values(short, floor_clip)
+        case = new(f"choice_{suffix}", -gap if short else 0)
+        n_fft = case.num.n_fft
+        label = case.det + 200
+        put(case, 0, label, value)
+        put(case, 0, label + n_fft, second)
+        put(case, 0, label + n_fft - gap, path)
+        half = n_fft // 2
+        floor = clip // 2 if floor_clip else (value * value // 32 - 1) // 2
+        values = rng.permutation(squares_summing_to(floor * half + half - 1, half))
+        floor_labels = label + n_fft // 4 + np.arange(half)
+        case.metric[0][floor_labels] = values
+        case.metric2[0][floor_labels] = values
+
+    # One metric smaller than the other: sidelobes of one reference cut by the other, early
+    # paths that the smaller metric keeps below or lifts above 1/15 of the peak, and the
+    # clip from the lesser metric at the peak
+    for name, delay, first, second, want in (
+            ("second_cuts_sidelobe", 70, 0.6, None, 0),
+            ("primary_cuts_sidelobe", 40, None, 0.6, 0),
+            ("second_smaller_on_path", 30, 0.5, 0.2, 0),
+            ("primary_smaller_on_path", 30, 0.2, 0.5, 0),
+            ("second_smaller_counts", 30, 0.6, 0.35, -30)):
+        case = new(name, want)
+        label = case.det + 200
+        both_copies(case, 0, label, peak)
+        low = 100
+        both_copies(case, 0, label - delay, low if first is None else int(peak * first),
+                    low if second is None else int(peak * second))
+    case = new("second_smaller_at_peak", -20)
+    label = case.det + 200
+    put(case, 0, label, peak, peak // 2)
+    put(case, 0, label + 512, peak)
+    put(case, 0, label + 512 - 20, peak * 28 // 100)
+
+    # The clip takes the floor of the lesser metric, here far below the primary's F, which
+    # would hide the early path
+    case = new("floor_of_lesser", -60)
+    label = case.det + 200
+    both_copies(case, 0, label, peak)
+    both_copies(case, 0, label - 60, peak * 34 // 100)
+    floor_labels = label + 128 + np.arange(256)
+    case.metric[0][floor_labels] = 3873 + rng.integers(0, 40, size=256)
+
+    # Labels beyond 16 bits after the shift saturate, and a peak of 19 bits shifts by 3 with
+    # random bits below the scale
+    case = new("saturated", -40)
+    label = case.det + 200
+    put(case, 0, label, 65_535)
+    put(case, 0, label + 512, 65_000, 66_000)
+    put(case, 0, label + 512 - 40, 70_000, 68_000)
+    case = new("shifted", -30)
+    label = case.det + 200
+    wide = 300_000
+    both_copies(case, 0, label, wide, wide + int(rng.integers(0, 8)))
+    both_copies(case, 0, label - 30, wide // 2 + int(rng.integers(0, 8)),
+                wide * 2 // 5 + int(rng.integers(0, 8)))
+
+    # Near the wrap, an early path in both metrics of the followed hypothesis only, and an
+    # earlier one in its primary and in the second metric of the other hypothesis
+    near_wrap = tones(80, 7.9)
+    for follow in (0, 1):
+        case = new(f"second_of_hypothesis{follow}", -50, coarse=near_wrap)
+        label = case.det + 200
+        both_copies(case, follow, label, peak * 6 // 5)
+        both_copies(case, follow, label - 50, peak // 2)
+        both_copies(case, 1 - follow, label, peak)
+        put(case, follow, label + 512 - 90, peak // 2, 100)
+        put(case, 1 - follow, label + 512 - 90, 100, peak)
     return cases
 
 
 def late_cases(rng):
     """Second labels and energy windows inside the search window, at 80 MHz.
 
-    With the reset window (labels 64 to 679) and N = 512, W = 19, a peak
-    before label 168 has its second label inside the window, and one before
-    label 150 its whole energy window. A window of 140 ends at label 1183.
+    With the reset window (labels 64 to 679) and N = 512, a peak before label
+    168 has its second label inside the window. A window of 140 ends at label
+    1183 and holds the whole energy span (the label p + 721 played with its
+    last second metric) of a peak before label 463.
     """
     cases = []
     base = 2_000_000
@@ -418,32 +607,35 @@ def late_cases(rng):
             ("other_record_after_confirmation", peak, 1, peak * 7 // 5),
             ("other_record_after_confirmation_unconfirmed", peak, 1, 0)):
         case = new(name)
-        case.metric[0][84] = peak
-        case.metric[0][84 + 512] = second
-        case.metric[late_hyp][650] = peak * 3 // 2
+        put(case, 0, 84, peak)
+        put(case, 0, 84 + 512, second)
+        put(case, late_hyp, 650, peak * 3 // 2)
         if late_second:
-            case.metric[late_hyp][650 + 512] = late_second
+            put(case, late_hyp, 650 + 512, late_second)
 
     # The window ends after the whole energy window, or inside it, or on the second label
     for name, label in (("window_ends_after_energy", 100), ("window_ends_in_energy", 160),
                         ("window_ends_on_second", 168), ("window_ends_before_second", 169)):
         case = new(name, window=140 if label == 100 else WINDOW)
-        case.metric[0][label - 3] = peak * 2 // 5
-        case.metric[0][label] = peak
-        case.metric[0][label + 512 - 3] = peak * 2 // 5
-        case.metric[0][label + 512] = peak * 19 // 20
+        put(case, 0, label - 3, peak * 2 // 5)
+        put(case, 0, label, peak)
+        put(case, 0, label + 512 - 3, peak * 2 // 5)
+        put(case, 0, label + 512, peak * 19 // 20)
 
-    # A record close to the last label (614) of the earlier choice's energy
-    # window, whose result leaves the energy pipe after the choice has moved
-    for name, label in (("record_in_energy_window", 609), ("record_on_energy_last", 614),
-                        ("record_after_energy_last", 615), ("record_soon_after_energy", 618)):
-        case = new(name)
-        case.metric[0][81] = peak * 2 // 5
-        case.metric[0][84] = peak
-        case.metric[0][81 + 512] = peak * 2 // 5
-        case.metric[0][84 + 512] = peak
-        case.metric[0][label] = peak * 3 // 2
-        case.metric[0][label + 512] = peak * 7 // 5
+    # A record close to the last label (805) of the earlier choice's energy
+    # window, whose result leaves the energy pipe after the choice has moved.
+    # The window of 140 holds that label.
+    last = 84 + last_offset(air.NUMEROLOGY[80])
+    for name, label in (("record_in_energy_window", last - 5), ("record_on_energy_last", last),
+                        ("record_after_energy_last", last + 1),
+                        ("record_soon_after_energy", last + 4)):
+        case = new(name, window=140)
+        put(case, 0, 81, peak * 2 // 5)
+        put(case, 0, 84, peak)
+        put(case, 0, 81 + 512, peak * 2 // 5)
+        put(case, 0, 84 + 512, peak)
+        put(case, 0, label, peak * 3 // 2)
+        put(case, 0, label + 512, peak * 7 // 5)
     return cases
 
 
@@ -491,23 +683,29 @@ def random_case(rng, bw, index, base):
     paths /= paths.max()
     ratio = rng.choice([rng.uniform(0.8, 1.25), rng.uniform(0.3, 0.49), rng.uniform(2.05, 2.6)],
                        p=[0.86, 0.07, 0.07])
+    # The second reference sees the same paths a little larger or smaller on each label
     for copy, scale in ((0, 1.0), (1, ratio)):
         labels = start + copy * n_fft + np.arange(width)
         case.metric[follow][labels] = np.maximum(case.metric[follow][labels],
                                                  (peak * scale * paths).astype(np.int64))
+        spread = rng.uniform(0.6, 1.4, size=width)
+        case.metric2[follow][labels] = np.maximum(case.metric2[follow][labels],
+                                                  (peak * scale * paths * spread).astype(np.int64))
 
     if decoy >= 0:
         level = peak * rng.uniform(0.4, 0.9)
-        case.metric[follow][decoy] = int(level)
-        case.metric[follow][decoy + n_fft] = int(level * rng.choice([rng.uniform(0.8, 1.25), 0.4]))
+        put(case, follow, decoy, int(level))
+        put(case, follow, decoy + n_fft, int(level * rng.choice([rng.uniform(0.8, 1.25), 0.4])))
 
-    # Sidelobes on the followed hypothesis, and strong ones on the other
+    # Sidelobes on the followed hypothesis, and strong ones on the other, each in one metric
+    # of the two
     for hyp, level in ((follow, 0.3), (1 - follow, rng.choice([0.5, 0.9, 1.1], p=[0.45, 0.45, 0.1]))):
-        for _ in range(int(rng.integers(2, 6))):
-            label = int(rng.integers(case.det, case.window_end + n_fft + width))
-            case.metric[hyp][label] = max(case.metric[hyp][label],
-                                          int(peak * level * rng.uniform(0.3, 1.0)))
+        for _ in range(int(rng.integers(4, 12))):
+            label = int(rng.integers(case.det, case.window_end + last_offset(num)))
+            metrics = case.metric if rng.random() < 0.5 else case.metric2
+            metrics[hyp][label] = max(metrics[hyp][label], int(peak * level * rng.uniform(0.3, 1.0)))
     np.minimum(case.metric, METRIC_MAX, out=case.metric)
+    np.minimum(case.metric2, METRIC_MAX, out=case.metric2)
 
     # P below the level of the followed peak, or above it for a faint one
     loud = peak**2 * n_fft / (rx.FT_LEVEL_SCALE * case.antennas)
@@ -530,7 +728,8 @@ def main():
     if args.late:
         cases = late_cases(rng)
     else:
-        cases = named_cases(rng) + floor_cases(np.random.default_rng([args.seed, 1]))
+        cases = (named_cases(rng) + floor_cases(np.random.default_rng([args.seed, 1]))
+                 + rule_cases(np.random.default_rng([args.seed, 2])))
         # The first draws cross the sign bit and the wrap of the sample count
         bases = [2**31 - 1500, 2**32 - 700] + [3_000_000 + 20_000 * k for k in range(3 * args.draws)]
         for index in range(args.draws):
@@ -543,17 +742,25 @@ def main():
     for case in cases:
         if not alt_enabled(case):
             case.metric[1] = 0
+            case.metric2[1] = 0
         verdict, t0, cfo, peak, hyp = expected(case)
         found += verdict
+        want = getattr(case, "want", None)
+        if want is not None and (not verdict or t0 != (case.base + peak + want) % NCO):
+            got = (t0 - case.base - peak) if verdict else None
+            raise SystemExit(f"{case.name}: the model gives T0 at {got} from the peak, "
+                             f"the case is built for {want}")
         run_end = (case.base + case.run_end) % NCO if case.run_end >= 0 else -1
         case_lines.append(
             f"{case.name} {BW_CODE[case.bw]} {case.ant_mask} {case.window} {case.base} "
             f"{case.det} {run_end} {case.coarse % NCO} {case.rate} {case.second_det} {case.length} "
             f"{case.bound} {verdict} {t0} {cfo} {peak} {hyp} {case.power}")
+        second = [played_second(case, hyp) for hyp in (0, 1)]
         for label in range(case.length):
             signs = case.sign[0][label] | case.sign[1][label] << 1
             metric_lines.append(f"{(case.base + label) % NCO} {case.metric[0][label]} "
-                                f"{case.metric[1][label]} {signs}")
+                                f"{case.metric[1][label]} {second[0][label]} {second[1][label]} "
+                                f"{signs}")
     with open(os.path.join(args.out, "cases.txt"), "w") as handle:
         handle.write("\n".join(case_lines) + "\n")
     with open(os.path.join(args.out, "metrics.txt"), "w") as handle:

@@ -7,8 +7,9 @@ module tb_ane_fine_timing;
   localparam int unsigned METRIC_LATENCY = 21;
   // Detection and run end leave the packet detector 29 cycles after their sample
   localparam int unsigned DET_DELAY = 29;
-  // Latency from the metric of label p + N + W - 1 to the verdict, 7 cycles
-  // to the solve pipe and 31 through it
+  // Latency to the verdict from the metric of the label that carries the
+  // last second metric of the rule (p + N + N/16 + W - 1 + N/8), 7 cycles to
+  // the solve pipe and 31 through it
   localparam int unsigned VERDICT_LATENCY = 7 + 31;
   // From the metric of the first label past the window to the verdict, when
   // the energy rule has finished by then
@@ -183,7 +184,7 @@ module tb_ane_fine_timing;
     end
     n_fft = 512 << bw;
     log2_n = 9 + bw;
-    width = (bw == 0) ? 19 : (bw == 1) ? 37 : 74;
+    width = (bw == 0) ? 114 : (bw == 1) ? 227 : 454;
     cfo_slack = longint'(4) << (16 - log2_n);
 
     // A search left busy by the previous case would ignore this detection
@@ -198,7 +199,7 @@ module tb_ane_fine_timing;
     carrier.ant_mask <= 4'(mask);
     window <= 12'(win);
     bound_label <= SCNT_W'(base + bound);
-    last_label <= SCNT_W'(base + peak + n_fft + width - 1);
+    last_label <= SCNT_W'(base + peak + n_fft + n_fft / 16 + width - 1 + n_fft / 8);
     second_label <= SCNT_W'(base + peak + n_fft);
     close_label <= SCNT_W'(base + det_rel + win * n_fft / 64);
     clear_events <= 1'b1;
@@ -291,20 +292,20 @@ module tb_ane_fine_timing;
     // The verdict waits for the energy rule and for the end of the window, the
     // RSSI latch for the second label and for the end of the window
     check(last_cycle >= 0 && second_cycle >= 0 && close_cycle >= 0, $sformatf(
-          "%s: label p + N, p + N + W - 1 or the window end not seen", name));
+          "%s: label p + N, the rule's last or the window end not seen", name));
     decide_cycle  = (second_cycle > close_cycle) ? second_cycle : close_cycle;
     verdict_cycle = last_cycle + VERDICT_LATENCY;
     if (close_cycle + CLOSE_LATENCY > verdict_cycle) verdict_cycle = close_cycle + CLOSE_LATENCY;
     check(latch_cycle == decide_cycle + LATCH_LATENCY, $sformatf(
           "%s: RSSI latch %0d cycles after the decision", name, latch_cycle - decide_cycle));
     check(sync_cycle == verdict_cycle, $sformatf(
-          "%s: verdict %0d cycles after label p + N + W - 1 and %0d after the window, expected %0d",
+          "%s: verdict %0d cycles after the rule's last label and %0d after the window, expected %0d",
           name,
           sync_cycle - last_cycle,
           sync_cycle - close_cycle,
           verdict_cycle - last_cycle
           ));
-    $display("%s: found, T0 %0d, CFO error %0d, verdict %0d cycles after label p + N + W - 1",
+    $display("%s: found, T0 %0d, CFO error %0d, verdict %0d cycles after the rule's last label",
              name, t0_got, err, sync_cycle - last_cycle);
   endtask
 
