@@ -1,22 +1,37 @@
 #!/usr/bin/env python3
 """Stimulus and expected values for the sync testbench."""
 import argparse
+import sys
 from pathlib import Path
 
 import numpy as np
 
 import model
 
+sys.path.insert(0, str(Path(__file__).resolve().parents[3]))
+from dv.model import air, rx  # noqa: E402
+
 THRESH = 0x8000
 PLATEAU = 24
 WINDOW = 77
 DET_SLACK = 4
 FULL_SCALE = 2047
+BANDWIDTH = {0: 80, 1: 160, 2: 320}
 
 # Channels of this many taps of equal mean power, complex Gaussian and drawn anew for every
-# antenna, at the delays 0 to the CP 1/4 delay-spread limit
+# antenna, at the delays 0 to the count less one
 class EqualTaps(int):
     pass
+
+
+# Rayleigh paths of the given mean powers, drawn anew for every antenna
+class RayleighPaths(tuple):
+    pass
+
+
+# The accuracy page's three-path example, at 80 and at 320 MHz
+THREE_PATHS = {0: RayleighPaths(((0, 0.3), (40, 1.0), (112, 0.3))),
+               2: RayleighPaths(((0, 0.3), (160, 1.0), (448, 0.3)))}
 
 
 # name, bandwidth, antenna mask, SNR dB, CFO Hz, taps (delay, amplitude) or EqualTaps, level dBFS,
@@ -49,7 +64,29 @@ CASES = [
     ("dense160", 1, 0xF, 20.0, 0.0, EqualTaps(227), -22.0, 1616, "ppdu", 1),
     ("dense320", 2, 0xF, 20.0, 0.0, EqualTaps(454), -22.0, 3232, "ppdu", 1),
     ("tone80", 0, 0xF, 30.0, 0.0, [(0, 1.0)], -22.0, 0xFFFFFF00, "tone", 1),
+    ("three80", 0, 0xF, 35.0, 0.0, THREE_PATHS[0], -22.0, 8080, "ppdu", 1),
+    ("three320", 2, 0xF, 35.0, 0.0, THREE_PATHS[2], -22.0, 0xFFFFF320, "ppdu", 1),
+    ("cp8_80", 0, 0xF, 35.0, 0.0, EqualTaps(51), -22.0, 5180, "ppdu", 1),
+    ("cp8_160", 1, 0xF, 35.0, 0.0, EqualTaps(101), -22.0, 10116, "ppdu", 1),
+    ("cp8_320", 2, 0xF, 35.0, 0.0, EqualTaps(201), -22.0, 20132, "ppdu", 1),
+    ("cp4_80", 0, 0xF, 35.0, 0.0, EqualTaps(114), -22.0, 11480, "ppdu", 1),
+    ("cp4_160", 1, 0xF, 35.0, 0.0, EqualTaps(227), -22.0, 22716, "ppdu", 1),
+    ("cp4_320", 2, 0xF, 35.0, 0.0, EqualTaps(454), -22.0, 0x7FFFFE00, "ppdu", 1),
 ]
+
+# Window budget of T0 against the true first path (specification, operating limits, and the
+# accuracy page, FFT window placement). A path tau samples after T0 is clean while
+# -N/64 + drift <= tau <= CP - N/64 - drift, where the backoff N/64 takes the drift towards
+# later windows and the delay-spread limit CP - N/64 - drift that towards earlier ones. The
+# first path (tau = t - T0) gives the late bound T0 <= t + N/64 - drift, and the last path,
+# D samples after the first, the early bound T0 >= t + D - limit. Each long case is judged
+# at the CP whose limit its channel was built for, and checks both bounds. On the three-path
+# channel the early bound lies 1 and 5 samples ahead of the first path at 80 and 320 MHz,
+# and on equal taps at a limit it lies on the first path itself.
+DELAY_LIMIT = {(0, 1): 50, (1, 1): 100, (2, 1): 200, (0, 2): 113, (1, 2): 226, (2, 2): 453}
+DRIFT = {(0, 1): 6, (1, 1): 12, (2, 1): 24, (0, 2): 7, (1, 2): 14, (2, 2): 27}
+BUDGET_CP = {"three80": 2, "three320": 2, "cp8_80": 1, "cp8_160": 1, "cp8_320": 1,
+             "cp4_80": 2, "cp4_160": 2, "cp4_320": 2}
 
 # Cases armed only from this many samples after the start of the STF
 ARM_AT = {"latearm80": 524, "midarm160": 400}
@@ -122,6 +159,12 @@ def build(case, rng):
         for a in range(4):
             gains = (rng.standard_normal(taps) + 1j * rng.standard_normal(taps)) / np.sqrt(2 * taps)
             rx[:, a] = np.convolve(tx, gains)[:total]
+    elif isinstance(taps, RayleighPaths):
+        gain = sum(power for _, power in taps)
+        for a in range(4):
+            for delay, power in taps:
+                draw = (rng.standard_normal() + 1j * rng.standard_normal()) / np.sqrt(2)
+                rx[delay:, a] += draw * np.sqrt(power / gain) * tx[: total - delay]
     else:
         gain = sum(amp ** 2 for _, amp in taps)
         for a in range(4):
@@ -216,6 +259,54 @@ def check_margin(samples, mask, bw, det_index):
         raise SystemExit(f"restart case too close to the threshold: metric {metric.min() / 65536:.3f}")
 
 
+def t0_budget(case, t0_true):
+    """T0 range against the true first path: the window budget of a long case, and for every
+    other case N/64 either way, as on a compact channel. Cases on equal taps outside the long
+    set get none, and are checked against the golden T0 alone."""
+    name, bw, taps = case[0], case[1], case[5]
+    n_fft = model.MODES[bw][0]
+    if name in BUDGET_CP:
+        key = (bw, BUDGET_CP[name])
+        spread = taps - 1 if isinstance(taps, EqualTaps) else max(delay for delay, _ in taps)
+        return t0_true + spread - DELAY_LIMIT[key], t0_true + n_fft // 64 - DRIFT[key]
+    if isinstance(taps, EqualTaps):
+        return 0, -1
+    return t0_true - n_fft // 64, t0_true + n_fft // 64
+
+
+def golden_check(samples, case, det_index, coarse, run_end, power, t0):
+    """The bit-level model's T0 against the top-level model's search and rule.
+
+    rx.fine_timing runs on the same samples and detection with this model's references, which
+    round the LTF's phases to 8 bits and turn them by a 14-bit step, and must give the same
+    T0. With its own references, whose quadrants can differ on some taps, a different T0 is
+    reported only.
+    """
+    name, bw, mask = case[0], case[1], case[2]
+    num = air.NUMEROLOGY[BANDWIDTH[bw]]
+    options = dict(rx.DEFAULT_OPTIONS, ant_mask=mask, ft_window=WINDOW)
+    cfo = model.signed32(coarse) / 2 ** 32
+    x = samples.T.astype(complex)
+    references = [(model.ltf_reference(bw, coarse),
+                   model.ltf_reference(bw, coarse, model.second_offset(bw)), cfo)]
+    other = model.wrap_hypothesis(bw, coarse)
+    if other is not None:
+        references.append((other[1], other[2], cfo + model.signed32(other[0]) / 2 ** 32))
+    own = rx.timing_references
+    rx.timing_references = lambda *_: references
+    try:
+        timing = rx.fine_timing(x, num, options, det_index, cfo, run_end, float(power))
+    finally:
+        rx.timing_references = own
+    if timing is None or timing[0] != t0:
+        raise SystemExit(f"{name}: T0 {t0} here, {None if timing is None else timing[0]} by "
+                         f"rx.fine_timing with the same references")
+    timing = rx.fine_timing(x, num, options, det_index, cfo, run_end, float(power))
+    if timing is None or timing[0] != t0:
+        print(f"{name}: rx.fine_timing with its own references gives T0 "
+              f"{None if timing is None else timing[0]}")
+
+
 def write_samples(path, samples):
     lines = []
     for row in samples.astype(complex):
@@ -245,7 +336,7 @@ def main():
             samples, lead = confirmed_without(case, rng, samples, lead, "level", LONE_DRAWS)
         if case[8] == "tone":
             samples, lead = confirmed_without(case, rng, samples, lead, "floor", TONE_DRAWS)
-        if isinstance(case[5], EqualTaps):
+        if isinstance(case[5], EqualTaps) and name not in BUDGET_CP:
             samples, t0_true, cfo_true, lead = dense_drawn(case, rng, (samples, t0_true, cfo_true,
                                                                         lead))
         write_samples(out / f"samples_{index}.hex", samples)
@@ -275,6 +366,9 @@ def main():
             raise SystemExit(f"{name}: the model confirms a {case[8]}")
         equal_taps = isinstance(case[5], EqualTaps)
         flat = not equal_taps and len(case[5]) == 1
+        t0_lo, t0_hi = t0_budget(case, t0_true) if case[8] == "ppdu" else (0, -1)
+        if found:
+            golden_check(samples, case, det_index, coarse, run_end, power, t0)
         # The detection must fall inside the STF, between its first 2 periods and its end
         stf_lo = lead + 2 * n_fft // 16
         stf_hi = lead + n_fft + n_fft // 16
@@ -286,7 +380,7 @@ def main():
             t0 if found else 0, cfo if found else 0,
             t0_true if truth else 0, cfo_true if truth else 0,
             stf_lo, stf_hi, int(flat), armed, int(truth), restart_at, int(exact),
-            run_end if run_end is not None else -1, arm_at, int(not equal_taps),
+            run_end if run_end is not None else -1, arm_at, int(t0_hi >= t0_lo), t0_lo, t0_hi,
         ]
         # Coarse CFO and P of the samples around the golden detection, for a detection a
         # little off
@@ -300,6 +394,9 @@ def main():
             t0_err = t0 - t0_true
             cfo_err = model.signed32(cfo - cfo_true) * model.FS[bw] / 2 ** 32
             summary += f" t0_err={t0_err} cfo_err={cfo_err:.0f} Hz"
+            if t0_hi >= t0_lo:
+                inside = "inside" if t0_lo <= t0 <= t0_hi else "OUTSIDE"
+                summary += f" budget=[{t0_lo - t0_true}, {t0_hi - t0_true}] {inside}"
         if (found and equal_taps) or (det_ok and case[8] == "tone"):
             metric, peak = model.search(samples, mask, bw, det_index, WINDOW, coarse, run_end)[:2]
             square, floor = model.square_and_floor(metric, peak, bw)

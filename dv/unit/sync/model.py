@@ -11,11 +11,14 @@ SAFE_TONES = 7
 RUN_MARGIN_32 = 3
 # Detector power floor, mean power per sample over the lag
 POWER_FLOOR = 64
-# Energy window in labels (the delay-spread limit of CP 1/16 plus one), scale and clip of the rule
-ENERGY_WINDOW = {0: 19, 1: 37, 2: 74}
+# Energy window in labels (the delay-spread limit of CP 1/4 plus one), scale and clip of the rule,
+# the latest start after the peak in N/16 and the second reference's first LTF sample in N/8
+ENERGY_WINDOW = {0: 114, 1: 227, 2: 454}
 SCALE_BITS = 16
-CLIP_FLOORS = 4
-PEAK_CLIP_DIV = 16
+CLIP_FLOORS = 2
+PEAK_CLIP_DIV = 32
+LATE_STARTS_16 = 1
+SECOND_REF_8 = 1
 # Level test: q[p] 2^(2 sh) N must reach this many times A P, and floor test: q[p] must reach
 # this many floors F
 LEVEL_SCALE = 512
@@ -73,28 +76,35 @@ def preamble(bw, rng):
     return np.concatenate([stf, ltf[-quarter:], ltf, ltf, hdr[-quarter:], hdr])
 
 
-def ltf_phases(bw):
-    """Phases of the first 256 LTF samples in 2^-8 turn, rounded within the sample's quadrant."""
+def second_offset(bw):
+    """First LTF sample of the second reference."""
+    return SECOND_REF_8 * MODES[bw][0] // 8
+
+
+def ltf_phases(bw, first=0):
+    """Phases of 256 LTF samples from the given one in 2^-8 turn, rounded within the sample's
+    quadrant."""
     n_fft, k_max = MODES[bw]
-    head = to_time(ltf_freq(n_fft, k_max))[:TAPS]
+    head = to_time(ltf_freq(n_fft, k_max))[first:first + TAPS]
     steps = 1 << PHASE_BITS
     exact = np.angle(head) / (2 * np.pi) % 1.0
     low = np.floor(exact * 4).astype(int) * (steps // 4)
     return np.clip(np.round(exact * steps).astype(int) % steps, low, low + steps // 4 - 1)
 
 
-def ltf_reference(bw, coarse):
-    """Sign-quantized reference as +-1 +- j: the first 256 LTF samples turned by the coarse CFO."""
+def ltf_reference(bw, coarse, first=0):
+    """Sign-quantized reference as +-1 +- j: 256 LTF samples from the given one, each turned by
+    the coarse CFO times its tap index."""
     step = signed32(coarse) >> (32 - TURN_BITS)
     j = np.arange(TAPS)
-    phi = ((ltf_phases(bw) << (TURN_BITS - PHASE_BITS)) + j * step) % (1 << TURN_BITS)
+    phi = ((ltf_phases(bw, first) << (TURN_BITS - PHASE_BITS)) + j * step) % (1 << TURN_BITS)
     quadrant = phi >> (TURN_BITS - 2)
     return np.where((quadrant == 1) | (quadrant == 2), -1, 1) + 1j * np.where(quadrant >= 2, -1, 1)
 
 
 def wrap_hypothesis(bw, coarse):
     """Near the CFO wrap, the other side of the wrap: its offset from the coarse CFO as an NCO
-    step, and the reference of that hypothesis. Otherwise None."""
+    step, and the two references of that hypothesis. Otherwise None."""
     n_fft = MODES[bw][0]
     log2_n = n_fft.bit_length() - 1
     step = signed32(coarse) >> (32 - TURN_BITS)
@@ -105,8 +115,9 @@ def wrap_hypothesis(bw, coarse):
     # samples, a quarter turn per group, and nothing within a group.
     sign = -1 if step > 0 else 1
     group = np.arange(TAPS) // (n_fft // 64)
-    ref = ltf_reference(bw, coarse) * (1j ** ((sign * group) % 4))
-    return wrap32(sign * (16 << (32 - log2_n))), ref
+    turn = 1j ** ((sign * group) % 4)
+    second = ltf_reference(bw, coarse, second_offset(bw)) * turn
+    return wrap32(sign * (16 << (32 - log2_n))), ltf_reference(bw, coarse) * turn, second
 
 
 def correlate(x, ref):
@@ -147,16 +158,30 @@ def peak_clear(metric, peak, bw):
     return int(square[peak]) >= CLEAR_FLOORS * floor
 
 
-def energy_t0(metric, peak, bw):
-    """T0 by the specification's energy rule around the confirmed peak."""
+def lesser_square(metric, metric2, peak):
+    """q of every label: the smaller of the two metrics, each scaled by the primary peak's bit
+    length and saturated to 16 bits, squared."""
+    shift = max(0, int(metric[peak]).bit_length() - SCALE_BITS)
+    top = (1 << SCALE_BITS) - 1
+    first = np.minimum(metric.astype(np.int64) >> shift, top)
+    second = np.minimum(metric2.astype(np.int64) >> shift, top)
+    lesser = np.minimum(first, second)
+    return lesser * lesser
+
+
+def energy_t0(metric, metric2, peak, bw):
+    """T0 by the specification's energy rule around the confirmed peak, on the lesser metric."""
     n_fft = MODES[bw][0]
     width = ENERGY_WINDOW[bw]
-    square, floor = square_and_floor(metric, peak, bw)
+    square = lesser_square(metric, metric2, peak)
+    floor = int(np.sum(square[peak + n_fft // 4:peak + 3 * n_fft // 4])) // (n_fft // 2)
     clip = max(CLIP_FLOORS * floor, int(square[peak]) // PEAK_CLIP_DIV)
     clipped = np.maximum(square - clip, 0)
-    starts = range(peak - width + 1, peak + 1)
+    starts = range(peak - width + 1, peak + LATE_STARTS_16 * n_fft // 16 + 1)
     energy = [int(np.sum(clipped[s + n_fft:s + n_fft + width])) for s in starts]
     best = max(energy)
+    if best == 0:
+        return peak
     return [s for s, e in zip(starts, energy) if 16 * e >= 15 * best][-1]
 
 
@@ -230,19 +255,23 @@ def search_start(bw, det_index, window, run_end):
 
 
 def search(samples, mask, bw, det_index, window, coarse, run_end=None):
-    """Peak search of fine timing. Returns (metric, peak, correlations, CFO offset) of the
-    followed hypothesis on the label p + N, or None when the window holds no peak."""
+    """Peak search of fine timing. Returns (metric, peak, correlations, CFO offset, second
+    metric) of the followed hypothesis on the label p + N, or None when the window holds no
+    peak. The second metric of label s is that of the second reference's window from sample
+    s + N/8 on, zero where the samples end before it."""
     n_fft = MODES[bw][0]
     log2_n = n_fft.bit_length() - 1
     x = samples * np.array([(mask >> a) & 1 for a in range(4)])[None, :]
-    vecs = [correlate(x, ltf_reference(bw, coarse))]
+    refs = [(ltf_reference(bw, coarse), ltf_reference(bw, coarse, second_offset(bw)))]
     offsets = [0]
     other = wrap_hypothesis(bw, coarse)
     if other is not None:
-        vecs.append(correlate(x, other[1]))
+        refs.append((other[1], other[2]))
         offsets.append(other[0])
+    vecs = [correlate(x, ref) for ref, _ in refs]
     metrics = [np.sum(np.abs(vec), axis=1) for vec in vecs]
     count = len(metrics[0])
+    lag = second_offset(bw)
 
     # Each hypothesis keeps its own peak, and the larger one is followed to the second peak
     win_end = det_index + (window << (log2_n - 6))
@@ -262,7 +291,9 @@ def search(samples, mask, bw, det_index, window, coarse, run_end=None):
             continue
         sel = 1 if len(vecs) == 2 and peak_val[1] > peak_val[0] else 0
         if label == peak_pos[sel] + n_fft:
-            return metrics[sel], peak_pos[sel], vecs[sel], offsets[sel]
+            metric2 = np.zeros(count)
+            metric2[:count - lag] = np.sum(np.abs(correlate(x, refs[sel][1])), axis=1)[lag:]
+            return metrics[sel], peak_pos[sel], vecs[sel], offsets[sel], metric2
     return None
 
 
@@ -276,7 +307,7 @@ def fine_timing(samples, mask, bw, det_index, window, coarse, run_end=None, powe
     found = search(samples, mask, bw, det_index, window, coarse, run_end)
     if found is None:
         return False, None, None
-    metric, peak, vec, offset = found
+    metric, peak, vec, offset, metric2 = found
 
     # Confirmation by the second copy, the STF's level and the floor
     if not ratio_in_band(metric[peak], metric[peak + n_fft]):
@@ -285,7 +316,9 @@ def fine_timing(samples, mask, bw, det_index, window, coarse, run_end=None, powe
         return False, None, None
     if floor_test and not peak_clear(metric, peak, bw):
         return False, None, None
-    if peak + n_fft + ENERGY_WINDOW[bw] > len(metric):
+    # The latest start's window must end on a label whose second metric the samples hold
+    last = peak + n_fft + LATE_STARTS_16 * n_fft // 16 + ENERGY_WINDOW[bw] - 1
+    if last + second_offset(bw) >= len(metric):
         return False, None, None
 
     z = np.sum(vec[peak + n_fft] * np.conj(vec[peak]))
@@ -296,4 +329,4 @@ def fine_timing(samples, mask, bw, det_index, window, coarse, run_end=None, powe
     wrapped = diff & ((1 << width) - 1)
     if wrapped >> (width - 1):
         wrapped -= 1 << width
-    return True, energy_t0(metric, peak, bw), wrap32(base + wrapped)
+    return True, energy_t0(metric, metric2, peak, bw), wrap32(base + wrapped)

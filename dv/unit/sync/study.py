@@ -85,11 +85,18 @@ def trial(scenario, snr_db, rng):
         true_tones = coarse_tones + rng.uniform(-0.02, 0.02)
     coarse = model.wrap32(round(coarse_tones / n_fft * 2 ** 32))
     samples, t0 = receive(bw, delays, powers, fading, true_tones, snr_db, rng)
-    reference = model.wrap_hypothesis(bw, coarse)[1] if wrap else model.ltf_reference(bw, coarse)
+    if wrap:
+        reference, second = model.wrap_hypothesis(bw, coarse)[1:]
+    else:
+        reference = model.ltf_reference(bw, coarse)
+        second = model.ltf_reference(bw, coarse, model.second_offset(bw))
     metric = np.sum(np.abs(model.correlate(samples, reference)), axis=1)
+    lag = model.second_offset(bw)
+    metric2 = np.zeros_like(metric)
+    metric2[:len(metric) - lag] = np.sum(np.abs(model.correlate(samples, second)), axis=1)[lag:]
     first = int(np.floor(t0)) - n_fft // 8
     peak = first + int(np.argmax(metric[first:first + n_fft // 2]))
-    found = model.energy_t0(metric, peak, bw)
+    found = model.energy_t0(metric, metric2, peak, bw)
     paths = [t0 + d for d in delays]
     return found - (t0 + delays[0]), interference_db(found, paths, powers, bw, cp_fraction)
 

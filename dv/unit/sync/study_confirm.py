@@ -54,9 +54,10 @@ def search(samples, num, options, detected, coarse, run_end):
     window_end = detected + options["ft_window"] * n_fft // 64
     if run_end is not None and run_end + 3 * n_fft // 32 < window_end:
         first = run_end + 3 * n_fft // 32
-    last = window_end + n_fft + rx.FT_ENERGY_WINDOW[num.bw_mhz] + rx.FT_TAPS
+    last = (window_end + n_fft + n_fft // 16 + rx.FT_ENERGY_WINDOW[num.bw_mhz]
+            + rx.ref2_offset(num) + rx.FT_TAPS)
     best = None
-    for reference, _ in rx.timing_references(num, coarse):
+    for reference, _, _ in rx.timing_references(num, coarse):
         metric = np.sum(np.abs(rx.correlations(samples[:, :last], reference, ants)), axis=0)
         peak = first + int(np.argmax(metric[first:window_end]))
         if best is None or metric[peak] > best[0][best[1]]:
@@ -222,7 +223,7 @@ def noise_cell(job):
     noise = channel.awgn(rng, (4, length), NOISE_LSB ** 2)
     noise[antennas:] = 0.0
     samples = np.rint(noise.real) + 1j * np.rint(noise.imag)
-    reference, _ = rx.timing_references(num, rng.uniform(-7.0, 7.0) / n_fft)[0]
+    reference = rx.timing_references(num, rng.uniform(-7.0, 7.0) / n_fft)[0][0]
     metric = np.sum(np.abs(rx.correlations(samples, reference, ants)), axis=0)
     energy = np.concatenate([[0.0], np.cumsum(np.sum(np.abs(samples[ants]) ** 2, axis=0))])
     band = old_band = old = loud = clear = confirmed = 0

@@ -3,7 +3,7 @@ module tb_ane_sync;
   import ane_pkg::*;
 
   localparam int unsigned MAX_SAMPLES = 16384;
-  localparam int unsigned WATCHDOG_CYCLES = 400000;
+  localparam int unsigned WATCHDOG_CYCLES = 1200000;
   localparam int unsigned DRAIN_CYCLES = 200;
   localparam longint unsigned CFO_TRUTH_HZ = 5000;
   localparam int unsigned DET_SLACK = 4;
@@ -159,6 +159,7 @@ module tb_ane_sync;
     longint first_cnt, gold_det_index, gold_coarse, gold_t0, gold_cfo, true_t0, true_cfo;
     int stf_lo, stf_hi, flat, armed, truth, log2_n, n_fft, rate;
     int restart_at, det_exact, arm_at, t0_truth;
+    longint t0_lo, t0_hi;
     longint gold_run_end, run_end_index;
     bit armed_now;
     bit burst;
@@ -171,7 +172,7 @@ module tb_ane_sync;
 
     fields = $fscanf(
         fd,
-        "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
+        "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
         index,
         bw,
         mask,
@@ -198,7 +199,9 @@ module tb_ane_sync;
         det_exact,
         gold_run_end,
         arm_at,
-        t0_truth
+        t0_truth,
+        t0_lo,
+        t0_hi
     );
     for (int k = 0; k < 2 * DET_SLACK + 1; k++) begin
       fields += $fscanf(fd, "%d", coarse_near[k]);
@@ -206,7 +209,7 @@ module tb_ane_sync;
     for (int k = 0; k < 2 * DET_SLACK + 1; k++) begin
       fields += $fscanf(fd, "%d", power_near[k]);
     end
-    if (fields != 27 + 2 * (2 * DET_SLACK + 1)) begin
+    if (fields != 29 + 2 * (2 * DET_SLACK + 1)) begin
       $error("case file: %0d fields read", fields);
       $finish;
     end
@@ -333,11 +336,17 @@ module tb_ane_sync;
     check(!$isunknown(sync_seen.ltf_cnt
           ) && t0_index >= gold_t0 - T0_SLACK && t0_index <= gold_t0 + T0_SLACK, $sformatf(
           "%s: T0 %0d, golden %0d", name, t0_index, gold_t0));
-    // On equal taps up to the CP 1/4 limit the rule may place T0 after strong early paths, so
-    // those cases are checked against the golden T0 alone
+    // T0 against the true first path, within the case's range: the window budget on a long
+    // channel, N/64 either way on a compact one
     if ((check_t0_truth && t0_truth) || flat) begin
-      check(t0_index >= true_t0 - n_fft / 64 && t0_index <= true_t0 + n_fft / 64, $sformatf(
-            "%s: T0 %0d, earliest path at %0d", name, t0_index, true_t0));
+      check(t0_index >= t0_lo && t0_index <= t0_hi, $sformatf(
+            "%s: T0 %0d, earliest path at %0d, budget %0d to %0d",
+            name,
+            t0_index,
+            true_t0,
+            t0_lo - true_t0,
+            t0_hi - true_t0
+            ));
     end
     err = cfo_error(sync_seen.cfo, 32'(gold_cfo), log2_n);
     check(!$isunknown(sync_seen.cfo
