@@ -244,7 +244,8 @@ def fine_timing(samples, num, options, detected, coarse_cfo, run_end=None, power
     if run_end is not None and run_end + 3 * n_fft // 32 < window_end:
         first = run_end + 3 * n_fft // 32
     lag = ref2_offset(num)
-    last = window_end + n_fft + n_fft // 16 + FT_ENERGY_WINDOW[num.bw_mhz] + lag + FT_TAPS
+    last = (window_end + n_fft + n_fft // 16 + FT_ENERGY_WINDOW[num.bw_mhz] + n_fft // 128 + lag
+            + FT_TAPS)
     if last > samples.shape[1]:
         return None
 
@@ -718,7 +719,8 @@ def loss_window(samples, num, ants, peak, loss_shift, training, end):
     confirm = peak + n_fft + FT_TAPS - 1
     rssi = window((confirm + 1) // step * step - 1)
     limit = rssi >> loss_shift
-    verdict = confirm + n_fft // 16 + FT_ENERGY_WINDOW[num.bw_mhz] - 1 + ref2_offset(num)
+    verdict = (confirm + n_fft // 16 + FT_ENERGY_WINDOW[num.bw_mhz] + n_fft // 128 - 2
+               + ref2_offset(num))
     first = (verdict // step + 1) * step - 1
     counted = np.concatenate([[0], np.cumsum(training)])
     for last in range(first, min(end, samples.shape[1]), step):
