@@ -19,6 +19,12 @@ CLIP_FLOORS = 2
 PEAK_CLIP_DIV = 32
 LATE_STARTS_16 = 1
 SECOND_REF_8 = 1
+# Dense runs of N/64 labels: a clipped square counts where the run around it holds 3/32 of a
+# floor per label. The choice keeps 31/32 of the largest energy at 80 and 160 MHz, 15/16 at 320.
+RUN_64 = 1
+DENSE_NUM = 3
+DENSE_DEN = 32
+CHOICE = {0: (31, 32), 1: (31, 32), 2: (15, 16)}
 # Level test: q[p] 2^(2 sh) N must reach this many times A P, and floor test: q[p] must reach
 # this many floors F
 LEVEL_SCALE = 512
@@ -173,16 +179,35 @@ def energy_t0(metric, metric2, peak, bw):
     """T0 by the specification's energy rule around the confirmed peak, on the lesser metric."""
     n_fft = MODES[bw][0]
     width = ENERGY_WINDOW[bw]
+    run = RUN_64 * n_fft // 64
     square = lesser_square(metric, metric2, peak)
     floor = int(np.sum(square[peak + n_fft // 4:peak + 3 * n_fft // 4])) // (n_fft // 2)
     clip = max(CLIP_FLOORS * floor, int(square[peak]) // PEAK_CLIP_DIV)
     clipped = np.maximum(square - clip, 0)
+
+    # Gating by the run from M/2 labels before each label to M/2 - 1 after it
+    first = peak - width + 1 + n_fft
+    last = peak + LATE_STARTS_16 * n_fft // 16 + width - 1 + n_fft
+    kept = np.zeros_like(clipped)
+    for k in range(first, last + 1):
+        dense = int(np.sum(clipped[k - run // 2:k + run // 2]))
+        if DENSE_DEN * dense >= DENSE_NUM * run * floor:
+            kept[k] = clipped[k]
+
     starts = range(peak - width + 1, peak + LATE_STARTS_16 * n_fft // 16 + 1)
-    energy = [int(np.sum(clipped[s + n_fft:s + n_fft + width])) for s in starts]
+    energy = [int(np.sum(kept[s + n_fft:s + n_fft + width])) for s in starts]
     best = max(energy)
     if best == 0:
         return peak
-    return [s for s, e in zip(starts, energy) if 16 * e >= 15 * best][-1]
+    num, den = CHOICE[bw]
+    return [s for s, e in zip(starts, energy) if den * e >= num * best][-1]
+
+
+def last_label(peak, bw):
+    """Last label whose second metric the rule reads, on the second copy."""
+    n_fft = MODES[bw][0]
+    return (peak + n_fft + LATE_STARTS_16 * n_fft // 16 + ENERGY_WINDOW[bw] - 1
+            + RUN_64 * n_fft // 128 - 1)
 
 
 def wrap32(value):
@@ -316,9 +341,8 @@ def fine_timing(samples, mask, bw, det_index, window, coarse, run_end=None, powe
         return False, None, None
     if floor_test and not peak_clear(metric, peak, bw):
         return False, None, None
-    # The latest start's window must end on a label whose second metric the samples hold
-    last = peak + n_fft + LATE_STARTS_16 * n_fft // 16 + ENERGY_WINDOW[bw] - 1
-    if last + second_offset(bw) >= len(metric):
+    # The rule's last label must be one whose second metric the samples hold
+    if last_label(peak, bw) + second_offset(bw) >= len(metric):
         return False, None, None
 
     z = np.sum(vec[peak + n_fft] * np.conj(vec[peak]))
