@@ -323,13 +323,20 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", required=True)
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--cases", choices=("all", "compact", "long"), default="all",
+                        help="every case, all but the long channels judged by the window "
+                             "budget, or those alone")
     args = parser.parse_args()
     out = Path(args.out)
     out.mkdir(parents=True, exist_ok=True)
     rng = np.random.default_rng(args.seed)
+    if args.cases == "all":
+        cases = CASES
+    else:
+        cases = [case for case in CASES if (case[0] in BUDGET_CP) == (args.cases == "long")]
 
     rows = []
-    for index, case in enumerate(CASES):
+    for index, case in enumerate(cases):
         name, bw, mask = case[0], case[1], case[2]
         samples, t0_true, cfo_true, lead = build(case, rng)
         if case[8] == "lone":

@@ -1,4 +1,4 @@
-UNIT_TESTS += sync sync_earliest sync_collide
+UNIT_TESTS += sync sync_earliest sync_long sync_collide
 
 SYNC_SEEDS := 1 2 3
 
@@ -13,10 +13,17 @@ test-sync:
 	$(call SIM_RUN,dv/unit/sync/files.f,tb_ane_sync,5,+VEC_DIR=$(BUILD)/sync/seed3 \
 	  $(call SIM_RANDOM_STATE,5,ane_fine_timing)))
 
-# T0 against the earliest path on every channel, multipath included
+# T0 within N/64 of the earliest path on compact channels, multipath included
 test-sync_earliest:
-	@$(call RECORD,sync_earliest,$(PYTHON) dv/unit/sync/gen.py --seed 1 --out $(BUILD)/sync_earliest && \
+	@$(call RECORD,sync_earliest,$(PYTHON) dv/unit/sync/gen.py --seed 1 --cases compact --out $(BUILD)/sync_earliest && \
 	  $(call SIM_RUN,dv/unit/sync/files.f,tb_ane_sync,1,+VEC_DIR=$(BUILD)/sync_earliest +T0_TRUTH))
+
+# T0 on long channels (the three-path example and equal taps at the CP 1/8 and 1/4
+# delay-spread limits, four antennas, 35 dB) within the window budget: no later than the
+# first path plus N/64 less the drift, and no earlier than the last path less the limit
+test-sync_long:
+	@$(call RECORD,sync_long,$(PYTHON) dv/unit/sync/gen.py --seed 1 --cases long --out $(BUILD)/sync_long && \
+	  $(call SIM_RUN,dv/unit/sync/files.f,tb_ane_sync,1,+VEC_DIR=$(BUILD)/sync_long +T0_TRUTH))
 
 # Seed 1 with a register-file model that returns an unknown word when a read
 # meets the write of its address, so no delay line may rely on the old word
