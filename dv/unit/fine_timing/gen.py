@@ -4,7 +4,7 @@ import argparse
 import os
 import sys
 from dataclasses import dataclass
-from math import isqrt
+from math import gcd, isqrt
 
 import numpy as np
 
@@ -26,6 +26,10 @@ QUIET_POWER = 1_000_000
 FIXUP_LABELS = 4
 # Random cases whose P lies above the level of their peak
 FAINT_SHARE = 0.15
+# Peak labels after the detection whose second label lies past the recommended window
+ONE_COPY_AHEAD = {80: 200, 160: 300, 320: 600}
+# Floor Fm of the lesser metric in the gating cases, above the clip of a peak of 20,000
+GATE_FLOOR = 7_000_000
 
 
 @dataclass
@@ -78,9 +82,28 @@ class Case:
 
 
 def last_offset(num):
-    """Labels from the peak to the one played with the last second metric of its rule."""
+    """Labels from the peak to the one played with the last second metric of its rule, the
+    last label of the energy span and the M/2 - 1 after it that its dense run reads."""
     n_fft = num.n_fft
-    return n_fft + n_fft // 16 + rx.FT_ENERGY_WINDOW[num.bw_mhz] - 1 + rx.ref2_offset(num)
+    return (n_fft + n_fft // 16 + rx.FT_ENERGY_WINDOW[num.bw_mhz] - 1 + n_fft // 128 - 1
+            + rx.ref2_offset(num))
+
+
+def run_labels(bw):
+    """M, the labels of a dense run."""
+    return air.NUMEROLOGY[bw].n_fft // 64
+
+
+def gate(bw, floor):
+    """The least G that keeps a label: 32 G >= 3 M Fm, rounded up."""
+    return -(-rx.FT_DENSE_NUM * run_labels(bw) * floor // rx.FT_DENSE_DEN)
+
+
+def choice_ratio(bw):
+    """k of the choice: a later start holding A wins over an earlier one holding A + B
+    exactly while A >= k B (31 at 80 and 160 MHz, 15 at 320 MHz)."""
+    num, den = rx.FT_CHOICE[bw]
+    return num // (den - num)
 
 
 def alt_enabled(case):
@@ -425,40 +448,45 @@ def floor_cases(rng):
     return cases
 
 
-def tie_values(short, floor_clip):
-    """Sizes that put a case exactly on the 15/16 choice, or short of it.
+def tie_values(bw, short, floor_clip):
+    """Sizes that put a case exactly on the choice of its bandwidth, or short of it.
 
     The peak m[p] = V gives q[p] = V^2, the second copy of the peak V2 and an
-    earlier path u, both in the two metrics, so that with the clip c
-    V2^2 - c = 15 (u^2 - c) - short. The clip is floor(V^2 / 32), or with
-    floor_clip an even value above it (up to twice), which the case's floor
-    then gives as 2 Fm. An even clip leaves 15 u^2 - V2^2 - short a multiple
-    of 4 only for an even short, so that case is two short. Returns
+    earlier path u, both in the two metrics, so that with the clip c and the
+    choice's k, V2^2 - c = k (u^2 - c) - short. The clip is floor(V^2 / 32), or
+    with floor_clip an even value above it (up to twice), which the case's floor
+    then gives as 2 Fm. An even clip leaves k u^2 - V2^2 - short a multiple of 4
+    only for an even short, so that case is two short. The path keeps twice what
+    its dense run needs, so that the gating does not decide. Returns
     (V, V2, u, c).
     """
+    ratio = choice_ratio(bw)
     for value in range(12_000, 40_000):
         peak_clip = value * value // 32
         for second in range(value // 2 + 1, 2 * value):
             if floor_clip:
-                low = isqrt((second * second + 14 * peak_clip) // 15)
+                low = isqrt((second * second + (ratio - 1) * peak_clip) // ratio)
                 for path in range(low, low + 64):
-                    excess = 15 * path * path - second * second - short
-                    clip = excess // 14
-                    if (excess % 14 == 0 and clip % 2 == 0 and peak_clip < clip <= 2 * peak_clip
-                            and clip < path * path):
+                    excess = ratio * path * path - second * second - short
+                    clip = excess // (ratio - 1)
+                    if (excess % (ratio - 1) == 0 and clip % 2 == 0
+                            and peak_clip < clip <= 2 * peak_clip
+                            and path * path - clip >= 2 * gate(bw, clip // 2)):
                         return value, second, path, clip
             else:
-                total = second * second + 14 * peak_clip + short
-                path = isqrt(total // 15)
-                if 15 * path * path == total:
+                total = second * second + (ratio - 1) * peak_clip + short
+                path = isqrt(total // ratio)
+                floor = (peak_clip - 1) // 2
+                if (ratio * path * path == total
+                        and path * path - peak_clip >= 2 * gate(bw, floor)):
                     return value, second, path, peak_clip
-    raise SystemExit("no sizes on the 15/16 choice")
+    raise SystemExit(f"no sizes on the choice at {bw} MHz")
 
 
 def rule_cases(rng):
     """Edges of the T0 rule: a peak on a sidelobe ahead of the channel, a path W - 1 labels
-    before the peak, the clip and the 15/16 choice on their exact edges, labels where one
-    metric is smaller than the other, and the second metric of each hypothesis.
+    before the peak, the clip and the choice of each bandwidth on their exact edges, labels
+    where one metric is smaller than the other, and the second metric of each hypothesis.
 
     Each case names the T0 that it is built for, as an offset from the peak, and the model
     must give it.
@@ -503,15 +531,21 @@ def rule_cases(rng):
             both_copies(case, 0, label - early, peak // 2)
             both_copies(case, 0, label, peak)
 
-    # The 15/16 choice on its edge and one short of it, with the clip of the peak a step
-    # above twice the floor, and with twice the floor a step above the clip of the peak
+    # The choice on its edge and short of it: 31/32 at 80 MHz with the clip of the peak a step
+    # above twice the floor and with twice the floor a step above the clip of the peak, and at
+    # 160 MHz, and 15/16 at 320 MHz
     gap = 60
-    for suffix, short, floor_clip in (("peak_clip_tie", 0, False), ("peak_clip_short", 1, False),
-                                      ("floor_clip_tie", 0, True), ("floor_clip_short", 2, True)):
-        value, second, path, clip = tie_values(short, floor_clip)
-        case = new(f"choice_{suffix}", -gap if short else 0)
+    for bw, suffix, short, floor_clip in ((80, "peak_clip_tie", 0, False),
+                                          (80, "peak_clip_short", 1, False),
+                                          (80, "floor_clip_tie", 0, True),
+                                          (80, "floor_clip_short", 2, True),
+                                          (160, "tie", 0, False), (160, "short", 1, False),
+                                          (320, "tie", 0, False), (320, "short", 1, False)):
+        value, second, path, clip = tie_values(bw, short, floor_clip)
+        name = f"choice_{suffix}" if bw == 80 else f"choice{bw}_{suffix}"
+        case = new(name, -gap if short else 0, bw=bw)
         n_fft = case.num.n_fft
-        label = case.det + 200
+        label = case.det + ONE_COPY_AHEAD[bw]
         put(case, 0, label, value)
         put(case, 0, label + n_fft, second)
         put(case, 0, label + n_fft - gap, path)
@@ -521,6 +555,18 @@ def rule_cases(rng):
         floor_labels = label + n_fft // 4 + np.arange(half)
         case.metric[0][floor_labels] = values
         case.metric2[0][floor_labels] = values
+
+    # An early path of 1/23 of the later energy: 31/32 keeps it at 80 and 160 MHz, and 15/16
+    # at 320 MHz does not
+    for bw in (80, 160, 320):
+        case = new(f"choice_between{bw}", 0 if choice_ratio(bw) < 23 else -gap, bw=bw)
+        n_fft = case.num.n_fft
+        label = case.det + ONE_COPY_AHEAD[bw]
+        value, second = 20_000, 19_000
+        clip = value * value // 32
+        put(case, 0, label, value)
+        put(case, 0, label + n_fft, second)
+        put(case, 0, label + n_fft - gap, isqrt(clip + (second * second - clip) // 23))
 
     # One metric smaller than the other: sidelobes of one reference cut by the other, early
     # paths that the smaller metric keeps below or lifts above 1/15 of the peak, and the
@@ -580,13 +626,133 @@ def rule_cases(rng):
     return cases
 
 
+def exact_run(bw, count):
+    """A floor Fm and the metrics of count labels whose clipped squares at the clip 2 Fm sum
+    to the gate exactly, 32 G = 3 M Fm. The squares sum to Fm (64 count + 3 M) / 32, so each
+    metric is a multiple of the prime left in that factor."""
+    run = run_labels(bw)
+    factor = 64 * count + 3 * run
+    prime = factor // gcd(32, factor)
+    scale = 32 // gcd(32, factor)
+    low = isqrt(GATE_FLOOR // (scale * prime * count))
+    steps = [low + k for k in range(count)]
+    floor = scale * prime * sum(step * step for step in steps)
+    values = [prime * step for step in steps]
+    clipped = [value * value - 2 * floor for value in values]
+    if min(clipped) <= 0 or rx.FT_DENSE_DEN * sum(clipped) != rx.FT_DENSE_NUM * run * floor:
+        raise SystemExit(f"no exact run of {count} at {bw} MHz")
+    return floor, values
+
+
+def gating_cases(rng):
+    """Edges of the dense-run gating at every bandwidth.
+
+    The peak of 20,000 in both metrics has its second label past the window,
+    and the lesser metric's floor Fm sits near GATE_FLOOR, so the clip is
+    2 Fm. The primary's floor labels are half as large again, so a gate or a
+    clip on its F instead of Fm would give another T0. On the second copy the
+    label of the peak carries a clipped square A in the second metric, and the
+    cases add early paths of clipped square B (the offsets below are from the
+    peak's second label):
+    * a lone label 60 labels early exactly on the gate, kept, and one metric
+      step below it, dropped although it lies above the clip,
+    * two labels M/2 - 1 apart that only together reach the gate, on it and
+      one step below,
+    * a label below the gate on the span's first label, kept by a path M/2
+      labels before the span and dropped with that path M/2 + 1 before,
+    * a label below the gate on the span's last label, kept by a path M/2 - 1
+      labels after the span and dropped with it M/2 after. A strong path at
+      N/16 makes the latest start win only with that label.
+
+    Each case names the T0 that it is built for, as an offset from the peak.
+    """
+    cases = []
+    base = 5_000_000
+    peak = 20_000
+
+    def new(name, want, bw, floor):
+        nonlocal base
+        case = Case(name=name, bw=bw, coarse=tones(bw, 3.3), base=base)
+        base += 40_000
+        background(rng, case, 40, 120)
+        case.want = want
+        n_fft = case.num.n_fft
+        label = case.det + ONE_COPY_AHEAD[bw]
+        if 2 * floor <= peak * peak // rx.FT_CLIP_PEAK:
+            raise SystemExit(f"{name}: the clip of the peak lies above 2 Fm")
+        put(case, 0, label, peak)
+        half = n_fft // 2
+        values = rng.permutation(np.array(squares_summing_to(floor * half + half - 1, half),
+                                          dtype=np.int64))
+        floor_labels = label + n_fft // 4 + np.arange(half)
+        case.metric[0][floor_labels] = values * 3 // 2
+        case.metric2[0][floor_labels] = values
+        cases.append(case)
+        return case, label + n_fft
+
+    def path(case, label, clipped, floor):
+        """A label of both metrics whose clipped square is clipped or just below."""
+        value = isqrt(2 * floor + int(clipped))
+        if value * value <= 2 * floor:
+            raise SystemExit(f"{case.name}: a path at or below the clip")
+        put(case, 0, label, value)
+
+    def second_peak(case, second, clipped, floor):
+        """The peak's second label: the primary inside the ratio band, the second metric
+        with the clipped square A."""
+        put(case, 0, second, peak * 19 // 20, isqrt(2 * floor + int(clipped)))
+
+    for bw in (80, 160, 320):
+        n_fft = air.NUMEROLOGY[bw].n_fft
+        width = rx.FT_ENERGY_WINDOW[bw]
+        run = run_labels(bw)
+
+        # Lone label on the gate and one step below
+        floor, (value,) = exact_run(bw, 1)
+        least = gate(bw, floor)
+        for suffix, step, want in (("at", 0, -60), ("below", 1, 0)):
+            case, second = new(f"gate{bw}_lone_{suffix}", want, bw, floor)
+            second_peak(case, second, 3 * least, floor)
+            put(case, 0, second - 60, value - step)
+
+        # Two labels that reach the gate together, and one step below
+        floor, (first_value, last_value) = exact_run(bw, 2)
+        least = gate(bw, floor)
+        for suffix, step, want in (("at", 0, -60), ("below", 1, 0)):
+            case, second = new(f"gate{bw}_run_{suffix}", want, bw, floor)
+            second_peak(case, second, 3 * least, floor)
+            put(case, 0, second - 60, first_value)
+            put(case, 0, second - 60 + run // 2 - 1, last_value - step)
+
+        # The span's first label, held up by a path M/2 labels before the span or not
+        floor = exact_run(bw, 1)[0]
+        least = gate(bw, floor)
+        first = 1 - width
+        for suffix, outside, want in (("in", run // 2, first), ("out", run // 2 + 1, 0)):
+            case, second = new(f"gate{bw}_span_first_{suffix}", want, bw, floor)
+            second_peak(case, second, 2 * least, floor)
+            path(case, second + first, 0.6 * least, floor)
+            path(case, second + first - outside, 0.6 * least, floor)
+
+        # The span's last label, held up by a path M/2 - 1 labels after the span or not
+        late = 25 if choice_ratio(bw) == 31 else 13
+        last = n_fft // 16 + width - 1
+        for suffix, outside, want in (("in", run // 2 - 1, n_fft // 16), ("out", run // 2, 0)):
+            case, second = new(f"gate{bw}_span_last_{suffix}", want, bw, floor)
+            second_peak(case, second, 1.2 * least, floor)
+            path(case, second + n_fft // 16, late * least, floor)
+            path(case, second + last, 0.6 * least, floor)
+            path(case, second + last + outside, 0.6 * least, floor)
+    return cases
+
+
 def late_cases(rng):
     """Second labels and energy windows inside the search window, at 80 MHz.
 
     With the reset window (labels 64 to 679) and N = 512, a peak before label
     168 has its second label inside the window. A window of 140 ends at label
-    1183 and holds the whole energy span (the label p + 721 played with its
-    last second metric) of a peak before label 463.
+    1183 and holds the whole energy span (the label p + 724 played with the
+    last second metric of its rule) of a peak before label 460.
     """
     cases = []
     base = 2_000_000
@@ -622,7 +788,7 @@ def late_cases(rng):
         put(case, 0, label + 512 - 3, peak * 2 // 5)
         put(case, 0, label + 512, peak * 19 // 20)
 
-    # A record close to the last label (805) of the earlier choice's energy
+    # A record close to the last label (808) of the earlier choice's energy
     # window, whose result leaves the energy pipe after the choice has moved.
     # The window of 140 holds that label.
     last = 84 + last_offset(air.NUMEROLOGY[80])
@@ -729,7 +895,8 @@ def main():
         cases = late_cases(rng)
     else:
         cases = (named_cases(rng) + floor_cases(np.random.default_rng([args.seed, 1]))
-                 + rule_cases(np.random.default_rng([args.seed, 2])))
+                 + rule_cases(np.random.default_rng([args.seed, 2]))
+                 + gating_cases(np.random.default_rng([args.seed, 3])))
         # The first draws cross the sign bit and the wrap of the sample count
         bases = [2**31 - 1500, 2**32 - 700] + [3_000_000 + 20_000 * k for k in range(3 * args.draws)]
         for index in range(args.draws):

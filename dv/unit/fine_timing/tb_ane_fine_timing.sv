@@ -8,8 +8,8 @@ module tb_ane_fine_timing;
   // Detection and run end leave the packet detector 29 cycles after their sample
   localparam int unsigned DET_DELAY = 29;
   // Latency to the verdict from the metric of the label that carries the
-  // last second metric of the rule (p + N + N/16 + W - 1 + N/8), 7 cycles to
-  // the solve pipe and 31 through it
+  // last second metric of the rule (p + N + N/16 + W - 1 + M/2 - 1 + N/8),
+  // 7 cycles to the solve pipe and 31 through it
   localparam int unsigned VERDICT_LATENCY = 7 + 31;
   // From the metric of the first label past the window to the verdict, when
   // the energy rule has finished by then
@@ -199,7 +199,8 @@ module tb_ane_fine_timing;
     carrier.ant_mask <= 4'(mask);
     window <= 12'(win);
     bound_label <= SCNT_W'(base + bound);
-    last_label <= SCNT_W'(base + peak + n_fft + n_fft / 16 + width - 1 + n_fft / 8);
+    last_label <= SCNT_W'(base + peak + n_fft + n_fft / 16 + width - 1 + n_fft / 128 - 1 +
+                          n_fft / 8);
     second_label <= SCNT_W'(base + peak + n_fft);
     close_label <= SCNT_W'(base + det_rel + win * n_fft / 64);
     clear_events <= 1'b1;
