@@ -272,13 +272,14 @@ antennas, at 10 and 35 dB per tone, on 20 PPDUs per case. The accuracy page
   within -32.4 dB, and at most 5 of 20 per case leak more.
 
 The verdict leaves fine timing once the second metric of the label
-``p + N + N/16 + W - 1`` has been seen (at the sample
-``p + 17N/16 + N/8 + W + 254``) and the search window has ended. With the
-recommended ``FT_WINDOW`` of 77 the window always ends first, because it
-ends at most ``77N/64`` labels after ``p``, less than the
-``19N/16 + W - 1`` labels after ``p`` at which that second metric arrives.
-The verdict then comes ``3N/16 + W - 1`` labels after the confirmation's
-label ``p + N`` (209, 418 and 837 samples, 2.6 us at every bandwidth).
+``p + N + N/16 + W + N/128 - 2`` has been seen (at the sample
+``p + 17N/16 + N/8 + N/128 + W + 253``) and the search window has ended.
+With the recommended ``FT_WINDOW`` of 77 the window always ends first,
+because it ends at most ``77N/64`` labels after ``p``, less than the
+``19N/16 + W + N/128 - 2`` labels after ``p`` at which that second metric
+arrives. The verdict then comes ``3N/16 + W + N/128 - 2`` labels after the
+confirmation's label ``p + N`` (212, 425 and 852 samples, 2.7 us at every
+bandwidth).
 
 The level test compares the peak with the detector's power sum ``P`` on
 the detecting sample, the sum of ``|x|^2`` over the last N/16 samples and

@@ -261,8 +261,8 @@ can still move. It moves only on a new record, and a new record lies on the
 label being searched, so every label that the final ``p`` needs comes after
 the label at which ``p`` became the choice. These are ``p + N`` for the
 confirmation and the fine CFO, ``p + N/4`` to ``p + 3N/4 - 1`` for the floors
-and ``p + N - W + 1`` to ``p + N + N/16 + W - 1`` for the energy windows,
-whose second metrics arrive N/8 labels later. Nothing
+and ``p + N - W + 1 - M/2`` to ``p + N + N/16 + W + M/2 - 2`` for the energy
+rule (``M = N/64``), whose second metrics arrive N/8 labels later. Nothing
 seen before the present choice is ever needed, so the search only keeps
 what the present choice has seen so far, and starts afresh each time the
 choice moves:
@@ -270,8 +270,8 @@ choice moves:
 * at the label ``p + N`` it takes ``m[p + N]``, the confirmation and the
   correlations, even inside the window, unless a record on that label moves
   the choice there,
-* when the energy rule finishes on ``p + N + N/16 + W - 1`` it takes ``T0``,
-  again even inside the window,
+* when the energy rule finishes on ``p + N + N/16 + W + M/2 - 2`` it takes
+  ``T0``, again even inside the window,
 * a move of the choice drops both.
 
 The first label past the window ends the search. If the second label has
@@ -284,7 +284,7 @@ already gone by.
 
 A result of the energy rule comes with the label of the peak that it
 belongs to, and only a result for the present peak is taken. This matters
-when the choice moves just after the last energy label, because the result
+when the choice moves just after the rule's last label, because the result
 of the old peak then leaves the energy pipe a few cycles after the move.
 ``a_solve_on_present_choice`` records the peak label of every result that
 is taken and checks, while the fine CFO is solved, that ``T0`` came from a
@@ -299,30 +299,48 @@ of the two is squared in a multiplier of its own stage, which gives ``q``.
 The primary's own square ``q1`` serves the tests of the peak. Accumulators
 sum ``q1`` and ``q`` over the N/2 labels from ``p + N/4`` on, and their top
 bits (a shift by ``log2 N - 1``) give the floors ``F`` and ``Fm``. The clip
-level ``c`` is the larger of ``2 Fm`` and ``q[p] / 32``. The floors are
-complete at the label ``p + 3N/4 - 1``, 16, 31 and 60 labels before the
-energy span at 80, 160 and 320 MHz, and
+level ``c`` is the larger of ``2 Fm`` and ``q[p] / 32``, and the run level
+is ``3 M Fm``, formed beside it with a shift by ``log2 M``. The floors are
+complete at the label ``p + 3N/4 - 1``, 12, 23 and 44 labels before the
+span of the rule at 80, 160 and 320 MHz, and
 ``a_floor_before_energy`` checks that the floor of the present peak is
-complete when the first label of its span enters the energy pipe. A move of
+complete, and the clip and the run level have settled, when the first label
+of its span enters the energy pipe. A move of
 the choice clears the accumulators and recomputes ``sh``, and nothing is
-lost, because the floor span starts N/4 labels after the new peak. From the
-label ``p + N - W + 1`` on, ``r = max(q - c, 0)`` enters a running sum that
-holds the last ``W`` values of ``r``. The value that leaves the sum comes
-from a ring of 256 words of 64 bits, two labels to a word, in two
-``fakeregfile_128x64`` tiles behind the RAM wrapper. From the label
-``p + N`` to ``p + N + N/16 + W - 1`` each sum is the window energy
+lost, because the floor span starts N/4 labels after the new peak.
+
+From the label ``p + N - W + 1 - M/2`` on, ``r = max(q - c, 0)`` enters a
+line of the last 32 values of ``r`` (flops, shifted once per label) and a
+running sum ``G`` of the last ``M``, which drops the value ``M`` labels
+back. When ``r`` of label ``j`` enters, ``G`` is complete for the label
+``k = j - M/2 + 1``, whose ``r`` the line holds ``M/2 - 1`` places back. One
+stage later ``32 G >= 3 M Fm`` is compared, and ``r[k]`` is kept where it
+holds and set to zero otherwise. The taps for ``M`` of 8, 16 and 32 are
+chosen by the carrier. ``a_run_drops_m_back`` and ``a_window_takes_centre``
+follow the labels along a copy of the line in simulation code and check
+that both taps give the labels they should.
+
+From the label ``k = p + N - W + 1`` on, the kept values enter a second
+running sum that holds the last ``W`` of them. The value that leaves the sum
+comes from a ring of 256 words of 64 bits, two labels to a word, in two
+``fakeregfile_128x64`` tiles behind the RAM wrapper. The ring is read four
+stages ahead of its write, for a label ``W`` back, so a read never meets a
+write of its word (``a_ring_no_collision``). From ``k = p + N`` to
+``p + N + N/16 + W - 1`` each sum is the window energy
 ``E[s]`` of one start ``s``, oldest first, for the starts ``p - W + 1`` to
 ``p + N/16``. We keep the largest sum ``Emax`` and the candidate start. A
 sum above ``Emax`` becomes the new ``Emax`` and its start the candidate,
-and any other sum with ``16 E >= 15 Emax`` also moves the candidate to its
+and any other sum with ``32 E >= 31 Emax`` (``32 E >= 30 Emax`` at 320 MHz,
+the rule's 15/16) also moves the candidate to its
 start. Because later starts always win, the last candidate is the latest
-start that holds 15/16 of the final ``Emax``, exactly as the rule asks,
-without storing the sums. ``15 Emax`` is kept in a register next to
-``Emax``, so the compare is one subtraction. The sum holds the last ``W``
-values only if every label of the span enters once and in order.
-``a_sum_starts_at_first`` checks that the first label into the sum after a
-peak is ``p + N - W + 1``, and ``a_sum_labels_in_order`` that each later
-one is the one after the last.
+start that holds the share of the final ``Emax``, exactly as the rule asks,
+without storing the sums. ``31 Emax`` (or ``30 Emax``) is kept in a register
+next to ``Emax``, so the compare is one subtraction. The line and the sums
+hold the right labels only if every label of the span enters once and in
+order. ``a_run_starts_at_first`` and ``a_sum_starts_at_first`` check the
+first label into each sum after a peak, ``p + N - W + 1 - M/2`` and
+``p + N - W + 1``, and ``a_run_labels_in_order`` and
+``a_sum_labels_in_order`` that each later one is the one after the last.
 
 Both tests of the peak are made beside ``q1[p]`` in ``ane_fine_energy``.
 ``ane_fine_timing`` takes ``P`` on ``i_det_power`` with the detection and
@@ -354,23 +372,23 @@ it checks that the sum holds N/2 labels and that the verdict is
    * - Carrier
      - ``W`` (labels)
      - Floor span
-     - Last energy label
+     - Last label of the rule
      - Its second metric arrives with label
    * - 80 MHz
      - 114
      - ``p + 128 .. p + 383``
-     - ``p + 657``
-     - ``p + 721``
+     - ``p + 660``
+     - ``p + 724``
    * - 160 MHz
      - 227
      - ``p + 256 .. p + 767``
-     - ``p + 1314``
-     - ``p + 1442``
+     - ``p + 1321``
+     - ``p + 1449``
    * - 320 MHz
      - 454
      - ``p + 512 .. p + 1535``
-     - ``p + 2629``
-     - ``p + 2885``
+     - ``p + 2644``
+     - ``p + 2900``
 
 The restart after the run end is there for the guard. The guard repeats the
 end of the LTF, so a correlator sidelobe in the guard is confirmed N samples
@@ -415,14 +433,14 @@ buffer's last N samples lie on the LTF. When ``p + N`` lies inside the
 window, the decision and the pulse wait for the first label past the window,
 and the RSSI then also covers the samples after the LTF up to that label.
 
-The solve pipe for the fine CFO starts when the energy rule is done, a few
-cycles after the metric that brings the second metric of the last energy
+The solve pipe for the fine CFO starts when the energy rule is done, 9
+cycles after the metric that brings the second metric of the rule's last
 label (the last column of the table above), or 1 cycle after the metric of
 the first label past the window if that comes later, and ``o_sync`` follows
-31 cycles after the start. With the recommended window the window always
+31 cycles after the start, 40 cycles after that metric. With the recommended window the window always
 ends first (specification, symbol timing), so the verdict leaves about
-``3N/16 + W - 1`` labels after ``p + N`` (209, 418 and 837 labels, about
-2.6 us at every size). Only a larger ``FT_WINDOW`` can make a peak wait for
+``3N/16 + W + M/2 - 2`` labels after ``p + N`` (212, 425 and 852 labels,
+about 2.7 us at every size). Only a larger ``FT_WINDOW`` can make a peak wait for
 the end of the window. ``o_busy`` is
 high from the detection to the verdict, and a detection that arrives while
 busy is ignored, so the arming logic should keep the detector disarmed
@@ -511,7 +529,9 @@ Word lengths
    * - Scaled metrics ``u1`` and ``u2``, squares ``q1`` and ``q``
      - 16 and 32 bits unsigned
    * - Floor sum, window energy ``E``
-     - 42 and 40 bits unsigned, exact
+     - 42 and 41 bits unsigned, exact
+   * - Run sum ``G`` and run level ``3 M Fm``
+     - 37 and 39 bits unsigned, exact
    * - Floor ``F`` and ``2 F`` of the floor test
      - 32 and 33 bits unsigned, exact
    * - Level test ``A P`` and shifted ``q1[p]``

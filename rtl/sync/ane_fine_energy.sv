@@ -2,11 +2,13 @@
 // scaled by the bit length of the primary peak, the primary is delayed by N/8
 // labels to meet the second metric of the same label, and the lesser of the
 // two is squared. Its excess over a clip level (from its own floor and its
-// peak) is summed over a running window of W labels on the second LTF copy,
-// and the latest window start that holds 15/16 of the largest window energy
-// is T0. The primary peak's scaled square, shifted back by its scale, is
-// weighed against the detector's power sum for the level test, and against
-// twice the primary floor for the floor test.
+// peak) counts only where the N/64 labels around it hold 3/32 of the floor
+// each, and the kept excess is summed over a running window of W labels on
+// the second LTF copy. The latest window start that holds 31/32 of the
+// largest window energy (15/16 at 320 MHz) is T0. The primary peak's scaled
+// square, shifted back by its scale, is weighed against the detector's power
+// sum for the level test, and against twice the primary floor for the floor
+// test.
 module ane_fine_energy
   import ane_pkg::*;
 #(
@@ -48,7 +50,15 @@ module ane_fine_energy
   localparam int unsigned WIN_MAX = 454;
   localparam int unsigned WIN_LEN_W = $clog2(WIN_MAX + 1);
   localparam int unsigned ENERGY_W = SQUARE_W + WIN_LEN_W;
-  localparam int unsigned ENERGY_X16_W = ENERGY_W + 4;
+  localparam int unsigned CHOICE_LOG2 = 5;
+  localparam int unsigned CHOICE_W = ENERGY_W + CHOICE_LOG2;
+  localparam int unsigned RUN_MAX = FFT_N_MAX / 64;
+  localparam int unsigned RUN_SHARE_LOG2 = 6;
+  localparam int unsigned RUN_SUM_W = SQUARE_W + $clog2(RUN_MAX);
+  localparam int unsigned DENSE_NUM = 3;
+  localparam int unsigned DENSE_DEN_LOG2 = 5;
+  localparam int unsigned DENSE_W = SQUARE_W + $clog2(DENSE_NUM + 1) + $clog2(RUN_MAX);
+  localparam int unsigned DENSE_X32_W = RUN_SUM_W + DENSE_DEN_LOG2;
   localparam int unsigned LAG2_MAX = FFT_N_MAX / 8;
   localparam int unsigned LAG2_AW = $clog2(LAG2_MAX);
   localparam int unsigned RING_LABELS = 2 ** $clog2(WIN_MAX + 1);
@@ -64,10 +74,14 @@ module ane_fine_energy
   logic [LOG2_W-1:0] log2_n;
   logic [SIZE_W-1:0] n_fft;
   logic [WIN_LEN_W-1:0] energy_len;
-  logic [SCNT_W-1:0] energy_len_r;
   logic [SCNT_W-1:0] lag2_r;
   logic [SCNT_W-1:0] floor_first_r;
   logic [SCNT_W-1:0] floor_end_r;
+  logic [SCNT_W-1:0] run_first_r;
+  logic [SCNT_W-1:0] run_drop_r;
+  logic [SCNT_W-1:0] centre_lag_r;
+  logic [SCNT_W-1:0] ring_lag_r;
+  logic [SCNT_W-1:0] start_lag_r;
   logic [SCNT_W-1:0] energy_first_r;
   logic [SCNT_W-1:0] energy_last_r;
   logic [SCNT_W-1:0] energy_full_r;
@@ -84,15 +98,26 @@ module ane_fine_energy
     endcase
   end
 
-  // Label offsets from the peak: floor span, energy span, first complete window
+  // Label offsets from the peak, all of the label whose clipped square enters
+  // the pipe. The window takes the square M/2 - 1 labels back, once the run of
+  // M = N/64 labels around it is complete.
+  logic [SCNT_W-1:0] half_run;
+
+  assign half_run = SCNT_W'(n_fft >> 7);
+
   always_ff @(posedge i_clk) begin
-    energy_len_r <= SCNT_W'(energy_len);
     lag2_r <= SCNT_W'(n_fft >> 3);
     floor_first_r <= SCNT_W'(n_fft >> 2);
     floor_end_r <= SCNT_W'(n_fft >> 2) * 3;
-    energy_first_r <= SCNT_W'(n_fft) - SCNT_W'(energy_len) + 1'b1;
-    energy_last_r <= SCNT_W'(n_fft) + SCNT_W'(n_fft >> 4) + SCNT_W'(energy_len) - 1'b1;
-    energy_full_r <= SCNT_W'(n_fft);
+    run_first_r <= SCNT_W'(n_fft) - SCNT_W'(energy_len) + 1'b1 - half_run;
+    run_drop_r <= SCNT_W'(n_fft) - SCNT_W'(energy_len) + 1'b1 + half_run;
+    centre_lag_r <= half_run - 1'b1;
+    ring_lag_r <= SCNT_W'(energy_len) + half_run - 1'b1;
+    start_lag_r <= SCNT_W'(energy_len) + half_run - SCNT_W'(2);
+    energy_first_r <= SCNT_W'(n_fft) - SCNT_W'(energy_len) + half_run;
+    energy_last_r <= SCNT_W'(n_fft) + SCNT_W'(n_fft >> 4) + SCNT_W'(energy_len) + half_run
+        - SCNT_W'(2);
+    energy_full_r <= SCNT_W'(n_fft) + half_run - 1'b1;
   end
 
   // Scale from the bit length of the chosen peak
@@ -214,18 +239,18 @@ module ane_fine_energy
       .o_rd_data(lag2_scaled)
   );
 
-  // Ring of the clipped squares of the last W labels, two labels to a word.
-  // The entry that leaves the window is read two stages ahead of the write,
-  // so a read never meets a write of its word.
+  // Ring of the kept squares of the last W labels, two labels to a word. The
+  // entry that leaves the window is read four stages ahead of the write, so a
+  // read never meets a write of its word.
   logic [RING_AW:0] old_label;
   logic ring_wr_en;
   logic [RING_W-1:0] ring_rd_data;
   logic [SQUARE_W-1:0] ring_low_r;
-  logic [SCNT_W-1:0] b3_label_r;
-  logic [SQUARE_W-1:0] b3_excess_r;
-  logic b3_step;
+  logic [SCNT_W-1:0] b5_window_label_r;
+  logic [SQUARE_W-1:0] b5_kept_r;
+  logic b5_step;
 
-  assign old_label = (RING_AW + 1)'(s1_pair_label_r - energy_len_r);
+  assign old_label = (RING_AW + 1)'(s1_pair_label_r - ring_lag_r);
 
   ane_ram_1r1w #(
       .DEPTH(RING_DEPTH),
@@ -233,8 +258,8 @@ module ane_fine_energy
   ) u_ring_ram (
       .i_clk    (i_clk),
       .i_wr_en  (ring_wr_en),
-      .i_wr_addr(b3_label_r[RING_AW:1]),
-      .i_wr_data({b3_excess_r, ring_low_r}),
+      .i_wr_addr(b5_window_label_r[RING_AW:1]),
+      .i_wr_data({b5_kept_r, ring_low_r}),
       .i_rd_en  (s1_valid_r),
       .i_rd_addr(old_label[RING_AW:1]),
       .o_rd_data(ring_rd_data)
@@ -253,6 +278,8 @@ module ane_fine_energy
   logic b2_old_high_r;
   logic b2_peak_r;
   logic b2_floor_r;
+  logic b2_run_r;
+  logic b2_run_drop_r;
   logic b2_energy_r;
   logic b2_full_r;
   logic b2_drop_r;
@@ -279,6 +306,8 @@ module ane_fine_energy
     b2_old_high_r <= old_label[0];
     b2_peak_r <= s1_pair_offset_r == '0;
     b2_floor_r <= s1_pair_offset_r >= floor_first_r && s1_pair_offset_r < floor_end_r;
+    b2_run_r <= s1_pair_offset_r >= run_first_r && s1_pair_offset_r <= energy_last_r;
+    b2_run_drop_r <= s1_pair_offset_r >= run_drop_r;
     b2_energy_r <= s1_pair_offset_r >= energy_first_r && s1_pair_offset_r <= energy_last_r;
     b2_full_r <= s1_pair_offset_r >= energy_full_r;
     b2_drop_r <= s1_pair_offset_r > energy_full_r;
@@ -311,15 +340,22 @@ module ane_fine_energy
     clear_r <= (SQUARE_W + 1)'(peak_square_r) >= floor_twice;
   end
 
-  // Floor of the lesser metric and the clip, max(2 Fm, q[p] / 32). The clip
-  // settles three cycles after the last floor label, at least N/4 - W + 2
-  // labels before the first energy label.
+  // Floor of the lesser metric, the clip max(2 Fm, q[p] / 32) and the run
+  // level 3 M Fm. Both settle three cycles after the last floor label, at
+  // least N/4 - W - M/2 + 2 labels (12 at 80 MHz) before the first label of
+  // the span.
   logic [FLOOR_SUM_W-1:0] lesser_sum_r;
   logic [SQUARE_W-1:0] lesser_peak_r;
   logic [SQUARE_W-1:0] lesser_mean_r;
   logic [CLIP_W-1:0] floor_clip;
   logic [CLIP_W-1:0] peak_clip;
   logic [CLIP_W-1:0] clip_r;
+  logic [DENSE_W-1:0] dense_floor;
+  logic [DENSE_W-1:0] dense_level_r;
+  logic [LOG2_W-1:0] run_log2;
+
+  assign dense_floor = DENSE_W'(lesser_mean_r) * DENSE_W'(DENSE_NUM);
+  assign run_log2 = log2_n - LOG2_W'(RUN_SHARE_LOG2);
 
   assign floor_clip = CLIP_W'(lesser_mean_r) << CLIP_FLOORS_LOG2;
   assign peak_clip  = CLIP_W'(lesser_peak_r >> PEAK_CLIP_LOG2);
@@ -336,12 +372,18 @@ module ane_fine_energy
   always_ff @(posedge i_clk) begin
     lesser_mean_r <= SQUARE_W'(lesser_sum_r >> (log2_n - 1'b1));
     clip_r <= floor_clip > peak_clip ? floor_clip : peak_clip;
+    dense_level_r <= dense_floor << run_log2;
   end
+
 
   // Stage 3: excess over the clip and the square that leaves the window
   logic b3_valid_r;
+  logic [SCNT_W-1:0] b3_label_r;
+  logic [SQUARE_W-1:0] b3_excess_r;
   logic [SQUARE_W-1:0] b3_old_r;
   logic b3_peak_r;
+  logic b3_run_r;
+  logic b3_run_drop_r;
   logic b3_energy_r;
   logic b3_full_r;
   logic b3_drop_r;
@@ -360,42 +402,72 @@ module ane_fine_energy
     b3_excess_r <= CLIP_W'(b2_square_r) > clip_r ? SQUARE_W'(CLIP_W'(b2_square_r) - clip_r) : '0;
     b3_old_r <= b2_old_high_r ? ring_rd_data[RING_W-1:SQUARE_W] : ring_rd_data[SQUARE_W-1:0];
     b3_peak_r <= b2_peak_r;
+    b3_run_r <= b2_run_r;
+    b3_run_drop_r <= b2_run_drop_r;
     b3_energy_r <= b2_energy_r;
     b3_full_r <= b2_full_r;
     b3_drop_r <= b2_drop_r;
     b3_last_r <= b2_last_r;
   end
 
-  // Ring write, an even label waits for the odd one after it
-  assign b3_step = b3_valid_r && b3_energy_r;
-  assign ring_wr_en = b3_step && b3_label_r[0];
+  // Line of the last M excesses. The run sum drops the one M labels back, and
+  // the window takes the one M/2 - 1 labels back, whose run is then complete.
+  logic b3_run_step;
+  logic [SQUARE_W-1:0] run_line_r[RUN_MAX];
+  logic [SQUARE_W-1:0] run_leaving;
+  logic [SQUARE_W-1:0] run_centre;
+
+  assign b3_run_step = b3_valid_r && b3_run_r;
 
   always_ff @(posedge i_clk) begin
-    if (b3_step && !b3_label_r[0]) begin
-      ring_low_r <= b3_excess_r;
+    if (b3_run_step) begin
+      run_line_r[0] <= b3_excess_r;
+      for (int unsigned i = 1; i < RUN_MAX; i++) begin
+        run_line_r[i] <= run_line_r[i-1];
+      end
     end
   end
 
-  // Running sum over the last W labels of the energy span. W squares below
-  // 2^32 need 9 bits more.
-  logic [ENERGY_W-1:0] window_sum_r;
+  always_comb begin
+    case (i_bw)
+      BW_80: begin
+        run_leaving = run_line_r[RUN_MAX/4-1];
+        run_centre  = run_line_r[RUN_MAX/8-2];
+      end
+      BW_160: begin
+        run_leaving = run_line_r[RUN_MAX/2-1];
+        run_centre  = run_line_r[RUN_MAX/4-2];
+      end
+      default: begin
+        run_leaving = run_line_r[RUN_MAX-1];
+        run_centre  = run_line_r[RUN_MAX/2-2];
+      end
+    endcase
+  end
+
+  // Run sum G over the M labels from M/2 before the centre to M/2 - 1 after
+  // it. M squares below 2^32 need 5 bits more.
+  logic [RUN_SUM_W-1:0] run_sum_r;
 
   always_ff @(posedge i_clk) begin
     if (b3_valid_r && b3_peak_r) begin
-      window_sum_r <= '0;
-    end else if (b3_step) begin
-      window_sum_r <= window_sum_r + ENERGY_W'(b3_excess_r)
-          - (b3_drop_r ? ENERGY_W'(b3_old_r) : '0);
+      run_sum_r <= '0;
+    end else if (b3_run_step) begin
+      run_sum_r <= run_sum_r + RUN_SUM_W'(b3_excess_r)
+          - (b3_run_drop_r ? RUN_SUM_W'(run_leaving) : '0);
     end
   end
 
-  // Stage 4: the window sum of the start W - 1 + N labels back
+  // Stage 4: the excess of the run's centre
   logic b4_valid_r;
-  logic b4_ready_r;
-  logic b4_peak_r;
-  logic b4_last_r;
   logic [SCNT_W-1:0] b4_label_r;
-  logic [SCNT_W-1:0] b4_start_r;
+  logic [SQUARE_W-1:0] b4_centre_r;
+  logic [SQUARE_W-1:0] b4_old_r;
+  logic b4_peak_r;
+  logic b4_energy_r;
+  logic b4_full_r;
+  logic b4_drop_r;
+  logic b4_last_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -406,23 +478,28 @@ module ane_fine_energy
   end
 
   always_ff @(posedge i_clk) begin
-    b4_ready_r <= b3_step && b3_full_r;
-    b4_peak_r  <= b3_peak_r;
-    b4_last_r  <= b3_last_r;
-    b4_label_r <= b3_label_r;
-    b4_start_r <= b3_label_r - i_lag_n - energy_len_r + 1'b1;
+    b4_label_r  <= b3_label_r;
+    b4_centre_r <= run_centre;
+    b4_old_r    <= b3_old_r;
+    b4_peak_r   <= b3_peak_r;
+    b4_energy_r <= b3_energy_r;
+    b4_full_r   <= b3_full_r;
+    b4_drop_r   <= b3_drop_r;
+    b4_last_r   <= b3_last_r;
   end
 
-  // Stage 5: the energy times 15 for the next compares
+  // Stage 5: the centre's excess kept where 32 G >= 3 M Fm
+  logic dense;
   logic b5_valid_r;
-  logic b5_ready_r;
-  logic b5_peak_r;
-  logic b5_last_r;
-  logic b5_nonzero_r;
   logic [SCNT_W-1:0] b5_label_r;
-  logic [SCNT_W-1:0] b5_start_r;
-  logic [ENERGY_W-1:0] b5_energy_r;
-  logic [ENERGY_X16_W-1:0] b5_energy_x15_r;
+  logic [SQUARE_W-1:0] b5_old_r;
+  logic b5_peak_r;
+  logic b5_energy_r;
+  logic b5_full_r;
+  logic b5_drop_r;
+  logic b5_last_r;
+
+  assign dense = (DENSE_X32_W'(run_sum_r) << DENSE_DEN_LOG2) >= DENSE_X32_W'(dense_level_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -433,42 +510,127 @@ module ane_fine_energy
   end
 
   always_ff @(posedge i_clk) begin
-    b5_ready_r <= b4_ready_r;
-    b5_peak_r <= b4_peak_r;
-    b5_last_r <= b4_last_r;
-    b5_nonzero_r <= window_sum_r != '0;
     b5_label_r <= b4_label_r;
-    b5_start_r <= b4_start_r;
-    b5_energy_r <= window_sum_r;
-    b5_energy_x15_r <= (ENERGY_X16_W'(window_sum_r) << 4) - ENERGY_X16_W'(window_sum_r);
+    b5_window_label_r <= b4_label_r - centre_lag_r;
+    b5_kept_r <= dense ? b4_centre_r : '0;
+    b5_old_r <= b4_old_r;
+    b5_peak_r <= b4_peak_r;
+    b5_energy_r <= b4_energy_r;
+    b5_full_r <= b4_full_r;
+    b5_drop_r <= b4_drop_r;
+    b5_last_r <= b4_last_r;
   end
 
-  // Stage 6: largest energy and the latest start within 15/16 of it. T0
-  // stays on the peak while every window is empty.
+  // Ring write, an even label waits for the odd one after it
+  assign b5_step = b5_valid_r && b5_energy_r;
+  assign ring_wr_en = b5_step && b5_window_label_r[0];
+
+  always_ff @(posedge i_clk) begin
+    if (b5_step && !b5_window_label_r[0]) begin
+      ring_low_r <= b5_kept_r;
+    end
+  end
+
+  // Running sum over the last W labels of the energy span. W squares below
+  // 2^32 need 9 bits more.
+  logic [ENERGY_W-1:0] window_sum_r;
+
+  always_ff @(posedge i_clk) begin
+    if (b5_valid_r && b5_peak_r) begin
+      window_sum_r <= '0;
+    end else if (b5_step) begin
+      window_sum_r <= window_sum_r + ENERGY_W'(b5_kept_r)
+          - (b5_drop_r ? ENERGY_W'(b5_old_r) : '0);
+    end
+  end
+
+  // Stage 6: the window sum of the start W - 1 + N labels before the centre
+  logic b6_valid_r;
+  logic b6_ready_r;
+  logic b6_peak_r;
+  logic b6_last_r;
+  logic [SCNT_W-1:0] b6_label_r;
+  logic [SCNT_W-1:0] b6_start_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      b6_valid_r <= 1'b0;
+    end else begin
+      b6_valid_r <= b5_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    b6_ready_r <= b5_step && b5_full_r;
+    b6_peak_r  <= b5_peak_r;
+    b6_last_r  <= b5_last_r;
+    b6_label_r <= b5_label_r;
+    b6_start_r <= b5_label_r - i_lag_n - start_lag_r;
+  end
+
+  // Stage 7: the energy times 31 (30 at 320 MHz) for the next compares
+  logic [CHOICE_W-1:0] energy_x32;
+  logic [CHOICE_W-1:0] energy_less;
+  logic b7_valid_r;
+  logic b7_ready_r;
+  logic b7_peak_r;
+  logic b7_last_r;
+  logic b7_nonzero_r;
+  logic [SCNT_W-1:0] b7_label_r;
+  logic [SCNT_W-1:0] b7_start_r;
+  logic [ENERGY_W-1:0] b7_energy_r;
+  logic [CHOICE_W-1:0] b7_energy_near_r;
+
+  assign energy_x32  = CHOICE_W'(window_sum_r) << CHOICE_LOG2;
+  assign energy_less = i_bw == BW_320 ? CHOICE_W'(window_sum_r) << 1 : CHOICE_W'(window_sum_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      b7_valid_r <= 1'b0;
+    end else begin
+      b7_valid_r <= b6_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    b7_ready_r <= b6_ready_r;
+    b7_peak_r <= b6_peak_r;
+    b7_last_r <= b6_last_r;
+    b7_nonzero_r <= window_sum_r != '0;
+    b7_label_r <= b6_label_r;
+    b7_start_r <= b6_start_r;
+    b7_energy_r <= window_sum_r;
+    b7_energy_near_r <= energy_x32 - energy_less;
+  end
+
+  // Stage 8: largest energy and the latest start with 32 E >= 31 Emax (30
+  // Emax at 320 MHz, the rule's 15/16). T0 stays on the peak while every
+  // window is empty.
   logic [ENERGY_W-1:0] energy_max_r;
-  logic [ENERGY_X16_W-1:0] energy_max_x15_r;
+  logic [CHOICE_W-1:0] energy_max_near_r;
   logic [SCNT_W-1:0] energy_start_r;
   logic [SCNT_W-1:0] energy_peak_r;
   logic energy_done_r;
   logic energy_above;
   logic energy_near;
 
-  assign energy_above = b5_energy_r > energy_max_r;
-  assign energy_near  = b5_nonzero_r && (ENERGY_X16_W'(b5_energy_r) << 4) >= energy_max_x15_r;
+  assign energy_above = b7_energy_r > energy_max_r;
+  assign energy_near = b7_nonzero_r
+      && (CHOICE_W'(b7_energy_r) << CHOICE_LOG2) >= energy_max_near_r;
 
   always_ff @(posedge i_clk) begin
-    if (b5_valid_r && b5_peak_r) begin
+    if (b7_valid_r && b7_peak_r) begin
       energy_max_r <= '0;
-      energy_max_x15_r <= '0;
-      energy_peak_r <= b5_label_r;
-      energy_start_r <= b5_label_r;
-    end else if (b5_valid_r && b5_ready_r) begin
+      energy_max_near_r <= '0;
+      energy_peak_r <= b7_label_r;
+      energy_start_r <= b7_label_r;
+    end else if (b7_valid_r && b7_ready_r) begin
       if (energy_above) begin
-        energy_max_r <= b5_energy_r;
-        energy_max_x15_r <= b5_energy_x15_r;
+        energy_max_r <= b7_energy_r;
+        energy_max_near_r <= b7_energy_near_r;
       end
       if (energy_above || energy_near) begin
-        energy_start_r <= b5_start_r;
+        energy_start_r <= b7_start_r;
       end
     end
   end
@@ -477,7 +639,7 @@ module ane_fine_energy
     if (!i_rst_n) begin
       energy_done_r <= 1'b0;
     end else begin
-      energy_done_r <= b5_valid_r && b5_ready_r && b5_last_r;
+      energy_done_r <= b7_valid_r && b7_ready_r && b7_last_r;
     end
   end
 
@@ -489,6 +651,13 @@ module ane_fine_energy
   // The ring must hold a whole window and the label ahead of it
   if (RING_LABELS < WIN_MAX + 2) begin : g_ring_check
     $error("ane_fine_energy: ring of %0d labels for a window of %0d", RING_LABELS, WIN_MAX);
+  end
+
+  // The taps of the run line follow M = N/64 at each carrier
+  if (32'(fft_size(BW_80)) >> RUN_SHARE_LOG2 != RUN_MAX / 4
+      || 32'(fft_size(BW_160)) >> RUN_SHARE_LOG2 != RUN_MAX / 2
+      || 32'(fft_size(BW_320)) >> RUN_SHARE_LOG2 != RUN_MAX) begin : g_run_check
+    $error("ane_fine_energy: run line of %0d labels for runs of N/64", RUN_MAX);
   end
 
   // The peak goes with the result, so the caller can tell a result of an earlier peak
@@ -518,20 +687,32 @@ module ane_fine_energy
       s1_valid_r && s1_pair_offset_r <= energy_last_r |-> lag2_label_rd_r == s1_pair_label_r)
   else $error("ane_fine_energy: primary of label %0d delayed N/8", $sampled(lag2_label_rd_r));
 
-  // Labels into the running sum since the last peak
-  logic sum_open_r;
-  logic [SCNT_W-1:0] sum_label_r;
+  // Labels into the run sum and into the window sum since the last peak
+  logic run_open_r;
+  logic window_open_r;
+  logic [SCNT_W-1:0] run_label_r;
+  logic [SCNT_W-1:0] window_label_r;
   logic [SCNT_W-1:0] a2_offset_r;
   logic [SCNT_W-1:0] b2_offset_r;
   logic [SCNT_W-1:0] b3_offset_r;
+  logic [SCNT_W-1:0] b4_offset_r;
+  logic [SCNT_W-1:0] b5_offset_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      sum_open_r <= 1'b0;
-    end else if (b3_valid_r && b3_peak_r) begin
-      sum_open_r <= 1'b0;
-    end else if (b3_step) begin
-      sum_open_r <= 1'b1;
+      run_open_r <= 1'b0;
+      window_open_r <= 1'b0;
+    end else begin
+      if (b3_valid_r && b3_peak_r) begin
+        run_open_r <= 1'b0;
+      end else if (b3_run_step) begin
+        run_open_r <= 1'b1;
+      end
+      if (b5_valid_r && b5_peak_r) begin
+        window_open_r <= 1'b0;
+      end else if (b5_step) begin
+        window_open_r <= 1'b1;
+      end
     end
   end
 
@@ -539,25 +720,67 @@ module ane_fine_energy
     a2_offset_r <= s1_offset_r;
     b2_offset_r <= s1_pair_offset_r;
     b3_offset_r <= b2_offset_r;
-    if (b3_step) begin
-      sum_label_r <= b3_label_r;
+    b4_offset_r <= b3_offset_r;
+    b5_offset_r <= b4_offset_r;
+    if (b3_run_step) begin
+      run_label_r <= b3_label_r;
+    end
+    if (b5_step) begin
+      window_label_r <= b5_window_label_r;
     end
   end
 
-  // The sum and its ring hold the last W labels only if every label enters
-  // once and in order
+  // The line and both sums hold the labels they should only if every label
+  // enters once and in order
+  a_run_labels_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      b3_run_step && run_open_r |-> b3_label_r == run_label_r + 1'b1)
+  else $error("ane_fine_energy: label %0d into the run sum out of order", $sampled(b3_label_r));
+
+  a_run_starts_at_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      b3_run_step && !run_open_r |-> b3_offset_r == run_first_r)
+  else $error("ane_fine_energy: run sum starts %0d labels after the peak", $sampled(b3_offset_r));
+
   a_sum_labels_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      b3_step && sum_open_r |-> b3_label_r == sum_label_r + 1'b1)
-  else $error("ane_fine_energy: label %0d into the sum out of order", $sampled(b3_label_r));
+      b5_step && window_open_r |-> b5_window_label_r == window_label_r + 1'b1)
+  else $error("ane_fine_energy: label %0d into the sum out of order", $sampled(b5_window_label_r));
 
   a_sum_starts_at_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      b3_step && !sum_open_r |-> b3_offset_r == energy_first_r)
-  else $error("ane_fine_energy: sum starts %0d labels after the peak", $sampled(b3_offset_r));
+      b5_step && !window_open_r |-> b5_offset_r == energy_first_r)
+  else $error("ane_fine_energy: sum starts %0d labels after the peak", $sampled(b5_offset_r));
 
-  // Both floors of the present peak are complete, and the clip has settled,
-  // before its energy span enters
+  // Labels along the run line, to check its taps
+  logic [SCNT_W-1:0] run_label_line_r[RUN_MAX];
+  logic [SCNT_W-1:0] run_leaving_label;
+  logic [SCNT_W-1:0] run_centre_label;
+
+  always_ff @(posedge i_clk) begin
+    if (b3_run_step) begin
+      run_label_line_r[0] <= b3_label_r;
+      for (int unsigned i = 1; i < RUN_MAX; i++) begin
+        run_label_line_r[i] <= run_label_line_r[i-1];
+      end
+    end
+  end
+
+  assign run_leaving_label = run_label_line_r[2*half_run-1];
+  assign run_centre_label  = run_label_line_r[centre_lag_r-1];
+
+  a_run_drops_m_back :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      b3_run_step && b3_run_drop_r |-> run_leaving_label == b3_label_r - (half_run << 1))
+  else $error("ane_fine_energy: run sum drops label %0d", $sampled(run_leaving_label));
+
+  a_window_takes_centre :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      b3_valid_r && b3_energy_r |-> run_centre_label == b3_label_r - centre_lag_r)
+  else $error("ane_fine_energy: window takes label %0d", $sampled(run_centre_label));
+
+  // Both floors of the present peak are complete, and the clip and the run
+  // level have settled, before its span enters
   localparam int unsigned CLIP_SETTLE = 2;
 
   logic floor_done_r;
@@ -586,15 +809,18 @@ module ane_fine_energy
 
   a_floor_before_energy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      b2_valid_r && b2_offset_r == energy_first_r |-> floor_done_r && clip_settle_r[CLIP_SETTLE-1])
+      b2_valid_r && b2_offset_r == run_first_r |-> floor_done_r && clip_settle_r[CLIP_SETTLE-1])
   else $error("ane_fine_energy: energy span before the floor of its peak");
 
   // No read of the ring meets a write of its word in the energy span
   a_ring_no_collision :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       s1_valid_r && ring_wr_en && s1_pair_offset_r <= energy_last_r
-      |-> old_label[RING_AW:1] != b3_label_r[RING_AW:1])
-  else $error("ane_fine_energy: ring read and write of word %0d", $sampled(b3_label_r[RING_AW:1]));
+      |-> old_label[RING_AW:1] != b5_window_label_r[RING_AW:1])
+  else
+    $error(
+        "ane_fine_energy: ring read and write of word %0d", $sampled(b5_window_label_r[RING_AW:1])
+    );
 `endif
 
 endmodule

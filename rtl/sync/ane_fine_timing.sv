@@ -531,8 +531,8 @@ module ane_fine_timing
       energy_take |-> t0_from_first <= energy_len - 1'b1 + SCNT_W'(n_fft >> 4))
   else $error("ane_fine_timing: T0 %0d labels before the peak", signed'(t0_lead));
 
-  // The result needs the second metric of label p + N + N/16 + W - 1, which comes
-  // with the primary of N/8 labels later
+  // The result needs the second metric of label p + N + N/16 + W - 1 + M/2 - 1
+  // (M = N/64), which comes with the primary of N/8 labels later
   always_ff @(posedge i_clk) begin
     if (energy_valid) begin
       energy_fed_label_r <= metric_label_r;
@@ -544,7 +544,7 @@ module ane_fine_timing
   a_energy_after_last_label :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       energy_take |-> energy_fed_offset >= lag_n_r + SCNT_W'(n_fft >> 4) + energy_len - 1'b1
-      + SCNT_W'(n_fft >> 3) && !energy_fed_offset[SCNT_W-1])
+      + SCNT_W'(n_fft >> 7) - 1'b1 + SCNT_W'(n_fft >> 3) && !energy_fed_offset[SCNT_W-1])
   else $error("ane_fine_timing: T0 decided %0d labels after its peak", energy_fed_offset);
 
   // Peak label of the energy result behind t0_r, taken in this search
