@@ -98,9 +98,9 @@ module ane_fine_energy
     endcase
   end
 
-  // Label offsets from the peak, all of the label whose clipped square enters
-  // the pipe. The window takes the square M/2 - 1 labels back, once the run of
-  // M = N/64 labels around it is complete.
+  // Label offsets from the peak, all counted on the label whose clipped square
+  // enters the run sum. The window takes the square M/2 - 1 labels back, once
+  // its run of M = N/64 labels is complete.
   logic [SCNT_W-1:0] half_run;
 
   assign half_run = SCNT_W'(n_fft >> 7);
@@ -358,7 +358,7 @@ module ane_fine_energy
   assign run_log2 = log2_n - LOG2_W'(RUN_SHARE_LOG2);
 
   assign floor_clip = CLIP_W'(lesser_mean_r) << CLIP_FLOORS_LOG2;
-  assign peak_clip  = CLIP_W'(lesser_peak_r >> PEAK_CLIP_LOG2);
+  assign peak_clip = CLIP_W'(lesser_peak_r >> PEAK_CLIP_LOG2);
 
   always_ff @(posedge i_clk) begin
     if (b2_valid_r && b2_peak_r) begin
@@ -374,7 +374,6 @@ module ane_fine_energy
     clip_r <= floor_clip > peak_clip ? floor_clip : peak_clip;
     dense_level_r <= dense_floor << run_log2;
   end
-
 
   // Stage 3: excess over the clip and the square that leaves the window
   logic b3_valid_r;
@@ -410,8 +409,9 @@ module ane_fine_energy
     b3_last_r <= b2_last_r;
   end
 
-  // Line of the last M excesses. The run sum drops the one M labels back, and
-  // the window takes the one M/2 - 1 labels back, whose run is then complete.
+  // Line of the last 32 excesses. The run sum drops the one M labels back,
+  // and the window takes the one M/2 - 1 labels back, whose run is then
+  // complete.
   logic b3_run_step;
   logic [SQUARE_W-1:0] run_line_r[RUN_MAX];
   logic [SQUARE_W-1:0] run_leaving;
@@ -539,8 +539,7 @@ module ane_fine_energy
     if (b5_valid_r && b5_peak_r) begin
       window_sum_r <= '0;
     end else if (b5_step) begin
-      window_sum_r <= window_sum_r + ENERGY_W'(b5_kept_r)
-          - (b5_drop_r ? ENERGY_W'(b5_old_r) : '0);
+      window_sum_r <= window_sum_r + ENERGY_W'(b5_kept_r) - (b5_drop_r ? ENERGY_W'(b5_old_r) : '0);
     end
   end
 
@@ -615,8 +614,7 @@ module ane_fine_energy
   logic energy_near;
 
   assign energy_above = b7_energy_r > energy_max_r;
-  assign energy_near = b7_nonzero_r
-      && (CHOICE_W'(b7_energy_r) << CHOICE_LOG2) >= energy_max_near_r;
+  assign energy_near = b7_nonzero_r && (CHOICE_W'(b7_energy_r) << CHOICE_LOG2) >= energy_max_near_r;
 
   always_ff @(posedge i_clk) begin
     if (b7_valid_r && b7_peak_r) begin
@@ -654,9 +652,11 @@ module ane_fine_energy
   end
 
   // The taps of the run line follow M = N/64 at each carrier
-  if (32'(fft_size(BW_80)) >> RUN_SHARE_LOG2 != RUN_MAX / 4
-      || 32'(fft_size(BW_160)) >> RUN_SHARE_LOG2 != RUN_MAX / 2
-      || 32'(fft_size(BW_320)) >> RUN_SHARE_LOG2 != RUN_MAX) begin : g_run_check
+  localparam int unsigned RUN_80 = 32'(fft_size(BW_80)) >> RUN_SHARE_LOG2;
+  localparam int unsigned RUN_160 = 32'(fft_size(BW_160)) >> RUN_SHARE_LOG2;
+  localparam int unsigned RUN_320 = 32'(fft_size(BW_320)) >> RUN_SHARE_LOG2;
+
+  if (RUN_80 != RUN_MAX / 4 || RUN_160 != RUN_MAX / 2 || RUN_320 != RUN_MAX) begin : g_run_check
     $error("ane_fine_energy: run line of %0d labels for runs of N/64", RUN_MAX);
   end
 
@@ -753,7 +753,7 @@ module ane_fine_energy
   else $error("ane_fine_energy: sum starts %0d labels after the peak", $sampled(b5_offset_r));
 
   // Labels along the run line, to check its taps
-  logic [SCNT_W-1:0] run_label_line_r[RUN_MAX];
+  logic [SCNT_W-1:0] run_label_line_r  [RUN_MAX];
   logic [SCNT_W-1:0] run_leaving_label;
   logic [SCNT_W-1:0] run_centre_label;
 
