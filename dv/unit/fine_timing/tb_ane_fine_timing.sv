@@ -9,8 +9,8 @@ module tb_ane_fine_timing;
   localparam int unsigned DET_DELAY = 29;
   // Latency to the verdict from the metric of the label that carries the
   // last second metric of the rule (p + N + N/16 + W - 1 + M/2 - 1 + N/8),
-  // 7 cycles to the solve pipe and 31 through it
-  localparam int unsigned VERDICT_LATENCY = 7 + 31;
+  // 9 cycles to the solve pipe and 31 through it
+  localparam int unsigned VERDICT_LATENCY = 9 + 31;
   // From the metric of the first label past the window to the verdict, when
   // the energy rule has finished by then
   localparam int unsigned CLOSE_LATENCY = 1 + 31;
