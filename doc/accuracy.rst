@@ -153,34 +153,35 @@ two budgets.
 
 On the early side of the window, drift towards later windows and a late
 ``T0`` share the backoff. The fine-timing rule may leave paths ahead of
-``T0`` that hold together up to 1/16 of the clipped energy of its window,
-and paths whose squared metric stays below its clip level (twice the floor
-of the lesser metric, and at least 1/32 of the peak). Only the part of such
-a path beyond the margin in the table does harm. A path with a share
-``rho`` of the power that lies ``delta`` samples beyond the margin leaks
-about ``2 rho delta / N`` of the power into the neighbouring symbol, with
-``delta`` taken at most N. A tap of 1/114 of the power 10 samples beyond
-at 512 points costs -34.6 dB, while a first path of a tenth of the power
-that ``T0`` skips by 40 samples at 512 points lies 32 samples ahead of the
-window and costs -19 dB.
+``T0`` that hold together up to 1/32 of the kept energy of its window
+(1/16 at 320 MHz), paths whose squared metric stays below its clip level
+(twice the floor of the lesser metric, and at least 1/32 of the peak), and
+paths whose labels its dense runs drop (specification, symbol timing). Only
+the part of such a path beyond the margin in the table does harm. A path with a share ``rho`` of the power
+that lies ``delta`` samples beyond the margin leaks about
+``2 rho delta / N`` of the power into the neighbouring symbol, with
+``delta`` taken at most N. A tap of 1/114 of the power 10 samples beyond at
+512 points costs -34.7 dB. A first path of 0.28 of the power that ``T0``
+skips by 451 samples at 2048 points lies 419 samples ahead of the window
+and costs -9.4 dB, the worst leak of a skipped path in the study below.
 
 On the late side, drift towards earlier windows comes out of the
 delay-spread allowance, as the specification's limits state. The rule's
 window of ``W`` labels, the delay-spread limit of CP 1/4 plus one, holds
 every path of a channel within the limits, and ``T0`` can sit one or two
-samples ahead of a path that falls between two samples. A ``T0`` placed on a
-correlator sidelobe ahead of the channel moves every path later in the
+samples ahead of a path that falls between two samples. A ``T0`` pulled
+ahead of the channel by sidelobes or noise moves every path later in the
 window by as much, and the last ones then run past the CP.
 
 ``make study-sync_t0`` measures both sides with the whole golden model. It
 sends PPDUs of one 16-QAM stream on the channels below, at 10 and 35 dB per
-tone, with 1, 2 and 4 active antennas and 20 PPDUs each (120 receptions per
-row), and takes the interference of every path outside
-``-N/64 <= tau <= CP - N/64`` into a data symbol of the channel's CP, with
-no drift, by the formula above. -32.4 dB of interference costs 1 dB of EVM
-at the -26.5 dB of the ideal-timing model at 35 dB on equal taps
-(``make test-top_long_equal_80``), and the table counts the receptions above
-it.
+tone, with 1, 2 and 4 active antennas and 20 PPDUs each (40 receptions per
+antenna count and 120 per row), and takes the interference of every path
+outside ``-N/64 <= tau <= CP - N/64`` into a data symbol of the channel's
+CP, with no drift, by the formula above. -32.4 dB of interference costs
+1 dB of EVM at the -26.5 dB of the ideal-timing model at 35 dB on equal
+taps (``make test-top_long_equal_80``), and the table counts the receptions
+above it for each antenna count.
 
 .. list-table:: ``T0`` minus the first path in samples, ``make study-sync_t0``
    :header-rows: 1
@@ -189,129 +190,132 @@ it.
      - MHz
      - Smallest
      - Largest
-     - Above -32.4 dB
+     - Above -32.4 dB on 1, 2 and 4 antennas (of 40)
      - Worst leak (dB)
    * - three Rayleigh paths of 0.3, 1 and 0.3 of the power at 0, 40 and 112
        samples at 80 MHz, the delays scaled with the bandwidth (1/4)
      - 80
      - 0
      - 112
-     - 20
+     - 6, 1, 0
      - -15.6
    * -
      - 160
      - 0
      - 80
-     - 32
-     - -18.8
+     - 11, 6, 2
+     - -19.8
    * -
      - 320
      - 0
      - 160
-     - 25
+     - 8, 11, 4
      - -18.6
    * - a third of the power at 0, the rest at the CP 1/4 limit (1/4)
      - 80
      - 0
      - 113
-     - 18
-     - -14.1
+     - 10, 1, 1
+     - -17.2
    * -
      - 160
      - 0
      - 226
-     - 16
-     - -14.6
+     - 9, 2, 1
+     - -15.1
    * -
      - 320
      - 0
      - 453
-     - 20
+     - 11, 5, 3
      - -9.4
    * - four Rayleigh taps, 1 dB per tap (1/16)
      - 80
-     - 0
+     - -2
      - 1
-     - 0
+     - 0, 0, 0
      - none
    * -
      - 160
-     - -2
+     - -12
      - 1
-     - 0
+     - 0, 0, 0
      - none
    * -
      - 320
-     - -168
+     - -103
      - 2
-     - 4
-     - -11.5
+     - 1, 1, 0
+     - -20.8
    * - equal Rayleigh taps at the CP 1/16 limit (1/16)
      - 80
      - 0
-     - 5
-     - 0
+     - 4
+     - 0, 0, 0
      - none
    * -
      - 160
-     - -148
+     - -170
      - 4
-     - 10
-     - -6.3
+     - 26, 5, 0
+     - -5.6
    * -
      - 320
-     - -284
+     - -342
      - 14
-     - 57
-     - -6.6
+     - 26, 28, 1
+     - -5.6
    * - equal Rayleigh taps at the CP 1/8 limit (1/8)
      - 80
      - 0
-     - 14
-     - 1
-     - -30.7
+     - 5
+     - 0, 0, 0
+     - none
    * -
      - 160
-     - -23
-     - 28
-     - 2
-     - -27.6
+     - -113
+     - 18
+     - 16, 4, 0
+     - -10.0
    * -
      - 320
      - -242
      - 81
-     - 59
+     - 27, 23, 1
      - -9.4
    * - equal Rayleigh taps at the CP 1/4 limit (1/4)
      - 80
-     - 1
-     - 33
-     - 8
-     - -20.1
+     - 0
+     - 31
+     - 3, 0, 0
+     - -21.7
    * -
      - 160
      - 0
-     - 87
-     - 10
-     - -16.9
+     - 70
+     - 1, 0, 0
+     - -19.1
    * -
      - 320
-     - -31
-     - 92
-     - 13
+     - -68
+     - 93
+     - 7, 1, 10
      - -23.6
 
 "None" means every path of every reception stayed inside the window. On
 the two sparse channels the errors are a faded first path that ``T0``
 skips, so ``T0`` sits on a later path. They are most frequent on one
-antenna, where the first path fades deepest. Equal taps at the CP 1/4 limit
-put ``T0`` a few taps late, each of 1/W of the power. At 320 MHz the
-sidelobes of the lesser metric reach the clip level (specification, symbol
-timing), and ``T0`` sat up to 284 samples ahead of the first path on equal
-taps at the CP 1/16 and CP 1/8 limits, in about half of the receptions, and
-on four taps with one or two antennas in 4 of 120. The same happened at
-160 MHz on one antenna. Such a ``T0`` puts the last paths past the CP, and
-the worst of these receptions leaked -6.6 dB.
+antenna, where the first path fades deepest, and they cost most at
+320 MHz, where the choice keeps 15/16 and a skipped first path held up to
+0.28 of the power. On equal taps at the CP 1/16 and CP 1/8 limits, lone
+sidelobes and noise peaks ahead of the channel still pull ``T0`` early
+with one or two antennas at 160 and 320 MHz, up to 342 samples. Such a
+``T0`` puts the last paths past the CP, and the worst of these receptions
+leaked -5.6 dB. With four antennas this happened in one reception of 40
+per CP at 320 MHz and never at 80 or 160 MHz. Equal taps at the CP 1/4
+limit put ``T0`` a few taps late, each of 1/W of the power, and the leak
+stays small except at 320 MHz, where 10 of 40 receptions on four antennas
+leaked more than -32.4 dB, none of them more than -24.5 dB.
 
 FFT scaling and SQNR
 --------------------

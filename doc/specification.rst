@@ -213,13 +213,19 @@ follows.
    correlator sidelobes and noise as long as the channel is shorter than
    N/4.
 #. Clip. ``c = max(2 Fm, floor(q[p] / 32))`` and ``r[s] = max(q[s] - c, 0)``.
+#. Dense runs. ``M = N/64`` (8, 16 and 32 labels). For every label ``k``
+   that the windows below cover, ``p - W + 1`` to ``p + N/16 + W - 1``,
+   ``G[k]`` is the sum of ``r[j + N]`` over the M labels
+   ``j = k - M/2 .. k + M/2 - 1``. The label keeps ``r'[k] = r[k + N]``
+   where ``32 G[k] >= 3 M Fm``, and ``r'[k] = 0`` otherwise.
 #. Window energy. ``W`` is 114, 227 and 454 labels at 80, 160 and 320 MHz,
    the delay-spread limit of CP 1/4 plus one. For each start ``s`` from
-   ``p - W + 1`` to ``p + N/16``, ``E[s]`` is the sum of ``r[k + N]`` over
-   ``k = s .. s + W - 1``, taken on the second LTF copy, which repeats the
-   metric of the first one N samples later.
+   ``p - W + 1`` to ``p + N/16``, ``E[s]`` is the sum of ``r'[k]`` over
+   ``k = s .. s + W - 1``. The runs and the windows are taken on the second
+   LTF copy, which repeats the metric of the first one N samples later.
 #. Choice. ``Emax`` is the largest ``E[s]``, and ``T0`` is the latest start
-   ``s`` with ``16 E[s] >= 15 Emax``. If every ``E[s]`` is zero this is
+   ``s`` with ``32 E[s] >= 31 Emax`` at 80 and 160 MHz, and with
+   ``16 E[s] >= 15 Emax`` at 320 MHz. If every ``E[s]`` is zero this is
    ``p``.
 
 The data CP is not known when fine timing decides, so the window holds the
@@ -237,49 +243,82 @@ and -14.8 dB. The clip at 1/32 of the peak (-15.1 dB) therefore removes them
 on a clean path at 80 and 160 MHz, while at 320 MHz the largest ones reach
 it. ``make study-sync_t0`` gives these figures.
 
+Ahead of a channel shorter than the window, the early starts cover up to
+``W - 1`` labels of sidelobes and noise, and now and then one of these
+labels clears the clip by a little. Each holds little energy, but
+together they can hold more than the share of ``Emax`` that the choice
+leaves out, and the latest start that keeps the rest then lies ahead of the
+channel. ``T0`` is pulled early and the last paths run past the CP. Such a
+label stands alone, while a path of a dense channel has neighbours that
+clear the clip as well. The dense runs therefore drop a label unless the
+clipped squares of the M labels around it add up to 3/32 of a floor per
+label. A path that clears the clip by ``3 M Fm / 32`` (3/4, 3/2 and 3
+floors at 80, 160 and 320 MHz) counts on its own.
+
+The choice depends on the bandwidth because the sidelobes do. At 80 and
+160 MHz those of the lesser metric stay below the clip on a clean path, so
+the choice can take 31/32 of ``Emax``, and ``T0`` then stays on a faded
+first path that holds 1/32 of the window's clipped energy. At 320 MHz the
+largest sidelobes reach the clip, and the choice keeps 15/16 there. Note
+that a path's clipped square is its square less ``c``, which is at least
+1/32 of the peak's, so a weak path holds a smaller share of the clipped
+energy than of the power.
+
 The rule allows these errors, and ``make study-sync_t0`` measures them by
 playing the golden model at every bandwidth, with 1, 2 and 4 active
-antennas, at 10 and 35 dB per tone, on 20 PPDUs per case. The accuracy page
-(FFT window placement) gives what each error costs in a data symbol.
+antennas, at 10 and 35 dB per tone, on 20 PPDUs per case, which gives 40
+receptions per channel, bandwidth and antenna count. A leak of -32.4 dB
+into a data symbol costs 1 dB of EVM at 35 dB, and the accuracy page (FFT
+window placement) gives the leak of each error and the study's table.
 
-* A path whose ``q`` stays below the clip level ``c`` does not count, and
-  the paths ahead of ``T0`` may together hold up to 1/16 of the clipped
-  energy of the window, so ``T0`` can sit after weak early paths. A path
-  that falls between two samples spreads over two labels, so ``T0`` can
-  also sit a sample or two before the earliest path. On four taps of 1 dB
-  decay ``T0`` lay between 2 samples before and 2 after the first path,
-  apart from the cases at 320 MHz below.
-* On a sparse channel the sidelobes of the strong path lie in the same wide
-  window and compete with a weak first path. On the accuracy page's three
-  paths, and on a third of the power at 0 with the rest at the CP 1/4
-  limit, ``T0`` skipped a faded first path and sat on a later one (40 to
-  453 samples late) in up to 10 of 20 PPDUs on one antenna and up to 5 of
-  20 on four. The skipped first path held up to 0.13 of the power at 80
-  and 160 MHz, and up to 0.28 at 320 MHz.
-* On a dense channel the clipped sidelobes and noise ahead of the first
-  path can reach 1/16 of the window energy. On equal taps at the CP 1/16
-  and CP 1/8 limits at 320 MHz, ``T0`` sat up to 284 samples before the
-  first path, and 3 to 15 of 20 PPDUs per case leaked more than -32.4 dB
-  into a data symbol, on four antennas as well. At 160 MHz this happened
-  only on one antenna (up to 148 samples early on the CP 1/16 limit), and
-  on four taps of 1 dB decay at 320 MHz in one PPDU of 20 with one or two
-  antennas (102 to 168 samples early).
+* A path whose ``q`` stays below the clip, or that the dense runs drop,
+  does not count, and the paths ahead of ``T0`` may together hold
+  up to 1/32 of the window's kept energy (1/16 at 320 MHz), so ``T0`` can
+  sit after weak early paths. A path that falls between two samples
+  spreads over two labels, so ``T0`` can also sit a sample or two before
+  the earliest path. On four taps of 1 dB decay ``T0`` lay within 2
+  samples of the first path in all but 5 of the 360 receptions. All five
+  sat early, one at 160 MHz by 12 samples and four at 320 MHz with one or
+  two antennas by 12, 42, 102 and 103 samples, the last two leaking -20.9
+  and -20.8 dB.
+* On a sparse channel a faded first path can hold less than the share that
+  the choice leaves out. On the accuracy page's three paths, and on a third
+  of the power at 0 with the rest at the CP 1/4 limit, ``T0`` skipped the
+  first path and sat on a later one (40 to 453 samples late) in up to 4 of
+  40 receptions per channel and bandwidth on four antennas, and in 6 to 11
+  of 40 on one antenna. The skipped first path held at most 0.085 of the
+  power at 80 and 160 MHz, but up to 0.28 at 320 MHz, where such a
+  reception leaked -9.4 dB.
+* On equal taps at the CP 1/16 and CP 1/8 limits ``T0`` lay 0 to 5 samples
+  after the first path at 80 MHz, and no reception leaked more than
+  -32.4 dB. With four antennas it lay 0 to 10 samples after the first path
+  at 160 MHz, and at 320 MHz between 31 samples before and 56 after, apart
+  from one reception 116 samples early. One reception in 40 per CP leaked
+  more than -32.4 dB at 320 MHz. With one or two antennas at 160 and
+  320 MHz the lone labels still pull ``T0`` early, up to 170 samples at
+  160 MHz and 342 at 320 MHz. There 4 to 28 of 40 receptions per CP and
+  antenna count leaked more than -32.4 dB, the worst -5.6 dB. The worst
+  cases are one antenna at 160 MHz on the CP 1/16 limit (26 of 40) and one
+  or two antennas at 320 MHz (23 to 28 of 40).
 * On equal taps at the CP 1/4 limit ``T0`` lies after the first path by a
-  median of 5.5 to 9.5, 11 to 16 and 23 to 33.5 samples at 80, 160 and
-  320 MHz (at most 33, 87 and 92), more than the backoff leaves for a late
-  ``T0``.
-  Each tap ahead of it holds 1/W of the power, so most such PPDUs stay
-  within -32.4 dB, and at most 5 of 20 per case leak more.
+  median of 3 to 6, 5.5 to 10.5 and 14.5 to 30 samples at 80, 160 and
+  320 MHz (at most 31, 70 and 93), more than the backoff leaves for a late
+  ``T0``. Each tap ahead of it holds 1/W of the power, so most such
+  receptions stay within -32.4 dB. Of 120 receptions per bandwidth, 3, 1
+  and 18 leaked more, 10 of the 18 at 320 MHz on four antennas, and the
+  worst leaked -19.1 dB. At 320 MHz ``T0`` also sat up to 68 samples
+  early.
 
-The verdict leaves fine timing once the second metric of the label
-``p + N + N/16 + W + N/128 - 2`` has been seen (at the sample
-``p + 17N/16 + N/8 + N/128 + W + 253``) and the search window has ended.
-With the recommended ``FT_WINDOW`` of 77 the window always ends first,
-because it ends at most ``77N/64`` labels after ``p``, less than the
-``19N/16 + W + N/128 - 2`` labels after ``p`` at which that second metric
-arrives. The verdict then comes ``3N/16 + W + N/128 - 2`` labels after the
-confirmation's label ``p + N`` (212, 425 and 852 samples, 2.7 us at every
-bandwidth).
+The verdict leaves fine timing after the second metric of the rule's last
+label ``p + N + N/16 + W + M/2 - 2`` has been seen and the search window has
+ended. That metric is complete at the sample
+``p + N + 3N/16 + W + M/2 + 253``, which lies 467, 680 and 1107 samples
+after ``p + N`` at 80, 160 and 320 MHz, and 212, 425 and 852 samples
+(2.7 us at every bandwidth) after the metric of the confirmation's label
+``p + N``. With the recommended ``FT_WINDOW`` of 77 the window always ends
+first, because it ends at most ``77N/64`` labels after ``p``, less than the
+``19N/16 + W + M/2 - 2`` labels after ``p`` at which that second metric
+arrives. The sync unit page gives the cycles from there to the verdict.
 
 The level test compares the peak with the detector's power sum ``P`` on
 the detecting sample, the sum of ``|x|^2`` over the last N/16 samples and
