@@ -217,7 +217,12 @@ sidelobes and ``m'`` peaks at about 0.9 of a full peak.
 
 The specification (symbol timing) gives the sidelobes of the two
 references and of their lesser on a clean single path, which is why the
-energy rule takes the lesser. A shorter reference does much worse at 2048
+energy rule takes the lesser. It also gives the reasons for the rule's
+dense runs, which drop a clipped square unless the clipped squares of the
+N/64 labels around it add up to 3/32 of a floor per label, and for its
+choice of the latest window start within 31/32 of the largest energy at 80
+and 160 MHz and within 15/16 at 320 MHz. A shorter reference does much
+worse at 2048
 points. There the LTF sequence repeats about every 511 tones, so the symbol is nearly periodic in short
 stretches, and 128 samples leave sidelobes of 0.36 and 0.27 of the peak 64
 and 32 labels before it, as strong as a real path at a third of the power.
