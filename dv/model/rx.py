@@ -22,9 +22,10 @@ FT_TAPS = 256
 FT_ENERGY_WINDOW = {80: 114, 160: 227, 320: 454}
 FT_CLIP_FLOORS = 2
 FT_CLIP_PEAK = 32
-# A label counts only where the clipped squares of the N/64 labels around it reach 3/32 of a
-# floor each, and T0 is the latest start within 31/32 of the largest energy (15/16 at 320 MHz)
-FT_DENSE_NUM = 3
+# A label counts only where the clipped squares of the N/64 labels around it reach a share of
+# a floor each, in 32nds by the number of active antennas, and T0 is the latest start within
+# 31/32 of the largest energy (15/16 at 320 MHz)
+FT_DENSE_NUM = {1: 16, 2: 8, 3: 5, 4: 3}
 FT_DENSE_DEN = 32
 FT_CHOICE = {80: (31, 32), 160: (31, 32), 320: (15, 16)}
 FT_SAFE_TONES = 7
@@ -274,7 +275,7 @@ def fine_timing(samples, num, options, detected, coarse_cfo, run_end=None, power
         return None
     if not peak_clear(metric, peak, num):
         return None
-    t0 = earliest_path(metric, metric2, peak, num)
+    t0 = earliest_path(metric, metric2, peak, num, len(ants))
 
     # Fine CFO between the two peaks, resolved within half a tone of the hypothesis
     z = np.sum(best["y"][:, peak + n_fft] * np.conj(best["y"][:, peak]))
@@ -309,13 +310,14 @@ def peak_loud(metric, peak, num, n_active, power):
     return (square << (2 * shift)) * num.n_fft >= FT_LEVEL_SCALE * n_active * int(power)
 
 
-def earliest_path(metric, metric2, peak, num):
+def earliest_path(metric, metric2, peak, num, n_active):
     """T0 by the energy of the lesser of the two metrics on the second LTF copy.
 
     Each label keeps the smaller scaled value of the two references, so that a
     correlator sidelobe of one reference is cut by the other. A clipped square
-    counts only inside a run of N/64 labels that holds 3/32 of a floor per label,
-    which drops lone sidelobes and noise peaks. The window holds the CP 1/4
+    counts only inside a run of N/64 labels that holds FT_DENSE_NUM[A]/32 of a
+    floor per label, which drops lone sidelobes and noise peaks; with fewer
+    antennas the metric of noise spreads wider, so the share is larger. The window holds the CP 1/4
     delay-spread limit plus one labels, and its start runs from W - 1 labels
     before the peak to N/16 after it.
     """
@@ -331,14 +333,14 @@ def earliest_path(metric, metric2, peak, num):
     floor = metric_floor(square, peak, n_fft)
     clip = max(FT_CLIP_FLOORS * floor, np.floor(square[peak] / FT_CLIP_PEAK))
 
-    # Clipped squares of the second copy's span, with N/32 labels around it for the runs
+    # Clipped squares of the second copy's span, with N/128 labels on each side for the runs
     first = peak - width + 1
     last = peak + n_fft // 16 + width - 1
     span = square[first + n_fft - run // 2:last + n_fft + run // 2]
     clipped = np.maximum(span - clip, 0.0)
     sums = np.concatenate([[0.0], np.cumsum(clipped)])
     runs = sums[run:] - sums[:-run]
-    kept = np.where(FT_DENSE_DEN * runs >= FT_DENSE_NUM * run * floor,
+    kept = np.where(FT_DENSE_DEN * runs >= FT_DENSE_NUM[n_active] * run * floor,
                     clipped[run // 2:len(clipped) - run // 2 + 1], 0.0)[:last - first + 1]
 
     # Window energy of each start, the latest one near the largest
