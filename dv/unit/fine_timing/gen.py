@@ -94,9 +94,9 @@ def run_labels(bw):
     return air.NUMEROLOGY[bw].n_fft // 64
 
 
-def gate(bw, floor):
-    """The least G that keeps a label: 32 G >= 3 M Fm, rounded up."""
-    return -(-rx.FT_DENSE_NUM * run_labels(bw) * floor // rx.FT_DENSE_DEN)
+def gate(bw, floor, antennas=4):
+    """The least G that keeps a label: 32 G >= D(A) M Fm, rounded up."""
+    return -(-rx.FT_DENSE_NUM[antennas] * run_labels(bw) * floor // rx.FT_DENSE_DEN)
 
 
 def choice_ratio(bw):
@@ -143,7 +143,7 @@ def expected(case):
         return 0, 0, 0, peak, hyp
     if not rx.peak_clear(metric, peak, case.num):
         return 0, 0, 0, peak, hyp
-    t0 = rx.earliest_path(metric, metric2, peak, case.num)
+    t0 = rx.earliest_path(metric, metric2, peak, case.num, case.antennas)
 
     # Fine CFO from correlations of equal size and a sign each, as the model resolves it
     z = complex((-1) ** int(case.sign[hyp][peak + n_fft] ^ case.sign[hyp][peak]))
@@ -626,26 +626,28 @@ def rule_cases(rng):
     return cases
 
 
-def exact_run(bw, count):
+def exact_run(bw, count, antennas=4):
     """A floor Fm and the metrics of count labels whose clipped squares at the clip 2 Fm sum
-    to the gate exactly, 32 G = 3 M Fm. The squares sum to Fm (64 count + 3 M) / 32, so each
-    metric is a multiple of the prime left in that factor."""
+    to the gate exactly, 32 G = D(A) M Fm. The squares sum to Fm (64 count + D M) / 32, so
+    each metric is a multiple of that factor over its common divisor with 32."""
     run = run_labels(bw)
-    factor = 64 * count + 3 * run
-    prime = factor // gcd(32, factor)
+    share = rx.FT_DENSE_NUM[antennas]
+    factor = 64 * count + share * run
+    unit = factor // gcd(32, factor)
     scale = 32 // gcd(32, factor)
-    low = isqrt(GATE_FLOOR // (scale * prime * count))
+    low = isqrt(GATE_FLOOR // (scale * unit * count))
     steps = [low + k for k in range(count)]
-    floor = scale * prime * sum(step * step for step in steps)
-    values = [prime * step for step in steps]
+    floor = scale * unit * sum(step * step for step in steps)
+    values = [unit * step for step in steps]
     clipped = [value * value - 2 * floor for value in values]
-    if min(clipped) <= 0 or rx.FT_DENSE_DEN * sum(clipped) != rx.FT_DENSE_NUM * run * floor:
-        raise SystemExit(f"no exact run of {count} at {bw} MHz")
+    if min(clipped) <= 0 or rx.FT_DENSE_DEN * sum(clipped) != share * run * floor:
+        raise SystemExit(f"no exact run of {count} at {bw} MHz on {antennas} antennas")
     return floor, values
 
 
 def gating_cases(rng):
-    """Edges of the dense-run gating at every bandwidth.
+    """Edges of the dense-run gating at every bandwidth, and of its share on each antenna
+    count.
 
     The peak of 20,000 in both metrics has its second label past the window,
     and the lesser metric's floor Fm sits near GATE_FLOOR, so the clip is
@@ -663,6 +665,9 @@ def gating_cases(rng):
     * a label below the gate on the span's last label, kept by a path M/2 - 1
       labels after the span and dropped with it M/2 after. A strong path at
       N/16 makes the latest start win only with that label.
+    These run on four antennas. The lone label and the pair, on the gate and
+    one step below, also run at 80 and 320 MHz on one, two and three active
+    antennas, whose gate takes another share of the floor.
 
     Each case names the T0 that it is built for, as an offset from the peak.
     """
@@ -670,9 +675,9 @@ def gating_cases(rng):
     base = 5_000_000
     peak = 20_000
 
-    def new(name, want, bw, floor):
+    def new(name, want, bw, floor, mask=0xF):
         nonlocal base
-        case = Case(name=name, bw=bw, coarse=tones(bw, 3.3), base=base)
+        case = Case(name=name, bw=bw, coarse=tones(bw, 3.3), base=base, ant_mask=mask)
         base += 40_000
         background(rng, case, 40, 120)
         case.want = want
@@ -702,27 +707,31 @@ def gating_cases(rng):
         with the clipped square A."""
         put(case, 0, second, peak * 19 // 20, isqrt(2 * floor + int(clipped)))
 
+    def lone_and_pair(bw, mask, prefix):
+        """A lone label on the gate and one step below, and two labels that reach it
+        together and one step below."""
+        antennas = bin(mask).count("1")
+        run = run_labels(bw)
+        floor, (value,) = exact_run(bw, 1, antennas)
+        least = gate(bw, floor, antennas)
+        for suffix, step, want in (("at", 0, -60), ("below", 1, 0)):
+            case, second = new(f"{prefix}_lone_{suffix}", want, bw, floor, mask)
+            second_peak(case, second, 3 * least, floor)
+            put(case, 0, second - 60, value - step)
+
+        floor, (first_value, last_value) = exact_run(bw, 2, antennas)
+        least = gate(bw, floor, antennas)
+        for suffix, step, want in (("at", 0, -60), ("below", 1, 0)):
+            case, second = new(f"{prefix}_run_{suffix}", want, bw, floor, mask)
+            second_peak(case, second, 3 * least, floor)
+            put(case, 0, second - 60, first_value)
+            put(case, 0, second - 60 + run // 2 - 1, last_value - step)
+
     for bw in (80, 160, 320):
         n_fft = air.NUMEROLOGY[bw].n_fft
         width = rx.FT_ENERGY_WINDOW[bw]
         run = run_labels(bw)
-
-        # Lone label on the gate and one step below
-        floor, (value,) = exact_run(bw, 1)
-        least = gate(bw, floor)
-        for suffix, step, want in (("at", 0, -60), ("below", 1, 0)):
-            case, second = new(f"gate{bw}_lone_{suffix}", want, bw, floor)
-            second_peak(case, second, 3 * least, floor)
-            put(case, 0, second - 60, value - step)
-
-        # Two labels that reach the gate together, and one step below
-        floor, (first_value, last_value) = exact_run(bw, 2)
-        least = gate(bw, floor)
-        for suffix, step, want in (("at", 0, -60), ("below", 1, 0)):
-            case, second = new(f"gate{bw}_run_{suffix}", want, bw, floor)
-            second_peak(case, second, 3 * least, floor)
-            put(case, 0, second - 60, first_value)
-            put(case, 0, second - 60 + run // 2 - 1, last_value - step)
+        lone_and_pair(bw, 0xF, f"gate{bw}")
 
         # The span's first label, held up by a path M/2 labels before the span or not
         floor = exact_run(bw, 1)[0]
@@ -743,6 +752,11 @@ def gating_cases(rng):
             path(case, second + n_fft // 16, late * least, floor)
             path(case, second + last, 0.6 * least, floor)
             path(case, second + last + outside, 0.6 * least, floor)
+
+    # The gate's share on fewer antennas
+    for bw in (80, 320):
+        for mask in (0x4, 0x9, 0x7):
+            lone_and_pair(bw, mask, f"gate{bw}_a{bin(mask).count('1')}")
     return cases
 
 
