@@ -19,10 +19,11 @@ CLIP_FLOORS = 2
 PEAK_CLIP_DIV = 32
 LATE_STARTS_16 = 1
 SECOND_REF_8 = 1
-# Dense runs of N/64 labels: a clipped square counts where the run around it holds 3/32 of a
-# floor per label. The choice keeps 31/32 of the largest energy at 80 and 160 MHz, 15/16 at 320.
+# Dense runs of N/64 labels: a clipped square counts where the run around it holds D(A)/32 of a
+# floor per label, by the number of active antennas. The choice keeps 31/32 of the largest
+# energy at 80 and 160 MHz, 15/16 at 320.
 RUN_64 = 1
-DENSE_NUM = 3
+DENSE_NUM = {1: 16, 2: 8, 3: 5, 4: 3}
 DENSE_DEN = 32
 CHOICE = {0: (31, 32), 1: (31, 32), 2: (15, 16)}
 # Level test: q[p] 2^(2 sh) N must reach this many times A P, and floor test: q[p] must reach
@@ -175,8 +176,9 @@ def lesser_square(metric, metric2, peak):
     return lesser * lesser
 
 
-def energy_t0(metric, metric2, peak, bw):
-    """T0 by the specification's energy rule around the confirmed peak, on the lesser metric."""
+def energy_t0(metric, metric2, peak, bw, mask):
+    """T0 by the specification's energy rule around the confirmed peak, on the lesser metric,
+    with the gate's share of the mask's active antennas."""
     n_fft = MODES[bw][0]
     width = ENERGY_WINDOW[bw]
     run = RUN_64 * n_fft // 64
@@ -191,7 +193,7 @@ def energy_t0(metric, metric2, peak, bw):
     kept = np.zeros_like(clipped)
     for k in range(first, last + 1):
         dense = int(np.sum(clipped[k - run // 2:k + run // 2]))
-        if DENSE_DEN * dense >= DENSE_NUM * run * floor:
+        if DENSE_DEN * dense >= DENSE_NUM[bin(mask).count("1")] * run * floor:
             kept[k] = clipped[k]
 
     starts = range(peak - width + 1, peak + LATE_STARTS_16 * n_fft // 16 + 1)
@@ -353,4 +355,4 @@ def fine_timing(samples, mask, bw, det_index, window, coarse, run_end=None, powe
     wrapped = diff & ((1 << width) - 1)
     if wrapped >> (width - 1):
         wrapped -= 1 << width
-    return True, energy_t0(metric, metric2, peak, bw), wrap32(base + wrapped)
+    return True, energy_t0(metric, metric2, peak, bw, mask), wrap32(base + wrapped)

@@ -96,7 +96,7 @@ def trial(scenario, snr_db, rng):
     metric2[:len(metric) - lag] = np.sum(np.abs(model.correlate(samples, second)), axis=1)[lag:]
     first = int(np.floor(t0)) - n_fft // 8
     peak = first + int(np.argmax(metric[first:first + n_fft // 2]))
-    found = model.energy_t0(metric, metric2, peak, bw)
+    found = model.energy_t0(metric, metric2, peak, bw, 0xF)
     paths = [t0 + d for d in delays]
     return found - (t0 + delays[0]), interference_db(found, paths, powers, bw, cp_fraction)
 

@@ -54,7 +54,7 @@ def search(samples, num, options, detected, coarse, run_end):
     window_end = detected + options["ft_window"] * n_fft // 64
     if run_end is not None and run_end + 3 * n_fft // 32 < window_end:
         first = run_end + 3 * n_fft // 32
-    last = (window_end + n_fft + n_fft // 16 + rx.FT_ENERGY_WINDOW[num.bw_mhz]
+    last = (window_end + n_fft + n_fft // 16 + rx.FT_ENERGY_WINDOW[num.bw_mhz] + n_fft // 128
             + rx.ref2_offset(num) + rx.FT_TAPS)
     best = None
     for reference, _, _ in rx.timing_references(num, coarse):
