@@ -219,9 +219,10 @@ The specification (symbol timing) gives the sidelobes of the two
 references and of their lesser on a clean single path, which is why the
 energy rule takes the lesser. It also gives the reasons for the rule's
 dense runs, which drop a clipped square unless the clipped squares of the
-N/64 labels around it add up to 3/32 of a floor per label, and for its
-choice of the latest window start within 31/32 of the largest energy at 80
-and 160 MHz and within 15/16 at 320 MHz. A shorter reference does much
+N/64 labels around it add up to a share of a floor per label (16, 8, 5 and
+3 32nds for one to four active antennas), and for its choice of the latest
+window start within 31/32 of the largest energy at 80 and 160 MHz and
+within 15/16 at 320 MHz. A shorter reference does much
 worse at 2048
 points. There the LTF sequence repeats about every 511 tones, so the symbol is nearly periodic in short
 stretches, and 128 samples leave sidelobes of 0.36 and 0.27 of the peak 64
@@ -305,21 +306,24 @@ The primary's own square ``q1`` serves the tests of the peak. Accumulators
 sum ``q1`` and ``q`` over the N/2 labels from ``p + N/4`` on, and their top
 bits (a shift by ``log2 N - 1``) give the floors ``F`` and ``Fm``. The clip
 level ``c`` is the larger of ``2 Fm`` and ``q[p] / 32``, and the run level
-is ``3 M Fm``, formed beside it with a shift by ``log2 M``. The floors are
-complete at the label ``p + 3N/4 - 1``, 12, 23 and 44 labels before the
-span of the rule at 80, 160 and 320 MHz, and
+is ``D(A) M Fm``, formed beside it. The share ``D(A)`` (16, 8, 5 or 3 for
+one to four active antennas) is a shift of ``Fm`` and at most one add,
+chosen by the active antenna count of the search, and a shift by ``log2 M``
+follows. The floors are complete at the label ``p + 3N/4 - 1``, 12, 23 and
+44 labels before the span of the rule at 80, 160 and 320 MHz, and
 ``a_floor_before_energy`` checks that the floor of the present peak is
 complete, and the clip and the run level have settled, when the first label
-of its span enters the energy pipe. A move of
-the choice clears the accumulators and recomputes ``sh``, and nothing is
-lost, because the floor span starts N/4 labels after the new peak.
+of its span enters the energy pipe. ``a_run_share_ants`` checks there that
+the count lies between one and four. A move of the choice clears the
+accumulators and recomputes ``sh``, and nothing is lost, because the floor
+span starts N/4 labels after the new peak.
 
 From the label ``p + N - W + 1 - M/2`` on, ``r = max(q - c, 0)`` enters a
 line of the last 32 values of ``r`` (flops, shifted once per label) and a
 running sum ``G`` of the last ``M``, which drops the value ``M`` labels
 back. When ``r`` of label ``j`` enters, ``G`` is complete for the label
 ``k = j - M/2 + 1``, whose ``r`` the line holds ``M/2 - 1`` places back. One
-stage later ``32 G >= 3 M Fm`` is compared, and ``r[k]`` is kept where it
+stage later ``32 G >= D(A) M Fm`` is compared, and ``r[k]`` is kept where it
 holds and set to zero otherwise. The taps for ``M`` of 8, 16 and 32 are
 chosen by the carrier. ``a_run_drops_m_back`` and ``a_window_takes_centre``
 follow the labels along a copy of the line in simulation code and check
@@ -535,8 +539,8 @@ Word lengths
      - 16 and 32 bits unsigned
    * - Floor sum, window energy ``E``
      - 42 and 41 bits unsigned, exact
-   * - Run sum ``G`` and run level ``3 M Fm``
-     - 37 and 39 bits unsigned, exact
+   * - Run sum ``G`` and run level ``D(A) M Fm``
+     - 37 and 41 bits unsigned, exact
    * - Floor ``F`` and ``2 F`` of the floor test
      - 32 and 33 bits unsigned, exact
    * - Level test ``A P`` and shifted ``q1[p]``

@@ -2,13 +2,13 @@
 // scaled by the bit length of the primary peak, the primary is delayed by N/8
 // labels to meet the second metric of the same label, and the lesser of the
 // two is squared. Its excess over a clip level (from its own floor and its
-// peak) counts only where the N/64 labels around it hold 3/32 of the floor
-// each, and the kept excess is summed over a running window of W labels on
-// the second LTF copy. The latest window start that holds 31/32 of the
-// largest window energy (15/16 at 320 MHz) is T0. The primary peak's scaled
-// square, shifted back by its scale, is weighed against the detector's power
-// sum for the level test, and against twice the primary floor for the floor
-// test.
+// peak) counts only where the N/64 labels around it hold a share of the
+// floor each (16, 8, 5 or 3 32nds for one to four active antennas), and the
+// kept excess is summed over a running window of W labels on the second LTF
+// copy. The latest window start that holds 31/32 of the largest window energy
+// (15/16 at 320 MHz) is T0. The primary peak's scaled square, shifted back
+// by its scale, is weighed against the detector's power sum for the level
+// test, and against twice the primary floor for the floor test.
 module ane_fine_energy
   import ane_pkg::*;
 #(
@@ -55,9 +55,13 @@ module ane_fine_energy
   localparam int unsigned RUN_MAX = FFT_N_MAX / 64;
   localparam int unsigned RUN_SHARE_LOG2 = 6;
   localparam int unsigned RUN_SUM_W = SQUARE_W + $clog2(RUN_MAX);
-  localparam int unsigned DENSE_NUM = 3;
+  localparam int unsigned DENSE_NUM_ONE = 16;
+  localparam int unsigned DENSE_NUM_TWO = 8;
+  localparam int unsigned DENSE_NUM_THREE = 5;
+  localparam int unsigned DENSE_NUM_FOUR = 3;
+  localparam int unsigned DENSE_NUM_MAX = DENSE_NUM_ONE;
   localparam int unsigned DENSE_DEN_LOG2 = 5;
-  localparam int unsigned DENSE_W = SQUARE_W + $clog2(DENSE_NUM + 1) + $clog2(RUN_MAX);
+  localparam int unsigned DENSE_W = SQUARE_W + $clog2(DENSE_NUM_MAX) + $clog2(RUN_MAX);
   localparam int unsigned DENSE_X32_W = RUN_SUM_W + DENSE_DEN_LOG2;
   localparam int unsigned LAG2_MAX = FFT_N_MAX / 8;
   localparam int unsigned LAG2_AW = $clog2(LAG2_MAX);
@@ -341,7 +345,7 @@ module ane_fine_energy
   end
 
   // Floor of the lesser metric, the clip max(2 Fm, q[p] / 32) and the run
-  // level 3 M Fm. Both settle three cycles after the last floor label, at
+  // level D(A) M Fm. Both settle three cycles after the last floor label, at
   // least N/4 - W - M/2 + 2 labels (12 at 80 MHz) before the first label of
   // the span.
   logic [FLOOR_SUM_W-1:0] lesser_sum_r;
@@ -354,11 +358,20 @@ module ane_fine_energy
   logic [DENSE_W-1:0] dense_level_r;
   logic [LOG2_W-1:0] run_log2;
 
-  assign dense_floor = DENSE_W'(lesser_mean_r) * DENSE_W'(DENSE_NUM);
   assign run_log2 = log2_n - LOG2_W'(RUN_SHARE_LOG2);
 
+  // Run share D(A) by the active antenna count, a shift and at most one add
+  always_comb begin
+    case (i_active_ants)
+      ANT_CNT_W'(1): dense_floor = DENSE_W'(lesser_mean_r) * DENSE_W'(DENSE_NUM_ONE);
+      ANT_CNT_W'(2): dense_floor = DENSE_W'(lesser_mean_r) * DENSE_W'(DENSE_NUM_TWO);
+      ANT_CNT_W'(3): dense_floor = DENSE_W'(lesser_mean_r) * DENSE_W'(DENSE_NUM_THREE);
+      default:       dense_floor = DENSE_W'(lesser_mean_r) * DENSE_W'(DENSE_NUM_FOUR);
+    endcase
+  end
+
   assign floor_clip = CLIP_W'(lesser_mean_r) << CLIP_FLOORS_LOG2;
-  assign peak_clip = CLIP_W'(lesser_peak_r >> PEAK_CLIP_LOG2);
+  assign peak_clip  = CLIP_W'(lesser_peak_r >> PEAK_CLIP_LOG2);
 
   always_ff @(posedge i_clk) begin
     if (b2_valid_r && b2_peak_r) begin
@@ -488,7 +501,7 @@ module ane_fine_energy
     b4_last_r   <= b3_last_r;
   end
 
-  // Stage 5: the centre's excess kept where 32 G >= 3 M Fm
+  // Stage 5: the centre's excess kept where 32 G >= D(A) M Fm
   logic dense;
   logic b5_valid_r;
   logic [SCNT_W-1:0] b5_label_r;
@@ -806,6 +819,13 @@ module ane_fine_energy
       clip_settle_r <= {clip_settle_r[CLIP_SETTLE-2:0], lesser_done_r};
     end
   end
+
+  // The run share needs a count of one to four antennas
+  a_run_share_ants :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      b2_valid_r && b2_offset_r == run_first_r |-> i_active_ants >= ANT_CNT_W'(1)
+      && i_active_ants <= ANT_CNT_W'(N_ANT))
+  else $error("ane_fine_energy: run share for %0d active antennas", $sampled(i_active_ants));
 
   a_floor_before_energy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
