@@ -605,10 +605,10 @@ cases, and checks:
   rounding),
 * one verdict that agrees with the golden one on ``found``, and one RSSI
   latch for each confirmed verdict,
-* ``T0`` within 2 samples of the golden ``T0`` and, on flat channels, within
-  ``N/64`` of the true first LTF sample (on equal taps the rule may place
-  ``T0`` after strong early paths, so those cases are held to the golden
-  ``T0`` alone),
+* ``T0`` within 2 samples of the golden ``T0`` and, on one-path channels,
+  within ``N/64`` of the true first LTF sample. The other channels are held
+  to the golden ``T0`` alone, unless the target checks them against the true
+  first path (results below),
 * the CFO within 4 fine angle steps of the golden CFO, and within 5 kHz of
   the true CFO modulo 16 tones.
 
@@ -650,7 +650,7 @@ cases, and checks:
    * - edge320
      - 320 MHz, 2
      - two paths, 15 dB, -1.25 MHz, -30 dBFS
-     - ``T0`` 2 early, as the golden model
+     - ``T0`` exact, CFO error 21 Hz
    * - review320
      - 320 MHz, 4
      - a path of a third of the power 60 samples before the main one, 40
@@ -659,7 +659,7 @@ cases, and checks:
    * - limit80
      - 80 MHz, 4
      - 19 equal taps at the CP 1/16 delay-spread limit, 40 dB, -400 kHz
-     - ``T0`` 1 late, as the golden model
+     - ``T0`` exact, CFO error -30 Hz
    * - quiet80
      - 80 MHz, 4
      - two paths, 50 dB, +150 kHz, -30 dBFS, so the lead quantizes to zeros
@@ -696,25 +696,41 @@ cases, and checks:
    * - dense80
      - 80 MHz, 4
      - 114 equal taps (delays 0 to 113), 10 dB, -22 dBFS
-     - ``T0`` 17 late, as the golden model, CFO error 1997 Hz
+     - ``T0`` 4 late, as the golden model, CFO error 1997 Hz
    * - band80
      - 80 MHz, 4
      - 114 equal taps, 4 dB, -22 dBFS, ``m[p + N]`` between 0.52 and 0.73
        of ``m[p]``
-     - ``T0`` 68 late, as the golden model, CFO error 3037 Hz
+     - ``T0`` 4 late, as the golden model, CFO error 3037 Hz
    * - dense160
      - 160 MHz, 4
      - 227 equal taps, 20 dB, -22 dBFS
-     - ``T0`` 50 late, as the golden model, CFO error -491 Hz
+     - ``T0`` 7 late, as the golden model, CFO error -491 Hz
    * - dense320
      - 320 MHz, 4
      - 454 equal taps, 20 dB, -22 dBFS
-     - ``T0`` 195 late, as the golden model, CFO error -81 Hz
+     - ``T0`` 55 late, as the golden model, CFO error -81 Hz
    * - tone80
      - 80 MHz, 4
      - continuous tone at 100.5 tones (15.7 MHz) with a random phase per
        antenna, -22 dBFS, 30 dB above the noise
      - false alarm
+   * - three80, three320
+     - 80 and 320 MHz, 4
+     - the accuracy page's three Rayleigh paths (0.3, 1 and 0.3 of the
+       power at 0, 40 and 112 samples, scaled by 4 at 320 MHz), 35 dB, no
+       CFO
+     - ``T0`` exact, CFO error 2 and -26 Hz
+   * - cp8_80, cp8_160, cp8_320
+     - 80, 160 and 320 MHz, 4
+     - 51, 101 and 201 equal Rayleigh taps (the CP 1/8 delay-spread limit
+       plus one), 35 dB, no CFO
+     - ``T0`` 1, 5 and 10 late, as the golden model
+   * - cp4_80, cp4_160, cp4_320
+     - 80, 160 and 320 MHz, 4
+     - 114, 227 and 454 equal Rayleigh taps (the CP 1/4 limit plus one), 35
+       dB, no CFO
+     - ``T0`` 1, 4 and 31 late, as the golden model
 
 The verdict of stf80 and stf320 is the golden model's. The random samples
 after the STF carry its power, so the largest of their metrics can pass the
@@ -730,8 +746,8 @@ case is drawn until the golden model without the floor test would confirm
 it, so only the floor test makes it a false alarm. The design before the
 floor test confirmed it on every seed.
 
-The four PPDUs on equal taps lie at the CP 1/4 delay-spread limit of their
-bandwidth, with no CFO. Each is drawn again until the golden model confirms
+The PPDUs of dense80, band80, dense160 and dense320 lie at the CP 1/4
+delay-spread limit of their bandwidth, with no CFO. Each is drawn again until the golden model confirms
 it, with the peak above the level test by a factor of at least 1.25,
 ``q[p]`` at least 2.5 ``F`` (1.25 times the floor test) and the golden CFO
 within 4 kHz of the truth. The dense cases also need ``m[p + N]``
@@ -747,13 +763,23 @@ and pass the level test by a factor of 2.6 to 4.2.
      - What it runs
      - Result
    * - ``make test-sync``
-     - all checks above on seeds 1, 2 and 3 (26 cases, 337 checks each),
+     - all checks above on seeds 1, 2 and 3 (34 cases, 457 checks each),
        then seed 3 again with each unit started from a random state
-     - PASS, about 22 s
+     - PASS, about 97 s
    * - ``make test-sync_earliest``
-     - seed 1 with ``T0`` against the earliest path (within ``N/64``) on
-       every PPDU case but the four on equal taps (348 checks)
-     - PASS, about 5 s
+     - seed 1 on the 26 cases before three80, with ``T0`` against the
+       earliest path (within ``N/64``) on every PPDU case but the four on
+       equal taps (348 checks)
+     - PASS, about 19 s
+   * - ``make test-sync_long``
+     - seed 1 on three80, three320 and the six cases on equal taps at the CP
+       1/8 and 1/4 limits, with ``T0`` against the window budget: no earlier
+       than the last path less the delay-spread limit, and no later than the
+       first path plus ``N/64`` less the drift (128 checks)
+     - FAIL, 4 checks, about 6 s. The design gives the golden ``T0`` on
+       every case, and the golden ``T0`` lies outside the budget on cp8_160
+       (6 late, budget 0 to 4), cp4_80 (6 late, 0 to 1), cp4_160 (4 late, 0
+       to 2) and cp4_320 (9 late, 0 to 5)
    * - ``make test-sync_collide``
      - seed 1 with a testbench copy of the register-file model that returns
        an unknown word when a read meets a write of its address, and in
@@ -764,9 +790,9 @@ and pass the level test by a factor of 2.6 to 4.2.
        ``ane_fine_metric`` and the detector's ``P`` on ``i_det_power``,
        against the model's peak choice, confirmation and energy rule
        (verification page), and the cycles of the RSSI latch and the
-       verdict given above, seeds 1, 2 and 3 (65 cases, 579 to 603 checks
-       each)
-     - PASS, about 3 s
+       verdict given above, seeds 1, 2 and 3 (143 cases, 1437 to 1445
+       checks each)
+     - PASS, about 17 s
    * - ``make test-fine_timing_late``
      - as above, on twelve cases whose ``p + N`` or whole energy window
        lies inside the search window: later records of either hypothesis
@@ -775,6 +801,17 @@ and pass the level test by a factor of 2.6 to 4.2.
        before, on and after the last energy label of the earlier choice
        (128 checks)
      - PASS, about 1 s
+
+The dense-run gate has cases of its own in ``test-fine_timing``. A lone
+label and a pair of labels ``M/2 - 1`` apart hold a run exactly on
+``32 G = D(A) M Fm`` or one metric step below it, at every bandwidth on four
+antennas and at 80 and 320 MHz on one, two and three (masks 0x4, 0x9 and
+0x7). The label is kept on the gate and dropped below it, so in the model a
+share one larger or one smaller for any antenna count, or the four-antenna
+share for every count, changes ``T0`` in at least four of these cases.
+``test-sync`` does not test the share. Its cases on fewer than four antennas
+(wrap80, mask160, edge320 and restart160) give the same golden ``T0`` with
+the four-antenna share on all three seeds.
 
 The testbench holds its arm back by the 28 cycles from ``i_live`` to the
 judgement, so the arm of latearm80 and midarm160 reaches the detector
