@@ -12,7 +12,7 @@ module tb_ane_ofdmrx;
 
   // Identity values of the interface page
   localparam logic [31:0] EXPECTED_ID = 32'h414E_4558;
-  localparam logic [31:0] EXPECTED_VERSION = 32'h0001_0004;
+  localparam logic [31:0] EXPECTED_VERSION = 32'h0001_0005;
   localparam logic [11:0] ADDR_INSTANCE = 12'h008;
   localparam logic [11:0] ADDR_STATUS = 12'h00C;
   localparam logic [11:0] ADDR_CTRL = 12'h010;
