@@ -288,6 +288,8 @@ def main():
     parser.add_argument("--drop", nargs="*", default=[], help="ids that do not build or whose line is gone")
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
     parser.add_argument("--since", help="draw only from lines added or changed since this commit")
+    parser.add_argument("--files", nargs="*", help="draw only from these RTL files (paths from the top)")
+    parser.add_argument("--match", help="draw only from lines whose text matches this regular expression")
     parser.add_argument("--list", action="store_true", help="print the candidate pool and stop")
     args = parser.parse_args()
 
@@ -313,9 +315,13 @@ def main():
             relative = path.relative_to(root).as_posix()
             if relative.endswith("_pkg.sv") or owners.get(relative) not in units:
                 continue
+            if args.files and relative not in args.files:
+                continue
             fresh = changed_lines(root, relative, args.since) if args.since else None
             for number, old, kind, name, new in candidates(path):
                 if (relative, str(number)) in taken or (fresh is not None and number not in fresh):
+                    continue
+                if args.match and not re.search(args.match, old):
                     continue
                 key = f"{relative}:{number}"
                 pool[key] = dict(unit=owners[relative], file=relative, line=str(number),
