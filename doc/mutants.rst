@@ -106,6 +106,11 @@ script feeds ``shuf`` a stream of SHA-256 blocks of the seed and a counter
 instead, which is just as reproducible. The default stays ``yes``, so the
 earlier draw commands below still give their rows.
 
+Two more options narrow the pool when every changed file must give its own
+rows. ``--files`` keeps only the named RTL files, and ``--match`` keeps only
+the lines whose text matches a regular expression. The operators, the kinds,
+the shuffle and the spread over the units stay as before.
+
 The table is drawn once and committed before any run. Later draws only append
 rows (``draw.py --units NEW --control K --data K``) and never touch the lines
 already in the table. A row leaves the table only when it does not build or
@@ -164,9 +169,10 @@ in CI survives without a waiver or runs past the wall-clock limit, because a
 time-out is no kill. At most two waivers are allowed. The make variables
 ``MUTANT_JOBS`` (default ``JOBS``) and ``MUTANT_TIMEOUT`` (default 900
 seconds per mutant, room for a loaded two-core machine) set the parallel runs
-and the wall-clock limit. When edits leave the old text on several lines, the
-row's line number is moved to the line that holds the original statement, so
-row 2 names line 459. A row whose line has moved is given its new line number,
+and the wall-clock limit, and ``MUTANT_IDS`` limits the run to the listed
+rows (``make mutants MUTANT_IDS="52 53"``). When edits leave the old text on
+several lines, the row's line number is moved to the line that holds the
+original statement, so row 2 names line 459. A row whose line has moved is given its new line number,
 so the table always points at the line that the runner changes. A single run
 of all 30 mutants took about 35 seconds with four jobs, and 76 seconds with
 three jobs on a loaded machine after the two-lane change.
@@ -335,6 +341,113 @@ their new lines. The results in the table below are from ``make mutants
 JOBS=2`` on two cores of a loaded machine, with the moved rows updated. It
 ran all 48 rows, killed 46 and left the waived rows 27 and 37, with no build
 error, time-out or lost line. The phase took 71 s and 72 s of CPU time.
+
+After release 1.0.5 fine timing gained a second timing reference, which
+changed six files. ``ane_ltf_ref.sv`` and its ROM turn the second reference,
+``ane_ltf_corr.sv`` correlates both references on one tap line,
+``ane_fine_metric.sv`` forms the second metric, ``ane_fine_energy.sv`` holds
+the new T0 rule (the lesser metric, the clip, the dense-run gate with its
+share by antenna count, the window of the CP 1/4 limit and the choice by
+bandwidth), and ``ane_fine_timing.sv`` wires the second metric in. Three
+rows sit in these files, and their statements are unchanged, so all three
+still apply. Row 31 (``taps_r[0] <= i_sample``, now the input of the shared
+tap line) moved from line 50 to 52, row 48 from line 363 to 372, and row 50
+(the primary metric's floor F, which the confirmation's floor test still
+uses) from line 218 to 325. They now name their new lines. No line was
+gone, so no row left the table.
+
+A seventh draw took eight rows, every one with seed 7 and the hashed
+source. The lines changed since commit ``2103d51`` (release 1.0.5) gave 141
+candidates in ``ane_fine_energy.sv``, 45 in ``ane_ltf_corr.sv``, 7 in
+``ane_ltf_ref.sv``, 3 in ``ane_fine_metric.sv`` and 2 in the reference ROM.
+``ane_fine_timing.sv`` gave none, because its changed lines are port
+connections, declarations and assertions, so its row comes from the whole
+file. The draws were:
+
+.. code-block:: sh
+
+   dv/mutants/draw.py --since 2103d51 --units fine_timing \
+       --files rtl/sync/ane_fine_energy.sv --control 1 --data 1 --seed 7 --source sha256
+   dv/mutants/draw.py --since 2103d51 --units fine_timing \
+       --files rtl/sync/ane_fine_energy.sv \
+       --match 'run_|dense|kept|energy_(less|near|above|max|x32)' \
+       --control 1 --data 1 --seed 7 --source sha256
+   dv/mutants/draw.py --since 2103d51 --units sync --files rtl/sync/ane_fine_metric.sv \
+       --control 0 --data 1 --seed 7 --source sha256
+   dv/mutants/draw.py --since 2103d51 --units sync --files rtl/sync/ane_ltf_corr.sv \
+       --control 0 --data 1 --seed 7 --source sha256
+   dv/mutants/draw.py --since 2103d51 --units fine_timing --files rtl/sync/ane_ltf_ref.sv \
+       --match second --control 0 --data 1 --seed 7 --source sha256
+   dv/mutants/draw.py --units fine_timing --files rtl/sync/ane_fine_timing.sv \
+       --control 1 --data 0 --seed 7 --source sha256
+
+The first draw from the energy unit gave two lines of its pipeline (rows 52
+and 53). The second one draws from the names of the dense-run gate and the
+choice, 29 lines, and both of its rows fell in the gate (rows 54 and 55).
+The pattern ``second`` keeps the five lines of the second reference among
+the seven of ``ane_ltf_ref.sv``. Rows 52 to 59 were committed with the script
+change before they ran.
+
+The draw gives ``ane_ltf_ref.sv`` and its ROM to the fine-timing test,
+because that testbench instantiates ``ane_fine_timing`` at its top. Its
+stand-in metric plays the metrics by label and ignores the reference signs,
+though, so no fault of the reference can reach a check there. Row 58
+therefore names ``test-sync``, which runs the real metric. As a check, the
+same fault run against ``test-fine_timing`` survived.
+
+``make mutants JOBS=2 MUTANT_IDS="3 31 48 49 50 51 52 53 54 55 56 57 58 59"``
+ran every row of the sync and fine-timing units on two cores. It killed all
+14, with no build error, time-out or lost line, in 26 s and 44 s of CPU time.
+Rows 31, 48 and 50 now fail at other checks than before. Row 31 fires the
+vectoring CORDIC's assertion that x stays non-negative, row 48 (the antenna
+count is never loaded and stays unknown) fires the energy unit's assertion on
+the run share for the active antennas, and row 50 fires the assertion in
+``ane_fine_timing`` that the floor verdict is that of the peak. The new rows
+failed these checks first:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Id
+     - Fault
+     - First error
+   * - 52
+     - ``b4_full_r``, the flag of a full window, holds
+     - busy after the verdict (fine-timing testbench, case
+       ``other_record_on_second``)
+   * - 53
+     - ``ev_metric_r``, the primary metric's input register, holds
+     - floor verdict not that of the peak (assertion in ``ane_fine_timing``)
+   * - 54
+     - the dense run's span starts two labels early
+     - T0 151 instead of 264 (fine-timing testbench, case
+       ``gate80_span_first_out``)
+   * - 55
+     - the run sum adds the label that leaves it
+     - T0 170 instead of 206 (fine-timing testbench, case ``noise_only``)
+   * - 56
+     - ``o_metric2`` holds
+     - T0 915 instead of the model's 911 (sync testbench)
+   * - 57
+     - a half sum of the wrap hypothesis subtracts a block
+     - CFO off the model's (sync testbench)
+   * - 58
+     - the second reference's taps turn by minus the CFO
+     - T0 932 instead of the model's 956 (sync testbench)
+   * - 59
+     - ``run_margin_r`` holds
+     - RSSI latch 79 cycles ahead of the decision (fine-timing testbench,
+       case ``run_end_restart``)
+
+Row 57 was caught at the CFO, which the primary correlations give, so its
+line serves the primary reference as well as the second. No survivor needed
+a new test case or a waiver.
+
+The table now has 56 rows. The full table was not run after the second
+reference came in, so the results below are those of the full run on 48
+rows, except for the 14 rows of the sync and fine-timing units, which are
+from the selection. Together they give 54 killed and the waived rows 27 and
+37.
 
 .. list-table::
    :header-rows: 1
@@ -516,7 +629,7 @@ error, time-out or lost line. The phase took 71 s and 72 s of CPU time.
    * - 31
      - sync
      - data
-     - ``ane_ltf_corr.sv:50``
+     - ``ane_ltf_corr.sv:52``
      - register holds
      - killed
    * - 33
@@ -612,7 +725,7 @@ error, time-out or lost line. The phase took 71 s and 72 s of CPU time.
    * - 48
      - fine_timing
      - control
-     - ``ane_fine_timing.sv:363``
+     - ``ane_fine_timing.sv:372``
      - register holds
      - killed
    * - 49
@@ -624,13 +737,61 @@ error, time-out or lost line. The phase took 71 s and 72 s of CPU time.
    * - 50
      - fine_timing
      - data
-     - ``ane_fine_energy.sv:218``
+     - ``ane_fine_energy.sv:325``
      - ``-`` to ``+``
      - killed
    * - 51
      - sync
      - data
      - ``ane_pkt_det.sv:476``
+     - register holds
+     - killed
+   * - 52
+     - fine_timing
+     - control
+     - ``ane_fine_energy.sv:499``
+     - register holds
+     - killed
+   * - 53
+     - fine_timing
+     - data
+     - ``ane_fine_energy.sv:188``
+     - register holds
+     - killed
+   * - 54
+     - fine_timing
+     - control
+     - ``ane_fine_energy.sv:116``
+     - ``+`` to ``-``
+     - killed
+   * - 55
+     - fine_timing
+     - data
+     - ``ane_fine_energy.sv:470``
+     - ``-`` to ``+``
+     - killed
+   * - 56
+     - sync
+     - data
+     - ``ane_fine_metric.sv:192``
+     - register holds
+     - killed
+   * - 57
+     - sync
+     - data
+     - ``ane_ltf_corr.sv:216``
+     - ``+`` to ``-``
+     - killed
+   * - 58
+     - fine_timing
+     - data
+     - ``ane_ltf_ref.sv:117``
+     - ``+`` to ``-``
+     - killed
+   * - 59
+     - fine_timing
+     - control
+     - ``ane_fine_timing.sv:77``
      - register holds
      - killed
 
