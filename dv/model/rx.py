@@ -18,10 +18,10 @@ TAP_MAX = 32767
 TAP_MIN = -32768
 FT_TAPS = 256
 # T0 rule (specification, symbol timing): window of the CP 1/4 delay-spread limit plus one,
-# starts up to N/16 after the peak, clip at two floors and at 1/32 of the peak
+# starts up to N/16 after the peak, clip at two floors and at 1/16 of the peak
 FT_ENERGY_WINDOW = {80: 114, 160: 227, 320: 454}
 FT_CLIP_FLOORS = 2
-FT_CLIP_PEAK = 32
+FT_CLIP_PEAK = 16
 # A label counts only where the clipped squares of the N/64 labels around it reach a share of
 # a floor each, in 32nds by the number of active antennas, and T0 is the latest start within
 # 31/32 of the largest energy (15/16 at 320 MHz)
@@ -329,7 +329,7 @@ def earliest_path(metric, metric2, peak, num, n_active):
                                    np.floor(metric2 / 2.0 ** shift)), 65535.0)
     square = lesser ** 2
 
-    # Clip at twice the floor between the copies, at least 1/32 of the peak
+    # Clip at twice the floor between the copies, at least 1/16 of the peak
     floor = metric_floor(square, peak, n_fft)
     clip = max(FT_CLIP_FLOORS * floor, np.floor(square[peak] / FT_CLIP_PEAK))
 

@@ -39,7 +39,7 @@ module ane_fine_energy
   localparam int unsigned FLOOR_SUM_W = SQUARE_W + FFT_LOG2_MAX - 1;
   localparam int unsigned CLIP_W = SQUARE_W + 1;
   localparam int unsigned CLIP_FLOORS_LOG2 = 1;
-  localparam int unsigned PEAK_CLIP_LOG2 = 5;
+  localparam int unsigned PEAK_CLIP_LOG2 = 4;
   localparam int unsigned CLEAR_FLOORS_LOG2 = 1;
   localparam int unsigned LEVEL_SCALE_LOG2 = 9;
   localparam int unsigned LEVEL_SHIFT_MAX = 2 * (METRIC_W - SCALE_W) + FFT_LOG2_MAX
@@ -344,7 +344,7 @@ module ane_fine_energy
     clear_r <= (SQUARE_W + 1)'(peak_square_r) >= floor_twice;
   end
 
-  // Floor of the lesser metric, the clip max(2 Fm, q[p] / 32) and the run
+  // Floor of the lesser metric, the clip max(2 Fm, q[p] / 16) and the run
   // level D(A) M Fm. Both settle three cycles after the last floor label, at
   // least N/4 - W - M/2 + 2 labels (12 at 80 MHz) before the first label of
   // the span.

@@ -16,7 +16,7 @@ POWER_FLOOR = 64
 ENERGY_WINDOW = {0: 114, 1: 227, 2: 454}
 SCALE_BITS = 16
 CLIP_FLOORS = 2
-PEAK_CLIP_DIV = 32
+PEAK_CLIP_DIV = 16
 LATE_STARTS_16 = 1
 SECOND_REF_8 = 1
 # Dense runs of N/64 labels: a clipped square counts where the run around it holds D(A)/32 of a
