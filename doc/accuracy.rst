@@ -209,7 +209,7 @@ above it for each antenna count.
      - 320
      - 0
      - 160
-     - 8, 11, 4
+     - 9, 11, 4
      - -18.6
    * - a third of the power at 0, the rest at the CP 1/4 limit (1/4)
      - 80
@@ -237,16 +237,16 @@ above it for each antenna count.
      - none
    * -
      - 160
-     - -12
+     - -2
      - 1
      - 0, 0, 0
      - none
    * -
      - 320
-     - -103
+     - -102
      - 2
-     - 1, 1, 0
-     - -20.8
+     - 0, 1, 0
+     - -21.3
    * - equal Rayleigh taps at the CP 1/16 limit (1/16)
      - 80
      - 0
@@ -256,15 +256,15 @@ above it for each antenna count.
    * -
      - 160
      - -170
-     - 4
-     - 26, 5, 0
+     - 6
+     - 3, 1, 0
      - -5.6
    * -
      - 320
-     - -342
+     - -285
      - 14
-     - 26, 28, 1
-     - -5.6
+     - 7, 6, 1
+     - -6.5
    * - equal Rayleigh taps at the CP 1/8 limit (1/8)
      - 80
      - 0
@@ -273,49 +273,54 @@ above it for each antenna count.
      - none
    * -
      - 160
-     - -113
-     - 18
-     - 16, 4, 0
-     - -10.0
+     - -102
+     - 28
+     - 2, 0, 0
+     - -11.0
    * -
      - 320
-     - -242
-     - 81
-     - 27, 23, 1
-     - -9.4
+     - -304
+     - 149
+     - 11, 4, 1
+     - -7.7
    * - equal Rayleigh taps at the CP 1/4 limit (1/4)
      - 80
      - 0
-     - 31
+     - 33
      - 3, 0, 0
-     - -21.7
+     - -20.1
    * -
      - 160
      - 0
-     - 70
-     - 1, 0, 0
-     - -19.1
+     - 103
+     - 9, 1, 0
+     - -15.1
    * -
      - 320
-     - -68
-     - 93
-     - 7, 1, 10
-     - -23.6
+     - -131
+     - 261
+     - 15, 15, 10
+     - -12.6
 
 "None" means every path of every reception stayed inside the window. On
 the two sparse channels the errors are a faded first path that ``T0``
 skips, so ``T0`` sits on a later path. They are most frequent on one
 antenna, where the first path fades deepest, and they cost most at
 320 MHz, where the choice keeps 15/16 and a skipped first path held up to
-0.28 of the power. On equal taps at the CP 1/16 and CP 1/8 limits, lone
-sidelobes and noise peaks ahead of the channel still pull ``T0`` early
-with one or two antennas at 160 and 320 MHz, up to 342 samples. Such a
-``T0`` puts the last paths past the CP, and the worst of these receptions
-leaked -5.6 dB. With four antennas this happened in one reception of 40
-per CP at 320 MHz and never at 80 or 160 MHz. Equal taps at the CP 1/4
-limit put ``T0`` a few taps late, each of 1/W of the power, and the leak
-stays small except at 320 MHz, where 10 of 40 receptions on four antennas
-leaked more than -32.4 dB, none of them more than -24.5 dB.
+0.28 of the power. On equal taps at the CP 1/16 and CP 1/8 limits, runs of
+sidelobes and noise ahead of the channel still pull ``T0`` early with one
+or two antennas at 160 and 320 MHz, by up to 304 samples. Such a ``T0``
+puts the last paths past the CP, and the worst of these receptions leaked
+-5.6 dB. With four antennas ``T0`` was never early at 80 and 160 MHz, and
+at 320 MHz at most 31 samples early apart from one reception 116 samples
+early. Equal taps at the CP 1/4 limit put ``T0`` a few taps late, each of
+1/W of the power. With four antennas the leak stays small except at
+320 MHz, where 10 of 40 receptions leaked more than -32.4 dB, none of them
+more than -24.5 dB. On one antenna, and at 320 MHz on two, the dense runs
+ask a larger share of the floor (specification, symbol timing) and drop
+more of the faded taps ahead of ``T0``, which then sits up to 103 samples
+late at 160 MHz and 261 at 320 MHz, and the worst reception leaked
+-12.6 dB.
 
 FFT scaling and SQNR
 --------------------

@@ -217,7 +217,9 @@ follows.
    that the windows below cover, ``p - W + 1`` to ``p + N/16 + W - 1``,
    ``G[k]`` is the sum of ``r[j + N]`` over the M labels
    ``j = k - M/2 .. k + M/2 - 1``. The label keeps ``r'[k] = r[k + N]``
-   where ``32 G[k] >= 3 M Fm``, and ``r'[k] = 0`` otherwise.
+   where ``32 G[k] >= D(A) M Fm``, and ``r'[k] = 0`` otherwise. The share
+   ``D(A)`` is 16, 8, 5 and 3 for ``A`` = 1, 2, 3 and 4 active antennas
+   (the ``A`` of the level test).
 #. Window energy. ``W`` is 114, 227 and 454 labels at 80, 160 and 320 MHz,
    the delay-spread limit of CP 1/4 plus one. For each start ``s`` from
    ``p - W + 1`` to ``p + N/16``, ``E[s]`` is the sum of ``r'[k]`` over
@@ -251,9 +253,19 @@ leaves out, and the latest start that keeps the rest then lies ahead of the
 channel. ``T0`` is pulled early and the last paths run past the CP. Such a
 label stands alone, while a path of a dense channel has neighbours that
 clear the clip as well. The dense runs therefore drop a label unless the
-clipped squares of the M labels around it add up to 3/32 of a floor per
-label. A path that clears the clip by ``3 M Fm / 32`` (3/4, 3/2 and 3
-floors at 80, 160 and 320 MHz) counts on its own.
+clipped squares of the M labels around it add up to ``D(A)/32`` of a floor
+per label. A path that clears the clip by ``D(A) M Fm / 32`` counts on its
+own, which is 3/4, 3/2 and 3 floors at 80, 160 and 320 MHz on four
+antennas, and 4, 8 and 16 floors on one.
+
+The share grows as fewer antennas are active. The metric then sums fewer
+magnitudes, so its noise and sidelobes spread wider, and short runs of them
+clear the clip together. Those runs pass a share of 3/32, and on equal taps
+at the CP 1/16 limit they would pull ``T0`` early in most receptions on one
+antenna at 160 MHz and on one or two antennas at 320 MHz. The larger share
+also drops weak paths of a dense channel on one or two antennas, where
+single taps fade deeper, so ``T0`` sits later on the longest channels there
+(see the errors below).
 
 The choice depends on the bandwidth because the sidelobes do. At 80 and
 160 MHz those of the lesser metric stay below the clip on a clean path, so
@@ -277,37 +289,37 @@ window placement) gives the leak of each error and the study's table.
   sit after weak early paths. A path that falls between two samples
   spreads over two labels, so ``T0`` can also sit a sample or two before
   the earliest path. On four taps of 1 dB decay ``T0`` lay within 2
-  samples of the first path in all but 5 of the 360 receptions. All five
-  sat early, one at 160 MHz by 12 samples and four at 320 MHz with one or
-  two antennas by 12, 42, 102 and 103 samples, the last two leaking -20.9
-  and -20.8 dB.
+  samples of the first path in all but one of the 360 receptions, which
+  sat 102 samples early at 320 MHz on two antennas and leaked -21.3 dB.
 * On a sparse channel a faded first path can hold less than the share that
   the choice leaves out. On the accuracy page's three paths, and on a third
   of the power at 0 with the rest at the CP 1/4 limit, ``T0`` skipped the
   first path and sat on a later one (40 to 453 samples late) in up to 4 of
-  40 receptions per channel and bandwidth on four antennas, and in 6 to 11
+  40 receptions per channel and bandwidth on four antennas, and in 6 to 12
   of 40 on one antenna. The skipped first path held at most 0.085 of the
   power at 80 and 160 MHz, but up to 0.28 at 320 MHz, where such a
   reception leaked -9.4 dB.
 * On equal taps at the CP 1/16 and CP 1/8 limits ``T0`` lay 0 to 5 samples
-  after the first path at 80 MHz, and no reception leaked more than
-  -32.4 dB. With four antennas it lay 0 to 10 samples after the first path
-  at 160 MHz, and at 320 MHz between 31 samples before and 56 after, apart
-  from one reception 116 samples early. One reception in 40 per CP leaked
-  more than -32.4 dB at 320 MHz. With one or two antennas at 160 and
-  320 MHz the lone labels still pull ``T0`` early, up to 170 samples at
-  160 MHz and 342 at 320 MHz. There 4 to 28 of 40 receptions per CP and
-  antenna count leaked more than -32.4 dB, the worst -5.6 dB. The worst
-  cases are one antenna at 160 MHz on the CP 1/16 limit (26 of 40) and one
-  or two antennas at 320 MHz (23 to 28 of 40).
+  after the first path at 80 MHz, and every path of every reception stayed
+  inside the window. With four antennas it lay 0 to 10 samples after the
+  first path at 160 MHz, and at 320 MHz between 31 samples before and 56
+  after, apart from one reception 116 samples early. One reception in 40
+  per CP leaked more than -32.4 dB at 320 MHz. With one or two antennas
+  runs of noise and sidelobes still pull ``T0`` early, at 160 MHz in up to
+  3 of 40 receptions per CP and antenna count and by up to 170 samples,
+  and at 320 MHz in 6 to 8 of 40 and by up to 304 samples. There 0 to 3 of
+  40 receptions leaked more than -32.4 dB at 160 MHz and 4 to 11 at
+  320 MHz, the worst -5.6 dB. On one antenna at the CP 1/8 limit at
+  320 MHz ``T0`` also sat up to 149 samples late.
 * On equal taps at the CP 1/4 limit ``T0`` lies after the first path by a
-  median of 3 to 6, 5.5 to 10.5 and 14.5 to 30 samples at 80, 160 and
-  320 MHz (at most 31, 70 and 93), more than the backoff leaves for a late
-  ``T0``. Each tap ahead of it holds 1/W of the power, so most such
-  receptions stay within -32.4 dB. Of 120 receptions per bandwidth, 3, 1
-  and 18 leaked more, 10 of the 18 at 320 MHz on four antennas, and the
-  worst leaked -19.1 dB. At 320 MHz ``T0`` also sat up to 68 samples
-  early.
+  median of 3 to 6, 6.5 to 14.5 and 23.5 to 44.5 samples at 80, 160 and
+  320 MHz (at most 33, 103 and 261), more than the backoff leaves for a
+  late ``T0``. Each tap ahead of it holds 1/W of the power, so most such
+  receptions stay within -32.4 dB. With four antennas none leaked more at
+  80 and 160 MHz and 10 of 40 at 320 MHz, the worst -24.5 dB. On one
+  antenna 3, 9 and 15 of 40 leaked more at 80, 160 and 320 MHz, and on two
+  antennas 0, 1 and 15, the worst -12.6 dB. At 320 MHz ``T0`` also sat up
+  to 131 samples early.
 
 The verdict leaves fine timing after the second metric of the rule's last
 label ``p + N + N/16 + W + M/2 - 2`` has been seen and the search window has
