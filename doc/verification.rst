@@ -1102,8 +1102,8 @@ Long channels
 ~~~~~~~~~~~~~
 
 The tests of ``dv/top/test_long.mk`` (testbench page) hold the FFT window
-against the true first path on channels that the fine-timing window of
-``W`` labels cannot span. At 35 dB the tap EVM is bounded by the
+against the true first path on channels longer than the CP 1/16
+delay-spread limit. At 35 dB the tap EVM is bounded by the
 ideal-timing model plus 1 dB, and at 10 dB the report's ``T0`` by the
 window budget of the accuracy page. Every PPDU must be received, with the
 header right and every soft bit compared with the model. The report's
@@ -1253,60 +1253,160 @@ the integrated design that also gives the timing figures below.
      - writes of a MIMO pass and a midamble pass over every occupied tone at
        512 and 2048 points, read back against the test's own record
      - pass, 25,182 checks
+
+Sync and fine timing
+~~~~~~~~~~~~~~~~~~~~
+
+The sync unit page gives the cases of ``tb_ane_sync`` and its checks. The
+targets below run it and the fine-timing testbench, and the times are those
+of single runs on the shared machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Make target
+     - What it runs
+     - Result
+   * - ``test-sync``
+     - both units from the live samples on seeds 1, 2 and 3, the golden
+       detection, verdict, ``T0`` and CFO of every case, then seed 3 again
+       with each unit started from a random state
+     - pass, 34 cases and 457 checks a seed, about 97 s
+   * - ``test-sync_earliest``
+     - seed 1 on the 26 cases before three80, with ``T0`` also within
+       ``N/64`` of the true first path on every PPDU case but the four on
+       equal taps
+     - pass, 348 checks, about 19 s
+   * - ``test-sync_long``
+     - seed 1 on the three-path cases and on equal taps at the CP 1/8 and
+       CP 1/4 limits, with ``T0`` against the window budget
+     - fails 4 of 128 checks, about 6 s, a listed known issue
    * - ``test-sync_collide``
-     - the sync cases of seed 1 with a register-file model that returns an
-       unknown word when a read meets a write of its address and in every
-       cycle after the one that follows a read
-     - pass, 26 cases, 337 checks
+     - seed 1 with a register-file model that returns an unknown word when a
+       read meets a write of its address, and in every cycle after the one
+       that follows a read
+     - pass, 34 cases, 457 checks, about 6 s
+   * - ``test-fine_timing``
+     - ``ane_fine_timing`` on played metrics (below), seeds 1, 2 and 3
+     - pass, 143 cases and 1,437 to 1,445 checks a seed, about 17 s
+   * - ``test-fine_timing_late``
+     - records and energy spans inside the search window (below)
+     - pass, 12 cases, 128 checks, about 1 s
+
+``make test-sync_long`` holds the design's ``T0`` to the window budget of
+the accuracy page on eight PPDUs with four antennas at 35 dB and no CFO:
+the accuracy page's three paths at 80 and 320 MHz, and equal Rayleigh taps
+at the CP 1/8 and CP 1/4 delay-spread limits at every bandwidth. ``T0``
+may lie no earlier than the last path less the delay-spread limit of the
+case's CP, and no later than the first path plus ``N/64`` less the worst
+drift. ``T0`` must also be within 2 samples of the golden ``T0``, as in
+``test-sync``. The design gives the golden ``T0`` on every case, and the
+golden ``T0`` itself lies past the budget on four of them, 4 to 9 samples
+after the first path where the budget ends 1 to 5 samples after it (sync
+unit page). Without drift these ``T0`` keep every path inside the window,
+and the worst drift of the longest PPDU would move a few taps of 1/W of the
+power out. The test fails on these errors of the rule itself, which the
+specification lists (symbol timing).
 
 ``make test-fine_timing`` runs ``ane_fine_timing`` with a testbench
-stand-in for ``ane_fine_metric`` that plays the metrics of both hypotheses
+stand-in for ``ane_fine_metric`` that plays both metrics of both hypotheses
 label by label, so the search sees exactly the values that ``gen.py`` gives
-the model's peak choice, confirmation and energy rule. Each case also gives
-the detector's ``P``, which the testbench drives on ``i_det_power`` with the
-detection and replaces by random bits in every other cycle. The second
-detection, which arrives while the search is busy and must be ignored,
-carries the largest ``P``, so a search that took it would fail the plain
-case. The cases put a record of either hypothesis on the label p + N, and
-place the second peak exactly on the ratio bounds of 1/2 and 2 and one step
-outside them (ratio_low_in and ratio_low_out, ratio_low_odd_in and
-ratio_low_odd_out with an odd ``m[p]`` for the rounding of ``m[p] / 2``,
-ratio_high_in and ratio_high_out). The level cases put the peak exactly on
-the level test, one below it (metric_below), and ``P`` one above it
-(power_above), at 80 MHz with four antennas and ``sh`` 0 and with three and
-``sh`` 1, at 160 MHz with two and ``sh`` 0, and at 320 MHz with one and
-``sh`` 0 and with four and ``sh`` 1, the last at ``P = 2^32``, the largest
-that the detector gives. The floor cases put ``q[p]`` exactly on ``2F``
-with the largest floor sum that gives this ``F``, then add one to that sum
-(sum_above) or take one off ``m[p]`` (metric_below). They run at 80 MHz
-with four antennas and ``sh`` 0, at 160 MHz with two and ``sh`` 2, and at
-320 MHz with one and ``sh`` 0 and with four and ``sh`` 1. Where ``sh`` is
-above 0 the floor labels carry random bits below the scale. Two flat
-metrics, every label within 2 % of one value as a continuous tone gives,
-pass the ratio band and the level test and must end as false alarms
-(flat80_a4 and flat320_a2). Noise alone on four antennas, drawn until the
-ratio band alone would confirm it, is played with ``P`` of the same noise
-(noise_only) and with ``P`` of an STF 20 dB above it (noise_after_stf).
-Against the noise's own ``P`` the largest metric of the noise passes the
-level and floor tests, so the model confirms noise_only on every seed, and
-it takes noise_after_stf for a false alarm. One case leaves the window
-empty, one restarts it at the run end, and 15 random cases draw metrics near
-the CFO wrap at all three sizes. Their ``P`` lies below the level of their peak,
-or above it for about 15 % of them, and about one in seven has its second
-peak outside the ratio band (0.3 to 0.49 or 2.05 to 2.6 of the first). A
-verdict must come at most 38 cycles after the metric of the last label it
-can need, so a search that misses its confirmation fails on the
-testbench's cycle count rather than by running on. The test passes on
-three seeds of 65 cases (579 to 603 checks each) in about 3 s. The search
-as it was before its confirmation label was fixed gives no verdict in the
-two cases where only the other hypothesis sets a record on p + N, and the
+the model's peak choice, confirmation and ``T0`` rule
+(``rx.earliest_path`` with the case's active antenna count). Each case also
+gives the detector's ``P``, which the testbench drives on ``i_det_power``
+with the detection and replaces by random bits in every other cycle. The
+second detection, which arrives while the search is busy and must be
+ignored, carries the largest ``P``, so a search that took it would fail the
+plain case.
+
+The confirmation cases put a record of either hypothesis on the label
+p + N, and place the second peak exactly on the ratio bounds of 1/2 and 2
+and one step outside them (ratio_low_in and ratio_low_out,
+ratio_low_odd_in and ratio_low_odd_out with an odd ``m[p]`` for the
+rounding of ``m[p] / 2``, ratio_high_in and ratio_high_out). The level
+cases put the peak exactly on the level test, one below it (metric_below),
+and ``P`` one above it (power_above), at 80 MHz with four antennas and
+``sh`` 0 and with three and ``sh`` 1, at 160 MHz with two and ``sh`` 0,
+and at 320 MHz with one and ``sh`` 0 and with four and ``sh`` 1, the last
+at ``P = 2^32``, the largest that the detector gives. The floor cases put
+``q[p]`` exactly on ``2F`` with the largest floor sum that gives this
+``F``, then add one to that sum (sum_above) or take one off ``m[p]``
+(metric_below). They run at 80 MHz with four antennas and ``sh`` 0, at
+160 MHz with two and ``sh`` 2, and at 320 MHz with one and ``sh`` 0 and
+with four and ``sh`` 1. Where ``sh`` is above 0 the floor labels carry
+random bits below the scale. Two flat metrics, every label within 2 % of
+one value as a continuous tone gives, pass the ratio band and the level
+test and must end as false alarms (flat80_a4 and flat320_a2). Noise alone
+on four antennas, drawn until the ratio band alone would confirm it, is
+played with ``P`` of the same noise (noise_only) and with ``P`` of an STF
+20 dB above it (noise_after_stf). Against the noise's own ``P`` the
+largest metric of the noise passes the level and floor tests, so the model
+confirms noise_only on every seed, and it takes noise_after_stf for a
+false alarm. One case leaves the window empty and one restarts it at the
+run end.
+
+The cases on the ``T0`` rule are each built for one ``T0``, and ``gen.py``
+stops if the model gives another. A peak on a sidelobe of the primary
+reference ahead of the paths gives ``T0`` exactly N/16 after it, whether
+the paths start there or 8 labels later (sidelobe_ahead at 80 and
+320 MHz). A path ``W - 1`` labels before the peak is held by the earliest
+start, and one ``W`` before is not (path_w_minus_1_before and
+path_w_before). The choice
+cases put an early path exactly on the share of the choice and one step
+short of it, at 80 MHz with either the clip of the peak or twice the floor
+as the clip, at 160 MHz and at 320 MHz, and an early path of 1/23 of the
+later energy is kept at 80 and 160 MHz and not at 320 MHz
+(choice_between). Further cases make either metric the lesser one on a
+sidelobe, on an early path and at the peak, take the clip from the lesser
+metric's floor where the primary's ``F`` would hide the early path,
+saturate labels past 16 bits, shift a 19-bit peak by 3, and play early
+paths in the second metric of either hypothesis near the wrap. The gate
+cases put a lone label, and a pair of labels ``M/2 - 1`` apart, exactly on
+``32 G = D(A) M Fm`` and one metric step below it, at every bandwidth on
+four antennas and at 80 and 320 MHz on one, two and three (masks 0x4, 0x9
+and 0x7). At every bandwidth a label below the gate on the first and on
+the last label of the span is kept by a path just inside the run's reach
+and dropped with that path one label further out. In the gate cases the
+floor labels of the primary metric are half as large again as those of the
+second, so a gate or a clip on ``F`` instead of ``Fm`` gives another
+``T0``. We played the
+cases of seed 1 through the model with the rule changed: a share one
+larger or one smaller for any antenna count, the four-antenna share for
+every count, the shares in reverse order, no gating, and 15/16 or 31/32 at
+every bandwidth each change the verdict or ``T0`` of 3 to 28 cases.
+
+Fifteen random cases draw metrics near the CFO wrap at all three sizes,
+some with an earlier peak whose p + N falls inside the window. Their ``P``
+lies below the level of their peak, or above it for about 15 % of them,
+and about one in seven has its second peak outside the ratio band (0.3 to
+0.49 or 2.05 to 2.6 of the first). The testbench checks the cycle of every
+confirmed verdict exactly, 40 cycles after the metric of the rule's last
+label or 32 cycles after the metric of the first label past the window if
+that comes later, and the RSSI latch one cycle after the decision. Every
+verdict must come at most 40 cycles after the metric of the last label
+that any verdict can need, so a search that misses its confirmation fails
+on the testbench's cycle count rather than by running on. The search as it
+was before its confirmation label was fixed gives no verdict in the two
+cases where only the other hypothesis sets a record on p + N, and the
 design without the floor test confirms both flat metrics and the sum_above
 and metric_below cases of every setup.
 ``make test-fine_timing_late`` plays a new record inside the window after
-an earlier choice's label p + N, on 12 cases in about 1 s, and the search
-must take the later record, as the model does. The testbench checks the
-cycle of the verdict and of the RSSI latch exactly, and the random cases
-include earlier peaks whose p + N falls inside the window.
+an earlier choice's label p + N, windows that end before, on and after
+p + N and after that choice's energy span, and records just before, on and
+after the span's last label. The search must take the later record, as the
+model does.
+
+The study targets run the golden model alone and are reports, not tests.
+``make study-sync_t0`` plays the whole top-level model, from the detector
+on, on sparse and dense channels up to the CP 1/4 limit at every
+bandwidth, with 1, 2 and 4 active antennas at 10 and 35 dB, and reports
+``T0`` against the true first path with the leak of its error. It takes
+about a minute on two cores, and the specification (symbol timing) and the
+accuracy page (FFT window placement) give its figures.
+``make study-sync_confirm`` reports how the confirmation judges PPDUs at
+the delay-spread limits, lone STFs, noise and tones (specification,
+symbol timing), and ``make study-sync`` runs the energy rule alone on
+random channels (sync unit page).
 
 Unknown values in compares
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
