@@ -226,19 +226,28 @@ issues.
        every window starts 28 samples late for the early path, about
        -20 dB of interference, and a model with the same rule hides it.
      - major
-     - ``T0`` is placed by the energy of the timing metric on the second
-       LTF copy, not by one peak: the latest window start of W samples that
-       holds at least 15/16 of the largest clipped energy. A 256-sample
-       reference keeps the correlator's sidelobes below the clip level. The
-       rule's error is in the backoff budget. Paths more than W - 1 samples
-       ahead of the window of most energy, which only CP 1/8 and 1/4 allow,
-       are still not followed (known issues).
+     - ``T0`` is placed by the energy on the second LTF copy of the lesser
+       of two metrics, from two 256-sample references, not by one peak.
+       Squares above a clip of twice the floor, and at least 1/32 of the
+       peak, count only inside a run of N/64 labels that holds a share of
+       the floor, larger as fewer antennas are active. ``T0`` is the
+       latest start of a window of W labels that holds 31/32 of the largest
+       energy at 80 and 160 MHz and 15/16 at 320 MHz. W is the CP 1/4
+       delay-spread limit plus one, so the window spans every channel
+       within the limits and ``T0`` follows an early path with a fair share
+       of the energy at every CP. The specification (symbol timing) lists
+       the errors that the rule still allows.
      - ``test-top_two_path_320`` (the review's case, ``T0`` on the first
        path, tap EVM within 0.04 dB of the ideal-timing model),
-       ``test-sync`` (two-path and limit cases), ``test-top_spread_limit_80``,
-       ``test-top_sidelobe_320``, ``test-top_drift_fast_320`` and
-       ``_slow_320``; the accuracy cases are also held to a model with ideal
-       timing
+       ``test-top_long_three_80`` and ``_320`` and
+       ``test-top_long_equal_80`` and ``_320`` (early paths up to the CP 1/4
+       limit, tap EVM within 1 dB of the ideal-timing model),
+       ``test-top_long_cp8_80`` and ``_320`` (``T0`` against the window
+       budget), ``test-sync`` (two-path and limit cases),
+       ``test-fine_timing`` (the edges of the rule),
+       ``test-top_spread_limit_80``, ``test-top_sidelobe_320``,
+       ``test-top_drift_fast_320`` and ``_slow_320``; the accuracy cases are
+       also held to a model with ideal timing
    * - S2
      - Three PPDUs in flight. With the decoder stalled, PPDU 2 reuses PPDU
        0's context entry while PPDU 0 still waits in the framer FIFOs, and
