@@ -550,7 +550,13 @@ def receive_ppdu(samples, num, t0, cfo, options, known=None, peak=None):
     n_fft = num.n_fft
     ants = active(options)
     windows = Windows(samples, num, t0, cfo, options)
-    begin = t0 - n_fft - n_fft // 4
+    if peak is None:
+        # Genie runs have no peak: the STF's first N samples stand in for the block
+        begin = t0 - n_fft - n_fft // 4
+    else:
+        # The last block of N samples on the ingress's N/8 grid that ends by the last
+        # sample of the second peak's correlation (interface page, report record)
+        begin = (peak + n_fft + FT_TAPS) // (n_fft // 8) * (n_fft // 8) - n_fft
     rssi_power = np.mean(np.sum(np.abs(samples[ants, max(begin, 0):begin + n_fft]) ** 2, axis=0))
     rssi = int(np.rint(40.0 * np.log10(max(rssi_power, 1e-30))))
 
