@@ -29,7 +29,7 @@ FAINT_SHARE = 0.15
 # Peak labels after the detection whose second label lies past the recommended window
 ONE_COPY_AHEAD = {80: 200, 160: 300, 320: 600}
 # Floor Fm of the lesser metric in the gating cases, above the clip of a peak of 20,000
-GATE_FLOOR = 7_000_000
+GATE_FLOOR = 14_000_000
 
 
 @dataclass
@@ -453,7 +453,7 @@ def tie_values(bw, short, floor_clip):
 
     The peak m[p] = V gives q[p] = V^2, the second copy of the peak V2 and an
     earlier path u, both in the two metrics, so that with the clip c and the
-    choice's k, V2^2 - c = k (u^2 - c) - short. The clip is floor(V^2 / 32), or
+    choice's k, V2^2 - c = k (u^2 - c) - short. The clip is floor(V^2 / 16), or
     with floor_clip an even value above it (up to twice), which the case's floor
     then gives as 2 Fm. An even clip leaves k u^2 - V2^2 - short a multiple of 4
     only for an even short, so that case is two short. The path keeps twice what
@@ -462,7 +462,7 @@ def tie_values(bw, short, floor_clip):
     """
     ratio = choice_ratio(bw)
     for value in range(12_000, 40_000):
-        peak_clip = value * value // 32
+        peak_clip = value * value // rx.FT_CLIP_PEAK
         for second in range(value // 2 + 1, 2 * value):
             if floor_clip:
                 low = isqrt((second * second + (ratio - 1) * peak_clip) // ratio)
@@ -550,7 +550,7 @@ def rule_cases(rng):
         put(case, 0, label + n_fft, second)
         put(case, 0, label + n_fft - gap, path)
         half = n_fft // 2
-        floor = clip // 2 if floor_clip else (value * value // 32 - 1) // 2
+        floor = clip // 2 if floor_clip else (value * value // rx.FT_CLIP_PEAK - 1) // 2
         values = rng.permutation(squares_summing_to(floor * half + half - 1, half))
         floor_labels = label + n_fft // 4 + np.arange(half)
         case.metric[0][floor_labels] = values
@@ -563,7 +563,7 @@ def rule_cases(rng):
         n_fft = case.num.n_fft
         label = case.det + ONE_COPY_AHEAD[bw]
         value, second = 20_000, 19_000
-        clip = value * value // 32
+        clip = value * value // rx.FT_CLIP_PEAK
         put(case, 0, label, value)
         put(case, 0, label + n_fft, second)
         put(case, 0, label + n_fft - gap, isqrt(clip + (second * second - clip) // 23))
