@@ -305,7 +305,7 @@ of the two is squared in a multiplier of its own stage, which gives ``q``.
 The primary's own square ``q1`` serves the tests of the peak. Accumulators
 sum ``q1`` and ``q`` over the N/2 labels from ``p + N/4`` on, and their top
 bits (a shift by ``log2 N - 1``) give the floors ``F`` and ``Fm``. The clip
-level ``c`` is the larger of ``2 Fm`` and ``q[p] / 32``, and the run level
+level ``c`` is the larger of ``2 Fm`` and ``q[p] / 16``, and the run level
 is ``D(A) M Fm``, formed beside it. The share ``D(A)`` (16, 8, 5 or 3 for
 one to four active antennas) is a shift of ``Fm`` and at most one add,
 chosen by the active antenna count of the search, and a shift by ``log2 M``
