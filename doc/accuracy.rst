@@ -155,14 +155,14 @@ On the early side of the window, drift towards later windows and a late
 ``T0`` share the backoff. The fine-timing rule may leave paths ahead of
 ``T0`` that hold together up to 1/32 of the kept energy of its window
 (1/16 at 320 MHz), paths whose squared metric stays below its clip level
-(twice the floor of the lesser metric, and at least 1/32 of the peak), and
+(twice the floor of the lesser metric, and at least 1/16 of the peak), and
 paths whose labels its dense runs drop (specification, symbol timing). Only
 the part of such a path beyond the margin in the table does harm. A path with a share ``rho`` of the power
 that lies ``delta`` samples beyond the margin leaks about
 ``2 rho delta / N`` of the power into the neighbouring symbol, with
 ``delta`` taken at most N. A tap of 1/114 of the power 10 samples beyond at
 512 points costs -34.7 dB. A first path of 0.28 of the power that ``T0``
-skips by 451 samples at 2048 points lies 419 samples ahead of the window
+skips by 453 samples at 2048 points lies 421 samples ahead of the window
 and costs -9.4 dB, the worst leak of a skipped path in the study below.
 
 On the late side, drift towards earlier windows comes out of the
@@ -197,32 +197,32 @@ above it for each antenna count.
      - 80
      - 0
      - 112
-     - 6, 1, 0
+     - 9, 5, 1
      - -15.6
    * -
      - 160
      - 0
      - 80
-     - 11, 6, 2
-     - -19.8
+     - 13, 10, 5
+     - -18.8
    * -
      - 320
      - 0
      - 160
-     - 9, 11, 4
-     - -18.6
+     - 13, 11, 5
+     - -17.6
    * - a third of the power at 0, the rest at the CP 1/4 limit (1/4)
      - 80
      - 0
      - 113
-     - 10, 1, 1
-     - -17.2
+     - 13, 2, 2
+     - -14.1
    * -
      - 160
      - 0
      - 226
-     - 9, 2, 1
-     - -15.1
+     - 10, 3, 2
+     - -14.9
    * -
      - 320
      - 0
@@ -231,22 +231,22 @@ above it for each antenna count.
      - -9.4
    * - four Rayleigh taps, 1 dB per tap (1/16)
      - 80
-     - -2
+     - 0
      - 1
      - 0, 0, 0
      - none
    * -
      - 160
-     - -2
+     - 0
      - 1
      - 0, 0, 0
      - none
    * -
      - 320
-     - -102
+     - 0
      - 2
-     - 0, 1, 0
-     - -21.3
+     - 0, 0, 0
+     - none
    * - equal Rayleigh taps at the CP 1/16 limit (1/16)
      - 80
      - 0
@@ -255,20 +255,20 @@ above it for each antenna count.
      - none
    * -
      - 160
-     - -170
+     - -158
      - 6
-     - 3, 1, 0
-     - -5.6
+     - 1, 1, 0
+     - -6.0
    * -
      - 320
-     - -285
+     - -284
      - 14
      - 7, 6, 1
-     - -6.5
+     - -6.6
    * - equal Rayleigh taps at the CP 1/8 limit (1/8)
      - 80
      - 0
-     - 5
+     - 8
      - 0, 0, 0
      - none
    * -
@@ -304,16 +304,21 @@ above it for each antenna count.
 
 "None" means every path of every reception stayed inside the window. On
 the two sparse channels the errors are a faded first path that ``T0``
-skips, so ``T0`` sits on a later path. They are most frequent on one
-antenna, where the first path fades deepest, and they cost most at
-320 MHz, where the choice keeps 15/16 and a skipped first path held up to
-0.28 of the power. On equal taps at the CP 1/16 and CP 1/8 limits, runs of
-sidelobes and noise ahead of the channel still pull ``T0`` early with one
-or two antennas at 160 and 320 MHz, by up to 304 samples. Such a ``T0``
-puts the last paths past the CP, and the worst of these receptions leaked
--5.6 dB. With four antennas ``T0`` was never early at 80 and 160 MHz, and
-at 320 MHz at most 31 samples early apart from one reception 116 samples
-early. Equal taps at the CP 1/4 limit put ``T0`` a few taps late, each of
+skips, so ``T0`` sits on a later path. A first path is skipped when its
+lesser-metric square stays below the clip of 1/16 of the peak's, whatever
+its share, or when it holds less of the window's clipped energy than the
+choice leaves out. Such skips are most frequent on one antenna, where the
+first path fades deepest, and they cost most at 320 MHz, where the choice
+keeps 15/16 and a skipped first path held up to 0.28 of the power. At 80
+and 160 MHz a skipped first path held up to 0.13 of the power. On the
+four taps of 1 dB decay ``T0`` never lay more than 2 samples from the first
+path, because the clip removes the sidelobes around the cluster of taps.
+On equal taps at the CP 1/16 and CP 1/8 limits, runs of sidelobes and
+noise ahead of the channel still pull ``T0`` early with one or two antennas
+at 160 and 320 MHz, by up to 304 samples. Such a ``T0`` puts the last paths
+past the CP, and the worst of these receptions leaked -6.0 dB. With four
+antennas ``T0`` was never early at 80 and 160 MHz, and at 320 MHz at most
+31 samples early apart from one reception 116 samples early. Equal taps at the CP 1/4 limit put ``T0`` a few taps late, each of
 1/W of the power. With four antennas the leak stays small except at
 320 MHz, where 10 of 40 receptions leaked more than -32.4 dB, none of them
 more than -24.5 dB. On one antenna, and at 320 MHz on two, the dense runs

@@ -212,7 +212,7 @@ follows.
    the N/2 labels ``p + N/4`` to ``p + 3N/4 - 1``. That span holds only
    correlator sidelobes and noise as long as the channel is shorter than
    N/4.
-#. Clip. ``c = max(2 Fm, floor(q[p] / 32))`` and ``r[s] = max(q[s] - c, 0)``.
+#. Clip. ``c = max(2 Fm, floor(q[p] / 16))`` and ``r[s] = max(q[s] - c, 0)``.
 #. Dense runs. ``M = N/64`` (8, 16 and 32 labels). For every label ``k``
    that the windows below cover, ``p - W + 1`` to ``p + N/16 + W - 1``,
    ``G[k]`` is the sum of ``r[j + N]`` over the M labels
@@ -241,9 +241,14 @@ more than 2 labels from the peak reaches -16.1, -12.7 and -10.8 dB of the
 peak at 80, 160 and 320 MHz (286 labels ahead of it at 320 MHz). The second reference is a different stretch of the LTF, so
 its sidelobes lie at other lags, and the lesser of the two keeps those of
 the pair at -17.2, -17.5 and -13.5 dB, and ahead of the peak at -20.1, -17.5
-and -14.8 dB. The clip at 1/32 of the peak (-15.1 dB) therefore removes them
-on a clean path at 80 and 160 MHz, while at 320 MHz the largest ones reach
-it. ``make study-sync_t0`` gives these figures.
+and -14.8 dB (``make study-sync_t0``). The clip at 1/16 of the peak
+(-12.0 dB) removes them on a clean path at every bandwidth. It also removes
+the lesser metric's sidelobes around a cluster of a few taps, which add up
+over the taps and reach -13.5 dB of the peak. A clip of 1/32 (-15.1 dB)
+would pass them, and on compact exponential channels of 8 and 16 taps at
+2048 points they would pull ``T0`` about 100 samples early in 6 of 40
+draws with four antennas. The price is that a path whose ``q`` lies below 1/16 of
+the peak's is never followed, however early it arrives.
 
 Ahead of a channel shorter than the window, the early starts cover up to
 ``W - 1`` labels of sidelobes and noise, and now and then one of these
@@ -268,13 +273,13 @@ single taps fade deeper, so ``T0`` sits later on the longest channels there
 (see the errors below).
 
 The choice depends on the bandwidth because the sidelobes do. At 80 and
-160 MHz those of the lesser metric stay below the clip on a clean path, so
-the choice can take 31/32 of ``Emax``, and ``T0`` then stays on a faded
-first path that holds 1/32 of the window's clipped energy. At 320 MHz the
-largest sidelobes reach the clip, and the choice keeps 15/16 there. Note
-that a path's clipped square is its square less ``c``, which is at least
-1/32 of the peak's, so a weak path holds a smaller share of the clipped
-energy than of the power.
+160 MHz those of the lesser metric stay more than 5 dB below the clip on a
+clean path, so the choice can take 31/32 of ``Emax``, and ``T0`` then stays
+on a faded first path that holds 1/32 of the window's clipped energy. At
+320 MHz the largest come within 1.5 dB of the clip, and the choice keeps
+15/16 there. Note that a path's clipped square is its square less ``c``,
+which is at least 1/16 of the peak's, so a weak path holds a smaller share
+of the clipped energy than of the power.
 
 The rule allows these errors, and ``make study-sync_t0`` measures them by
 playing the golden model at every bandwidth, with 1, 2 and 4 active
@@ -283,33 +288,34 @@ receptions per channel, bandwidth and antenna count. A leak of -32.4 dB
 into a data symbol costs 1 dB of EVM at 35 dB, and the accuracy page (FFT
 window placement) gives the leak of each error and the study's table.
 
-* A path whose ``q`` stays below the clip, or that the dense runs drop,
-  does not count, and the paths ahead of ``T0`` may together hold
-  up to 1/32 of the window's kept energy (1/16 at 320 MHz), so ``T0`` can
-  sit after weak early paths. A path that falls between two samples
-  spreads over two labels, so ``T0`` can also sit a sample or two before
-  the earliest path. On four taps of 1 dB decay ``T0`` lay within 2
-  samples of the first path in all but one of the 360 receptions, which
-  sat 102 samples early at 320 MHz on two antennas and leaked -21.3 dB.
-* On a sparse channel a faded first path can hold less than the share that
-  the choice leaves out. On the accuracy page's three paths, and on a third
-  of the power at 0 with the rest at the CP 1/4 limit, ``T0`` skipped the
-  first path and sat on a later one (40 to 453 samples late) in up to 4 of
-  40 receptions per channel and bandwidth on four antennas, and in 6 to 12
-  of 40 on one antenna. The skipped first path held at most 0.085 of the
-  power at 80 and 160 MHz, but up to 0.28 at 320 MHz, where such a
-  reception leaked -9.4 dB.
-* On equal taps at the CP 1/16 and CP 1/8 limits ``T0`` lay 0 to 5 samples
+* A path whose ``q`` stays below the clip (1/16 of the peak's ``q`` or
+  twice the floor), or that the dense runs drop, does not count, and the
+  paths ahead of ``T0`` may together hold up to 1/32 of the window's kept
+  energy (1/16 at 320 MHz), so ``T0`` can sit after weak early paths. A
+  path that falls between two samples spreads over two labels, so ``T0``
+  can also sit a sample or two before the earliest path. On four taps of
+  1 dB decay ``T0`` lay on the first path or up to 2 samples after it in
+  all 360 receptions, and every path of every reception stayed inside the
+  window.
+* On a sparse channel a faded first path can fall below the clip or hold
+  less than the share that the choice leaves out. On the accuracy page's
+  three paths, and on a third of the power at 0 with the rest at the CP 1/4
+  limit, ``T0`` skipped the first path and sat on a later one (40 to 453
+  samples late) in up to 5 of 40 receptions per channel and bandwidth on
+  four antennas, and in 9 to 16 of 40 on one antenna. The skipped first
+  path held at most 0.13 of the power at 80 and 160 MHz, but up to 0.28 at
+  320 MHz, where such a reception leaked -9.4 dB.
+* On equal taps at the CP 1/16 and CP 1/8 limits ``T0`` lay 0 to 8 samples
   after the first path at 80 MHz, and every path of every reception stayed
   inside the window. With four antennas it lay 0 to 10 samples after the
   first path at 160 MHz, and at 320 MHz between 31 samples before and 56
   after, apart from one reception 116 samples early. One reception in 40
   per CP leaked more than -32.4 dB at 320 MHz. With one or two antennas
   runs of noise and sidelobes still pull ``T0`` early, at 160 MHz in up to
-  3 of 40 receptions per CP and antenna count and by up to 170 samples,
-  and at 320 MHz in 6 to 8 of 40 and by up to 304 samples. There 0 to 3 of
+  2 of 40 receptions per CP and antenna count and by up to 158 samples,
+  and at 320 MHz in 6 to 8 of 40 and by up to 304 samples. There 0 to 2 of
   40 receptions leaked more than -32.4 dB at 160 MHz and 4 to 11 at
-  320 MHz, the worst -5.6 dB. On one antenna at the CP 1/8 limit at
+  320 MHz, the worst -6.0 dB. On one antenna at the CP 1/8 limit at
   320 MHz ``T0`` also sat up to 149 samples late.
 * On equal taps at the CP 1/4 limit ``T0`` lies after the first path by a
   median of 3 to 6, 6.5 to 14.5 and 23.5 to 44.5 samples at 80, 160 and
