@@ -228,7 +228,7 @@ issues.
      - major
      - ``T0`` is placed by the energy on the second LTF copy of the lesser
        of two metrics, from two 256-sample references, not by one peak.
-       Squares above a clip of twice the floor, and at least 1/32 of the
+       Squares above a clip of twice the floor, and at least 1/16 of the
        peak, count only inside a run of N/64 labels that holds a share of
        the floor, larger as fewer antennas are active. ``T0`` is the
        latest start of a window of W labels that holds 31/32 of the largest
