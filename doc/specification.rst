@@ -244,11 +244,10 @@ the pair at -17.2, -17.5 and -13.5 dB, and ahead of the peak at -20.1, -17.5
 and -14.8 dB (``make study-sync_t0``). The clip at 1/16 of the peak
 (-12.0 dB) removes them on a clean path at every bandwidth. It also removes
 the lesser metric's sidelobes around a cluster of a few taps, which add up
-over the taps and reach -13.5 dB of the peak. A clip of 1/32 (-15.1 dB)
-would pass them, and on compact exponential channels of 8 and 16 taps at
-2048 points they would pull ``T0`` about 100 samples early in 6 of 40
-draws with four antennas. The price is that a path whose ``q`` lies below 1/16 of
-the peak's is never followed, however early it arrives.
+over the taps and reach -13.5 dB of the peak, so that a lower clip would
+let them pull ``T0`` ahead of a compact channel. The price is that a path
+whose ``q`` lies below 1/16 of the peak's is never followed, however early
+it arrives.
 
 Ahead of a channel shorter than the window, the early starts cover up to
 ``W - 1`` labels of sidelobes and noise, and now and then one of these
