@@ -4,11 +4,11 @@ Known issues
 The receiver runs every feature of the specification end to end. Every
 test of ``make test`` passes except ``test-lane_mux_both``, which drives
 the lane input mux with both of its sources in one cycle, a case that the
-specification excludes (weaknesses), and the two tests of section Tests
+specification excludes (weaknesses), and the six tests of section Tests
 that fail. No data corruption or hang is known.
 The items below are weaknesses found by tests, proofs or reasoning, and
 work that was not run. ``make test`` reads failing tests from
-``dv/known_issues.txt``, which holds these three.
+``dv/known_issues.txt``, which holds these seven.
 
 Tests that fail
 ---------------
@@ -31,15 +31,42 @@ midamble and the update, the same two roundings explain 0.43 dB of the
 1.22 dB, and the rest was not traced (the midamble pass, the refresh
 records and the H store were not checked on this case).
 
+Four tests of the FFT window on long channels fail on the fine-timing
+rule (specification, symbol timing). Every PPDU of them is received.
+
+* ``test-top_long_equal_320``: on equal taps at the CP 1/4 limit at 2048
+  points and 35 dB the design's ``T0`` differs from the model's on 5 of 12
+  PPDUs, by -8 to +86 samples, because the design's metric comes from a
+  CORDIC magnitude and a quantized reference and the energy of such a
+  channel is nearly flat against the choice's share. One PPDU lies 222
+  samples after the first path (the model's 136). The tap EVM is
+  -23.79 dB against a bound of -25.62 dB (the ideal-timing model's
+  -26.62 dB plus 1 dB), with 106 hard-decision errors against the model's
+  5. The model itself reaches -25.73 dB, 0.11 dB inside the bound.
+* ``test-top_long_cp8_80`` and ``test-top_long_cp8_320``: on equal taps at
+  the CP 1/8 limit at 10 dB the report's ``T0`` must lie in the window
+  budget of 0 to 2 and 0 to 8 samples after the first path. It lay 3 to 5
+  samples late on 3 of 24 PPDUs at 80 MHz, and between 25 samples before
+  and 32 after the first path on 6 of 16 PPDUs at 320 MHz, as the model's
+  does. The tap EVM equals the ideal-timing model's in both (-14.08 and
+  -14.24 dB against -14.07 and -14.22 dB).
+* ``test-sync_long``: in 4 of its 8 long-channel cases (equal taps at the
+  CP 1/8 limit at 160 MHz and at the CP 1/4 limit at every bandwidth) the
+  rule puts ``T0`` 4 to 9 samples after the first path, past the budget of
+  0 to ``N/64`` less the drift. The design gives the golden model's ``T0``
+  exactly in every case.
+
 Targets
 -------
 
 Every target of the requirements is met: the sustained throughput, weight timing
 and latency by the top-level tests, the accuracy by the EVM tests, and
 360 MHz by static timing of the synthesized block. ``make synth`` passes
-on the whole block at commit ``31843f1``, the RTL of this release, with
-the present constraints (+22 ps in the estimate of synthesis, +167.2 ps by
-static timing at SS).
+on the whole block at commit ``136ac27``, the RTL of this release, with
+the present constraints (+76 ps in the estimate of synthesis, +385.6 ps by
+static timing at SS). A first run beside a full ``make test`` was stopped
+by the machine's out-of-memory killer; the run that passed shared the
+machine only with tests started after its synthesis step.
 
 Every unit of the layout list passes ``make pnr`` on the present
 constraints, judged for setup and hold at both WC and BC. The channel
@@ -60,10 +87,10 @@ clock in the block and after layout (implementation page, section Units
 synthesized alone). Registering those inputs would cost a cycle of the
 abort and of the weight write and was not done.
 
-Before layout, synthesis leaves 21,923 pins at SS over the libraries' slew
+Before layout, synthesis leaves 23,830 pins at SS over the libraries' slew
 limit, almost all macro inputs that it does not buffer, and a hold slack of
--2.3 ps at a data pin of a register-file macro. Layout buffers and repairs
-both, and every routed unit meets setup and hold at WC and BC
+only +0.9 ps at FF at a data pin of a register-file macro. Layout buffers
+and repairs both, and every routed unit meets setup and hold at WC and BC
 (implementation page).
 
 Weight times of the top-level tests that were not rerun after the weight
@@ -143,20 +170,55 @@ Weaknesses
        fixed order. Rows 40 to 47 use a hashed source (mutants page). No
        planted fault lands in the refresh loop or the lane input mux, whose
        unit tests came after the draw, or in the top level, which is not
-       drawn from.
+       drawn from. Of rows 52 to 59, drawn from the fine-timing lines of
+       this release, two come from a pool narrowed by a name pattern chosen
+       after the first draw, row 59 from the whole of ``ane_fine_timing.sv``
+       because none of its changed lines is drawable, so the wiring of the
+       second metric carries no planted fault, and row 58 in the reference
+       names ``test-sync`` by hand, because the draw assigns the file to
+       ``test-fine_timing``, whose stand-in metric ignores the reference.
    * - Fine timing
-     - On channels longer than the CP 1/16 delay-spread limit, which CP 1/8
-       and 1/4 allow, a path more than W - 1 samples (18, 36, 73) ahead of
-       the window of most energy is not followed, whatever its share. With
-       Rayleigh paths of 0.3, 1 and 0.3 at 0, 40 and 112 samples at 512
-       points, ``T0`` sat a median of 40 samples late and the worst leak
-       into a CP 1/4 PPDU was -5.9 dB (``make study-sync``). A longer energy
-       window failed at 2048 points on far sidelobes of the correlator.
+     - The T0 rule still misses some long and dense channels
+       (specification, symbol timing, which gives every figure of ``make
+       study-sync_t0``). A faded first path of a sparse channel is skipped
+       when it falls below the clip of 1/16 of the peak or holds less than
+       the share that the choice leaves out: in up to 5 of 40 receptions per
+       channel and bandwidth on four antennas and 9 to 16 on one, the
+       skipped path holding up to 0.28 of the power at 320 MHz (-9.4 dB of
+       leak). With one or two antennas, runs of noise and sidelobes still
+       pull ``T0`` ahead of equal taps at the CP 1/16 and 1/8 limits, in up
+       to 2 of 40 receptions at 160 MHz and 6 to 8 of 40 at 320 MHz, by up
+       to 304 samples (-6.0 dB). On equal taps at the CP 1/4 limit ``T0``
+       sits a median of 3 to 44.5 samples after the first path, more than
+       the backoff leaves for a late ``T0``, so with the worst drift of a
+       512-symbol PPDU the first taps would leak; at 320 MHz 10 of 40
+       receptions leak more than -32.4 dB even on four antennas.
    * - Fine timing
-     - On uniform Rayleigh channels at the CP 1/16 limit at 2048 points the
-       rule put ``T0`` 1 to 24 samples late in 20 model draws (1 and 9 in
-       ``test-top_drift_fast_320`` and ``_slow_320``). Only the energy share
-       bounds it there, not a sample count.
+     - The share of the dense runs for three active antennas (5/32) lies
+       between those for two and four and was not measured: ``make
+       study-sync_t0`` plays one, two and four antennas. The choice of
+       15/16 at 320 MHz was set while the clip was 1/32 of the peak and was
+       not measured again at the clip of 1/16.
+   * - Fine timing
+     - On equal taps the energy of the window is nearly flat against the
+       choice's share, so the design's ``T0``, whose metric comes from a
+       CORDIC magnitude and a reference of 8-bit phases, can differ from
+       the golden model's by tens of samples (up to 86 in
+       ``test-top_long_equal_320``). The top-level tests therefore compare
+       the report's ``T0`` with the model's within the channel's length on
+       such channels, and the unit tests, whose golden model has the same
+       word lengths, compare it exactly.
+   * - Fine timing
+     - The verdict now leaves fine timing 212, 425 and 852 samples after
+       the label ``p + N`` (it was W - 1 labels), so the ingress buffer
+       holds more of a PPDU before the LTF1 read: by that timing, for a
+       peak on the first path at 2048 points, the LTF1 window starts about
+       3,190 samples behind the newest sample at the verdict, against the
+       4,080 of the overflow check. A PPDU that also waits for a context
+       entry has that much less room. The back-to-back and stall tests
+       (``test-top_two_lane_*``, ``test-top_throughput``,
+       ``test-top_mid_throughput_320``) pass with no overflow; no test
+       looks for the smallest gap that still fits.
    * - Fine timing
      - A lone STF in strong noise can be confirmed. With the STF 3 dB
        above the noise, 71 of 400 at 80 MHz on one antenna and 15 of 100
@@ -192,20 +254,11 @@ Weaknesses
        the search window can be a sidelobe after the last path. In ``make
        study-sync_confirm`` 3 or 4 of 200 PPDUs at 320 MHz on one antenna
        at 10, 20 and 30 dB, and 1 and 2 of 400 at 160 MHz at 10 dB, were
-       confirmed on such a peak. ``T0`` then lies past the CP, and ``make
-       study-top_dense`` lost 3 of its PPDUs at 20 and 30 dB at 320 MHz
-       this way, in the model as in the design.
-   * - Fine timing
-     - On channels of equal taps longer than the energy window (CP 1/8 and
-       1/4), ``T0`` follows the peak to within ``W - 1`` samples and can
-       sit up to the channel's length after the first path, so the early
-       paths leak the next symbol into the FFT window (specification,
-       symbol timing). One 30 dB PPDU of ``test-top_dense_80`` had an SNR
-       of 16.5 dB in the model against 35.8 dB with ``T0`` on the first
-       path. ``T0`` can also sit before the first path, by up to 266
-       samples at 320 MHz and CP 1/8 (``make study-top_dense``), in the
-       model as in the design. The rule's energy window is the CP 1/16
-       limit, and no longer window was found that works at 2048 points.
+       confirmed on such a peak. The T0 rule's starts reach ``W - 1``
+       labels before the peak, so ``T0`` can still fall back onto the
+       channel, but ``make study-top_dense``, the sweep of the design that
+       lost 3 PPDUs at 20 and 30 dB at 320 MHz this way, was not run again
+       on the present rule.
    * - Fine timing
      - The search starts 3N/32 samples after the detector's STF run ends. A
        channel whose delay spread keeps the run going more than 3N/32 past
@@ -525,10 +578,13 @@ Verification limits
        random state run in two states there and never put out an unknown
        value in that test.
    * - Fine-timing unit test
-     - The metric stand-in does not check the reference taps or the timing
-       of the second hypothesis's enable, the CFO is checked only for phase
-       steps of 0 and pi, and only the number of RSSI latches is checked,
-       not their timing.
+     - The metric stand-in does not check the reference taps of either
+       reference or the timing of the second hypothesis's enable, the CFO
+       is checked only for phase steps of 0 and pi, and only the number of
+       RSSI latches is checked, not their timing. The share of the dense
+       runs by antenna count is tested only by the stand-in's hand-built
+       cases: the vectors of ``test-sync`` come out the same with and
+       without it. ``test-sync_long`` plays one draw per case.
    * - Two-lane stall tests
      - The stall and header-hold placements of ``test-top_two_lane_*`` and
        ``test-top_catchup_*``/``test-top_hdr_hold_*`` come from timing
