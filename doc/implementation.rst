@@ -94,11 +94,13 @@ Results
 ~~~~~~~
 
 The figures below were measured by ``make synth`` on the full-size block at
-commit ``31843f1``, the final RTL of this release, with the present
+commit ``136ac27``, the final RTL of this release, with the present
 constraints (a load on every output and a driving cell on every input).
-The run took 18 minutes on two threads (``SYN_THREADS=2``), of which 7 were
-synthesis and 11 static timing at the two corners, and synthesis peaked at
-about 15.5 GB of resident memory. The run needs about 16 GB free.
+The run took 29 minutes on four threads (``SYN_THREADS=4``), with a test
+run on the other cores during its static timing. Its peak memory was not
+recorded; a first run beside a full ``make test`` was stopped by the
+out-of-memory killer of this 23 GB machine, so the run needs the machine
+to itself, and static timing at FF alone held 11.7 GB.
 
 .. list-table::
    :header-rows: 1
@@ -106,38 +108,39 @@ about 15.5 GB of resident memory. The run needs about 16 GB free.
    * - Figure
      - Value
    * - Cells (registers)
-     - 2,489,860 (405,864)
+     - 2,869,946 (439,400)
    * - Cell area
-     - 735,296 um2, macros included
+     - 778,128 um2, macros included
    * - Macros
-     - 399: 80 ``fakeram7_2048x39``, 16 ``fakeram7_256x256`` and 303
+     - 401: 80 ``fakeram7_2048x39``, 16 ``fakeram7_256x256`` and 305
        ``fakeregfile_128x64``
    * - Memory bits in macros
-     - 9,920,512
+     - 9,936,896
    * - Arrays kept as flops
-     - 19 arrays, 23,278 bits
+     - 20 arrays, 27,374 bits
    * - Setup slack, estimate of synthesis (SS)
-     - +22 ps, latest path in ``g_lane[0].u_herm_inv.u_cmat`` (the 50-bit
-       add from ``c_part_r`` into ``c_r``)
+     - +76 ps, latest path in ``g_lane[1].u_gram`` (into ``off_p_r``)
    * - Setup slack, static timing at SS
-     - +167.2 ps, worst end in ``u_llr_framer.g_stream[3].u_fifo``
+     - +385.6 ps, worst end in ``u_llr_framer.g_stream[3].u_fifo``
        (``rd_ptr_r``)
    * - Hold slack, static timing at FF
-     - -2.3 ps (TNS -7.4 ps), at a data pin of a register-file macro of
-       the H delay of ``g_lane[1].u_wform``, left to layout's repair
+     - +0.9 ps, at a data pin of a register-file macro of the H delay of
+       ``g_lane[1].u_wform``
    * - Pins over the libraries' slew limit (320 ps)
-     - 21,923 at SS, 15,418 at FF, left to layout's buffering
+     - 23,830 at SS, 14,802 at FF, left to layout's buffering
    * - Pins over the libraries' load limit
-     - 1,190 at SS, 1,190 at FF, left to layout's buffering
+     - 1,141 at SS, 1,141 at FF, left to layout's buffering
 
-Against the run on ``bd488ed`` (2,471,520 cells with 405,863 registers,
-+13 ps in the estimate, +214.4 ps at SS and -4.4 ps of hold at FF), this
-run has 18,340 more cells and one more register, in fine timing. Only fine
-timing's confirmation changes between the two, and fine timing synthesized
-alone in ``make pnr`` has 347 fewer cells on ``31843f1`` than on
-``bd488ed``. The extra cells are spread over many cell types. The flat
-netlist names registers by unit but numbers its gates, so they could not
-be placed in units.
+Against the run on ``31843f1`` of release 1.0.4 (2,489,860 cells with
+405,864 registers, +22 ps in the estimate, +167.2 ps at SS and -2.3 ps of
+hold at FF), this run has 380,086 more cells and 33,536 more registers.
+Only fine timing changes between the two, apart from the version word: its
+second reference with a second adder tree and magnitude per antenna, and
+the new ``T0`` rule with its two register-file macros. Fine timing
+synthesized alone in ``make pnr`` has 630,988 cells (98,730 registers) on
+``b14277a``, whose RTL is that of ``136ac27``, against 374,749 on
+``31843f1``. The flat netlist numbers its
+gates, so the rest of the difference could not be placed in units.
 
 Against the run on ``8676d72`` of release 1.0.3 (2,579,585 cells with
 405,693 registers, +4 ps in the estimate, +417.5 ps at SS and -4.9 ps of
@@ -539,11 +542,11 @@ assertions, whose bookkeeping indexed its arrays by the signed tone
 Layout
 ------
 
-The block is laid out unit by unit. Its 21 units come to about 1.87 million
+The block is laid out unit by unit. Its 21 units come to about 2.13 million
 cells after synthesis (the sum of the table below), far past the 40,000
 cells up to which the requirements expect a layout of the whole block, so
 each unit that the top instantiates is laid out as its own top. The flow
-here takes every unit at its full size (up to 375,000 cells in
+here takes every unit at its full size (up to 631,000 cells in
 ``ane_fine_timing``), so no unit was reduced or split. All units share one
 flow configuration (``pnr/config.mk``) and the block's one SDC
 (``syn/ane_ofdmrx.sdc``), which finds its ports by ``all_inputs`` and
@@ -629,43 +632,43 @@ column names the tree that the run read.
 
 Every unit of the layout list was laid out on the present constraints,
 with the load and the driving cell on every port (section Constraints),
-and judged at both corners. The three units whose logic this release
-changes were laid out with ``make pnr PNR_UNIT=<unit> PNR_JOBS=1
-PNR_CORES=2 SYN_THREADS=2``: ``ane_fine_timing`` alone on ``31843f1``, the
-final RTL of this release, and ``ane_pkt_det`` and ``ane_csr`` side by
-side on ``bd488ed``, which holds the final RTL of those two units. The
-other eighteen were laid out on the RTL of release 1.0.3. Twelve of them
-were laid out on ``c77c87f``, ``73e8524`` or ``9e0870c``, two at a time
-with ``make pnr PNR_UNIT=<unit> PNR_JOBS=1 PNR_CORES=3 SYN_THREADS=3``.
-Those three commits hold the same RTL and the same constraints, and differ
-only in a comment of the SDC, the layout check and this page. Five
-(``ane_wform``, ``ane_herm_inv``, ``ane_gram``, ``ane_wform_rpt`` and
-``ane_ingress``) were laid out on ``30ab836``, three at a time with
-``PNR_JOBS=3 PNR_CORES=2 SYN_THREADS=2``, and ``ane_sequencer`` on
-``8676d72``, the final RTL of release 1.0.3. Every unit passes every
-criterion, ``ane_chan_update`` with
+and judged at both corners. The two units whose netlist this release
+changes were laid out on ``b14277a``, whose RTL is the final RTL of this
+release (``136ac27``), with ``make pnr PNR_UNIT=<unit> PNR_JOBS=1
+PNR_CORES=4 SYN_THREADS=4``: ``ane_fine_timing`` while the gate-level runs
+and a test run used the other cores, and ``ane_csr``, whose only change is
+the version word, after it. The packet detector was laid out on
+``bd488ed``, which holds its final RTL. The other eighteen were laid out on
+the RTL of release 1.0.3. Twelve of them were laid out on ``c77c87f``,
+``73e8524`` or ``9e0870c``, two at a time with ``make pnr PNR_UNIT=<unit>
+PNR_JOBS=1 PNR_CORES=3 SYN_THREADS=3``. Those three commits hold the same
+RTL and the same constraints, and differ only in a comment of the SDC, the
+layout check and this page. Five (``ane_wform``, ``ane_herm_inv``,
+``ane_gram``, ``ane_wform_rpt`` and ``ane_ingress``) were laid out on
+``30ab836``, three at a time with ``PNR_JOBS=3 PNR_CORES=2
+SYN_THREADS=2``, and ``ane_sequencer`` on ``8676d72``, the final RTL of
+release 1.0.3. Every unit passes every criterion, ``ane_chan_update`` with
 its proof against the RTL started from reset (below). ``ane_refresh_loop``
 needs a core utilization of 30 % because its 2,160 ports need more core
-edge than 45 % leaves. ``ane_lane_mux`` has no register, so it has no
-clock pin for the constraints' port reference, and its paths are timed
-in the block by ``make synth``.
+edge than 45 % leaves, and ``ane_fine_timing`` takes the 30 % of the units
+with register-file macros for its two. ``ane_lane_mux`` has no register,
+so it has no clock pin for the constraints' port reference, and its paths
+are timed in the block by ``make synth``.
 
 A row holds for the final RTL when the unit's netlist is shown unchanged.
 We read the unit on both commits with Yosys (``read_slang
 --ignore-assertions -D SYNTHESIS``, macros as black boxes), flatten it,
-drop the source-line attributes and compare the two netlists as text.
-Every unit of the layout list but ``ane_fine_timing`` gives the same
-netlist on its layout commit and on ``31843f1``. For the eighteen units
-laid out on the RTL of release 1.0.3, the changes up to ``8676d72`` touch
-only their assertions, which synthesis does not read, and after it the
-package gains the width of the detector's power and a new version word,
-which none of these units reads. After ``bd488ed`` only fine timing's
-confirmation changes (``ane_fine_timing`` and ``ane_fine_energy``). The
-same comparison tells ``ane_fine_timing`` apart between ``bd488ed`` and
-``31843f1``, ``ane_fine_timing``, ``ane_pkt_det`` and ``ane_csr`` between
-``8676d72`` and ``bd488ed`` (in the register block only the version word
-differs), and ``ane_sequencer`` and ``ane_csr`` between ``9e0870c`` and
-``8676d72``, which shows that it sees a change of logic.
+drop the attributes and compare the two netlists as text. Release 1.0.4
+showed every unit but ``ane_fine_timing`` to give the same netlist on its
+layout commit and on ``31843f1``. Between ``31843f1`` and ``136ac27`` the
+same comparison gives the same netlist for the nineteen units other than
+``ane_fine_timing`` and ``ane_csr``, and tells those two apart. Only the
+fine-timing files and the version word of the package change between the
+two commits, and only the register block reads that word. Earlier runs of
+the comparison told ``ane_fine_timing``, ``ane_pkt_det`` and ``ane_csr``
+apart between ``8676d72`` and ``bd488ed``, and ``ane_sequencer`` and
+``ane_csr`` between ``9e0870c`` and ``8676d72``, which shows that it sees a
+change of logic.
 
 ``ane_chan_update`` passes with its proof against the RTL started from a
 reset. Without one, the checker paired none of its registers and gave no
@@ -743,19 +746,19 @@ repeater, and it meets the clock by 437.5 ps.
      - ``bd488ed``
      - pass
    * - ane_fine_timing
-     - 374,749
-     - 51,320
-     - 47 %
-     - 390,451
-     - 0
-     - 422.6
-     - 1465.6
-     - 33.5
-     - 25.2
+     - 630,988
+     - 87,440
+     - 31 %
+     - 665,161
+     - 2
+     - 388.0
+     - 1409.6
+     - 36.2
+     - 26.7
      - 0
      - equivalent (0, 0)
-     - 14
-     - ``31843f1``
+     - 27
+     - ``b14277a``
      - pass
    * - ane_feeder
      - 47,417
@@ -968,19 +971,19 @@ repeater, and it meets the clock by 437.5 ps.
      - ``8676d72``
      - pass
    * - ane_csr
-     - 2,555
-     - 330
+     - 2,681
+     - 340
      - 50 %
-     - 2,799
+     - 2,928
      - 0
-     - 1157.7
-     - 1486.4
-     - 71.7
-     - 32.5
+     - 1173.7
+     - 1493.4
+     - 65.2
+     - 32.4
      - 0
      - equivalent (0, 0)
      - 1
-     - ``bd488ed``
+     - ``b14277a``
      - pass
    * - ane_chan_update
      - 111,610

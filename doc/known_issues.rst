@@ -272,10 +272,10 @@ Weaknesses
        drive nets of about 128 readers, which synthesis leaves over the slew
        limit for layout to buffer.
    * - Channel estimator
-     - At 2048 points the header pass ends 4368 cycles after the last sample
-       of LTF2, 1488 cycles after the HDR's last sample, so the HDR read
-       waits about 430 cycles at its gate and the header request ends 3681
-       cycles after the HDR (``make test-top_targets_320``). The
+     - At 2048 points the header pass ends 4221 cycles after the last sample
+       of LTF2, 1341 cycles after the HDR's last sample, so the HDR read
+       waits at its gate and the header request ends 3536 cycles after the
+       HDR (``make test-top_targets_320``). The
        specification's header timing includes this wait. By the unit
        pages' latencies most of the time is the wait of the LTF2 read for
        the integer-CFO verdict of LTF1 (about 1250 cycles) and the noise

@@ -418,9 +418,9 @@ each midamble between the data symbols they follow and precede (section
 Midambles). The MLTF4 descriptor waits for the
 header verdict, because the MIMO weight pass runs while MLTF4 is read and
 needs the stream count and the modulation from the header. At 2048 points
-the header pass ends about 1490 cycles after the HDR's last sample, so the
+the header pass ends about 1340 cycles after the HDR's last sample, so the
 HDR read waits at its gate, and the header request's last beat leaves about
-3700 cycles after that sample when the decoder is ready (3681 by
+3700 cycles after that sample when the decoder is ready (3536 by
 ``make test-top_targets_320``), and the MLTF4 feed cannot start before the
 window's sample N/2 arrives, 4.5 N samples (10,368 cycles at every size)
 after the HDR's last sample. A verdict within about 6650 cycles of the

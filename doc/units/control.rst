@@ -223,7 +223,7 @@ timing).
    * - Event
      - After the HDR window's last sample
    * - Header request's last beat (``i_hdr_done``)
-     - about 3700 cycles (3681 by ``make test-top_targets_320``)
+     - about 3700 cycles (3536 by ``make test-top_targets_320``)
    * - MLTF4's sample N/2 arrives, its feed can start
      - 4.5 N samples, 10,368 cycles
    * - The lag of the MLTF4 window's first sample reaches 4080

@@ -210,23 +210,24 @@ for the next window to push it out.
      - Value
    * - Header request's last beat, after the HDR's last sample
      - the HDR read starts at the later of the HDR in the symbol buffer
-       (about 1170) and the header-pass flag (1488), then 64 pilots, the
+       (about 1170) and the header-pass flag (1341), then 64 pilots, the
        tracker, 1856 tones and the framer (2193), decoder always ready
-     - about 3700 cycles (3681 by ``make test-top_targets_320``)
+     - about 3700 cycles (3536 by ``make test-top_targets_320``)
    * - Latest header verdict that costs nothing
      - MLTF4's sample N/2 arrives 4.5 N samples (10,368 cycles) after the
-       HDR's last sample, less 3681, less about 10 cycles of decode,
+       HDR's last sample, less about 3700, less about 10 cycles of decode,
        descriptor issue and start phases
      - about 6650 cycles after the request's last beat
    * - Latest header timeout ahead of an ingress overflow
      - while MLTF4 is withheld nothing keeps its samples, and its first
        sample reaches the 4080-sample lag 4 N + 4081 samples (13,807 cycles)
-       after the HDR's last sample, less 3681, less 14 cycles of the
+       after the HDR's last sample, less about 3700, less 14 cycles of the
        timeout and abort
      - about 10,100 cycles of ``HDR_TIMEOUT``
    * - Return to search after a header timeout
-     - 3681 + ``HDR_TIMEOUT`` + 4, 5125 cycles with the reset value 1440
-     - about 14.2 us after the HDR's last sample
+     - about 3700 + ``HDR_TIMEOUT`` + 4, about 5140 cycles with the reset
+       value 1440
+     - about 14.3 us after the HDR's last sample
 
 At 512 and 1024 points the same windows are 10,368 and 13,807 or more
 cycles long, while the header request ends earlier (fewer tones, a

@@ -110,36 +110,43 @@ doc/implementation.rst gives the settings and results.
 
 ## Release status
 
-This is release 1.0.4. It mends fine timing's confirmation, which took
-real PPDUs on channels of many equal paths for false alarms. The peak is
-now confirmed when the label N later lies within 1/2 and 2 times it, the
-peak carries the power that the packet detector measured on the STF (the
-detector's power sum, a new port between the two units), and the peak
-stands at twice the metric's floor. A lone STF followed by the noise floor
-still ends as a false alarm, and a strong continuous tone is still
-rejected. In the golden model every detected PPDU on equal taps at the
-delay-spread limit of every CP, bandwidth and antenna count is confirmed
-from 10 dB per-tone SNR on (`make study-sync_confirm`). Three new
-top-level tests run such channels at 80 and 320 MHz, alone and behind lone
-STFs, and fail on release 1.0.3. The specification's symbol timing section
-gives the rule and its figures, and doc/known_issues.rst what the rule
-still confirms or loses at low SNR.
+This is release 1.0.5. It mends the placement of the FFT window on
+channels longer than the CP 1/16 delay-spread limit, where `T0` followed
+the strongest path and the early paths leaked the next symbol into every
+window. Fine timing now forms a second metric from a second 256-sample
+reference (the LTF samples from N/8 on) and weighs, per label, the lesser
+of the two, which cuts either reference's correlator sidelobes. The energy
+window holds the CP 1/4 delay-spread limit plus one labels, a label counts
+only inside a dense run of N/64 labels, and `T0` is the latest window
+start that keeps 31/32 of the largest energy (15/16 at 320 MHz). On the
+accuracy page's three-path channel and on equal taps at the CP 1/4 limit,
+at 80 and 320 MHz and 35 dB, the tap EVM now lies within 1 dB of the
+model whose window starts N/64 before the first path, apart from equal
+taps at 320 MHz, which miss it (`test-top_long_*`). The specification's
+symbol timing section gives the rule and the errors that it still allows
+(`make study-sync_t0`), and doc/known_issues.rst the tests and cases that
+it does not meet.
 
 Every feature of the requirements is in the RTL and tested at the top
 level, and lint, test, elab, coverage, formal and mutants pass. Every
 target of the requirements is met. `make synth` passes on the whole block
-at `31843f1`, the RTL of this release (the estimate of synthesis meets
-360 MHz by 22 ps and static timing at the slow corner by 167.2 ps), and
+at `136ac27`, the RTL of this release (the estimate of synthesis meets
+360 MHz by 76 ps and static timing at the slow corner by 385.6 ps), and
 that netlist passes `make gatesim`. Every unit passes `make pnr`, with
 setup and hold met at both corners and the routed netlist proved equal to
-its RTL, the channel updater's from a reset on. Fine timing was laid out
-again on `31843f1`, and the packet detector and the register block on
-`bd488ed`. The other units keep their earlier layouts, and every unit's
-netlist on its layout commit is the same as on `31843f1`. Two tests of a
-channel null on a pilot miss their EVM bound by about 0.7 dB with every
-soft bit right, an effect of the specified FFT and `H` word lengths. These
-and the other weaknesses are in doc/known_issues.rst. No data corruption or
-hang is known.
+its RTL, the channel updater's from a reset on. Fine timing and the
+register block were laid out again on `b14277a`, which holds the RTL of
+`136ac27`. The other units keep their earlier layouts, and every unit's
+netlist on its layout commit is the same as on `136ac27`. Four tests of
+the FFT window on long channels fail on the fine-timing rule and are
+listed known issues: equal taps at the CP 1/4 limit at 320 MHz, where the
+design's `T0` differs from the model's and the tap EVM misses its bound by
+1.8 dB, and equal taps at the CP 1/8 limit at 10 dB, where `T0` lies
+outside the strict window budget on some PPDUs with the tap EVM equal to
+the ideal-timing model's. Two tests of a channel null on a pilot miss
+their EVM bound by about 0.7 dB with every soft bit right, an effect of the
+specified FFT and `H` word lengths. These and the other weaknesses are in
+doc/known_issues.rst. No data corruption or hang is known.
 
 ## CI time
 
@@ -193,7 +200,7 @@ machine (eight cores, shared with other jobs).
 | Latency, last sample of a data symbol to its last soft bit, every CP | 1036, 1777 and 3250 cycles at 512, 1024 and 2048 points (limit 5256, 5544, 6120 at CP 1/16, 1/8, 1/4) | `make test-top_targets_80`, `_160`, `_320` |
 | 2048-point PPDU of 24 data symbols, 4x4 4096-QAM, decoder ready and stalled for 2, 4.7 and 10 us | no overflow, weight time 2119 cycles, every soft bit against the model; a 30 us stall aborts by overflow | `make test-top_two_lane_ready_320`, `_stall_2us_320`, `_stall_5us_320`, `_stall_10us_320`, `_overflow_320` |
 | Sustained throughput, 50 PPDUs of 200 symbols, 4x4 4096-QAM, 320 MHz, 16 us gaps | no sample dropped (22,988,800 accepted), every soft bit delivered and 890,972,800 compared, 25.9 million cycles in 825 s on one core, in `make test` at `f5ab348` | `make test-top_throughput` |
-| Header request's end after the HDR's last sample, decoder ready | 1036 cycles at 512 points, 3681 at 2048 points (specification: about 3700) | `make test-top_targets_80`, `_320` |
+| Header request's end after the HDR's last sample, decoder ready | 1036 cycles at 512 points, 3536 at 2048 points (specification: about 3700) | `make test-top_targets_80`, `_320` |
 | Midamble weight time after the last MID sample, every CP | 625, 1126 and 2119 cycles at 512, 1024 and 2048 points, equal to the MIMO pass (limit 2448, 2592, 2880 at CP 1/16, 1/8, 1/4) | `make test-top_mid_targets_80`, `_160`, `_320` |
 | Latency with midambles, every data symbol | worst 1039, 1780 and 3253 cycles at 512, 1024 and 2048 points (limit 5256) | `make test-top_mid_targets_80`, `_160`, `_320` |
 | Four back-to-back PPDUs of 200 symbols, 4x4 4096-QAM, 2048 points, midambles every 16 | no sample dropped, 48 midambles, every soft bit delivered and compared | `make test-top_mid_throughput_320` |
