@@ -27,8 +27,9 @@ clock, aimed at ASAP7.
 - One to four spatial streams, BPSK to 4096-QAM, data CP of 1/16, 1/8 or 1/4,
   all per PPDU from the header.
 - Delay-and-correlate packet detection over the active antennas, fine timing
-  by sliding correlation with CORDIC magnitude and a window placed by the
-  energy of the timing metric, CFO up to +-1.25 MHz with the 16-tone wrap
+  by sliding correlation against two LTF references with CORDIC
+  magnitude and a window placed by the energy of the lesser of the two
+  metrics over the longest channel that any CP allows, CFO up to +-1.25 MHz with the 16-tone wrap
   resolved, 32-bit NCO derotation.
 - Four run-time sized two-path FFTs fed as the samples arrive, two samples
   per antenna per cycle: a radix-2 first stage and two radix-2^2 SDF cores of
@@ -218,14 +219,17 @@ machine (eight cores, shared with other jobs).
 | PPDU length limit with midambles | 399, 400 and 412 data symbols at CP 1/16, 1/8, 1/4 (4 streams, M = 16) received; one symbol more rejected and counted | `make test-top_mid_range_80`, `test-top_mid_limit_*_80`, `test-sequencer` |
 | Robustness cases of release 1.0.3 | 24 of 24 lone STFs counted as false alarms, every PPDU behind them received; PPDUs cut at their last or only data symbol aborted with reason 5; two and four streams on correlated channel columns, with midambles, received; a null on pilot 107 with the header estimate at zero received with the header right; `TRACK.MU` written 0 and 1 read back as 2, four streams of 4096-QAM with no wrong soft bit; the header timeout exact at `HDR_TIMEOUT` 0, 1, 2 and 20; one-cycle resets in the STF, header and data with no assertion firing | `make test-top_lone_stf_160`, `test-top_cut_last_80`, `test-top_cut_single_80`, `test-top_correlated_*`, `test-top_null_pilot_hdr_80`, `test-top_track_mu0_80`, `_mu1_80`, `test-top_hdr_exact_80`, `test-top_reset_pulse_*` |
 | Dense channels of release 1.0.4 | every PPDU on equal taps at the CP 1/4 limit received: 24 at 80 MHz at 10 to 30 dB, 16 at 320 MHz at CP 1/4 and 1/8 and 20 to 30 dB, and 16 at 80 MHz behind lone STFs, all 16 STFs counted as false alarms | `make test-top_dense_80`, `_320`, `_lone_80` |
+| FFT window on long channels, four antennas, one 16-QAM stream, CP 1/4, 35 dB | tap EVM against the model with its window N/64 before the first path (bound 1 dB): three paths at 0, 40, 112 samples -25.50 dB (ideal -25.51), at 0, 160, 448 -23.20 dB (ideal -23.64); equal taps at the CP 1/4 limit at 80 MHz -26.48 dB (ideal -26.49), at 320 MHz -23.79 dB (ideal -26.62), missed, a listed known issue | `make test-top_long_three_80`, `_three_320`, `_equal_80`, `_equal_320` |
+| FFT window, equal taps at the CP 1/8 limit, 10 dB | every PPDU received, tap EVM equal to the ideal-timing model's; `T0` outside the window budget on 3 of 24 PPDUs at 80 MHz (3 to 5 samples late) and 6 of 16 at 320 MHz (25 early to 32 late), listed known issues | `make test-top_long_cp8_80`, `_cp8_320` |
+| `T0` in the golden model against the true first path, every bandwidth, 1, 2 and 4 antennas, 10 and 35 dB, six channels | receptions whose window leaks more than -32.4 dB, of 40 per case: none on four taps; on four antennas 1 to 5 on sparse channels and 0 to 1 on equal taps at the CP 1/16 and 1/8 limits, 10 at the CP 1/4 limit at 320 MHz; more on one or two antennas (specification, symbol timing) | `make study-sync_t0` |
 | Confirmation in the golden model, equal taps at every CP limit, bandwidth and one to four antennas | every detected PPDU confirmed from 10 dB on (about 85,000 detections at 3 to 30 dB); no lone STF at 10 dB or more above the noise, and no tone 20 dB or more above it, confirmed | `make study-sync_confirm` |
 | Dense sweep on the design, every bandwidth, CP and antenna mask at 6 to 30 dB | 2,590 of 2,661 PPDUs received, 50 lost (48 of them by the model too, none on four live antennas, 44 at 6 dB) | `make study-top_dense` |
 | Simulation speed of the whole block | 2,000 to 34,000 cycles per second, depending on the case and load | every top-level test |
-| Synthesis, whole block, at `31843f1` | 2,489,860 cells (405,864 registers), 735,296 um2 with macros, 399 macros (80 `fakeram7_2048x39`, 16 `fakeram7_256x256`, 303 `fakeregfile_128x64`) holding 9,920,512 bits; 18 minutes on two threads, about 15.5 GB | `make synth` |
-| Setup slack at the slow corner, at `31843f1` | +22 ps in the synthesis estimate, +167.2 ps by static timing before layout | `make synth` |
-| Hold slack at the fast corner | -2.3 ps before layout at `31843f1` (a `fakeregfile` data pin in `g_lane[1].u_wform`), left to layout's repair; met after layout in every unit at both corners (smallest +19.1 ps at BC, `ane_ingress`, and +29.2 ps at WC, `ane_pilot_track` and `ane_wform`) | `make synth`, `make pnr` |
+| Synthesis, whole block, at `136ac27` | 2,869,946 cells (439,400 registers), 778,128 um2 with macros, 401 macros (80 `fakeram7_2048x39`, 16 `fakeram7_256x256`, 305 `fakeregfile_128x64`) holding 9,936,896 bits; 29 minutes on four threads, needs the machine's 23 GB to itself | `make synth` |
+| Setup slack at the slow corner, at `136ac27` | +76 ps in the synthesis estimate, +385.6 ps by static timing before layout | `make synth` |
+| Hold slack at the fast corner | +0.9 ps before layout at `136ac27` (a `fakeregfile` data pin in `g_lane[1].u_wform`); met after layout in every unit at both corners (smallest +19.1 ps at BC, `ane_ingress`, and +29.2 ps at WC, `ane_pilot_track` and `ane_wform`) | `make synth`, `make pnr` |
 | Gate-level simulation of the synthesized block, at `31843f1` | reset from x leaves every control output known (172 checks); one 80 MHz BPSK PPDU decoded (7,480 checks, tap EVM -33.59 dB, model -33.71 dB); a three-symbol PPDU of four 64-QAM streams with the update on (12,946 checks, tap EVM -6.87 dB as in the model, 113 tones gated as in the model, tap dump equal to the RTL's) | `make gatesim` |
 | Fine-timing split of `88b0ec2` against the former single module | proved equal, unbounded, by the open equivalence passes | `make equiv-fine-timing` |
-| Layout, unit by unit, on the present constraints | 21 of 21 units pass at full size, each judged for setup and hold at WC and BC, laid out on `31843f1` or on a commit whose netlist of the unit is the same; every net routed, no router or antenna fault, smallest setup slack +191.7 ps at WC and +1267.8 ps at BC (`ane_wform`), smallest hold slack +19.1 ps at BC (`ane_ingress`) and +29.2 ps at WC (`ane_pilot_track`), routed netlist proved equal to its RTL (`ane_chan_update` from a reset of two cycles on). The lane input mux, which has no register, is timed in the block | `make pnr` |
+| Layout, unit by unit, on the present constraints | 21 of 21 units pass at full size, each judged for setup and hold at WC and BC, laid out on `b14277a` (fine timing, 630,988 cells after synthesis, setup +388.0 ps at WC, hold +26.7 ps at BC, and the register block) or on a commit whose netlist of the unit is the same as on `136ac27`; every net routed, no router or antenna fault, smallest setup slack +191.7 ps at WC and +1267.8 ps at BC (`ane_wform`), smallest hold slack +19.1 ps at BC (`ane_ingress`) and +29.2 ps at WC (`ane_pilot_track`), routed netlist proved equal to its RTL (`ane_chan_update` from a reset of two cycles on). The lane input mux, which has no register, is timed in the block | `make pnr` |
 
 The open items are in doc/known_issues.rst.
