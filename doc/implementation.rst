@@ -312,7 +312,8 @@ in the block most of them are driven by a neighbour's register. Every run
 meets the estimate of synthesis, and 17 of the 19 pass. The shared library
 modules (FIFO, RAM wrappers, CORDICs, reciprocal, complex multiplier),
 which have unit tests but no top of their own in the block, were not
-synthesized alone.
+synthesized alone. The row of ``ane_fine_timing`` was measured again on
+``b14277a``, whose RTL is that of ``136ac27``, with ``SYN_THREADS=4``.
 
 .. list-table:: Units synthesized alone (``make synth SYN_TOP=<unit>``)
    :header-rows: 1
@@ -323,9 +324,9 @@ synthesized alone.
      - Setup SS (ps)
      - Result
    * - ane_fine_timing
-     - 373,734
-     - +48
-     - +351.2
+     - 630,988
+     - +41
+     - +350.7
      - pass
    * - ane_wform
      - 313,914
