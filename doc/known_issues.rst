@@ -266,11 +266,12 @@ Weaknesses
        equal taps at 80 MHz the search started only 3 to 35 samples ahead
        of the first path (``test-top_dense_80``).
    * - Fine timing
-     - The 256-sample reference makes the unit about four times the cells
-       of the 64-sample version (370,949 cells and 64,669 registers by
-       ``make synth SYN_TOP=ane_fine_timing``), and its 512 shared sign bits
-       drive nets of about 128 readers, which synthesis leaves over the slew
-       limit for layout to buffer.
+     - The two 256-sample references make the unit the largest of the
+       block (630,988 cells and 98,730 registers by ``make synth
+       SYN_TOP=ane_fine_timing``, against 373,734 with one reference), and
+       their 1,024 shared sign bits drive nets of about 128 readers, which
+       synthesis leaves over the slew limit (230 pins at SS) for layout to
+       buffer.
    * - Channel estimator
      - At 2048 points the header pass ends 4221 cycles after the last sample
        of LTF2, 1341 cycles after the HDR's last sample, so the HDR read
