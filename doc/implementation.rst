@@ -489,8 +489,8 @@ top-level testbench probes inside the block have no port, so the wrapper
 ties them to zero and the requirement targets are not measured at gate
 level.
 
-On the netlist of the synthesis run above (commit ``31843f1``) all three
-runs pass, run one after another by ``make gatesim`` in 16 minutes on two
+On the netlist of the synthesis run above (commit ``136ac27``) all three
+runs pass, run one after another by ``make gatesim`` in 27 minutes on four
 cores of a loaded machine.
 
 .. list-table::
@@ -508,19 +508,19 @@ cores of a loaded machine.
      - 7,480
      - pass, tap EVM -33.59 dB (model -33.71 dB, limit -33.21 dB), no wrong
        hard decision
-     - 28,698 cycles in 604 s (47 a second)
+     - 28,698 cycles in 509 s (56 a second)
    * - ``gate_track``
      - 12,946
      - pass, tap EVM -6.87 dB (model -6.87 dB, limit -6.37 dB), no sure
        soft bit of the wrong sign, ``CNT_TRACK_SKIP`` 113 as in the model;
        symbols 1 and 2 at -40.94 and -38.42 dB from the model with the
        update, and at -24.02 and -21.59 dB from the model without it
-     - 33,594 cycles in 319 s (105 a second)
+     - 33,594 cycles in 1,068 s (31 a second)
 
 The tap dump of ``gate_track`` is the same, byte for byte, as that of
 ``make test-gate_track`` on the RTL of the same commit. The netlists of
-``bd488ed``, ``8676d72`` (release 1.0.3) and ``0280b74`` (release 1.0.2)
-gave the same figures.
+``31843f1`` (release 1.0.4), ``bd488ed``, ``8676d72`` (release 1.0.3) and
+``0280b74`` (release 1.0.2) gave the same figures.
 
 The update case first had two QPSK streams. With the gate thresholds of
 ``0280b74`` it gated no tone, in the design or in the model, so the gate's

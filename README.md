@@ -228,7 +228,7 @@ machine (eight cores, shared with other jobs).
 | Synthesis, whole block, at `136ac27` | 2,869,946 cells (439,400 registers), 778,128 um2 with macros, 401 macros (80 `fakeram7_2048x39`, 16 `fakeram7_256x256`, 305 `fakeregfile_128x64`) holding 9,936,896 bits; 29 minutes on four threads, needs the machine's 23 GB to itself | `make synth` |
 | Setup slack at the slow corner, at `136ac27` | +76 ps in the synthesis estimate, +385.6 ps by static timing before layout | `make synth` |
 | Hold slack at the fast corner | +0.9 ps before layout at `136ac27` (a `fakeregfile` data pin in `g_lane[1].u_wform`); met after layout in every unit at both corners (smallest +19.1 ps at BC, `ane_ingress`, and +29.2 ps at WC, `ane_pilot_track` and `ane_wform`) | `make synth`, `make pnr` |
-| Gate-level simulation of the synthesized block, at `31843f1` | reset from x leaves every control output known (172 checks); one 80 MHz BPSK PPDU decoded (7,480 checks, tap EVM -33.59 dB, model -33.71 dB); a three-symbol PPDU of four 64-QAM streams with the update on (12,946 checks, tap EVM -6.87 dB as in the model, 113 tones gated as in the model, tap dump equal to the RTL's) | `make gatesim` |
+| Gate-level simulation of the synthesized block, at `136ac27` | reset from x leaves every control output known (172 checks); one 80 MHz BPSK PPDU decoded (7,480 checks, tap EVM -33.59 dB, model -33.71 dB); a three-symbol PPDU of four 64-QAM streams with the update on (12,946 checks, tap EVM -6.87 dB as in the model, 113 tones gated as in the model, tap dump equal to the RTL's) | `make gatesim` |
 | Fine-timing split of `88b0ec2` against the former single module | proved equal, unbounded, by the open equivalence passes | `make equiv-fine-timing` |
 | Layout, unit by unit, on the present constraints | 21 of 21 units pass at full size, each judged for setup and hold at WC and BC, laid out on `b14277a` (fine timing, 630,988 cells after synthesis, setup +388.0 ps at WC, hold +26.7 ps at BC, and the register block) or on a commit whose netlist of the unit is the same as on `136ac27`; every net routed, no router or antenna fault, smallest setup slack +191.7 ps at WC and +1267.8 ps at BC (`ane_wform`), smallest hold slack +19.1 ps at BC (`ane_ingress`) and +29.2 ps at WC (`ane_pilot_track`), routed netlist proved equal to its RTL (`ane_chan_update` from a reset of two cycles on). The lane input mux, which has no register, is timed in the block | `make pnr` |
 
