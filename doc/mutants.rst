@@ -342,7 +342,7 @@ JOBS=2`` on two cores of a loaded machine, with the moved rows updated. It
 ran all 48 rows, killed 46 and left the waived rows 27 and 37, with no build
 error, time-out or lost line. The phase took 71 s and 72 s of CPU time.
 
-After release 1.0.5 fine timing gained a second timing reference, which
+In release 1.0.5 fine timing gained a second timing reference, which
 changed six files. ``ane_ltf_ref.sv`` and its ROM turn the second reference,
 ``ane_ltf_corr.sv`` correlates both references on one tap line,
 ``ane_fine_metric.sv`` forms the second metric, ``ane_fine_energy.sv`` holds
@@ -357,7 +357,7 @@ uses) from line 218 to 325. They now name their new lines. No line was
 gone, so no row left the table.
 
 A seventh draw took eight rows, every one with seed 7 and the hashed
-source. The lines changed since commit ``2103d51`` (release 1.0.5) gave 141
+source. The lines changed since commit ``2103d51``, the start of that change, gave 141
 candidates in ``ane_fine_energy.sv``, 45 in ``ane_ltf_corr.sv``, 7 in
 ``ane_ltf_ref.sv``, 3 in ``ane_fine_metric.sv`` and 2 in the reference ROM.
 ``ane_fine_timing.sv`` gave none, because its changed lines are port
@@ -443,11 +443,12 @@ Row 57 was caught at the CFO, which the primary correlations give, so its
 line serves the primary reference as well as the second. No survivor needed
 a new test case or a waiver.
 
-The table now has 56 rows. The full table was not run after the second
-reference came in, so the results below are those of the full run on 48
-rows, except for the 14 rows of the sync and fine-timing units, which are
-from the selection. Together they give 54 killed and the waived rows 27 and
-37.
+The table now has 56 rows. The mutants phase of the two-core ``.ci/run``
+on ``ae9a53f`` ran all of them: 54 killed, rows 27 and 37 survived as
+waived, with no build error, time-out or lost line, in 120 s and 227 s of
+CPU time. The results below are those of the selection on the sync and
+fine-timing rows and of the full run on 48 rows before it, which that run
+confirms.
 
 .. list-table::
    :header-rows: 1

@@ -2264,7 +2264,11 @@ branches (97.5 %), 144 of 419 bins and 69 of 69 required bins. On
 1,296 of 1,324 lines and the same branches and bins. The tests added after
 the set was chosen (``test-top_track_train_wait_80`` and
 ``test-top_track_stall_mid_10us_1ss_320``) are not measured under
-coverage.
+coverage. In the two-core run on ``ae9a53f`` of release 1.0.5, with the
+second timing reference and the new ``T0`` rule, the set gave 1,356 of
+1,385 lines (97.9 %), 1,364 of 1,396 branches (97.7 %), 144 of 419 bins
+and 69 of 69 required bins. The long-channel tests of that release are not
+in the set.
 
 The required bins that the first run missed (a header field out of range,
 2 and 3 streams at 160 MHz, 3 streams at 320 MHz, and bank 0 written while

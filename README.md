@@ -185,12 +185,12 @@ machine (eight cores, shared with other jobs).
 
 | Result | Figure | Make target |
 | --- | --- | --- |
-| Unit and top-level tests | 152 tests: 149 pass, 3 listed known issues (`test-lane_mux_both`, `test-top_null_pilot_80`, `test-top_null_pilot_mimo_80`), in the two-core `.ci/run` of `f5ab348` | `make test` |
+| Unit and top-level tests | 159 tests: 152 pass, 7 listed known issues (`test-lane_mux_both`, `test-top_null_pilot_80`, `test-top_null_pilot_mimo_80`, `test-top_long_equal_320`, `test-top_long_cp8_80`, `test-top_long_cp8_320`, `test-sync_long`), in the two-core `.ci/run` of `ae9a53f` | `make test` |
 | Lint, both linters | clean | `make lint` |
 | Structural check (latches, loops, drivers) | clean | `make elab` |
-| Line and branch coverage of `rtl/`, unit and top-level tests | 97.9 % of lines (1,332 of 1,361) and 97.6 % of branches (1,326 of 1,358), limit 90 %, 69 of 69 required cover bins, over the 29 tests of the coverage set, at `f5ab348` | `make coverage` |
+| Line and branch coverage of `rtl/`, unit and top-level tests | 97.9 % of lines (1,356 of 1,385) and 97.7 % of branches (1,364 of 1,396), limit 90 %, 69 of 69 required cover bins, over the 29 tests of the coverage set, at `ae9a53f` | `make coverage` |
 | Formal proofs (framer, symbol buffer, weight ping-pong, sequencer) | 22 properties in 8 proofs, all unbounded (k-induction) | `make formal` |
-| Planted faults | 46 of 48 killed, 2 proved equivalent by the equivalence checker and waived | `make mutants`, `make mutant-equiv` |
+| Planted faults | 54 of 56 killed, 2 proved equivalent by the equivalence checker and waived | `make mutants`, `make mutant-equiv` |
 | FFT SQNR, worst of Gaussian input at -12 dBFS and full scale | 74.0, 76.9, 74.1 dB at 512, 1024, 2048 points (bound 55 dB) | `make test-fft` |
 | Tap EVM, 1 stream, 80 / 160 / 320 MHz | -38.41 / -38.75 / -44.45 dB (model -38.44 / -38.76 / -44.49) | `make test-top_mixed_80`, `_160`, `_320` |
 | Tap EVM, 4x4 4096-QAM, 16 taps, 40 dB, 80 MHz | -25.03 dB (model and ideal-timing model -25.10, limit -24.60) | `make test-top_mimo_4x4` |
@@ -200,7 +200,7 @@ machine (eight cores, shared with other jobs).
 | Weight time after the last MLTF sample, every CP | 625, 1126 and 2119 cycles at 512, 1024 and 2048 points (limit 2448, 2592, 2880 at CP 1/16, 1/8, 1/4) | `make test-top_targets_80`, `_160`, `_320` |
 | Latency, last sample of a data symbol to its last soft bit, every CP | 1036, 1777 and 3250 cycles at 512, 1024 and 2048 points (limit 5256, 5544, 6120 at CP 1/16, 1/8, 1/4) | `make test-top_targets_80`, `_160`, `_320` |
 | 2048-point PPDU of 24 data symbols, 4x4 4096-QAM, decoder ready and stalled for 2, 4.7 and 10 us | no overflow, weight time 2119 cycles, every soft bit against the model; a 30 us stall aborts by overflow | `make test-top_two_lane_ready_320`, `_stall_2us_320`, `_stall_5us_320`, `_stall_10us_320`, `_overflow_320` |
-| Sustained throughput, 50 PPDUs of 200 symbols, 4x4 4096-QAM, 320 MHz, 16 us gaps | no sample dropped (22,988,800 accepted), every soft bit delivered and 890,972,800 compared, 25.9 million cycles in 825 s on one core, in `make test` at `f5ab348` | `make test-top_throughput` |
+| Sustained throughput, 50 PPDUs of 200 symbols, 4x4 4096-QAM, 320 MHz, 16 us gaps | no sample dropped (22,988,800 accepted), every soft bit delivered and 890,972,800 compared, 25.9 million cycles in 1,754 s on one core, in the loaded `.ci/run` of `ae9a53f` | `make test-top_throughput` |
 | Header request's end after the HDR's last sample, decoder ready | 1036 cycles at 512 points, 3536 at 2048 points (specification: about 3700) | `make test-top_targets_80`, `_320` |
 | Midamble weight time after the last MID sample, every CP | 625, 1126 and 2119 cycles at 512, 1024 and 2048 points, equal to the MIMO pass (limit 2448, 2592, 2880 at CP 1/16, 1/8, 1/4) | `make test-top_mid_targets_80`, `_160`, `_320` |
 | Latency with midambles, every data symbol | worst 1039, 1780 and 3253 cycles at 512, 1024 and 2048 points (limit 5256) | `make test-top_mid_targets_80`, `_160`, `_320` |
