@@ -839,27 +839,13 @@ formula of the accuracy page. ``make study-sync_t0``
 instead, from the detector on, on compact, sparse and dense channels up to
 the CP 1/4 limit, and the accuracy page gives its figures.
 
-The reference and the rule were chosen in a scratch study of the same kind
-before the RTL was written. With a 64-sample reference the clean sidelobes
-of the 2048-point LTF (0.72 of the peak within ``N/4``) defeated every rule
-we tried on the review's two-path channel. With 128 samples the energy rule
-fixed that channel, but on flat 2048-point channels the sidelobe 64 labels
-before the peak took ``T0`` 64 samples early on about a third of the
-channels. With the 256-sample reference a clip at ``4F`` alone let small
-sidelobes of flat 2048-point channels through, and ``T0`` then sat up to 36
-samples early (48 with a clip at ``2F``), which the clip at ``q[p] / 16``
-removed. With 128 samples a share of 1/32 instead of 1/16 sent some 16-tap
-2048-point channels 64 samples early, and 1/8 missed the review's early path
-on about one channel in six.
-
 The layouts of ``make pnr`` on the final RTL give the size and timing of
-both units (implementation page). Fine timing has 374,749 cells after
-synthesis and 390,451 after layout, and the packet detector 19,444 and
-21,458 with its four register-file macros. Both meet setup and hold at
-both corners. About three quarters of fine timing's cells are the four
-correlators, a fifth of them their first adder stage and a tenth their tap
-lines (6,144 register bits each), as the last synthesis of the unit alone
-showed. The 256-sample reference costs about four times the cells of the
-64-sample one (90,600 cells in the last synthesis before the reference was
-turned). Line coverage has not been measured since the reference was
-turned.
+both units (implementation page). Fine timing has 630,988 cells after
+synthesis and 665,161 after layout, with the two register-file macros of
+the energy rule's ring, and the packet detector 19,444 and 21,458 with its
+four register-file macros. Both meet setup and hold at both corners. Most
+of fine timing's cells are the correlators: each antenna's tap line now
+feeds two adder trees, one per reference, each with its tail for the
+second hypothesis, and the second reference adds eight magnitudes. Line
+coverage of the block's RTL is measured by ``make coverage`` (verification
+page).
