@@ -484,9 +484,13 @@ Verification limits
        13 minutes, and the training-start monitor, which probes inside the
        block, is left out of the netlist runs.
    * - CI time
-     - On two cores ``.ci/run`` took 33 minutes (1,984 s, commit
-       ``f5ab348``) with synthesis of the whole block, a layout and a
-       sweep beside it, past the aim of half an hour, 25 minutes on
+     - On two cores ``.ci/run`` took 84 minutes (5,035 s, commit
+       ``04607b5``) with nothing else running, far past the aim of half an
+       hour and inside the 120-minute limit, because every top-level test
+       now simulates the second timing reference of fine timing (the
+       50-PPDU throughput run at 15,913 cycles a second). It took 33
+       minutes (1,984 s, commit ``f5ab348``) on release 1.0.4 with
+       synthesis, a layout and a sweep beside it, 25 minutes on
        ``970b4e7`` of release 1.0.3 and 72 minutes on ``c036b1b`` of
        release 1.0.2. The 50-PPDU throughput run simulated at 31,369,
        43,651 and 12,267 cycles a second in these runs, so the figure

@@ -2312,10 +2312,14 @@ proofs first (``FORMAL_PROOFS`` in ``dv/formal/formal.mk``).
 Measured time
 ~~~~~~~~~~~~~
 
-The table gives ``.ci/run`` on fresh clones with an empty HOME, three
-times pinned to two cores with ``taskset`` while other work ran on the
-other six cores, and once on all eight cores of the same machine with
-nothing else running. The run on ``f5ab348`` is that of release 1.0.4,
+The table gives ``.ci/run`` on fresh clones with an empty HOME, pinned to
+two cores with ``taskset``, and once on all eight cores of the same machine
+with nothing else running. The runs on ``04607b5`` (nothing else running)
+and ``ae9a53f`` (gate-level runs, a layout and a simulation beside it) are
+those of release 1.0.5, whose commits after ``ae9a53f`` change documents
+only; the 50-PPDU throughput run simulated at 15,913 and 14,742 cycles a
+second in them (1,625 and 1,754 s), because every top-level test now
+simulates the second timing reference. The run on ``f5ab348`` is that of release 1.0.4,
 with synthesis of the whole block, a layout and the dense sweep beside it,
 and the one on ``970b4e7`` that of release 1.0.3, with layout proofs and a
 gate-level check beside it. The two-core run on
@@ -2330,18 +2334,24 @@ one more four-state test and the present update gate.
    :header-rows: 1
 
    * - Phase
+     - Two cores, ``04607b5``
+     - Two cores, ``ae9a53f``
      - Two cores, ``f5ab348``
      - Two cores, ``970b4e7``
      - Two cores, ``c036b1b``
      - Two cores, ``82bf9b7``
      - Eight cores, ``a401e11``
    * - lint
+     - 20 s
+     - 15 s
      - 9 s
      - 8 s
      - 21 s
      - 22 s
      - 19 s
    * - test
+     - 3,546 s (159 tests, seven listed known issues)
+     - 3,769 s (159 tests, seven)
      - 1,382 s (152 tests, three listed known issues)
      - 1,026 s (149 tests, three listed known issues)
      - 2,967 s (133 tests, one listed known issue)
@@ -2349,35 +2359,47 @@ one more four-state test and the present update gate.
      - 1,679 s (131 tests, two)
    * - elab
      - 1 s
+     - 1 s
+     - 1 s
      - 0 s
      - 1 s
      - 2 s
      - 1 s
    * - coverage (29 tests)
+     - 1,004 s
+     - 892 s
      - 405 s
      - 325 s
      - 914 s
      - 913 s
      - 280 s
    * - formal (22 properties, 8 proofs)
+     - 321 s
+     - 298 s
      - 147 s
      - 112 s
      - 302 s
      - 311 s
      - 117 s
-   * - mutants (48 planted faults, 44 until ``970b4e7``)
+   * - mutants (56 planted faults, 48 until ``f5ab348``, 44 until ``970b4e7``)
+     - 140 s
+     - 120 s
      - 39 s
      - 32 s
      - 105 s
      - 89 s
      - 52 s
    * - whole of ``.ci/run``
+     - 5,035 s (84 minutes)
+     - 5,098 s (85 minutes)
      - 1,984 s (33 minutes)
      - 1,504 s (25 minutes)
      - 4,314 s (72 minutes)
      - 4,814 s (80 minutes)
      - 2,151 s (36 minutes)
    * - CPU time (user and system)
+     - 9,836 s
+     - 9,969 s
      - not measured
      - not measured
      - 8,463 s

@@ -152,31 +152,31 @@ doc/known_issues.rst. No data corruption or hang is known.
 ## CI time
 
 CI runs `.ci/run`, which prints the wall time of each phase. The table
-gives the run of this release, on a fresh clone of commit `f5ab348` with
-an empty HOME, pinned to two cores of this machine with `taskset` while
-synthesis of the whole block, a layout and the dense sweep ran on other
-cores, and the run of release 1.0.3 on `970b4e7`. The commits after
-`f5ab348` change documents only.
+gives the two runs of this release, on fresh clones with an empty HOME,
+pinned to two cores of this machine with `taskset`: on `04607b5` with
+nothing else running, and on `ae9a53f` while the gate-level runs, the
+layout of fine timing and a simulation ran on other cores. The commits
+after `ae9a53f` change documents only. The last column is release 1.0.4.
 
-| Phase | Two cores, `f5ab348` | Two cores, `970b4e7` (release 1.0.3) |
-| --- | --- | --- |
-| lint | 9 s | 8 s |
-| test | 1,382 s (152 tests, three listed known issues) | 1,026 s (149 tests, three listed known issues) |
-| elab | 1 s | 0 s |
-| coverage (29 tests) | 405 s | 325 s |
-| formal (22 properties, 8 proofs) | 147 s | 112 s |
-| mutants (48 planted faults, 44 before) | 39 s | 32 s |
-| whole of `.ci/run` | 1,984 s (33 minutes) | 1,504 s (25 minutes) |
+| Phase | Two cores, `04607b5`, idle | Two cores, `ae9a53f`, loaded | Two cores, `f5ab348` (release 1.0.4) |
+| --- | --- | --- | --- |
+| lint | 20 s | 15 s | 9 s |
+| test | 3,546 s (159 tests, seven listed known issues) | 3,769 s | 1,382 s (152 tests, three listed known issues) |
+| elab | 1 s | 1 s | 1 s |
+| coverage (29 tests) | 1,004 s | 892 s | 405 s |
+| formal (22 properties, 8 proofs) | 321 s | 298 s | 147 s |
+| mutants (56 planted faults, 48 before) | 140 s | 120 s | 39 s |
+| whole of `.ci/run` | 5,035 s (84 minutes) | 5,098 s (85 minutes) | 1,984 s (33 minutes) |
 
-CI passed on two cores in 33 minutes, a little over the requirements' aim
-of half an hour and well inside the 120-minute limit. The figure moves with
-the load: the requirements' 50-PPDU throughput run simulated its 25.9
-million cycles at 31,369 cycles a second in this run (825 s), against
-43,651 in the run on `970b4e7`. The three dense channel tests of this
-release took 64 s of the test phase. Nothing was left out of `make test`,
-`make coverage` or the planted-fault table to reach this time.
-doc/verification.rst gives the earlier runs and doc/known_issues.rst the
-remaining items.
+CI passes on two cores in 84 minutes, inside the 120-minute limit and far
+past the requirements' aim of half an hour. The second timing reference
+made fine timing 1.7 times its former size, and every top-level test
+simulates it: the requirements' 50-PPDU throughput run simulated its 25.9
+million cycles at 15,913 cycles a second (1,625 s) on the idle machine,
+against 31,369 on the loaded machine of release 1.0.4. Nothing was left out
+of `make test`, `make coverage` or the planted-fault table to reach this
+time. doc/verification.rst gives the earlier runs and doc/known_issues.rst
+the remaining items.
 
 ## Measured results
 
@@ -185,7 +185,7 @@ machine (eight cores, shared with other jobs).
 
 | Result | Figure | Make target |
 | --- | --- | --- |
-| Unit and top-level tests | 159 tests: 152 pass, 7 listed known issues (`test-lane_mux_both`, `test-top_null_pilot_80`, `test-top_null_pilot_mimo_80`, `test-top_long_equal_320`, `test-top_long_cp8_80`, `test-top_long_cp8_320`, `test-sync_long`), in the two-core `.ci/run` of `ae9a53f` | `make test` |
+| Unit and top-level tests | 159 tests: 152 pass, 7 listed known issues (`test-lane_mux_both`, `test-top_null_pilot_80`, `test-top_null_pilot_mimo_80`, `test-top_long_equal_320`, `test-top_long_cp8_80`, `test-top_long_cp8_320`, `test-sync_long`), in the two-core `.ci/run` of `04607b5` | `make test` |
 | Lint, both linters | clean | `make lint` |
 | Structural check (latches, loops, drivers) | clean | `make elab` |
 | Line and branch coverage of `rtl/`, unit and top-level tests | 97.9 % of lines (1,356 of 1,385) and 97.7 % of branches (1,364 of 1,396), limit 90 %, 69 of 69 required cover bins, over the 29 tests of the coverage set, at `ae9a53f` | `make coverage` |
@@ -200,7 +200,7 @@ machine (eight cores, shared with other jobs).
 | Weight time after the last MLTF sample, every CP | 625, 1126 and 2119 cycles at 512, 1024 and 2048 points (limit 2448, 2592, 2880 at CP 1/16, 1/8, 1/4) | `make test-top_targets_80`, `_160`, `_320` |
 | Latency, last sample of a data symbol to its last soft bit, every CP | 1036, 1777 and 3250 cycles at 512, 1024 and 2048 points (limit 5256, 5544, 6120 at CP 1/16, 1/8, 1/4) | `make test-top_targets_80`, `_160`, `_320` |
 | 2048-point PPDU of 24 data symbols, 4x4 4096-QAM, decoder ready and stalled for 2, 4.7 and 10 us | no overflow, weight time 2119 cycles, every soft bit against the model; a 30 us stall aborts by overflow | `make test-top_two_lane_ready_320`, `_stall_2us_320`, `_stall_5us_320`, `_stall_10us_320`, `_overflow_320` |
-| Sustained throughput, 50 PPDUs of 200 symbols, 4x4 4096-QAM, 320 MHz, 16 us gaps | no sample dropped (22,988,800 accepted), every soft bit delivered and 890,972,800 compared, 25.9 million cycles in 1,754 s on one core, in the loaded `.ci/run` of `ae9a53f` | `make test-top_throughput` |
+| Sustained throughput, 50 PPDUs of 200 symbols, 4x4 4096-QAM, 320 MHz, 16 us gaps | no sample dropped (22,988,800 accepted), every soft bit delivered and 890,972,800 compared, 25.9 million cycles in 1,625 s on one core, in the idle `.ci/run` of `04607b5` | `make test-top_throughput` |
 | Header request's end after the HDR's last sample, decoder ready | 1036 cycles at 512 points, 3536 at 2048 points (specification: about 3700) | `make test-top_targets_80`, `_320` |
 | Midamble weight time after the last MID sample, every CP | 625, 1126 and 2119 cycles at 512, 1024 and 2048 points, equal to the MIMO pass (limit 2448, 2592, 2880 at CP 1/16, 1/8, 1/4) | `make test-top_mid_targets_80`, `_160`, `_320` |
 | Latency with midambles, every data symbol | worst 1039, 1780 and 3253 cycles at 512, 1024 and 2048 points (limit 5256) | `make test-top_mid_targets_80`, `_160`, `_320` |
