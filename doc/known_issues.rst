@@ -493,8 +493,9 @@ Verification limits
        synthesis, a layout and a sweep beside it, 25 minutes on
        ``970b4e7`` of release 1.0.3 and 72 minutes on ``c036b1b`` of
        release 1.0.2. The 50-PPDU throughput run simulated at 31,369,
-       43,651 and 12,267 cycles a second in these runs, so the figure
-       depends on the machine and its load more than on the suite.
+       43,651 and 12,267 cycles a second in those three runs, so the
+       figure depends on the machine and its load as well as on the
+       size of the design.
    * - Fine-timing split
      - The split of the fine-timing unit into four modules is proved equal
        to the former single module by ``make equiv-fine-timing`` with
