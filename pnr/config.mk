@@ -39,6 +39,12 @@ ifeq ($(DESIGN_NAME),ane_refresh_loop)
 export CORE_UTILIZATION = 30
 endif
 
+# The MMSE lane mux has about 2,800 ports on some 1,100 cells, whose pin
+# positions need a die perimeter of at least 268 um
+ifeq ($(DESIGN_NAME),ane_lane_mux)
+export CORE_UTILIZATION = 2
+endif
+
 # The register-file macro has all its signal pins on M4 along one edge. The
 # macro placer stacked these macros in columns with pin edges facing the backs
 # of others, and the router left M4 spacing faults at the pins. They are

@@ -1,13 +1,11 @@
 # Layout of the block unit by unit, each unit proved equal to its RTL after
 # routing. Not part of CI.
 
-# Largest first, so that the parallel slots end at about the same time. The
-# MMSE lane mux is left out: it holds no register, so the SDC finds no
-# reference pin in it, and its paths are timed with the block by synthesis.
+# Largest first, so that the parallel slots end at about the same time
 PNR_UNITS ?= ane_fine_timing ane_wform ane_chest ane_herm_inv ane_fft \
 	ane_chan_update ane_demapper ane_gram ane_pilot_track ane_detector \
 	ane_llr_framer ane_feeder ane_pkt_det ane_wform_rpt ane_hstore \
-	ane_ingress ane_sequencer ane_wstore ane_refresh_loop ane_csr ane_symbuf
+	ane_ingress ane_sequencer ane_wstore ane_refresh_loop ane_csr ane_symbuf ane_lane_mux
 PNR_UNIT ?=
 PNR_JOBS ?= 2
 # PNR_SYNTH=0 lays out the netlist already in the unit's synthesis folder

@@ -28,7 +28,11 @@ set_clock_latency 0 [get_clocks clk]
 # weight former's hold repair stopped at -286 ps after 42,707 buffers). The
 # registers of a unit share one balanced tree, so any one of them serves as
 # the reference.
+# A unit without registers (the MMSE lane mux) has only paths from an input
+# to an output, whose two budgets count from the same edge, so there the
+# delays count from the clock port.
 set reference_pin [lindex [all_registers -edge_triggered -clock_pins] 0]
+set reference [expr {[llength $reference_pin] ? [list -reference_pin $reference_pin] : {}}]
 
 # Port budgets
 # Neighbours launch and capture on the same clock, from and into flops.
@@ -43,8 +47,8 @@ set output_delay_min -20
 # Inputs: AXIS samples, soft-bit and report ready, header request ready and
 # response, APB, instance ID, and the reset
 set data_inputs [delete_from_list [all_inputs] $clock_port]
-set_input_delay -clock clk -reference_pin $reference_pin -max $input_delay_max $data_inputs
-set_input_delay -clock clk -reference_pin $reference_pin -min $input_delay_min $data_inputs
+set_input_delay -clock clk {*}$reference -max $input_delay_max $data_inputs
+set_input_delay -clock clk {*}$reference -min $input_delay_min $data_inputs
 
 # Each input is driven by a small ASAP7 RVT buffer in the neighbour, so its
 # slew grows with the load that we hang on it and layout must buffer a wide
@@ -54,8 +58,8 @@ set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 # Outputs: sample ready, soft bits, header request and response ready,
 # reports, debug tap, APB read data and response, IRQ
 set data_outputs [all_outputs]
-set_output_delay -clock clk -reference_pin $reference_pin -max $output_delay_max $data_outputs
-set_output_delay -clock clk -reference_pin $reference_pin -min $output_delay_min $data_outputs
+set_output_delay -clock clk {*}$reference -max $output_delay_max $data_outputs
+set_output_delay -clock clk {*}$reference -min $output_delay_min $data_outputs
 
 # Each output drives 5 fF, about 25 um of signal wire (0.17 fF/um in the
 # platform's RC) to the neighbour and the input of one of its ASAP7 flops or
