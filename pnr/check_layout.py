@@ -7,6 +7,9 @@ import sys
 from pathlib import Path
 
 CORNERS = ("WC", "BC")
+# The requirements' clock, 360 MHz, as a period in ps
+CLOCK_PERIOD_MAX = 1e6 / 360
+CLOCK_RE = re.compile(r"^create_clock\s+-name\s+(\w+)\s+-period\s+([\d.]+)\s+\[get_ports \{i_clk\}\]$")
 CHECK_KEYS = {"setup_ws", "setup_tns", "hold_ws", "hold_tns"}
 PORT_RE = re.compile(r"^\s*(input|output)\s+(?:wire\s+)?(?:\[(\d+):(\d+)\]\s+)?(\S+?)\s*;")
 DELAY_RE = re.compile(
@@ -82,8 +85,14 @@ def port_constraints(sdc):
     found = {(direction, bound): set() for direction in ("input", "output") for bound in ("min", "max")}
     found["load"] = set()
     found["drive"] = set()
+    found["clocks"] = []
     for line in read_lines(sdc):
-        if line.startswith(("set_input_delay", "set_output_delay")):
+        if line.startswith("create_clock"):
+            match = CLOCK_RE.match(line)
+            if not match:
+                raise Fault(f"{sdc}: unparsed line: {line}")
+            found["clocks"].append((match[1], float(match[2])))
+        elif line.startswith(("set_input_delay", "set_output_delay")):
             match = DELAY_RE.match(line)
             if not match:
                 raise Fault(f"{sdc}: unparsed line: {line}")
@@ -135,6 +144,11 @@ def judge(work):
 
     bits = port_bits(results / "6_final.v", unit)
     constraints = port_constraints(results / "6_final.sdc")
+    if len(constraints["clocks"]) != 1:
+        faults.append(f"{len(constraints['clocks'])} clocks on i_clk in the routed constraints, not one")
+    for name, period in constraints["clocks"]:
+        if period > CLOCK_PERIOD_MAX:
+            faults.append(f"clock {name} of {period} ps is slower than 360 MHz")
     for direction in ("input", "output"):
         for bound in ("min", "max"):
             missing = bits[direction] - constraints[(direction, bound)]
