@@ -25,9 +25,14 @@ PNR_EQUIV = $(BUILD)/layout/$(1)/equiv
 
 .PHONY: pnr mutant-equiv $(addprefix pnr-,$(PNR_UNITS)) $(addprefix pnr-equiv-,$(PNR_UNITS))
 
+# The whole list is also held against the units that the top instantiates,
+# and the top must hold no logic of its own.
 pnr:
 	-@$(MAKE) -k -j$(PNR_JOBS) --no-print-directory $(addprefix pnr-,$(PNR_SELECTED))
-	$(PYTHON) pnr/check_layout.py --table $(addprefix $(BUILD)/layout/,$(PNR_SELECTED))
+	@$(PYTHON) pnr/check_layout.py --table $(addprefix $(BUILD)/layout/,$(PNR_SELECTED)); table=$$?; \
+	  $(if $(PNR_UNIT),units=0,$(PYTHON) pnr/units.py --top $(TOP) --filelist $(MODELS_F) \
+	  --filelist $(RTL_F) --units "$(PNR_UNITS)"; units=$$?); \
+	  exit $$((table || units))
 
 # One unit: the synthesis netlist with its stages, layout, report checks and
 # the equivalence of the routed netlist to the RTL. Timing is judged after
