@@ -8,4 +8,5 @@
 -f rtl/track/ane_track.f
 -f rtl/backend.f
 -f rtl/ctrl.f
+rtl/top/ane_dbg_tap.sv
 rtl/top/ane_ofdmrx.sv

@@ -537,39 +537,14 @@ module ane_ofdmrx
   );
 
   // Debug tap
-  dbg_t dbg_nxt;
-  logic dbg_valid_r;
-  dbg_t dbg_r;
-
-  always_comb begin
-    dbg_nxt.x = eq_trk.x;
-    dbg_nxt.tone = eq_trk.tone;
-    dbg_nxt.dsym = eq_trk.tag.dsym;
-    dbg_nxt.kind = DBG_KIND_W'(eq_trk.tag.kind);
-    dbg_nxt.ppdu = eq_trk.tag.ppdu;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      dbg_valid_r <= 1'b0;
-    end else begin
-      dbg_valid_r <= eq_trk.valid && cfg.dbg_en;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (eq_trk.valid) begin
-      dbg_r <= dbg_nxt;
-    end
-  end
-
-  assign o_dbg_valid = dbg_valid_r;
-  assign o_dbg_data  = dbg_r;
-
-  // Unused observation outputs
-  logic unused_ok;
-  assign unused_ok = ^{eq_trk.sinr, eq_trk.pilot, eq_trk.pidx, eq_trk.first,
-                       eq_trk.last, eq_trk.tag.last, eq_trk.tag.offset};
+  ane_dbg_tap u_dbg_tap (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (cfg.dbg_en),
+      .i_eq   (eq_trk),
+      .o_valid(o_dbg_valid),
+      .o_data (o_dbg_data)
+  );
 
   // Assertions
   if (TRACK_WLOOP_LAT % 2 != 1) begin : g_wloop_check
