@@ -516,7 +516,7 @@ confirms.
    * - 10
      - csr
      - control
-     - ``ane_csr.sv:362``
+     - ``ane_csr.sv:377``
      - ``'0`` to ``'1``
      - killed
    * - 11
@@ -582,7 +582,7 @@ confirms.
    * - 23
      - csr
      - data
-     - ``ane_csr.sv:220``
+     - ``ane_csr.sv:224``
      - ``'0`` to ``'1``
      - killed
    * - 24

@@ -2,7 +2,9 @@
 // phase with no wait states, reads come straight from the register mux, and
 // writes land at the end of the access phase. Event pulses from the sequencer
 // and the channel update feed the counters and the interrupt status bits, and
-// a write in the same cycle as an event never loses the event.
+// a write in the same cycle as an event never loses the event. The symbol
+// buffer's held-cycle count comes in as its lowest bit, and each change of
+// that bit counts one held cycle.
 module ane_csr
   import ane_pkg::*;
 (
@@ -28,7 +30,7 @@ module ane_csr
     input  logic                      i_armed,
     input  stat_ev_t                  i_stat,
     input  logic                      i_track_skip,
-    input  logic                      i_track_hold,
+    input  logic                      i_hold_toggle,
     output logic                      o_irq
 );
 
@@ -157,6 +159,8 @@ module ane_csr
   logic irq_r;
   logic commit_req_r;
   logic pready_r;
+  logic hold_toggle_r;
+  logic track_hold;
   logic [N_CNT-1:0] cnt_event;
   logic [APB_DW-1:0] cnt_r[N_CNT];
 
@@ -333,6 +337,17 @@ module ane_csr
     o_cfg.track = track_r;
   end
 
+  // Hold statistic: one pulse per step of the held-cycle count
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hold_toggle_r <= 1'b0;
+    end else begin
+      hold_toggle_r <= i_hold_toggle;
+    end
+  end
+
+  assign track_hold = i_hold_toggle ^ hold_toggle_r;
+
   // Event counters
   assign cnt_event[CNT_DETECT] = i_stat.detect;
   assign cnt_event[CNT_PPDU_OK] = i_stat.ppdu_ok;
@@ -346,7 +361,7 @@ module ane_csr
   assign cnt_event[CNT_HDR_STALE] = i_stat.hdr_stale;
   assign cnt_event[CNT_MIDAMBLE] = i_stat.midamble;
   assign cnt_event[CNT_TRACK_SKIP] = i_track_skip;
-  assign cnt_event[CNT_TRACK_HOLD] = i_track_hold;
+  assign cnt_event[CNT_TRACK_HOLD] = track_hold;
 
   // A write clears the counter whatever the strobes, and an event in the
   // same cycle is still counted.

@@ -137,13 +137,11 @@ module ane_ofdmrx
   hrec_lanes_t lane_hrec;
   hrd_t hstore_rd;
   hwords_t hstore_words;
-  // Only the count's lowest bit is needed for the hold pulse
+  // Only the count's lowest bit is needed for the hold statistic
   /* verilator lint_off UNUSEDSIGNAL */
   logic [APB_DW-1:0] hold_cycles;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic hold_toggle_r;
   logic track_skip;
-  logic track_hold;
 
   // Back end
   eq_t eq_det;
@@ -404,17 +402,6 @@ module ane_ofdmrx
       .o_busy    (refresh_busy)
   );
 
-  // Hold statistic: the reader's count steps by one per held cycle
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      hold_toggle_r <= 1'b0;
-    end else begin
-      hold_toggle_r <= hold_cycles[0];
-    end
-  end
-
-  assign track_hold = hold_cycles[0] ^ hold_toggle_r;
-
   // Demapper and framer
   ane_demapper u_demapper (
       .i_clk      (i_clk),
@@ -532,7 +519,7 @@ module ane_ofdmrx
       .i_armed         (armed),
       .i_stat          (stat),
       .i_track_skip    (track_skip),
-      .i_track_hold    (track_hold),
+      .i_hold_toggle   (hold_cycles[0]),
       .o_irq           (o_irq)
   );
 
@@ -714,6 +701,20 @@ module ane_ofdmrx
   localparam int unsigned HOLD_W = $clog2(HOLD_LIMIT + 2);
 
   logic [HOLD_W-1:0] held_r;
+  logic hold_bit_r;
+  logic track_hold;
+
+  // One pulse per step of the reader's held-cycle count, as the register
+  // block forms it for CNT_TRACK_HOLD
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hold_bit_r <= 1'b0;
+    end else begin
+      hold_bit_r <= hold_cycles[0];
+    end
+  end
+
+  assign track_hold = hold_cycles[0] ^ hold_bit_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -33,6 +33,7 @@ module tb_ane_csr;
   stat_ev_t stat;
   logic track_skip;
   logic track_hold;
+  logic [APB_DW-1:0] held_cycles_r;
   logic irq;
 
   ane_csr u_dut (
@@ -58,7 +59,7 @@ module tb_ane_csr;
       .i_armed         (armed),
       .i_stat          (stat),
       .i_track_skip    (track_skip),
-      .i_track_hold    (track_hold),
+      .i_hold_toggle   (held_cycles_r[0]),
       .o_irq           (irq)
   );
 
@@ -137,6 +138,14 @@ module tb_ane_csr;
     end
     {track_hold, track_skip} = 2'b00;
   endtask
+
+  // Held-cycle count of the symbol buffer's reader, which steps on each
+  // cycle that the test marks with track_hold. The register block counts
+  // each step of its lowest bit one cycle later.
+  always @(posedge clk) begin
+    if (!rst_n) held_cycles_r <= '0;
+    else if (track_hold) held_cycles_r <= held_cycles_r + 1'b1;
+  end
 
   // Commit model: pending from the request until the test releases it
   always @(posedge clk) begin
