@@ -5,7 +5,8 @@
 PNR_UNITS ?= ane_fine_timing ane_wform ane_chest ane_herm_inv ane_fft \
 	ane_chan_update ane_demapper ane_gram ane_pilot_track ane_detector \
 	ane_llr_framer ane_feeder ane_pkt_det ane_wform_rpt ane_hstore \
-	ane_ingress ane_sequencer ane_wstore ane_refresh_loop ane_csr ane_symbuf ane_lane_mux
+	ane_ingress ane_sequencer ane_wstore ane_refresh_loop ane_csr ane_symbuf ane_dbg_tap \
+	ane_lane_mux
 PNR_UNIT ?=
 PNR_JOBS ?= 2
 # PNR_SYNTH=0 lays out the netlist already in the unit's synthesis folder
