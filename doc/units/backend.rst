@@ -258,6 +258,49 @@ rest of I, then Q. HDR is one BPSK stream, DATA uses the modulation and
      - 1, 8, 6 bits
      - saturated soft bits of the tone over all active streams
 
+Debug tap
+---------
+
+Beside the demapper, the pilot tracker's ``o_eq`` feeds ``ane_dbg_tap``,
+one register stage in front of the debug tap ports of the interface page.
+For every valid tone it loads the corrected streams, the tone, ``dsym``,
+the PPDU number and the kind (cut to three bits) into ``dbg_t``, and one
+cycle later it raises ``o_valid`` if ``i_en`` (``CTRL.DBG_EN``) was set.
+The data register loads whether the tap is enabled or not and has no
+reset. The valid register is reset. The tap is a module of its own so
+that its 161 registers are laid out as a unit (``make pnr
+PNR_UNIT=ane_dbg_tap``), since the top holds only instances and wiring.
+``a_quiet_after_reset`` checks that no tone is shown in the cycle after a
+reset cycle, and ``a_shown_when_enabled`` that a valid tone reaches the
+outputs one cycle later, shown exactly when it came with ``i_en`` set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+     - Meaning
+   * - ``i_en``
+     - in
+     - 1 bit
+     - ``CTRL.DBG_EN``
+   * - ``i_eq``
+     - in
+     - ``eq_t``
+     - corrected data tones of the pilot tracker
+   * - ``o_valid``
+     - out
+     - 1 bit
+     - ``o_dbg_valid`` of the block
+   * - ``o_data``
+     - out
+     - ``dbg_t``
+     - ``o_dbg_data`` of the block
+
+The tap has no unit testbench. The top-level tests read every shown tone,
+check the tone order and compare the tap's EVM with the model.
+
 Verification
 ------------
 

@@ -540,9 +540,14 @@ hold the values of the interface page, which the sync and estimator pages
 explain. ``TRACK`` (reset 0x40) goes to ``o_cfg.track`` as it stands,
 except that a write of ``MU`` 0 or 1 stores the smallest stable exponent 2
 (``TRACK_MU_MIN``), and the sequencer does the per-PPDU latch. The two
-update counters, ``CNT_TRACK_SKIP`` and ``CNT_TRACK_HOLD``, count the pulses on
-``i_track_skip`` and ``i_track_hold``, one per cycle, and set no interrupt
-bit.
+update counters, ``CNT_TRACK_SKIP`` and ``CNT_TRACK_HOLD``, set no interrupt
+bit. ``CNT_TRACK_SKIP`` counts the pulses on ``i_track_skip``, one per
+cycle. ``CNT_TRACK_HOLD`` counts the reader's held cycles from
+``i_hold_toggle``, which is bit 0 of the symbol buffer's ``o_hold_cycles``.
+A flop keeps the bit's value of the previous cycle, and every cycle in
+which the bit differs from it counts one. The count then steps one cycle
+after the symbol buffer's, and a count that steps in every cycle is
+counted in every cycle.
 
 .. list-table:: Register block ports
    :header-rows: 1
@@ -568,9 +573,12 @@ bit.
    * - ``i_stat``
      - in
      - event pulses for the counters and interrupt bits
-   * - ``i_track_skip``, ``i_track_hold``
+   * - ``i_track_skip``
      - in
-     - channel update pulses for ``CNT_TRACK_SKIP`` and ``CNT_TRACK_HOLD``
+     - channel update pulses for ``CNT_TRACK_SKIP``
+   * - ``i_hold_toggle``
+     - in
+     - bit 0 of the symbol buffer's held-cycle count, for ``CNT_TRACK_HOLD``
    * - ``o_irq``
      - out
      - interrupt level
@@ -710,10 +718,15 @@ and ``IRQ_STATUS`` alone, and keep a pulse that meets a clearing write.
 ``TRACK`` is checked for its reset value 0x40, its two fields in ``o_cfg``,
 the zero bits between them and its byte strobes, and for writes of ``MU``
 0, 1, 2 and 15, which must read back and reach ``o_cfg`` as 2, 2, 2 and 15. ``CNT_TRACK_SKIP`` and
-``CNT_TRACK_HOLD`` must count runs of back-to-back pulses one per cycle,
+``CNT_TRACK_HOLD`` must count runs of back-to-back events one per cycle,
 each its own input only, leave the other counters and ``IRQ_STATUS``
-alone, return the old value to a read in the increment cycle, keep a pulse
-that meets a clearing write, and wrap at 32 bits. For the wrap the
+alone, and wrap at 32 bits. ``CNT_TRACK_SKIP`` must also return the old
+value to a read in the increment cycle and keep a pulse that meets a
+clearing write, which is not checked for ``CNT_TRACK_HOLD``. The testbench
+drives ``i_hold_toggle`` from a held-cycle count of its own, which steps in
+each cycle that the test marks as held, and the hold counter must match the
+number of marked cycles, also while the count's bit 0 stays high between
+runs. For the wrap the
 testbench loads both counter registers near 2^32 through the hierarchy,
 which the simulator reports as a second writer of ``cnt_r``. Two resets of
 one cycle follow, with ``PPDU_DONE`` pending and enabled and update pulses
